@@ -1,0 +1,407 @@
+Algorithm specification
+=======================
+
+This document fixes the arithmetic of Noddy-RACH. The RTL and the C++
+reference model both follow it, and they must agree bit for bit wherever a
+value is defined here. The method is the one of the multi-dwell
+preamble acquisition paper (sections II and III), with the frequency-offset
+argument for repetition from the 3GPP contribution on RACH frequency offset
+and repetition, and the window-wide threshold of the 3GPP contribution on
+cyclic-shift RACH with an implicit message.
+
+All integers are two's complement. ``x >>> k`` is an arithmetic shift right
+(floor division by 2^k), and ``sat32(x)`` clamps x to the signed 32-bit range
+[-2^31, 2^31-1] unless an unsigned range is stated.
+
+Preamble and codes
+------------------
+
+A word of signature s is N_W chips long. Its chip n (0 <= n < N_W) is
+``g[n] * w_s[n mod 16]``. A preamble is R words followed by the closing unique
+word (CUW), whose chip n is ``g[n] * w_s[n mod 16] * q[n]``. Every word,
+including the CUW, restarts the codes at n = 0.
+
+Gold sequence
+~~~~~~~~~~~~~
+
+The gateway Gold sequence is the sum of two maximal-length sequences of a
+preferred pair of degree 13. Each generator is a 13-bit register ``r[12:0]``
+that outputs ``r[0]`` and then shifts right, entering the feedback bit at
+``r[12]``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Generator
+     - Polynomial
+     - Feedback bit
+     - State at chip 0
+   * - A
+     - x^13 + x^4 + x^3 + x + 1
+     - r[0] ^ r[1] ^ r[3] ^ r[4]
+     - 13'h0001
+   * - B
+     - x^13 + x^10 + x^9 + x^7 + x^5 + x^4 + 1
+     - r[0] ^ r[4] ^ r[5] ^ r[7] ^ r[9] ^ r[10]
+     - gateway code (GOLD_CODE, 1 to 8191)
+   * - Cover
+     - x^13 + x^5 + x^2 + x + 1
+     - r[0] ^ r[1] ^ r[2] ^ r[5]
+     - 13'h1fff
+
+The chip bit is ``b[n] = A.r[0] ^ B.r[0]`` and ``g[n] = 1 - 2*b[n]``. The
+cross-correlation of A and B over a full period takes the three values -1,
+-129 and 127, so the 8191 gateway codes give 8191 distinct Gold sequences.
+The nd_pkg functions ``gold_a_step``, ``gold_b_step`` and ``cover_step``
+implement one step of each register.
+
+Walsh rows
+~~~~~~~~~~
+
+``w_s[p] = (-1)^popcount(s & p)`` for s, p in 0 to 15. This is row s of the
+Sylvester Hadamard matrix, so the fast Hadamard transform of 16 phase sums
+gives all 16 signatures.
+
+QPSK cover
+~~~~~~~~~~
+
+The cover index of chip n is ``k[n] = {C.r[1], C.r[0]}`` and the cover is
+``q[n] = j^k[n]``. The CUW detector despreads by ``conj(q[n])``, which maps a
+sample (I, Q) to (I, Q), (Q, -I), (-I, -Q) and (-Q, I) for k = 0, 1, 2 and 3.
+
+Segment-start table
+~~~~~~~~~~~~~~~~~~~
+
+The table holds the three register states at chips ``128*j`` for j = 0 to 31.
+Entry 0 is the state at chip 0. It is built by stepping the registers 3,968
+times from the chip-0 state, which takes 3,968 cycles plus a few of pipeline
+after GOLD_CODE is written.
+
+Sample format and AGC
+---------------------
+
+Each AXI4-Stream beat carries one complex sample, I in TDATA[11:0] and Q in
+TDATA[27:16], each a signed 12-bit integer x. The other TDATA bits are
+ignored. A carrier's beats alternate between the even and the odd sample of a
+chip, starting with the even sample after the carrier restarts.
+
+Requantization uses the carrier's gain g (unsigned, 4 integer and 12
+fraction bits).
+
+.. code-block:: text
+
+   t = (x * g) >>> 13
+   u = clamp(t, -8, 7)
+   v = 2*u + 1
+
+The stored 4-bit level is u, and the value that enters every correlation is v,
+an odd integer from -15 to 15. A zero input gives v = +1.
+
+The AGC measures ``acc = sum(|v_I| + |v_Q|)`` over blocks of 256 samples,
+counted from the carrier's restart. With the target T (AGC_TARGET, unsigned
+4.4 format, the desired mean of |v| per component), ``tgt = T << 5``. At the
+end of each block:
+
+.. code-block:: text
+
+   if acc > tgt + (tgt >> 3):  g = g - (g >> 4)
+   elif acc < tgt - (tgt >> 3): g = min(g + (g >> 4), 65535)
+
+The new gain applies from the first sample of the next block. At a restart g
+is loaded from AGC_GAIN_INIT. With AGC_FREEZE set, g stays at AGC_GAIN_INIT.
+
+Ring buffers
+------------
+
+A chip is 16 bits: I and Q of the even sample in bits [3:0] and [7:4], I and
+Q of the odd sample in bits [11:8] and [15:12]. A ring word holds 16 chips,
+chip c in bits [16c+15:16c]. A carrier's ring holds ``2*N_W + 96`` chips, so
+its chip counted from the restart ``a`` sits at ring chip ``a mod (2*N_W +
+96)``, ring word ``(a mod (2*N_W+96)) >> 4``. Each completed chip writes its
+whole ring word, and the chips of that word that have not been written since
+the word was opened read as zero.
+
+Slots
+-----
+
+A carrier counts the chips it has completed since its restart. Slot k starts
+at chip ``S_k = F + OFFSET + k*N_W``, where F is the anchor and OFFSET the
+carrier's WINDOW_OFFSET. The anchor is the chip count at the carrier's restart
+(0) or at the last frame tick. The timing hypotheses of slot k are the
+half-chip offsets h = 0 to 191 from the slot start, so the search of slot k
+reads the samples at half-chip positions ``2*S_k + 2n + h``.
+
+Search statistic
+----------------
+
+For slot k, hypothesis h, signature s and segment l of M chips (L = N_W/M
+segments), with r[i] the sample value v at half-chip position ``2*S_k + i``:
+
+.. code-block:: text
+
+   A_l(h,p) = sum over n in segment l with n mod 16 = p of r[2n+h] * g[n]
+   z_l(h,s) = sum over p of w_s[p] * A_l(h,p)
+
+A is a complex integer of at most 10 bits a component, and z of at most 14
+bits. The result is exact, whatever order the hardware adds in.
+
+Block floating point
+~~~~~~~~~~~~~~~~~~~~
+
+The 16 values z_l(h,0..15) of one hypothesis and segment share one exponent.
+e is the smallest integer e >= 0 for which every real and imaginary part c of
+the 16 values satisfies ``-128 * 2^e <= c <= 127 * 2^e``. Each part becomes
+an 8-bit mantissa ``m = (c + (e > 0 ? 2^(e-1) : 0)) >>> e``, which always lies
+in [-128, 127]. The exponent is at most 6.
+
+DPDI
+~~~~
+
+For l = 1 to L-1, with ``m_l = a + jb`` and ``m_(l-1) = c + jd`` and
+exponents e_l and e_(l-1):
+
+.. code-block:: text
+
+   D_re = a*c + b*d
+   D_im = b*c - a*d
+   S_re = sat32(S_re + (D_re << (e_l + e_(l-1))))
+   S_im = sat32(S_im + (D_im << (e_l + e_(l-1))))
+
+S starts at zero for each word. The statistic is the magnitude approximation
+of S.
+
+Magnitude approximation
+~~~~~~~~~~~~~~~~~~~~~~~
+
+.. code-block:: text
+
+   hi = max(|S_re|, |S_im|)      (33-bit unsigned)
+   lo = min(|S_re|, |S_im|)
+   T  = min(hi + (lo >> 2) + (lo >> 3), 2^32 - 1)
+
+T is an unsigned 32-bit statistic. The same rule gives every statistic in
+the block.
+
+Verification statistics
+~~~~~~~~~~~~~~~~~~~~~~~
+
+Verification word w of a context (w = 1 to R) starts at chip
+``B_w = S_k + w*N_W`` of the carrier, where k is the search slot that created
+the context. For an offset d in {-1, 0, +1} (early, on-time, late) and a code
+c in {word, CUW}:
+
+.. code-block:: text
+
+   z_l = sum over n in segment l of r'[2n + h + d] * g[n] * w_s[n mod 16] * cov(n)
+
+where r'[i] is the sample at half-chip position ``2*B_w + i`` and cov(n) is 1
+for the word code and conj(q[n]) for the CUW code. Each z_l is normalized on
+its own (the exponent rule above, over its two parts), and the DPDI and the
+magnitude rules are those of the search. This gives six statistics a word:
+T_E, T_O and T_L for the word code and U_E, U_O and U_L for the CUW code, in
+the same units as the search. The Cpre statistic of the word is
+``max(T_E, T_O, T_L)`` and the CUW statistic is ``max(U_E, U_O, U_L)``. The
+on-time word-code sum S_O (complex) is kept for the frequency estimate.
+
+Noise estimator
+---------------
+
+Each completed search job of a carrier gives 3,072 statistics T(h,s). Let N be
+the estimate before the job, X the exclusion factor (EXCLUSION, unsigned 4.4,
+at least 3.0) and F the floor (NOISE_FLOOR).
+
+.. code-block:: text
+
+   limit = min((N * X) >> 4, 2^32 - 1)
+   C = sum(T > limit ? N : T)          (censored, 44 bits)
+   U = sum(T)                          (uncensored, 44 bits)
+   E = count(T > limit)
+   mean(x) = min((x * 43691) >> 27, 2^32 - 1)
+
+``mean`` divides by 3,072 with a relative error below 1e-5. The estimate is
+then updated as follows, in order.
+
+1. If the carrier has no valid estimate (the first completed job after a
+   restart), ``N = max(F, mean(U))`` and the estimate becomes valid.
+2. If E > 1,536, the level has risen past the censoring, so
+   ``N = max(F, mean(U))``.
+3. Otherwise ``N = max(F, N + ((mean(C) - N) >>> K))``, where K is
+   NOISE_SHIFT and the difference is signed.
+
+A job in case 1 or 2 releases no candidates. The thresholds are
+``Th_Cpre = min((N * XI_CPRE) >> 4, 2^32-1)`` and
+``Th_CUW = min((N * XI_CUW) >> 4, 2^32-1)``, with XI_CPRE and XI_CUW in
+unsigned 4.4. A search job is compared with the thresholds in force when it
+starts. A verification word is compared with those in force when its
+statistics reach the controller. A dropped search job leaves the estimate
+unchanged.
+
+Peak rules
+----------
+
+A statistic T(h,s) of a job becomes a candidate when all of the following
+hold.
+
+1. T(h,s) > Th_Cpre, and the carrier had a valid estimate when the job
+   started.
+2. It is a local maximum over h for signature s: ``T(h,s) > T(h-1,s)`` when
+   h > 0, and ``T(h,s) >= T(h+1,s)`` when h < 191. On a plateau the lower h
+   wins.
+3. It is not a cross-signature sidelobe: ``T(h,s) >= (SIDELOBE * Tmax) >> 8``,
+   where Tmax is the largest T(h',s') over h' in h-1 to h+1 (within 0 to 191)
+   and all 16 signatures.
+4. It survives merging. A local maximum (rule 2 alone) of the same signature
+   at h-2 with a T greater or equal, or at h+2 with a greater T, removes it.
+5. It is not owned. Its position ``pos = (2*S_k + h) mod 2*N_W`` is compared
+   with every live context and every tombstone of the same carrier and
+   signature. It is owned when the circular distance modulo 2*N_W is at most 2
+   half-chips. An owned candidate renews the tombstone that owns it (see the
+   controller rules).
+
+Of the candidates that remain, the eight with the largest T are released, in
+descending T (ties go to the lower h, then the lower s). The others are
+counted as dropped candidates.
+
+Controller rules
+----------------
+
+A released candidate takes the lowest-numbered free context. With none free it
+is dropped and counted. The context records the carrier, signature, h, slot k,
+pos, and ``PW = 1, MD = 0``. At the end of each verification word w it
+applies these rules in order.
+
+1. If the CUW statistic > Th_CUW, the context ends in PTI.
+2. Otherwise, if w = R, it ends in MDP.
+3. Otherwise, if the Cpre statistic > Th_Cpre, PW is incremented.
+4. Otherwise MD is incremented, and if MD > N_MD the context ends as a reject
+   (missed).
+
+When the Cpre statistic passes under rule 3, and on the final word of a PTI
+ending, the context adds the word's early, on-time and late statistics and its
+on-time DPDI sum to its accumulators (unsigned 32-bit saturating for the
+magnitudes, signed sat32 for the sum). On the PTI word these are the CUW-code
+values U_E, U_O, U_L and the CUW on-time sum. The report's Cpre level is the
+Cpre statistic of the last word that passed rule 3 (zero if none), and its
+CUW level is the CUW statistic of the final word.
+
+After the rules, two live contexts of one carrier converge when their
+positions are within 2 half-chips (circular, modulo 2*N_W), their signatures
+differ, and one's latest Cpre statistic is below ``(SIDELOBE * c) >> 8`` of
+the other's latest Cpre statistic c. The weaker ends as a reject (duplicate).
+The check runs at every word end of either context, and only contexts with at
+least one completed word take part.
+
+A context also ends as a reject when its timeout expires (``(R+1) * N_W``
+chip periods of clock cycles, less 64 cycles, after its creation), when its
+carrier is reconfigured or the gateway code is written (reconfigured), and
+when its carrier is disabled (disabled). Rejects produce no report.
+
+A PTI or MDP ending leaves a tombstone at the context's position that expires
+when the carrier's chip count passes ``end + 2*N_W``, where end is the chip
+count at the ending. A tombstone that suppresses a candidate is renewed to
+``min(now + 2*N_W, created + (R+1)*N_W)`` (if that is later than its current
+expiry), where created is the chip count at the context's creation. The
+controller holds 64 tombstones and replaces the oldest when it needs a
+65th.
+
+A context number is reused only after every lane block of the context has
+retired and, for PTI and MDP, after the estimator has taken its ending. Lane
+results that arrive for a context that has ended are discarded.
+
+Estimator
+---------
+
+Frequency
+~~~~~~~~~
+
+The accumulated on-time DPDI sum (x, y) enters a vectoring CORDIC in 36-bit
+signed arithmetic with a 17-bit angle φ in units of π/32768.
+
+.. code-block:: text
+
+   if x < 0:
+       phi = (y >= 0) ? 32768 : -32768
+       x, y = -x, -y
+   else:
+       phi = 0
+   for i in 0..15:
+       if y >= 0:  x, y, phi = x + (y >>> i), y - (x >>> i), phi + ATAN[i]
+       else:       x, y, phi = x - (y >>> i), y + (x >>> i), phi - ATAN[i]
+   freq = phi[15:0]
+
+ATAN is 8192, 4836, 2555, 1297, 651, 326, 163, 81, 41, 20, 10, 5, 3, 1, 1,
+0. The report's frequency is freq as a signed 16-bit fraction of
+1/(2*M*Tc), so 32767 is just below +1/(2*M*Tc). An offset near ±1/(2*M*Tc)
+gives a value near ±32768, and the two ends wrap into each other.
+
+Timing
+~~~~~~
+
+With the accumulated magnitudes E, O and L (unsigned 32-bit):
+
+.. code-block:: text
+
+   num = L - E                       (signed)
+   den = 2*O - E - L                 (signed)
+   if den <= 0: delta = 0
+   else:        delta = sign(num) * min(32, floor(32*|num| / den))
+   timing = h*64 + delta             (signed 16-bit)
+
+timing is in units of 1/64 half-chip from the start of slot k.
+
+Report
+~~~~~~
+
+Each report is 32 bytes, eight 32-bit words in little-endian order. Word 0 is
+at the lowest address and in bits [31:0] of the first write beat.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Word
+     - Bits
+     - Field
+   * - 0
+     - [15:0]
+     - Sequence number, counting every assembled report from reset
+   * - 0
+     - [19:16], [23:20]
+     - Carrier, signature
+   * - 0
+     - [25:24]
+     - Ending, 1 for PTI and 2 for MDP
+   * - 1
+     - [15:0], [31:16]
+     - Slot k, timing (signed)
+   * - 2
+     - [15:0]
+     - Frequency (signed)
+   * - 2
+     - [20:16], [25:21], [27:26]
+     - PW, MD, M code (0 for 128, 1 for 256, 2 for 512)
+   * - 3
+     - [31:0]
+     - Cpre level
+   * - 4
+     - [31:0]
+     - CUW level
+   * - 5
+     - [31:0]
+     - Noise estimate of the carrier at the ending
+   * - 6
+     - [12:0]
+     - pos, the half-chip position modulo 2*N_W
+   * - 7
+     - [31:0]
+     - Zero
+
+Unlisted bits are zero.
+
+Floating-point mode
+-------------------
+
+The reference model also runs the algorithm in floating point for the Monte
+Carlo study. That mode takes the channel samples unquantized, computes z, the
+DPDI sums and the magnitudes exactly in double precision, and uses the same
+thresholds as multiples of the floating-point noise mean. It is not compared
+with the RTL.
