@@ -260,7 +260,10 @@ hold.
 
 Of the candidates that remain, the eight with the largest T are released, in
 descending T (ties go to the lower h, then the lower s). The others are
-counted as dropped candidates.
+counted as dropped candidates. A job whose noise update took case 1 or 2
+releases nothing, counts no dropped candidate and renews no tombstone. When
+several entries own a candidate, live contexts are checked before
+tombstones, and only one entry is renewed.
 
 Controller rules
 ----------------
@@ -302,7 +305,8 @@ count at the ending. A tombstone that suppresses a candidate is renewed to
 ``min(now + 2*N_W, created + (R+1)*N_W)`` (if that is later than its current
 expiry), where created is the chip count at the context's creation. The
 controller holds 64 tombstones and replaces the oldest when it needs a
-65th.
+65th. A restart of a carrier clears its tombstones, because its chip count
+starts again from zero.
 
 A context number is reused only after every lane block of the context has
 retired and, for PTI and MDP, after the estimator has taken its ending. Lane
@@ -347,7 +351,10 @@ With the accumulated magnitudes E, O and L (unsigned 32-bit):
    else:        delta = sign(num) * min(32, floor(32*|num| / den))
    timing = h*64 + delta             (signed 16-bit)
 
-timing is in units of 1/64 half-chip from the start of slot k.
+timing is in units of 1/64 half-chip from the start of slot k. With
+rectangular chips at two samples a chip, a preamble whose first chip starts at
+half-chip position p gives equal statistics at h = p and h = p + 1, so its
+timing reads about ``p*64 + 32``.
 
 Report
 ~~~~~~

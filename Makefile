@@ -1,0 +1,61 @@
+# Noddy-RACH build and checks
+
+SHELL := /bin/bash
+TOP := nd_rach_top
+FILELIST := rtl/nd_rach.f
+BUILD := build
+VERILATOR ?= verilator
+SLANG ?= slang
+YOSYS ?= yosys
+VERIBLE_FORMAT ?= verible-verilog-format
+VERIBLE_FLAGS := --indentation_spaces=2 --column_limit=100 --wrap_spaces=4
+SV_SOURCES := $(shell find rtl dv formal -name '*.sv' 2>/dev/null | sort)
+
+TESTS :=
+-include $(sort $(wildcard dv/*/tests.mk))
+
+.PHONY: ci lint lint-verilator lint-slang lint-format format test elab synth pnr list-tests
+
+ci: lint test elab
+
+lint: lint-verilator lint-slang lint-format
+
+# Lint both shipped builds, simulation and synthesis
+lint-verilator:
+	@echo "lint: verilator -Wall (simulation build)"
+	$(VERILATOR) --lint-only -Wall --top-module $(TOP) -f $(FILELIST) rtl/lint_waivers.vlt
+	@echo "lint: verilator -Wall (synthesis build)"
+	$(VERILATOR) --lint-only -Wall -DSYNTHESIS --top-module $(TOP) -f $(FILELIST) rtl/lint_waivers.vlt
+
+lint-slang:
+	@echo "lint: slang (simulation build)"
+	$(SLANG) --top $(TOP) -f $(FILELIST) --error-limit 50
+	@echo "lint: slang (synthesis build)"
+	$(SLANG) --top $(TOP) -DSYNTHESIS -f $(FILELIST) --error-limit 50
+
+lint-format:
+	@echo "lint: verible format check on $(words $(SV_SOURCES)) files"
+	$(VERIBLE_FORMAT) --verify $(VERIBLE_FLAGS) $(SV_SOURCES)
+
+format:
+	$(VERIBLE_FORMAT) --inplace $(VERIBLE_FLAGS) $(SV_SOURCES)
+
+test:
+	@scripts/run_tests.sh $(TESTS)
+
+list-tests:
+	@echo $(TESTS)
+
+elab:
+	@mkdir -p $(BUILD)/elab
+	@echo "elab: yosys read_slang of $(TOP)"
+	$(YOSYS) -q -l $(BUILD)/elab/elab.log -c syn/elab.tcl
+	@echo "elab: passed"
+
+synth:
+	@mkdir -p $(BUILD)/synth
+	scripts/orfs.sh synth
+
+pnr:
+	@mkdir -p $(BUILD)/pnr
+	scripts/orfs.sh pnr

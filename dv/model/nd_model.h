@@ -1,0 +1,593 @@
+// Noddy-RACH reference model
+
+#ifndef ND_MODEL_H
+#define ND_MODEL_H
+
+#include <array>
+#include <complex>
+#include <cstddef>
+#include <cstdint>
+#include <deque>
+#include <map>
+#include <string>
+#include <vector>
+
+namespace nd {
+
+// Block sizes
+constexpr int kNumCarriers = 16;
+constexpr int kNumSigs = 16;
+constexpr int kNumCtx = 64;
+constexpr int kNumTombs = 64;
+constexpr int kNumHyps = 192;
+constexpr int kWindowChips = 96;
+constexpr int kMaxCand = 8;
+constexpr int kMaxWordChips = 4096;
+constexpr int kTableDepth = 32;
+constexpr int kTableStride = 128;
+constexpr int kAgcBlock = 256;
+constexpr int kStatsPerJob = kNumHyps * kNumSigs;
+
+// Complex integer and raw sample
+struct Cint {
+  int64_t re = 0;
+  int64_t im = 0;
+};
+
+struct Iq {
+  int16_t i = 0;
+  int16_t q = 0;
+};
+
+using Cdouble = std::complex<double>;
+
+// Statistics of one search job, indexed [h][s]
+using StatGrid = std::vector<std::array<uint32_t, kNumSigs>>;
+using StatGridFloat = std::vector<std::array<double, kNumSigs>>;
+
+// Integer helpers
+int64_t sat32(int64_t x);
+uint32_t sat_u32(uint64_t x);
+
+// Generator states at one chip
+struct CodeState {
+  uint16_t gold_a = 0;
+  uint16_t gold_b = 0;
+  uint16_t cover = 0;
+};
+
+uint16_t gold_a_step(uint16_t s);
+uint16_t gold_b_step(uint16_t s);
+uint16_t cover_step(uint16_t s);
+CodeState code_step(const CodeState& s);
+CodeState code_start(uint16_t gold_code);
+int gold_bit(const CodeState& s);
+int cover_index(const CodeState& s);
+
+// Walsh chip of signature s at phase p, +1 or -1
+int walsh(int s, int p);
+
+// Codes of one gateway code, chips 0 to 4095 of a word
+struct Codes {
+  uint16_t gold_code = 1;
+  std::vector<uint8_t> gold_bits;  // b[n], 1 means -1
+  std::vector<int8_t> gold;        // g[n] = 1 - 2 b[n]
+  std::vector<uint8_t> cover;      // k[n], chip is j^k
+  std::array<CodeState, kTableDepth> table{};
+};
+
+Codes make_codes(uint16_t gold_code);
+
+// Gold bits of N_W chips for a gateway code
+std::vector<uint8_t> gold_bits(uint16_t gold_code, int nw);
+
+// Cover indices of N_W chips
+std::vector<uint8_t> cover_indices(int nw);
+
+// Segment-start table, entry j is the state at chip 128 j
+std::array<CodeState, kTableDepth> segment_table(uint16_t gold_code);
+
+// Multiply a sample by conj(j^k)
+Cint derotate(const Cint& x, int k);
+Cdouble derotate(const Cdouble& x, int k);
+
+// Requantization, level u in -8..7 and value v = 2u + 1
+int requantize(int x, uint16_t gain);
+inline int level_value(int u) { return 2 * u + 1; }
+
+// Per-carrier AGC fed one sample at a time
+class Agc {
+ public:
+  void restart(uint16_t gain_init, uint8_t target, bool freeze);
+
+  // Quantize one sample with the gain in force and update the block measure
+  void take(const Iq& x, int& u_i, int& u_q);
+
+  uint16_t gain() const { return gain_; }
+
+ private:
+  uint16_t gain_ = 0x1000;
+  uint16_t gain_init_ = 0x1000;
+  uint8_t target_ = 0x50;
+  bool freeze_ = false;
+  uint32_t acc_ = 0;
+  int count_ = 0;
+};
+
+// Chip of 16 bits from the four 4-bit levels
+uint16_t pack_chip(int even_i, int even_q, int odd_i, int odd_q);
+
+// Ring word write produced by one completed chip
+struct RingWrite {
+  uint32_t word = 0;                   // ring word index
+  uint64_t chip = 0;                   // chip count from the restart
+  std::array<uint16_t, 16> data{};     // chip c in entry c
+};
+
+// Ring length in chips for a word length
+inline int ring_chips(int nw) { return 2 * nw + kWindowChips; }
+
+// One carrier's ingress: AGC, chip packing and ring words
+class IngressCarrier {
+ public:
+  void restart(uint16_t gain_init, uint8_t target, bool freeze, int nw);
+
+  // Take one beat; returns true and fills the write when it completes a chip
+  bool beat(const Iq& x, RingWrite& write);
+
+  uint64_t chips() const { return chips_; }
+  uint16_t gain() const { return agc_.gain(); }
+  bool odd_next() const { return odd_; }
+
+  // Last half-chip values v, index 2a and 2a+1 for chip a
+  int8_t last_v_i = 1;
+  int8_t last_v_q = 1;
+
+ private:
+  Agc agc_;
+  int nw_ = 4096;
+  bool odd_ = false;
+  int even_i_ = 0;
+  int even_q_ = 0;
+  uint64_t chips_ = 0;
+  std::array<uint16_t, 16> open_{};
+};
+
+// Block floating point of one hypothesis and segment
+struct Bfp {
+  std::array<Cint, kNumSigs> mant{};
+  int exp = 0;
+};
+
+int bfp_exponent(const Cint* z, int count);
+int64_t bfp_mantissa(int64_t c, int e);
+Bfp normalize16(const std::array<Cint, kNumSigs>& z);
+void normalize1(const Cint& z, Cint& mant, int& exp);
+
+// DPDI step S += m_l conj(m_(l-1)) << (e_l + e_(l-1)), saturating
+void dpdi_accumulate(Cint& sum, const Cint& cur, int e_cur, const Cint& prev, int e_prev);
+
+// Magnitude approximation, T = hi + lo/4 + lo/8
+uint32_t magnitude(const Cint& s);
+
+// Search statistics of one slot, r[first + i] at half-chip 2 S_k + i
+StatGrid search_stats(const std::vector<Cint>& r, size_t first, int nw, int m,
+                      const Codes& codes);
+
+// Statistics of one hypothesis, all 16 signatures
+std::array<uint32_t, kNumSigs> search_stats_hyp(const std::vector<Cint>& r, size_t first,
+                                                int h, int nw, int m, const Codes& codes);
+
+// Verification statistics of one word
+struct WordStats {
+  uint32_t t_early = 0;
+  uint32_t t_ontime = 0;
+  uint32_t t_late = 0;
+  uint32_t u_early = 0;
+  uint32_t u_ontime = 0;
+  uint32_t u_late = 0;
+  Cint s_ontime;   // word code, on-time DPDI sum
+  Cint su_ontime;  // CUW code, on-time DPDI sum
+  uint32_t cpre() const;
+  uint32_t cuw() const;
+};
+
+// r[first + i] at half-chip 2 B_w + i, first must be at least 1
+WordStats word_stats(const std::vector<Cint>& r, size_t first, int h, int sig, int nw, int m,
+                     const Codes& codes);
+
+// Floating-point mode, exact arithmetic on unquantized samples
+StatGridFloat search_stats_float(const std::vector<Cdouble>& r, size_t first, int nw, int m,
+                                 const Codes& codes);
+std::array<double, kNumSigs> search_stats_hyp_float(const std::vector<Cdouble>& r,
+                                                    size_t first, int h, int nw, int m,
+                                                    const Codes& codes);
+
+struct WordStatsFloat {
+  double t_early = 0;
+  double t_ontime = 0;
+  double t_late = 0;
+  double u_early = 0;
+  double u_ontime = 0;
+  double u_late = 0;
+  Cdouble s_ontime;
+  Cdouble su_ontime;
+};
+
+WordStatsFloat word_stats_float(const std::vector<Cdouble>& r, size_t first, int h, int sig,
+                                int nw, int m, const Codes& codes);
+
+// Noise estimate of one carrier
+struct NoiseParams {
+  uint8_t exclusion = 0x30;   // 4.4
+  uint32_t floor = 1;
+  int shift = 4;              // NOISE_SHIFT
+  uint8_t xi_cpre = 0x30;     // 4.4
+  uint8_t xi_cuw = 0x30;      // 4.4
+};
+
+class NoiseEstimator {
+ public:
+  void restart() {
+    valid_ = false;
+    noise_ = 0;
+  }
+
+  // Update with the 3,072 statistics of a job; returns true when the job is quiet
+  bool update(const StatGrid& t, const NoiseParams& p);
+
+  bool valid() const { return valid_; }
+  uint32_t noise() const { return noise_; }
+  uint32_t th_cpre(const NoiseParams& p) const;
+  uint32_t th_cuw(const NoiseParams& p) const;
+
+  // Sums of the last update
+  uint64_t last_censored = 0;
+  uint64_t last_uncensored = 0;
+  uint32_t last_excluded = 0;
+
+ private:
+  bool valid_ = false;
+  uint32_t noise_ = 0;
+};
+
+uint32_t noise_mean(uint64_t sum);
+uint32_t scale_4p4(uint32_t n, uint8_t factor);
+
+// Ownership entry, a live context or a tombstone
+struct Owner {
+  bool valid = false;
+  int carrier = 0;
+  int sig = 0;
+  uint32_t pos = 0;
+};
+
+struct Candidate {
+  int carrier = 0;
+  int sig = 0;
+  int h = 0;
+  uint32_t t = 0;
+  uint32_t slot = 0;
+  uint64_t start_chip = 0;
+  uint32_t pos = 0;
+};
+
+struct PeakResult {
+  std::vector<Candidate> released;  // in release order
+  uint32_t dropped = 0;             // beyond eight
+  std::vector<int> owner_hits;      // index into the owner list, one per suppression
+};
+
+// Circular distance of two half-chip positions modulo 2 N_W
+uint32_t pos_distance(uint32_t a, uint32_t b, int nw);
+
+// Peak rules 1 to 5 and the release order of one job
+PeakResult find_peaks(const StatGrid& t, uint32_t th_cpre, bool estimate_valid, uint8_t sidelobe,
+                      int carrier, uint32_t slot, uint64_t start_chip, int nw,
+                      const std::vector<Owner>& owners);
+
+// Estimator
+int16_t cordic_freq(int64_t x, int64_t y);
+int16_t timing_value(int h, uint32_t early, uint32_t ontime, uint32_t late);
+
+enum class Ending : uint8_t { kReject = 0, kPti = 1, kMdp = 2 };
+enum class Reason : uint8_t {
+  kNone = 0,
+  kMissed = 1,
+  kTimeout = 2,
+  kReconfigured = 3,
+  kDisabled = 4,
+  kDuplicate = 5
+};
+
+struct ReportFields {
+  uint16_t seq = 0;
+  int carrier = 0;
+  int sig = 0;
+  Ending ending = Ending::kPti;
+  uint16_t slot = 0;
+  int16_t timing = 0;
+  int16_t freq = 0;
+  int pw = 0;
+  int md = 0;
+  int m_code = 0;
+  uint32_t cpre = 0;
+  uint32_t cuw = 0;
+  uint32_t noise = 0;
+  uint32_t pos = 0;
+};
+
+std::array<uint32_t, 8> pack_report(const ReportFields& f);
+ReportFields unpack_report(const std::array<uint32_t, 8>& w);
+
+// Controller context and its word rules
+struct Context {
+  bool live = false;
+  int carrier = 0;
+  int sig = 0;
+  int h = 0;
+  uint32_t slot = 0;
+  uint64_t start_chip = 0;    // S_k
+  uint64_t created_chip = 0;
+  uint32_t pos = 0;
+  int nw = 4096;
+  int m = 256;
+  int r = 8;
+  int nmd = 1;
+  int pw = 1;
+  int md = 0;
+  int words_done = 0;
+  uint32_t last_cpre = 0;     // latest Cpre statistic, for convergence
+  uint32_t cpre_level = 0;
+  uint32_t cuw_level = 0;
+  uint32_t acc_early = 0;
+  uint32_t acc_ontime = 0;
+  uint32_t acc_late = 0;
+  int64_t acc_re = 0;
+  int64_t acc_im = 0;
+};
+
+struct WordDecision {
+  bool ended = false;
+  Ending ending = Ending::kReject;
+  Reason reason = Reason::kNone;
+  bool passed = false;        // rule 3
+};
+
+// Apply rules 1 to 4 for verification word w and update the accumulators
+WordDecision apply_word_rules(Context& c, int w, const WordStats& s, uint32_t th_cpre,
+                              uint32_t th_cuw);
+
+// Convergence of two live contexts after a word end; returns the weaker index or -1
+int converge(const Context& a, int ia, const Context& b, int ib, uint8_t sidelobe);
+
+// Report fields of a PTI or MDP ending
+ReportFields ending_report(const Context& c, Ending e, uint32_t noise, uint16_t seq);
+
+// Register fields
+struct CarrierConfig {
+  bool enable = false;
+  int rate = 0;       // 0, 1, 2 for 1.28, 2.56, 5.12 Mcps
+  int nw_code = 2;    // 0, 1, 2 for 1024, 2048, 4096
+  int m_code = 0;     // 0, 1, 2 for 128, 256, 512
+  int r = 8;
+  int nmd = 1;
+  uint8_t xi_cpre = 0x30;
+  uint8_t xi_cuw = 0x30;
+  uint8_t agc_target = 0x50;
+  bool agc_freeze = false;
+  uint16_t agc_gain_init = 0x1000;
+  uint16_t window_offset = 0;
+
+  int nw() const { return 1024 << nw_code; }
+  int m() const { return 128 << m_code; }
+  static CarrierConfig from_regs(uint32_t cfg0, uint32_t cfg1, uint32_t cfg2);
+  uint32_t cfg0() const;
+  uint32_t cfg1() const;
+  uint32_t cfg2() const;
+};
+
+// Field legality of a commit
+bool config_legal(const CarrierConfig& c);
+
+// Admission check over the enabled carriers that would result from a commit
+bool admission_check(const std::vector<CarrierConfig>& cfgs, uint16_t capacity);
+uint64_t admission_load(const std::vector<CarrierConfig>& cfgs, uint64_t* block = nullptr);
+
+struct GlobalConfig {
+  bool enable = false;
+  uint16_t gold_code = 1;
+  uint8_t exclusion = 0x30;
+  uint8_t sidelobe = 0x40;
+  int noise_shift = 4;
+  uint32_t noise_floor = 1;
+  uint16_t capacity = 332;
+};
+
+// Race flags on model outputs
+enum RaceFlag : uint32_t {
+  kRaceNone = 0,
+  kRaceThreshold = 1u << 0,   // a noise update near the word end could change the decision
+  kRaceNoise = 1u << 1,       // the noise field could hold the value before or after a job
+  kRaceOrder = 1u << 2,       // order against another carrier's event is not fixed
+  kRaceOwnership = 1u << 3,   // a candidate met an ending or tombstone expiry near its release
+  kRaceContext = 1u << 4,     // context exhaustion, or a context number freed near the allocation
+  kRaceTimeout = 1u << 5      // the timeout falls near a word end
+};
+
+// Records of the transaction-level model
+struct JobRecord {
+  int carrier = 0;
+  uint32_t slot = 0;
+  uint64_t start_chip = 0;    // S_k
+  uint64_t ready_chip = 0;    // chip count at which the job is complete in the model
+  bool estimate_valid = false;
+  uint32_t th_cpre = 0;       // in force at the job start
+  uint32_t noise_after = 0;
+  bool quiet = false;
+  StatGrid t;
+  PeakResult peaks;
+  uint32_t race = 0;
+};
+
+struct WordRecord {
+  int ctx = 0;
+  int carrier = 0;
+  int word = 0;
+  uint64_t end_chip = 0;
+  WordStats stats;
+  uint32_t th_cpre = 0;
+  uint32_t th_cuw = 0;
+  WordDecision decision;
+  uint32_t race = 0;
+};
+
+struct EndingRecord {
+  int ctx = 0;
+  uint64_t beat = 0;
+  int carrier = 0;
+  int sig = 0;
+  uint32_t pos = 0;
+  uint64_t chip = 0;
+  Ending ending = Ending::kReject;
+  Reason reason = Reason::kNone;
+  Context context;
+  uint32_t race = 0;
+};
+
+struct ReportRecord {
+  std::array<uint32_t, 8> words{};
+  ReportFields fields;
+  int ctx = 0;
+  uint64_t chip = 0;
+  uint64_t beat = 0;          // input beat count at the ending
+  uint32_t race = 0;
+};
+
+struct CarrierCounters {
+  uint32_t detects = 0;
+  uint32_t mdps = 0;
+  uint32_t rejects = 0;
+  uint32_t dropped_hyps = 0;
+  uint32_t dropped_cands = 0;
+  uint32_t discards = 0;
+};
+
+// Transaction-level model of nd_rach_top, driven in the order the block sees its inputs
+class Model {
+ public:
+  Model();
+
+  // Global registers; a new gold code restarts every enabled carrier
+  void set_global(const GlobalConfig& g);
+
+  // Commit of one carrier; false when refused for an illegal field or by admission.
+  // An admitted commit takes effect at the next slot boundary of a running carrier.
+  bool commit(int carrier, const CarrierConfig& cfg);
+  bool pending(int carrier) const { return carrier_[carrier].pending; }
+
+  // One sample beat and one frame tick, in the block's input order
+  void beat(int carrier, const Iq& x);
+  void beat_tdata(int carrier, uint32_t tdata);
+  void frame_tick();
+
+  // Event timing; a search job completes this many chips after its samples are in
+  void set_search_latency(int carrier, uint32_t chips);
+
+  // Events closer than this many cycles (counted in beats across carriers) are races
+  void set_race_margin(uint32_t cycles) { race_margin_ = cycles; }
+
+  // Outputs in model order
+  std::vector<JobRecord> jobs;
+  std::vector<WordRecord> words;
+  std::vector<EndingRecord> endings;
+  std::vector<ReportRecord> reports;
+  std::vector<RingWrite> ring_writes[kNumCarriers];
+  bool keep_ring_writes = false;
+  bool keep_job_stats = true;
+
+  // State readback
+  const CarrierConfig& config(int carrier) const { return carrier_[carrier].cfg; }
+  uint32_t noise(int carrier) const { return carrier_[carrier].noise.noise(); }
+  bool noise_valid(int carrier) const { return carrier_[carrier].noise.valid(); }
+  uint16_t gain(int carrier) const { return carrier_[carrier].ingress.gain(); }
+  uint64_t chips(int carrier) const { return carrier_[carrier].ingress.chips(); }
+  const CarrierCounters& counters(int carrier) const { return carrier_[carrier].counters; }
+  const std::array<Context, kNumCtx>& contexts() const { return ctx_; }
+  std::vector<Owner> owners() const;
+  const Codes& codes() const { return codes_; }
+
+ private:
+  struct Tomb {
+    bool valid = false;
+    int carrier = 0;
+    int sig = 0;
+    uint32_t pos = 0;
+    uint64_t expiry = 0;
+    uint64_t created = 0;     // context creation chip
+    uint64_t order = 0;       // age for replacement
+    int nw = 4096;
+    int r = 8;
+  };
+
+  struct PendingJob {
+    uint32_t slot = 0;
+    uint64_t start_chip = 0;
+    bool estimate_valid = false;
+    uint32_t th_cpre = 0;
+  };
+
+  struct Carrier {
+    CarrierConfig cfg;
+    bool pending = false;
+    CarrierConfig pending_cfg;
+    bool running = false;
+    IngressCarrier ingress;
+    NoiseEstimator noise;
+    std::vector<Cint> v;            // half-chip values since the restart
+    uint64_t anchor = 0;
+    uint32_t next_slot = 0;         // slot whose start is next
+    std::deque<PendingJob> jobs;    // started, waiting for their samples
+    uint32_t search_latency = 0;
+    bool latency_set = false;
+    bool noise_updated = false;
+    uint64_t last_noise_chip = 0;   // chip of the latest noise update
+    NoiseEstimator prev_noise;
+    CarrierCounters counters;
+  };
+
+  void restart_carrier(int c);
+  void on_chip(int c);
+  void run_job(int c);
+  void run_word(int ctx);
+  void run_due_words(int c);
+  void run_timeouts(int c);
+  void end_context(int ctx, Ending e, Reason reason, uint32_t race);
+  void allocate(int c, const Candidate& cand, JobRecord& job);
+  uint64_t slot_start(const Carrier& k, uint32_t slot) const;
+  uint64_t job_due(int c, const PendingJob& job) const;
+  uint64_t word_due(const Context& x) const;
+  uint32_t margin_chips(int c) const;
+  bool tomb_live(const Tomb& t) const;
+  NoiseParams noise_params(int c) const;
+
+  GlobalConfig glb_;
+  Codes codes_;
+  Carrier carrier_[kNumCarriers];
+  std::array<Context, kNumCtx> ctx_{};
+  std::array<Tomb, kNumTombs> tomb_{};
+  uint64_t tomb_order_ = 0;
+  uint16_t seq_ = 0;
+  uint32_t race_margin_ = 4000;
+  uint64_t beat_index_ = 0;
+  uint64_t last_end_beat_ = 0;
+  bool any_end_ = false;
+};
+
+// Monte Carlo helpers
+double q_quantile(std::vector<double> values, double upper_fraction);
+void binomial_interval(uint64_t hits, uint64_t trials, double& low, double& high);
+
+}  // namespace nd
+
+#endif

@@ -1,0 +1,939 @@
+// Reference model self-tests
+
+#include <cmath>
+#include <cstdio>
+#include <cstdlib>
+#include <cstring>
+#include <functional>
+#include <map>
+#include <set>
+#include <string>
+
+#include "nd_channel.h"
+#include "nd_model.h"
+
+using namespace nd;
+
+namespace {
+
+int failures = 0;
+
+void check(bool ok, const char* what) {
+  if (!ok) {
+    ++failures;
+    std::printf("  FAIL %s\n", what);
+  }
+}
+
+constexpr double kPi = 3.14159265358979323846;
+
+// Samples of a channel as values v, quantized with a fixed gain
+std::vector<Cint> quantize(const std::vector<Iq>& x, uint16_t gain) {
+  std::vector<Cint> v(x.size());
+  for (size_t i = 0; i < x.size(); ++i) {
+    v[i].re = level_value(requantize(x[i].i, gain));
+    v[i].im = level_value(requantize(x[i].q, gain));
+  }
+  return v;
+}
+
+// Gain that the AGC settles at on a noise level
+uint16_t settle_gain(double noise_rms, uint8_t target, uint64_t seed) {
+  ChannelConfig cc;
+  cc.noise_rms = noise_rms;
+  cc.seed = seed;
+  Channel ch(cc);
+  Agc agc;
+  agc.restart(0x1000, target, false);
+  const std::vector<Iq> x = ch.next(256 * 400);
+  int ui = 0;
+  int uq = 0;
+  for (const Iq& s : x) agc.take(s, ui, uq);
+  return agc.gain();
+}
+
+void test_gold() {
+  // Check the period of each generator
+  std::printf("gold: generator periods\n");
+  auto period = [](uint16_t (*step)(uint16_t), uint16_t start) {
+    uint16_t s = step(start);
+    int n = 1;
+    while (s != start && n < 9000) {
+      s = step(s);
+      ++n;
+    }
+    return n;
+  };
+  check(period(gold_a_step, 1) == 8191, "gold A period 8191");
+  check(period(gold_b_step, 1) == 8191, "gold B period 8191");
+  check(period(cover_step, 0x1fff) == 8191, "cover period 8191");
+
+  // Cross-correlate A and B over a full period at every shift
+  std::printf("gold: cross-correlation of A and B over 8191 shifts\n");
+  std::vector<int> a(8191);
+  std::vector<int> b(8191);
+  uint16_t sa = 1;
+  uint16_t sb = 1;
+  for (int n = 0; n < 8191; ++n) {
+    a[n] = 1 - 2 * (sa & 1);
+    b[n] = 1 - 2 * (sb & 1);
+    sa = gold_a_step(sa);
+    sb = gold_b_step(sb);
+  }
+  std::set<int> values;
+  for (int shift = 0; shift < 8191; ++shift) {
+    int sum = 0;
+    for (int n = 0; n < 8191; ++n) sum += a[n] * b[(n + shift) % 8191];
+    values.insert(sum);
+  }
+  std::printf("  values:");
+  for (int v : values) std::printf(" %d", v);
+  std::printf("\n");
+  check(values == std::set<int>({-129, -1, 127}), "three-valued cross-correlation");
+
+  // Compare the table with direct stepping
+  std::printf("gold: segment-start table\n");
+  const Codes c = make_codes(0x0abc);
+  CodeState s = code_start(0x0abc);
+  for (int n = 0; n < 3968; ++n) s = code_step(s);
+  check(c.table[31].gold_a == s.gold_a && c.table[31].gold_b == s.gold_b &&
+            c.table[31].cover == s.cover,
+        "table entry 31 after 3,968 steps");
+  check(c.table[0].gold_a == 1 && c.table[0].gold_b == 0x0abc && c.table[0].cover == 0x1fff,
+        "table entry 0");
+  const std::vector<uint8_t> bits = gold_bits(0x0abc, 4096);
+  check(std::equal(bits.begin(), bits.end(), c.gold_bits.begin()), "gold bits");
+}
+
+void test_walsh() {
+  std::printf("walsh: orthogonality of the 16 rows\n");
+  for (int s = 0; s < 16; ++s) {
+    for (int t = 0; t < 16; ++t) {
+      int sum = 0;
+      for (int p = 0; p < 16; ++p) sum += walsh(s, p) * walsh(t, p);
+      check(sum == (s == t ? 16 : 0), "row product");
+    }
+  }
+  check(walsh(0, 7) == 1 && walsh(3, 1) == -1 && walsh(3, 3) == 1, "row values");
+}
+
+void test_arith() {
+  std::printf("arith: requantization, block floating point, magnitude\n");
+  check(requantize(0, 0x1000) == 0 && level_value(requantize(0, 0x1000)) == 1, "zero gives v=+1");
+  check(requantize(-1, 0x1000) == -1, "floor of -1/2");
+  check(requantize(2047, 0x1000) == 7 && requantize(-2048, 0x1000) == -8, "clamp");
+  check(requantize(6, 0x1000) == 3 && requantize(-6, 0x1000) == -3, "half of x at unit gain");
+
+  Cint z{127, -128};
+  check(bfp_exponent(&z, 1) == 0, "exponent 0 at the range ends");
+  z = Cint{128, 0};
+  check(bfp_exponent(&z, 1) == 1, "128 needs exponent 1");
+  z = Cint{0, -129};
+  check(bfp_exponent(&z, 1) == 1, "-129 needs exponent 1");
+  z = Cint{8128, -8192};
+  check(bfp_exponent(&z, 1) == 6, "largest segment sum");
+  check(bfp_mantissa(254, 1) == 127 && bfp_mantissa(-256, 1) == -128, "mantissa range");
+  check(bfp_mantissa(3, 1) == 2 && bfp_mantissa(-3, 1) == -1, "mantissa rounds half up");
+
+  Cint s{-(int64_t(1) << 31), 0};
+  check(magnitude(s) == (1u << 31), "magnitude of -2^31");
+  s = Cint{8, -16};
+  check(magnitude(s) == 16 + 2 + 1, "hi + lo/4 + lo/8");
+  s = Cint{-(int64_t(1) << 31), -(int64_t(1) << 31)};
+  check(magnitude(s) == (1u << 31) + (1u << 29) + (1u << 28), "largest magnitude");
+
+  Cint sum{(int64_t(1) << 31) - 10, 0};
+  dpdi_accumulate(sum, Cint{127, 0}, 6, Cint{127, 0}, 6);
+  check(sum.re == (int64_t(1) << 31) - 1, "DPDI saturates");
+  sum = Cint{0, 0};
+  dpdi_accumulate(sum, Cint{1, 2}, 1, Cint{3, 4}, 2);
+  check(sum.re == (3 + 8) * 8 && sum.im == (6 - 4) * 8, "DPDI product and shift");
+
+  std::printf("arith: AGC gain law\n");
+  Agc agc;
+  agc.restart(0x1000, 0x50, false);
+  int ui = 0;
+  int uq = 0;
+  for (int i = 0; i < 256; ++i) agc.take(Iq{2047, 2047}, ui, uq);
+  check(agc.gain() == 0x1000 - 0x100, "loud block lowers the gain by 1/16");
+  for (int i = 0; i < 256; ++i) agc.take(Iq{0, 0}, ui, uq);
+  check(agc.gain() == 0xf00 + 0xf0, "quiet block raises the gain by 1/16");
+  agc.restart(0xffff, 0x50, false);
+  for (int i = 0; i < 256; ++i) agc.take(Iq{0, 0}, ui, uq);
+  check(agc.gain() == 0xffff, "gain stays at 65535");
+  agc.restart(0x1234, 0x50, true);
+  for (int i = 0; i < 512; ++i) agc.take(Iq{2047, 2047}, ui, uq);
+  check(agc.gain() == 0x1234, "frozen gain");
+
+  std::printf("arith: chip packing and ring words\n");
+  IngressCarrier ing;
+  ing.restart(0x1000, 0x50, true, 1024);
+  RingWrite w;
+  check(!ing.beat(Iq{2, -2}, w), "even beat completes no chip");
+  check(ing.beat(Iq{-4, 4}, w), "odd beat completes a chip");
+  check(w.word == 0 && w.data[0] == pack_chip(1, -1, -2, 2) && w.data[1] == 0, "chip 0 word");
+  check(pack_chip(1, -1, -2, 2) == 0x2ef1, "chip bit layout");
+  for (int n = 1; n < 2 * 1024 + 96; ++n) {
+    ing.beat(Iq{0, 0}, w);
+    ing.beat(Iq{0, 0}, w);
+  }
+  ing.beat(Iq{14, 14}, w);
+  ing.beat(Iq{14, 14}, w);
+  check(w.word == 0 && w.data[0] == 0x7777 && w.data[1] == 0, "ring wraps at 2 N_W + 96");
+}
+
+void test_cordic() {
+  std::printf("cordic: angle against atan2 over 4,096 angles\n");
+  int worst = 0;
+  for (int i = 0; i < 4096; ++i) {
+    const double theta = -kPi + (2 * kPi * (i + 0.5)) / 4096.0;
+    const double radius = (i % 3 == 0) ? 2.0e9 : (i % 3 == 1 ? 1.0e6 : 3.0e4);
+    const int64_t x = int64_t(std::llround(radius * std::cos(theta)));
+    const int64_t y = int64_t(std::llround(radius * std::sin(theta)));
+    const int16_t f = cordic_freq(x, y);
+    const double expect = std::atan2(double(y), double(x)) / kPi * 32768.0;
+    double err = std::fabs(double(f) - expect);
+    if (err > 32768.0) err = 65536.0 - err;
+    worst = std::max(worst, int(std::ceil(err)));
+  }
+  std::printf("  worst error %d LSB of pi/32768\n", worst);
+  check(worst <= 8, "CORDIC within 8 LSB");
+  check(std::abs(cordic_freq(1000000, 0)) <= 4, "zero angle");
+  check(std::abs(cordic_freq(-1000000, 0)) >= 32764, "angle pi");
+
+  std::printf("cordic: timing interpolation\n");
+  check(timing_value(10, 100, 200, 100) == 640, "symmetric peak");
+  check(timing_value(10, 0, 100, 100) == 640 + 32, "late side clamps at 32");
+  check(timing_value(10, 100, 100, 0) == 640 - 32, "early side clamps at -32");
+  check(timing_value(10, 50, 200, 100) == 640 + 6, "32*50/250 = 6");
+  check(timing_value(10, 100, 50, 100) == 640, "no peak gives zero");
+
+  std::printf("cordic: report packing\n");
+  ReportFields f;
+  f.seq = 0x1234;
+  f.carrier = 9;
+  f.sig = 13;
+  f.ending = Ending::kMdp;
+  f.slot = 77;
+  f.timing = -300;
+  f.freq = -12345;
+  f.pw = 16;
+  f.md = 3;
+  f.m_code = 2;
+  f.cpre = 0xdeadbeef;
+  f.cuw = 7;
+  f.noise = 99;
+  f.pos = 0x1fff;
+  const auto w = pack_report(f);
+  check(w[0] == (0x1234u | (9u << 16) | (13u << 20) | (2u << 24)), "word 0");
+  check(w[1] == (77u | (uint32_t(uint16_t(-300)) << 16)), "word 1");
+  check(w[2] == (uint32_t(uint16_t(-12345)) | (16u << 16) | (3u << 21) | (2u << 26)), "word 2");
+  check(w[6] == 0x1fff && w[7] == 0, "words 6 and 7");
+  const ReportFields g = unpack_report(w);
+  check(g.timing == -300 && g.freq == -12345 && g.pw == 16 && g.md == 3, "round trip");
+}
+
+void test_clean_preamble() {
+  std::printf("preamble: clean word at h=37, s=5 on N_W 1024, M 128\n");
+  ChannelConfig cc;
+  cc.nw = 1024;
+  cc.noise = false;
+  cc.gold_code = 0x155;
+  Channel ch(cc);
+  Terminal t;
+  t.sig = 5;
+  t.start_half = 37;
+  t.ec_n0_db = 0.0;
+  t.words = 1;
+  t.cuw = false;
+  ch.add(t);
+  const std::vector<Cdouble> raw = ch.next_float(2 * 1024 + 192);
+  const std::vector<Cint> v = quantize(Channel::to_iq(raw), 0x1000);
+  const Codes codes = make_codes(0x155);
+  const StatGrid grid = search_stats(v, 0, 1024, 128, codes);
+  int best_h = -1;
+  int best_s = -1;
+  uint32_t best = 0;
+  for (int h = 0; h < kNumHyps; ++h) {
+    for (int s = 0; s < kNumSigs; ++s) {
+      if (grid[h][s] > best) {
+        best = grid[h][s];
+        best_h = h;
+        best_s = s;
+      }
+    }
+  }
+  std::printf("  peak T=%u at h=%d s=%d\n", best, best_h, best_s);
+  check(best_h == 37 && best_s == 5, "fixed-point peak at h=37 s=5");
+
+  const StatGridFloat fg = search_stats_float(raw, 0, 1024, 128, codes);
+  double fbest = 0;
+  best_h = best_s = -1;
+  for (int h = 0; h < kNumHyps; ++h) {
+    for (int s = 0; s < kNumSigs; ++s) {
+      if (fg[h][s] > fbest) {
+        fbest = fg[h][s];
+        best_h = h;
+        best_s = s;
+      }
+    }
+  }
+  check(best_h == 37 && best_s == 5, "floating-point peak at h=37 s=5");
+
+  std::printf("preamble: verification of word and CUW codes\n");
+  Channel ch2(cc);
+  t.words = 1;
+  t.cuw = true;
+  t.start_half = 1 + 2 * 1024 + 37;
+  ch2.add(t);
+  std::vector<Cint> v2 = quantize(ch2.next(2 * 3 * 1024 + 400), 0x1000);
+  const WordStats word = word_stats(v2, 1 + 2 * 1024, 37, 5, 1024, 128, codes);
+  const WordStats cuw = word_stats(v2, 1 + 4 * 1024, 37, 5, 1024, 128, codes);
+  std::printf("  word: T %u %u %u U %u; CUW: T %u U %u %u %u\n", word.t_early, word.t_ontime,
+              word.t_late, word.u_ontime, cuw.t_ontime, cuw.u_early, cuw.u_ontime, cuw.u_late);
+  check(word.t_ontime > word.t_early && word.t_ontime >= word.t_late, "word on-time is the peak");
+  check(word.t_ontime > 8 * word.u_ontime, "word code beats CUW code on a word");
+  check(cuw.u_ontime > 8 * cuw.t_ontime, "CUW code beats word code on the CUW");
+}
+
+void test_noise() {
+  std::printf("noise: estimate on noise-only jobs, N_W 1024, M 128\n");
+  const uint16_t gain = settle_gain(64.0, 0x50, 11);
+  std::printf("  settled gain 0x%04x\n", gain);
+  ChannelConfig cc;
+  cc.nw = 1024;
+  cc.seed = 12;
+  Channel ch(cc);
+  const Codes codes = make_codes(1);
+  NoiseEstimator est;
+  NoiseParams p;
+  double total = 0;
+  int count = 0;
+  for (int job = 0; job < 12; ++job) {
+    const std::vector<Cint> v = quantize(ch.next(2 * 1024 + 192), gain);
+    const StatGrid g = search_stats(v, 0, 1024, 128, codes);
+    for (const auto& row : g) {
+      for (uint32_t x : row) {
+        total += x;
+        ++count;
+      }
+    }
+    const bool quiet = est.update(g, p);
+    const double exact = double(est.last_uncensored) / 3072.0;
+    check(std::fabs(double(noise_mean(est.last_uncensored)) - exact) <= 1.0 + exact * 1e-5,
+          "mean within 1e-5");
+    check(quiet == (job == 0), "only the first job is quiet");
+    std::printf("  job %2d: N=%u excluded=%u\n", job, est.noise(), est.last_excluded);
+  }
+  const double mean = total / count;
+  std::printf("  estimate %u, sample mean %.1f\n", est.noise(), mean);
+  check(std::fabs(est.noise() - mean) < 0.1 * mean, "estimate within 10% of the mean");
+
+  std::printf("noise: update cases\n");
+  NoiseEstimator e2;
+  StatGrid flat(kNumHyps);
+  for (auto& row : flat) row.fill(1000);
+  e2.update(flat, p);
+  check(e2.valid() && e2.noise() == noise_mean(3072ull * 1000), "first job uncensored");
+  for (auto& row : flat) row.fill(5000);
+  check(e2.update(flat, p) && e2.noise() == noise_mean(3072ull * 5000), "risen level resets");
+  for (auto& row : flat) row.fill(4000);
+  const uint32_t before = e2.noise();
+  e2.update(flat, p);
+  const int64_t diff = int64_t(noise_mean(3072ull * 4000)) - before;
+  check(e2.noise() == uint32_t(before + (diff >> 4)), "smoothed step down");
+  p.floor = 100000;
+  e2.update(flat, p);
+  check(e2.noise() == 100000, "floor");
+  check(e2.th_cpre(p) == uint32_t((100000ull * 0x30) >> 4), "threshold 3.0");
+}
+
+void test_peaks() {
+  std::printf("peaks: rules on a synthetic grid\n");
+  StatGrid t(kNumHyps);
+  for (auto& row : t) row.fill(10);
+
+  // Plateau at h=20, 21, merge at h=40 and 42, sidelobe at h=60
+  t[20][1] = 500;
+  t[21][1] = 500;
+  t[40][2] = 400;
+  t[42][2] = 450;
+  t[60][3] = 1000;
+  t[60][4] = 200;
+  t[0][6] = 300;
+  t[191][7] = 300;
+  for (int i = 0; i < 9; ++i) t[100 + 4 * i][8] = 600 + 10 * i;
+
+  PeakResult r = find_peaks(t, 100, true, 0x40, 2, 5, 1000, 1024, {});
+  std::map<std::pair<int, int>, bool> got;
+  for (const Candidate& c : r.released) got[{c.h, c.sig}] = true;
+  std::printf("  released %zu dropped %u\n", r.released.size(), r.dropped);
+  check(r.released.size() == 8, "eight released");
+  check(r.dropped == 6, "six dropped");
+  check(r.released[0].t == 1000 && r.released[0].h == 60, "strongest first");
+  check(r.released[1].h == 132 && r.released[1].t == 680, "then descending");
+
+  r = find_peaks(t, 250, true, 0x40, 2, 5, 1000, 1024, {});
+  got.clear();
+  for (const Candidate& c : r.released) got[{c.h, c.sig}] = true;
+  check(r.released.size() == 8, "eight released at the higher threshold");
+  r = find_peaks(t, 590, true, 0x40, 2, 5, 1000, 1024, {});
+  check(r.released.size() == 8 && r.dropped == 2, "ten over 590");
+
+  StatGrid u(kNumHyps);
+  for (auto& row : u) row.fill(10);
+  u[20][1] = 500;
+  u[21][1] = 500;
+  u[40][2] = 400;
+  u[42][2] = 450;
+  u[60][3] = 1000;
+  u[60][4] = 200;
+  u[61][4] = 240;
+  u[0][6] = 300;
+  u[191][7] = 300;
+  r = find_peaks(u, 100, true, 0x40, 2, 5, 1000, 1024, {});
+  got.clear();
+  for (const Candidate& c : r.released) got[{c.h, c.sig}] = true;
+  check(got.count({20, 1}) && !got.count({21, 1}), "plateau goes to the lower h");
+  check(got.count({42, 2}) && !got.count({40, 2}), "merge keeps the larger");
+  check(got.count({60, 3}) && !got.count({61, 4}), "sidelobe below a quarter is rejected");
+  check(got.count({0, 6}) && got.count({191, 7}), "window edges");
+  check(r.released[0].pos == uint32_t((2 * 1000 + 60) % 2048), "position modulo 2 N_W");
+
+  std::printf("peaks: ownership and the estimate gate\n");
+  std::vector<Owner> own(kNumCtx + kNumTombs);
+  own[3] = Owner{true, 2, 3, uint32_t((2000 + 62) % 2048)};
+  own[70] = Owner{true, 2, 1, uint32_t((2000 + 18) % 2048)};
+  own[71] = Owner{true, 3, 6, uint32_t(2000 % 2048)};
+  r = find_peaks(u, 100, true, 0x40, 2, 5, 1000, 1024, own);
+  got.clear();
+  for (const Candidate& c : r.released) got[{c.h, c.sig}] = true;
+  check(!got.count({60, 3}) && !got.count({20, 1}) && got.count({0, 6}), "owned within 2");
+  check(r.owner_hits.size() == 2 && r.owner_hits[0] == 70 && r.owner_hits[1] == 3, "hits");
+  own[3].pos = uint32_t((2000 + 63) % 2048);
+  r = find_peaks(u, 100, true, 0x40, 2, 5, 1000, 1024, own);
+  got.clear();
+  for (const Candidate& c : r.released) got[{c.h, c.sig}] = true;
+  check(got.count({60, 3}), "not owned at 3");
+  own[5] = Owner{true, 2, 6, 2047};
+  r = find_peaks(u, 100, true, 0x40, 2, 0, 0, 1024, own);
+  got.clear();
+  for (const Candidate& c : r.released) got[{c.h, c.sig}] = true;
+  check(!got.count({0, 6}), "owned across the wrap");
+  r = find_peaks(u, 100, false, 0x40, 2, 5, 1000, 1024, {});
+  check(r.released.empty() && r.dropped == 0, "no estimate, no candidates");
+}
+
+void test_controller() {
+  std::printf("controller: word rules\n");
+  WordStats hit;
+  hit.t_early = 50;
+  hit.t_ontime = 900;
+  hit.t_late = 60;
+  hit.s_ontime = Cint{800, 100};
+  WordStats miss;
+  miss.t_ontime = 50;
+  WordStats cuw;
+  cuw.t_ontime = 40;
+  cuw.u_early = 70;
+  cuw.u_ontime = 800;
+  cuw.u_late = 90;
+  cuw.su_ontime = Cint{700, -50};
+
+  Context c;
+  c.live = true;
+  c.r = 4;
+  c.nmd = 1;
+  WordDecision d = apply_word_rules(c, 1, hit, 300, 300);
+  check(!d.ended && d.passed && c.pw == 2 && c.cpre_level == 900, "pass increments PW");
+  check(c.acc_ontime == 900 && c.acc_re == 800, "pass accumulates");
+  d = apply_word_rules(c, 2, miss, 300, 300);
+  check(!d.ended && c.md == 1, "miss increments MD");
+  d = apply_word_rules(c, 3, cuw, 300, 300);
+  check(d.ended && d.ending == Ending::kPti, "CUW with MD = N_MD ends in PTI");
+  check(c.acc_ontime == 1700 && c.acc_early == 120 && c.acc_re == 1500 && c.cuw_level == 800,
+        "PTI word adds the CUW values");
+  check(c.cpre_level == 900 && c.pw == 2, "PTI keeps PW and the Cpre level");
+  const ReportFields f = ending_report(c, Ending::kPti, 77, 5);
+  check(f.pw == 2 && f.md == 1 && f.cpre == 900 && f.cuw == 800 && f.noise == 77, "report");
+
+  Context m;
+  m.live = true;
+  m.r = 4;
+  m.nmd = 0;
+  apply_word_rules(m, 1, hit, 300, 300);
+  apply_word_rules(m, 2, hit, 300, 300);
+  apply_word_rules(m, 3, hit, 300, 300);
+  d = apply_word_rules(m, 4, hit, 300, 300);
+  check(d.ended && d.ending == Ending::kMdp && m.pw == 4 && m.md == 0, "word R miss ends in MDP");
+
+  Context z;
+  z.live = true;
+  z.r = 4;
+  z.nmd = 0;
+  d = apply_word_rules(z, 1, miss, 300, 300);
+  check(d.ended && d.ending == Ending::kReject && d.reason == Reason::kMissed,
+        "N_MD = 0 rejects at the first miss");
+
+  Context y;
+  y.live = true;
+  y.r = 8;
+  y.nmd = 2;
+  apply_word_rules(y, 1, miss, 300, 300);
+  apply_word_rules(y, 2, miss, 300, 300);
+  d = apply_word_rules(y, 3, miss, 300, 300);
+  check(d.ended && y.md == 3, "reject once MD exceeds N_MD");
+
+  std::printf("controller: convergence\n");
+  Context a;
+  a.live = true;
+  a.carrier = 1;
+  a.sig = 2;
+  a.pos = 100;
+  a.nw = 1024;
+  a.words_done = 1;
+  a.last_cpre = 1000;
+  Context b = a;
+  b.sig = 3;
+  b.pos = 102;
+  b.last_cpre = 249;
+  check(converge(a, 0, b, 1, 0x40) == 1, "weaker ends as duplicate");
+  b.last_cpre = 250;
+  check(converge(a, 0, b, 1, 0x40) == -1, "at the fraction both stay");
+  b.last_cpre = 100;
+  b.pos = 103;
+  check(converge(a, 0, b, 1, 0x40) == -1, "3 half-chips apart do not converge");
+  b.pos = 2047;
+  a.pos = 0;
+  check(converge(a, 0, b, 1, 0x40) == 1, "distance wraps modulo 2 N_W");
+  b.sig = 2;
+  check(converge(a, 0, b, 1, 0x40) == -1, "same signature never converges");
+  b.sig = 3;
+  b.words_done = 0;
+  check(converge(a, 0, b, 1, 0x40) == -1, "no completed word yet");
+}
+
+// Drive the block model with a channel, one carrier
+struct Run {
+  Model model;
+  Channel channel;
+  int carrier;
+  Run(const ChannelConfig& cc, int c) : channel(cc), carrier(c) {}
+  void feed(size_t samples) {
+    const std::vector<Iq> x = channel.next(samples);
+    for (const Iq& s : x) model.beat_tdata(carrier, Channel::tdata(s));
+  }
+};
+
+void test_model_pti() {
+  std::printf("model: one preamble, R 4, N_W 1024, M 128, Ec/N0 -8 dB\n");
+  ChannelConfig cc;
+  cc.nw = 1024;
+  cc.seed = 21;
+  cc.gold_code = 0x0321;
+  cc.chip_rate = 1.28e6;
+  Run run(cc, 3);
+
+  GlobalConfig g;
+  g.enable = true;
+  g.gold_code = 0x0321;
+  run.model.set_global(g);
+  CarrierConfig cfg;
+  cfg.enable = true;
+  cfg.rate = 0;
+  cfg.nw_code = 0;
+  cfg.m_code = 0;
+  cfg.r = 4;
+  cfg.nmd = 1;
+  cfg.xi_cpre = 0x80;
+  cfg.xi_cuw = 0x80;
+  cfg.agc_gain_init = settle_gain(64.0, 0x50, 5);
+  cfg.window_offset = 100;
+  run.model.commit(3, cfg);
+
+  // Preamble starts at slot 3, h = 71, with a 300 Hz offset
+  const int h = 71;
+  Terminal t;
+  t.sig = 9;
+  t.start_half = 2.0 * (100 + 3 * 1024) + h;
+  t.ec_n0_db = -8.0;
+  t.freq_hz = 300.0;
+  t.words = 4;
+  t.cuw = true;
+  run.channel.add(t);
+  run.feed(2 * 1024 * 11);
+
+  const Model& m = run.model;
+  std::printf("  jobs %zu, words %zu, endings %zu, reports %zu, noise %u\n", m.jobs.size(),
+              m.words.size(), m.endings.size(), m.reports.size(), m.noise(3));
+  for (const JobRecord& j : m.jobs) {
+    std::printf("  job slot %u: th %u quiet %d released %zu\n", j.slot, j.th_cpre, j.quiet,
+                j.peaks.released.size());
+  }
+  for (const WordRecord& w : m.words) {
+    std::printf("  ctx %d word %d: Cpre %u CUW %u th %u/%u ended %d\n", w.ctx, w.word,
+                w.stats.cpre(), w.stats.cuw(), w.th_cpre, w.th_cuw, w.decision.ended);
+  }
+  check(m.reports.size() == 1, "exactly one report");
+  if (m.reports.empty()) return;
+  const ReportFields& f = m.reports[0].fields;
+  std::printf("  report: sig %d slot %u timing %d freq %d PW %d MD %d pos %u ending %d\n", f.sig,
+              f.slot, f.timing, f.freq, f.pw, f.md, f.pos, int(f.ending));
+  check(f.sig == 9 && f.carrier == 3 && f.ending == Ending::kPti, "PTI of signature 9");
+  // Both samples of a chip match at h and h+1, so the fraction sits near +32
+  check(f.slot == 3 && f.timing >= h * 64 && f.timing <= h * 64 + 40, "slot 3, timing near h");
+  check(f.pos == uint32_t((2 * (100 + 3 * 1024) + h) % 2048), "position");
+
+  // Expect 300 Hz as a fraction of 1/(2 M Tc) = 5 kHz
+  const double expect = 300.0 / (1.28e6 / (2.0 * 128)) * 32768.0;
+  std::printf("  frequency %d against %.0f\n", f.freq, expect);
+  check(std::fabs(f.freq - expect) < 800, "frequency near 300 Hz");
+  check(m.counters(3).detects == 1, "DETECTS");
+}
+
+void test_model_frame_tick() {
+  std::printf("model: frame tick off the slot boundary drops the job in progress\n");
+  ChannelConfig cc;
+  cc.nw = 1024;
+  cc.seed = 33;
+  Run run(cc, 0);
+  GlobalConfig g;
+  g.enable = true;
+  run.model.set_global(g);
+  CarrierConfig cfg;
+  cfg.enable = true;
+  cfg.nw_code = 0;
+  cfg.agc_gain_init = 0x190;
+  run.model.commit(0, cfg);
+  run.feed(2 * 1500);
+  run.model.frame_tick();
+  check(run.model.counters(0).dropped_hyps == 192, "192 hypotheses dropped");
+  run.feed(2 * 2000);
+  run.model.frame_tick();
+  check(run.model.counters(0).dropped_hyps == 384, "second tick drops again");
+  const uint64_t chips = run.model.chips(0);
+  run.feed(2 * 1024);
+  check(run.model.chips(0) == chips + 1024, "chip count");
+  run.model.frame_tick();
+  check(run.model.counters(0).dropped_hyps == 384, "tick on the slot boundary drops nothing");
+  std::printf("  dropped %u\n", run.model.counters(0).dropped_hyps);
+}
+
+void test_admission() {
+  std::printf("admission: envelope and M = 128 limits\n");
+  CarrierConfig env;
+  env.enable = true;
+  env.rate = 2;
+  env.nw_code = 2;
+  env.m_code = 1;
+  std::vector<CarrierConfig> cfgs(16, env);
+  uint64_t block = 0;
+  uint64_t load = admission_load(cfgs, &block);
+  std::printf("  envelope load %llu block %llu limit %llu\n", (unsigned long long)load,
+              (unsigned long long)block, 332ull * 62259ull);
+  check(admission_check(cfgs, 332), "envelope admitted");
+
+  CarrierConfig m128 = env;
+  m128.m_code = 0;
+  // Six passes of 4,120 cycles at shift 6 give 1,582,080 a carrier against 20,669,988
+  std::vector<CarrierConfig> thirteen(13, m128);
+  thirteen.resize(16);
+  check(admission_check(thirteen, 332), "13 carriers at M 128 admitted");
+  std::vector<CarrierConfig> fourteen(14, m128);
+  fourteen.resize(16);
+  check(!admission_check(fourteen, 332), "14 carriers at M 128 refused");
+
+  // Fifteen fast short-word carriers and one slow long-word carrier at M 128
+  CarrierConfig fast = env;
+  fast.nw_code = 0;
+  CarrierConfig slow = env;
+  slow.rate = 0;
+  slow.m_code = 0;
+  std::vector<CarrierConfig> mix(15, fast);
+  mix.push_back(slow);
+  load = admission_load(mix, &block);
+  std::printf("  mixed load %llu block %llu limit %llu\n", (unsigned long long)load,
+              (unsigned long long)block, 332ull * 62259ull);
+  check(block > 0, "mixed set charges blocking");
+
+  std::printf("admission: field legality\n");
+  CarrierConfig bad = env;
+  bad.r = 3;
+  check(!config_legal(bad), "R 3 refused");
+  bad = env;
+  bad.window_offset = 4096;
+  check(!config_legal(bad), "offset N_W refused");
+  bad = env;
+  bad.agc_gain_init = 15;
+  check(!config_legal(bad), "gain 15 refused");
+  bad = env;
+  bad.xi_cuw = 0;
+  check(!config_legal(bad), "XI_CUW 0 refused");
+  check(config_legal(env), "envelope legal");
+
+  Model model;
+  GlobalConfig g;
+  g.enable = true;
+  model.set_global(g);
+  for (int c = 0; c < 13; ++c) check(model.commit(c, m128), "model admits 13 at M 128");
+  check(!model.commit(13, m128), "model refuses the 14th");
+  check(!model.config(13).enable, "refused commit keeps the old configuration");
+  check(mix.size() == 16 && admission_check(mix, 332), "mixed set admitted");
+}
+
+// One carrier of the block model with its own channel
+struct Bench {
+  Model model;
+  Channel channel;
+  int carrier;
+  CarrierConfig cfg;
+
+  Bench(uint64_t seed, int c, int r, int nmd) : channel(channel_cfg(seed)), carrier(c) {
+    GlobalConfig g;
+    g.enable = true;
+    g.gold_code = 0x0777;
+    model.set_global(g);
+    cfg.enable = true;
+    cfg.rate = 0;
+    cfg.nw_code = 0;
+    cfg.m_code = 0;
+    cfg.r = r;
+    cfg.nmd = nmd;
+    cfg.xi_cpre = 0x80;
+    cfg.xi_cuw = 0x80;
+    cfg.agc_gain_init = 0x198;
+    cfg.window_offset = 40;
+    model.commit(c, cfg);
+  }
+
+  static ChannelConfig channel_cfg(uint64_t seed) {
+    ChannelConfig cc;
+    cc.nw = 1024;
+    cc.seed = seed;
+    cc.gold_code = 0x0777;
+    cc.chip_rate = 1.28e6;
+    return cc;
+  }
+
+  void preamble(int sig, int slot, int h, double ec, bool cuw, int words) {
+    Terminal t;
+    t.sig = sig;
+    t.start_half = 2.0 * (40 + slot * 1024) + h;
+    t.ec_n0_db = ec;
+    t.words = words;
+    t.cuw = cuw;
+    channel.add(t);
+  }
+
+  void feed(size_t samples) {
+    const std::vector<Iq> x = channel.next(samples);
+    for (const Iq& s : x) model.beat_tdata(carrier, Channel::tdata(s));
+  }
+
+  void print() const {
+    for (const EndingRecord& e : model.endings) {
+      std::printf("  ctx %d sig %d pos %u ending %d reason %d PW %d MD %d race %u\n", e.ctx,
+                  e.sig, e.pos, int(e.ending), int(e.reason), e.context.pw, e.context.md,
+                  e.race);
+    }
+  }
+};
+
+void test_model_mdp() {
+  std::printf("model: R 4, N_MD 0, CUW missing ends in MDP with its report\n");
+  Bench b(41, 5, 4, 0);
+  b.preamble(4, 2, 120, -8.0, false, 4);
+  b.feed(2 * 1024 * 9);
+  b.print();
+  check(b.model.reports.size() == 1, "one report");
+  if (b.model.reports.empty()) return;
+  const ReportFields& f = b.model.reports[0].fields;
+  check(f.ending == Ending::kMdp && f.pw == 4 && f.md == 0 && f.sig == 4 && f.slot == 2,
+        "MDP with PW 4, MD 0");
+  check(f.cpre > 0 && f.timing >= 120 * 64 && f.timing <= 120 * 64 + 40, "levels and timing");
+  check(b.model.reports[0].race == 0, "no race");
+}
+
+void test_model_collision() {
+  std::printf("model: two signatures at one timing both report\n");
+  Bench b(43, 1, 4, 1);
+  b.preamble(2, 2, 60, -9.0, true, 4);
+  b.preamble(11, 2, 60, -9.0, true, 4);
+  b.feed(2 * 1024 * 9);
+  b.print();
+  std::set<int> sigs;
+  for (const ReportRecord& r : b.model.reports) {
+    if (r.fields.ending == Ending::kPti) sigs.insert(r.fields.sig);
+  }
+  check(b.model.reports.size() == 2 && sigs == std::set<int>({2, 11}), "PTI of 2 and 11");
+}
+
+void test_model_reconfig() {
+  std::printf("model: reconfiguration with a live context rejects it\n");
+  Bench b(47, 7, 8, 1);
+  b.preamble(6, 2, 30, -8.0, true, 8);
+  b.feed(2 * 1024 * 5);
+  int live = 0;
+  for (const Context& x : b.model.contexts()) live += x.live ? 1 : 0;
+  check(live == 1, "one live context");
+  CarrierConfig next = b.cfg;
+  next.xi_cpre = 0x90;
+  check(b.model.commit(7, next), "commit admitted");
+  check(b.model.pending(7), "commit pending");
+  b.feed(2 * 1024 * 2);
+  b.print();
+  check(!b.model.pending(7) && b.model.config(7).xi_cpre == 0x90, "commit applied");
+  check(b.model.endings.size() == 1 && b.model.endings[0].reason == Reason::kReconfigured,
+        "rejected as reconfigured");
+  check(b.model.reports.empty(), "no report");
+  check(b.model.counters(7).rejects == 1, "REJECTS");
+}
+
+void test_model_missed() {
+  std::printf("model: words stop after the search word, context rejected as missed\n");
+  Bench b(53, 2, 8, 1);
+  b.preamble(13, 3, 90, -8.0, false, 1);
+  b.feed(2 * 1024 * 9);
+  b.print();
+  int missed = 0;
+  for (const EndingRecord& e : b.model.endings) {
+    missed += (e.sig == 13 && e.reason == Reason::kMissed && e.context.md == 2) ? 1 : 0;
+  }
+  check(missed == 1, "missed after two misses");
+  check(b.model.reports.empty(), "no report");
+}
+
+void test_model_two_carriers() {
+  std::printf("model: carriers at 5.12 and 2.56 Mcps, interleaved beats\n");
+  Model model;
+  GlobalConfig g;
+  g.enable = true;
+  g.gold_code = 0x0100;
+  model.set_global(g);
+  CarrierConfig cfg;
+  cfg.enable = true;
+  cfg.nw_code = 0;
+  cfg.m_code = 1;
+  cfg.r = 4;
+  cfg.nmd = 1;
+  cfg.xi_cpre = 0x80;
+  cfg.xi_cuw = 0x80;
+  cfg.agc_gain_init = 0x198;
+  cfg.rate = 2;
+  cfg.window_offset = 10;
+  check(model.commit(0, cfg), "carrier 0 admitted");
+  cfg.rate = 1;
+  cfg.window_offset = 500;
+  check(model.commit(1, cfg), "carrier 1 admitted");
+
+  ChannelConfig cc;
+  cc.nw = 1024;
+  cc.gold_code = 0x0100;
+  cc.seed = 61;
+  cc.chip_rate = 5.12e6;
+  Channel fast(cc);
+  cc.seed = 62;
+  cc.chip_rate = 2.56e6;
+  Channel slow(cc);
+  Terminal t;
+  t.ec_n0_db = -8.0;
+  t.words = 4;
+  t.sig = 3;
+  t.start_half = 2.0 * (10 + 4 * 1024) + 150;
+  t.freq_hz = -2000.0;
+  fast.add(t);
+  t.sig = 14;
+  t.start_half = 2.0 * (500 + 1 * 1024) + 5;
+  t.freq_hz = 900.0;
+  slow.add(t);
+
+  // Two beats of the fast carrier for each beat of the slow one
+  const std::vector<Iq> a = fast.next(2 * 1024 * 16);
+  const std::vector<Iq> b = slow.next(1024 * 16);
+  for (size_t i = 0; i < b.size(); ++i) {
+    model.beat(0, a[2 * i]);
+    model.beat(0, a[2 * i + 1]);
+    model.beat(1, b[i]);
+  }
+  for (const ReportRecord& r : model.reports) {
+    std::printf("  seq %u carrier %d sig %d slot %u timing %d freq %d race %u\n", r.fields.seq,
+                r.fields.carrier, r.fields.sig, r.fields.slot, r.fields.timing, r.fields.freq,
+                r.race);
+  }
+  check(model.reports.size() == 2, "two reports");
+  if (model.reports.size() != 2) return;
+  const ReportFields& r0 = model.reports[0].fields;
+  const ReportFields& r1 = model.reports[1].fields;
+  // The fast carrier's CUW ends near beat 27,700 and the slow one's near beat 39,900
+  check(r0.carrier == 0 && r0.sig == 3 && r0.slot == 4 && r0.seq == 0, "fast carrier first");
+  check(r1.carrier == 1 && r1.sig == 14 && r1.slot == 1 && r1.seq == 1, "slow carrier second");
+
+  // Twelve products at about 16 dB segment SNR leave a phase spread near 1,000 LSB
+  const double fast_expect = -2000.0 / (5.12e6 / 512.0) * 32768.0;
+  const double slow_expect = 900.0 / (2.56e6 / 512.0) * 32768.0;
+  check(std::fabs(r0.freq - fast_expect) < 2500 && std::fabs(r1.freq - slow_expect) < 2500,
+        "frequencies");
+}
+
+void test_model_noise_only() {
+  std::printf("model: noise only for 24 slots at XI 8, N_W 1024, M 128\n");
+  Bench b(71, 9, 8, 1);
+  b.feed(2 * 1024 * 25);
+  size_t candidates = 0;
+  double sum = 0;
+  for (const JobRecord& j : b.model.jobs) {
+    candidates += j.peaks.released.size();
+    double job_sum = 0;
+    for (const auto& row : j.t) {
+      for (uint32_t x : row) job_sum += x;
+    }
+    sum += job_sum / kStatsPerJob;
+  }
+  const double mean = sum / double(b.model.jobs.size());
+  std::printf("  jobs %zu, candidates %zu, words %zu, reports %zu, noise %u, mean T %.0f\n",
+              b.model.jobs.size(), candidates, b.model.words.size(), b.model.reports.size(),
+              b.model.noise(9), mean);
+  check(b.model.jobs.size() == 24, "24 jobs");
+  check(b.model.reports.empty(), "no report");
+  check(std::fabs(b.model.noise(9) - mean) < 0.05 * mean, "estimate within 5% of the mean");
+}
+
+}  // namespace
+
+int main(int argc, char** argv) {
+  const std::map<std::string, std::function<void()>> tests = {
+      {"gold", test_gold},
+      {"walsh", test_walsh},
+      {"arith", test_arith},
+      {"cordic", test_cordic},
+      {"preamble", test_clean_preamble},
+      {"noise", test_noise},
+      {"peaks", test_peaks},
+      {"controller", test_controller},
+      {"block_pti", test_model_pti},
+      {"block_tick", test_model_frame_tick},
+      {"admission", test_admission},
+      {"block_mdp", test_model_mdp},
+      {"block_collision", test_model_collision},
+      {"block_reconfig", test_model_reconfig},
+      {"block_missed", test_model_missed},
+      {"block_two_carriers", test_model_two_carriers},
+      {"block_noise_only", test_model_noise_only},
+  };
+  std::vector<std::string> names;
+  for (int i = 1; i < argc; ++i) names.push_back(argv[i]);
+  if (names.empty()) {
+    for (const auto& t : tests) names.push_back(t.first);
+  }
+  for (const std::string& n : names) {
+    auto it = tests.find(n);
+    if (it == tests.end()) {
+      std::printf("unknown test %s\n", n.c_str());
+      return 2;
+    }
+    const int before = failures;
+    it->second();
+    std::printf("%s: %s\n", n.c_str(), failures == before ? "PASS" : "FAIL");
+  }
+  return failures ? 1 : 0;
+}

@@ -1,0 +1,495 @@
+// Noddy-RACH transaction-level model
+
+#include <algorithm>
+
+#include "nd_model.h"
+
+namespace nd {
+
+namespace {
+
+constexpr uint32_t kCapacity = 332;
+
+int search_passes(int m) { return m == 128 ? 6 : 4; }
+
+uint32_t cycles_per_chip(int rate) { return kCapacity >> rate; }
+
+int64_t sign_extend12(uint32_t x) {
+  int64_t v = x & 0xfff;
+  if (v & 0x800) v -= 0x1000;
+  return v;
+}
+
+}  // namespace
+
+Model::Model() {
+  codes_ = make_codes(glb_.gold_code);
+  for (int c = 0; c < kNumCarriers; ++c) restart_carrier(c);
+}
+
+NoiseParams Model::noise_params(int c) const {
+  NoiseParams p;
+  p.exclusion = glb_.exclusion;
+  p.floor = glb_.noise_floor;
+  p.shift = glb_.noise_shift;
+  p.xi_cpre = carrier_[c].cfg.xi_cpre;
+  p.xi_cuw = carrier_[c].cfg.xi_cuw;
+  return p;
+}
+
+uint64_t Model::slot_start(const Carrier& k, uint32_t slot) const {
+  return k.anchor + k.cfg.window_offset + uint64_t(slot) * uint64_t(k.cfg.nw());
+}
+
+uint64_t Model::job_due(int c, const PendingJob& job) const {
+  const Carrier& k = carrier_[c];
+  return job.start_chip + uint64_t(k.cfg.nw()) + kWindowChips - 1 + k.search_latency;
+}
+
+uint64_t Model::word_due(const Context& x) const {
+  const uint64_t base = x.start_chip + uint64_t(x.words_done + 1) * uint64_t(x.nw);
+  return base + uint64_t(x.nw) + uint64_t((x.h + 1) / 2);
+}
+
+uint32_t Model::margin_chips(int c) const {
+  const uint32_t cpc = cycles_per_chip(carrier_[c].cfg.rate);
+  return (race_margin_ + cpc - 1) / cpc;
+}
+
+bool Model::tomb_live(const Tomb& t) const {
+  return t.valid && carrier_[t.carrier].ingress.chips() <= t.expiry;
+}
+
+std::vector<Owner> Model::owners() const {
+  std::vector<Owner> list(kNumCtx + kNumTombs);
+  for (int i = 0; i < kNumCtx; ++i) {
+    list[i].valid = ctx_[i].live;
+    list[i].carrier = ctx_[i].carrier;
+    list[i].sig = ctx_[i].sig;
+    list[i].pos = ctx_[i].pos;
+  }
+  for (int i = 0; i < kNumTombs; ++i) {
+    Owner& o = list[kNumCtx + i];
+    o.valid = tomb_live(tomb_[i]);
+    o.carrier = tomb_[i].carrier;
+    o.sig = tomb_[i].sig;
+    o.pos = tomb_[i].pos;
+  }
+  return list;
+}
+
+void Model::set_search_latency(int carrier, uint32_t chips) {
+  carrier_[carrier].search_latency = chips;
+  carrier_[carrier].latency_set = true;
+}
+
+// Configuration
+
+void Model::set_global(const GlobalConfig& g) {
+  const bool code_changed = g.gold_code != glb_.gold_code;
+  const bool enable_changed = g.enable != glb_.enable;
+  glb_ = g;
+  if (code_changed) codes_ = make_codes(glb_.gold_code);
+  if (!code_changed && !enable_changed) return;
+
+  // Restart every enabled carrier, or stop them all
+  for (int c = 0; c < kNumCarriers; ++c) {
+    if (carrier_[c].running || (glb_.enable && carrier_[c].cfg.enable)) restart_carrier(c);
+  }
+
+  // Apply pending commits of carriers that no longer run
+  for (int c = 0; c < kNumCarriers; ++c) {
+    Carrier& k = carrier_[c];
+    if (!k.pending || k.running) continue;
+    k.cfg = k.pending_cfg;
+    k.pending = false;
+    restart_carrier(c);
+  }
+}
+
+bool Model::commit(int carrier, const CarrierConfig& cfg) {
+  Carrier& k = carrier_[carrier];
+  if (k.pending) return false;
+  if (!config_legal(cfg)) return false;
+
+  // Check the configuration that would result, pending ones included
+  if (cfg.enable) {
+    std::vector<CarrierConfig> next;
+    for (int c = 0; c < kNumCarriers; ++c) {
+      if (c == carrier) {
+        next.push_back(cfg);
+      } else {
+        next.push_back(carrier_[c].pending ? carrier_[c].pending_cfg : carrier_[c].cfg);
+      }
+    }
+    if (!admission_check(next, glb_.capacity)) return false;
+  }
+
+  if (!k.running) {
+    k.cfg = cfg;
+    restart_carrier(carrier);
+    return true;
+  }
+  k.pending = true;
+  k.pending_cfg = cfg;
+  return true;
+}
+
+void Model::restart_carrier(int c) {
+  Carrier& k = carrier_[c];
+  const bool run = glb_.enable && k.cfg.enable;
+  const Reason reason = run ? Reason::kReconfigured : Reason::kDisabled;
+
+  // End live contexts and forget the carrier's tombstones
+  for (int i = 0; i < kNumCtx; ++i) {
+    if (ctx_[i].live && ctx_[i].carrier == c) end_context(i, Ending::kReject, reason, 0);
+  }
+  for (Tomb& t : tomb_) {
+    if (t.carrier == c) t.valid = false;
+  }
+
+  k.running = run;
+  k.jobs.clear();
+  k.v.clear();
+  k.anchor = 0;
+  k.next_slot = 0;
+  k.noise.restart();
+  k.prev_noise.restart();
+  k.noise_updated = false;
+  k.last_noise_chip = 0;
+  k.ingress.restart(k.cfg.agc_gain_init, k.cfg.agc_target, k.cfg.agc_freeze, k.cfg.nw());
+  if (!k.latency_set) {
+    const uint64_t cycles = uint64_t(search_passes(k.cfg.m())) * uint64_t(k.cfg.nw() + 24);
+    const uint32_t cpc = cycles_per_chip(k.cfg.rate);
+    k.search_latency = uint32_t((cycles + cpc - 1) / cpc);
+  }
+}
+
+// Inputs
+
+void Model::beat_tdata(int carrier, uint32_t tdata) {
+  Iq x;
+  x.i = int16_t(sign_extend12(tdata));
+  x.q = int16_t(sign_extend12(tdata >> 16));
+  beat(carrier, x);
+}
+
+void Model::beat(int carrier, const Iq& x) {
+  ++beat_index_;
+  Carrier& k = carrier_[carrier];
+  if (!k.running) {
+    ++k.counters.discards;
+    return;
+  }
+  RingWrite write;
+  const bool chip_done = k.ingress.beat(x, write);
+  k.v.push_back(Cint{k.ingress.last_v_i, k.ingress.last_v_q});
+  if (!chip_done) return;
+  if (keep_ring_writes) ring_writes[carrier].push_back(write);
+  on_chip(carrier);
+}
+
+void Model::frame_tick() {
+  for (int c = 0; c < kNumCarriers; ++c) {
+    Carrier& k = carrier_[c];
+    if (!k.running) continue;
+    const uint64_t now = k.ingress.chips();
+    const uint64_t next = slot_start(k, k.next_slot);
+    if (now + k.cfg.window_offset != next) {
+      // Drop the job of the slot in progress
+      if (!k.jobs.empty() && k.next_slot > 0 && k.jobs.back().slot == k.next_slot - 1 &&
+          k.jobs.back().start_chip + uint64_t(k.cfg.nw()) >= now) {
+        k.jobs.pop_back();
+        k.counters.dropped_hyps += kNumHyps;
+      }
+    }
+    k.anchor = now;
+    k.next_slot = 0;
+  }
+}
+
+// Chip events
+
+void Model::on_chip(int c) {
+  Carrier& k = carrier_[c];
+  const uint64_t now = k.ingress.chips();
+
+  // Apply a pending commit at the slot boundary
+  if (k.pending && now == slot_start(k, k.next_slot)) {
+    k.cfg = k.pending_cfg;
+    k.pending = false;
+    restart_carrier(c);
+    return;
+  }
+
+  // Start a slot once its first chip is written
+  while (now > slot_start(k, k.next_slot)) {
+    PendingJob job;
+    job.slot = k.next_slot;
+    job.start_chip = slot_start(k, k.next_slot);
+    k.jobs.push_back(job);
+    ++k.next_slot;
+  }
+
+  run_due_words(c);
+  while (!k.jobs.empty() && now >= job_due(c, k.jobs.front())) {
+    run_job(c);
+    run_due_words(c);
+  }
+  run_timeouts(c);
+}
+
+void Model::run_job(int c) {
+  Carrier& k = carrier_[c];
+  const PendingJob pending = k.jobs.front();
+  k.jobs.pop_front();
+  const NoiseParams params = noise_params(c);
+  const int nw = k.cfg.nw();
+  const uint64_t now = k.ingress.chips();
+  const uint32_t margin = margin_chips(c);
+
+  JobRecord job;
+  job.carrier = c;
+  job.slot = pending.slot;
+  job.start_chip = pending.start_chip;
+  job.ready_chip = now;
+  job.estimate_valid = k.noise.valid();
+  job.th_cpre = k.noise.th_cpre(params);
+  StatGrid t = search_stats(k.v, size_t(2 * pending.start_chip), nw, k.cfg.m(), codes_);
+
+  // Update the estimate, then release candidates unless the job is quiet
+  k.prev_noise = k.noise;
+  job.quiet = k.noise.update(t, params);
+  k.noise_updated = true;
+  k.last_noise_chip = now;
+  job.noise_after = k.noise.noise();
+  if (!job.quiet) {
+    job.peaks = find_peaks(t, job.th_cpre, job.estimate_valid, glb_.sidelobe, c, job.slot,
+                           job.start_chip, nw, owners());
+  }
+  k.counters.dropped_cands += job.peaks.dropped;
+
+  // Flag ownership that an ending or an expiry near now could change
+  for (int hit : job.peaks.owner_hits) {
+    if (hit < kNumCtx) {
+      if (word_due(ctx_[hit]) <= now + margin) job.race |= kRaceOwnership;
+    } else if (tomb_[hit - kNumCtx].expiry <= now + margin) {
+      job.race |= kRaceOwnership;
+    }
+  }
+  for (const Candidate& cand : job.peaks.released) {
+    for (const EndingRecord& e : endings) {
+      if (e.carrier == c && e.sig == cand.sig && pos_distance(e.pos, cand.pos, nw) <= 2 &&
+          e.chip + margin >= now && e.chip <= now) {
+        job.race |= kRaceOwnership;
+      }
+    }
+    for (const Tomb& tb : tomb_) {
+      if (tb.valid && tb.carrier == c && tb.sig == cand.sig &&
+          pos_distance(tb.pos, cand.pos, nw) <= 2 && tb.expiry + margin >= now) {
+        job.race |= kRaceOwnership;
+      }
+    }
+  }
+
+  // Renew the tombstones that suppressed a candidate
+  for (int hit : job.peaks.owner_hits) {
+    if (hit < kNumCtx) continue;
+    Tomb& tb = tomb_[hit - kNumCtx];
+    const uint64_t renewed =
+        std::min(now + 2 * uint64_t(tb.nw), tb.created + uint64_t(tb.r + 1) * uint64_t(tb.nw));
+    if (renewed > tb.expiry) tb.expiry = renewed;
+  }
+
+  for (const Candidate& cand : job.peaks.released) allocate(c, cand, job);
+  if (keep_job_stats) job.t = std::move(t);
+  jobs.push_back(std::move(job));
+}
+
+void Model::allocate(int c, const Candidate& cand, JobRecord& job) {
+  Carrier& k = carrier_[c];
+  if (any_end_ && beat_index_ <= last_end_beat_ + race_margin_) job.race |= kRaceContext;
+  for (int i = 0; i < kNumCtx; ++i) {
+    if (ctx_[i].live) continue;
+    Context x;
+    x.live = true;
+    x.carrier = c;
+    x.sig = cand.sig;
+    x.h = cand.h;
+    x.slot = cand.slot;
+    x.start_chip = cand.start_chip;
+    x.created_chip = k.ingress.chips();
+    x.pos = cand.pos;
+    x.nw = k.cfg.nw();
+    x.m = k.cfg.m();
+    x.r = k.cfg.r;
+    x.nmd = k.cfg.nmd;
+    ctx_[i] = x;
+    return;
+  }
+  ++k.counters.dropped_cands;
+  job.race |= kRaceContext;
+}
+
+void Model::run_due_words(int c) {
+  const uint64_t now = carrier_[c].ingress.chips();
+  for (;;) {
+    // Take the earliest word end that is due, lower context first
+    int best = -1;
+    uint64_t best_due = 0;
+    for (int i = 0; i < kNumCtx; ++i) {
+      const Context& x = ctx_[i];
+      if (!x.live || x.carrier != c || x.words_done >= x.r) continue;
+      const uint64_t due = word_due(x);
+      if (due > now) continue;
+      if (best < 0 || due < best_due) {
+        best = i;
+        best_due = due;
+      }
+    }
+    if (best < 0) return;
+    run_word(best);
+  }
+}
+
+void Model::run_word(int i) {
+  Context& x = ctx_[i];
+  const int c = x.carrier;
+  Carrier& k = carrier_[c];
+  const NoiseParams params = noise_params(c);
+  const uint64_t now = k.ingress.chips();
+  const uint32_t margin = margin_chips(c);
+  const int w = x.words_done + 1;
+  const uint64_t base = x.start_chip + uint64_t(w) * uint64_t(x.nw);
+
+  WordRecord rec;
+  rec.ctx = i;
+  rec.carrier = c;
+  rec.word = w;
+  rec.end_chip = now;
+  rec.stats = word_stats(k.v, size_t(2 * base), x.h, x.sig, x.nw, x.m, codes_);
+  rec.th_cpre = k.noise.th_cpre(params);
+  rec.th_cuw = k.noise.th_cuw(params);
+
+  // Decide with the thresholds before the latest update when it is close
+  if (k.noise_updated && now <= k.last_noise_chip + margin) {
+    Context alt = x;
+    const WordDecision other = apply_word_rules(alt, w, rec.stats, k.prev_noise.th_cpre(params),
+                                                k.prev_noise.th_cuw(params));
+    rec.race |= kRaceThreshold;
+    Context probe = x;
+    const WordDecision mine = apply_word_rules(probe, w, rec.stats, rec.th_cpre, rec.th_cuw);
+    if (mine.ended == other.ended && mine.ending == other.ending &&
+        mine.passed == other.passed) {
+      rec.race &= ~uint32_t(kRaceThreshold);
+    }
+  }
+  if (!k.jobs.empty() && job_due(c, k.jobs.front()) <= now + margin) rec.race |= kRaceThreshold;
+  if (uint64_t(x.created_chip) + uint64_t(x.r + 1) * uint64_t(x.nw) <= now + margin) {
+    rec.race |= kRaceTimeout;
+  }
+
+  rec.decision = apply_word_rules(x, w, rec.stats, rec.th_cpre, rec.th_cuw);
+  words.push_back(rec);
+  if (rec.decision.ended) {
+    end_context(i, rec.decision.ending, rec.decision.reason, rec.race);
+    return;
+  }
+
+  // Resolve convergence with the other live contexts of the carrier
+  for (int j = 0; j < kNumCtx; ++j) {
+    if (j == i || !ctx_[j].live || ctx_[j].carrier != c) continue;
+    const int weaker = converge(ctx_[i], i, ctx_[j], j, glb_.sidelobe);
+    if (weaker < 0) continue;
+    end_context(weaker, Ending::kReject, Reason::kDuplicate, rec.race);
+    if (weaker == i) return;
+  }
+}
+
+void Model::run_timeouts(int c) {
+  const uint64_t now = carrier_[c].ingress.chips();
+  for (int i = 0; i < kNumCtx; ++i) {
+    const Context& x = ctx_[i];
+    if (!x.live || x.carrier != c) continue;
+    if (now >= x.created_chip + uint64_t(x.r + 1) * uint64_t(x.nw)) {
+      end_context(i, Ending::kReject, Reason::kTimeout, kRaceTimeout);
+    }
+  }
+}
+
+void Model::end_context(int i, Ending e, Reason reason, uint32_t race) {
+  Context& x = ctx_[i];
+  const int c = x.carrier;
+  Carrier& k = carrier_[c];
+  const uint64_t now = k.ingress.chips();
+  const uint32_t margin = margin_chips(c);
+  x.live = false;
+
+  EndingRecord rec;
+  rec.ctx = i;
+  rec.beat = beat_index_;
+  rec.carrier = c;
+  rec.sig = x.sig;
+  rec.pos = x.pos;
+  rec.chip = now;
+  rec.ending = e;
+  rec.reason = reason;
+  rec.context = x;
+  rec.race = race;
+  endings.push_back(rec);
+  any_end_ = true;
+  last_end_beat_ = beat_index_;
+
+  if (e == Ending::kReject) {
+    ++k.counters.rejects;
+    return;
+  }
+  if (e == Ending::kPti) {
+    ++k.counters.detects;
+  } else {
+    ++k.counters.mdps;
+  }
+
+  // Leave a tombstone, replacing the oldest when all are taken
+  int slot = -1;
+  for (int t = 0; t < kNumTombs; ++t) {
+    if (!tomb_live(tomb_[t])) {
+      slot = t;
+      break;
+    }
+  }
+  if (slot < 0) {
+    slot = 0;
+    for (int t = 1; t < kNumTombs; ++t) {
+      if (tomb_[t].order < tomb_[slot].order) slot = t;
+    }
+  }
+  Tomb& tb = tomb_[slot];
+  tb.valid = true;
+  tb.carrier = c;
+  tb.sig = x.sig;
+  tb.pos = x.pos;
+  tb.expiry = now + 2 * uint64_t(x.nw);
+  tb.created = x.created_chip;
+  tb.order = tomb_order_++;
+  tb.nw = x.nw;
+  tb.r = x.r;
+
+  // Assemble the report
+  ReportRecord rep;
+  rep.fields = ending_report(x, e, k.noise.noise(), seq_++);
+  rep.words = pack_report(rep.fields);
+  rep.ctx = i;
+  rep.chip = now;
+  rep.beat = beat_index_;
+  rep.race = race & (kRaceThreshold | kRaceTimeout);
+  if (k.noise_updated && now <= k.last_noise_chip + margin) rep.race |= kRaceNoise;
+  if (!k.jobs.empty() && job_due(c, k.jobs.front()) <= now + margin) rep.race |= kRaceNoise;
+  if (!reports.empty() && reports.back().beat + race_margin_ >= beat_index_) {
+    rep.race |= kRaceOrder;
+    reports.back().race |= kRaceOrder;
+  }
+  reports.push_back(rep);
+}
+
+}  // namespace nd

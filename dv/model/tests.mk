@@ -1,0 +1,33 @@
+# Reference model tests and Monte Carlo study
+
+MODEL_DIR := dv/model
+MODEL_BUILD := build/model
+MODEL_CXX ?= g++
+MODEL_CXXFLAGS := -std=c++17 -O2 -Wall -Wextra
+MODEL_LIB_SRCS := $(MODEL_DIR)/nd_model.cpp $(MODEL_DIR)/nd_model_top.cpp $(MODEL_DIR)/nd_channel.cpp
+MODEL_HDRS := $(MODEL_DIR)/nd_model.h $(MODEL_DIR)/nd_channel.h
+MODEL_TEST_NAMES := gold walsh arith cordic preamble noise peaks controller admission \
+    block_pti block_tick block_mdp block_collision block_reconfig block_missed \
+    block_two_carriers block_noise_only
+
+TESTS += $(addprefix model_,$(MODEL_TEST_NAMES)) model_mc_quick
+
+$(MODEL_BUILD)/nd_model_test: $(MODEL_LIB_SRCS) $(MODEL_HDRS) $(MODEL_DIR)/nd_model_test.cpp
+	@mkdir -p $(MODEL_BUILD)
+	$(MODEL_CXX) $(MODEL_CXXFLAGS) -o $@ $(MODEL_LIB_SRCS) $(MODEL_DIR)/nd_model_test.cpp
+
+$(MODEL_BUILD)/nd_mc: $(MODEL_LIB_SRCS) $(MODEL_HDRS) $(MODEL_DIR)/nd_mc.cpp
+	@mkdir -p $(MODEL_BUILD)
+	$(MODEL_CXX) $(MODEL_CXXFLAGS) -pthread -o $@ $(MODEL_LIB_SRCS) $(MODEL_DIR)/nd_mc.cpp
+
+$(addprefix run-model_,$(MODEL_TEST_NAMES)): run-model_%: $(MODEL_BUILD)/nd_model_test
+	$(MODEL_BUILD)/nd_model_test $*
+
+run-model_mc_quick: $(MODEL_BUILD)/nd_mc
+	$(MODEL_BUILD)/nd_mc --quick
+
+# Full Monte Carlo study, outside CI
+.PHONY: mc
+mc: $(MODEL_BUILD)/nd_mc
+	$(MODEL_BUILD)/nd_mc --trials 20000
+	$(MODEL_BUILD)/nd_mc --trials 20000 --offsets

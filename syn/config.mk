@@ -1,0 +1,29 @@
+# OpenROAD flow configuration, shared by the whole block and by each unit
+export PLATFORM = asap7
+export DESIGN_NAME ?= nd_rach_top
+export DESIGN_NICKNAME ?= $(DESIGN_NAME)
+
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS = -noabc
+export VERILOG_FILES = $(shell cat $(ND_FILES))
+export VERILOG_DEFINES = -D SYNTHESIS -D ND_ASAP7_MACROS
+export SDC_FILE = $(ND_ROOT)/syn/constraints.sdc
+
+# Memory macros
+export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeram7_256x256.lef \
+                         $(PLATFORM_DIR)/lef/fakeram7_64x256.lef
+export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeram7_256x256.lib \
+                         $(PLATFORM_DIR)/lib/NLDM/fakeram7_64x256.lib
+export GDS_ALLOW_EMPTY = fake.*
+export MACRO_PLACE_HALO = 2 2
+export ADDER_MAP_FILE :=
+
+# Slow and fast corners
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+export CORE_UTILIZATION ?= 40
+export PLACE_DENSITY ?= 0.55
+export SKIP_LAST_GASP ?= 1
