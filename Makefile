@@ -35,7 +35,9 @@ lint-slang:
 
 lint-format:
 	@echo "lint: verible format check on $(words $(SV_SOURCES)) files"
-	$(VERIBLE_FORMAT) --verify $(VERIBLE_FLAGS) $(SV_SOURCES)
+	@bad=0; for f in $(SV_SOURCES); do \
+	  $(VERIBLE_FORMAT) --verify $(VERIBLE_FLAGS) $$f >/dev/null 2>&1 || { echo "lint: $$f needs formatting"; bad=1; }; \
+	done; exit $$bad
 
 format:
 	$(VERIBLE_FORMAT) --inplace $(VERIBLE_FLAGS) $(SV_SOURCES)

@@ -10,7 +10,7 @@ import sys
 
 ROOT = pathlib.Path(__file__).resolve().parent.parent
 TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
-FIELDS = ["id", "unit", "file", "line", "class", "operator", "old", "new", "test"]
+FIELDS = ["id", "unit", "file", "line", "class", "operator", "old", "new", "test", "waiver"]
 
 # Unit folders and the test that must catch a fault in each
 UNITS = {
@@ -139,6 +139,7 @@ def main():
             "old": text.strip(),
             "new": new.strip(),
             "test": tests[unit],
+            "waiver": "",
         })
         print(f"draw: m{next_id:02d} {rel}:{number} {operator}")
         next_id += 1

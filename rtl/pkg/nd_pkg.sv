@@ -146,35 +146,35 @@ package nd_pkg;
 
   // Global configuration
   typedef struct packed {
-    logic                     enable;
-    logic                     dma_enable;
-    logic [LFSR_W-1:0]        gold_code;
-    logic [CAPACITY_W-1:0]    capacity;
-    logic [XI_W-1:0]          exclusion;
-    logic [FRAC_W-1:0]        sidelobe;
-    logic [2:0]               noise_shift;
-    logic [STAT_W-1:0]        noise_floor;
-    logic [AXI_ADDR_W-1:0]    ring_base;
-    logic [15:0]              ring_size;
-    logic [15:0]              ring_rd;
-    logic [15:0]              coal_count;
-    logic [31:0]              coal_timer;
+    logic                  enable;
+    logic                  dma_enable;
+    logic [LFSR_W-1:0]     gold_code;
+    logic [CAPACITY_W-1:0] capacity;
+    logic [XI_W-1:0]       exclusion;
+    logic [FRAC_W-1:0]     sidelobe;
+    logic [2:0]            noise_shift;
+    logic [STAT_W-1:0]     noise_floor;
+    logic [AXI_ADDR_W-1:0] ring_base;
+    logic [15:0]           ring_size;
+    logic [15:0]           ring_rd;
+    logic [15:0]           coal_count;
+    logic [31:0]           coal_timer;
   } global_cfg_t;
 
   // Ring word write from the ingress
   typedef struct packed {
-    logic                     valid;
-    logic [CARRIER_W-1:0]     carrier;
-    logic [REGION_W-1:0]      word;
-    logic [RING_WORD_W-1:0]   data;
+    logic                   valid;
+    logic [CARRIER_W-1:0]   carrier;
+    logic [REGION_W-1:0]    word;
+    logic [RING_WORD_W-1:0] data;
   } smem_wr_t;
 
   // Ring word read request
   typedef struct packed {
-    logic                     valid;
-    logic [CARRIER_W-1:0]     carrier;
-    logic [REGION_W-1:0]      word;
-    logic [7:0]               tag;
+    logic                 valid;
+    logic [CARRIER_W-1:0] carrier;
+    logic [REGION_W-1:0]  word;
+    logic [7:0]           tag;
   } smem_req_t;
 
   typedef enum logic {
@@ -184,31 +184,31 @@ package nd_pkg;
 
   // Registered broadcast read bus
   typedef struct packed {
-    logic                     valid;
-    smem_src_e                src;
-    logic [7:0]               tag;
-    logic [RING_WORD_W-1:0]   data;
+    logic                   valid;
+    smem_src_e              src;
+    logic [7:0]             tag;
+    logic [RING_WORD_W-1:0] data;
   } smem_rd_t;
 
   // Write position of one carrier
   typedef struct packed {
-    logic                     active;
-    logic [CHIP_POS_W-1:0]    chip;
-    logic [RING_CHIP_W-1:0]   ring;
+    logic                   active;
+    logic [CHIP_POS_W-1:0]  chip;
+    logic [RING_CHIP_W-1:0] ring;
   } wr_pos_t;
 
   // Slot start seen by the ingress
   typedef struct packed {
-    logic                     valid;
-    logic [CARRIER_W-1:0]     carrier;
-    logic [SLOT_NUM_W-1:0]    slot_num;
-    logic [CHIP_POS_W-1:0]    start_chip;
+    logic                  valid;
+    logic [CARRIER_W-1:0]  carrier;
+    logic [SLOT_NUM_W-1:0] slot_num;
+    logic [CHIP_POS_W-1:0] start_chip;
   } slot_evt_t;
 
   // Oldest chip still needed by a reader
   typedef struct packed {
-    logic                     valid;
-    logic [CHIP_POS_W-1:0]    chip;
+    logic                  valid;
+    logic [CHIP_POS_W-1:0] chip;
   } pin_t;
 
   // Segment-start code state
@@ -220,49 +220,49 @@ package nd_pkg;
 
   // Job descriptor seen by the noise estimator and the peak manager
   typedef struct packed {
-    logic                     valid;
-    logic                     slot;
-    logic [CARRIER_W-1:0]     carrier;
-    logic [SLOT_NUM_W-1:0]    slot_num;
-    logic [CHIP_POS_W-1:0]    start_chip;
-    nw_e                      nw;
+    logic                  valid;
+    logic                  slot;
+    logic [CARRIER_W-1:0]  carrier;
+    logic [SLOT_NUM_W-1:0] slot_num;
+    logic [CHIP_POS_W-1:0] start_chip;
+    nw_e                   nw;
   } job_evt_t;
 
   // Search statistics, four signatures a cycle in order of h
   typedef struct packed {
-    logic                     valid;
-    logic                     slot;
-    logic [HYP_W-1:0]         h;
-    logic [1:0]               group;
-    logic [3:0][STAT_W-1:0]   t;
+    logic                   valid;
+    logic                   slot;
+    logic [HYP_W-1:0]       h;
+    logic [1:0]             group;
+    logic [3:0][STAT_W-1:0] t;
   } stat_t;
 
   // Carrier thresholds from the noise estimator
   typedef struct packed {
-    logic                     valid;
-    logic [STAT_W-1:0]        noise;
-    logic [STAT_W-1:0]        cpre;
-    logic [STAT_W-1:0]        cuw;
+    logic              valid;
+    logic [STAT_W-1:0] noise;
+    logic [STAT_W-1:0] cpre;
+    logic [STAT_W-1:0] cuw;
   } thr_t;
 
   // Candidate from the peak manager
   typedef struct packed {
-    logic                     valid;
-    logic [CARRIER_W-1:0]     carrier;
-    logic [SIG_W-1:0]         sig;
-    logic [HYP_W-1:0]         h;
-    logic [STAT_W-1:0]        t;
-    logic [SLOT_NUM_W-1:0]    slot_num;
-    logic [CHIP_POS_W-1:0]    start_chip;
-    logic [HALF_POS_W-1:0]    pos;
+    logic                  valid;
+    logic [CARRIER_W-1:0]  carrier;
+    logic [SIG_W-1:0]      sig;
+    logic [HYP_W-1:0]      h;
+    logic [STAT_W-1:0]     t;
+    logic [SLOT_NUM_W-1:0] slot_num;
+    logic [CHIP_POS_W-1:0] start_chip;
+    logic [HALF_POS_W-1:0] pos;
   } cand_t;
 
   // Ownership entry, live context or tombstone
   typedef struct packed {
-    logic                     valid;
-    logic [CARRIER_W-1:0]     carrier;
-    logic [SIG_W-1:0]         sig;
-    logic [HALF_POS_W-1:0]    pos;
+    logic                  valid;
+    logic [CARRIER_W-1:0]  carrier;
+    logic [SIG_W-1:0]      sig;
+    logic [HALF_POS_W-1:0] pos;
   } own_t;
 
   // Context ending handed to the estimator
@@ -289,20 +289,20 @@ package nd_pkg;
 
   // Counter increment for one carrier
   typedef struct packed {
-    logic                     valid;
-    logic [CARRIER_W-1:0]     carrier;
-    logic [7:0]               amount;
+    logic                 valid;
+    logic [CARRIER_W-1:0] carrier;
+    logic [7:0]           amount;
   } evt_t;
 
   // DMA state seen by the registers
   typedef struct packed {
-    logic [15:0]              wr_index;
-    logic                     halted;
-    logic                     error;
-    logic                     irq_count;
-    logic                     irq_timer;
-    logic                     drop;
-    logic [31:0]              reports;
+    logic [15:0] wr_index;
+    logic        halted;
+    logic        error;
+    logic        irq_count;
+    logic        irq_timer;
+    logic        drop;
+    logic [31:0] reports;
   } dma_status_t;
 
   // Word length in chips

@@ -1,0 +1,4 @@
+rtl/front/nd_ingress.sv
+rtl/front/nd_sample_mem.sv
+rtl/front/nd_code_block.sv
+rtl/front/nd_codegen.sv

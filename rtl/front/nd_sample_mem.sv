@@ -1,0 +1,129 @@
+// Sample ring memory
+
+module nd_sample_mem
+  import nd_pkg::*;
+(
+    input  logic      i_clk,
+    input  logic      i_rst_n,
+    input  smem_wr_t  i_wr,
+    input  smem_req_t i_vreq,
+    input  smem_req_t i_sreq,
+    output logic      o_vgnt,
+    output logic      o_sgnt,
+    output smem_rd_t  o_rd
+);
+
+  localparam int unsigned GLOBAL_W = SMEM_BANK_W + SMEM_ROW_W;
+
+  logic      [   GLOBAL_W-1:0] wr_global;
+  logic      [   GLOBAL_W-1:0] vreq_global;
+  logic      [   GLOBAL_W-1:0] sreq_global;
+  logic      [   GLOBAL_W-1:0] access_global;
+  logic                        access_valid;
+  logic      [SMEM_BANK_W-1:0] access_bank;
+  logic      [ SMEM_ROW_W-1:0] access_row;
+  logic                        bank_en       [SMEM_BANKS];
+  logic      [RING_WORD_W-1:0] bank_rdata    [SMEM_BANKS];
+
+  // Read pipeline
+  logic                        read_valid_r;
+  smem_src_e                   read_src_r;
+  logic      [            7:0] read_tag_r;
+  logic      [SMEM_BANK_W-1:0] read_bank_r;
+  smem_rd_t                    rd_r;
+
+  // Map a carrier's ring word to its global word, c * 518 + word
+  function automatic logic [GLOBAL_W-1:0] global_word(logic [CARRIER_W-1:0] carrier,
+                                                      logic [REGION_W-1:0] word);
+    logic [GLOBAL_W-1:0] base;
+    base = (GLOBAL_W'(carrier) << 9) + (GLOBAL_W'(carrier) << 2) + (GLOBAL_W'(carrier) << 1);
+    return base + GLOBAL_W'(word);
+  endfunction
+
+  // Grant write, then verify, then search
+  assign o_vgnt = i_vreq.valid && !i_wr.valid;
+  assign o_sgnt = i_sreq.valid && !i_wr.valid && !i_vreq.valid;
+
+  // Form all three addresses beside the arbiter
+  assign wr_global = global_word(i_wr.carrier, i_wr.word);
+  assign vreq_global = global_word(i_vreq.carrier, i_vreq.word);
+  assign sreq_global = global_word(i_sreq.carrier, i_sreq.word);
+
+  always_comb begin
+    access_valid = i_wr.valid || i_vreq.valid || i_sreq.valid;
+    if (i_wr.valid) begin
+      access_global = wr_global;
+    end else if (i_vreq.valid) begin
+      access_global = vreq_global;
+    end else begin
+      access_global = sreq_global;
+    end
+    access_bank = access_global[GLOBAL_W-1:SMEM_ROW_W];
+    access_row  = access_global[SMEM_ROW_W-1:0];
+  end
+
+  // Drive the banks
+  for (genvar bank = 0; bank < SMEM_BANKS; bank++) begin : g_bank
+    assign bank_en[bank] = access_valid && (access_bank == SMEM_BANK_W'(bank));
+
+    nd_ram_sp #(
+        .DEPTH(SMEM_ROWS),
+        .WIDTH(RING_WORD_W)
+    ) u_bank (
+        .i_clk  (i_clk),
+        .i_en   (bank_en[bank]),
+        .i_we   (i_wr.valid),
+        .i_addr (access_row),
+        .i_wdata(i_wr.data),
+        .o_rdata(bank_rdata[bank])
+    );
+  end
+
+  // Track the read for two cycles
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      read_valid_r <= 1'b0;
+      rd_r.valid   <= 1'b0;
+    end else begin
+      read_valid_r <= o_vgnt || o_sgnt;
+      rd_r.valid   <= read_valid_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    read_src_r <= o_vgnt ? SRC_VERIFY : SRC_SEARCH;
+    read_tag_r <= o_vgnt ? i_vreq.tag : i_sreq.tag;
+    read_bank_r <= access_bank;
+    rd_r.src <= read_src_r;
+    rd_r.tag <= read_tag_r;
+    rd_r.data <= bank_rdata[read_bank_r];
+  end
+
+  assign o_rd = rd_r;
+
+`ifndef SYNTHESIS
+  // Check grants
+  a_one_grant :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_vgnt && o_sgnt));
+  a_vgnt_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_vgnt |-> i_vreq.valid && !i_wr.valid);
+  a_sgnt_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_sgnt |-> i_sreq.valid && !i_wr.valid && !i_vreq.valid);
+
+  // Check addresses stay inside the region
+  a_wr_word :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_wr.valid |-> i_wr.word < REGION_W'(REGION_WORDS));
+  a_vreq_word :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_vreq.valid |-> i_vreq.word < REGION_W'(REGION_WORDS));
+  a_sreq_word :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_sreq.valid |-> i_sreq.word < REGION_W'(REGION_WORDS));
+
+  // Check read data two cycles after a grant
+  a_read_latency :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_vgnt || o_sgnt) |-> ##2 o_rd.valid);
+`endif
+
+endmodule
