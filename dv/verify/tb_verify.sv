@@ -1,0 +1,676 @@
+// Verification engine testbench
+
+module tb_verify;
+
+  import nd_pkg::*;
+  import nd_verify_pkg::*;
+
+  import "DPI-C" function void tbv_setup(
+    input int test,
+    input int seed
+  );
+  import "DPI-C" function void tbv_table(
+    input  int entry,
+    output int gold_a,
+    output int gold_b,
+    output int cover_state
+  );
+  import "DPI-C" function int tbv_num_carriers();
+  import "DPI-C" function void tbv_carrier(
+    input int c,
+    output int nw_code,
+    output int period,
+    output int start,
+    output int rate,
+    output longint length
+  );
+  import "DPI-C" function int tbv_chip(
+    input int c,
+    input longint a
+  );
+  import "DPI-C" function int tbv_num_ctx();
+  import "DPI-C" function void tbv_ctx(
+    input int i,
+    output int ctx,
+    output int carrier,
+    output int sig,
+    output int h,
+    output longint base,
+    output int nw_code,
+    output int m_code,
+    output int r,
+    output longint init_chip,
+    output int kill_mode,
+    output int group
+  );
+  import "DPI-C" function int tbv_check(
+    input int i,
+    input int word,
+    input int t_e,
+    input int t_o,
+    input int t_l,
+    input int u_e,
+    input int u_o,
+    input int u_l,
+    input int s_re,
+    input int s_im,
+    input int su_re,
+    input int su_im
+  );
+  import "DPI-C" function int tbv_mismatches();
+
+  localparam int MAX_CHIPS = 20000;
+  localparam int RUN_THRESHOLD = 24;
+  localparam int MAX_CASES = 128;
+  localparam longint RESET_AT = 30000;
+
+  // Clock and reset
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  always #1 clk = ~clk;
+
+  // Engine ports
+  carrier_cfg_t cfg[NUM_CARRIERS];
+  global_cfg_t glb;
+  logic restart[NUM_CARRIERS];
+  wr_pos_t wr_pos[NUM_CARRIERS];
+  code_state_t table_state[SEG_TABLE_DEPTH];
+  logic table_ready;
+  logic init_valid;
+  ctx_init_t init;
+  logic kill_valid;
+  logic [CTX_W-1:0] kill_ctx;
+  word_stat_t word;
+  logic word_valid;
+  logic word_ready;
+  logic retired_valid;
+  logic [CTX_W-1:0] retired;
+  smem_req_t vreq;
+  logic vgnt;
+  smem_rd_t rd;
+  pin_t pin[NUM_CARRIERS];
+  evt_t drop_evt;
+
+  nd_verify dut (
+      .i_clk           (clk),
+      .i_rst_n         (rst_n),
+      .i_cfg           (cfg),
+      .i_glb           (glb),
+      .i_restart       (restart),
+      .i_wr_pos        (wr_pos),
+      .i_table         (table_state),
+      .i_table_ready   (table_ready),
+      .i_ctx_init_valid(init_valid),
+      .i_ctx_init      (init),
+      .i_ctx_kill_valid(kill_valid),
+      .i_ctx_kill      (kill_ctx),
+      .o_word          (word),
+      .o_word_valid    (word_valid),
+      .i_word_ready    (word_ready),
+      .o_retired_valid (retired_valid),
+      .o_retired       (retired),
+      .o_vreq          (vreq),
+      .i_vgnt          (vgnt),
+      .i_rd            (rd),
+      .o_verify_pin    (pin),
+      .o_evt_drop_hyp  (drop_evt)
+  );
+
+  // Scenario
+  int test_id;
+  int seed;
+  int num_carriers;
+  int num_ctx;
+  int car_nw[NUM_CARRIERS];
+  int car_period[NUM_CARRIERS];
+  int car_start[NUM_CARRIERS];
+  int car_rate[NUM_CARRIERS];
+  longint car_length[NUM_CARRIERS];
+  int ctx_id[MAX_CASES];
+  int ctx_carrier[MAX_CASES];
+  int ctx_sig[MAX_CASES];
+  int ctx_h[MAX_CASES];
+  longint ctx_base[MAX_CASES];
+  int ctx_nw[MAX_CASES];
+  int ctx_m[MAX_CASES];
+  int ctx_r[MAX_CASES];
+  longint ctx_init_chip[MAX_CASES];
+  int ctx_kill_mode[MAX_CASES];
+  int ctx_group[MAX_CASES];
+  int index_of[NUM_CTX];
+  bit held[NUM_CTX];
+
+  // Context progress
+  bit started[MAX_CASES];
+  bit kill_sent[MAX_CASES];
+  bit kill_queued[MAX_CASES];
+  bit retired_seen[MAX_CASES];
+  bit caught_up[MAX_CASES];
+  int words_seen[MAX_CASES];
+  int retire_count[MAX_CASES];
+  longint start_cycle[MAX_CASES];
+  longint kill_at[MAX_CASES];
+  int lane_hold[NUM_VLANES];
+
+  // Ring model
+  logic [RING_WORD_W-1:0] mem[NUM_CARRIERS][REGION_WORDS];
+  logic [RING_WORD_W-1:0] open_word[NUM_CARRIERS];
+  longint chips_done[NUM_CARRIERS];
+  longint chip_time[NUM_CARRIERS][MAX_CHIPS];
+  logic write_now;
+  int write_carrier;
+  logic [CARRIER_W-1:0] write_rr;
+  smem_rd_t rd_stage;
+  smem_rd_t rd_model;
+  smem_rd_t smem_rd;
+  smem_wr_t smem_wr;
+  smem_req_t sreq;
+  logic smem_vgnt;
+  logic sgnt;
+  bit use_smem;
+  logic deny;
+
+  // Results
+  longint cycle;
+  longint epoch;
+  int errors;
+  int words_total;
+  int drops;
+  int retires;
+  longint block_cycles_sum;
+  int block_count;
+  int block_max;
+  int lane_run[NUM_VLANES];
+  longint latency_max[2];
+  longint latency_sum[2];
+  int latency_count[2];
+  longint catch_up_max;
+  int unfinished;
+  int late_drops;
+
+  function automatic int ring_len(int nw_code);
+    return 2 * (1024 << nw_code) + 96;
+  endfunction
+
+  function automatic int early_offset(int h);
+    return (h >> 1) - ((h & 1) == 0 ? 1 : 0);
+  endfunction
+
+  function automatic longint word_start(int i, int w);
+    return ctx_base[i] + longint'(w - 1) * longint'(1024 << ctx_nw[i]);
+  endfunction
+
+  // Last chip a word needs, including the late hypothesis
+  function automatic longint word_last_chip(int i, int w);
+    return word_start(i, w) + longint'(1024 << ctx_nw[i]) + longint'(early_offset(ctx_h[i]));
+  endfunction
+
+  // Words the context must deliver
+  function automatic int words_expected(int i);
+    if (ctx_kill_mode[i] == 2) return 1;
+    if (ctx_kill_mode[i] == 1) return 1;
+    if (ctx_kill_mode[i] == 3) return 0;
+    return ctx_r[i];
+  endfunction
+
+  // Sample memory grant, ingress writes first
+  assign vgnt = use_smem ? smem_vgnt : vreq.valid && !write_now && !deny;
+  assign rd = use_smem ? smem_rd : rd_model;
+  assign smem_wr.valid = write_now;
+
+  // Sample memory of the design, with search reads beside the engine
+  nd_sample_mem u_smem (
+      .i_clk  (clk),
+      .i_rst_n(rst_n),
+      .i_wr   (smem_wr),
+      .i_vreq (vreq),
+      .i_sreq (sreq),
+      .o_vgnt (smem_vgnt),
+      .o_sgnt (sgnt),
+      .o_rd   (smem_rd)
+  );
+
+  always @(posedge clk) begin
+    sreq.valid <= ($urandom % 4) == 0;
+    sreq.carrier <= '0;
+    sreq.word <= REGION_W'($urandom % 64);
+    sreq.tag <= 8'($urandom);
+  end
+
+  initial begin
+    int gold_a;
+    int gold_b;
+    int cover_state;
+
+    if (!$value$plusargs("test=%d", test_id)) test_id = 0;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    use_smem = $test$plusargs("smem");
+    tbv_setup(test_id, seed);
+    num_carriers = tbv_num_carriers();
+    num_ctx = tbv_num_ctx();
+    for (int c = 0; c < NUM_CARRIERS; c++) begin
+      car_length[c] = 0;
+      car_nw[c] = 0;
+      car_period[c] = 1;
+      car_start[c] = 0;
+      car_rate[c] = 2;
+    end
+    for (int c = 0; c < num_carriers; c++) begin
+      tbv_carrier(c, car_nw[c], car_period[c], car_start[c], car_rate[c], car_length[c]);
+    end
+    for (int j = 0; j < SEG_TABLE_DEPTH; j++) begin
+      tbv_table(j, gold_a, gold_b, cover_state);
+      table_state[j].gold_a = LFSR_W'(gold_a);
+      table_state[j].gold_b = LFSR_W'(gold_b);
+      table_state[j].cover_state = LFSR_W'(cover_state);
+    end
+    for (int i = 0; i < NUM_CTX; i++) index_of[i] = -1;
+    for (int i = 0; i < num_ctx; i++) begin
+      tbv_ctx(i, ctx_id[i], ctx_carrier[i], ctx_sig[i], ctx_h[i], ctx_base[i], ctx_nw[i], ctx_m[i],
+              ctx_r[i], ctx_init_chip[i], ctx_kill_mode[i], ctx_group[i]);
+    end
+    for (int c = 0; c < NUM_CARRIERS; c++) begin
+      cfg[c] = '0;
+      cfg[c].enable = c < num_carriers;
+      cfg[c].rate = rate_e'(car_rate[c]);
+      cfg[c].nw = nw_e'(car_nw[c]);
+      restart[c] = 1'b0;
+    end
+    glb = '0;
+    $display("tb_verify: test %0d seed %0d running on the %s", test_id, seed,
+             use_smem ? "design's sample memory" : "ring model");
+  end
+
+  // Count progress every cycle, and reset once in mid-traffic in test 7
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle == 6) rst_n <= 1'b1;
+    if (cycle == 12) table_ready <= 1'b1;
+    if (test_id == 7 && cycle == RESET_AT) begin
+      rst_n <= 1'b0;
+      $display("tb_verify: cycle %0d, reset in mid-traffic", cycle);
+    end
+    if (test_id == 7 && cycle == RESET_AT + 3) begin
+      rst_n <= 1'b1;
+      epoch = cycle + 1;
+    end
+  end
+
+  initial begin
+    cycle = 0;
+    epoch = 0;
+    errors = 0;
+    words_total = 0;
+    drops = 0;
+    retires = 0;
+    block_cycles_sum = 0;
+    block_count = 0;
+    block_max = 0;
+    catch_up_max = 0;
+    unfinished = 0;
+    late_drops = 0;
+    table_ready = 1'b0;
+    for (int g = 0; g < 2; g++) begin
+      latency_max[g]   = 0;
+      latency_sum[g]   = 0;
+      latency_count[g] = 0;
+    end
+  end
+
+  // Ring writes, one chip a cycle at most
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      write_now <= 1'b0;
+      write_rr  <= '0;
+      for (int c = 0; c < NUM_CARRIERS; c++) begin
+        chips_done[c] = 0;
+        wr_pos[c] <= '0;
+        open_word[c] = '0;
+      end
+    end else begin
+      // Complete the chip presented this cycle
+      if (write_now) begin
+        automatic int c = write_carrier;
+        automatic longint a = chips_done[c];
+        mem[c][smem_wr.word] <= smem_wr.data;
+        chips_done[c] = a + 1;
+        if (a < MAX_CHIPS) chip_time[c][a] = cycle;
+        wr_pos[c].active <= 1'b1;
+        wr_pos[c].chip   <= CHIP_POS_W'(a + 1);
+        wr_pos[c].ring   <= RING_CHIP_W'((a + 1) % longint'(ring_len(car_nw[c])));
+      end
+
+      // Present the next due chip, two beats a chip at most one beat a cycle
+      write_now <= 1'b0;
+      if (!write_now)
+        for (int k = 0; k < NUM_CARRIERS; k++) begin
+          automatic int c = (int'(write_rr) + k) % NUM_CARRIERS;
+          automatic
+          longint
+          due = epoch + longint'(car_start[c]) + 16 + chips_done[c] * car_period[c];
+          if (c < num_carriers && chips_done[c] < car_length[c] && due <= cycle
+            && !(write_now && write_carrier == c)) begin
+            automatic longint a = chips_done[c];
+            automatic int ring_chip = int'(a % longint'(ring_len(car_nw[c])));
+            if (a % 16 == 0) open_word[c] = '0;
+            open_word[c][(ring_chip%16)*CHIP_BITS+:CHIP_BITS] = CHIP_BITS'(tbv_chip(c, a));
+            write_now <= 1'b1;
+            write_carrier <= c;
+            write_rr <= CARRIER_W'(c + 1);
+            smem_wr.carrier <= CARRIER_W'(c);
+            smem_wr.word <= REGION_W'(ring_chip / 16);
+            smem_wr.data <= open_word[c];
+            break;
+          end
+        end
+    end
+  end
+
+  // Sample memory reads, data two cycles after the grant
+  always @(posedge clk) begin
+    deny <= ($urandom % 10) == 0 || (test_id == 6 && started[0]
+        && cycle > start_cycle[0] + 20 && cycle < start_cycle[0] + 1400);
+    if (dut.lane_late_drop != '0) late_drops++;
+    if (!rst_n) begin
+      rd_stage <= '0;
+      rd_model <= '0;
+    end else begin
+      rd_stage.valid <= vgnt;
+      rd_stage.src <= SRC_VERIFY;
+      rd_stage.tag <= vreq.tag;
+      rd_stage.data <= mem[vreq.carrier][vreq.word];
+      rd_model <= rd_stage;
+    end
+  end
+
+  // Start contexts when their carrier reaches the start chip
+  always @(posedge clk) begin
+    init_valid <= 1'b0;
+    if (rst_n && table_ready) begin
+      for (int i = 0; i < num_ctx; i++) begin
+        if (!started[i] && !held[ctx_id[i]] && chips_done[ctx_carrier[i]] >= ctx_init_chip[i]) begin
+          started[i] = 1'b1;
+          held[ctx_id[i]] = 1'b1;
+          if (ctx_kill_mode[i] == 3) begin
+            kill_queued[i] = 1'b1;
+            kill_at[i] = cycle + 1 + longint'($urandom % 130000);
+          end
+          index_of[ctx_id[i]] = i;
+          start_cycle[i] = cycle;
+          init_valid <= 1'b1;
+          init.ctx <= CTX_W'(ctx_id[i]);
+          init.carrier <= CARRIER_W'(ctx_carrier[i]);
+          init.sig <= SIG_W'(ctx_sig[i]);
+          init.h <= HYP_W'(ctx_h[i]);
+          init.base_chip <= CHIP_POS_W'(ctx_base[i]);
+          init.nw <= nw_e'(ctx_nw[i]);
+          init.m <= seg_e'(ctx_m[i]);
+          init.r <= R_W'(ctx_r[i]);
+          break;
+        end
+      end
+    end
+  end
+
+  // Controller model: take words, check them, kill and watch retires
+  always @(posedge clk) begin
+    word_ready <= ($urandom % 8) != 0;
+    kill_valid <= 1'b0;
+    if (!rst_n) begin
+      for (int i = 0; i < NUM_CTX; i++) begin
+        held[i] = 1'b0;
+        index_of[i] = -1;
+      end
+      for (int i = 0; i < MAX_CASES; i++) begin
+        started[i] = 1'b0;
+        kill_sent[i] = 1'b0;
+        kill_queued[i] = 1'b0;
+        retired_seen[i] = 1'b0;
+        caught_up[i] = 1'b0;
+        words_seen[i] = 0;
+        retire_count[i] = 0;
+      end
+    end else begin
+      if (word_valid && word_ready) begin
+        automatic int i = index_of[word.ctx];
+        automatic int w = int'(word.word);
+        automatic int g;
+        automatic longint last;
+        if (i < 0 || !started[i]) begin
+          $display("ERROR: word of unknown context %0d", word.ctx);
+          errors++;
+        end else begin
+          g = ctx_group[i];
+          if (kill_sent[i]) begin
+            $display("ERROR: word %0d of context %0d after its kill", w, word.ctx);
+            errors++;
+          end
+          if (w != words_seen[i] + 1) begin
+            $display("ERROR: context %0d gave word %0d after word %0d", word.ctx, w, words_seen[i]);
+            errors++;
+          end
+          words_seen[i] = w;
+          words_total++;
+          errors += tbv_check(
+              i,
+              w,
+              word.t_early,
+              word.t_ontime,
+              word.t_late,
+              word.u_early,
+              word.u_ontime,
+              word.u_late,
+              word.s_re,
+              word.s_im,
+              word.su_re,
+              word.su_im
+          );
+          last = word_last_chip(i, w);
+          if (last < MAX_CHIPS) begin
+            latency_sum[g] += cycle - chip_time[ctx_carrier[i]][last];
+            latency_count[g]++;
+            if (cycle - chip_time[ctx_carrier[i]][last] > latency_max[g]) begin
+              latency_max[g] = cycle - chip_time[ctx_carrier[i]][last];
+            end
+          end
+          if (words_total % 16 == 0) begin
+            $display("tb_verify: cycle %0d, %0d words checked", cycle, words_total);
+          end
+          if ((ctx_kill_mode[i] == 0 && w == ctx_r[i]) || (ctx_kill_mode[i] == 2 && w == 1)) begin
+            kill_queued[i] = 1'b1;
+            kill_at[i] = cycle + longint'($urandom % 6);
+          end
+        end
+      end
+
+      // Kill in mid-block once the second word is running
+      for (int k = 0; k < NUM_VLANES; k++) begin
+        if (dut.lane_active[k]) begin
+          lane_hold[k] = lane_hold[k] + 1;
+        end else begin
+          lane_hold[k] = 0;
+        end
+        if (dut.lane_active[k] && lane_hold[k] == RUN_THRESHOLD) begin
+          automatic int i = index_of[dut.lane_ctx[k]];
+          if (i >= 0 && ctx_kill_mode[i] == 1 && words_seen[i] == 1 && !kill_queued[i]) begin
+            kill_queued[i] = 1'b1;
+            kill_at[i] = cycle;
+            $display("tb_verify: cycle %0d, killing context %0d in mid-block on lane %0d", cycle,
+                     ctx_id[i], k);
+          end
+        end
+      end
+
+      for (int i = 0; i < num_ctx; i++) begin
+        if (kill_queued[i] && !kill_sent[i] && kill_at[i] <= cycle) begin
+          kill_sent[i] = 1'b1;
+          kill_valid <= 1'b1;
+          kill_ctx   <= CTX_W'(ctx_id[i]);
+          break;
+        end
+      end
+
+      if (retired_valid) begin
+        automatic int i = index_of[retired];
+        retires++;
+        if (i < 0 || !kill_sent[i]) begin
+          $display("ERROR: retire of context %0d without a kill", retired);
+          errors++;
+        end else begin
+          retire_count[i]++;
+          retired_seen[i] = 1'b1;
+          held[ctx_id[i]] = 1'b0;
+          if (retire_count[i] > 1) begin
+            $display("ERROR: context %0d retired twice", retired);
+            errors++;
+          end
+        end
+      end
+
+      if (drop_evt.valid) drops += int'(drop_evt.amount);
+    end
+  end
+
+  // Measure lane cycles per block and catch-up time
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (int k = 0; k < NUM_VLANES; k++) lane_run[k] = 0;
+    end else begin
+      for (int k = 0; k < NUM_VLANES; k++) begin
+        if (dut.lane_active[k]) begin
+          lane_run[k]++;
+        end else if (lane_run[k] != 0) begin
+          block_cycles_sum += lane_run[k];
+          block_count++;
+          if (lane_run[k] > block_max) block_max = lane_run[k];
+          lane_run[k] = 0;
+        end
+      end
+      if (dut.u_dispatch.fire) begin
+        automatic int i = index_of[dut.u_dispatch.pick];
+        if (i >= 0 && !caught_up[i]) begin
+          automatic
+          longint
+          lag = chips_done[ctx_carrier[i]]
+              - (longint'(dut.u_dispatch.next_chip_r[dut.u_dispatch.pick]) + 16
+              + early_offset(
+              ctx_h[i]
+          ));
+          if (lag <= 32) begin
+            caught_up[i] = 1'b1;
+            if (ctx_group[i] == 1) begin
+              $display("tb_verify: context %0d caught up after %0d cycles (%0d chips)", ctx_id[i],
+                       cycle - start_cycle[i],
+                       (cycle - start_cycle[i]) / car_period[ctx_carrier[i]]);
+              if (cycle - start_cycle[i] > catch_up_max) catch_up_max = cycle - start_cycle[i];
+            end
+          end
+        end
+      end
+    end
+  end
+
+  // Check that a granted read never needs a chip before the carrier's pin
+  always @(posedge clk) begin
+    if (rst_n && vgnt) begin
+      automatic int c = int'(vreq.carrier);
+      automatic longint len = longint'(ring_len(car_nw[c]));
+      automatic longint newest = chips_done[c] - 1;
+      automatic longint start = newest - ((newest - longint'(vreq.word) * 16) % len + len) % len;
+      if (!pin[c].valid || longint'(pin[c].chip) > start + 15) begin
+        $display("ERROR: carrier %0d pin %0d valid %0d later than read word at chip %0d", c,
+                 pin[c].chip, pin[c].valid, start);
+        errors++;
+      end
+    end
+  end
+
+  // End the test
+  always @(posedge clk) begin
+    automatic bit done = rst_n && cycle > 100 && (test_id != 7 || cycle > RESET_AT + 10);
+    automatic longint limit = 0;
+    for (int c = 0; c < num_carriers; c++) begin
+      if (chips_done[c] < car_length[c]) done = 0;
+      if (epoch + longint'(car_start[c]) + car_length[c] * car_period[c] > limit) begin
+        limit = epoch + longint'(car_start[c]) + car_length[c] * car_period[c];
+      end
+    end
+    for (int i = 0; i < num_ctx; i++) begin
+      if (started[i] && kill_sent[i] && !retired_seen[i]) done = 0;
+    end
+    if (done) begin
+      repeat (4000) @(posedge clk);
+      finish_test();
+    end
+    if (cycle > limit + 200000) begin
+      $display("ERROR: watchdog expired at cycle %0d", cycle);
+      errors++;
+      finish_test();
+    end
+  end
+
+
+  task automatic finish_test();
+    for (int i = 0; i < num_ctx; i++) begin
+      automatic int want = words_expected(i);
+      automatic longint need = word_last_chip(i, want);
+      if (!started[i]) begin
+        $display("ERROR: context %0d never started", ctx_id[i]);
+        errors++;
+      end else if (need >= car_length[ctx_carrier[i]]) begin
+        unfinished++;
+      end else begin
+        if (ctx_kill_mode[i] == 3) begin
+          if (retire_count[i] != 1) begin
+            $display("ERROR: context %0d killed at random saw %0d retires", ctx_id[i],
+                     retire_count[i]);
+            errors++;
+          end
+        end else if (ctx_kill_mode[i] == 1) begin
+          if (words_seen[i] != 1 || retire_count[i] != 1) begin
+            $display("ERROR: killed context %0d saw %0d words and %0d retires", ctx_id[i],
+                     words_seen[i], retire_count[i]);
+            errors++;
+          end
+        end else if (words_seen[i] != want || retire_count[i] != 1) begin
+          $display("ERROR: context %0d saw %0d of %0d words and %0d retires", ctx_id[i],
+                   words_seen[i], want, retire_count[i]);
+          errors++;
+        end
+      end
+    end
+    if (test_id == 6) begin
+      if (drops < 12 || drops > 64 || late_drops == 0) begin
+        $display(
+            "ERROR: %0d dropped blocks (%0d found at the fetch), expected 12 to 64 and one or more at the fetch",
+            drops, late_drops);
+        errors++;
+      end
+    end else if (drops != 0) begin
+      $display("ERROR: %0d dropped blocks", drops);
+      errors++;
+    end
+    $display(
+        "tb_verify: %0d words, %0d retires, %0d dropped blocks (%0d at the fetch), %0d contexts cut by the end",
+        words_total, retires, drops, late_drops, unfinished);
+    $display("tb_verify: lane cycles per block: mean %0d.%02d, max %0d over %0d blocks",
+             block_cycles_sum / block_count, (block_cycles_sum * 100 / block_count) % 100,
+             block_max, block_count);
+    for (int g = 0; g < 2; g++) begin
+      if (latency_count[g] != 0) begin
+        $display(
+            "tb_verify: group %0d latency from last sample to word statistic: mean %0d, max %0d cycles",
+            g, latency_sum[g] / latency_count[g], latency_max[g]);
+      end
+    end
+    if (catch_up_max != 0) $display("tb_verify: longest catch-up %0d cycles", catch_up_max);
+    if (errors == 0 && tbv_mismatches() == 0) begin
+      $display("tb_verify: test %0d PASSED", test_id);
+      $finish;
+    end else begin
+      $display("tb_verify: test %0d FAILED with %0d errors", test_id, errors);
+      $fatal(1, "tb_verify failed");
+    end
+  endtask
+
+endmodule

@@ -1,0 +1,651 @@
+// Verification block dispatch
+
+module nd_vdispatch
+  import nd_pkg::*;
+  import nd_vlane_pkg::*;
+  import nd_verify_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // Carrier state
+    input carrier_cfg_t i_cfg        [NUM_CARRIERS],
+    input wr_pos_t      i_wr_pos     [NUM_CARRIERS],
+    input logic         i_table_ready,
+
+    // Context start and end
+    input  logic                    i_ctx_init_valid,
+    // The signature and segment length go to the run RAM, not to dispatch
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  ctx_init_t               i_ctx_init,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                    i_ctx_kill_valid,
+    input  logic      [  CTX_W-1:0] i_ctx_kill,
+    output logic                    o_retired_valid,
+    output logic      [  CTX_W-1:0] o_retired,
+    output logic      [NUM_CTX-1:0] o_killed,
+
+    // Lanes
+    output vcmd_t                  o_cmd           [NUM_VLANES],
+    input  logic  [NUM_VLANES-1:0] i_lane_done,
+    input  logic  [NUM_VLANES-1:0] i_lane_release,
+    input  logic  [NUM_VLANES-1:0] i_lane_late_drop,
+
+    // Block completion after the lanes
+    input logic             i_seg_done,
+    input logic             i_seg_release,
+    input logic [CTX_W-1:0] i_seg_ctx,
+    input logic             i_word_release,
+    input logic [CTX_W-1:0] i_word_ctx,
+
+    // Ring pins and dropped blocks
+    output pin_t o_verify_pin  [NUM_CARRIERS],
+    output evt_t o_evt_drop_hyp
+);
+
+  localparam int unsigned SCAN_W = CTX_W;
+  localparam int unsigned DIST_W = CHIP_POS_W + 1;
+  localparam int unsigned SCALED_W = DIST_W + 2;
+  localparam int unsigned LEAD_W = 6;
+  localparam int unsigned SIGNED_RING_W = RING_CHIP_W + 1;
+  localparam logic [PEND_W-1:0] PEND_MAX = '1;
+  localparam int unsigned AGE_STAGES = AGE_KEY_W / 2;
+
+  // Per-context state
+  logic [NUM_CTX-1:0] live_r;
+  logic [NUM_CTX-1:0] killed_r;
+  logic [NUM_CTX-1:0] busy_r;
+  logic [CARRIER_W-1:0] carrier_r[NUM_CTX];
+  logic [HYP_W-1:0] h_r[NUM_CTX];
+  nw_e nw_r[NUM_CTX];
+  logic [CHIP_POS_W-1:0] next_chip_r[NUM_CTX];
+  logic [BLOCKS_LEFT_W-1:0] left_r[NUM_CTX];
+  logic [PEND_W-1:0] pend_r[NUM_CTX];
+  logic [AGE_KEY_W-1:0] key_r[NUM_CTX];
+
+  // Per-lane state
+  logic [NUM_VLANES-1:0] lane_busy_r;
+  logic [CTX_W-1:0] lane_ctx_r[NUM_VLANES];
+  logic [NUM_VLANES-1:0] late_pend_r;
+  logic [CARRIER_W-1:0] late_carrier_r[NUM_VLANES];
+
+  // Selection
+  logic [NUM_CTX-1:0] eligible;
+  logic [NUM_CTX-1:0] caught_up;
+  logic [NUM_CTX-1:0] backlog;
+  logic [NUM_CTX-1:0] oldest;
+  logic [NUM_CTX-1:0] narrow_r[AGE_STAGES];
+  logic [NUM_CTX-1:0] narrow_nxt[AGE_STAGES];
+  logic [NUM_CTX-1:0] rr_mask;
+  logic [CTX_W-1:0] rr_r;
+  logic [CTX_W-1:0] pick;
+  logic pick_caught_up;
+  logic pick_any;
+  logic [VLANE_W-1:0] free_lane;
+  logic free_any;
+  logic fire;
+
+  // Release of finished blocks
+  logic [NUM_CTX-1:0] release_mask;
+  logic [CTX_W-1:0] retire_pick;
+  logic retire_any;
+
+  // Scan pipeline
+  logic [SCAN_W-1:0] scan_r;
+  logic s0_valid;
+  logic s0_pin_valid;
+  logic s1_pin_valid_r;
+  logic s2_pin_valid_r;
+  logic signed [HYP_W:0] s0_early;
+  logic s1_valid_r;
+  logic [CTX_W-1:0] s1_ctx_r;
+  logic [CARRIER_W-1:0] s1_carrier_r;
+  logic [CHIP_POS_W-1:0] s1_first_r;
+  logic [CHIP_POS_W-1:0] s1_wr_r;
+  rate_e s1_rate_r;
+  logic s2_valid_r;
+  logic [CTX_W-1:0] s2_ctx_r;
+  logic [CARRIER_W-1:0] s2_carrier_r;
+  logic signed [DIST_W-1:0] s2_dist_r;
+  logic [CHIP_POS_W-1:0] s2_pin_r;
+  rate_e s2_rate_r;
+  logic [PEND_W-1:0] s2_pend;
+  logic [SCALED_W-1:0] s2_scaled;
+  logic [AGE_KEY_W-1:0] s2_key;
+  logic s2_write;
+  logic round_end;
+
+  // Pins
+  logic [CHIP_POS_W-1:0] init_pin;
+
+  // Command pipeline
+  logic d1_valid_r;
+  logic [VLANE_W-1:0] d1_lane_r;
+  logic [CTX_W-1:0] d1_ctx_r;
+  logic [CARRIER_W-1:0] d1_carrier_r;
+  logic [CHIP_POS_W-1:0] d1_chip_r;
+  logic [HYP_W-1:0] d1_h_r;
+  nw_e d1_nw_r;
+  logic signed [HYP_W:0] d1_early;
+  logic d2_valid_r;
+  logic [VLANE_W-1:0] d2_lane_r;
+  logic [CTX_W-1:0] d2_ctx_r;
+  logic [CARRIER_W-1:0] d2_carrier_r;
+  logic d2_phase_r;
+  nw_e d2_nw_r;
+  logic [CHIP_POS_W-1:0] d2_first_r;
+  logic [CHIP_POS_W-1:0] d2_wr_chip_r;
+  logic [RING_CHIP_W-1:0] d2_wr_ring_r;
+  logic d3_valid_r;
+  logic [VLANE_W-1:0] d3_lane_r;
+  logic [CTX_W-1:0] d3_ctx_r;
+  logic [CARRIER_W-1:0] d3_carrier_r;
+  logic d3_phase_r;
+  nw_e d3_nw_r;
+  logic [RING_CHIP_W-1:0] d3_dist_r;
+  logic [CHIP_POS_W-1:0] d3_word_dist_r;
+  logic [CHIP_POS_W-1:0] d3_limit_r;
+  logic [RING_CHIP_W-1:0] d3_wr_ring_r;
+  logic d4_valid_r;
+  logic [VLANE_W-1:0] d4_lane_r;
+  logic [CTX_W-1:0] d4_ctx_r;
+  logic [CARRIER_W-1:0] d4_carrier_r;
+  logic d4_phase_r;
+  nw_e d4_nw_r;
+  logic d4_drop_r;
+  logic signed [SIGNED_RING_W-1:0] d4_ring_r;
+  logic [CHIP_POS_W-1:0] d4_limit_r;
+  logic [RING_CHIP_W-1:0] d4_ring;
+  vcmd_t cmd_r;
+  logic [VLANE_W-1:0] cmd_lane_r;
+  logic [VLANE_W-1:0] late_pick;
+  logic late_any;
+
+  // First chip of a block relative to its start, floor((h - 1) / 2)
+  function automatic logic signed [HYP_W:0] early_offset(logic [HYP_W-1:0] h);
+    return $signed({2'b00, h[HYP_W-1:1]}) - $signed({{HYP_W{1'b0}}, !h[0]});
+  endfunction
+
+  // Blocks in R words
+  function automatic logic [BLOCKS_LEFT_W-1:0] word_blocks(nw_e nw, logic [R_W-1:0] r);
+    case (nw)
+      NW_1024: return BLOCKS_LEFT_W'(r) << 6;
+      NW_2048: return BLOCKS_LEFT_W'(r) << 7;
+      default: return BLOCKS_LEFT_W'(r) << 8;
+    endcase
+  endfunction
+
+  // Choose a free lane
+  always_comb begin
+    free_lane = '0;
+    free_any  = 1'b0;
+    for (int k = NUM_VLANES - 1; k >= 0; k--) begin
+      if (!lane_busy_r[k]) begin
+        free_lane = VLANE_W'(k);
+        free_any  = 1'b1;
+      end
+    end
+  end
+
+  // Classify contexts with work
+  always_comb begin
+    for (int i = 0; i < NUM_CTX; i++) begin
+      eligible[i] = live_r[i] && !killed_r[i] && !busy_r[i] && pend_r[i] != '0
+          && left_r[i] != '0 && i_table_ready;
+      caught_up[i] = eligible[i] && pend_r[i] == PEND_W'(1);
+      backlog[i] = eligible[i] && pend_r[i] > PEND_W'(1);
+      rr_mask[i] = CTX_W'(i) >= rr_r;
+    end
+  end
+
+  // Narrow the backlog contexts to the oldest pending block, two key bits a stage
+  for (genvar stage = 0; stage < AGE_STAGES; stage++) begin : g_age
+    localparam int unsigned HIGH_BIT = AGE_KEY_W - 1 - 2 * stage;
+
+    logic [NUM_CTX-1:0] source;
+
+    if (stage == 0) begin : g_first
+      assign source = backlog;
+    end else begin : g_next
+      assign source = narrow_r[stage-1];
+    end
+
+    always_comb begin
+      logic [NUM_CTX-1:0] high;
+      logic [NUM_CTX-1:0] low;
+      narrow_nxt[stage] = source;
+      for (int i = 0; i < NUM_CTX; i++) begin
+        high[i] = narrow_nxt[stage][i] && key_r[i][HIGH_BIT];
+      end
+      if (high != '0) begin
+        narrow_nxt[stage] = high;
+      end
+      for (int i = 0; i < NUM_CTX; i++) begin
+        low[i] = narrow_nxt[stage][i] && key_r[i][HIGH_BIT-1];
+      end
+      if (low != '0) begin
+        narrow_nxt[stage] = low;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int stage = 0; stage < AGE_STAGES; stage++) begin
+        narrow_r[stage] <= '0;
+      end
+    end else begin
+      for (int stage = 0; stage < AGE_STAGES; stage++) begin
+        narrow_r[stage] <= narrow_nxt[stage];
+      end
+    end
+  end
+
+  // Take the survivors that are still eligible
+  assign oldest = narrow_r[AGE_STAGES-1] & backlog;
+
+  // Caught-up contexts first in round-robin order
+  always_comb begin
+    pick = '0;
+    pick_caught_up = caught_up != '0;
+    pick_any = (caught_up != '0) || (oldest != '0);
+    if ((caught_up & rr_mask) != '0) begin
+      for (int i = NUM_CTX - 1; i >= 0; i--) begin
+        if (caught_up[i] && rr_mask[i]) begin
+          pick = CTX_W'(i);
+        end
+      end
+    end else if (caught_up != '0) begin
+      for (int i = NUM_CTX - 1; i >= 0; i--) begin
+        if (caught_up[i]) begin
+          pick = CTX_W'(i);
+        end
+      end
+    end else begin
+      for (int i = NUM_CTX - 1; i >= 0; i--) begin
+        if (oldest[i]) begin
+          pick = CTX_W'(i);
+        end
+      end
+    end
+  end
+
+  assign fire = pick_any && free_any;
+
+  // Collect finished blocks
+  always_comb begin
+    release_mask = '0;
+    for (int k = 0; k < NUM_VLANES; k++) begin
+      if (i_lane_done[k] && i_lane_release[k]) begin
+        release_mask[lane_ctx_r[k]] = 1'b1;
+      end
+    end
+    if (i_seg_done && i_seg_release) begin
+      release_mask[i_seg_ctx] = 1'b1;
+    end
+    if (i_word_release) begin
+      release_mask[i_word_ctx] = 1'b1;
+    end
+  end
+
+  // Update context control state
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      live_r <= '0;
+      killed_r <= '0;
+      busy_r <= '0;
+      rr_r <= '0;
+      o_retired_valid <= 1'b0;
+      o_retired <= '0;
+      for (int i = 0; i < NUM_CTX; i++) begin
+        pend_r[i] <= '0;
+        left_r[i] <= '0;
+      end
+    end else begin
+      busy_r <= busy_r & ~release_mask;
+
+      // Scan result
+      if (s2_write) begin
+        pend_r[s2_ctx_r] <= s2_pend;
+      end
+
+      // Dispatch
+      if (fire) begin
+        busy_r[pick] <= 1'b1;
+        pend_r[pick] <= pend_r[pick] - 1'b1;
+        left_r[pick] <= left_r[pick] - 1'b1;
+        if (pick_caught_up) begin
+          rr_r <= pick + 1'b1;
+        end
+      end
+
+      // Retire one killed context that no lane holds
+      o_retired_valid <= retire_any;
+      if (retire_any) begin
+        o_retired <= retire_pick;
+        live_r[retire_pick] <= 1'b0;
+        killed_r[retire_pick] <= 1'b0;
+      end
+
+      // Kill
+      if (i_ctx_kill_valid) begin
+        killed_r[i_ctx_kill] <= 1'b1;
+      end
+
+      // Start
+      if (i_ctx_init_valid) begin
+        live_r[i_ctx_init.ctx]   <= 1'b1;
+        killed_r[i_ctx_init.ctx] <= 1'b0;
+        busy_r[i_ctx_init.ctx]   <= 1'b0;
+        pend_r[i_ctx_init.ctx]   <= '0;
+        left_r[i_ctx_init.ctx]   <= word_blocks(i_ctx_init.nw, i_ctx_init.r);
+      end
+    end
+  end
+
+  // Lowest killed context free of lanes
+  always_comb begin
+    retire_pick = '0;
+    retire_any  = 1'b0;
+    for (int i = NUM_CTX - 1; i >= 0; i--) begin
+      if (killed_r[i] && !busy_r[i]) begin
+        retire_pick = CTX_W'(i);
+        retire_any  = 1'b1;
+      end
+    end
+  end
+
+  // Update context positions
+  always_ff @(posedge i_clk) begin
+    if (s2_write) begin
+      key_r[s2_ctx_r] <= s2_key;
+    end
+    if (fire) begin
+      next_chip_r[pick] <= next_chip_r[pick] + CHIP_POS_W'(BLOCK_CHIPS);
+    end
+    if (i_ctx_init_valid) begin
+      carrier_r[i_ctx_init.ctx] <= i_ctx_init.carrier;
+      h_r[i_ctx_init.ctx] <= i_ctx_init.h;
+      nw_r[i_ctx_init.ctx] <= i_ctx_init.nw;
+      next_chip_r[i_ctx_init.ctx] <= i_ctx_init.base_chip;
+    end
+  end
+
+  assign o_killed = killed_r;
+
+  // Track lanes
+  always_comb begin
+    late_pick = '0;
+    late_any  = 1'b0;
+    for (int k = NUM_VLANES - 1; k >= 0; k--) begin
+      if (late_pend_r[k]) begin
+        late_pick = VLANE_W'(k);
+        late_any  = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      lane_busy_r <= '0;
+      late_pend_r <= '0;
+    end else begin
+      lane_busy_r <= lane_busy_r & ~i_lane_done;
+      if (fire) begin
+        lane_busy_r[free_lane] <= 1'b1;
+      end
+      if (!d4_valid_r || !d4_drop_r) begin
+        if (late_any) begin
+          late_pend_r[late_pick] <= 1'b0;
+        end
+      end
+      for (int k = 0; k < NUM_VLANES; k++) begin
+        if (i_lane_late_drop[k]) begin
+          late_pend_r[k] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (fire) begin
+      lane_ctx_r[free_lane] <= pick;
+    end
+    for (int k = 0; k < NUM_VLANES; k++) begin
+      if (i_lane_late_drop[k]) begin
+        late_carrier_r[k] <= carrier_r[lane_ctx_r[k]];
+      end
+    end
+  end
+
+  // Scan one context a cycle
+  assign s0_valid = live_r[scan_r] && !killed_r[scan_r] && left_r[scan_r] != '0;
+  assign s0_early = early_offset(h_r[scan_r]);
+
+  // A context dispatched during its scan still holds the pin it had
+  assign s0_pin_valid = live_r[scan_r] && !killed_r[scan_r];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      scan_r <= '0;
+      s1_valid_r <= 1'b0;
+      s2_valid_r <= 1'b0;
+      s1_pin_valid_r <= 1'b0;
+      s2_pin_valid_r <= 1'b0;
+    end else begin
+      s1_pin_valid_r <= s0_pin_valid;
+      s2_pin_valid_r <= s1_pin_valid_r;
+      scan_r <= scan_r + 1'b1;
+      s1_valid_r <= s0_valid && !(fire && pick == scan_r)
+          && !(i_ctx_init_valid && i_ctx_init.ctx == scan_r);
+      s2_valid_r <= s1_valid_r && !(fire && pick == s1_ctx_r)
+          && !(i_ctx_init_valid && i_ctx_init.ctx == s1_ctx_r);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    s1_ctx_r <= scan_r;
+    s1_carrier_r <= carrier_r[scan_r];
+    s1_first_r <= next_chip_r[scan_r] + CHIP_POS_W'(s0_early);
+    s1_wr_r <= i_wr_pos[carrier_r[scan_r]].chip;
+    s1_rate_r <= i_cfg[carrier_r[scan_r]].rate;
+    s2_ctx_r <= s1_ctx_r;
+    s2_carrier_r <= s1_carrier_r;
+    s2_rate_r <= s1_rate_r;
+    s2_dist_r <= $signed({1'b0, s1_wr_r}) + $signed({1'b1, ~s1_first_r});
+    s2_pin_r <= (s1_first_r[CHIP_POS_W-1:4] == '0) ? '0 : s1_first_r - CHIP_POS_W'(BLOCK_CHIPS);
+  end
+
+  // Count ready blocks and age the oldest one
+  always_comb begin
+    if (s2_dist_r < 0) begin
+      s2_pend = '0;
+    end else if (s2_dist_r[DIST_W-1:PEND_W+4] != '0) begin
+      s2_pend = PEND_MAX;
+    end else begin
+      s2_pend = s2_dist_r[PEND_W+3:4];
+    end
+    case (s2_rate_r)
+      RATE_1M28: s2_scaled = SCALED_W'(s2_dist_r[DIST_W-2:0]) << 2;
+      RATE_2M56: s2_scaled = SCALED_W'(s2_dist_r[DIST_W-2:0]) << 1;
+      default:   s2_scaled = SCALED_W'(s2_dist_r[DIST_W-2:0]);
+    endcase
+    s2_key = '0;
+    for (int b = 2; b < SCALED_W; b++) begin
+      if (s2_scaled[b]) begin
+        s2_key = {LEAD_W'(b), s2_scaled[b-1-:2]};
+      end
+    end
+  end
+
+  assign s2_write = s2_valid_r && !(fire && pick == s2_ctx_r)
+      && !(i_ctx_init_valid && i_ctx_init.ctx == s2_ctx_r);
+  assign round_end = s2_ctx_r == CTX_W'(NUM_CTX - 1);
+
+  // Publish the oldest chip each carrier still needs
+  assign init_pin = (i_ctx_init.base_chip[CHIP_POS_W-1:5] == '0) ? '0
+      : i_ctx_init.base_chip - CHIP_POS_W'(BLOCK_CHIPS + 1);
+
+  nd_vpin u_pin (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_scan_valid  (s2_pin_valid_r),
+      .i_scan_carrier(s2_carrier_r),
+      .i_scan_chip   (s2_pin_r),
+      .i_round_end   (round_end),
+      .i_init_valid  (i_ctx_init_valid),
+      .i_init_carrier(i_ctx_init.carrier),
+      .i_init_chip   (init_pin),
+      .o_pin         (o_verify_pin)
+  );
+
+  // Build the lane command over four stages
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      d1_valid_r <= 1'b0;
+      d2_valid_r <= 1'b0;
+      d3_valid_r <= 1'b0;
+      d4_valid_r <= 1'b0;
+    end else begin
+      d1_valid_r <= fire;
+      d2_valid_r <= d1_valid_r;
+      d3_valid_r <= d2_valid_r;
+      d4_valid_r <= d3_valid_r;
+    end
+  end
+
+  // Take the picked context
+  always_ff @(posedge i_clk) begin
+    d1_lane_r <= free_lane;
+    d1_ctx_r <= pick;
+    d1_carrier_r <= carrier_r[pick];
+    d1_chip_r <= next_chip_r[pick];
+    d1_h_r <= h_r[pick];
+    d1_nw_r <= nw_r[pick];
+  end
+
+  // Find the first chip and sample the write position
+  assign d1_early = early_offset(d1_h_r);
+
+  always_ff @(posedge i_clk) begin
+    d2_lane_r <= d1_lane_r;
+    d2_ctx_r <= d1_ctx_r;
+    d2_carrier_r <= d1_carrier_r;
+    d2_phase_r <= !d1_h_r[0];
+    d2_nw_r <= d1_nw_r;
+    d2_first_r <= d1_chip_r + CHIP_POS_W'(d1_early);
+    d2_wr_chip_r <= i_wr_pos[d1_carrier_r].chip;
+    d2_wr_ring_r <= i_wr_pos[d1_carrier_r].ring;
+  end
+
+  // Measure the distance behind the write position
+  always_ff @(posedge i_clk) begin
+    d3_lane_r <= d2_lane_r;
+    d3_ctx_r <= d2_ctx_r;
+    d3_carrier_r <= d2_carrier_r;
+    d3_phase_r <= d2_phase_r;
+    d3_nw_r <= d2_nw_r;
+    d3_dist_r <= RING_CHIP_W'(d2_wr_chip_r - d2_first_r);
+    d3_word_dist_r <= d2_wr_chip_r - {d2_first_r[CHIP_POS_W-1:4], 4'b0000};
+    d3_limit_r <= {d2_first_r[CHIP_POS_W-1:4], 4'b0000} + CHIP_POS_W'(ring_chips(d2_nw_r));
+    d3_wr_ring_r <= d2_wr_ring_r;
+  end
+
+  // Place the first chip in the ring, or drop an overwritten block
+  always_ff @(posedge i_clk) begin
+    d4_lane_r <= d3_lane_r;
+    d4_ctx_r <= d3_ctx_r;
+    d4_carrier_r <= d3_carrier_r;
+    d4_phase_r <= d3_phase_r;
+    d4_nw_r <= d3_nw_r;
+    d4_limit_r <= d3_limit_r;
+    d4_drop_r <= d3_word_dist_r > CHIP_POS_W'(ring_chips(d3_nw_r) - RING_CHIP_W'(DROP_MARGIN));
+    d4_ring_r <= $signed({1'b0, d3_wr_ring_r}) - $signed({1'b0, d3_dist_r});
+  end
+
+  assign d4_ring = (d4_ring_r < 0) ? RING_CHIP_W'(d4_ring_r + $signed(
+      {1'b0, ring_chips(d4_nw_r)}
+  )) : RING_CHIP_W'(d4_ring_r);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cmd_r.valid <= 1'b0;
+    end else begin
+      cmd_r.valid <= d4_valid_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    cmd_lane_r <= d4_lane_r;
+    cmd_r.ctx <= d4_ctx_r;
+    cmd_r.carrier <= d4_carrier_r;
+    cmd_r.drop <= d4_drop_r;
+    cmd_r.phase <= d4_phase_r;
+    cmd_r.nw <= d4_nw_r;
+    cmd_r.ring <= d4_ring;
+    cmd_r.limit <= d4_limit_r;
+  end
+
+  always_comb begin
+    for (int k = 0; k < NUM_VLANES; k++) begin
+      o_cmd[k] = cmd_r;
+      o_cmd[k].valid = cmd_r.valid && cmd_lane_r == VLANE_W'(k);
+    end
+  end
+
+  // Count dropped blocks, one hypothesis each
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_evt_drop_hyp <= '0;
+    end else begin
+      o_evt_drop_hyp.valid <= (d4_valid_r && d4_drop_r) || late_any;
+      o_evt_drop_hyp.carrier <= (d4_valid_r && d4_drop_r) ? d4_carrier_r
+          : late_carrier_r[late_pick];
+      o_evt_drop_hyp.amount <= 8'd1;
+    end
+  end
+
+`ifndef SYNTHESIS
+  // Never one context on two lanes
+  for (genvar a = 0; a < NUM_VLANES; a++) begin : g_own_a
+    for (genvar b = a + 1; b < NUM_VLANES; b++) begin : g_own_b
+      a_one_lane :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+          !(lane_busy_r[a] && lane_busy_r[b] && lane_ctx_r[a] == lane_ctx_r[b]));
+    end
+  end
+
+  // Dispatch only idle contexts to free lanes
+  a_fire_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      fire |-> !busy_r[pick] && !lane_busy_r[free_lane] && live_r[pick] && !killed_r[pick]);
+
+  // Start only free context numbers
+  a_init_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_ctx_init_valid |-> !live_r[i_ctx_init.ctx]);
+
+  // Kill only live contexts, once
+  a_kill_live :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_ctx_kill_valid |-> live_r[i_ctx_kill] && !killed_r[i_ctx_kill]);
+
+  // Retire only killed contexts that no lane holds
+  a_retire_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_retired_valid |-> !live_r[o_retired] && !busy_r[o_retired]);
+
+  // A late drop is reported before the lane drops again
+  a_late_served :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_lane_late_drop & late_pend_r) == '0);
+
+  // A released context was busy
+  a_release_busy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (release_mask & ~busy_r) == '0);
+
+  // Proof form of lane ownership
+  a_one_lane_flat :
+  assert property (@(posedge i_clk) !i_rst_n || !(fire && busy_r[pick]));
+`endif
+
+endmodule

@@ -1,0 +1,334 @@
+// Verification engine
+
+module nd_verify
+  import nd_pkg::*;
+  import nd_vlane_pkg::*;
+  import nd_verify_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // Configuration and carrier state
+    input carrier_cfg_t i_cfg        [   NUM_CARRIERS],
+    // The controller kills a restarted carrier's contexts, so the engine needs neither
+    /* verilator lint_off UNUSEDSIGNAL */
+    input global_cfg_t  i_glb,
+    input logic         i_restart    [   NUM_CARRIERS],
+    /* verilator lint_on UNUSEDSIGNAL */
+    input wr_pos_t      i_wr_pos     [   NUM_CARRIERS],
+    input code_state_t  i_table      [SEG_TABLE_DEPTH],
+    input logic         i_table_ready,
+
+    // Contexts from the controller
+    input logic                  i_ctx_init_valid,
+    input ctx_init_t             i_ctx_init,
+    input logic                  i_ctx_kill_valid,
+    input logic      [CTX_W-1:0] i_ctx_kill,
+
+    // Word statistics and retires to the controller
+    output word_stat_t             o_word,
+    output logic                   o_word_valid,
+    input  logic                   i_word_ready,
+    output logic                   o_retired_valid,
+    output logic       [CTX_W-1:0] o_retired,
+
+    // Sample memory port
+    output smem_req_t o_vreq,
+    input  logic      i_vgnt,
+    input  smem_rd_t  i_rd,
+
+    // Ring pins and dropped blocks
+    output pin_t o_verify_pin  [NUM_CARRIERS],
+    output evt_t o_evt_drop_hyp
+);
+
+  localparam int unsigned WORD_FIFO_DEPTH = 2;
+  localparam int unsigned WORD_COUNT_W = $clog2(WORD_FIFO_DEPTH + 1);
+
+  // Context start row
+  logic init_valid_r;
+  logic [CTX_W-1:0] init_ctx_r;
+  ctx_run_t init_row_r;
+
+  // Run RAM arbitration
+  logic [NUM_VLANES-1:0] ram_req;
+  logic [NUM_VLANES-1:0] ram_gnt;
+  logic ram_we[NUM_VLANES];
+  logic [CTX_W-1:0] ram_addr[NUM_VLANES];
+  ctx_run_t ram_wdata[NUM_VLANES];
+  logic [VLANE_W-1:0] ram_rr_r;
+  logic [VLANE_W-1:0] ram_pick;
+  logic ram_pick_valid;
+  logic ram_en;
+  logic ram_write;
+  logic [CTX_W-1:0] ram_index;
+  ctx_run_t ram_row;
+  ctx_run_t ram_rdata;
+  logic ram_rvalid_r;
+  logic [VLANE_W-1:0] ram_rlane_r;
+
+  // Lanes
+  vcmd_t cmd[NUM_VLANES];
+  logic [NUM_VLANES-1:0] lane_done;
+  logic [NUM_VLANES-1:0] lane_release;
+  logic [NUM_VLANES-1:0] lane_late_drop;
+  vfetch_t fetch[NUM_VLANES];
+  logic [3:0] fetch_offset[NUM_VLANES];
+  logic [CHIP_POS_W-1:0] fetch_limit[NUM_VLANES];
+  logic [NUM_VLANES-1:0] fetch_gnt;
+  logic fetch_late;
+  vfill_t fill;
+  logic seg_valid[NUM_VLANES];
+  vseg_t seg[NUM_VLANES];
+  logic [NUM_VLANES-1:0] seg_ready;
+  // Lane activity feeds the assertions only
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [NUM_VLANES-1:0] lane_active;
+  logic [CTX_W-1:0] lane_ctx[NUM_VLANES];
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Segment ends and word statistics
+  logic seg_done;
+  logic seg_release;
+  logic [CTX_W-1:0] seg_done_ctx;
+  logic word_push;
+  word_stat_t word_in;
+  word_stat_t word_head;
+  logic word_full;
+  logic word_empty;
+  // Room is taken from o_full alone
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [WORD_COUNT_W-1:0] word_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic word_pop;
+  logic head_killed;
+  logic [NUM_CTX-1:0] killed;
+
+  // Latch a context start for the run RAM
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      init_valid_r <= 1'b0;
+    end else begin
+      init_valid_r <= i_ctx_init_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    init_ctx_r <= i_ctx_init.ctx;
+    init_row_r.sig <= i_ctx_init.sig;
+    init_row_r.nw <= i_ctx_init.nw;
+    init_row_r.m <= i_ctx_init.m;
+    init_row_r.word <= R_W'(1);
+    init_row_r.block <= '0;
+    init_row_r.code <= '0;
+    init_row_r.coherent <= '0;
+  end
+
+  // Serve the run RAM, context starts first
+  always_comb begin
+    ram_pick = ram_rr_r;
+    ram_pick_valid = 1'b0;
+    for (int k = NUM_VLANES - 1; k >= 0; k--) begin
+      if (ram_req[(32'(ram_rr_r)+k)%NUM_VLANES]) begin
+        ram_pick = VLANE_W'((32'(ram_rr_r) + k) % NUM_VLANES);
+        ram_pick_valid = 1'b1;
+      end
+    end
+    ram_gnt = '0;
+    if (!init_valid_r && ram_pick_valid) begin
+      ram_gnt[ram_pick] = 1'b1;
+    end
+    ram_en = init_valid_r || ram_pick_valid;
+    ram_write = init_valid_r || ram_we[ram_pick];
+    ram_index = init_valid_r ? init_ctx_r : ram_addr[ram_pick];
+    ram_row = init_valid_r ? init_row_r : ram_wdata[ram_pick];
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ram_rr_r <= '0;
+      ram_rvalid_r <= 1'b0;
+      ram_rlane_r <= '0;
+    end else begin
+      if (ram_gnt != '0) begin
+        ram_rr_r <= ram_pick + 1'b1;
+      end
+      ram_rvalid_r <= ram_gnt != '0 && !ram_we[ram_pick];
+      ram_rlane_r  <= ram_pick;
+    end
+  end
+
+  nd_ram_sp #(
+      .DEPTH(NUM_CTX),
+      .WIDTH($bits(ctx_run_t))
+  ) u_run_ram (
+      .i_clk  (i_clk),
+      .i_en   (ram_en),
+      .i_we   (ram_write),
+      .i_addr (ram_index),
+      .i_wdata(ram_row),
+      .o_rdata(ram_rdata)
+  );
+
+  // Dispatch
+  nd_vdispatch u_dispatch (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_cfg           (i_cfg),
+      .i_wr_pos        (i_wr_pos),
+      .i_table_ready   (i_table_ready),
+      .i_ctx_init_valid(i_ctx_init_valid),
+      .i_ctx_init      (i_ctx_init),
+      .i_ctx_kill_valid(i_ctx_kill_valid),
+      .i_ctx_kill      (i_ctx_kill),
+      .o_retired_valid (o_retired_valid),
+      .o_retired       (o_retired),
+      .o_killed        (killed),
+      .o_cmd           (cmd),
+      .i_lane_done     (lane_done),
+      .i_lane_release  (lane_release),
+      .i_lane_late_drop(lane_late_drop),
+      .i_seg_done      (seg_done),
+      .i_seg_release   (seg_release),
+      .i_seg_ctx       (seg_done_ctx),
+      .i_word_release  (word_pop),
+      .i_word_ctx      (word_head.ctx),
+      .o_verify_pin    (o_verify_pin),
+      .o_evt_drop_hyp  (o_evt_drop_hyp)
+  );
+
+  // Correlator lanes
+  for (genvar k = 0; k < NUM_VLANES; k++) begin : g_lane
+    nd_vlane #(
+        .LANE(k)
+    ) u_lane (
+        .i_clk         (i_clk),
+        .i_rst_n       (i_rst_n),
+        .i_cmd         (cmd[k]),
+        .o_done        (lane_done[k]),
+        .o_done_release(lane_release[k]),
+        .o_late_drop   (lane_late_drop[k]),
+        .o_ram_req     (ram_req[k]),
+        .o_ram_we      (ram_we[k]),
+        .o_ram_addr    (ram_addr[k]),
+        .o_ram_wdata   (ram_wdata[k]),
+        .i_ram_gnt     (ram_gnt[k]),
+        .i_ram_rvalid  (ram_rvalid_r && ram_rlane_r == VLANE_W'(k)),
+        .i_ram_rdata   (ram_rdata),
+        .i_table       (i_table),
+        .o_fetch       (fetch[k]),
+        .o_fetch_offset(fetch_offset[k]),
+        .o_fetch_limit (fetch_limit[k]),
+        .i_fetch_gnt   (fetch_gnt[k]),
+        .i_fetch_late  (fetch_late),
+        .i_fill        (fill),
+        .o_seg_valid   (seg_valid[k]),
+        .o_seg         (seg[k]),
+        .i_seg_ready   (seg_ready[k]),
+        .o_active      (lane_active[k]),
+        .o_ctx         (lane_ctx[k])
+    );
+  end
+
+  // Ring word fetch
+  nd_vfetch u_fetch (
+      .i_clk   (i_clk),
+      .i_rst_n (i_rst_n),
+      .i_fetch (fetch),
+      .i_offset(fetch_offset),
+      .i_limit (fetch_limit),
+      .o_gnt   (fetch_gnt),
+      .o_late  (fetch_late),
+      .o_fill  (fill),
+      .i_wr_pos(i_wr_pos),
+      .o_vreq  (o_vreq),
+      .i_vgnt  (i_vgnt),
+      .i_rd    (i_rd)
+  );
+
+  // Segment-end DPDI
+  nd_vsegend u_segend (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_seg_valid   (seg_valid),
+      .i_seg         (seg),
+      .o_seg_ready   (seg_ready),
+      .i_out_space   (!word_full),
+      .o_push        (word_push),
+      .o_stat        (word_in),
+      .o_done        (seg_done),
+      .o_done_release(seg_release),
+      .o_done_ctx    (seg_done_ctx)
+  );
+
+  // Queue word statistics for the controller
+  nd_fifo #(
+      .DEPTH(WORD_FIFO_DEPTH),
+      .WIDTH($bits(word_stat_t))
+  ) u_word_fifo (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_push (word_push),
+      .i_data (word_in),
+      .o_full (word_full),
+      .i_pop  (word_pop),
+      .o_data (word_head),
+      .o_empty(word_empty),
+      .o_count(word_count)
+  );
+
+  // Discard statistics of killed contexts
+  assign head_killed = killed[word_head.ctx];
+  assign o_word_valid = !word_empty && !head_killed;
+  assign o_word = word_head;
+  assign word_pop = !word_empty && (head_killed || i_word_ready);
+
+`ifndef SYNTHESIS
+  logic [NUM_CTX-1:0] kill_open_r;
+
+  // Track kills waiting for their retire
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      kill_open_r <= '0;
+    end else begin
+      if (o_retired_valid) begin
+        kill_open_r[o_retired] <= 1'b0;
+      end
+      if (i_ctx_kill_valid) begin
+        kill_open_r[i_ctx_kill] <= 1'b1;
+      end
+    end
+  end
+
+  // One retire per kill
+  a_retire_per_kill :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_retired_valid |-> kill_open_r[o_retired]);
+  a_kill_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_ctx_kill_valid |-> !kill_open_r[i_ctx_kill]);
+
+  // Proof form of one retire per kill
+  a_retire_per_kill_flat :
+  assert property (@(posedge i_clk) !i_rst_n || !o_retired_valid || kill_open_r[o_retired]);
+
+  // No statistic of a killed context
+  a_word_not_killed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_word_valid |-> !kill_open_r[o_word.ctx]);
+
+  // Never one context on two lanes
+  for (genvar a = 0; a < NUM_VLANES; a++) begin : g_lane_a
+    for (genvar b = a + 1; b < NUM_VLANES; b++) begin : g_lane_b
+      a_ctx_one_lane :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+          !(lane_active[a] && lane_active[b] && lane_ctx[a] == lane_ctx[b]));
+    end
+  end
+
+  // The run RAM takes one access a cycle
+  a_ram_one :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(ram_gnt));
+`endif
+
+endmodule

@@ -1,0 +1,102 @@
+// Verification ring word fetch
+
+module nd_vfetch
+  import nd_pkg::*;
+  import nd_vlane_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // Lane requests
+    input  vfetch_t                  i_fetch [NUM_VLANES],
+    input  logic    [           3:0] i_offset[NUM_VLANES],
+    input  logic    [CHIP_POS_W-1:0] i_limit [NUM_VLANES],
+    output logic    [NUM_VLANES-1:0] o_gnt,
+    output logic                     o_late,
+    output vfill_t                   o_fill,
+
+    // Write positions
+    input wr_pos_t i_wr_pos[NUM_CARRIERS],
+
+    // Sample memory port
+    output smem_req_t o_vreq,
+    input  logic      i_vgnt,
+    input  smem_rd_t  i_rd
+);
+
+  localparam int unsigned TAG_LANE_LSB = 0;
+  localparam int unsigned TAG_INDEX_BIT = VLANE_W;
+
+  logic [VLANE_W-1:0] rr_r;
+  logic [VLANE_W-1:0] pick;
+  logic pick_valid;
+  logic [VLANE_W-1:0] fill_lane;
+  logic fill_index;
+  logic [RING_WORD_W-1:0] rotated;
+
+  // Pick a requesting lane round robin
+  always_comb begin
+    pick = rr_r;
+    pick_valid = 1'b0;
+    for (int k = NUM_VLANES - 1; k >= 0; k--) begin
+      if (i_fetch[(32'(rr_r)+k)%NUM_VLANES].valid) begin
+        pick = VLANE_W'((32'(rr_r) + k) % NUM_VLANES);
+        pick_valid = 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    o_vreq.valid = pick_valid;
+    o_vreq.carrier = i_fetch[pick].carrier;
+    o_vreq.word = i_fetch[pick].word;
+    o_vreq.tag = '0;
+    o_vreq.tag[TAG_LANE_LSB+:VLANE_W] = pick;
+    o_vreq.tag[TAG_INDEX_BIT] = i_fetch[pick].index;
+  end
+
+  always_comb begin
+    o_gnt = '0;
+    if (pick_valid && i_vgnt) begin
+      o_gnt[pick] = 1'b1;
+    end
+  end
+
+  // Flag a word already overwritten when granted
+  assign o_late = i_wr_pos[i_fetch[pick].carrier].chip > i_limit[pick];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rr_r <= '0;
+    end else if (pick_valid && i_vgnt) begin
+      rr_r <= pick + 1'b1;
+    end
+  end
+
+  // Rotate returned words to the lane's first chip
+  assign fill_lane = i_rd.tag[TAG_LANE_LSB+:VLANE_W];
+  assign fill_index = i_rd.tag[TAG_INDEX_BIT];
+  assign rotated = RING_WORD_W'({i_rd.data, i_rd.data} >> (32'(i_offset[fill_lane]) * CHIP_BITS));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_fill.valid <= 1'b0;
+    end else begin
+      o_fill.valid <= i_rd.valid && i_rd.src == SRC_VERIFY;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    o_fill.lane  <= fill_lane;
+    o_fill.index <= fill_index;
+    o_fill.data  <= rotated;
+  end
+
+`ifndef SYNTHESIS
+  // Requests name a ring word of the region
+  a_word_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_vreq.valid |-> o_vreq.word < REGION_W'(REGION_WORDS));
+`endif
+
+endmodule

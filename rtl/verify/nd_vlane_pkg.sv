@@ -1,0 +1,97 @@
+// Verification lane types
+
+package nd_vlane_pkg;
+
+  import nd_pkg::*;
+
+  // Block geometry
+  localparam int unsigned BLOCK_CHIPS = 16;
+  localparam int unsigned BLOCK_W = 8;
+  localparam int unsigned BLOCKS_LEFT_W = 13;
+  localparam int unsigned BUF_CHIPS = 17;
+  localparam int unsigned FETCH_WORDS = 2;
+
+  // Correlations of a lane, index = code * 3 + offset
+  localparam int unsigned NUM_OFFSETS = 3;
+  localparam int unsigned NUM_CORR = 6;
+  localparam int unsigned CORR_W = 3;
+
+  // Dispatch
+  localparam int unsigned PEND_W = 4;
+  localparam int unsigned AGE_KEY_W = 8;
+  localparam int unsigned DROP_MARGIN = 16;
+
+  // Coherent segment sum
+  typedef struct packed {
+    logic signed [SEGSUM_W-1:0] re;
+    logic signed [SEGSUM_W-1:0] im;
+  } segsum_t;
+
+  // Normalized previous segment value
+  typedef struct packed {
+    logic signed [MANT_W-1:0] re;
+    logic signed [MANT_W-1:0] im;
+    logic [EXP_W-1:0]         exp;
+  } mant_t;
+
+  // Running DPDI sum
+  typedef struct packed {
+    logic signed [DPDI_W-1:0] re;
+    logic signed [DPDI_W-1:0] im;
+  } dpdi_t;
+
+  // Per-block context state, one row of the run RAM
+  typedef struct packed {
+    logic [SIG_W-1:0]       sig;
+    nw_e                    nw;
+    seg_e                   m;
+    logic [R_W-1:0]         word;
+    logic [BLOCK_W-1:0]     block;
+    code_state_t            code;
+    segsum_t [NUM_CORR-1:0] coherent;
+  } ctx_run_t;
+
+  // Segment-end context state, one row of the DPDI RAM
+  typedef struct packed {
+    mant_t [NUM_CORR-1:0] prev;
+    dpdi_t [NUM_CORR-1:0] running;
+  } ctx_dpdi_t;
+
+  // Block command from the dispatcher to a lane
+  typedef struct packed {
+    logic                   valid;
+    logic [CTX_W-1:0]       ctx;
+    logic [CARRIER_W-1:0]   carrier;
+    logic                   drop;
+    logic                   phase;
+    nw_e                    nw;
+    logic [RING_CHIP_W-1:0] ring;
+    logic [CHIP_POS_W-1:0]  limit;
+  } vcmd_t;
+
+  // Segment end handed from a lane to the DPDI unit
+  typedef struct packed {
+    logic [CTX_W-1:0]       ctx;
+    logic [R_W-1:0]         word;
+    logic                   first;
+    logic                   last;
+    segsum_t [NUM_CORR-1:0] z;
+  } vseg_t;
+
+  // Ring word fetch request of a lane
+  typedef struct packed {
+    logic                 valid;
+    logic [CARRIER_W-1:0] carrier;
+    logic [REGION_W-1:0]  word;
+    logic                 index;
+  } vfetch_t;
+
+  // Rotated ring word returned to a lane
+  typedef struct packed {
+    logic                   valid;
+    logic [VLANE_W-1:0]     lane;
+    logic                   index;
+    logic [RING_WORD_W-1:0] data;
+  } vfill_t;
+
+endpackage
