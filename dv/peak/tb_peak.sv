@@ -1,0 +1,864 @@
+// Noise estimator and peak manager testbench
+
+module tb_peak;
+  import nd_pkg::*;
+  import nd_peak_pkg::*;
+
+  // Reference model
+  import "DPI-C" function void pm_stat_set(
+    input int h,
+    input int s,
+    input int unsigned t
+  );
+  import "DPI-C" function void pm_noise_restart(input int c);
+  import "DPI-C" function int pm_noise_update(
+    input int c,
+    input int exclusion,
+    input int unsigned floor_value,
+    input int shift,
+    input int xi_cpre,
+    input int xi_cuw
+  );
+  import "DPI-C" function int pm_noise_valid(input int c);
+  import "DPI-C" function int unsigned pm_noise(input int c);
+  import "DPI-C" function int unsigned pm_scale(
+    input int unsigned n,
+    input int factor
+  );
+  import "DPI-C" function void pm_owner_set(
+    input int i,
+    input int valid,
+    input int carrier,
+    input int sig,
+    input int pos
+  );
+  import "DPI-C" function int pm_find_peaks(
+    input int unsigned th_cpre,
+    input int estimate_valid,
+    input int sidelobe,
+    input int carrier,
+    input int slot,
+    input int unsigned start_chip,
+    input int nw
+  );
+  import "DPI-C" function int pm_cand_sig(input int i);
+  import "DPI-C" function int pm_cand_h(input int i);
+  import "DPI-C" function int unsigned pm_cand_t(input int i);
+  import "DPI-C" function int pm_cand_pos(input int i);
+  import "DPI-C" function int pm_dropped();
+  import "DPI-C" function int pm_hits();
+  import "DPI-C" function int pm_hit(input int i);
+
+  typedef int unsigned uint_t;
+
+  localparam int WATCHDOG_CYCLES = 4_000_000;
+  localparam int SETTLE_CYCLES = 60;
+  localparam int DRAIN_CYCLES = 4000;
+  localparam int BACKGROUND = 1000;
+  localparam int PEAK = 200_000;
+  localparam int NOISE_WORDS = 160;
+
+  // Clock and reset
+  logic clk;
+  logic rst_n;
+
+  initial clk = 1'b0;
+  always #1 clk = ~clk;
+
+  // Unit ports
+  carrier_cfg_t cfg        [NUM_CARRIERS];
+  global_cfg_t  glb;
+  logic         restart    [NUM_CARRIERS];
+  job_evt_t     job_evt;
+  stat_t        stat;
+  job_mark_t    job_end;
+  job_mark_t    job_abort;
+  job_mark_t    job_quiet;
+  thr_t         thr        [NUM_CARRIERS];
+  own_t         own        [ OWN_ENTRIES];
+  cand_t        cand;
+  logic         cand_ready;
+  own_hit_t     own_hit;
+  evt_t         drop_evt;
+
+  nd_noise u_noise (
+      .i_clk      (clk),
+      .i_rst_n    (rst_n),
+      .i_cfg      (cfg),
+      .i_glb      (glb),
+      .i_restart  (restart),
+      .i_job_evt  (job_evt),
+      .i_stat     (stat),
+      .i_job_end  (job_end),
+      .i_job_abort(job_abort),
+      .o_thr      (thr),
+      .o_job_quiet(job_quiet)
+  );
+
+  nd_peak u_peak (
+      .i_clk          (clk),
+      .i_rst_n        (rst_n),
+      .i_cfg          (cfg),
+      .i_glb          (glb),
+      .i_restart      (restart),
+      .i_job_evt      (job_evt),
+      .i_stat         (stat),
+      .i_job_end      (job_end),
+      .i_job_abort    (job_abort),
+      .i_job_quiet    (job_quiet),
+      .i_thr          (thr),
+      .i_own          (own),
+      .o_cand         (cand),
+      .i_cand_ready   (cand_ready),
+      .o_own_hit      (own_hit),
+      .o_evt_drop_cand(drop_evt)
+  );
+
+  // Jobs
+  typedef int unsigned grid_t[NUM_HYPS][NUM_SIGS];
+
+  typedef struct {
+    int          carrier;
+    int          slot;
+    int          slot_num;
+    int unsigned start_chip;
+    nw_e         nw;
+    grid_t       t;
+  } job_t;
+
+  typedef struct {
+    int          carrier;
+    int          sig;
+    int          h;
+    int unsigned t;
+    int          pos;
+  } cand_rec_t;
+
+  // Scoreboard
+  string           test_name;
+  int              errors;
+  int              cycle;
+  int              ready_pct;
+  int              gap_pct;
+  int              pass_delay;
+  int              next_slot_num;
+  longint unsigned rng;
+  cand_rec_t       exp_cands     [int]          [$];
+  cand_rec_t       seen_cands    [int]          [$];
+  int              exp_drops     [NUM_CARRIERS];
+  int              seen_drops    [NUM_CARRIERS];
+  int              exp_hits      [           $];
+  int              seen_hits     [           $];
+  int              exp_quiet;
+  int              seen_quiet;
+  thr_t            exp_thr       [NUM_CARRIERS];
+  bit              job_quiet_exp [int];
+
+  // Draw from a fixed-seed generator
+  function automatic int unsigned draw();
+    rng ^= rng << 13;
+    rng ^= rng >> 7;
+    rng ^= rng << 17;
+    return int'(rng[31:0]);
+  endfunction
+
+  function automatic int draw_range(int low, int high);
+    return low + int'(draw() % uint_t'(high - low + 1));
+  endfunction
+
+  function automatic real draw_unit();
+    return (real'(draw() >> 8) + 1.0) / 16777217.0;
+  endfunction
+
+  // Exponential statistic, the power of a complex Gaussian
+  function automatic int unsigned draw_exp(real mean);
+    real v;
+    v = -mean * $ln(draw_unit());
+    if (v > 4.0e9) v = 4.0e9;
+    return uint_t'($rtoi(v));
+  endfunction
+
+  // Count cycles and stop a hung run
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WATCHDOG_CYCLES) begin
+      $display("FAIL %s: watchdog at cycle %0d", test_name, cycle);
+      $fatal(1, "watchdog");
+    end
+  end
+
+  // Watch the outputs
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (cand.valid && cand_ready) begin
+        cand_rec_t r;
+        r.carrier = int'(cand.carrier);
+        r.sig     = int'(cand.sig);
+        r.h       = int'(cand.h);
+        r.t       = cand.t;
+        r.pos     = int'(cand.pos);
+        seen_cands[int'(cand.slot_num)].push_back(r);
+      end
+      if (drop_evt.valid) seen_drops[drop_evt.carrier] += int'(drop_evt.amount);
+      if (own_hit.valid) seen_hits.push_back(int'(own_hit.idx));
+      if (job_quiet.valid) seen_quiet++;
+    end
+  end
+
+  // Hold back the controller side at random
+  always @(negedge clk) cand_ready <= (draw_range(0, 99) < ready_pct);
+
+  // Configure defaults
+  task automatic set_defaults();
+    for (int c = 0; c < NUM_CARRIERS; c++) begin
+      cfg[c]         = '0;
+      cfg[c].enable  = 1'b1;
+      cfg[c].rate    = RATE_5M12;
+      cfg[c].nw      = NW_1024;
+      cfg[c].m       = SEG_256;
+      cfg[c].r       = 5'd8;
+      cfg[c].xi_cpre = 8'h30;
+      cfg[c].xi_cuw  = 8'h50;
+      restart[c]     = 1'b0;
+      exp_thr[c]     = '0;
+      exp_drops[c]   = 0;
+      seen_drops[c]  = 0;
+      pm_noise_restart(c);
+    end
+    glb             = '0;
+    glb.enable      = 1'b1;
+    glb.exclusion   = 8'h30;
+    glb.sidelobe    = 8'h40;
+    glb.noise_shift = 3'd4;
+    glb.noise_floor = 32'd1;
+    for (int i = 0; i < OWN_ENTRIES; i++) begin
+      own[i] = '0;
+      pm_owner_set(i, 0, 0, 0, 0);
+    end
+    job_evt    = '0;
+    stat       = '0;
+    job_end    = '0;
+    job_abort  = '0;
+    ready_pct  = 70;
+    gap_pct    = 10;
+    pass_delay = 200;
+    exp_quiet  = 0;
+    seen_quiet = 0;
+  endtask
+
+  // Set one ownership entry in the unit and the model
+  task automatic set_owner(int i, int carrier, int sig, int pos);
+    own[i].valid   = 1'b1;
+    own[i].carrier = CARRIER_W'(carrier);
+    own[i].sig     = SIG_W'(sig);
+    own[i].pos     = HALF_POS_W'(pos);
+    pm_owner_set(i, 1, carrier, sig, pos);
+  endtask
+
+  // Start a job record with background statistics
+  function automatic void new_job(ref job_t job, input int carrier, input int slot,
+                                  input int unsigned start_chip);
+    job.carrier    = carrier;
+    job.slot       = slot;
+    job.slot_num   = next_slot_num;
+    job.start_chip = start_chip;
+    job.nw         = cfg[carrier].nw;
+    next_slot_num++;
+    for (int h = 0; h < NUM_HYPS; h++) begin
+      for (int s = 0; s < NUM_SIGS; s++) job.t[h][s] = uint_t'(draw_range(800, 1200));
+    end
+  endfunction
+
+  function automatic void fill_exp(ref job_t job, input real mean);
+    for (int h = 0; h < NUM_HYPS; h++) begin
+      for (int s = 0; s < NUM_SIGS; s++) job.t[h][s] = draw_exp(mean);
+    end
+  endfunction
+
+  // Place a peak with falling shoulders
+  function automatic void add_peak(ref job_t job, input int h, input int sig, input int value);
+    job.t[h][sig] = uint_t'(value);
+    if (h > 0) job.t[h-1][sig] = uint_t'(value / 2);
+    if (h < LAST_HYP) job.t[h+1][sig] = uint_t'(value / 2);
+    if (h > 1) job.t[h-2][sig] = uint_t'(value / 4);
+    if (h < LAST_HYP - 1) job.t[h+2][sig] = uint_t'(value / 4);
+  endfunction
+
+  // Predict a job with the model, in the order the unit sees the jobs
+  function automatic void predict(ref job_t job);
+    int c;
+    int est_valid;
+    int unsigned th;
+    int quiet;
+    int n;
+    c = job.carrier;
+    for (int h = 0; h < NUM_HYPS; h++) begin
+      for (int s = 0; s < NUM_SIGS; s++) pm_stat_set(h, s, job.t[h][s]);
+    end
+    est_valid = pm_noise_valid(c);
+    th = (est_valid != 0) ? pm_scale(pm_noise(c), int'(cfg[c].xi_cpre)) : 0;
+    quiet = pm_noise_update(
+        c,
+        int'(glb.exclusion),
+        glb.noise_floor,
+        int'(glb.noise_shift),
+        int'(cfg[c].xi_cpre),
+        int'(cfg[c].xi_cuw)
+    );
+    job_quiet_exp[job.slot_num] = (quiet != 0);
+    exp_cands[job.slot_num] = {};
+    if (quiet != 0) exp_quiet++;
+    else begin
+      n = pm_find_peaks(th, est_valid, int'(glb.sidelobe), c, job.slot_num, job.start_chip,
+                        int'(nw_chips(job.nw)));
+      for (int i = 0; i < n; i++) begin
+        cand_rec_t r;
+        r.carrier = c;
+        r.sig     = pm_cand_sig(i);
+        r.h       = pm_cand_h(i);
+        r.t       = pm_cand_t(i);
+        r.pos     = pm_cand_pos(i);
+        exp_cands[job.slot_num].push_back(r);
+      end
+      exp_drops[c] += pm_dropped();
+      for (int i = 0; i < pm_hits(); i++) exp_hits.push_back(pm_hit(i));
+    end
+    exp_thr[c].valid = 1'b1;
+    exp_thr[c].noise = pm_noise(c);
+    exp_thr[c].cpre  = pm_scale(pm_noise(c), int'(cfg[c].xi_cpre));
+    exp_thr[c].cuw   = pm_scale(pm_noise(c), int'(cfg[c].xi_cuw));
+    $display("  job %0d carrier %0d: threshold in %0d, quiet %0d, noise %0d, %0d released",
+             job.slot_num, c, th, quiet, exp_thr[c].noise, exp_cands[job.slot_num].size());
+  endfunction
+
+  // Drive one cycle
+  task automatic cycle_idle();
+    @(negedge clk);
+    job_evt   = '0;
+    stat      = '0;
+    job_end   = '0;
+    job_abort = '0;
+  endtask
+
+  task automatic send_evt(ref job_t job);
+    cycle_idle();
+    job_evt.valid      = 1'b1;
+    job_evt.slot       = 1'(job.slot);
+    job_evt.carrier    = CARRIER_W'(job.carrier);
+    job_evt.slot_num   = SLOT_NUM_W'(job.slot_num);
+    job_evt.start_chip = job.start_chip;
+    job_evt.nw         = job.nw;
+  endtask
+
+  task automatic send_end(ref job_t job);
+    cycle_idle();
+    job_end.valid = 1'b1;
+    job_end.slot  = 1'(job.slot);
+  endtask
+
+  task automatic send_beat(ref job_t job, input int h, input int g);
+    while (draw_range(0, 99) < gap_pct) cycle_idle();
+    cycle_idle();
+    stat.valid = 1'b1;
+    stat.slot  = 1'(job.slot);
+    stat.h     = HYP_W'(h);
+    stat.group = 2'(g);
+    for (int i = 0; i < LANES; i++) stat.t[i] = job.t[h][LANES*g+i];
+  endtask
+
+  task automatic send_hyps(ref job_t job, input int first, input int count);
+    for (int h = first; h < first + count; h++) begin
+      for (int g = 0; g < GROUPS; g++) send_beat(job, h, g);
+    end
+  endtask
+
+  task automatic settle(int cycles);
+    repeat (cycles) cycle_idle();
+  endtask
+
+  // Run one job alone
+  task automatic run_job(ref job_t job);
+    predict(job);
+    send_evt(job);
+    settle(draw_range(1, 4));
+    settle(pass_delay);
+    send_hyps(job, 0, NUM_HYPS);
+    send_end(job);
+    settle(SETTLE_CYCLES);
+    check_thr();
+  endtask
+
+  // Run two jobs with their passes interleaved, as a set-aside job
+  task automatic run_pair(ref job_t first, ref job_t second);
+    predict(first);
+    predict(second);
+    send_evt(first);
+    send_evt(second);
+    settle(pass_delay);
+    for (int pass = 0; pass < 4; pass++) begin
+      send_hyps(first, 48 * pass, 48);
+      if (pass == 3) send_end(first);
+      send_hyps(second, 48 * pass, 48);
+    end
+    send_end(second);
+    settle(SETTLE_CYCLES);
+    check_thr();
+  endtask
+
+  // Run two jobs with their beats interleaved cycle by cycle
+  task automatic run_mixed(ref job_t first, ref job_t second);
+    predict(first);
+    predict(second);
+    send_evt(first);
+    send_evt(second);
+    settle(pass_delay);
+    for (int h = 0; h < NUM_HYPS; h++) begin
+      for (int g = 0; g < GROUPS; g++) begin
+        send_beat(first, h, g);
+        send_beat(second, h, g);
+      end
+    end
+    send_end(first);
+    send_end(second);
+    settle(SETTLE_CYCLES);
+    check_thr();
+  endtask
+
+  // Compare thresholds with the model
+  task automatic check_thr();
+    for (int c = 0; c < NUM_CARRIERS; c++) begin
+      if (thr[c] !== exp_thr[c]) begin
+        errors++;
+        $display(
+            "ERROR carrier %0d threshold: seen valid %0d noise %0d cpre %0d cuw %0d, expected valid %0d noise %0d cpre %0d cuw %0d",
+            c, thr[c].valid, thr[c].noise, thr[c].cpre, thr[c].cuw, exp_thr[c].valid,
+            exp_thr[c].noise, exp_thr[c].cpre, exp_thr[c].cuw);
+      end
+    end
+  endtask
+
+  // Compare candidates, drops, hits and quiet jobs with the model
+  task automatic check_all();
+    int sorted_exp [$];
+    int sorted_seen[$];
+    settle(DRAIN_CYCLES);
+    foreach (exp_cands[k]) begin
+      if (!seen_cands.exists(k)) seen_cands[k] = {};
+      if (seen_cands[k].size() != exp_cands[k].size()) begin
+        errors++;
+        $display("ERROR job %0d: %0d candidates seen, %0d expected", k, seen_cands[k].size(),
+                 exp_cands[k].size());
+      end
+      for (int i = 0; i < exp_cands[k].size() && i < seen_cands[k].size(); i++) begin
+        if (seen_cands[k][i] != exp_cands[k][i]) begin
+          errors++;
+          $display(
+              "ERROR job %0d candidate %0d: seen c%0d s%0d h%0d t%0d pos%0d, expected c%0d s%0d h%0d t%0d pos%0d",
+              k, i, seen_cands[k][i].carrier, seen_cands[k][i].sig, seen_cands[k][i].h,
+              seen_cands[k][i].t, seen_cands[k][i].pos, exp_cands[k][i].carrier,
+              exp_cands[k][i].sig, exp_cands[k][i].h, exp_cands[k][i].t, exp_cands[k][i].pos);
+        end
+      end
+    end
+    foreach (seen_cands[k]) begin
+      if (!exp_cands.exists(k)) begin
+        errors++;
+        $display("ERROR job %0d: candidates from an unknown job", k);
+      end
+    end
+    for (int c = 0; c < NUM_CARRIERS; c++) begin
+      if (seen_drops[c] != exp_drops[c]) begin
+        errors++;
+        $display("ERROR carrier %0d: %0d dropped candidates counted, %0d expected", c,
+                 seen_drops[c], exp_drops[c]);
+      end
+    end
+    sorted_exp  = exp_hits;
+    sorted_seen = seen_hits;
+    sorted_exp.sort();
+    sorted_seen.sort();
+    if (sorted_exp != sorted_seen) begin
+      errors++;
+      $display("ERROR ownership hits: seen %p, expected %p", sorted_seen, sorted_exp);
+    end
+    if (seen_quiet != exp_quiet) begin
+      errors++;
+      $display("ERROR quiet jobs: %0d seen, %0d expected", seen_quiet, exp_quiet);
+    end
+    $display("  checked %0d jobs, %0d ownership hits, %0d quiet", exp_cands.size(),
+             exp_hits.size(), exp_quiet);
+  endtask
+
+  // Hand-written expectation for a directed case
+  task automatic expect_cand(int slot_num, int index, int sig, int h);
+    if (exp_cands[slot_num].size() <= index) begin
+      errors++;
+      $display("ERROR job %0d: model released %0d candidates, case needs (s%0d, h%0d) at %0d",
+               slot_num, exp_cands[slot_num].size(), sig, h, index);
+    end else if (exp_cands[slot_num][index].sig != sig || exp_cands[slot_num][index].h != h) begin
+      errors++;
+      $display("ERROR job %0d candidate %0d: model gives (s%0d, h%0d), case needs (s%0d, h%0d)",
+               slot_num, index, exp_cands[slot_num][index].sig, exp_cands[slot_num][index].h, sig,
+               h);
+    end
+  endtask
+
+  task automatic expect_count(int slot_num, int count);
+    if (exp_cands[slot_num].size() != count) begin
+      errors++;
+      $display("ERROR job %0d: model released %0d candidates, case needs %0d", slot_num,
+               exp_cands[slot_num].size(), count);
+    end
+  endtask
+
+  // Warm a carrier up with one quiet background job
+  task automatic warm_up(int carrier, int slot);
+    job_t job;
+    new_job(job, carrier, slot, 32'd5000);
+    run_job(job);
+  endtask
+
+  // Noise-only runs, carriers in interleaved pairs
+  task automatic test_noise(logic [XI_W-1:0] xi);
+    job_t first;
+    job_t second;
+    real mean[4];
+    real ratio;
+    real fixed;
+    real low;
+    real high;
+    mean = '{20_000.0, 150_000.0, 1_000_000.0, 30_000_000.0};
+    for (int c = 0; c < 4; c++) cfg[c].xi_cpre = xi;
+
+    // Find the censored-mean fixed point for exponential statistics
+    low  = 0.3;
+    high = 1.0;
+    repeat (60) begin
+      fixed = (low + high) / 2.0;
+      if (fixed * (1.0 - $exp(-3.0 * fixed)) > 1.0 - (1.0 + 3.0 * fixed) * $exp(-3.0 * fixed))
+        high = fixed;
+      else low = fixed;
+    end
+    $display("  censored estimate of exponential noise settles at %0.4f of its mean", fixed);
+
+    for (int word = 0; word < NOISE_WORDS; word++) begin
+      for (int p = 0; p < 2; p++) begin
+        new_job(first, 2 * p, 0, 32'(1024 * word + 17));
+        new_job(second, 2 * p + 1, 1, 32'(1024 * word + 300));
+        fill_exp(first, mean[2*p]);
+        fill_exp(second, mean[2*p+1]);
+        run_pair(first, second);
+      end
+      if (word % 32 == 31) $display("  word %0d done, %0d errors", word + 1, errors);
+    end
+    check_all();
+    for (int c = 0; c < 4; c++) begin
+      ratio = real'(thr[c].noise) / mean[c];
+      $display("  carrier %0d: estimate %0d, %0.4f of the mean, %0.4f of the fixed point", c,
+               thr[c].noise, ratio, ratio / fixed);
+      if (ratio / fixed < 0.95 || ratio / fixed > 1.05) begin
+        errors++;
+        $display("ERROR carrier %0d: estimate not settled", c);
+      end
+    end
+  endtask
+
+  // Level rise after a start on an empty feed
+  task automatic test_level_rise();
+    job_t job;
+    int   first_num;
+    for (int word = 0; word < 6; word++) begin
+      new_job(job, 5, word % 2, 32'(1024 * word));
+      fill_exp(job, (word == 0) ? 40.0 : 1000.0);
+      if (word == 0) first_num = job.slot_num;
+      run_job(job);
+      $display("  word %0d: noise %0d, threshold valid %0d", word, thr[5].noise, thr[5].valid);
+      if (word == 1 && (thr[5].noise < 900 || thr[5].noise > 1100)) begin
+        errors++;
+        $display("ERROR estimate did not recover at the second word");
+      end
+    end
+    if (!job_quiet_exp[first_num] || !job_quiet_exp[first_num+1] || job_quiet_exp[first_num+2]) begin
+      errors++;
+      $display("ERROR model quiet flags differ from the case");
+    end
+    check_all();
+    if (seen_cands.exists(first_num + 1) && seen_cands[first_num+1].size() != 0) begin
+      errors++;
+      $display("ERROR the word after the rise released candidates");
+    end
+  endtask
+
+  // Exactly 1,536 excluded statistics keep the estimate, one more restarts it
+  task automatic test_exclusion_edge();
+    job_t job;
+    int   nums[3];
+    for (int word = 0; word < 3; word++) begin
+      new_job(job, 13, word % 2, 32'(1024 * word));
+      for (int h = 0; h < NUM_HYPS; h++) begin
+        for (int s = 0; s < NUM_SIGS; s++) begin
+          job.t[h][s] = 1000;
+          if (word > 0 && (h * NUM_SIGS + s) % 2 == 1) job.t[h][s] = 5000;
+        end
+      end
+      if (word == 2) job.t[0][0] = 5000;
+      nums[word] = job.slot_num;
+      run_job(job);
+      $display("  word %0d: noise %0d", word, thr[13].noise);
+    end
+    check_all();
+    if (!job_quiet_exp[nums[0]] || job_quiet_exp[nums[1]] || !job_quiet_exp[nums[2]]) begin
+      errors++;
+      $display("ERROR model quiet flags %0d %0d %0d, case needs 1 0 1", job_quiet_exp[nums[0]],
+               job_quiet_exp[nums[1]], job_quiet_exp[nums[2]]);
+    end
+  endtask
+
+  // Two terminals on one signature, and a merge
+  task automatic test_segment();
+    job_t job;
+    warm_up(3, 0);
+    new_job(job, 3, 1, 32'd9000);
+    add_peak(job, 20, 5, PEAK);
+    add_peak(job, 26, 5, PEAK - 1000);
+    add_peak(job, 60, 5, PEAK / 2);
+    job.t[62][5] = PEAK / 2 + 7;
+    job.t[63][5] = PEAK / 4;
+
+    // Merge two equal maxima two half-chips apart into the lower one
+    add_peak(job, 100, 9, PEAK / 3);
+    add_peak(job, 102, 9, PEAK / 3);
+    job.t[100][9] = PEAK / 3;
+    run_job(job);
+    check_all();
+    expect_count(job.slot_num, 4);
+    expect_cand(job.slot_num, 0, 5, 20);
+    expect_cand(job.slot_num, 1, 5, 26);
+    expect_cand(job.slot_num, 2, 5, 62);
+    expect_cand(job.slot_num, 3, 9, 100);
+  endtask
+
+  // Two signatures at one timing
+  task automatic test_collision();
+    job_t job;
+    warm_up(4, 1);
+    new_job(job, 4, 0, 32'd7777);
+    add_peak(job, 60, 2, PEAK);
+    add_peak(job, 60, 9, PEAK * 4 / 5);
+    run_job(job);
+    check_all();
+    expect_count(job.slot_num, 2);
+    expect_cand(job.slot_num, 0, 2, 60);
+    expect_cand(job.slot_num, 1, 9, 60);
+  endtask
+
+  // A weak signature next to a strong one is a sidelobe
+  task automatic test_sidelobe();
+    job_t job;
+    warm_up(6, 0);
+    new_job(job, 6, 1, 32'd1234);
+    add_peak(job, 100, 3, PEAK);
+    add_peak(job, 101, 7, PEAK / 8);
+    add_peak(job, 140, 7, PEAK / 8);
+    run_job(job);
+    check_all();
+    expect_count(job.slot_num, 2);
+    expect_cand(job.slot_num, 0, 3, 100);
+    expect_cand(job.slot_num, 1, 7, 140);
+  endtask
+
+  // Twelve peaks, the eight best kept
+  task automatic test_overflow();
+    job_t job;
+    warm_up(7, 0);
+    new_job(job, 7, 0, 32'd4321);
+    for (int k = 0; k < 12; k++) add_peak(job, 10 + 15 * k, (5 * k) % 16, PEAK + 1000 * k);
+    add_peak(job, 40, 15, PEAK + 11_000);
+    run_job(job);
+    check_all();
+    expect_count(job.slot_num, 8);
+    expect_cand(job.slot_num, 0, 15, 40);
+    expect_cand(job.slot_num, 1, (5 * 11) % 16, 10 + 15 * 11);
+    if (exp_drops[7] != 5) begin
+      errors++;
+      $display("ERROR model drops %0d, case needs 5", exp_drops[7]);
+    end
+  endtask
+
+  // Owned candidates, live and tombstone, across the position wrap
+  task automatic test_owned();
+    job_t job;
+    int   base;
+    warm_up(8, 1);
+
+    // Place slot start so that 2 S_k mod 2 N_W is 2046
+    new_job(job, 8, 0, 32'(1024 * 3 + 1023));
+    base = (2 * int'(job.start_chip)) % 2048;
+    add_peak(job, 1, 12, PEAK);
+    add_peak(job, 70, 4, PEAK);
+    add_peak(job, 120, 8, PEAK);
+    add_peak(job, 150, 6, PEAK);
+    set_owner(5, 8, 4, (base + 71) % 2048);
+    set_owner(70, 8, 12, 1);
+    set_owner(71, 8, 12, 1);
+    set_owner(20, 9, 8, (base + 120) % 2048);
+    set_owner(90, 8, 6, (base + 153) % 2048);
+    run_job(job);
+    check_all();
+    expect_count(job.slot_num, 2);
+    expect_cand(job.slot_num, 0, 8, 120);
+    expect_cand(job.slot_num, 1, 6, 150);
+    if (exp_hits.size() != 2 || exp_hits[0] != 70 || exp_hits[1] != 5) begin
+      errors++;
+      $display("ERROR model hits %p, case needs 70 and 5", exp_hits);
+    end
+  endtask
+
+  // Edge hypotheses and a plateau
+  task automatic test_edges();
+    job_t job;
+    warm_up(9, 0);
+    new_job(job, 9, 1, 32'd100);
+    add_peak(job, 0, 1, PEAK);
+    add_peak(job, 191, 14, PEAK + 5);
+    run_job(job);
+    check_all();
+    expect_count(job.slot_num, 2);
+    expect_cand(job.slot_num, 0, 14, 191);
+    expect_cand(job.slot_num, 1, 1, 0);
+  endtask
+
+  task automatic test_plateau();
+    job_t job;
+    warm_up(10, 0);
+    new_job(job, 10, 0, 32'd100);
+    add_peak(job, 80, 11, PEAK);
+    job.t[81][11] = PEAK;
+    job.t[82][11] = PEAK / 2;
+    add_peak(job, 120, 0, PEAK);
+    add_peak(job, 120, 4, PEAK);
+    run_job(job);
+    check_all();
+    expect_count(job.slot_num, 3);
+    expect_cand(job.slot_num, 0, 11, 80);
+    expect_cand(job.slot_num, 1, 0, 120);
+    expect_cand(job.slot_num, 2, 4, 120);
+  endtask
+
+  // Two jobs in flight, passes interleaved, with slow release
+  task automatic test_interleave();
+    job_t first;
+    job_t second;
+    warm_up(1, 0);
+    warm_up(2, 1);
+    ready_pct  = 20;
+    pass_delay = 900;
+    for (int round = 0; round < 4; round++) begin
+      new_job(first, 1, round % 2, 32'(2000 + round * 1024));
+      new_job(second, 2, 1 - round % 2, 32'(2500 + round * 1024));
+      for (int k = 0; k < 10; k++) begin
+        add_peak(first, 5 + 18 * k, draw_range(0, 15), draw_range(PEAK / 2, PEAK));
+        add_peak(second, 7 + 18 * k, draw_range(0, 15), draw_range(PEAK / 2, PEAK));
+      end
+      if (round < 2) run_pair(first, second);
+      else run_mixed(first, second);
+    end
+    check_all();
+  endtask
+
+  // Carrier restart and block reset in mid-job
+  task automatic test_restart();
+    job_t job;
+    warm_up(11, 0);
+    new_job(job, 11, 1, 32'd3000);
+    add_peak(job, 50, 3, PEAK);
+    send_evt(job);
+    send_hyps(job, 0, 100);
+    cycle_idle();
+    restart[11]     = 1'b1;
+    job_abort.valid = 1'b1;
+    job_abort.slot  = 1'(job.slot);
+    cycle_idle();
+    restart[11] = 1'b0;
+    pm_noise_restart(11);
+    exp_thr[11] = '0;
+    settle(SETTLE_CYCLES);
+    check_thr();
+    $display("  carrier restart in mid-job done");
+
+    // Restart from the first word again
+    warm_up(11, 1);
+    new_job(job, 11, 0, 32'd6000);
+    add_peak(job, 50, 3, PEAK);
+    run_job(job);
+    check_all();
+
+    // Reset the block in mid-job, then run a first job at once
+    new_job(job, 12, 0, 32'd6000);
+    send_evt(job);
+    send_hyps(job, 0, 60);
+    @(negedge clk);
+    rst_n = 1'b0;
+    stat  = '0;
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+    for (int c = 0; c < NUM_CARRIERS; c++) begin
+      pm_noise_restart(c);
+      exp_thr[c] = '0;
+    end
+    exp_cands.delete();
+    seen_cands.delete();
+    exp_hits.delete();
+    seen_hits.delete();
+    exp_quiet  = 0;
+    seen_quiet = 0;
+    check_thr();
+    new_job(job, 12, 0, 32'd6000);
+    run_job(job);
+    new_job(job, 12, 1, 32'd7024);
+    add_peak(job, 50, 3, PEAK);
+    run_job(job);
+    check_all();
+    expect_count(job.slot_num, 1);
+  endtask
+
+  initial begin
+    cycle         = 0;
+    errors        = 0;
+    next_slot_num = 1;
+    rng           = 64'h9e37_79b9_7f4a_7c15;
+    cand_ready    = 1'b0;
+    if (!$value$plusargs("test=%s", test_name)) test_name = "noise_xi10";
+    set_defaults();
+    rst_n = 1'b0;
+    repeat (5) @(negedge clk);
+    rst_n = 1'b1;
+    $display("peak_%s: start", test_name);
+    case (test_name)
+      "noise_xi10":     test_noise(8'h10);
+      "noise_xi15":     test_noise(8'h18);
+      "level_rise":     test_level_rise();
+      "exclusion_edge": test_exclusion_edge();
+      "segment":        test_segment();
+      "collision":      test_collision();
+      "sidelobe":       test_sidelobe();
+      "overflow":       test_overflow();
+      "owned":          test_owned();
+      "edges":          test_edges();
+      "plateau":        test_plateau();
+      "interleave":     test_interleave();
+      "restart":        test_restart();
+      default: begin
+        errors++;
+        $display("ERROR unknown test %s", test_name);
+      end
+    endcase
+    if (errors != 0) begin
+      $display("FAIL peak_%s: %0d errors at cycle %0d", test_name, errors, cycle);
+      $fatal(1, "test failed");
+    end
+    $display("PASS peak_%s at cycle %0d", test_name, cycle);
+    $finish;
+  end
+
+endmodule

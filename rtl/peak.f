@@ -1,0 +1,6 @@
+rtl/peak/nd_peak_pkg.sv
+rtl/peak/nd_noise.sv
+rtl/peak/nd_peak_own.sv
+rtl/peak/nd_peak_rules.sv
+rtl/peak/nd_peak_rank.sv
+rtl/peak/nd_peak.sv
