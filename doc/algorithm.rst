@@ -308,6 +308,15 @@ controller holds 64 tombstones and replaces the oldest when it needs a
 65th. A restart of a carrier clears its tombstones, because its chip count
 starts again from zero.
 
+Verification runs in blocks of 16 chips. With c0 the block's first chip
+plus ``floor((h-1)/2)``, a block is ready when ``c0 + 16 < W``, where W is the
+carrier's chip count. It is dropped, without being processed, when its ring
+word has been reopened by a later lap: at dispatch when
+``W - (c0 & ~15) > ring - 16``, and at the fetch when
+``W > (c0 & ~15) + ring``, with ring the carrier's ring length in chips. A
+dropped block adds nothing to its sums and counts one dropped hypothesis, and
+the word's statistics are still delivered.
+
 A context number is reused only after every lane block of the context has
 retired and, for PTI and MDP, after the estimator has taken its ending. Lane
 results that arrive for a context that has ended are discarded.

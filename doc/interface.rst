@@ -188,9 +188,10 @@ counter. A beat for an enabled carrier is requantized and written to the
 carrier's ring as the algorithm specification describes. A carrier can take
 beats back to back.
 
-A beat that completes a chip writes that chip's ring word. If the write would
-overwrite a chip that a pending search job or a live context still needs, the
-write is still done, the carrier's OVERFLOWS counter is incremented, and the
+A beat that completes a chip writes that chip's ring word. Opening a new ring
+word clears its 16 chips of the previous lap, so a write of chip a reaches back
+to chip ``(a | 15) - ring``. If that chip or an earlier one is still needed by
+a pending search job or a live context, the write is still done, the carrier's OVERFLOWS counter is incremented, and the
 reader that loses the chip counts its lost hypotheses in DROPPED_HYPS.
 
 Frame tick
@@ -309,7 +310,7 @@ the cause.
      - TIMER
      - The coalescing timer has reached COAL_TIMER (0 disables it). The timer
        counts cycles while there are unread reports and restarts from zero
-       when RING_RD is written or no report is unread. A level.
+       when RING_RD changes or no report is unread. A level.
    * - 2
      - ERROR
      - Any ERROR bit is set. A level.
@@ -452,7 +453,7 @@ Carrier c has a block of registers at ``0x100 + 0x40*c``.
    * - 0x00
      - CFG0
      - RW
-     - 0x00001100
+     - 0x00001400
      - [0] ENABLE, [2:1] RATE (0 for 1.28, 1 for 2.56, 2 for 5.12 Mcps),
        [4:3] NW (0 for 1024, 1 for 2048, 2 for 4096), [6:5] M (0 for 128, 1
        for 256, 2 for 512), [11:7] R, [15:12] N_MD
@@ -490,7 +491,7 @@ Carrier c has a block of registers at ``0x100 + 0x40*c``.
    * - 0x1C
      - ACTIVE_CFG0
      - RO
-     - 0x00001100
+     - 0x00001400
      - CFG0 of the configuration in force
    * - 0x20
      - DETECTS

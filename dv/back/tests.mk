@@ -1,0 +1,31 @@
+# Back-end unit tests, one shared Verilator build
+
+BACK_BUILD := build/back
+BACK_SIM := $(BACK_BUILD)/obj/Vtb_back
+BACK_TB := $(sort $(wildcard dv/back/*.sv))
+BACK_C := dv/back/header_check.c dv/back/admission_model.c
+BACK_RTL := $(shell cat rtl/common.f rtl/back.f 2>/dev/null)
+BACK_TESTS := regs_apb regs_events regs_commit regs_admission_model regs_admission_limit header \
+    dma_burst dma_backpressure dma_drop dma_error dma_coalesce dma_disable est_cordic est_throughput est_reset
+
+TESTS += $(addprefix back_,$(BACK_TESTS))
+
+.PHONY: $(addprefix run-back_,$(BACK_TESTS))
+
+$(BACK_SIM): $(BACK_RTL) $(BACK_TB) $(BACK_C) sw/include/nd_rach_regs.h rtl/common.f rtl/back.f \
+    dv/back/tests.mk
+	@echo "back: building $(BACK_SIM)"
+	@mkdir -p $(BACK_BUILD)
+	$(VERILATOR) --binary --timing --assert -O2 --timescale 1ns/1ps -Wno-fatal -Wno-lint -Wno-style \
+	    --top-module tb_back -Mdir $(BACK_BUILD)/obj -o Vtb_back -j 4 \
+	    -CFLAGS -I$(CURDIR)/sw/include \
+	    -f rtl/common.f -f rtl/back.f $(BACK_TB) $(addprefix $(CURDIR)/,$(BACK_C)) > $(BACK_BUILD)/build.log 2>&1 \
+	    || { tail -40 $(BACK_BUILD)/build.log; exit 1; }
+
+define BACK_RUN_RULE
+run-back_$(1): $$(BACK_SIM)
+	@echo "back_$(1): running"
+	set -o pipefail; $$(BACK_SIM) +back_$(1) +verilator+seed+1 | tee $$(BACK_BUILD)/back_$(1).log
+endef
+
+$(foreach test,$(BACK_TESTS),$(eval $(call BACK_RUN_RULE,$(test))))
