@@ -1,0 +1,183 @@
+// Multi-dwell controller test scenarios
+
+// Per-test configuration before reset
+task automatic configure_test();
+  case (test_name)
+    "reject": cfg[0].nmd = NMD_W'(1);
+    "nmd0": cfg[0].nmd = NMD_W'(0);
+    "cuw_md": begin
+      cfg[0].nmd = NMD_W'(2);
+      cfg[1].r   = R_W'(4);
+      cfg[1].nmd = NMD_W'(1);
+    end
+    "all_busy": ready_percent = 30;
+    "random": ready_percent = 50;
+    default: ;
+  endcase
+endtask
+
+// Stimulus of each test
+task automatic run_test();
+  case (test_name)
+    "pti": begin
+      push_cand(0, 3, 40, 1, "PPPPPPPC");
+      drain();
+      expect_counts(1, 0, 0, 0);
+    end
+    "mdp": begin
+      push_cand(0, 3, 40, 1, "PSSLPPPM");
+      drain();
+      expect_counts(0, 1, 0, 0);
+    end
+    "reject": begin
+      push_cand(0, 4, 17, 1, "PMM");
+      drain();
+      expect_counts(0, 0, 1, 0);
+      expect_reason(REASON_MISSED, 1);
+    end
+    "nmd0": begin
+      push_cand(0, 4, 17, 1, "M");
+      drain();
+      expect_counts(0, 0, 1, 0);
+      expect_reason(REASON_MISSED, 1);
+    end
+    "cuw_md": begin
+      push_cand(0, 9, 120, 1, "PMMPPPPC");
+      push_cand(1, 9, 120, 1, "PMPC");
+      drain();
+      expect_counts(2, 0, 0, 0);
+    end
+    "late_find": begin
+      push_cand(0, 11, 33, 2, "PPPPPPC");
+      drain();
+      expect_counts(1, 0, 0, 0);
+    end
+    "same_sig": begin
+      push_cand(0, 6, 40, 1, "PPPPPPPC");
+      push_cand(0, 6, 60, 1, "PPPPPPPC");
+      push_cand(0, 6, 41, 1, "PPPPPPPC", 3000, 0, 10, 0, 200);
+      drain();
+      expect_counts(2, 0, 0, 0);
+      if (suppressed != 1) fail("the candidate one half-chip away was not suppressed");
+    end
+    "collision": begin
+      push_cand(2, 5, 80, 1, "PPPPPPPC");
+      push_cand(2, 9, 80, 1, "PPPPPPPC");
+      drain();
+      expect_counts(2, 0, 0, 0);
+      expect_reason(REASON_DUPLICATE, 0);
+    end
+    "sidelobe": begin
+      push_cand(2, 5, 80, 1, "PPPPPPPC");
+      push_cand(2, 6, 81, 1, "PPPPPPPC", 1100);
+      drain();
+      expect_counts(1, 0, 1, 0);
+      expect_reason(REASON_DUPLICATE, 1);
+    end
+    "timeout": begin
+      push_cand(3, 1, 10, 1, "PPPPPPPC");
+      wait_chip(3, 4 * 1024 + 300);
+      stopped[3] = 1'b1;
+      $display("[%0d] tb: carrier 3 samples stop", cycle);
+      drain(20000);
+      expect_counts(0, 0, 1, 0);
+      expect_reason(REASON_TIMEOUT, 1);
+    end
+    "tomb_race": begin
+      push_cand(4, 2, 50, 1, "PPPPPPPC");
+      push_cand(4, 2, 50, 8, "PPPPPPPC", 3000, 0, 10, 0, 1024 + 400);
+      push_cand(4, 2, 51, 8, "PPPPPPPC", 3000, 1, 10, 0, 1024 + 420);
+      push_cand(4, 2, 50, 12, "MM");
+      drain();
+      expect_counts(1, 0, 1, 0);
+      if (suppressed != 2) fail("the late search results of the preamble were not suppressed");
+    end
+    "tomb_renew": begin
+      push_cand(5, 7, 30, 1, "PPC");
+      for (int k = 4; k <= 8; k++) push_cand(5, 7, 30, k, "PPPPPPPC", 3000, 0, 10, 0, 300);
+      push_cand(5, 7, 30, 11, "MM", 3000, 0, 10, 0, 300);
+      drain();
+      expect_counts(1, 0, 1, 0);
+      if (suppressed != 5) fail("candidates of the same preamble were not all suppressed");
+    end
+    "kill_dup": begin
+      push_cand(6, 1, 70, 1, "PPPPPPPC");
+      push_cand(6, 2, 70, 1, "PPPPPPPC", 1100, 0, 800, 1);
+      push_cand(7, 3, 20, 2, "MM", 3000, 0, 10, 0, 300);
+      push_cand(7, 3, 90, 3, "MM", 3000, 0, 10, 0, 300);
+      drain();
+      expect_counts(1, 0, 3, 0);
+      expect_reason(REASON_DUPLICATE, 1);
+      if (late_words != 1) fail("the late word was not sent");
+    end
+    "kill_timeout": begin
+      push_cand(8, 1, 70, 1, "PPPPPPPC", 3000, 0, 3000, 1);
+      wait_chip(8, 3 * 1024 + 300);
+      stopped[8] = 1'b1;
+      $display("[%0d] tb: carrier 8 samples stop", cycle);
+      wait_cycles(9 * 1024);
+      push_cand(9, 3, 20, 9, "MM", 3000, 0, 10, 0, 0);
+      drain();
+      expect_counts(0, 0, 2, 0);
+      expect_reason(REASON_TIMEOUT, 1);
+      if (late_words != 1) fail("the late word was not sent");
+    end
+    "kill_reconfig": begin
+      push_cand(10, 1, 70, 1, "PPPPPPPC", 3000, 0, 800, 1);
+      push_cand(12, 1, 70, 1, "PPPPPPPC", 3000, 0, 800, 1);
+      wait_chip(10, 3 * 1024 + 500);
+      request_restart(10, 1'b1);
+      request_restart(12, 1'b0);
+      wait_cycles(20);
+      push_cand(11, 3, 20, 3, "MM", 3000, 0, 10, 0, 0);
+      drain();
+      expect_counts(0, 0, 3, 0);
+      expect_reason(REASON_RECONFIGURED, 1);
+      expect_reason(REASON_DISABLED, 1);
+      if (late_words != 2) fail("the late words were not sent");
+    end
+    "all_busy": begin
+      for (int i = 0; i < NCTX; i++) begin
+        push_cand(i / 8, i % 16, 10 + 20 * (i % 8), 1, "PPPPPPPC");
+      end
+      push_cand(9, 0, 100, 1, "PPPPPPPC");
+      drain(60000);
+      expect_counts(NCTX, 0, 0, 1);
+    end
+    "reset": begin
+      push_cand(0, 3, 40, 1, "PPPPPPPC");
+      push_cand(1, 4, 40, 1, "PPPC");
+      wait_chip(0, 5 * 1024 + 200);
+      controller_reset();
+      push_cand(2, 5, 60, 4, "PPPPPPPC", 3000, 0, 10, 0, -1024);
+      drain();
+      if (allocated != 3) fail("the candidate after reset did not start a context");
+    end
+    "random": begin
+      for (int slot = 1; slot <= 5; slot++) begin
+        for (int c = 0; c < NUM_CARRIERS; c++) begin
+          int n;
+          n = rnd(5);
+          for (int j = 0; j < n; j++) begin
+            string pattern;
+            pattern = "";
+            for (int w = 0; w < 8; w++) begin
+              int x;
+              x = rnd(20);
+              pattern = {pattern, (x < 12) ? "P" : (x < 15) ? "L" : (x < 18) ? "M" : "C"};
+            end
+            push_cand(c, rnd(16), slot * 30 + j * 6, slot, pattern, 1500 + rnd(3000), 0, rnd(100),
+                      rnd(4) == 0, rnd(50));
+          end
+        end
+      end
+      drain(80000);
+      $display("tb_controller: random: PTI %0d MDP %0d reject %0d drops %0d", exp_pti, exp_mdp,
+               exp_reject, exp_drops);
+      if (exp_pti == 0 || exp_mdp == 0 || exp_reject == 0 || exp_drops == 0) begin
+        fail("random run did not reach every ending and a drop");
+      end
+    end
+    default: fail($sformatf("unknown test %s", test_name));
+  endcase
+endtask

@@ -1,0 +1,30 @@
+# Multi-dwell controller tests, one shared Verilator build
+
+VERILATOR ?= verilator
+CONTROLLER_BUILD := build/controller
+CONTROLLER_SIM := $(CONTROLLER_BUILD)/obj/Vtb_controller
+CONTROLLER_TB := dv/controller/tb_controller.sv dv/controller/tb_controller_tests.svh
+CONTROLLER_RTL := $(shell cat rtl/common.f rtl/controller.f 2>/dev/null) rtl/verify/nd_verify_pkg.sv
+CONTROLLER_TESTS := pti mdp reject nmd0 cuw_md late_find same_sig collision sidelobe timeout \
+    tomb_race tomb_renew kill_dup kill_timeout kill_reconfig all_busy reset random
+
+TESTS += $(addprefix controller_,$(CONTROLLER_TESTS))
+
+.PHONY: $(addprefix run-controller_,$(CONTROLLER_TESTS))
+
+$(CONTROLLER_SIM): $(CONTROLLER_RTL) $(CONTROLLER_TB) rtl/common.f rtl/controller.f dv/controller/tests.mk
+	@echo "controller: building $(CONTROLLER_SIM)"
+	@mkdir -p $(CONTROLLER_BUILD)
+	$(VERILATOR) --binary --timing --assert -O2 --timescale 1ns/1ps -Wno-fatal -Wno-lint -Wno-style \
+	    --top-module tb_controller -Mdir $(CONTROLLER_BUILD)/obj -o Vtb_controller -j 4 \
+	    -Idv/controller -f rtl/common.f rtl/verify/nd_verify_pkg.sv -f rtl/controller.f \
+	    dv/controller/tb_controller.sv > $(CONTROLLER_BUILD)/build.log 2>&1 \
+	    || { tail -40 $(CONTROLLER_BUILD)/build.log; exit 1; }
+
+define CONTROLLER_RUN_RULE
+run-controller_$(1): $$(CONTROLLER_SIM)
+	@echo "controller_$(1): running"
+	set -o pipefail; $$(CONTROLLER_SIM) +test=$(1) +verilator+seed+1 | tee $$(CONTROLLER_BUILD)/controller_$(1).log
+endef
+
+$(foreach test,$(CONTROLLER_TESTS),$(eval $(call CONTROLLER_RUN_RULE,$(test))))

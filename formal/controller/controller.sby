@@ -1,0 +1,45 @@
+# Multi-dwell controller proofs
+#
+# Ownership, 4 contexts and 4 tombstones: k-induction at depth 4 and a bounded check at depth 20.
+# Bound, the timeout unit at 4 contexts with bounds of 10 to 34 cycles: k-induction at depth 12
+# and a bounded check at depth 40.
+[tasks]
+own_bmc own
+own_prove own
+bound_bmc bound
+bound_prove bound
+
+[options]
+own_bmc: mode bmc
+own_bmc: depth 20
+own_prove: mode prove
+own_prove: depth 4
+bound_bmc: mode bmc
+bound_bmc: depth 40
+bound_prove: mode prove
+bound_prove: depth 12
+
+[engines]
+own_bmc: smtbmc bitwuzla
+own_prove: smtbmc bitwuzla
+bound_bmc: smtbmc bitwuzla
+bound_prove: smtbmc bitwuzla
+
+[script]
+own: read_slang -DFORMAL --single-unit --top fm_controller nd_pkg.sv nd_fifo.sv nd_ram_1r1w.sv fm_defines.svh nd_verify_pkg.sv nd_controller_pkg.sv nd_ctrl_timeout.sv nd_ctrl_tombs.sv nd_controller.sv fm_controller.sv
+own: prep -top fm_controller
+bound: read_slang -DFORMAL --single-unit --top fm_timeout nd_pkg.sv fm_defines.svh nd_controller_pkg.sv nd_ctrl_timeout.sv fm_timeout.sv
+bound: prep -top fm_timeout
+
+[files]
+../../rtl/pkg/nd_pkg.sv
+../../rtl/common/nd_fifo.sv
+../../rtl/common/nd_ram_1r1w.sv
+../../rtl/verify/nd_verify_pkg.sv
+../../rtl/controller/nd_controller_pkg.sv
+../../rtl/controller/nd_ctrl_timeout.sv
+../../rtl/controller/nd_ctrl_tombs.sv
+../../rtl/controller/nd_controller.sv
+fm_controller.sv
+fm_timeout.sv
+fm_defines.svh

@@ -1,0 +1,4 @@
+rtl/controller/nd_controller_pkg.sv
+rtl/controller/nd_ctrl_timeout.sv
+rtl/controller/nd_ctrl_tombs.sv
+rtl/controller/nd_controller.sv

@@ -1,0 +1,898 @@
+// Multi-dwell controller
+
+module nd_controller
+  import nd_pkg::*;
+  import nd_verify_pkg::*;
+  import nd_controller_pkg::*;
+#(
+    parameter  int unsigned CONTEXTS   = NUM_CTX,
+    parameter  int unsigned TOMBSTONES = NUM_TOMBS,
+    localparam int unsigned CTX_BITS   = $clog2(CONTEXTS),
+    localparam int unsigned TOMB_BITS  = $clog2(TOMBSTONES)
+) (
+    input  logic                     i_clk,
+    input  logic                     i_rst_n,
+    input  carrier_cfg_t             i_cfg           [         NUM_CARRIERS],
+    // Only the enable, capacity and sidelobe fields are read
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  global_cfg_t              i_glb,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                     i_restart       [         NUM_CARRIERS],
+    input  cand_t                    i_cand,
+    output logic                     o_cand_ready,
+    input  thr_t                     i_thr           [         NUM_CARRIERS],
+    input  wr_pos_t                  i_wr_pos        [         NUM_CARRIERS],
+    input  own_hit_t                 i_own_hit,
+    output own_t                     o_own           [CONTEXTS + TOMBSTONES],
+    output ctx_init_t                o_ctx_init,
+    output logic                     o_ctx_init_valid,
+    output logic                     o_ctx_kill_valid,
+    output logic         [CTX_W-1:0] o_ctx_kill,
+    input  word_stat_t               i_word,
+    input  logic                     i_word_valid,
+    output logic                     o_word_ready,
+    input  logic                     i_retired_valid,
+    input  logic         [CTX_W-1:0] i_retired,
+    output ending_t                  o_ending,
+    output logic                     o_ending_valid,
+    input  logic                     i_ending_ready,
+    output evt_t                     o_evt_pti,
+    output evt_t                     o_evt_mdp,
+    output evt_t                     o_evt_reject,
+    output evt_t                     o_evt_drop_cand
+);
+
+  localparam int unsigned STATIC_W = $bits(ctx_static_t);
+  localparam int unsigned DYNAMIC_W = $bits(ctx_dynamic_t);
+  localparam int unsigned WORD_STAGES = 5;
+  localparam int unsigned NW_SHIFT_MIN = 10;
+
+  // Context state
+  logic run_r;
+  logic [CONTEXTS-1:0] live_r;
+  logic [CONTEXTS-1:0] busy_r;
+  logic [CONTEXTS-1:0] gen_r;
+  logic [CONTEXTS-1:0] has_word_r;
+  logic [CONTEXTS-1:0] kill_pending_r;
+  logic [CONTEXTS-1:0] killed_r;
+  logic [CONTEXTS-1:0] retired_r;
+  logic [CONTEXTS-1:0] report_wait_r;
+  ending_e end_kind_r[CONTEXTS];
+
+  // The reject reason is kept for debug and the testbench, because no port carries it
+  /* verilator lint_off UNUSEDSIGNAL */
+  reason_e end_reason_r[CONTEXTS];
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [CARRIER_W-1:0] carrier_r[CONTEXTS];
+  logic [SIG_W-1:0] sig_r[CONTEXTS];
+  logic [HALF_POS_W-1:0] pos_r[CONTEXTS];
+  logic [STAT_W-1:0] cpre_last_r[CONTEXTS];
+  logic [STAT_W-1:0] cpre_scaled_r[CONTEXTS];
+
+  // Ending sources
+  logic [CONTEXTS-1:0] restart_hit;
+  logic [CONTEXTS-1:0] rule_hit;
+  logic [CONTEXTS-1:0] dup_hit;
+  logic [CONTEXTS-1:0] timeout_hit;
+  logic [CONTEXTS-1:0] end_now;
+  logic [CONTEXTS-1:0] free_now;
+  logic timeout_valid;
+  logic [CTX_BITS-1:0] timeout_ctx;
+
+  // Allocation stages
+  logic alloc_a_valid_r;
+  logic alloc_b_valid_r;
+
+  // Candidates and configurations are staged whole, and not every field is used after stage A
+  /* verilator lint_off UNUSEDSIGNAL */
+  cand_t alloc_a_r;
+  cand_t alloc_b_r;
+  carrier_cfg_t alloc_b_cfg_r;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic alloc_b_owned_r;
+  logic alloc_b_free_r;
+  logic [CTX_BITS-1:0] alloc_b_ctx_r;
+  logic [CHIP_POS_W-1:0] alloc_b_base_r;
+  logic [CHIP_POS_W-1:0] alloc_b_created_r;
+  logic [CHIP_POS_W-1:0] alloc_b_span_r;
+  carrier_cfg_t alloc_a_cfg;
+  logic [HALF_POS_W-1:0] alloc_a_mask;
+  logic alloc_a_owned;
+  logic alloc_a_free;
+  logic [CTX_BITS-1:0] alloc_a_ctx;
+  logic alloc_commit;
+  logic alloc_cancel;
+  logic alloc_take;
+
+  // Word stages
+  logic [WORD_STAGES-1:0] word_valid_r;
+  word_stat_t word1_r;
+  logic word1_gen_r;
+  logic word1_first_r;
+  logic [CARRIER_W-1:0] word1_carrier_r;
+  word_stat_t word2_r;
+  logic word2_gen_r;
+  logic [CARRIER_W-1:0] word2_carrier_r;
+  ctx_static_t word2_static_r;
+  ctx_dynamic_t word2_dynamic_r;
+  thr_t word2_thr_r;
+  logic [STAT_W-1:0] word2_cpre_r;
+  logic [STAT_W-1:0] word2_cuw_r;
+  word_stat_t word3_r;
+  logic word3_gen_r;
+  logic [CARRIER_W-1:0] word3_carrier_r;
+  ctx_static_t word3_static_r;
+  ctx_dynamic_t word3_dynamic_r;
+  /* verilator lint_off UNUSEDSIGNAL */
+  thr_t word3_thr_r;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [STAT_W-1:0] word3_cpre_r;
+  logic [STAT_W-1:0] word3_cuw_r;
+  /* verilator lint_off UNUSEDSIGNAL */
+  word_stat_t word4_r;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic word4_gen_r;
+  logic [CARRIER_W-1:0] word4_carrier_r;
+  ctx_static_t word4_static_r;
+  ctx_dynamic_t word4_dynamic_r;
+  logic [STAT_W-1:0] word4_noise_r;
+  logic [STAT_W-1:0] word4_cpre_r;
+  logic [STAT_W-1:0] word4_cuw_r;
+  logic [STAT_W-1:0] word4_scaled_r;
+  logic word4_cuw_pass_r;
+  logic word4_cpre_pass_r;
+  logic word4_last_r;
+  logic word4_md_over_r;
+  logic [CTX_BITS-1:0] word5_ctx_r;
+  logic word5_gen_r;
+  logic [CARRIER_W-1:0] word5_carrier_r;
+  dwell_e word5_dwell_r;
+  /* verilator lint_off UNUSEDSIGNAL */
+  ctx_static_t word5_static_r;
+  /* verilator lint_on UNUSEDSIGNAL */
+  ctx_dynamic_t word5_dynamic_r;
+  logic [STAT_W-1:0] word5_cpre_r;
+  logic [STAT_W-1:0] word5_scaled_r;
+  logic [CHIP_POS_W-1:0] word5_expiry_r;
+  logic [CONTEXTS-1:0] word5_near_r;
+  logic [CTX_BITS-1:0] word6_ctx_r;
+  logic [CONTEXTS-1:0] word6_self_weak_r;
+  logic [CONTEXTS-1:0] word6_other_weak_r;
+  ctx_dynamic_t word1_init;
+  ctx_dynamic_t word4_dynamic;
+  dwell_e word4_dwell;
+  logic [CONTEXTS-1:0] word4_near;
+  logic [HALF_POS_W-1:0] word4_mask;
+  logic [CTX_BITS-1:0] word4_ctx;
+  logic [CTX_BITS-1:0] word_in_ctx;
+  logic word_take;
+  logic word_hazard;
+  logic word5_apply;
+  logic word5_ending;
+  logic [CONTEXTS-1:0] word6_self_hit;
+  logic word6_active_r;
+
+  // Context RAMs
+  logic ram_re;
+  logic [CTX_BITS-1:0] ram_raddr;
+  logic [STATIC_W-1:0] static_rdata;
+  logic [DYNAMIC_W-1:0] dynamic_rdata;
+  ctx_static_t static_wdata;
+  ctx_dynamic_t dynamic_wdata;
+
+  // Ending queue and estimator port
+  logic queue_empty;
+  logic [CTX_BITS-1:0] queue_head;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic queue_full;
+  logic [$clog2(CONTEXTS+1)-1:0] queue_count;
+  ctx_static_t pres_static;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic pres_read;
+  logic pres_load_r;
+  logic [CTX_BITS-1:0] pres_ctx_r;
+  logic ending_valid_r;
+  ending_t ending_r;
+  ctx_dynamic_t pres_dynamic;
+
+  // Kill issue
+  logic kill_any;
+  logic [CTX_BITS-1:0] kill_ctx;
+  logic kill_valid_r;
+  logic [CTX_BITS-1:0] kill_ctx_r;
+  logic evt_pti_valid_r;
+  logic evt_mdp_valid_r;
+  logic evt_reject_valid_r;
+  logic evt_drop_valid_r;
+  logic [CARRIER_W-1:0] evt_carrier_r;
+  logic [CARRIER_W-1:0] evt_drop_carrier_r;
+  ctx_init_t ctx_init_r;
+  logic ctx_init_valid_r;
+
+  // Tombstone port
+  own_t tomb_own[TOMBSTONES];
+  own_t tomb_insert_own;
+  logic tomb_insert;
+  logic tomb_renew;
+  logic [TOMB_BITS-1:0] tomb_renew_idx;
+
+  // Lowest set bit of a context vector
+  function automatic logic [CTX_BITS-1:0] lowest(logic [CONTEXTS-1:0] v);
+    logic [CTX_BITS-1:0] idx;
+    idx = '0;
+    for (int i = CONTEXTS - 1; i >= 0; i--) begin
+      if (v[i]) begin
+        idx = CTX_BITS'(i);
+      end
+    end
+    return idx;
+  endfunction
+
+  // Allocation
+
+  // Accept nothing until the first cycle after reset
+  always_ff @(posedge i_clk) begin
+    run_r <= i_rst_n;
+  end
+
+  // Take one candidate every second cycle, so the next one sees this one in the table
+  assign o_cand_ready = run_r && !alloc_a_valid_r;
+  assign alloc_take   = i_cand.valid && o_cand_ready;
+
+  // Check ownership and find the lowest free context
+  assign alloc_a_cfg  = i_cfg[alloc_a_r.carrier];
+  assign alloc_a_mask = pos_mask(alloc_a_cfg.nw);
+
+  always_comb begin
+    alloc_a_owned = 1'b0;
+    for (int i = 0; i < CONTEXTS + TOMBSTONES; i++) begin
+      if (o_own[i].valid && o_own[i].carrier == alloc_a_r.carrier &&
+          o_own[i].sig == alloc_a_r.sig && pos_near(
+              o_own[i].pos, alloc_a_r.pos, alloc_a_mask
+          )) begin
+        alloc_a_owned = 1'b1;
+      end
+    end
+  end
+
+  assign alloc_a_free = |(~busy_r);
+  assign alloc_a_ctx  = lowest(~busy_r);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      alloc_a_valid_r <= 1'b0;
+      alloc_b_valid_r <= 1'b0;
+    end else begin
+      alloc_a_valid_r <= alloc_take;
+      alloc_b_valid_r <= alloc_a_valid_r && !i_restart[alloc_a_r.carrier];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (alloc_take) begin
+      alloc_a_r <= i_cand;
+    end
+    alloc_b_r         <= alloc_a_r;
+    alloc_b_owned_r   <= alloc_a_owned;
+    alloc_b_free_r    <= alloc_a_free;
+    alloc_b_ctx_r     <= alloc_a_ctx;
+    alloc_b_cfg_r     <= alloc_a_cfg;
+    alloc_b_base_r    <= alloc_a_r.start_chip + CHIP_POS_W'(nw_chips(alloc_a_cfg.nw));
+    alloc_b_created_r <= i_wr_pos[alloc_a_r.carrier].chip;
+    alloc_b_span_r    <= CHIP_POS_W'(alloc_a_cfg.r + 1'b1) << (NW_SHIFT_MIN + 32'(alloc_a_cfg.nw));
+  end
+
+  // Commit the context unless owned or restarted meanwhile
+  assign alloc_cancel = !alloc_b_valid_r || alloc_b_owned_r || i_restart[alloc_b_r.carrier];
+  assign alloc_commit = !alloc_cancel && alloc_b_free_r;
+
+  always_comb begin
+    static_wdata.m        = alloc_b_cfg_r.m;
+    static_wdata.nw       = alloc_b_cfg_r.nw;
+    static_wdata.r        = alloc_b_cfg_r.r;
+    static_wdata.nmd      = alloc_b_cfg_r.nmd;
+    static_wdata.slot_num = alloc_b_r.slot_num;
+    static_wdata.h        = alloc_b_r.h;
+    static_wdata.cap      = alloc_b_created_r + alloc_b_span_r;
+  end
+
+  // Start verification of the new context
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ctx_init_valid_r <= 1'b0;
+      evt_drop_valid_r <= 1'b0;
+    end else begin
+      ctx_init_valid_r <= alloc_commit;
+      evt_drop_valid_r <= !alloc_cancel && !alloc_b_free_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    ctx_init_r.ctx       <= CTX_W'(alloc_b_ctx_r);
+    ctx_init_r.carrier   <= alloc_b_r.carrier;
+    ctx_init_r.sig       <= alloc_b_r.sig;
+    ctx_init_r.h         <= alloc_b_r.h;
+    ctx_init_r.base_chip <= alloc_b_base_r;
+    ctx_init_r.nw        <= alloc_b_cfg_r.nw;
+    ctx_init_r.m         <= alloc_b_cfg_r.m;
+    ctx_init_r.r         <= alloc_b_cfg_r.r;
+    evt_drop_carrier_r   <= alloc_b_r.carrier;
+  end
+
+  assign o_ctx_init       = ctx_init_r;
+  assign o_ctx_init_valid = ctx_init_valid_r;
+  assign o_evt_drop_cand  = '{valid: evt_drop_valid_r, carrier: evt_drop_carrier_r, amount: 8'd1};
+
+  // Arm the timeout
+  nd_ctrl_timeout #(
+      .CONTEXTS      (CONTEXTS),
+      .CHIP_SHIFT_MIN(NW_SHIFT_MIN)
+  ) u_timeout (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_arm_valid   (alloc_commit),
+      .i_arm_ctx     (alloc_b_ctx_r),
+      .i_arm_words   (alloc_b_cfg_r.r + 1'b1),
+      .i_arm_nw      (alloc_b_cfg_r.nw),
+      .i_arm_cpc     (cycles_per_chip(i_glb.capacity, alloc_b_cfg_r.rate)),
+      .i_live        (live_r),
+      .o_expire_valid(timeout_valid),
+      .o_expire_ctx  (timeout_ctx)
+  );
+
+  // Word ends
+
+  // Hold a word whose context is still in the pipeline
+  assign word_in_ctx = CTX_BITS'(i_word.ctx);
+
+  always_comb begin
+    word_hazard = 1'b0;
+    if (word_valid_r[0] && CTX_BITS'(word1_r.ctx) == word_in_ctx) word_hazard = 1'b1;
+    if (word_valid_r[1] && CTX_BITS'(word2_r.ctx) == word_in_ctx) word_hazard = 1'b1;
+    if (word_valid_r[2] && CTX_BITS'(word3_r.ctx) == word_in_ctx) word_hazard = 1'b1;
+    if (word_valid_r[3] && CTX_BITS'(word4_r.ctx) == word_in_ctx) word_hazard = 1'b1;
+    if (word_valid_r[4] && word5_ctx_r == word_in_ctx) word_hazard = 1'b1;
+  end
+
+  assign o_word_ready = run_r && !word_hazard && !pres_read;
+  assign word_take    = i_word_valid && o_word_ready;
+
+  // Read the context record
+  assign ram_re    = word_take || pres_read;
+  assign ram_raddr = pres_read ? queue_head : word_in_ctx;
+
+  nd_ram_1r1w #(
+      .DEPTH(CONTEXTS),
+      .WIDTH(STATIC_W)
+  ) u_static_ram (
+      .i_clk  (i_clk),
+      .i_re   (ram_re),
+      .i_raddr(ram_raddr),
+      .o_rdata(static_rdata),
+      .i_we   (alloc_commit),
+      .i_waddr(alloc_b_ctx_r),
+      .i_wdata(static_wdata)
+  );
+
+  nd_ram_1r1w #(
+      .DEPTH(CONTEXTS),
+      .WIDTH(DYNAMIC_W)
+  ) u_dynamic_ram (
+      .i_clk  (i_clk),
+      .i_re   (ram_re),
+      .i_raddr(ram_raddr),
+      .o_rdata(dynamic_rdata),
+      .i_we   (word5_apply),
+      .i_waddr(word5_ctx_r),
+      .i_wdata(dynamic_wdata)
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      word_valid_r <= '0;
+    end else begin
+      word_valid_r <= {word_valid_r[WORD_STAGES-2:0], word_take};
+    end
+  end
+
+  // Capture the record and context flags
+  always_ff @(posedge i_clk) begin
+    word1_r         <= i_word;
+    word1_gen_r     <= gen_r[word_in_ctx];
+    word1_first_r   <= !has_word_r[word_in_ctx];
+    word1_carrier_r <= carrier_r[word_in_ctx];
+  end
+
+  // A first word starts from PW = 1 and empty accumulators
+  always_comb begin
+    word1_init    = '0;
+    word1_init.pw = PW_W'(1);
+  end
+
+  // Take the first level of the maxima and the thresholds in force
+  always_ff @(posedge i_clk) begin
+    word2_r         <= word1_r;
+    word2_gen_r     <= word1_gen_r;
+    word2_carrier_r <= word1_carrier_r;
+    word2_static_r  <= ctx_static_t'(static_rdata);
+    word2_dynamic_r <= word1_first_r ? word1_init : ctx_dynamic_t'(dynamic_rdata);
+    word2_thr_r     <= i_thr[word1_carrier_r];
+    word2_cpre_r    <= (word1_r.t_ontime > word1_r.t_early) ? word1_r.t_ontime : word1_r.t_early;
+    word2_cuw_r     <= (word1_r.u_ontime > word1_r.u_early) ? word1_r.u_ontime : word1_r.u_early;
+  end
+
+  // Form the Cpre and CUW statistics
+  always_ff @(posedge i_clk) begin
+    word3_r         <= word2_r;
+    word3_gen_r     <= word2_gen_r;
+    word3_carrier_r <= word2_carrier_r;
+    word3_static_r  <= word2_static_r;
+    word3_dynamic_r <= word2_dynamic_r;
+    word3_thr_r     <= word2_thr_r;
+    word3_cpre_r    <= (word2_r.t_late > word2_cpre_r) ? word2_r.t_late : word2_cpre_r;
+    word3_cuw_r     <= (word2_r.u_late > word2_cuw_r) ? word2_r.u_late : word2_cuw_r;
+  end
+
+  // Compare with the thresholds and scale for the sidelobe test
+  always_ff @(posedge i_clk) begin
+    word4_r           <= word3_r;
+    word4_gen_r       <= word3_gen_r;
+    word4_carrier_r   <= word3_carrier_r;
+    word4_static_r    <= word3_static_r;
+    word4_dynamic_r   <= word3_dynamic_r;
+    word4_noise_r     <= word3_thr_r.noise;
+    word4_cpre_r      <= word3_cpre_r;
+    word4_cuw_r       <= word3_cuw_r;
+    word4_scaled_r    <= STAT_W'((40'(i_glb.sidelobe) * 40'(word3_cpre_r)) >> 8);
+    word4_cuw_pass_r  <= word3_cuw_r > word3_thr_r.cuw;
+    word4_cpre_pass_r <= word3_cpre_r > word3_thr_r.cpre;
+    word4_last_r      <= word3_r.word == word3_static_r.r;
+    word4_md_over_r   <= (word3_dynamic_r.md + 1'b1) > PW_W'(word3_static_r.nmd);
+  end
+
+  // Apply the dwell rules and accumulate
+  always_comb begin
+    if (word4_cuw_pass_r) begin
+      word4_dwell = DWELL_PTI;
+    end else if (word4_last_r) begin
+      word4_dwell = DWELL_MDP;
+    end else if (word4_cpre_pass_r) begin
+      word4_dwell = DWELL_PASS;
+    end else if (word4_md_over_r) begin
+      word4_dwell = DWELL_REJECT;
+    end else begin
+      word4_dwell = DWELL_MISS;
+    end
+  end
+
+  always_comb begin
+    word4_dynamic       = word4_dynamic_r;
+    word4_dynamic.noise = word4_noise_r;
+    word4_dynamic.cuw   = word4_cuw_r;
+    if (word4_dwell == DWELL_PTI) begin
+      word4_dynamic.acc_early  = add_sat_u(word4_dynamic_r.acc_early, word4_r.u_early);
+      word4_dynamic.acc_ontime = add_sat_u(word4_dynamic_r.acc_ontime, word4_r.u_ontime);
+      word4_dynamic.acc_late   = add_sat_u(word4_dynamic_r.acc_late, word4_r.u_late);
+      word4_dynamic.acc_dp_re  = add_sat_s(word4_dynamic_r.acc_dp_re, word4_r.su_re);
+      word4_dynamic.acc_dp_im  = add_sat_s(word4_dynamic_r.acc_dp_im, word4_r.su_im);
+    end else if (word4_dwell == DWELL_PASS) begin
+      word4_dynamic.pw         = word4_dynamic_r.pw + 1'b1;
+      word4_dynamic.cpre       = word4_cpre_r;
+      word4_dynamic.acc_early  = add_sat_u(word4_dynamic_r.acc_early, word4_r.t_early);
+      word4_dynamic.acc_ontime = add_sat_u(word4_dynamic_r.acc_ontime, word4_r.t_ontime);
+      word4_dynamic.acc_late   = add_sat_u(word4_dynamic_r.acc_late, word4_r.t_late);
+      word4_dynamic.acc_dp_re  = add_sat_s(word4_dynamic_r.acc_dp_re, word4_r.s_re);
+      word4_dynamic.acc_dp_im  = add_sat_s(word4_dynamic_r.acc_dp_im, word4_r.s_im);
+    end else if (word4_dwell == DWELL_MISS || word4_dwell == DWELL_REJECT) begin
+      word4_dynamic.md = word4_dynamic_r.md + 1'b1;
+    end
+  end
+
+  // Find live neighbours of other signatures for convergence
+  assign word4_ctx  = CTX_BITS'(word4_r.ctx);
+  assign word4_mask = pos_mask(word4_static_r.nw);
+
+  always_comb begin
+    for (int i = 0; i < CONTEXTS; i++) begin
+      word4_near[i] = live_r[i] && has_word_r[i] && (CTX_BITS'(i) != word4_ctx) &&
+          carrier_r[i] == word4_carrier_r && sig_r[i] != sig_r[word4_ctx] &&
+          pos_near(pos_r[i], pos_r[word4_ctx], word4_mask);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    word5_ctx_r <= word4_ctx;
+    word5_gen_r <= word4_gen_r;
+    word5_carrier_r <= word4_carrier_r;
+    word5_dwell_r <= word4_dwell;
+    word5_static_r <= word4_static_r;
+    word5_dynamic_r <= word4_dynamic;
+    word5_cpre_r <= word4_cpre_r;
+    word5_scaled_r <= word4_scaled_r;
+    word5_expiry_r <= i_wr_pos[word4_carrier_r].chip + CHIP_POS_W'({nw_chips(
+        word4_static_r.nw
+    ), 1'b0});
+    word5_near_r <= word4_near;
+  end
+
+  // Write back, end by rule and compare with the neighbours
+  assign word5_apply = word_valid_r[4] && live_r[word5_ctx_r] &&
+      (gen_r[word5_ctx_r] == word5_gen_r) && !restart_hit[word5_ctx_r];
+  assign word5_ending = word5_apply && (word5_dwell_r == DWELL_PTI || word5_dwell_r == DWELL_MDP);
+  assign dynamic_wdata = word5_dynamic_r;
+
+  always_comb begin
+    rule_hit = '0;
+    if (word5_apply && (word5_ending || word5_dwell_r == DWELL_REJECT)) begin
+      rule_hit[word5_ctx_r] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    word6_ctx_r <= word5_ctx_r;
+    for (int i = 0; i < CONTEXTS; i++) begin
+      word6_self_weak_r[i]  <= word5_near_r[i] && (word5_cpre_r < cpre_scaled_r[i]);
+      word6_other_weak_r[i] <= word5_near_r[i] && (cpre_last_r[i] < word5_scaled_r);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (word5_apply) begin
+      cpre_last_r[word5_ctx_r]   <= word5_cpre_r;
+      cpre_scaled_r[word5_ctx_r] <= word5_scaled_r;
+    end
+  end
+
+  // End the weaker of a converged pair as a duplicate. A context weaker than any neighbour
+  // ends alone, otherwise every neighbour weaker than it ends.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      word6_active_r <= 1'b0;
+    end else begin
+      word6_active_r <= word5_apply && (word5_dwell_r == DWELL_PASS || word5_dwell_r == DWELL_MISS);
+    end
+  end
+
+  always_comb begin
+    word6_self_hit = '0;
+    word6_self_hit[word6_ctx_r] = |word6_self_weak_r;
+    dup_hit = '0;
+    if (word6_active_r) begin
+      dup_hit = (|word6_self_weak_r) ? word6_self_hit : word6_other_weak_r;
+    end
+  end
+
+  // Endings
+
+  // Collect endings of every source
+  always_comb begin
+    for (int i = 0; i < CONTEXTS; i++) begin
+      restart_hit[i] = live_r[i] && i_restart[carrier_r[i]];
+    end
+  end
+
+  always_comb begin
+    timeout_hit = '0;
+    if (timeout_valid) begin
+      timeout_hit[timeout_ctx] = 1'b1;
+    end
+    end_now  = live_r & (restart_hit | rule_hit | dup_hit | timeout_hit);
+    free_now = busy_r & ~live_r & killed_r & retired_r & ~report_wait_r;
+  end
+
+  // Record each ending. A restart wins over the rules, the rules over a duplicate, and a
+  // duplicate over a timeout.
+  always_ff @(posedge i_clk) begin
+    for (int i = 0; i < CONTEXTS; i++) begin
+      if (end_now[i]) begin
+        if (restart_hit[i]) begin
+          end_kind_r[i] <= END_REJECT;
+          end_reason_r[i] <= (i_glb.enable && i_cfg[carrier_r[i]].enable) ?
+              REASON_RECONFIGURED : REASON_DISABLED;
+        end else if (rule_hit[i]) begin
+          end_kind_r[i]   <= (word5_dwell_r == DWELL_PTI) ? END_PTI :
+              (word5_dwell_r == DWELL_MDP) ? END_MDP : END_REJECT;
+          end_reason_r[i] <= word5_ending ? REASON_NONE : REASON_MISSED;
+        end else if (dup_hit[i]) begin
+          end_kind_r[i]   <= END_REJECT;
+          end_reason_r[i] <= REASON_DUPLICATE;
+        end else begin
+          end_kind_r[i]   <= END_REJECT;
+          end_reason_r[i] <= REASON_TIMEOUT;
+        end
+      end
+    end
+  end
+
+  // Step the context life cycle
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      live_r         <= '0;
+      busy_r         <= '0;
+      gen_r          <= '0;
+      has_word_r     <= '0;
+      kill_pending_r <= '0;
+      killed_r       <= '0;
+      retired_r      <= '0;
+      report_wait_r  <= '0;
+    end else begin
+      for (int i = 0; i < CONTEXTS; i++) begin
+        if (alloc_commit && alloc_b_ctx_r == CTX_BITS'(i)) begin
+          live_r[i]         <= 1'b1;
+          busy_r[i]         <= 1'b1;
+          gen_r[i]          <= !gen_r[i];
+          has_word_r[i]     <= 1'b0;
+          kill_pending_r[i] <= 1'b0;
+          killed_r[i]       <= 1'b0;
+          retired_r[i]      <= 1'b0;
+          report_wait_r[i]  <= 1'b0;
+        end else begin
+          if (end_now[i]) begin
+            live_r[i]         <= 1'b0;
+            kill_pending_r[i] <= 1'b1;
+            report_wait_r[i]  <= word5_ending && rule_hit[i] && !restart_hit[i];
+          end
+          if (word5_apply && word5_ctx_r == CTX_BITS'(i)) begin
+            has_word_r[i] <= 1'b1;
+          end
+          if (kill_valid_r && kill_ctx_r == CTX_BITS'(i)) begin
+            kill_pending_r[i] <= 1'b0;
+            killed_r[i]       <= 1'b1;
+          end
+          if (i_retired_valid && CTX_BITS'(i_retired) == CTX_BITS'(i)) begin
+            retired_r[i] <= 1'b1;
+          end
+          if (o_ending_valid && i_ending_ready && ending_r.ctx == CTX_W'(i)) begin
+            report_wait_r[i] <= 1'b0;
+          end
+          if (free_now[i]) begin
+            busy_r[i] <= 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  // Record ownership fields
+  always_ff @(posedge i_clk) begin
+    if (alloc_commit) begin
+      carrier_r[alloc_b_ctx_r] <= alloc_b_r.carrier;
+      sig_r[alloc_b_ctx_r]     <= alloc_b_r.sig;
+      pos_r[alloc_b_ctx_r]     <= alloc_b_r.pos;
+    end
+  end
+
+  // Send one kill a cycle and count the ending
+  assign kill_any = |(kill_pending_r & ~(kill_valid_r ? (CONTEXTS'(1) << kill_ctx_r) : '0));
+  assign kill_ctx = lowest(kill_pending_r & ~(kill_valid_r ? (CONTEXTS'(1) << kill_ctx_r) : '0));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      kill_valid_r       <= 1'b0;
+      evt_pti_valid_r    <= 1'b0;
+      evt_mdp_valid_r    <= 1'b0;
+      evt_reject_valid_r <= 1'b0;
+    end else begin
+      kill_valid_r       <= kill_any;
+      evt_pti_valid_r    <= kill_any && end_kind_r[kill_ctx] == END_PTI;
+      evt_mdp_valid_r    <= kill_any && end_kind_r[kill_ctx] == END_MDP;
+      evt_reject_valid_r <= kill_any && end_kind_r[kill_ctx] == END_REJECT;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    kill_ctx_r    <= kill_ctx;
+    evt_carrier_r <= carrier_r[kill_ctx];
+  end
+
+  assign o_ctx_kill_valid = kill_valid_r;
+  assign o_ctx_kill       = CTX_W'(kill_ctx_r);
+  assign o_evt_pti        = '{valid: evt_pti_valid_r, carrier: evt_carrier_r, amount: 8'd1};
+  assign o_evt_mdp        = '{valid: evt_mdp_valid_r, carrier: evt_carrier_r, amount: 8'd1};
+  assign o_evt_reject     = '{valid: evt_reject_valid_r, carrier: evt_carrier_r, amount: 8'd1};
+
+  // Queue PTI and MDP endings for the estimator
+  nd_fifo #(
+      .DEPTH(CONTEXTS),
+      .WIDTH(CTX_BITS)
+  ) u_ending_queue (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_push (word5_ending),
+      .i_data (word5_ctx_r),
+      .o_full (queue_full),
+      .i_pop  (pres_read),
+      .o_data (queue_head),
+      .o_empty(queue_empty),
+      .o_count(queue_count)
+  );
+
+  // Read the head record when the estimator port is free
+  assign pres_read = !queue_empty && !pres_load_r && !ending_valid_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pres_load_r    <= 1'b0;
+      ending_valid_r <= 1'b0;
+    end else begin
+      pres_load_r <= pres_read;
+      if (pres_load_r) begin
+        ending_valid_r <= 1'b1;
+      end else if (i_ending_ready) begin
+        ending_valid_r <= 1'b0;
+      end
+    end
+  end
+
+  assign pres_static  = ctx_static_t'(static_rdata);
+  assign pres_dynamic = ctx_dynamic_t'(dynamic_rdata);
+
+  always_ff @(posedge i_clk) begin
+    if (pres_read) begin
+      pres_ctx_r <= queue_head;
+    end
+    if (pres_load_r) begin
+      ending_r.ctx        <= CTX_W'(pres_ctx_r);
+      ending_r.carrier    <= carrier_r[pres_ctx_r];
+      ending_r.sig        <= sig_r[pres_ctx_r];
+      ending_r.ending     <= end_kind_r[pres_ctx_r];
+      ending_r.m          <= pres_static.m;
+      ending_r.slot_num   <= pres_static.slot_num;
+      ending_r.h          <= pres_static.h;
+      ending_r.pos        <= pos_r[pres_ctx_r];
+      ending_r.pw         <= pres_dynamic.pw;
+      ending_r.md         <= pres_dynamic.md;
+      ending_r.cpre       <= pres_dynamic.cpre;
+      ending_r.cuw        <= pres_dynamic.cuw;
+      ending_r.noise      <= pres_dynamic.noise;
+      ending_r.acc_early  <= pres_dynamic.acc_early;
+      ending_r.acc_ontime <= pres_dynamic.acc_ontime;
+      ending_r.acc_late   <= pres_dynamic.acc_late;
+      ending_r.acc_dp_re  <= pres_dynamic.acc_dp_re;
+      ending_r.acc_dp_im  <= pres_dynamic.acc_dp_im;
+    end
+  end
+
+  assign o_ending       = ending_r;
+  assign o_ending_valid = ending_valid_r;
+
+  // Ownership table
+
+  // Leave a tombstone at each PTI and MDP ending
+  always_comb begin
+    tomb_insert_own.valid   = 1'b1;
+    tomb_insert_own.carrier = word5_carrier_r;
+    tomb_insert_own.sig     = sig_r[word5_ctx_r];
+    tomb_insert_own.pos     = pos_r[word5_ctx_r];
+  end
+
+  assign tomb_insert    = word5_ending;
+  assign tomb_renew     = i_own_hit.valid && (32'(i_own_hit.idx) >= CONTEXTS);
+  assign tomb_renew_idx = TOMB_BITS'(32'(i_own_hit.idx) - CONTEXTS);
+
+  nd_ctrl_tombs #(
+      .TOMBSTONES(TOMBSTONES)
+  ) u_tombs (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_restart      (i_restart),
+      .i_wr_pos       (i_wr_pos),
+      .i_insert_valid (tomb_insert),
+      .i_insert_own   (tomb_insert_own),
+      .i_insert_nw    (word5_static_r.nw),
+      .i_insert_expiry(word5_expiry_r),
+      .i_insert_cap   (word5_static_r.cap),
+      .i_renew_valid  (tomb_renew),
+      .i_renew_idx    (tomb_renew_idx),
+      .o_tomb         (tomb_own)
+  );
+
+  // Publish live contexts and tombstones
+  always_comb begin
+    for (int i = 0; i < CONTEXTS; i++) begin
+      o_own[i].valid   = live_r[i];
+      o_own[i].carrier = carrier_r[i];
+      o_own[i].sig     = sig_r[i];
+      o_own[i].pos     = pos_r[i];
+    end
+    for (int i = 0; i < TOMBSTONES; i++) begin
+      o_own[CONTEXTS+i] = tomb_own[i];
+    end
+  end
+
+`ifndef SYNTHESIS
+  logic own_overlap;
+  logic age_over;
+  logic [TIME_W-1:0] age_r[CONTEXTS];
+  logic [TIME_W-1:0] bound_r[CONTEXTS];
+
+  // Flag two live contexts owning one position
+  always_comb begin
+    own_overlap = 1'b0;
+    for (int i = 0; i < CONTEXTS; i++) begin
+      for (int j = i + 1; j < CONTEXTS; j++) begin
+        if (live_r[i] && live_r[j] && carrier_r[i] == carrier_r[j] && sig_r[i] == sig_r[j] &&
+            !i_restart[carrier_r[i]] &&
+            pos_near(
+                pos_r[i], pos_r[j], pos_mask(i_cfg[carrier_r[i]].nw)
+            )) begin
+          own_overlap = 1'b1;
+        end
+      end
+    end
+  end
+
+  // Track the age of every live context against its bound
+  always_ff @(posedge i_clk) begin
+    for (int i = 0; i < CONTEXTS; i++) begin
+      if (alloc_commit && alloc_b_ctx_r == CTX_BITS'(i)) begin
+        age_r[i] <= TIME_W'(1);
+        bound_r[i] <= TIME_W'(alloc_b_span_r) * TIME_W'(cycles_per_chip(
+            i_glb.capacity, alloc_b_cfg_r.rate
+        ));
+      end else if (live_r[i]) begin
+        age_r[i] <= age_r[i] + 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    age_over = 1'b0;
+    for (int i = 0; i < CONTEXTS; i++) begin
+      if (live_r[i] && age_r[i] > bound_r[i]) begin
+        age_over = 1'b1;
+      end
+    end
+  end
+
+  // Check ownership and the invariants that make it inductive, in the form the proof takes
+  a_own_exclusive :
+  assert property (@(posedge i_clk) !i_rst_n || !own_overlap);
+  a_alloc_single :
+  assert property (@(posedge i_clk) !i_rst_n || !(alloc_a_valid_r && alloc_b_valid_r));
+  a_live_busy :
+  assert property (@(posedge i_clk) !i_rst_n || (live_r & ~busy_r) == '0);
+
+`ifndef FORMAL
+  // Check the bound in cycles, which the timeout proof covers at small sizes
+  a_age_bound :
+  assert property (@(posedge i_clk) !i_rst_n || !age_over);
+
+  // Check each context ends once and is freed once
+  for (genvar i = 0; i < CONTEXTS; i++) begin : g_ctx_checks
+    a_end_once :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        end_now[i] |-> busy_r[i] && !kill_pending_r[i] && !killed_r[i]);
+    a_free_done :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        free_now[i] |-> !kill_pending_r[i] && !live_r[i]);
+  end
+
+  // Check the kill, retire and estimator handshakes
+  a_kill_ended :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_ctx_kill_valid |-> busy_r[o_ctx_kill] && !live_r[o_ctx_kill] && !killed_r[o_ctx_kill]);
+  a_retire_killed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_retired_valid |-> !retired_r[i_retired] &&
+      (killed_r[i_retired] || (o_ctx_kill_valid && o_ctx_kill == i_retired)));
+  a_report_waiting :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_ending_valid |-> report_wait_r[ending_r.ctx] && busy_r[ending_r.ctx]);
+  a_ending_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_ending_valid && !i_ending_ready |=> o_ending_valid && $stable(
+      o_ending
+  ));
+  a_alloc_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) alloc_commit |-> !busy_r[alloc_b_ctx_r]);
+  a_queue_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) word5_ending |-> !queue_full);
+  a_word_ctx_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_word_valid |-> 32'(i_word.ctx) < CONTEXTS);
+`endif
+`endif
+
+
+endmodule

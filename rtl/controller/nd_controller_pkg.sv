@@ -1,0 +1,76 @@
+// Multi-dwell controller types
+
+package nd_controller_pkg;
+
+  import nd_pkg::*;
+
+  localparam int unsigned OWN_IDX_W = 7;
+  localparam int unsigned TIME_W = 34;
+
+  // Ownership hit from the peak manager
+  typedef struct packed {
+    logic                 valid;
+    logic [OWN_IDX_W-1:0] idx;
+  } own_hit_t;
+
+  // Context fields fixed at allocation
+  typedef struct packed {
+    seg_e                  m;
+    nw_e                   nw;
+    logic [R_W-1:0]        r;
+    logic [NMD_W-1:0]      nmd;
+    logic [SLOT_NUM_W-1:0] slot_num;
+    logic [HYP_W-1:0]      h;
+    logic [CHIP_POS_W-1:0] cap;
+  } ctx_static_t;
+
+  // Context fields updated at each word end
+  typedef struct packed {
+    logic [PW_W-1:0]          pw;
+    logic [PW_W-1:0]          md;
+    logic [STAT_W-1:0]        cpre;
+    logic [STAT_W-1:0]        cuw;
+    logic [STAT_W-1:0]        noise;
+    logic [STAT_W-1:0]        acc_early;
+    logic [STAT_W-1:0]        acc_ontime;
+    logic [STAT_W-1:0]        acc_late;
+    logic signed [DPDI_W-1:0] acc_dp_re;
+    logic signed [DPDI_W-1:0] acc_dp_im;
+  } ctx_dynamic_t;
+
+  // Outcome of one word end
+  typedef enum logic [2:0] {
+    DWELL_PASS   = 3'd0,
+    DWELL_MISS   = 3'd1,
+    DWELL_PTI    = 3'd2,
+    DWELL_MDP    = 3'd3,
+    DWELL_REJECT = 3'd4
+  } dwell_e;
+
+  // Unsigned saturating add
+  function automatic logic [STAT_W-1:0] add_sat_u(logic [STAT_W-1:0] a, logic [STAT_W-1:0] b);
+    logic [STAT_W:0] sum;
+    sum = {1'b0, a} + {1'b0, b};
+    return sum[STAT_W] ? '1 : sum[STAT_W-1:0];
+  endfunction
+
+  // Signed saturating add
+  function automatic logic signed [DPDI_W-1:0] add_sat_s(logic signed [DPDI_W-1:0] a,
+                                                         logic signed [DPDI_W-1:0] b);
+    logic signed [DPDI_W:0] sum;
+    sum = {a[DPDI_W-1], a} + {b[DPDI_W-1], b};
+    if (sum[DPDI_W] != sum[DPDI_W-1]) begin
+      return sum[DPDI_W] ? {1'b1, {(DPDI_W - 1) {1'b0}}} : {1'b0, {(DPDI_W - 1) {1'b1}}};
+    end
+    return sum[DPDI_W-1:0];
+  endfunction
+
+  // Circular distance of two half-chip positions within 2
+  function automatic logic pos_near(logic [HALF_POS_W-1:0] a, logic [HALF_POS_W-1:0] b,
+                                    logic [HALF_POS_W-1:0] mask);
+    logic [HALF_POS_W-1:0] d;
+    d = (a - b) & mask;
+    return (d <= HALF_POS_W'(2)) || (d >= mask - HALF_POS_W'(1));
+  endfunction
+
+endpackage
