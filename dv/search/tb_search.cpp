@@ -1,0 +1,881 @@
+// Search path testbench
+
+#include <array>
+#include <cmath>
+#include <cstdint>
+#include <cstdio>
+#include <cstdlib>
+#include <cstring>
+#include <deque>
+#include <map>
+#include <memory>
+#include <string>
+#include <vector>
+
+#include "Vtb_search.h"
+#include "nd_model.h"
+#include "verilated.h"
+
+namespace {
+
+constexpr int kCarriers = 16;
+constexpr int kSigs = 16;
+constexpr int kHyps = 192;
+constexpr int kWindow = 96;
+
+// Small deterministic generator
+struct Rng {
+  uint64_t state;
+  explicit Rng(uint64_t seed) : state(seed * 0x9e3779b97f4a7c15ull + 1) {}
+  uint64_t next() {
+    state ^= state << 13;
+    state ^= state >> 7;
+    state ^= state << 17;
+    return state;
+  }
+  double uniform() { return (next() >> 11) * (1.0 / 9007199254740992.0); }
+  int below(int n) { return static_cast<int>(next() % static_cast<uint64_t>(n)); }
+  double gauss() {
+    double u1 = uniform();
+    double u2 = uniform();
+    if (u1 < 1e-300) u1 = 1e-300;
+    return std::sqrt(-2.0 * std::log(u1)) * std::cos(2.0 * M_PI * u2);
+  }
+};
+
+// Independent golden of the search statistic
+namespace golden {
+
+struct Cx {
+  int64_t re = 0;
+  int64_t im = 0;
+};
+
+uint16_t step_a(uint16_t s) {
+  uint16_t fb = (s ^ (s >> 1) ^ (s >> 3) ^ (s >> 4)) & 1;
+  return static_cast<uint16_t>((s >> 1) | (fb << 12));
+}
+
+uint16_t step_b(uint16_t s) {
+  uint16_t fb = (s ^ (s >> 4) ^ (s >> 5) ^ (s >> 7) ^ (s >> 9) ^ (s >> 10)) & 1;
+  return static_cast<uint16_t>((s >> 1) | (fb << 12));
+}
+
+// Gold chips as +1 or -1 from chip 0
+std::vector<int> gold_chips(uint16_t code, int count) {
+  std::vector<int> g(count);
+  uint16_t a = 1;
+  uint16_t b = code;
+  for (int n = 0; n < count; ++n) {
+    g[n] = ((a ^ b) & 1) ? -1 : 1;
+    a = step_a(a);
+    b = step_b(b);
+  }
+  return g;
+}
+
+int walsh(int s, int p) { return (__builtin_popcount(s & p) & 1) ? -1 : 1; }
+
+int64_t sat32(int64_t x) {
+  if (x > 2147483647LL) return 2147483647LL;
+  if (x < -2147483648LL) return -2147483648LL;
+  return x;
+}
+
+int exponent(const std::array<Cx, kSigs>& z) {
+  for (int e = 0;; ++e) {
+    bool fits = true;
+    int64_t hi = 127LL << e;
+    int64_t lo = -(128LL << e);
+    for (const Cx& v : z) {
+      if (v.re > hi || v.re < lo || v.im > hi || v.im < lo) fits = false;
+    }
+    if (fits) return e;
+  }
+}
+
+int64_t mantissa(int64_t c, int e) {
+  int64_t half = e > 0 ? (1LL << (e - 1)) : 0;
+  int64_t x = c + half;
+  return x >= 0 ? (x >> e) : -((-x + (1LL << e) - 1) >> e);
+}
+
+uint32_t magnitude(const Cx& s) {
+  uint64_t a = static_cast<uint64_t>(s.re < 0 ? -s.re : s.re);
+  uint64_t b = static_cast<uint64_t>(s.im < 0 ? -s.im : s.im);
+  uint64_t hi = a > b ? a : b;
+  uint64_t lo = a > b ? b : a;
+  uint64_t t = hi + (lo >> 2) + (lo >> 3);
+  return t > 0xffffffffULL ? 0xffffffffu : static_cast<uint32_t>(t);
+}
+
+// r[i] is the sample value at half-chip 2 S_k + i
+std::vector<std::array<uint32_t, kSigs>> stats(const std::vector<Cx>& r, int nw, int m,
+                                               const std::vector<int>& g) {
+  std::vector<std::array<uint32_t, kSigs>> out(kHyps);
+  int segments = nw / m;
+  for (int h = 0; h < kHyps; ++h) {
+    std::array<Cx, kSigs> prev_m{};
+    int prev_e = 0;
+    std::array<Cx, kSigs> sum{};
+    for (int l = 0; l < segments; ++l) {
+      std::array<Cx, 16> phase{};
+      for (int n = l * m; n < (l + 1) * m; ++n) {
+        const Cx& x = r[2 * n + h];
+        phase[n % 16].re += x.re * g[n];
+        phase[n % 16].im += x.im * g[n];
+      }
+      std::array<Cx, kSigs> z{};
+      for (int s = 0; s < kSigs; ++s) {
+        for (int p = 0; p < 16; ++p) {
+          z[s].re += walsh(s, p) * phase[p].re;
+          z[s].im += walsh(s, p) * phase[p].im;
+        }
+      }
+      int e = exponent(z);
+      std::array<Cx, kSigs> mant{};
+      for (int s = 0; s < kSigs; ++s) {
+        mant[s].re = mantissa(z[s].re, e);
+        mant[s].im = mantissa(z[s].im, e);
+      }
+      if (l > 0) {
+        for (int s = 0; s < kSigs; ++s) {
+          int64_t a = mant[s].re, b = mant[s].im, c = prev_m[s].re, d = prev_m[s].im;
+          int64_t dre = a * c + b * d;
+          int64_t dim = b * c - a * d;
+          int64_t scale = 1LL << (e + prev_e);
+          sum[s].re = sat32(sum[s].re + dre * scale);
+          sum[s].im = sat32(sum[s].im + dim * scale);
+        }
+      }
+      prev_m = mant;
+      prev_e = e;
+    }
+    for (int s = 0; s < kSigs; ++s) out[h][s] = magnitude(sum[s]);
+  }
+  return out;
+}
+
+}  // namespace golden
+
+// One preamble word placed in the sample stream
+struct Preamble {
+  int slot;
+  int h;
+  int sig;
+  double amplitude;
+  double freq;  // cycles per chip
+};
+
+struct CarrierSetup {
+  bool enable = false;
+  int rate = 2;
+  int nw_code = 0;
+  int m_code = 1;
+  int offset = 0;
+  int chip_period = 16;  // simulation cycles per chip
+  double noise = 3.0;
+  std::vector<Preamble> preambles;
+};
+
+struct Carrier {
+  CarrierSetup setup;
+  int nw = 1024;
+  int m = 256;
+  int ring_len = 0;
+  std::vector<uint16_t> chips;
+  std::vector<uint16_t> ring;
+  uint32_t written = 0;
+  uint64_t next_due = 0;
+  int next_slot = 0;
+};
+
+struct Job {
+  bool live = false;
+  int carrier = 0;
+  int slot_num = 0;
+  uint32_t start = 0;
+  int seen = 0;
+  bool stale = false;
+  std::vector<std::array<uint32_t, kSigs>> expect;
+};
+
+// Slot start seen by the scheduler
+struct SlotRecord {
+  int carrier;
+  int slot_num;
+  uint32_t start;
+  bool announced;
+};
+
+struct Options {
+  std::string name;
+  uint64_t seed = 1;
+  uint64_t cycles = 200000;
+  int capacity = 332;
+  uint16_t gold_code = 0x0a5b;
+  double grant_rate = 0.75;
+  double verify_noise = 0.1;
+  bool check_stats = true;
+  int min_jobs = 1;
+  bool expect_drops = false;
+  bool measure = false;
+  int restart_carrier = -1;
+  int restart_after_job = 2;
+  uint64_t table_low_from = 0;
+  uint64_t table_low_to = 0;
+  uint64_t realign_at = 0;
+  uint64_t expect_drop_total = 0;
+  int min_aborts = 0;
+  int min_set_asides = 0;
+  uint64_t quiet_tail = 30000;
+};
+
+int level_of(double x) {
+  int u = static_cast<int>(std::floor((x - 1.0) / 2.0 + 0.5));
+  if (u < -8) u = -8;
+  if (u > 7) u = 7;
+  return u & 0xf;
+}
+
+int value_of(int level) {
+  int u = (level & 0x8) ? (level | ~0xf) : level;
+  return 2 * u + 1;
+}
+
+class Bench {
+ public:
+  Bench(const Options& options, const std::vector<CarrierSetup>& setups)
+      : opt_(options), rng_(options.seed), dut_(new Vtb_search) {
+    gold_ = golden::gold_chips(opt_.gold_code, 4096);
+    codes_ = nd::make_codes(opt_.gold_code);
+    for (int c = 0; c < kCarriers; ++c) {
+      Carrier& car = carriers_[c];
+      if (c < static_cast<int>(setups.size())) car.setup = setups[c];
+      car.nw = 1024 << car.setup.nw_code;
+      car.m = 128 << car.setup.m_code;
+      car.ring_len = 2 * car.nw + kWindow;
+      car.ring.assign(car.ring_len, 0);
+      car.next_due = 50 + static_cast<uint64_t>(c) * 3;
+      if (car.setup.enable) build_stream(car, c);
+    }
+  }
+
+  int run();
+
+ private:
+  void build_stream(Carrier& car, int index);
+  void drive_inputs();
+  void check_outputs();
+  void tick();
+  void check_pins();
+
+  Options opt_;
+  Rng rng_;
+  std::unique_ptr<Vtb_search> dut_;
+  std::vector<int> gold_;
+  nd::Codes codes_;
+  int models_checked_ = 0;
+  std::array<Carrier, kCarriers> carriers_;
+  std::array<Job, 2> jobs_;
+  std::map<uint64_t, std::pair<uint8_t, std::array<uint32_t, 8>>> read_bus_;
+  uint64_t cycle_ = 0;
+  uint64_t restart_at_ = 0;
+  int restart_jobs_ = 0;
+  int errors_ = 0;
+  int jobs_checked_ = 0;
+  int jobs_aborted_ = 0;
+  int stats_checked_ = 0;
+  uint64_t drops_ = 0;
+  std::vector<uint64_t> issue_cycles_;
+  std::vector<int> issue_carriers_;
+  std::deque<int> pending_carriers_;
+  std::vector<SlotRecord> slots_;
+  uint64_t expect_drops_ = 0;
+  int last_issue_carrier_ = -1;
+  int last_issue_h0_ = 0;
+  int set_asides_ = 0;
+  int max_interval_seen_ = 0;
+};
+
+void Bench::build_stream(Carrier& car, int index) {
+  const CarrierSetup& s = car.setup;
+  size_t total = static_cast<size_t>(opt_.cycles / s.chip_period) + 4 * car.nw;
+  std::vector<double> re(2 * total), im(2 * total);
+  Rng noise(opt_.seed * 131 + static_cast<uint64_t>(index));
+  for (size_t i = 0; i < re.size(); ++i) {
+    re[i] = s.noise * noise.gauss();
+    im[i] = s.noise * noise.gauss();
+  }
+  for (const Preamble& p : s.preambles) {
+    size_t base = 2 * (static_cast<size_t>(s.offset) + static_cast<size_t>(p.slot) * car.nw);
+    for (int i = 0; i < 2 * car.nw; ++i) {
+      size_t at = base + static_cast<size_t>(p.h) + static_cast<size_t>(i);
+      if (at >= re.size()) break;
+      int n = i / 2;
+      double chip = gold_[n] * golden::walsh(p.sig, n % 16);
+      double phase = 2.0 * M_PI * p.freq * (p.h + i) / 2.0;
+      re[at] += p.amplitude * chip * std::cos(phase);
+      im[at] += p.amplitude * chip * std::sin(phase);
+    }
+  }
+  car.chips.resize(total);
+  for (size_t n = 0; n < total; ++n) {
+    int ei = level_of(re[2 * n]), eq = level_of(im[2 * n]);
+    int oi = level_of(re[2 * n + 1]), oq = level_of(im[2 * n + 1]);
+    car.chips[n] = static_cast<uint16_t>(ei | (eq << 4) | (oi << 8) | (oq << 12));
+  }
+}
+
+// Ring writer, memory port and slot events
+void Bench::drive_inputs() {
+  Vtb_search& d = *dut_;
+  d.i_slot_valid = 0;
+  for (int c = 0; c < kCarriers; ++c) {
+    d.i_restart[c] = 0;
+    d.i_realign[c] = (c == 0 && opt_.realign_at != 0 && cycle_ == opt_.realign_at) ? 1 : 0;
+    d.i_realign_drop[c] = d.i_realign[c];
+  }
+
+  // A realignment drops the job of the slot in progress
+  if (d.i_realign[0]) {
+    for (auto it = slots_.rbegin(); it != slots_.rend(); ++it) {
+      if (it->carrier == 0) {
+        it->announced = true;
+        expect_drops_ += kHyps;
+        break;
+      }
+    }
+  }
+
+  // Restart a carrier while its job is in flight, its ring and chip count start again
+  if (restart_at_ != 0 && cycle_ == restart_at_) {
+    Carrier& car = carriers_[opt_.restart_carrier];
+    std::printf("cycle %8lu: restart carrier %d\n", static_cast<unsigned long>(cycle_),
+                opt_.restart_carrier);
+    d.i_restart[opt_.restart_carrier] = 1;
+    car.written = 0;
+    car.next_slot = 0;
+    car.next_due = cycle_ + static_cast<uint64_t>(car.setup.chip_period);
+    std::fill(car.ring.begin(), car.ring.end(), 0);
+    for (Job& job : jobs_) {
+      if (job.live && job.carrier == opt_.restart_carrier) job.stale = true;
+    }
+    for (SlotRecord& rec : slots_) {
+      if (rec.carrier == opt_.restart_carrier) rec.announced = true;
+    }
+  }
+
+  // Write at most one chip a cycle, as the ingress does
+  for (int k = 0; k < kCarriers; ++k) {
+    int c = static_cast<int>((cycle_ + static_cast<uint64_t>(k)) % kCarriers);
+    Carrier& car = carriers_[c];
+    if (!car.setup.enable || cycle_ < car.next_due || car.written >= car.chips.size() ||
+        cycle_ + opt_.quiet_tail > opt_.cycles) {
+      continue;
+    }
+    uint32_t pos = car.written % static_cast<uint32_t>(car.ring_len);
+    car.ring[pos] = car.chips[car.written];
+    if ((pos & 15) == 0) {
+      for (uint32_t j = pos + 1; j < (pos | 15) + 1; ++j) car.ring[j] = 0;
+    }
+    car.written++;
+    car.next_due += static_cast<uint64_t>(car.setup.chip_period);
+    uint32_t slot_start = static_cast<uint32_t>(car.setup.offset) +
+                          static_cast<uint32_t>(car.next_slot) * static_cast<uint32_t>(car.nw);
+    if (car.written == slot_start + 1) {
+      d.i_slot_valid = 1;
+      d.i_slot_carrier = static_cast<uint8_t>(c);
+      d.i_slot_num = static_cast<uint16_t>(car.next_slot);
+      d.i_slot_start = slot_start;
+      slots_.push_back({c, car.next_slot, slot_start, false});
+      car.next_slot++;
+    }
+    break;
+  }
+  for (int c = 0; c < kCarriers; ++c) {
+    Carrier& car = carriers_[c];
+    d.i_enable[c] = car.setup.enable;
+    d.i_rate[c] = static_cast<uint8_t>(car.setup.rate);
+    d.i_nw[c] = static_cast<uint8_t>(car.setup.nw_code);
+    d.i_m[c] = static_cast<uint8_t>(car.setup.m_code);
+    d.i_active[c] = car.setup.enable;
+    d.i_wr_chip[c] = car.written;
+    d.i_wr_ring[c] = static_cast<uint16_t>(car.written % static_cast<uint32_t>(car.ring_len));
+  }
+
+  // Grant search reads at random, data two cycles later
+  d.i_sgnt = 0;
+  if (d.o_sreq_valid && rng_.uniform() < opt_.grant_rate) {
+    d.i_sgnt = 1;
+    const Carrier& car = carriers_[d.o_sreq_carrier];
+    std::array<uint32_t, 8> data{};
+    for (int j = 0; j < 16; ++j) {
+      uint32_t chip = car.ring[(d.o_sreq_word * 16 + j) % car.ring_len];
+      data[j / 2] |= static_cast<uint32_t>(chip) << (16 * (j % 2));
+    }
+    read_bus_[cycle_ + 2] = {d.o_sreq_tag, data};
+  }
+  auto it = read_bus_.find(cycle_);
+  if (it != read_bus_.end()) {
+    d.i_rd_valid = 1;
+    d.i_rd_verify = 0;
+    d.i_rd_tag = it->second.first;
+    for (int w = 0; w < 8; ++w) d.i_rd_data[w] = it->second.second[w];
+    read_bus_.erase(it);
+  } else if (rng_.uniform() < opt_.verify_noise) {
+    d.i_rd_valid = 1;
+    d.i_rd_verify = 1;
+    d.i_rd_tag = static_cast<uint8_t>(rng_.below(256));
+    for (int w = 0; w < 8; ++w) d.i_rd_data[w] = static_cast<uint32_t>(rng_.next());
+  } else {
+    d.i_rd_valid = 0;
+    d.i_rd_verify = 0;
+  }
+}
+
+void Bench::check_outputs() {
+  Vtb_search& d = *dut_;
+  if (d.o_pass_issue) {
+    pending_carriers_.push_back(d.o_pass_carrier);
+
+    // Count jobs set aside between passes
+    if (last_issue_carrier_ >= 0 && d.o_pass_carrier != last_issue_carrier_) {
+      int lanes = carriers_[last_issue_carrier_].m == 128 ? 32 : 48;
+      if (last_issue_h0_ + lanes < kHyps) set_asides_++;
+    }
+    last_issue_carrier_ = d.o_pass_carrier;
+    last_issue_h0_ = d.o_pass_h0;
+  }
+  if (d.o_pass_begin) {
+    issue_cycles_.push_back(cycle_);
+    issue_carriers_.push_back(pending_carriers_.front());
+    pending_carriers_.pop_front();
+  }
+  if (d.o_job_evt_valid) {
+    Job& job = jobs_[d.o_job_evt_slot];
+    if (job.live) {
+      std::printf("ERROR cycle %lu: job state %d announced while live\n",
+                  static_cast<unsigned long>(cycle_), d.o_job_evt_slot);
+      errors_++;
+    }
+    job.live = true;
+    if (d.o_job_evt_carrier == opt_.restart_carrier && ++restart_jobs_ == opt_.restart_after_job) {
+      restart_at_ = cycle_ + 1500;
+    }
+    job.carrier = d.o_job_evt_carrier;
+    job.slot_num = d.o_job_evt_slot_num;
+    job.start = d.o_job_evt_start;
+    for (SlotRecord& rec : slots_) {
+      if (rec.carrier == job.carrier && rec.slot_num == job.slot_num && rec.start == job.start &&
+          !rec.announced) {
+        rec.announced = true;
+        break;
+      }
+    }
+    job.seen = 0;
+    job.stale = false;
+    job.expect.clear();
+    if (opt_.check_stats) {
+      const Carrier& car = carriers_[job.carrier];
+      std::vector<golden::Cx> r(2 * car.nw + kHyps);
+      for (size_t i = 0; i < r.size(); ++i) {
+        uint16_t chip = car.chips[job.start + i / 2];
+        int sample = (i & 1) ? (chip >> 8) : (chip & 0xff);
+        r[i].re = value_of(sample & 0xf);
+        r[i].im = value_of((sample >> 4) & 0xf);
+      }
+      job.expect = golden::stats(r, car.nw, car.m, gold_);
+
+      // Cross-check the golden against the reference model
+      std::vector<nd::Cint> model_r(r.size());
+      for (size_t i = 0; i < r.size(); ++i) {
+        model_r[i].re = r[i].re;
+        model_r[i].im = r[i].im;
+      }
+      nd::StatGrid model = nd::search_stats(model_r, 0, car.nw, car.m, codes_);
+      int differ = 0;
+      for (int h = 0; h < kHyps; ++h) {
+        for (int s = 0; s < kSigs; ++s) differ += model[h][s] != job.expect[h][s];
+      }
+      if (differ != 0) {
+        std::printf("ERROR carrier %d slot %d: reference model and golden differ in %d values\n",
+                    job.carrier, job.slot_num, differ);
+        errors_++;
+      }
+      models_checked_++;
+    }
+  }
+  if (d.o_stat_valid) {
+    Job& job = jobs_[d.o_stat_slot];
+    int h = d.o_stat_h;
+    int group = d.o_stat_group;
+    if (!job.live) {
+      std::printf("ERROR cycle %lu: statistic for idle job state %d\n",
+                  static_cast<unsigned long>(cycle_), d.o_stat_slot);
+      errors_++;
+    } else {
+      int expect_h = job.seen / 4;
+      int expect_group = job.seen % 4;
+      if (h != expect_h || group != expect_group) {
+        if (errors_ < 20) {
+          std::printf("ERROR cycle %lu: carrier %d slot %d order h %d group %d, expected %d %d\n",
+                      static_cast<unsigned long>(cycle_), job.carrier, job.slot_num, h, group,
+                      expect_h, expect_group);
+        }
+        errors_++;
+      }
+      if (opt_.check_stats && !job.stale && h < kHyps) {
+        for (int q = 0; q < 4; ++q) {
+          uint32_t want = job.expect[h][4 * group + q];
+          uint32_t got = d.o_stat_t[q];
+          if (want != got) {
+            if (errors_ < 20) {
+              std::printf("ERROR carrier %d slot %d h %d s %d: T %u, expected %u\n", job.carrier,
+                          job.slot_num, h, 4 * group + q, got, want);
+            }
+            errors_++;
+          }
+          stats_checked_++;
+        }
+      }
+      job.seen++;
+    }
+  }
+  if (d.o_job_end_valid) {
+    Job& job = jobs_[d.o_job_end_slot];
+    if (!job.live || job.seen != kHyps * 4) {
+      std::printf("ERROR cycle %lu: job end with %d of %d statistic beats\n",
+                  static_cast<unsigned long>(cycle_), job.seen, kHyps * 4);
+      errors_++;
+    } else {
+      jobs_checked_++;
+      if (opt_.check_stats) {
+        uint32_t best = 0;
+        int best_h = 0, best_s = 0;
+        for (int h = 0; h < kHyps; ++h) {
+          for (int s = 0; s < kSigs; ++s) {
+            if (job.expect[h][s] > best) {
+              best = job.expect[h][s];
+              best_h = h;
+              best_s = s;
+            }
+          }
+        }
+        std::printf("cycle %8lu: carrier %2d slot %3d checked, peak T %u at h %d s %d\n",
+                    static_cast<unsigned long>(cycle_), job.carrier, job.slot_num, best, best_h,
+                    best_s);
+      } else if (jobs_checked_ % 50 == 0) {
+        std::printf("cycle %8lu: %d jobs ended\n", static_cast<unsigned long>(cycle_),
+                    jobs_checked_);
+      }
+    }
+    job.live = false;
+  }
+  if (d.o_job_abort_valid) {
+    Job& job = jobs_[d.o_job_abort_slot];
+    std::printf("cycle %8lu: carrier %2d slot %3d aborted after %d beats\n",
+                static_cast<unsigned long>(cycle_), job.carrier, job.slot_num, job.seen);
+    if (!job.stale) expect_drops_ += static_cast<uint64_t>(kHyps - job.seen / 4);
+    jobs_aborted_++;
+    job.live = false;
+  }
+  if (d.o_drop_valid) {
+    drops_ += d.o_drop_amount;
+    if (!opt_.expect_drops) {
+      std::printf("ERROR cycle %lu: carrier %d dropped %d hypotheses\n",
+                  static_cast<unsigned long>(cycle_), d.o_drop_carrier, d.o_drop_amount);
+      errors_++;
+    }
+  }
+}
+
+// Every announced job keeps its unread chips pinned
+void Bench::check_pins() {
+  Vtb_search& d = *dut_;
+  for (const Job& job : jobs_) {
+    if (!job.live || job.carrier == opt_.restart_carrier) continue;
+    uint32_t limit = job.start + static_cast<uint32_t>(job.seen / 8);
+    if (!d.o_pin_valid[job.carrier] ||
+        static_cast<int32_t>(limit - d.o_pin_chip[job.carrier]) < 0) {
+      if (errors_ < 20) {
+        std::printf("ERROR cycle %lu: carrier %d pin %u beyond chip %u of a live job\n",
+                    static_cast<unsigned long>(cycle_), job.carrier, d.o_pin_chip[job.carrier],
+                    limit);
+      }
+      errors_++;
+    }
+  }
+}
+
+void Bench::tick() {
+  dut_->i_clk = 1;
+  dut_->eval();
+  dut_->i_clk = 0;
+  dut_->eval();
+  cycle_++;
+}
+
+int Bench::run() {
+  Vtb_search& d = *dut_;
+  d.i_clk = 0;
+  d.i_rst_n = 0;
+  d.i_capacity = static_cast<uint16_t>(opt_.capacity);
+  d.i_gold_code = opt_.gold_code;
+  d.i_table_ready = 0;
+  for (int i = 0; i < 8; ++i) {
+    drive_inputs();
+    tick();
+  }
+  d.i_rst_n = 1;
+  std::printf("%s: reset done, running %lu cycles\n", opt_.name.c_str(),
+              static_cast<unsigned long>(opt_.cycles));
+  while (cycle_ < opt_.cycles && !Verilated::gotFinish()) {
+    d.i_table_ready = cycle_ > 100 && !(cycle_ >= opt_.table_low_from && cycle_ < opt_.table_low_to);
+    check_pins();
+    drive_inputs();
+    tick();
+    check_outputs();
+    if (errors_ > 50) break;
+  }
+  d.final();
+
+  // Measure pass spacing while the correlator is busy
+  if (opt_.measure) {
+    std::map<int64_t, std::pair<uint64_t, int>> by_lanes;
+    bool busy = false;
+    for (size_t i = 1; i < issue_cycles_.size(); ++i) {
+      uint64_t gap = issue_cycles_[i] - issue_cycles_[i - 1];
+      int prev_m = carriers_[issue_carriers_[i - 1]].m;
+      int this_m = carriers_[issue_carriers_[i]].m;
+      int nw = carriers_[issue_carriers_[i - 1]].nw;
+      bool was_busy = busy;
+      busy = gap <= static_cast<uint64_t>(nw + 200);
+
+      // Skip the first pass after an idle spell, it waits for its first word
+      if (!busy || !was_busy) continue;
+      int64_t key = static_cast<int64_t>(nw) * 1000000 + prev_m * 1000 + this_m;
+      by_lanes[key].first += gap;
+      by_lanes[key].second += 1;
+    }
+    for (const auto& kv : by_lanes) {
+      int nw = static_cast<int>(kv.first / 1000000);
+      int prev_m = static_cast<int>(kv.first / 1000 % 1000), this_m = static_cast<int>(kv.first % 1000);
+      int passes = prev_m == 128 ? 6 : 4;
+      double mean = static_cast<double>(kv.second.first) / kv.second.second;
+      std::printf("measure: N_W %d, %d busy passes at M %d followed by M %d, mean %.1f cycles a "
+                  "pass (N_W + %.1f), carrier-slot %.0f against 4 x (N_W + 24) = %d\n",
+                  nw, kv.second.second, prev_m, this_m, mean, mean - nw, passes * mean,
+                  4 * (nw + 24));
+      if (opt_.grant_rate >= 1.0 && prev_m == this_m && prev_m != 128 && mean > nw + 24) {
+        std::printf("ERROR pass cost above N_W + 24\n");
+        errors_++;
+      }
+    }
+  }
+
+  std::printf("%s: %d jobs ended, %d aborted, %d statistics compared, %lu hypotheses dropped\n",
+              opt_.name.c_str(), jobs_checked_, jobs_aborted_, stats_checked_,
+              static_cast<unsigned long>(drops_));
+  std::printf("%s: golden agreed with the reference model on %d jobs\n", opt_.name.c_str(),
+              models_checked_);
+  // Every hypothesis that missed its deadline is counted once
+  for (const SlotRecord& rec : slots_) {
+    const Carrier& car = carriers_[rec.carrier];
+    if (!rec.announced && car.written >= rec.start + 2 * car.nw + 81) expect_drops_ += kHyps;
+  }
+  std::printf("%s: %lu hypotheses dropped, %lu expected from the missed deadlines\n",
+              opt_.name.c_str(), static_cast<unsigned long>(drops_),
+              static_cast<unsigned long>(expect_drops_));
+  if (drops_ != expect_drops_) {
+    std::printf("ERROR dropped hypotheses differ from the missed deadlines\n");
+    errors_++;
+  }
+  std::printf("%s: %d jobs set aside between passes\n", opt_.name.c_str(), set_asides_);
+  if (set_asides_ < opt_.min_set_asides) {
+    std::printf("ERROR expected at least %d set-asides\n", opt_.min_set_asides);
+    errors_++;
+  }
+  if (jobs_checked_ < opt_.min_jobs) {
+    std::printf("ERROR only %d jobs ended, expected at least %d\n", jobs_checked_, opt_.min_jobs);
+    errors_++;
+  }
+  if (opt_.expect_drop_total != 0 && drops_ != opt_.expect_drop_total) {
+    std::printf("ERROR %lu hypotheses dropped, expected %lu\n", static_cast<unsigned long>(drops_),
+                static_cast<unsigned long>(opt_.expect_drop_total));
+    errors_++;
+  }
+  if (jobs_aborted_ < opt_.min_aborts) {
+    std::printf("ERROR %d jobs aborted, expected at least %d\n", jobs_aborted_, opt_.min_aborts);
+    errors_++;
+  }
+  if (opt_.expect_drops && drops_ == 0) {
+    std::printf("ERROR no hypothesis was dropped\n");
+    errors_++;
+  }
+  if (errors_ != 0) {
+    std::printf("%s: FAILED with %d errors\n", opt_.name.c_str(), errors_);
+    return 1;
+  }
+  std::printf("%s: PASSED\n", opt_.name.c_str());
+  return 0;
+}
+
+// Preambles on many hypotheses, signatures and offsets
+std::vector<Preamble> preambles(Rng& rng, int slots, int nw, bool edges) {
+  std::vector<Preamble> list;
+  for (int k = 0; k < slots; ++k) {
+    Preamble p;
+    p.slot = k;
+    if (edges && k == 0) {
+      p.h = 0;
+    } else if (edges && k == 1) {
+      p.h = 191;
+    } else {
+      p.h = rng.below(kHyps);
+    }
+    p.sig = rng.below(kSigs);
+    p.amplitude = (k % 3 == 2) ? 0.0 : 1.0 + 2.0 * rng.uniform();
+    p.freq = (rng.uniform() - 0.5) * 0.8 / (2.0 * 128) * (k % 2 ? 1.0 : 0.3);
+    (void)nw;
+    list.push_back(p);
+  }
+  return list;
+}
+
+CarrierSetup carrier(int nw_code, int m_code, int offset, int chip_period, int rate = 2) {
+  CarrierSetup s;
+  s.enable = true;
+  s.nw_code = nw_code;
+  s.m_code = m_code;
+  s.offset = offset;
+  s.chip_period = chip_period;
+  s.rate = rate;
+  return s;
+}
+
+}  // namespace
+
+int main(int argc, char** argv) {
+  Verilated::commandArgs(argc, argv);
+  Options opt;
+  const char* arg = Verilated::commandArgsPlusMatch("test=");
+  opt.name = (arg && std::strlen(arg) > 6) ? std::string(arg + 6) : "m256";
+  Rng rng(7);
+  std::vector<CarrierSetup> setups;
+
+  if (opt.name == "m256") {
+    CarrierSetup a = carrier(0, 1, 37, 8);
+    a.preambles = preambles(rng, 8, 1024, true);
+    setups = {a};
+    opt.cycles = 8 * 1024 * 8 + 30000;
+    opt.min_jobs = 7;
+  } else if (opt.name == "m128") {
+    CarrierSetup a = carrier(1, 0, 205, 12);
+    a.preambles = preambles(rng, 4, 2048, true);
+    setups = {a};
+    opt.cycles = 5 * 2048 * 12 + 30000;
+    opt.min_jobs = 4;
+  } else if (opt.name == "m512") {
+    CarrierSetup a = carrier(2, 2, 1000, 5);
+    a.preambles = preambles(rng, 4, 4096, true);
+    setups = {a};
+    opt.cycles = 5 * 4096 * 5 + 30000;
+    opt.min_jobs = 4;
+  } else if (opt.name == "mixed") {
+    // M = 256 and M = 128 passes back to back, and N_W of all three sizes
+    CarrierSetup a = carrier(0, 1, 10, 32);
+    CarrierSetup b = carrier(0, 0, 15, 32);
+    CarrierSetup c = carrier(1, 2, 700, 32);
+    CarrierSetup e = carrier(2, 0, 300, 32);
+    a.preambles = preambles(rng, 6, 1024, true);
+    b.preambles = preambles(rng, 6, 1024, true);
+    c.preambles = preambles(rng, 3, 2048, false);
+    e.preambles = preambles(rng, 2, 4096, false);
+    setups = {a, b, c, e};
+    opt.cycles = 6 * 1024 * 32 + 20000;
+    opt.min_jobs = 10;
+    opt.measure = true;
+  } else if (opt.name == "cycles") {
+    // Four carriers in phase keep the correlator busy
+    for (int c = 0; c < 4; ++c) setups.push_back(carrier(0, 1, 0, 18));
+    for (auto& s : setups) s.noise = 4.0;
+    opt.cycles = 6 * 1024 * 18;
+    opt.min_jobs = 16;
+    opt.measure = true;
+    opt.grant_rate = 1.0;
+    opt.verify_noise = 0.0;
+  } else if (opt.name == "review") {
+    // 15 carriers at 5.12 Mcps, N_W 1024, and one at 1.28 Mcps, N_W 4096, M 128
+    Rng offsets(3);
+    for (int c = 0; c < 15; ++c) {
+      CarrierSetup s = carrier(0, 1, offsets.below(1024), 83, 2);
+      s.preambles = preambles(rng, 40, 1024, false);
+      setups.push_back(s);
+    }
+    CarrierSetup slow = carrier(2, 0, 517, 332, 0);
+    slow.preambles = preambles(rng, 3, 4096, false);
+    setups.push_back(slow);
+    opt.cycles = 4ull * 4096 * 332 + 100000;
+    opt.grant_rate = 0.6;
+    opt.min_jobs = 15 * 40;
+  } else if (opt.name == "overload") {
+    // Six carriers at 5.12 Mcps and N_W 4096 need more than the correlator has
+    for (int c = 0; c < 6; ++c) setups.push_back(carrier(2, 1, 200 * c, 11));
+    opt.cycles = 4 * 4096 * 11;
+    opt.quiet_tail = 60000;
+    opt.expect_drops = true;
+    opt.min_jobs = 4;
+  } else if (opt.name == "restart") {
+    // Restart one carrier in mid-job, and hold the table low while jobs are ready
+    CarrierSetup a = carrier(0, 1, 50, 10);
+    CarrierSetup b = carrier(0, 1, 300, 10);
+    a.preambles = preambles(rng, 8, 1024, true);
+    b.preambles = preambles(rng, 8, 1024, true);
+    setups = {a, b};
+    opt.cycles = 10 * 1024 * 10;
+    opt.restart_carrier = 1;
+    opt.table_low_from = 40000;
+    opt.table_low_to = 41500;
+    opt.min_jobs = 10;
+    opt.min_aborts = 1;
+  } else if (opt.name == "realign") {
+    // A realignment drops the job of the slot in progress
+    CarrierSetup a = carrier(0, 1, 50, 8);
+    a.preambles = preambles(rng, 8, 1024, true);
+    setups = {a};
+    opt.cycles = 8 * 1024 * 8;
+    opt.realign_at = (50 + 3 * 1024 + 500) * 8;
+    opt.expect_drops = true;
+    opt.expect_drop_total = 192;
+    opt.min_jobs = 5;
+  } else if (opt.name == "sizes") {
+    // Every word length with every segment length
+    int offset = 11;
+    for (int nw = 0; nw < 3; ++nw) {
+      for (int m = 0; m < 3; ++m) {
+        CarrierSetup s = carrier(nw, m, offset, 60);
+        s.preambles = preambles(rng, 2, 1024 << nw, false);
+        setups.push_back(s);
+        offset += 137;
+      }
+    }
+    opt.cycles = 2 * 4096 * 60 + 40000;
+    opt.min_jobs = 9 + 6 + 3;
+  } else if (opt.name == "review_aligned") {
+    // The slow carrier's job becomes ready 581 cycles before all fast jobs of one slot
+    for (int c = 0; c < 15; ++c) setups.push_back(carrier(0, 1, 0, 83, 2));
+    CarrierSetup slow = carrier(2, 0, 183, 332, 0);
+    setups.push_back(slow);
+    opt.cycles = 3ull * 4096 * 332 + 100000;
+    opt.grant_rate = 0.6;
+    opt.min_jobs = 15 * 40;
+    opt.min_set_asides = 2;
+  } else {
+    std::printf("unknown test %s\n", opt.name.c_str());
+    return 2;
+  }
+  opt.cycles += opt.quiet_tail;
+  Bench bench(opt, setups);
+  return bench.run();
+}

@@ -1,0 +1,28 @@
+# Search path tests, one shared Verilator build
+
+SEARCH_BUILD := build/search
+SEARCH_SIM := $(SEARCH_BUILD)/obj/Vtb_search
+SEARCH_RTL := $(shell cat rtl/common.f rtl/search.f 2>/dev/null)
+SEARCH_TB := dv/search/tb_search.sv dv/search/tb_search.cpp
+SEARCH_MODEL := dv/model/nd_model.cpp dv/model/nd_model.h
+SEARCH_TESTS := m256 m128 m512 sizes mixed cycles restart realign overload review review_aligned
+
+TESTS += $(addprefix search_,$(SEARCH_TESTS))
+
+.PHONY: $(addprefix run-search_,$(SEARCH_TESTS))
+
+$(SEARCH_SIM): $(SEARCH_RTL) $(SEARCH_TB) $(SEARCH_MODEL) rtl/common.f rtl/search.f dv/search/tests.mk
+	@echo "search: building $(SEARCH_SIM)"
+	@mkdir -p $(SEARCH_BUILD)
+	$(VERILATOR) --cc --exe --build --assert -O2 -Wno-fatal -Wno-lint -Wno-style \
+	    -CFLAGS "-O2 -std=c++17 -I$(CURDIR)/dv/model" --top-module tb_search -Mdir $(SEARCH_BUILD)/obj \
+	    -o Vtb_search -j 4 -f rtl/common.f -f rtl/search.f $(SEARCH_TB) $(CURDIR)/dv/model/nd_model.cpp \
+	    > $(SEARCH_BUILD)/build.log 2>&1 || { tail -40 $(SEARCH_BUILD)/build.log; exit 1; }
+
+define SEARCH_RUN_RULE
+run-search_$(1): $$(SEARCH_SIM)
+	@echo "search_$(1): running"
+	set -o pipefail; $$(SEARCH_SIM) +test=$(1) +verilator+rand+reset+2 +verilator+seed+1 | tee $$(SEARCH_BUILD)/search_$(1).log
+endef
+
+$(foreach test,$(SEARCH_TESTS),$(eval $(call SEARCH_RUN_RULE,$(test))))
