@@ -104,7 +104,8 @@ def main():
     parser.add_argument("--control", type=int, default=15)
     parser.add_argument("--data", type=int, default=15)
     parser.add_argument("--seed", default="noddy-rach-mutants-1")
-    parser.add_argument("--tests", required=True, help="unit=test pairs, comma separated")
+    parser.add_argument("--tests", required=True,
+                        help="unit=test or file-stem=test pairs, comma separated")
     args = parser.parse_args()
 
     tests = dict(pair.split("=") for pair in args.tests.split(","))
@@ -138,7 +139,7 @@ def main():
             "operator": operator,
             "old": text.strip(),
             "new": new.strip(),
-            "test": tests[unit],
+            "test": tests.get(pathlib.Path(rel).stem, tests[unit]),
             "waiver": "",
         })
         print(f"draw: m{next_id:02d} {rel}:{number} {operator}")
