@@ -169,13 +169,17 @@ Ports
 Reset
 -----
 
-While ``i_rst_n`` is low at a rising edge, every control state returns to its
-reset value at that edge, and o_s_axis_tready, o_apb_pready,
-o_m_axi_awvalid, o_m_axi_wvalid, o_m_axi_bready and o_irq are low. No port
-accepts a transfer during reset. From the first rising edge at which
-``i_rst_n`` is high, these outputs take their normal values, so a beat or an
-APB access presented in the first cycle after reset is taken at the next
-edge. The sample memory, context memory and report memory are not cleared.
+A rising edge at which ``i_rst_n`` is low returns every control state to its
+reset value. In every cycle in which ``i_rst_n`` is low, o_s_axis_tready,
+o_apb_pready, o_apb_pslverr, o_m_axi_awvalid, o_m_axi_wvalid,
+o_m_axi_bready and o_irq are low, so no port completes a transfer at a reset
+edge. In the first cycle in which ``i_rst_n`` is high, o_s_axis_tready and
+o_m_axi_bready are high, so a beat presented in that cycle is taken at the
+next edge, and an APB setup phase presented in that cycle starts a transfer.
+A write response that arrives with no burst outstanding (one that answers a
+burst issued before the reset) is taken and ignored.
+
+The sample memory, context memory and report memory are not cleared.
 Nothing reads them before it has written them.
 
 Sample input

@@ -724,7 +724,7 @@ module tb_ingress
       @(negedge clk);
       tvalid = 1'b0;
       repeat (4) @(negedge clk);
-      check(d_discards[2] == 1 && m_discards[2] == 1, $sformatf(
+      check(d_discards[2] == 2 && m_discards[2] == 2, $sformatf(
             "beats after reset discarded, %0d seen", d_discards[2]));
       for (int c = 0; c < 8; c++) commit(c, random_cfg(1'b1));
       for (int step = 0; step < 3000; step++) drive_cycle(90, 2, 50, 1);

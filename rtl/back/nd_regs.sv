@@ -673,12 +673,12 @@ module nd_regs
     o_glb.coal_timer = coal_timer_r;
   end
 
-  assign o_apb_pready = pready_r;
+  assign o_apb_pready = pready_r && i_rst_n;
   assign o_apb_prdata = prdata_r;
-  assign o_apb_pslverr = pslverr_r;
+  assign o_apb_pslverr = pslverr_r && i_rst_n;
   assign o_build = build_r;
   assign o_axi_err_clear = axi_err_clear_r;
-  assign o_irq = irq_r;
+  assign o_irq = irq_r && i_rst_n;
 
   // Protection and byte-offset bits carry no meaning here
   logic unused_inputs;
@@ -713,7 +713,7 @@ module nd_regs
       i_apb_pwdata
   ));
   a_pready_in_reset :
-  assert property (@(posedge i_clk) !i_rst_n |=> !o_apb_pready);
+  assert property (@(posedge i_clk) !i_rst_n |-> !o_apb_pready);
 
   // Check an apply only meets a pending commit
   for (genvar c = 0; c < NUM_CARRIERS; c++) begin : g_apply_check

@@ -244,7 +244,9 @@ module nd_report_dma
   end
 
   // Collect responses, halt on the first error
-  assign b_fire = i_m_axi_bvalid && bready_r;
+  // A response with nothing outstanding is taken and ignored, because it
+  // can only answer a burst issued before a reset of this block.
+  assign b_fire = i_m_axi_bvalid && i_rst_n && (outstanding_r != '0);
   assign b_okay = b_fire && (i_m_axi_bresp == RESP_OKAY) && !halted_r;
 
   // Resume from the failed report once every burst has been answered
@@ -338,7 +340,7 @@ module nd_report_dma
   end
 
   // Drive the fixed burst fields
-  assign o_m_axi_awvalid = awvalid_r;
+  assign o_m_axi_awvalid = awvalid_r && i_rst_n;
   assign o_m_axi_awid = '0;
   assign o_m_axi_awaddr = awaddr_r;
   assign o_m_axi_awlen = BURST_LEN;
@@ -347,11 +349,11 @@ module nd_report_dma
   assign o_m_axi_awcache = CACHE_MODIFIABLE;
   assign o_m_axi_awprot = '0;
   assign o_m_axi_awlock = 1'b0;
-  assign o_m_axi_wvalid = wvalid_r;
+  assign o_m_axi_wvalid = wvalid_r && i_rst_n;
   assign o_m_axi_wdata = wlast_r ? rdata_high : rdata_low;
   assign o_m_axi_wstrb = '1;
   assign o_m_axi_wlast = wlast_r;
-  assign o_m_axi_bready = bready_r;
+  assign o_m_axi_bready = i_rst_n;
 
   // Responses all come back on ID 0
   logic unused_bid;
@@ -374,11 +376,9 @@ module nd_report_dma
   ));
   a_outstanding_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) outstanding_r <= MAX_OUT);
-  a_no_stray_response :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) b_fire |-> outstanding_r != '0);
   a_reset_quiet :
   assert property (@(posedge i_clk)
-      !i_rst_n |=> !o_m_axi_awvalid && !o_m_axi_wvalid && !o_m_axi_bready);
+      !i_rst_n |-> !o_m_axi_awvalid && !o_m_axi_wvalid && !o_m_axi_bready);
   a_queue_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       PTR_W'(tail_r - aw_ptr_r) <= PTR_W'(tail_r - head_r) &&

@@ -116,7 +116,6 @@ module nd_ingress
   } write_stage_t;
 
   // Control state at the port side
-  logic                               tready_r;
   port_stage_t                        port_r;
   logic                               running_r        [NUM_CARRIERS];
   logic                               phase_r          [NUM_CARRIERS];
@@ -216,13 +215,11 @@ module nd_ingress
   // Take every beat outside reset
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      tready_r <= 1'b0;
       port_r.valid <= 1'b0;
-      port_r.tick <= 1'b0;
+      port_r.tick  <= 1'b0;
     end else begin
-      tready_r <= 1'b1;
       port_r.valid <= i_s_axis_tvalid && o_s_axis_tready;
-      port_r.tick <= i_frame_tick && tready_r;
+      port_r.tick  <= i_frame_tick;
     end
   end
 
@@ -233,7 +230,7 @@ module nd_ingress
   end
 
   // Drop TREADY in the cycle reset is asserted, so that no beat is taken at a reset edge
-  assign o_s_axis_tready = tready_r && i_rst_n;
+  assign o_s_axis_tready = i_rst_n;
 
   // Apply restart and frame tick. A tick takes effect ahead of the beat of its own cycle.
   always_comb begin
@@ -659,10 +656,9 @@ module nd_ingress
 
 `ifndef SYNTHESIS
   // Check the port handshake
-  a_tready_reset :
   assert property (@(posedge i_clk) !i_rst_n |-> !o_s_axis_tready);
   a_tready_high :
-  assert property (@(posedge i_clk) i_rst_n && $past(i_rst_n) |-> o_s_axis_tready);
+  assert property (@(posedge i_clk) i_rst_n |-> o_s_axis_tready);
 
   // Check the ring write stays inside the carrier's ring
   a_write_in_ring :

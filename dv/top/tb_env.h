@@ -1,0 +1,88 @@
+// Top-level test environment
+
+#ifndef TB_ENV_H
+#define TB_ENV_H
+
+#include <cstdint>
+#include <memory>
+#include <string>
+#include <vector>
+
+#include "Vnd_rach_top.h"
+#include "nd_model.h"
+#include "tb_bench.h"
+#include "tb_check.h"
+#include "tb_host.h"
+#include "tb_regs.h"
+#include "verilated.h"
+
+namespace tb {
+
+using Dut = Vnd_rach_top;
+
+constexpr uint32_t kTableBuildCycles = 3968;
+constexpr uint32_t kCapacityReal = 332;
+
+class Env {
+ public:
+  explicit Env(uint64_t seed);
+  ~Env();
+
+  std::unique_ptr<Dut> dut;
+  Bench<Dut> bench;
+  RingReader<Dut> ring;
+  nd::Model model;
+  nd::GlobalConfig glb;
+  nd::CarrierConfig cfg[kCarriers];
+  uint32_t capacity = kCapacityReal;
+  bool ctrl_enable = false;
+  bool dma_enable = false;
+
+  // Reset, then wait for the segment-start table
+  void power_on();
+
+  // Global registers, model updated when the write completes
+  void set_ctrl(bool enable, bool dma);
+  void set_gold_code(uint16_t code);
+  void set_capacity(uint32_t value);
+  void set_search(uint8_t exclusion, uint8_t sidelobe, int noise_shift, uint32_t floor);
+
+  // Carrier commit; returns the ERROR bits it raised
+  uint32_t commit(int carrier, const nd::CarrierConfig& config);
+
+  // Cycles per chip of a carrier, as the block counts them
+  uint64_t chip_num() const { return capacity; }
+  uint64_t chip_den(int carrier) const { return uint64_t{1} << cfg[carrier].rate; }
+
+  // Queue samples of a carrier at its chip rate from a start cycle
+  void stream(int carrier, const std::vector<nd::Iq>& samples, uint64_t start);
+
+  // Cycle at which a carrier's beat was taken
+  uint64_t beat_cycle(int carrier, size_t index) const;
+
+  // Run until every queued beat is in, serving the ring every so often
+  void drain(uint64_t serve_every);
+
+  // Run a number of cycles, serving the ring
+  void run(uint64_t cycles, uint64_t serve_every);
+
+  // Model race flags of every record of a carrier
+  uint32_t carrier_race(int carrier) const;
+
+  // Compare the reports seen with the model's; returns the reports the model did not predict
+  int compare_reports();
+
+  // Check counters against the reports seen and the model
+  bool check_counters();
+
+  uint32_t read_carrier(int carrier, uint16_t offset) {
+    return bench.read(reg::carrier(carrier, offset));
+  }
+};
+
+// Samples of the carrier as 12-bit beats
+std::vector<uint32_t> to_tdata(const std::vector<nd::Iq>& samples);
+
+}  // namespace tb
+
+#endif

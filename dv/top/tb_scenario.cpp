@@ -1,0 +1,162 @@
+// End-to-end scenario helpers
+
+#include "tb_scenario.h"
+
+#include <algorithm>
+#include <cmath>
+#include <cstdlib>
+
+namespace tb {
+
+nd::CarrierConfig fast_config(int r, int nmd) {
+  nd::CarrierConfig c;
+  c.enable = true;
+  c.rate = 2;
+  c.nw_code = 0;
+  c.m_code = 1;
+  c.r = r;
+  c.nmd = nmd;
+  c.agc_gain_init = kGainInit;
+  c.window_offset = 0;
+  c.xi_cpre = 0x80;
+  c.xi_cuw = 0x80;
+  return c;
+}
+
+uint64_t slot_start(const nd::CarrierConfig& cfg, uint32_t slot) {
+  return cfg.window_offset + uint64_t{slot} * static_cast<uint64_t>(cfg.nw());
+}
+
+nd::Terminal terminal_at(const nd::CarrierConfig& cfg, uint32_t slot, double h, int sig,
+                         double ec_n0_db, double freq_hz, int words, bool cuw) {
+  nd::Terminal t;
+  t.sig = sig;
+  t.start_half = 2.0 * static_cast<double>(slot_start(cfg, slot)) + h;
+  t.ec_n0_db = ec_n0_db;
+  t.freq_hz = freq_hz;
+  t.phase = 0.3 * sig;
+  t.words = words;
+  t.cuw = cuw;
+  return t;
+}
+
+void setup_block(Env& env, uint32_t ring_size, uint32_t coal_count) {
+  env.power_on();
+  env.set_capacity(env.capacity);
+  env.ring.setup(0x0000004500001000ull, ring_size);
+  env.bench.write(reg::kCoalCount, coal_count);
+}
+
+void start_lanes(Env& env, std::vector<Lane>& lanes, uint32_t slots, uint64_t seed) {
+  for (Lane& lane : lanes) {
+    expect_eq(env.commit(lane.carrier, lane.cfg), 0, "lane commit");
+  }
+  env.set_ctrl(true, true);
+  env.bench.run(16);
+  uint64_t start = env.bench.now();
+  for (Lane& lane : lanes) {
+    const nd::CarrierConfig& cfg = lane.cfg;
+    nd::ChannelConfig ch;
+    ch.chip_rate = 1.28e6 * (1 << cfg.rate);
+    ch.noise_rms = kNoiseRms;
+    ch.noise = lane.noise;
+    ch.gold_code = env.glb.gold_code;
+    ch.nw = cfg.nw();
+    ch.seed = seed * 1000 + static_cast<uint64_t>(lane.carrier);
+    nd::Channel channel(ch);
+    for (const nd::Terminal& t : lane.terminals) channel.add(t);
+    uint64_t chips = slot_start(cfg, slots) + 40;
+    std::vector<nd::Iq> samples = channel.next(2 * chips);
+    env.stream(lane.carrier, samples, start + 3 * static_cast<uint64_t>(lane.carrier));
+    info("carrier %d: %zu terminals, %u slots, %llu chips", lane.carrier, lane.terminals.size(),
+         slots, static_cast<unsigned long long>(chips));
+  }
+}
+
+uint64_t word_cycles(const Env& env, const nd::CarrierConfig& cfg) {
+  return static_cast<uint64_t>(cfg.nw()) * env.capacity / (1u << cfg.rate);
+}
+
+void check_truth(Env& env, const std::vector<Truth>& truth) {
+  for (const Truth& t : truth) {
+    const nd::CarrierConfig& cfg = env.cfg[t.carrier];
+    int nw = cfg.nw();
+    double exact = 2.0 * static_cast<double>(slot_start(cfg, t.slot)) + t.h + 0.5;
+    uint32_t pos = static_cast<uint32_t>(std::llround(exact)) & static_cast<uint32_t>(2 * nw - 1);
+    const SeenReport* found = nullptr;
+    for (const SeenReport& s : env.ring.seen) {
+      Report d = decode(s.words);
+      uint32_t dist = (d.pos - pos) & static_cast<uint32_t>(2 * nw - 1);
+      dist = std::min<uint32_t>(dist, static_cast<uint32_t>(2 * nw) - dist);
+      if (d.carrier == t.carrier && d.sig == t.sig && d.slot == t.slot && dist <= 1) found = &s;
+    }
+    if (t.ending == 0) {
+      expect(found == nullptr, "carrier %d sig %d: report where none is expected", t.carrier,
+             t.sig);
+      continue;
+    }
+    if (!expect(found != nullptr, "carrier %d sig %d h %.2f: no report", t.carrier, t.sig, t.h))
+      continue;
+    Report d = decode(found->words);
+    expect_eq(d.ending, t.ending, "report ending against the terminal");
+    expect_eq(d.slot, t.slot, "report slot against the terminal");
+    expect_eq(d.m_code, cfg.m_code, "report M code");
+    // Two samples a chip give equal correlation at h and h + 1, so the centre is h + 1/2
+    double timing = 64.0 * (t.h + 0.5);
+    expect(std::fabs(d.timing - timing) <= 24.0, "carrier %d: timing %d, terminal at %.1f",
+           t.carrier, d.timing, timing);
+    double full = 1.28e6 * (1 << cfg.rate) / (2.0 * cfg.m());
+    double freq = t.freq_hz / full * 32768.0;
+    double err = std::fabs(d.freq - freq);
+    err = std::min(err, 65536.0 - err);
+    expect(err <= 1600.0, "carrier %d: frequency %d, terminal at %.0f (%.0f Hz)", t.carrier,
+           d.freq, freq, t.freq_hz);
+  }
+}
+
+Latency measure_latency(Env& env, const std::vector<Lane>& lanes, uint64_t limit) {
+  Latency result;
+  double sum = 0;
+  for (const SeenReport& s : env.ring.seen) {
+    Report d = decode(s.words);
+    const nd::CarrierConfig& cfg = env.cfg[d.carrier];
+    uint64_t nw = static_cast<uint64_t>(cfg.nw());
+
+    // Recover h from the position, then the last late-hypothesis sample of verification word R
+    uint64_t start = slot_start(cfg, d.slot);
+    uint64_t h = (d.pos - 2 * start) & (2 * nw - 1);
+    uint64_t last = 2 * (start + static_cast<uint64_t>(cfg.r + 1) * nw) + h;
+
+    // A PTI ending of a known terminal counts from the end of its own CUW
+    for (const Lane& lane : lanes) {
+      if (lane.carrier != d.carrier || d.ending != 1) continue;
+      for (const nd::Terminal& t : lane.terminals) {
+        double end = t.start_half + 2.0 * static_cast<double>((t.words + 1) * nw);
+        uint64_t cuw_end = static_cast<uint64_t>(std::ceil(end));
+        uint64_t tpos = static_cast<uint64_t>(std::llround(t.start_half + 0.5)) & (2 * nw - 1);
+        uint64_t dist = (d.pos - tpos) & (2 * nw - 1);
+        dist = std::min(dist, 2 * nw - dist);
+        if (t.sig == d.sig && t.cuw && dist <= 1) last = cuw_end;
+      }
+    }
+    const auto& taken = env.bench.axis.streams[d.carrier].taken;
+    if (!expect(last < taken.size(), "report of carrier %d before its last sample", d.carrier))
+      continue;
+    if (!expect(s.bresp_cycle > taken[last], "report of carrier %d answered before its last sample",
+                d.carrier))
+      continue;
+    uint64_t latency = s.bresp_cycle - taken[last];
+    sum += static_cast<double>(latency);
+    ++result.count;
+    result.worst = std::max(result.worst, latency);
+    info("latency carrier %d sig %d %s: %llu cycles (%.2f us)", d.carrier, d.sig,
+         d.ending == 1 ? "PTI" : "MDP", static_cast<unsigned long long>(latency),
+         latency / 425.0);
+    expect(latency <= limit, "report latency %llu cycles over %llu",
+           static_cast<unsigned long long>(latency), static_cast<unsigned long long>(limit));
+  }
+  if (result.count) result.mean = sum / static_cast<double>(result.count);
+  return result;
+}
+
+}  // namespace tb

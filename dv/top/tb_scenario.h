@@ -1,0 +1,67 @@
+// End-to-end scenario helpers
+
+#ifndef TB_SCENARIO_H
+#define TB_SCENARIO_H
+
+#include <cstdint>
+#include <vector>
+
+#include "nd_channel.h"
+#include "tb_env.h"
+
+namespace tb {
+
+constexpr double kNoiseRms = 64.0;
+constexpr uint16_t kGainInit = 0x190;  // mean |v| near the AGC target at this noise level
+
+// One carrier's configuration and the terminals on it
+struct Lane {
+  int carrier = 0;
+  nd::CarrierConfig cfg;
+  std::vector<nd::Terminal> terminals;
+  bool noise = true;
+};
+
+// What a terminal is expected to produce
+struct Truth {
+  int carrier = 0;
+  int sig = 0;
+  uint32_t slot = 0;
+  double h = 0;         // half-chips from the slot start
+  double freq_hz = 0;
+  int ending = 1;       // 0 for no report
+};
+
+// Carrier at 5.12 Mcps, N_W 1024, M 256, both thresholds at 8 times the noise
+nd::CarrierConfig fast_config(int r, int nmd);
+
+// Slot start in chips from the restart, anchor at the restart
+uint64_t slot_start(const nd::CarrierConfig& cfg, uint32_t slot);
+
+// Terminal whose first word starts at hypothesis h of a slot
+nd::Terminal terminal_at(const nd::CarrierConfig& cfg, uint32_t slot, double h, int sig,
+                         double ec_n0_db, double freq_hz, int words, bool cuw);
+
+// Reset the block and program the ring, AXI slave and capacity
+void setup_block(Env& env, uint32_t ring_size, uint32_t coal_count);
+
+// Commit every lane, enable the block and queue each lane's samples
+void start_lanes(Env& env, std::vector<Lane>& lanes, uint32_t slots, uint64_t seed);
+
+// Word period of a carrier in cycles
+uint64_t word_cycles(const Env& env, const nd::CarrierConfig& cfg);
+
+// Check the reports seen against the terminals' truth
+void check_truth(Env& env, const std::vector<Truth>& truth);
+
+// Report latency from the last needed chip of the final word to the BRESP
+struct Latency {
+  uint64_t worst = 0;
+  double mean = 0;
+  size_t count = 0;
+};
+Latency measure_latency(Env& env, const std::vector<Lane>& lanes, uint64_t limit);
+
+}  // namespace tb
+
+#endif

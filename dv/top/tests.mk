@@ -1,0 +1,56 @@
+# Top-level tests, one shared Verilator build of nd_rach_top
+
+TOP_BUILD := build/top
+TOP_SIM := $(TOP_BUILD)/obj/Vnd_rach_top
+TOP_RTL_LIST := rtl/nd_rach.f
+TOP_RTL_FILES := $(shell sed -n 's/^-f //p' $(TOP_RTL_LIST) 2>/dev/null | xargs cat 2>/dev/null)
+TOP_RTL := $(filter %.sv %.svh %.v,$(TOP_RTL_FILES)) rtl/nd_rach_top.sv
+TOP_TB_SRC := $(sort $(wildcard dv/top/*.cpp))
+TOP_TB_HDR := $(sort $(wildcard dv/top/*.h))
+TOP_MODEL_SRC := $(filter-out %_test.cpp %_mc.cpp %main.cpp,$(sort $(wildcard dv/model/nd_*.cpp)))
+TOP_MODEL_HDR := $(sort $(wildcard dv/model/*.h))
+TOP_SEED ?= 1
+
+# Quick tests run by make test
+TOP_TESTS := regs reset discards single timings noise_only endings nmd0 quarter_mdp ring_full \
+    axi_error coalesce frame_tick latency late_find collision reconfig reset_traffic burst64
+
+# Long tests, run by make test-top-long
+TOP_LONG_TESTS := envelope
+
+TESTS += top_harness $(addprefix top_,$(TOP_TESTS))
+
+.PHONY: $(addprefix run-top_,$(TOP_TESTS) $(TOP_LONG_TESTS)) run-top_harness test-top-long
+.PHONY: top-sim
+
+# Checkers and drivers against a behavioural stand-in of the ports
+$(TOP_BUILD)/tb_selftest: dv/top/selftest/tb_selftest.cpp $(TOP_TB_HDR)
+	@mkdir -p $(TOP_BUILD)
+	$(CXX) -O2 -std=c++17 -Wall -Idv/top -o $@ dv/top/selftest/tb_selftest.cpp
+
+run-top_harness: $(TOP_BUILD)/tb_selftest
+	set -o pipefail; $(TOP_BUILD)/tb_selftest | tee $(TOP_BUILD)/top_harness.log
+
+top-sim: $(TOP_SIM)
+
+$(TOP_SIM): $(TOP_RTL_LIST) $(TOP_RTL) $(TOP_TB_SRC) $(TOP_TB_HDR) $(TOP_MODEL_SRC) \
+    $(TOP_MODEL_HDR) dv/top/tests.mk
+	@echo "top: building $(TOP_SIM)"
+	@mkdir -p $(TOP_BUILD)
+	flock $(TOP_BUILD)/build.lock $(VERILATOR) --cc --exe --build --assert -O2 \
+	    -Wno-fatal -Wno-lint -Wno-style --x-assign unique --x-initial unique --top-module nd_rach_top \
+	    -Mdir $(TOP_BUILD)/obj -o Vnd_rach_top -j 8 \
+	    -CFLAGS "-O2 -std=c++17 -I$(abspath dv/top) -I$(abspath dv/model)" \
+	    -f $(TOP_RTL_LIST) $(abspath $(TOP_TB_SRC) $(TOP_MODEL_SRC)) \
+	    > $(TOP_BUILD)/build.log 2>&1 || { tail -40 $(TOP_BUILD)/build.log; exit 1; }
+
+define TOP_RUN_RULE
+run-top_$(1): $$(TOP_SIM)
+	@echo "top_$(1): running"
+	set -o pipefail; $$(TOP_SIM) +test=$(1) +seed=$$(TOP_SEED) +verilator+rand+reset+2 \
+	    +verilator+seed+$$(TOP_SEED) | tee $$(TOP_BUILD)/top_$(1).log
+endef
+
+$(foreach test,$(TOP_TESTS) $(TOP_LONG_TESTS),$(eval $(call TOP_RUN_RULE,$(test))))
+
+test-top-long: $(addprefix run-top_,$(TOP_LONG_TESTS))
