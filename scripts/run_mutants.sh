@@ -4,61 +4,69 @@ set -u
 root=$(cd "$(dirname "$0")/.." && pwd)
 table=$root/dv/mutants/mutants.tsv
 units=${MUTANT_UNITS:-front search peak verify controller back}
+jobs=${MUTANT_JOBS:-$(nproc)}
 work=$root/build/mutants
 mkdir -p "$work"
 [ -f "$table" ] || { echo "mutants: no table at $table"; exit 1; }
 
-killed=0
-survived=0
-broken=0
-waived=0
-while IFS=$'\t' read -r id unit file line class operator old new test waiver; do
-  [ "$id" = id ] && continue
-  case " $units " in
-    *" $unit "*) ;;
-    *) continue ;;
-  esac
-  copy=$work/$id
+# Run one mutant and print one result line
+run_one() {
+  local id=$1 row unit file line class operator old new test waiver
+  row=$(awk -F'\t' -v id="$id" '$1 == id' "$table")
+  IFS=$'\t' read -r _ unit file line class operator old new test waiver <<<"$row"
+  local copy=$work/$id
   rm -rf "$copy"
   mkdir -p "$copy"
 
   # Copy the tracked sources, then mutate the drawn line
   (cd "$root" && git ls-files -z | xargs -0 cp --parents -t "$copy")
+  local actual
   actual=$(sed -n "${line}p" "$copy/$file" | sed 's/^[[:space:]]*//;s/[[:space:]]*$//')
   if [ "$actual" != "$old" ]; then
-    echo "mutant $id: line $file:$line no longer holds the drawn text, failing"
-    broken=$((broken + 1))
-    continue
+    echo "$id broken: line $file:$line no longer holds the drawn text"
+    return
   fi
-  python3 - "$copy/$file" "$line" "$old" "$new" <<'EOF'
+  python3 - "$copy/$file" "$line" "$new" <<'EOF'
 import sys
-path, number, old, new = sys.argv[1], int(sys.argv[2]), sys.argv[3], sys.argv[4]
+path, number, new = sys.argv[1], int(sys.argv[2]), sys.argv[3]
 lines = open(path).read().split("\n")
 indent = lines[number - 1][: len(lines[number - 1]) - len(lines[number - 1].lstrip())]
 lines[number - 1] = indent + new
 open(path, "w").write("\n".join(lines))
 EOF
 
-  # Run the catching test, with the cycle watchdog as the only accepted kill
-  log=$copy/mutant.log
-  (cd "$copy" && timeout 900 make --no-print-directory "run-$test") >"$log" 2>&1
+  # Run the catching test; only a failing check or the cycle watchdog is a kill
+  local log=$copy/mutant.log rc
+  (cd "$copy" && timeout 1800 make --no-print-directory "run-$test") >"$log" 2>&1
   rc=$?
   if grep -Eq "%Error: Exiting due to|\.(cpp|h|c):[0-9]+:[0-9]+: (fatal )?error:" "$log"; then
-    echo "mutant $id ($unit $operator at $file:$line): did not build, failing"
-    broken=$((broken + 1))
+    echo "$id broken: did not build ($unit $operator at $file:$line)"
   elif [ "$rc" = 124 ]; then
-    echo "mutant $id ($unit $operator at $file:$line): wall-clock time-out, not a kill"
-    survived=$((survived + 1))
+    echo "$id survived: wall-clock time-out, not a kill ($unit $operator at $file:$line)"
   elif [ "$rc" != 0 ]; then
-    echo "mutant $id ($unit $operator at $file:$line): killed by $test"
-    killed=$((killed + 1))
+    echo "$id killed by $test ($unit $operator at $file:$line)"
   elif [ -n "$waiver" ]; then
-    echo "mutant $id ($unit $operator at $file:$line): survived, waived ($waiver)"
-    waived=$((waived + 1))
+    echo "$id waived: $waiver ($unit $operator at $file:$line)"
   else
-    echo "mutant $id ($unit $operator at $file:$line): SURVIVED $test"
-    survived=$((survived + 1))
+    echo "$id survived $test ($unit $operator at $file:$line)"
   fi
-done <"$table"
+  rm -rf "$copy/build"
+}
+
+if [ "${1:-}" = one ]; then
+  run_one "$2"
+  exit 0
+fi
+
+# Pick the rows of the units that take part
+ids=$(awk -F'\t' -v units=" $units " 'NR > 1 && index(units, " " $2 " ") { print $1 }' "$table")
+echo "mutants: running $(echo "$ids" | wc -w) mutants of units: $units, $jobs at a time"
+results=$work/results.txt
+echo "$ids" | xargs -P "$jobs" -n 1 "$0" one | tee "$results"
+
+killed=$(grep -c " killed " "$results")
+survived=$(grep -c " survived" "$results")
+waived=$(grep -c " waived" "$results")
+broken=$(grep -c " broken" "$results")
 echo "mutants: $killed killed, $survived survived, $waived waived, $broken broken"
 [ "$survived" -eq 0 ] && [ "$broken" -eq 0 ]
