@@ -365,7 +365,9 @@ a write value that the register refuses (shown below).
      - CAPACITY
      - RW
      - 332
-     - [15:0] clock cycles per chip at 1.28 Mcps
+     - [15:0] clock cycles per chip at 1.28 Mcps. It is read by the
+       admission check and the context timeout. A write does not recheck the
+       configuration in force.
    * - 0x014
      - SEARCH_CFG
      - RW
@@ -411,8 +413,8 @@ a write value that the register refuses (shown below).
      - RING_SIZE
      - RW
      - 16
-     - [15:0] slots. Below 2, or any write while DMA_ENABLE is set, is
-       refused.
+     - [15:0] slots. Below 2, not above RING_WR and RING_RD, or any write
+       while DMA_ENABLE is set, is refused.
    * - 0x03C
      - RING_WR
      - RO

@@ -876,18 +876,16 @@ module tb_back_regs;
                   $urandom_range(0, 2), $urandom_range(0, 2), admitted);
       end
     end else begin
-      $display("tb_back_regs: 12 carriers 5.12 Mcps N_W 4096 M 128 admitted, the 13th refused");
-      for (int c = 0; c < 12; c++) begin
+      $display("tb_back_regs: 13 carriers 5.12 Mcps N_W 4096 M 128 admitted, the 14th refused");
+      for (int c = 0; c < 13; c++) begin
         configure(c, 1, 2, 2, 0, admitted);
         check(admitted, $sformatf("carrier %0d admitted", c));
       end
-      $display("tb_back_regs: the formula gives 13 x 24720 << 6 = %0d against %0d",
-               13 * (24720 << 6), LIMIT);
-      configure(12, 1, 2, 2, 0, admitted);
-      if (admitted) begin
-        errors++;
-        $display("tb_back_regs: FAIL the 13th carrier at 5.12 Mcps N_W 4096 M 128 was admitted");
-      end
+      $display("tb_back_regs: the formula gives 14 x 24720 << 6 = %0d against %0d",
+               14 * (24720 << 6), LIMIT);
+      configure(13, 1, 2, 2, 0, admitted);
+      check(!admitted, "the 14th carrier at 5.12 Mcps N_W 4096 M 128 refused");
+      check(!cfg[13].enable, "refused carrier keeps its old configuration");
     end
   endtask
 

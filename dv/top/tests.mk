@@ -18,7 +18,7 @@ TOP_TESTS := regs reset discards single timings noise_only endings nmd0 quarter_
 # Long tests, run by make test-top-long
 TOP_LONG_TESTS := envelope
 
-TESTS += top_harness $(addprefix top_,$(TOP_TESTS))
+TESTS += $(addprefix top_,$(TOP_TESTS)) top_harness
 
 .PHONY: $(addprefix run-top_,$(TOP_TESTS) $(TOP_LONG_TESTS)) run-top_harness test-top-long
 .PHONY: top-sim

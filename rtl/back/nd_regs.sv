@@ -332,7 +332,8 @@ module nd_regs
         REG_G_SEARCH: refuse = refuse || (i_apb_pwdata[SEARCH_EXCLUSION_LSB+:XI_W] < EXCLUSION_MIN);
         REG_G_FLOOR: refuse = refuse || (i_apb_pwdata == '0);
         REG_G_RING_SIZE:
-        refuse = refuse || (i_apb_pwdata[15:0] < RING_SIZE_MIN) || ctrl_dma_enable_r;
+        refuse = refuse || (i_apb_pwdata[15:0] < RING_SIZE_MIN) || ctrl_dma_enable_r ||
+            (i_apb_pwdata[15:0] <= i_dma_status.wr_index) || (i_apb_pwdata[15:0] <= ring_rd_r);
         REG_G_RING_RD: refuse = refuse || (i_apb_pwdata[15:0] >= ring_size_r);
         REG_CFG0, REG_CFG1, REG_CFG2: refuse = refuse || pending_r[access.carrier];
         default: ;
