@@ -13,10 +13,12 @@ SV_SOURCES := $(shell find rtl dv formal -name '*.sv' 2>/dev/null | sort)
 
 TESTS :=
 -include $(sort $(wildcard dv/*/tests.mk))
+include mk/checks.mk
 
 .PHONY: ci lint lint-verilator lint-slang lint-format format test elab synth pnr list-tests
+.PHONY: mutants
 
-ci: lint test elab
+ci: lint test elab formal coverage mutants
 
 lint: lint-verilator lint-slang lint-format
 
@@ -47,6 +49,9 @@ test:
 
 list-tests:
 	@echo $(TESTS)
+
+mutants:
+	@scripts/run_mutants.sh
 
 elab:
 	@mkdir -p $(BUILD)/elab

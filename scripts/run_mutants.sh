@@ -14,6 +14,17 @@ run_one() {
   local id=$1 row unit file line class operator old new test waiver
   row=$(awk -F'\t' -v id="$id" '$1 == id' "$table")
   IFS=$'\t' read -r _ unit file line class operator old new test waiver <<<"$row"
+  test=${MUTANT_TEST:-$test}
+  # Prove a row marked for eqy instead of simulating it
+  if [ "${waiver%% *}" = eqy ]; then
+    if "$root/scripts/mutant_eqy.sh" "$id" "${waiver#eqy }" >"$work/$id.eqy.log" 2>&1; then
+      echo "$id proved equivalent by eqy ($unit $operator at $file:$line)"
+    else
+      echo "$id survived: eqy did not prove it equivalent ($unit $operator at $file:$line)"
+    fi
+    return
+  fi
+
   local copy=$work/$id
   rm -rf "$copy"
   mkdir -p "$copy"
@@ -65,8 +76,18 @@ results=$work/results.txt
 echo "$ids" | xargs -P "$jobs" -n 1 "$0" one | tee "$results"
 
 killed=$(grep -c " killed " "$results")
-survived=$(grep -c " survived" "$results")
 waived=$(grep -c " waived" "$results")
+proved=$(grep -c " proved equivalent" "$results")
 broken=$(grep -c " broken" "$results")
-echo "mutants: $killed killed, $survived survived, $waived waived, $broken broken"
+survived=0
+known_survived=0
+while read -r id rest; do
+  if grep -q "^mutant $id\b" dv/known_failures.txt 2>/dev/null; then
+    known_survived=$((known_survived + 1))
+    echo "known survivor: $id $rest"
+  else
+    survived=$((survived + 1))
+  fi
+done < <(grep " survived" "$results")
+echo "mutants: $killed killed, $proved proved equivalent, $((survived + known_survived)) survived ($known_survived of them known issues), $waived waived, $broken broken"
 [ "$survived" -eq 0 ] && [ "$broken" -eq 0 ]

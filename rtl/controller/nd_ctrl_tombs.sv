@@ -173,6 +173,10 @@ module nd_ctrl_tombs
   end
 
 `ifndef SYNTHESIS
+  // Check the scan pipeline only carries valid entries
+  a_scan_follows :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) scan2_valid_r |-> $past(scan1_valid_r));
+
   // Check an insert carries a valid entry
   a_insert_valid :
   assert property (@(posedge i_clk) !i_rst_n || !i_insert_valid || i_insert_own.valid);

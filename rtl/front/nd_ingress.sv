@@ -655,6 +655,10 @@ module nd_ingress
   assign o_evt_overflow = overflow_r;
 
 `ifndef SYNTHESIS
+  // Check a chip only follows a live level stage
+  a_chip_follows_level :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) chip_stage_r.valid |-> $past(agc_live));
+
   // Check the port handshake
   assert property (@(posedge i_clk) !i_rst_n |-> !o_s_axis_tready);
   a_tready_high :

@@ -297,6 +297,10 @@ module nd_peak_rules
   end
 
 `ifndef SYNTHESIS
+  // Check stage three only follows stage two
+  a_s3_follows_s2 :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) s3_valid_r |-> $past(s2_r.valid));
+
   // The groups of one hypothesis arrive in order
   a_group_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

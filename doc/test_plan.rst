@@ -1,0 +1,452 @@
+Test plan
+=========
+
+Noddy-RACH is verified by self-checking Verilator testbenches, one shared build for each
+unit area and one for the top level. Every test runs on a fixed seed with assertions enabled,
+prints its progress, and exits non-zero on a mismatch, a watchdog time-out or an assertion.
+Expected values come from the transaction-level C++ reference model in ``dv/model`` or from an
+independent implementation written in the testbench from the specification, never from the
+RTL. Coverage of the RTL and the formal proofs of the controller are run as two further make
+targets.
+
+Running the tests
+-----------------
+
+You run the tests from the repository root. Each test area keeps its own ``dv/<area>/tests.mk``,
+which registers its tests and builds its model into ``build/<area>/``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Command
+     - Result
+   * - ``make test``
+     - Runs every registered test and prints the number passed and failed.
+   * - ``make run-<test>``
+     - Runs one test, for example ``make run-controller_pti``.
+   * - ``make list-tests``
+     - Prints the names of the registered tests.
+   * - ``make run-top_envelope``
+     - Runs the full-envelope test, which is left out of ``make test`` because of its length.
+   * - ``make mc``
+     - Runs the reference model's Monte Carlo study of fixed point against floating point.
+   * - ``make coverage``
+     - Rebuilds every area with coverage, runs its tests and checks the 90% target.
+   * - ``make formal``
+     - Runs every SymbiYosys task under ``formal/`` and accepts only PASS.
+
+The coverage and formal targets are defined in ``mk/checks.mk``. Until the top-level Makefile
+includes that file, you call them as ``make -f Makefile -f mk/checks.mk coverage``.
+
+Test areas
+----------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 30 56
+
+   * - Area
+     - Testbench
+     - Reference for expected values
+   * - model
+     - ``dv/model/nd_model_test.cpp``
+     - Code tables, arithmetic and block runs of the reference model itself.
+   * - front
+     - ``dv/front/tb_front.sv``
+     - Models in the testbench of the requantizer, the ring layout and the code generators.
+   * - search
+     - ``dv/search/tb_search.sv`` with a C++ driver
+     - Reference model statistics per hypothesis and signature, through DPI.
+   * - peak
+     - ``dv/peak/tb_peak.sv``
+     - Reference model noise estimate and candidate list, through DPI.
+   * - verify
+     - ``dv/verify/tb_verify.sv``
+     - Reference model word statistics per context, through DPI.
+   * - controller
+     - ``dv/controller/tb_controller.sv``
+     - Scripted word outcomes with the expected endings and counters of each test.
+   * - back
+     - ``dv/back/tb_back.sv``
+     - CORDIC, interpolation, report layout and admission formula written in the testbench.
+   * - top
+     - ``dv/top/tb_main.cpp`` on ``nd_rach_top``
+     - Reference model of the whole block driven by the C++ channel generator.
+
+Features
+--------
+
+Each feature of the requirements is listed with the tests that exercise it. A test named here
+exists in its area's ``tests.mk``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Feature
+     - Tests
+   * - RAM wrappers and FIFO
+     - ``front_ram``, ``front_ram_macros``, ``front_fifo``
+   * - Ingress, AGC, requantization, slot timing, ring buffers
+     - ``front_ingress``, ``front_chain``, ``front_smem``, ``top_discards``
+   * - Ingress overflow, flagged and counted
+     - ``front_ingress``
+   * - Code generator and segment-start table
+     - ``front_codegen``, ``front_gold``, ``model_gold``, ``model_walsh``
+   * - Search correlator, 48 lanes and four passes
+     - ``search_m256``, ``search_m128``, ``search_m512``, ``search_sizes``, ``search_cycles``
+   * - FHT, block scaling and DPDI
+     - ``search_m256``, ``search_m128``, ``search_m512``, ``search_mixed``
+   * - Noise estimator and thresholds
+     - ``peak_noise_xi10``, ``peak_noise_xi15``, ``peak_level_rise``, ``peak_exclusion_edge``,
+       ``top_noise_only``
+   * - Peak manager, merging, eight candidates, ownership
+     - ``peak_segment``, ``peak_collision``, ``peak_sidelobe``, ``peak_overflow``,
+       ``peak_owned``, ``peak_edges``, ``peak_plateau``, ``peak_interleave``
+   * - Verification engine, 64 contexts and 8 lanes
+     - ``verify_basic``, ``verify_modes``, ``verify_full64``, ``verify_backlog``,
+       ``verify_basic_smem``, ``verify_full64_smem``
+   * - Multi-dwell controller, PTI, MDP, reject, timeout
+     - ``controller_pti``, ``controller_mdp``, ``controller_reject``, ``controller_nmd0``,
+       ``controller_timeout``, ``controller_random``, ``top_endings``
+   * - Two contexts on one burst
+     - ``controller_collision``, ``controller_sidelobe``, ``controller_kill_dup``,
+       ``top_collision``
+   * - Estimator, CORDIC and early-late timing
+     - ``back_est_cordic``, ``back_est_throughput``, ``top_timings``, ``top_quarter_mdp``
+   * - Scheduler and admission
+     - ``search_review``, ``search_review_aligned``, ``search_overload``,
+       ``back_regs_admission_model``, ``back_regs_admission_limit``, ``model_admission``
+   * - Report DMA, coalescing and error status
+     - ``back_dma_burst``, ``back_dma_backpressure``, ``back_dma_drop``, ``back_dma_error``,
+       ``back_dma_coalesce``, ``back_dma_disable``, ``top_ring_full``, ``top_axi_error``,
+       ``top_coalesce``
+   * - Registers, shadowed configuration and counters
+     - ``back_regs_apb``, ``back_regs_events``, ``back_regs_commit``, ``back_header``,
+       ``top_regs``
+   * - One carrier end to end
+     - ``top_single``
+
+Targets and invariants
+----------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Target or invariant
+     - Tests or runs
+   * - Full envelope for three word periods, no dropped hypothesis, no overflow
+     - ``top_envelope`` (outside ``make test``)
+   * - Report within 10 µs of the last chip
+     - ``top_latency``, ``top_late_find``, ``top_burst64``, ``top_envelope``. The limit is checked as 4,250
+       cycles at 425 MHz.
+   * - RTL bit-exact with the fixed-point model
+     - Every search, peak, verify and top test compares its results with the model.
+   * - At most 0.3 dB fixed-point loss at P\ :sub:`md` = 10\ :sup:`-2`
+     - ``make mc`` on the model, ``model_mc_quick`` in CI
+   * - Total SRAM at or below 2.5 Mbit
+     - Not covered by a test. It is read from the synthesis report of ``make synth``.
+   * - Every context ends exactly once within R+1 word periods
+     - ``controller_timeout``, ``controller_kill_timeout``, ``controller_random``, and the
+       ``bound`` tasks of the controller proof
+   * - No preamble reported twice
+     - ``controller_tomb_race``, ``controller_tomb_renew``, ``top_collision``,
+       ``top_frame_tick``, and the ``own`` tasks of the controller proof
+   * - False-alarm rate within the model's interval
+     - ``top_noise_only``, ``peak_noise_xi10``, ``peak_noise_xi15``
+
+Corner cases
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Case
+     - Tests
+   * - Preamble at the window edge or across a ring wrap
+     - ``top_timings`` (hypotheses 0 and 191), ``peak_edges``, ``verify_basic``,
+       ``front_ingress``
+   * - Two terminals on one signature less than a segment apart
+     - ``peak_segment``, ``controller_same_sig``, ``top_collision`` (55 chips apart)
+   * - CUW arriving with MD equal to N_MD
+     - ``controller_cuw_md``, ``top_nmd0``
+   * - Reconfiguration of a carrier with live contexts
+     - ``controller_kill_reconfig``, ``top_reconfig``, ``search_restart``, ``peak_restart``
+   * - Frequency offset near ±1/(2·M·Tc)
+     - ``top_timings`` (9.7 kHz at M = 256 and 5.12 Mcps), ``back_est_cordic``
+
+Resets
+------
+
+Each reset is tested alone in mid-traffic, and the first cycle after it is exercised with an
+access or a beat.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Reset
+     - Tests
+   * - Block reset, register access and beat in the first cycle after it
+     - ``top_reset``, ``top_reset_traffic``, ``front_ingress``
+   * - Reset of a unit with work in flight
+     - ``controller_reset``, ``verify_reset``, ``back_est_reset``, ``peak_restart``
+   * - Carrier restart by a commit or a gateway code write
+     - ``front_ingress``, ``search_restart``, ``search_realign``, ``controller_kill_reconfig``
+
+Architecture cases
+------------------
+
+The following failing cases were found in the architecture before the RTL was written, and
+each fix has a test.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 55 45
+
+   * - Case and fix
+     - Tests
+   * - With N_MD = 0 a missed CUW word was counted as a missed Cpre word and rejected the
+       context. Word R now tests only the CUW and ends in PTI or MDP.
+     - ``top_nmd0``, ``controller_nmd0``, ``controller_cuw_md``
+   * - The noise estimate collapsed to zero from reset. Censoring uses its own exclusion factor,
+       the first word is taken uncensored and the estimate has a floor.
+     - ``peak_noise_xi10``, ``peak_noise_xi15``, ``top_noise_only``
+   * - An MDP ending took its timing from the CUW word, where Cpre is noise. The estimator now
+       uses sums over the words whose Cpre passed.
+     - ``top_quarter_mdp``
+   * - Back-to-back chips of one carrier lost writes in a read-modify-write of the ring word. The
+       open ring word of every carrier is now held in flops.
+     - ``front_ingress``, ``front_chain``
+   * - Passes of different lane counts collided at the FHT. The sequencer now holds the second
+       pass, and an assertion checks the FHT input.
+     - ``search_mixed``
+   * - A frame tick off the slot boundary broke ownership. Ownership now compares absolute
+       positions.
+     - ``top_frame_tick``, ``search_realign``
+   * - One slow carrier's long job made the fast jobs miss their deadline. Jobs can now be set
+       aside between passes, and admission charges the blocking.
+     - ``search_review``, ``search_review_aligned``, ``back_regs_admission_model``
+   * - Contexts with a backlog reported far too late. Caught-up contexts are served first.
+     - ``verify_backlog``, ``verify_lastword``, ``top_late_find``, ``top_latency``
+   * - At M = 128 the FHT cannot take six points a cycle. Admission accepts at most 12
+       carriers at 5.12 Mcps with M = 128.
+     - ``back_regs_admission_limit``
+   * - 64 endings in one window overran the estimator and the DMA. The estimator takes one
+       ending every 8 cycles and the DMA keeps 16 bursts outstanding.
+     - ``top_burst64`` (64 terminals, 1 µs write response latency), ``back_est_throughput``,
+       ``back_dma_burst``, ``verify_full64``
+   * - Multiply, compare and accumulate chains did not fit one 2.35 ns stage.
+     - ``make synth`` timing report, not a test
+   * - After a level rise the estimate stayed far too low (a carrier enabled before its feed
+       carries noise). The estimator restarts from the uncensored mean when more than half
+       the statistics are excluded.
+     - ``peak_level_rise``, ``peak_exclusion_edge``
+   * - A context number was reused while a lane or the estimator still held its old state.
+       The number is now freed only after the lane retires it and the estimator takes it.
+     - ``verify_reuse``, ``verify_kill_random``, ``verify_kill_random_seed3``,
+       ``controller_kill_dup``, ``controller_kill_timeout``, ``controller_kill_reconfig``
+   * - One AXI write error among sixteen outstanding bursts lost good reports or exposed a
+       stale one. Reports are kept until OKAY and reissued from the failed slot once the error
+       is cleared.
+     - ``back_dma_error``, ``top_axi_error``
+   * - A false CUW crossing made one preamble produce two reports. The tombstone is renewed on
+       each suppression, up to R+1 word periods after it was created.
+     - ``controller_tomb_renew``, ``controller_tomb_race``
+   * - Late detections missed the report deadline when 64 contexts started late. Each lane has
+       two accumulators, so a block costs at most 72 lane cycles.
+     - ``verify_lastword``, ``verify_lastword_smem``, ``verify_full64``, ``top_late_find``
+   * - Admission charged one pass of blocking although a whole job can block. It now charges
+       the complete jobs that the two-job limit can put ahead, plus one pass, counting only
+       carriers with longer word periods.
+     - ``back_regs_admission_model``, ``search_review_aligned``, ``model_admission``
+
+Coverage
+--------
+
+``make coverage`` runs ``scripts/coverage.sh``. The script rebuilds the model of every test area
+into ``build/cov/<area>/`` with ``--coverage-line --coverage-user`` and the cover-point files of
+``dv/cov``, runs each test in its own folder under ``build/cov/run/`` so that each writes its own
+``coverage.dat``, and merges the data with ``verilator_coverage``. It then scores every file of
+``rtl/nd_rach.f``.
+
+A line counts as covered when the narrowest coverage point that spans it was hit. A branch is
+every decision outcome that Verilator records (the taken and not-taken arms of an ``if``, a
+case item and the two arms of a conditional operator). The target is 90% of the lines and 90%
+of the branches over all RTL files, and every cover point below must be hit. Packages with no
+statements are listed but not scored.
+
+Exclusions are kept in ``dv/cov/exclusions.txt``, one a line with its reason. The script fails
+on a line it cannot parse, an RTL file with no data, a test that fails or writes no data, a
+cover point that was not hit, or a total below the target.
+
+The results are written to ``build/cov/summary.txt``, the merged data to
+``build/cov/merged.dat`` and ``build/cov/merged.info`` (lcov format), and annotated sources to
+``build/cov/annotate/``.
+
+.. list-table:: Cover points
+   :header-rows: 1
+   :widths: 30 20 50
+
+   * - Cover point
+     - Module
+     - Hit when
+   * - ``c_ingress_overflow``
+     - ``nd_ingress``
+     - An overflow is counted.
+   * - ``c_ingress_discard``
+     - ``nd_ingress``
+     - A beat is discarded.
+   * - ``c_ingress_beat_after_reset``
+     - ``nd_ingress``
+     - A beat is offered in the first cycle after reset.
+   * - ``c_search_drop_hyp``
+     - ``nd_scheduler``
+     - Search hypotheses are dropped.
+   * - ``c_search_job_abort``
+     - ``nd_scheduler``
+     - A search job is aborted.
+   * - ``c_search_job_end``
+     - ``nd_scheduler``
+     - A search job ends.
+   * - ``c_noise_word``
+     - ``nd_noise``
+     - A job end updates a valid estimate from the censored mean.
+   * - ``c_noise_restart_excluded``
+     - ``nd_noise``
+     - More than half the statistics of a job are excluded, so the estimate restarts from the
+       uncensored mean.
+   * - ``c_peak_candidate``
+     - ``nd_peak``
+     - A candidate is sent to the controller.
+   * - ``c_peak_owned``
+     - ``nd_peak``
+     - A candidate is suppressed by a live context or a tombstone.
+   * - ``c_peak_drop_cand``
+     - ``nd_peak``
+     - A candidate beyond the eight of a carrier is dropped.
+   * - ``c_verify_word``
+     - ``nd_verify``
+     - A word statistic is delivered.
+   * - ``c_verify_retired``
+     - ``nd_verify``
+     - A killed context is retired by the lanes.
+   * - ``c_verify_drop_hyp``
+     - ``nd_verify``
+     - A block is dropped because its samples were overwritten.
+   * - ``c_ctrl_pti``, ``c_ctrl_mdp``, ``c_ctrl_reject``
+     - ``nd_controller``
+     - A context ends in PTI, MDP or reject.
+   * - ``c_ctrl_all_busy``
+     - ``nd_controller``
+     - A candidate is dropped because every context is busy.
+   * - ``c_ctrl_kill``
+     - ``nd_controller``
+     - A context is killed.
+   * - ``c_ctrl_ending_stall``
+     - ``nd_controller``
+     - An ending waits for the estimator.
+   * - ``c_tomb_renew``
+     - ``nd_ctrl_tombs``
+     - A tombstone is renewed by a suppression.
+   * - ``c_dma_outstanding_full``
+     - ``nd_report_dma``
+     - Sixteen bursts are outstanding.
+   * - ``c_dma_error``
+     - ``nd_report_dma``
+     - A write response other than OKAY arrives.
+   * - ``c_dma_resume``
+     - ``nd_report_dma``
+     - The DMA resumes after the error is cleared.
+   * - ``c_dma_aw_stall``, ``c_dma_w_stall``
+     - ``nd_report_dma``
+     - AWVALID or WVALID is held while its ready is low.
+   * - ``c_admit_accept``, ``c_admit_refuse``
+     - ``nd_admission``
+     - A configuration is admitted or refused.
+
+Formal proofs
+-------------
+
+``make formal`` runs every task of every ``.sby`` file under ``formal/`` in
+``build/formal/<folder>/`` and prints each task's result with its depth. A bounded (BMC) task
+states the depth it reached. The target fails on any result other than PASS, including a
+time-out (``FORMAL_TIMEOUT``, 1,800 s by default).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 20 60
+
+   * - Task
+     - Mode
+     - Property
+   * - ``own_bmc``
+     - BMC, depth 20
+     - No two contexts or tombstones own one position, every context ends once and is freed
+       once, and the kill, retire and estimator handshakes hold. The harness has 4 contexts
+       and 4 tombstones.
+   * - ``own_prove``
+     - k-induction, depth 4
+     - The same properties, unbounded.
+   * - ``bound_bmc``
+     - BMC, depth 40
+     - The timeout ends every context within its bound and never early. The harness has 4
+       contexts with bounds of 10 to 34 cycles.
+   * - ``bound_prove``
+     - k-induction, depth 12
+     - The same bound, unbounded.
+
+Results
+-------
+
+The coverage run below built all seven RTL test areas with coverage and ran the 99 registered
+tests that exercise RTL (every test except ``top_harness`` and the model tests). Every test
+passed and the target was met.
+
+.. list-table:: Coverage of the RTL
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Scope
+     - Lines
+     - Branches
+   * - All RTL files
+     - 3,666 of 3,700 (99.1%)
+     - 1,296 of 1,323 (98.0%)
+   * - ``rtl/peak/nd_peak_rank.sv``
+     - 112 of 122 (91.8%)
+     - 41 of 47 (87.2%)
+
+Every other file is at or above 90% for both. Every one of the 28 cover points was hit, the
+least often ``c_noise_restart_excluded`` (twice) and ``c_dma_resume`` (three times). The
+lines that no test reaches include the release-drop path of ``nd_peak_rank``, the saturation
+of ``nd_dpdi`` and one branch of the job start in ``nd_sched_search``.
+
+.. list-table:: Formal results
+   :header-rows: 1
+   :widths: 30 20 50
+
+   * - Task
+     - Result
+     - Depth
+   * - ``own_bmc``
+     - PASS
+     - 20 steps
+   * - ``own_prove``
+     - PASS
+     - Unbounded, induction length 4
+   * - ``bound_bmc``
+     - PASS
+     - 40 steps
+   * - ``bound_prove``
+     - PASS
+     - Unbounded, induction length 12
+
+Not yet covered
+---------------
+
+* Total SRAM against the 2.5 Mbit limit is taken from synthesis, not from a test.
+* The full-envelope test ``top_envelope`` is outside ``make test`` and outside the coverage run.

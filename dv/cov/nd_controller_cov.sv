@@ -1,0 +1,40 @@
+// Multi-dwell controller cover points
+
+module nd_controller_cov (
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic i_pti,
+    input logic i_mdp,
+    input logic i_reject,
+    input logic i_drop_cand,
+    input logic i_kill,
+    input logic i_ending_stall
+);
+
+  c_ctrl_pti :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_pti);
+  c_ctrl_mdp :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_mdp);
+  c_ctrl_reject :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_reject);
+  c_ctrl_all_busy :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_drop_cand);
+  c_ctrl_kill :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_kill);
+  c_ctrl_ending_stall :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_ending_stall);
+
+  nd_cov_dump u_dump ();
+
+endmodule
+
+bind nd_controller nd_controller_cov u_cov (
+    .i_clk(i_clk),
+    .i_rst_n(i_rst_n),
+    .i_pti(o_evt_pti.valid),
+    .i_mdp(o_evt_mdp.valid),
+    .i_reject(o_evt_reject.valid),
+    .i_drop_cand(o_evt_drop_cand.valid),
+    .i_kill(o_ctx_kill_valid),
+    .i_ending_stall(o_ending_valid && !i_ending_ready)
+);
