@@ -1,11 +1,32 @@
 #!/usr/bin/env bash
-# Run the OpenROAD flow on the block or on one unit: orfs.sh synth|pnr [top] [filelist]
+# OpenROAD flow on the block or one unit
 set -euo pipefail
 root=$(cd "$(dirname "$0")/.." && pwd)
 step=${1:-synth}
+units="nd_estimator nd_noise nd_report_dma nd_regs nd_codegen nd_sample_mem nd_peak nd_controller
+  nd_ingress nd_scheduler nd_fht_dpdi nd_verify nd_search"
+
+# Lay the block out unit by unit when no top is named, because it is too large whole
+if [ "$step" = pnr ] && [ $# -lt 2 ]; then
+  failed=0
+  for unit in ${ND_UNITS:-$units}; do
+    "$0" pnr "$unit" || failed=$((failed + 1))
+  done
+  echo "orfs: $failed units did not finish"
+  [ "$failed" -eq 0 ]
+  exit
+fi
 top=${2:-nd_rach_top}
 list=${3:-rtl/nd_rach.f}
+src=$(cd "${ND_SRC:-$root}" && pwd)
 : "${FLOW_HOME:?FLOW_HOME must point at the OpenROAD flow}"
+case "$step" in
+  synth | pnr) ;;
+  *)
+    echo "orfs: unknown step $step (synth or pnr)"
+    exit 2
+    ;;
+esac
 
 # Flatten the file list into absolute paths
 work=$root/build/$step/$top
@@ -14,22 +35,77 @@ expand() {
   while read -r entry; do
     [ -z "$entry" ] && continue
     case "$entry" in
-      -f\ *) expand < "$root/${entry#-f }" ;;
-      *) echo "$root/$entry" ;;
+      -f\ *) expand < "$src/${entry#-f }" ;;
+      *) echo "$src/$entry" ;;
     esac
   done
 }
-expand < "$root/$list" > "$work/files.txt"
-echo "orfs: $step of $top from $(wc -l < "$work/files.txt") files in $work"
+expand < "$src/$list" > "$work/files.txt"
+echo "orfs: $step of $top from $(wc -l < "$work/files.txt") files of $src"
+echo "orfs: log in $work/flow.log"
 
 export ND_ROOT=$root ND_FILES=$work/files.txt DESIGN_NAME=$top
-export TMPDIR=/tmp NUM_CORES=${NUM_CORES:-$(nproc)}
-cd "$work"
+export TMPDIR=/tmp NUM_CORES=${NUM_CORES:-4}
+export WORK_HOME=$work
+flow() {
+  make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/config.mk" "$@" >> "$work/flow.log" 2>&1
+}
+results=$work/results/asap7/$top/base
+reports=$work/reports/asap7/$top/base
+: > "$work/flow.log"
+
+# Synthesize and time the netlist at the slow corner
 if [ "$step" = synth ]; then
-  make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/config.mk" synth
-  report=$(find . -path '*reports*' -name 'synth_stat.txt' | head -n 1)
-  [ -n "$report" ] || { echo "orfs: no synthesis report"; exit 1; }
-  grep -i "chip area\|cells" "$report" | head -n 5
-else
-  make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/config.mk"
+  flow synth || {
+    tail -n 30 "$work/flow.log"
+    echo "orfs: synthesis of $top failed"
+    exit 1
+  }
+  stat=$reports/synth_stat.txt
+  [ -s "$stat" ] || {
+    echo "orfs: no synthesis report"
+    exit 1
+  }
+  grep -E "Chip area|cells$" "$stat" | head -n 3
+  grep -E "fakeram|fakeregfile" "$stat" || echo "orfs: no memory macros"
+  echo "orfs: slow-corner timing of $results/1_2_yosys.v"
+  wc_libs=$(make -s -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/config.mk" \
+    print-WC_LIB_FILES | sed "s/^WC_LIB_FILES: //")
+  ND_LIBS="$wc_libs" ND_NETLIST=$results/1_2_yosys.v ND_SDC=$results/1_synth.sdc \
+    sta -exit -no_splash "$root/syn/synth_timing.tcl" > "$work/timing.txt" 2>&1 || {
+    tail -n 20 "$work/timing.txt"
+    echo "orfs: timing of $top failed"
+    exit 1
+  }
+  grep -E "^(wns|tns|unit)" "$work/timing.txt"
+  exit 0
 fi
+
+# Lay out through routing and report both corners
+flow || {
+  tail -n 30 "$work/flow.log"
+  echo "orfs: layout of $top stopped, see $work/flow.log"
+  exit 1
+}
+
+# Count router violations and time the routed layout
+logs=$work/logs/asap7/$top/base
+drc=$(grep -h "Number of violations" "$logs/5_2_route.log" | tail -n 1 | awk '{print $NF}')
+make -s -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/config.mk" run \
+  RUN_SCRIPT="$root/syn/route_timing.tcl" > "$work/route_timing.txt" 2>&1 || {
+  tail -n 20 "$work/route_timing.txt"
+  echo "orfs: routed timing of $top failed"
+  exit 1
+}
+unrouted=$(awk '/^unrouted/ {print $2}' "$work/route_timing.txt")
+echo "orfs: $top router violations ${drc:-unknown}, unrouted nets ${unrouted:-unknown}"
+grep "^corner" "$work/route_timing.txt"
+
+# Pass only a clean layout
+negative=$(awk '/^corner/ && $5 < 0' "$work/route_timing.txt" | wc -l)
+checks=$(grep -c "^corner" "$work/route_timing.txt" || true)
+if [ "${drc:-x}" != 0 ] || [ "${unrouted:-x}" != 0 ] || [ "$checks" -ne 4 ] || [ "$negative" -ne 0 ]; then
+  echo "orfs: layout of $top FAILED"
+  exit 1
+fi
+echo "orfs: layout of $top passed"

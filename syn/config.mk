@@ -9,6 +9,10 @@ export VERILOG_FILES = $(shell cat $(ND_FILES))
 export VERILOG_DEFINES = -D SYNTHESIS -D ND_ASAP7_MACROS
 export SDC_FILE = $(ND_ROOT)/syn/constraints.sdc
 
+# Unmapped arrays over this size are refused, or shrunk to one row when mocked
+export SYNTH_MEMORY_MAX_BITS ?= 4096
+export SYNTH_MOCK_LARGE_MEMORIES ?= 0
+
 # Memory macros
 export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeram7_256x256.lef \
                          $(PLATFORM_DIR)/lef/fakeram7_64x256.lef

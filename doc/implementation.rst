@@ -1,0 +1,360 @@
+Implementation
+==============
+
+Noddy-RACH is built on ASAP7 with the OpenROAD flow scripts, from one
+configuration (syn/config.mk) and one constraint file (syn/constraints.sdc) for
+the whole block and for each unit. The clock is 2350 ps (425 MHz). Setup and
+hold are checked at the slow corner (WC) and the fast corner (BC). The flow
+must be installed in ``$FLOW_HOME``.
+
+Constraints
+-----------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Item
+     - Value
+     - Reason
+   * - Clock period
+     - 2350 ps
+     - 425 MHz target
+   * - Clock uncertainty
+     - 50 ps
+     - Setup and hold
+   * - Input and output delay, max
+     - 940 ps (40 % of the period)
+     - Logic of the neighbouring unit
+   * - Input delay, min
+     - 141 ps (6 % of the period)
+     - Clock insertion delay of the launching flop plus clock-to-Q
+   * - Output delay, min
+     - -94 ps (-4 % of the period)
+     - Clock insertion delay of the capturing flop
+
+The minimum delays model a port that faces a flop of another unit on the same
+clock tree. The unit trees measured about 100 ps of insertion delay at the fast
+corner. With a 30 ps minimum input delay the flow had to repair up to 180 ps of hold
+on the inputs of nd_estimator and nd_noise, and both layouts stopped at the
+hold buffer limit.
+
+Commands
+--------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Command
+     - Result
+   * - ``make synth``
+     - Synthesis of nd_rach_top and a slow-corner timing report
+   * - ``scripts/orfs.sh synth <unit>``
+     - Synthesis and timing of one unit
+   * - ``make pnr``
+     - Layout of every unit in turn through routing, then timing at both corners. A unit
+       passes with no router violation, no unrouted net and no negative slack
+   * - ``scripts/orfs.sh pnr <unit>``
+     - Layout of one unit
+   * - ``scripts/gate_sim.sh nd_regs``
+     - Gate-level reset test of the synthesized nd_regs in Icarus
+
+Results go to build/synth/<top>/ and build/pnr/<top>/, and the flow log of a
+run is flow.log in that folder. Set ``ND_SRC`` to synthesize a copy of the
+repository instead of the working tree, and ``NUM_CORES`` to limit the flow
+(the default is 4). Before placement the reset net is not buffered, so the
+synthesis timing report leaves out paths from ``i_rst_n`` and times data pins
+only.
+
+Memories
+--------
+
+The flow refuses an unmapped memory over 4,096 bits. Only the 256 x 256
+single-port RAM is mapped to a macro so far (``ND_ASAP7_MACROS``). The table
+gives each larger memory of the design and the macros it can be tiled onto.
+fakeram macros are single-port, and fakeregfile macros have one read and one
+write port.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Instance
+     - Wrapper
+     - Rows x bits
+     - Bits
+     - Tiling
+   * - u_sample_mem.g_bank[0..32]
+     - nd_ram_sp
+     - 256 x 256
+     - 65,536 each
+     - 1 fakeram7_256x256 each, mapped
+   * - u_fht_dpdi.u_dpdi.u_state
+     - nd_ram_1r1w
+     - 192 x 323
+     - 62,016
+     - 6 fakeregfile_128x64 and 6 fakeregfile_64x64 (two row banks, six 64-bit slices)
+   * - u_verify.u_segend.u_dpdi_ram
+     - nd_ram_sp
+     - 64 x 498
+     - 31,872
+     - 2 fakeram7_64x256
+   * - u_controller.u_dynamic_ram
+     - nd_ram_1r1w
+     - 64 x 266
+     - 17,024
+     - 5 fakeregfile_64x64
+   * - u_verify.u_run_ram
+     - nd_ram_sp
+     - 64 x 228
+     - 14,592
+     - 1 fakeram7_64x256
+   * - u_controller.u_static_ram
+     - nd_ram_1r1w
+     - 64 x 69
+     - 4,416
+     - 2 fakeregfile_64x64
+   * - u_report_dma.u_low, u_high
+     - nd_ram_1r1w
+     - 32 x 128
+     - 4,096 each
+     - Flops (at the limit), or 3 fakeregfile_32x46 each
+   * - u_scheduler.u_search.job_r
+     - none (array)
+     - 64 x 106
+     - 6,784
+     - Refused, because the array is read by 261 ports and is not a RAM
+   * - u_peak.u_rules.t_hist_r
+     - none (array)
+     - 2 x 2560
+     - 5,120
+     - Refused, for the same reason
+
+The last two arrays must be split into arrays of 4,096 bits or less (for
+example one per field) to pass the check, because they are register files by
+intent. The report memories of nd_report_dma are 8,192 flops and most of the
+49,000 cells of that unit, so the fakeregfile_32x46 tiling is worth having.
+
+Synthesis
+---------
+
+Figures come from a copy of the repository taken at 11:27 UTC
+(build/synth/snapshot-1127), synthesized with ``scripts/orfs.sh synth <top>``
+and timed at WC on the synthesized netlist (timing.txt in the run folder).
+Slack is for register inputs and outputs, with the reset path left out. The
+whole block was run as ``SYNTH_MOCK_LARGE_MEMORIES=1 SYNTH_MEMORY_MAX_BITS=7000
+make synth``, which shrinks the four unmapped wrapper memories over 7,000 bits
+to one row and keeps the smaller arrays as flops. Its area contains the 33
+fakeram7_256x256 macros (90,800 um2) and leaves out the four mocked memories.
+Without these two settings the flow refuses the block at its memory check.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Top
+     - Cells
+     - Area (um2)
+     - Worst slack (ps)
+     - Failing endpoints
+   * - nd_regs
+     - 49,563
+     - 6,573
+     - 437.3
+     - 0
+   * - nd_report_dma
+     - 49,056
+     - 6,599
+     - -443.5
+     - 2 (TNS -620.9 ps)
+   * - nd_noise
+     - 26,449
+     - 3,889
+     - 168.2
+     - 0
+   * - nd_estimator
+     - 10,305
+     - 1,383
+     - 85.1
+     - 0
+   * - nd_rach_top
+     - 801,633
+     - 196,762
+     - -526.9
+     - 10,089 (TNS -2,191,873 ps)
+
+The worst path of each unit in the whole-block run is given below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Worst slack (ps)
+     - Failing endpoints
+     - Worst path
+   * - nd_verify
+     - -526.9
+     - 3,546
+     - ``u_dispatch.left_r`` to ``u_dispatch.next_chip_r``
+   * - nd_scheduler
+     - -429.1
+     - 4,414
+     - ``u_search.cmd_index_r`` to ``u_search.drop_r``
+   * - nd_controller
+     - -157.9
+     - 2,093
+     - ``u_tombs.scan2_idx_r`` to ``u_tombs.valid_r``
+   * - nd_fht_dpdi
+     - -83.4
+     - 3
+     - ``u_dpdi.lo_r`` to ``u_dpdi.o_stat``
+   * - nd_sample_mem
+     - -8.6
+     - 33
+     - ``u_verify.u_fetch.rr_r`` to the macro inputs of every bank
+   * - nd_estimator
+     - 208.3
+     - 0
+     - ``u_cordic_second.iter_r`` to ``u_cordic_second.o_y``
+   * - nd_noise
+     - 140.7
+     - 0
+     - ``job_carrier_r`` to ``lim_prod_r``
+   * - nd_regs
+     - 425.2
+     - 0
+     - ``i_apb_pwdata`` to ``o_apb_pready``
+   * - nd_peak
+     - 409.2
+     - 0
+     - to ``u_rules.s2_lo_wins_r``
+   * - nd_ingress
+     - 459.9
+     - 0
+     - ``product_stage_r`` to ``level_stage_r``
+   * - nd_report_dma
+     - 930.7
+     - 0
+     - ``ring_wr_r`` to ``ring_wr_r``
+   * - nd_search
+     - 1196.1
+     - 0
+     - to ``g_lane[3].u_lane.acc_r``
+   * - nd_codegen
+     - 1683.9
+     - 0
+     - ``build_state_r`` to ``o_table``
+
+The failing path of nd_report_dma as its own top runs from the coalescing threshold
+(``i_glb.coal_count``) to ``o_status.irq_count``, through the unread count and
+its comparison, with no register between the ports. Inside the block the
+same logic has +930.7 ps, because the ports then face registers instead of 40 %
+of the period on each side.
+
+Every stage must hold one multiply, or one add or compare wider than 16 bits.
+The coarse netlist of the snapshot (Yosys after ``proc``, ``opt`` and
+``wreduce``) was searched for register-to-register paths through two such
+operators. A comparison with zero is the sign bit of a subtraction and was not
+counted. The paths found are listed below. No path holds a multiply followed
+by a wide add.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Path
+     - Operators
+   * - nd_fht_dpdi
+     - ``u_dpdi.hi_r`` to ``o_stat.t``
+     - Three-input 33-bit add in nd_dpdi (``hi + lo/4 + lo/8``), then saturation
+   * - nd_verify
+     - ``i_ctx_init.base_chip`` to ``run_min_r`` and ``carry_min_r``
+     - 32-bit subtract (``init_pin``) then 32-bit compare in nd_vdispatch
+   * - nd_verify
+     - ``d3_word_dist_r`` to ``d4_drop_r``
+     - 32-bit add of the drop margin, then 32-bit compare in nd_vdispatch
+
+The search found paths only through operators wider than 16 bits, so a chain
+of narrower adds in one stage is not in this list.
+
+Layout
+------
+
+The whole block is far past 40,000 cells, so ``make pnr`` lays it out unit by
+unit, each unit as its own top with the shared configuration and constraints.
+The units were taken from the snapshot of the synthesis section. A layout
+passes when every net is routed with no router violation and no setup or hold
+slack is negative at either corner.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Routed
+     - DRC
+     - Setup WC (ps)
+     - Hold BC (ps)
+   * - nd_estimator
+     - 11,805 after layout
+     - Yes
+     - 0
+     - +115.6
+     - -4.5 (51 endpoints, TNS -126.0)
+   * - nd_noise
+     - 26,449 before placement
+     - No, stopped in the third detailed-routing pass
+     - 5,975, then 528 after the second pass
+     - Not timed
+     - Not timed
+
+The first nd_estimator layout was routed with no violation and met setup
+(+115.6 ps at WC), but 51 outputs missed hold at BC by up to 4.5 ps (TNS
+-126 ps), because the last hold repair runs on global-route parasitics. Their
+clock arrived after 79 ps, against the 94 ps that the minimum output delay
+assumes for the capturing flop. A run
+again from clock tree synthesis with a 20 ps hold margin (``HOLD_SLACK_MARGIN``)
+stopped at the hold buffer limit with 1,122 endpoints to repair, so the margin
+is not in the configuration. The unrouted-net count of syn/route_timing.tcl was
+added after this layout and has not been run on it.
+
+nd_regs and nd_report_dma are each about 49,000 cells and were not laid out,
+because at about 30,000 cells an hour each needs close to two hours.
+
+Gate-level check
+----------------
+
+scripts/gate_sim.sh compiles the synthesized netlist of a unit with the ASAP7
+RVT cell models and empty.v in Icarus, and runs the unit's testbench from
+dv/gate/. Every flop starts unknown. The nd_regs testbench confirms that the
+outputs are unknown before the first edge, holds reset for four cycles and
+checks that every output bit is 0 or 1. It then reads ID in the first cycle
+after reset and VERSION after it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Check
+     - Result
+   * - nd_regs
+     - Every output known after reset (1,375 bits)
+     - Passed
+   * - nd_regs
+     - ID read in the first cycle after reset, one wait state, 0x4E445241
+     - Passed
+   * - nd_regs
+     - VERSION read, known data, no PSLVERR
+     - Passed
+
+Icarus prints "ifnone with an edge-sensitive path is not supported" for the
+flop models. Timing is not simulated, so the message does not affect the
+result.
+
+Not run
+-------
+
+* Layout of the whole block, and of nd_regs, nd_report_dma, nd_codegen,
+  nd_sample_mem, nd_peak, nd_controller, nd_ingress, nd_scheduler,
+  nd_fht_dpdi, nd_verify and nd_search.
+* Synthesis and timing of the four mocked memories, which need the macro
+  tiling above.
+* A top-level test on the synthesized netlist. The gate-level check covers
+  nd_regs only.
