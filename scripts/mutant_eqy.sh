@@ -16,21 +16,24 @@ python3 - "$root/$file" "$line" "$old" "$new" "$work/gate.sv" <<'PY'
 import sys
 src, number, old, new, dst = sys.argv[1], int(sys.argv[2]), sys.argv[3], sys.argv[4], sys.argv[5]
 lines = open(src).read().split("\n")
-assert lines[number - 1].strip() == old, "drawn line is gone"
+if lines[number - 1].strip() != old:
+    found = [i + 1 for i, text in enumerate(lines) if text.strip() == old]
+    assert len(found) == 1, "drawn line is gone or no longer unique"
+    number = found[0]
 indent = lines[number - 1][: len(lines[number - 1]) - len(lines[number - 1].lstrip())]
 lines[number - 1] = indent + new
 open(dst, "w").write("\n".join(lines))
 PY
 
 # Compare the design and the mutant, module by module
-pkgs="$root/rtl/pkg/nd_pkg.sv $root/rtl/pkg/nd_regs_pkg.sv $(ls "$root/$(dirname "$file")"/*_pkg.sv 2>/dev/null | tr '\n' ' ')"
+files=$(cd "$root" && for list in $(sed -n 's/^-f //p' rtl/nd_rach.f); do cat "$list"; done | grep -v "^$file\$" | sed "s|^|$root/|" | tr '\n' ' ')
 cat > "$work/$id.eqy" <<CFG
 [gold]
-read_slang -D SYNTHESIS $pkgs $root/$file --top $top
+read_slang -D SYNTHESIS $files $root/$file --top $top
 prep -top $top
 
 [gate]
-read_slang -D SYNTHESIS $pkgs $work/gate.sv --top $top
+read_slang -D SYNTHESIS $files $work/gate.sv --top $top
 prep -top $top
 
 [strategy sat]

@@ -31,11 +31,17 @@ run_one() {
 
   # Copy the tracked sources, then mutate the drawn line
   (cd "$root" && git ls-files -z | xargs -0 cp --parents -t "$copy")
-  local actual
+  local actual matches
   actual=$(sed -n "${line}p" "$copy/$file" | sed 's/^[[:space:]]*//;s/[[:space:]]*$//')
   if [ "$actual" != "$old" ]; then
-    echo "$id broken: line $file:$line no longer holds the drawn text"
-    return
+    # Follow a line that moved, as long as its text is unique in the file
+    matches=$(awk -v old="$old" '{ t = $0; gsub(/^[ \t]+|[ \t]+$/, "", t) } t == old { print NR }' \
+      "$copy/$file")
+    if [ "$(echo "$matches" | grep -c .)" != 1 ]; then
+      echo "$id broken: the drawn line of $file is gone or no longer unique"
+      return
+    fi
+    line=$matches
   fi
   python3 - "$copy/$file" "$line" "$new" <<'EOF'
 import sys
