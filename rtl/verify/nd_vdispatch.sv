@@ -81,6 +81,15 @@ module nd_vdispatch
   logic [CTX_W-1:0] pick;
   logic pick_caught_up;
   logic pick_any;
+  logic [NUM_CTX-1:0] in_flight;
+  logic [NUM_CTX-1:0] caught_up_r;
+  logic [NUM_CTX-1:0] backlog_r;
+
+  // Pick register
+  logic pick_valid_r;
+  logic [CTX_W-1:0] pick_r;
+  logic pick_caught_up_r;
+  logic [VLANE_W-1:0] pick_lane_r;
   logic [VLANE_W-1:0] free_lane;
   logic free_any;
   logic fire;
@@ -117,6 +126,9 @@ module nd_vdispatch
 
   // Pins
   logic [CHIP_POS_W-1:0] init_pin;
+  logic init_valid_r;
+  logic [CARRIER_W-1:0] init_carrier_r;
+  logic [CHIP_POS_W-1:0] init_pin_r;
 
   // Command pipeline
   logic d1_valid_r;
@@ -145,6 +157,7 @@ module nd_vdispatch
   logic [RING_CHIP_W-1:0] d3_dist_r;
   logic [CHIP_POS_W-1:0] d3_word_dist_r;
   logic [CHIP_POS_W-1:0] d3_limit_r;
+  logic [CHIP_POS_W-1:0] d3_drop_limit_r;
   logic [RING_CHIP_W-1:0] d3_wr_ring_r;
   logic d4_valid_r;
   logic [VLANE_W-1:0] d4_lane_r;
@@ -175,26 +188,13 @@ module nd_vdispatch
     endcase
   endfunction
 
-  // Choose a free lane
-  always_comb begin
-    free_lane = '0;
-    free_any  = 1'b0;
-    for (int k = NUM_VLANES - 1; k >= 0; k--) begin
-      if (!lane_busy_r[k]) begin
-        free_lane = VLANE_W'(k);
-        free_any  = 1'b1;
-      end
-    end
-  end
-
-  // Classify contexts with work
+  // Leave out the context picked last cycle
   always_comb begin
     for (int i = 0; i < NUM_CTX; i++) begin
-      eligible[i] = live_r[i] && !killed_r[i] && !busy_r[i] && pend_r[i] != '0
-          && left_r[i] != '0 && i_table_ready;
-      caught_up[i] = eligible[i] && pend_r[i] == PEND_W'(1);
-      backlog[i] = eligible[i] && pend_r[i] > PEND_W'(1);
-      rr_mask[i] = CTX_W'(i) >= rr_r;
+      in_flight[i] = pick_valid_r && pick_r == CTX_W'(i);
+      caught_up[i] = caught_up_r[i] && !in_flight[i];
+      backlog[i]   = backlog_r[i] && !in_flight[i];
+      rr_mask[i]   = CTX_W'(i) >= rr_r;
     end
   end
 
@@ -270,7 +270,7 @@ module nd_vdispatch
     end
   end
 
-  assign fire = pick_any && free_any;
+  assign fire = pick_valid_r && live_r[pick_r] && !killed_r[pick_r];
 
   // Collect finished blocks
   always_comb begin
@@ -311,11 +311,11 @@ module nd_vdispatch
 
       // Dispatch
       if (fire) begin
-        busy_r[pick] <= 1'b1;
-        pend_r[pick] <= pend_r[pick] - 1'b1;
-        left_r[pick] <= left_r[pick] - 1'b1;
-        if (pick_caught_up) begin
-          rr_r <= pick + 1'b1;
+        busy_r[pick_r] <= 1'b1;
+        pend_r[pick_r] <= pend_r[pick_r] - 1'b1;
+        left_r[pick_r] <= left_r[pick_r] - 1'b1;
+        if (pick_caught_up_r) begin
+          rr_r <= pick_r + 1'b1;
         end
       end
 
@@ -361,7 +361,7 @@ module nd_vdispatch
       key_r[s2_ctx_r] <= s2_key;
     end
     if (fire) begin
-      next_chip_r[pick] <= next_chip_r[pick] + CHIP_POS_W'(BLOCK_CHIPS);
+      next_chip_r[pick_r] <= next_chip_r[pick_r] + CHIP_POS_W'(BLOCK_CHIPS);
     end
     if (i_ctx_init_valid) begin
       carrier_r[i_ctx_init.ctx] <= i_ctx_init.carrier;
@@ -372,6 +372,54 @@ module nd_vdispatch
   end
 
   assign o_killed = killed_r;
+
+  // Choose a free lane that no pick holds
+  always_comb begin
+    free_lane = '0;
+    free_any  = 1'b0;
+    for (int k = NUM_VLANES - 1; k >= 0; k--) begin
+      if (!lane_busy_r[k] && !(pick_valid_r && pick_lane_r == VLANE_W'(k))) begin
+        free_lane = VLANE_W'(k);
+        free_any  = 1'b1;
+      end
+    end
+  end
+
+  // Classify contexts with work, one cycle ahead of the pick
+  always_comb begin
+    for (int i = 0; i < NUM_CTX; i++) begin
+      eligible[i] = live_r[i] && !killed_r[i] && !busy_r[i] && pend_r[i] != '0
+          && left_r[i] != '0 && i_table_ready && !in_flight[i];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      caught_up_r <= '0;
+      backlog_r   <= '0;
+    end else begin
+      for (int i = 0; i < NUM_CTX; i++) begin
+        caught_up_r[i] <= eligible[i] && pend_r[i] == PEND_W'(1);
+        backlog_r[i]   <= eligible[i] && pend_r[i] > PEND_W'(1);
+      end
+    end
+  end
+
+  // Hold the pick and its lane for a cycle. A pick whose context was killed or retired in the
+  // meantime is not dispatched.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pick_valid_r <= 1'b0;
+    end else begin
+      pick_valid_r <= pick_any && free_any;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    pick_r <= pick;
+    pick_caught_up_r <= pick_caught_up;
+    pick_lane_r <= free_lane;
+  end
 
   // Track lanes
   always_comb begin
@@ -392,7 +440,7 @@ module nd_vdispatch
     end else begin
       lane_busy_r <= lane_busy_r & ~i_lane_done;
       if (fire) begin
-        lane_busy_r[free_lane] <= 1'b1;
+        lane_busy_r[pick_lane_r] <= 1'b1;
       end
       if (!d4_valid_r || !d4_drop_r) begin
         if (late_any) begin
@@ -409,7 +457,7 @@ module nd_vdispatch
 
   always_ff @(posedge i_clk) begin
     if (fire) begin
-      lane_ctx_r[free_lane] <= pick;
+      lane_ctx_r[pick_lane_r] <= pick_r;
     end
     for (int k = 0; k < NUM_VLANES; k++) begin
       if (i_lane_late_drop[k]) begin
@@ -436,9 +484,9 @@ module nd_vdispatch
       s1_pin_valid_r <= s0_pin_valid;
       s2_pin_valid_r <= s1_pin_valid_r;
       scan_r <= scan_r + 1'b1;
-      s1_valid_r <= s0_valid && !(fire && pick == scan_r)
+      s1_valid_r <= s0_valid && !(fire && pick_r == scan_r)
           && !(i_ctx_init_valid && i_ctx_init.ctx == scan_r);
-      s2_valid_r <= s1_valid_r && !(fire && pick == s1_ctx_r)
+      s2_valid_r <= s1_valid_r && !(fire && pick_r == s1_ctx_r)
           && !(i_ctx_init_valid && i_ctx_init.ctx == s1_ctx_r);
     end
   end
@@ -478,13 +526,27 @@ module nd_vdispatch
     end
   end
 
-  assign s2_write = s2_valid_r && !(fire && pick == s2_ctx_r)
+  assign s2_write = s2_valid_r && !(fire && pick_r == s2_ctx_r)
       && !(i_ctx_init_valid && i_ctx_init.ctx == s2_ctx_r);
   assign round_end = s2_ctx_r == CTX_W'(NUM_CTX - 1);
 
   // Publish the oldest chip each carrier still needs
   assign init_pin = (i_ctx_init.base_chip[CHIP_POS_W-1:5] == '0) ? '0
       : i_ctx_init.base_chip - CHIP_POS_W'(BLOCK_CHIPS + 1);
+
+  // Register the pin of a new context, so that the subtract and the pin compare fall in two stages
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      init_valid_r <= 1'b0;
+    end else begin
+      init_valid_r <= i_ctx_init_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    init_carrier_r <= i_ctx_init.carrier;
+    init_pin_r <= init_pin;
+  end
 
   nd_vpin u_pin (
       .i_clk         (i_clk),
@@ -493,9 +555,9 @@ module nd_vdispatch
       .i_scan_carrier(s2_carrier_r),
       .i_scan_chip   (s2_pin_r),
       .i_round_end   (round_end),
-      .i_init_valid  (i_ctx_init_valid),
-      .i_init_carrier(i_ctx_init.carrier),
-      .i_init_chip   (init_pin),
+      .i_init_valid  (init_valid_r),
+      .i_init_carrier(init_carrier_r),
+      .i_init_chip   (init_pin_r),
       .o_pin         (o_verify_pin)
   );
 
@@ -516,12 +578,12 @@ module nd_vdispatch
 
   // Take the picked context
   always_ff @(posedge i_clk) begin
-    d1_lane_r <= free_lane;
-    d1_ctx_r <= pick;
-    d1_carrier_r <= carrier_r[pick];
-    d1_chip_r <= next_chip_r[pick];
-    d1_h_r <= h_r[pick];
-    d1_nw_r <= nw_r[pick];
+    d1_lane_r <= pick_lane_r;
+    d1_ctx_r <= pick_r;
+    d1_carrier_r <= carrier_r[pick_r];
+    d1_chip_r <= next_chip_r[pick_r];
+    d1_h_r <= h_r[pick_r];
+    d1_nw_r <= nw_r[pick_r];
   end
 
   // Find the first chip and sample the write position
@@ -549,6 +611,7 @@ module nd_vdispatch
     d3_word_dist_r <= d2_wr_chip_r - {d2_first_r[CHIP_POS_W-1:4], 4'b0000};
     d3_limit_r <= {d2_first_r[CHIP_POS_W-1:4], 4'b0000} + CHIP_POS_W'(ring_chips(d2_nw_r));
     d3_wr_ring_r <= d2_wr_ring_r;
+    d3_drop_limit_r <= CHIP_POS_W'(ring_chips(d2_nw_r) - RING_CHIP_W'(DROP_MARGIN));
   end
 
   // Place the first chip in the ring, or drop an overwritten block
@@ -559,7 +622,7 @@ module nd_vdispatch
     d4_phase_r <= d3_phase_r;
     d4_nw_r <= d3_nw_r;
     d4_limit_r <= d3_limit_r;
-    d4_drop_r <= d3_word_dist_r > CHIP_POS_W'(ring_chips(d3_nw_r) - RING_CHIP_W'(DROP_MARGIN));
+    d4_drop_r <= d3_word_dist_r > d3_drop_limit_r;
     d4_ring_r <= $signed({1'b0, d3_wr_ring_r}) - $signed({1'b0, d3_dist_r});
   end
 
@@ -618,7 +681,7 @@ module nd_vdispatch
   // Dispatch only idle contexts to free lanes
   a_fire_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      fire |-> !busy_r[pick] && !lane_busy_r[free_lane] && live_r[pick] && !killed_r[pick]);
+      fire |-> !busy_r[pick_r] && !lane_busy_r[pick_lane_r] && live_r[pick_r] && !killed_r[pick_r]);
 
   // Start only free context numbers
   a_init_free :
@@ -645,7 +708,7 @@ module nd_vdispatch
 
   // Proof form of lane ownership
   a_one_lane_flat :
-  assert property (@(posedge i_clk) !i_rst_n || !(fire && busy_r[pick]));
+  assert property (@(posedge i_clk) !i_rst_n || !(fire && busy_r[pick_r]));
 `endif
 
 endmodule
