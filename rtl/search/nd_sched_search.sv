@@ -285,8 +285,8 @@ module nd_sched_search
   always_ff @(posedge i_clk) begin
     logic [CHIP_POS_W-1:0] ready_age;
     logic [CHIP_POS_W-1:0] expire_age;
-    ready_age  = CHIP_POS_W'(nw_chips(s2_nw_r)) + CHIP_POS_W'(WINDOW_CHIPS - 1);
-    expire_age = CHIP_POS_W'({nw_chips(s2_nw_r), 1'b0}) + CHIP_POS_W'(WINDOW_CHIPS - 15);
+    ready_age  = CHIP_POS_W'(16'(nw_chips(s2_nw_r)) + 16'(WINDOW_CHIPS - 1));
+    expire_age = CHIP_POS_W'(16'({nw_chips(s2_nw_r), 1'b0}) + 16'(WINDOW_CHIPS - 15));
     s3_index_r <= s2_index_r;
     s3_epoch_r <= s2_epoch_r;
     s3_ready_r <= s2_valid_r && (s2_age_r >= ready_age);
@@ -357,6 +357,26 @@ module nd_sched_search
   end
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // Job of each update step, forwarded from the steps before it
+  job_t                 issue_job;
+  job_t                 done_job;
+  job_t                 sweep_job;
+  logic [  ENTRY_W-1:0] done_index;
+  job_t                 drain_job;
+  job_t                 active_job;
+  job_t [  ENTRIES-1:0] merged_job;
+  logic                 sweep_write;
+
+  // Dropped hypotheses are added a cycle late, away from the job update
+  logic                 drop_sweep_r;
+  logic                 drop_sweep_nxt;
+  logic [CARRIER_W-1:0] drop_sweep_carrier_r;
+  logic [          7:0] drop_sweep_amount_r;
+  logic [          7:0] drop_sweep_amount_nxt;
+  logic                 drop_create_r;
+  logic                 drop_create_nxt;
+  logic [CARRIER_W-1:0] drop_create_carrier_r;
+
   // A job state takes a new job once its holder has issued every pass, so that the new job's
   // statistics, which come a word later, always follow the last ones of the old job
   always_comb begin
@@ -381,12 +401,8 @@ module nd_sched_search
     leave = EXIT_NONE;
     job = '0;
 
-    for (int i = 0; i < ENTRIES; i++) begin
-      job_nxt[i] = job_r[i];
-    end
     for (int c = 0; c < NUM_CARRIERS; c++) begin
       newest_nxt[c] = newest_r[c];
-      drop_nxt[c]   = drop_r[c];
     end
     active_nxt = active_r;
     drain_nxt = drain_r;
@@ -396,9 +412,11 @@ module nd_sched_search
     run_index_nxt = run_index_r;
     run_deadline_nxt = run_deadline_r;
     job_evt_nxt = '0;
-    drop_evt_nxt = '0;
     hold_nxt = issue || issue_r;
     placed = 1'b0;
+    drop_sweep_nxt = 1'b0;
+    drop_sweep_amount_nxt = '0;
+    drop_create_nxt = 1'b0;
 
     // Emit one end, one abort and one announcement a cycle, a drained job first
     for (int s = 0; s < 2; s++) begin
@@ -430,12 +448,13 @@ module nd_sched_search
     end
 
     // Issue a pass
+    issue_job = job_r[issue_index_r];
     if (issue_r) begin
       index   = issue_index_r;
       carrier = index[ENTRY_W-1:2];
-      if (!job_nxt[index].started) begin
-        job_nxt[index].started = 1'b1;
-        job_nxt[index].slot = issue_slot_r;
+      if (!issue_job.started) begin
+        issue_job.started = 1'b1;
+        issue_job.slot = issue_slot_r;
         if (active_nxt[issue_slot_r].valid) begin
           drain_nxt[issue_slot_r] = active_nxt[issue_slot_r];
         end
@@ -446,32 +465,43 @@ module nd_sched_search
         active_nxt[issue_slot_r].info.valid = 1'b1;
         active_nxt[issue_slot_r].info.slot = issue_slot_r;
         active_nxt[issue_slot_r].info.carrier = carrier;
-        active_nxt[issue_slot_r].info.slot_num = job_nxt[index].slot_num;
-        active_nxt[issue_slot_r].info.start_chip = job_nxt[index].start_chip;
+        active_nxt[issue_slot_r].info.slot_num = issue_job.slot_num;
+        active_nxt[issue_slot_r].info.start_chip = issue_job.start_chip;
         active_nxt[issue_slot_r].info.nw = cfg_nw_r[carrier];
       end
-      job_nxt[index].issued = job_nxt[index].issued + 1'b1;
-      if (job_nxt[index].issued == job_passes(cfg_m_r[carrier])) begin
-        active_nxt[job_nxt[index].slot].issued_all = 1'b1;
+      issue_job.issued = issue_job.issued + 1'b1;
+      if (issue_job.issued == job_passes(cfg_m_r[carrier])) begin
+        active_nxt[issue_job.slot].issued_all = 1'b1;
       end
     end
 
     // Count a finished pass, end or abort the job after its last one
+    from_drain = drain_nxt[pass_done_r.slot].valid &&
+        (drain_nxt[pass_done_r.slot].exit == EXIT_NONE);
+    done_index = from_drain ? drain_nxt[pass_done_r.slot].index :
+        active_nxt[pass_done_r.slot].index;
+
+    // Read both holders' jobs ahead of the index, which settles late
+    drain_job = job_r[drain_r[pass_done_r.slot].index];
+    active_job = job_r[active_r[pass_done_r.slot].index];
+    if (issue_r && (done_index == issue_index_r)) begin
+      done_job = issue_job;
+    end else if (done_index == drain_r[pass_done_r.slot].index) begin
+      done_job = drain_job;
+    end else begin
+      done_job = active_job;
+    end
     if (pass_done_r.valid) begin
-      from_drain = drain_nxt[pass_done_r.slot].valid &&
-          (drain_nxt[pass_done_r.slot].exit == EXIT_NONE);
-      index = from_drain ? drain_nxt[pass_done_r.slot].index : active_nxt[pass_done_r.slot].index;
-      carrier = index[ENTRY_W-1:2];
-      job = job_nxt[index];
-      job.done = job.done + 1'b1;
+      carrier = done_index[ENTRY_W-1:2];
+      done_job.done = done_job.done + 1'b1;
       leave = EXIT_NONE;
-      if (job.doomed && (job.done == job.issued)) begin
+      if (done_job.doomed && (done_job.done == done_job.issued)) begin
         leave = EXIT_ABORT;
-      end else if (!job.doomed && (job.done == job_passes(cfg_m_r[carrier]))) begin
+      end else if (!done_job.doomed && (done_job.done == job_passes(cfg_m_r[carrier]))) begin
         leave = EXIT_END;
       end
       if (leave != EXIT_NONE) begin
-        job.valid = 1'b0;
+        done_job.valid = 1'b0;
         if (from_drain) begin
           drain_nxt[pass_done_r.slot].exit = leave;
         end else begin
@@ -479,32 +509,40 @@ module nd_sched_search
           active_nxt[pass_done_r.slot].issued_all = 1'b1;
         end
       end
-      job_nxt[index] = job;
     end
 
     // Apply the sweep: mark ready, expire, and keep the earliest deadline
-    index = s3_index_r;
+    index   = s3_index_r;
     carrier = index[ENTRY_W-1:2];
-    job = job_nxt[index];
-    if (job.valid && (job.epoch == s3_epoch_r)) begin
-      if (s3_ready_r && !job.ready) begin
-        job.ready = 1'b1;
-        job.deadline = s3_deadline_r;
+    if (pass_done_r.valid && (done_index == index)) begin
+      sweep_job = done_job;
+    end else if (issue_r && (issue_index_r == index)) begin
+      sweep_job = issue_job;
+    end else begin
+      sweep_job = job_r[index];
+    end
+    sweep_write = sweep_job.valid && (sweep_job.epoch == s3_epoch_r);
+    if (sweep_write) begin
+      if (s3_ready_r && !sweep_job.ready) begin
+        sweep_job.ready = 1'b1;
+        sweep_job.deadline = s3_deadline_r;
       end
-      if (s3_expire_r && !job.doomed && (job.issued < job_passes(cfg_m_r[carrier]))) begin
-        drop_nxt[carrier] = drop_nxt[carrier] + DROP_W'(unsearched(job, cfg_m_r[carrier]));
+      if (s3_expire_r && !sweep_job.doomed && (sweep_job.issued < job_passes(
+              cfg_m_r[carrier]
+          ))) begin
+        drop_sweep_nxt = 1'b1;
+        drop_sweep_amount_nxt = unsearched(sweep_job, cfg_m_r[carrier]);
         hold_nxt = 1'b1;
-        if (job.issued != job.done) begin
-          job.doomed = 1'b1;
+        if (sweep_job.issued != sweep_job.done) begin
+          sweep_job.doomed = 1'b1;
         end else begin
-          if (job.started) begin
-            active_nxt[job.slot].exit = EXIT_ABORT;
-            active_nxt[job.slot].issued_all = 1'b1;
+          if (sweep_job.started) begin
+            active_nxt[sweep_job.slot].exit = EXIT_ABORT;
+            active_nxt[sweep_job.slot].issued_all = 1'b1;
           end
-          job.valid = 1'b0;
+          sweep_job.valid = 1'b0;
         end
       end
-      job_nxt[index] = job;
       if (!s3_expire_r && eligible(
               job_r[index], cfg_m_r[carrier], open_r
           ) && (!run_valid_nxt || $signed(
@@ -515,6 +553,20 @@ module nd_sched_search
         run_deadline_nxt = job_r[index].deadline;
       end
     end
+
+    // Merge the three steps per entry, the last step wins
+    for (int i = 0; i < ENTRIES; i++) begin
+      if (sweep_write && (s3_index_r == ENTRY_W'(i))) begin
+        merged_job[i] = sweep_job;
+      end else if (pass_done_r.valid && (done_index == ENTRY_W'(i))) begin
+        merged_job[i] = done_job;
+      end else if (issue_r && (issue_index_r == ENTRY_W'(i))) begin
+        merged_job[i] = issue_job;
+      end else begin
+        merged_job[i] = job_r[i];
+      end
+    end
+    job_nxt = merged_job;
 
     // Create a job at a slot start
     if (event2_valid_r && !restart_r[event2_carrier_r]) begin
@@ -533,27 +585,26 @@ module nd_sched_search
           newest_nxt[carrier] = 2'(e);
         end
       end
-      if (!placed) begin
-        drop_nxt[carrier] = drop_nxt[carrier] + DROP_W'(HYPS_PER_JOB);
-      end
+      drop_create_nxt = !placed;
     end
 
     for (int c = 0; c < NUM_CARRIERS; c++) begin
       // Drop the job of the slot in progress at a realignment
       if (realign_drop_r[c]) begin
-        drop_nxt[c] = drop_nxt[c] + DROP_W'(HYPS_PER_JOB);
         index = {4'(c), newest_nxt[c]};
         if (job_nxt[index].valid && !job_nxt[index].ready) begin
           job_nxt[index].valid = 1'b0;
         end
       end
 
-      // Discard every job of a restarted carrier, passes in flight finish first
+      // Discard every job of a restarted carrier, passes in flight finish first. The merged job is
+      // read because a restart blocks the job creation, and a realignment only clears a job that
+      // never issued, which the restart clears as well.
       if (restart_r[c]) begin
         hold_nxt = 1'b1;
         for (int e = 0; e < CARRIER_JOBS; e++) begin
           index = {4'(c), 2'(e)};
-          job   = job_nxt[index];
+          job   = merged_job[index];
           if (job.valid) begin
             if (job.issued != job.done) begin
               job.doomed = 1'b1;
@@ -570,13 +621,39 @@ module nd_sched_search
       end
     end
 
-    // Emit one carrier's dropped hypotheses a cycle
+    // Keep the unused fourth entry of every carrier empty
+    for (int c = 0; c < NUM_CARRIERS; c++) begin
+      job_nxt[4*c+CARRIER_JOBS] = '0;
+    end
+  end
+
+  // Add the dropped hypotheses and emit one carrier's count a cycle
+  always_comb begin
+    drop_evt_nxt = '0;
+    for (int c = 0; c < NUM_CARRIERS; c++) begin
+      drop_nxt[c] = drop_r[c];
+      if (drop_sweep_r && (drop_sweep_carrier_r == CARRIER_W'(c))) begin
+        drop_nxt[c] = drop_nxt[c] + DROP_W'(drop_sweep_amount_r);
+      end
+      if (drop_create_r && (drop_create_carrier_r == CARRIER_W'(c))) begin
+        drop_nxt[c] = drop_nxt[c] + DROP_W'(HYPS_PER_JOB);
+      end
+      if (realign_drop_r[c]) begin
+        drop_nxt[c] = drop_nxt[c] + DROP_W'(HYPS_PER_JOB);
+      end
+    end
     if (drop_r[drop_scan_r] != '0) begin
       drop_evt_nxt.valid = 1'b1;
       drop_evt_nxt.carrier = drop_scan_r;
       drop_evt_nxt.amount = (drop_r[drop_scan_r] > DROP_W'(255)) ? 8'd255 : 8'(drop_r[drop_scan_r]);
       drop_nxt[drop_scan_r] = drop_nxt[drop_scan_r] - DROP_W'(drop_evt_nxt.amount);
     end
+  end
+
+  always_ff @(posedge i_clk) begin
+    drop_sweep_carrier_r  <= s3_index_r[ENTRY_W-1:2];
+    drop_sweep_amount_r   <= drop_sweep_amount_nxt;
+    drop_create_carrier_r <= event2_carrier_r;
   end
 
   // Register job state
@@ -597,6 +674,8 @@ module nd_sched_search
       best_valid_r <= 1'b0;
       drop_scan_r <= '0;
       hold_r <= 1'b0;
+      drop_sweep_r <= 1'b0;
+      drop_create_r <= 1'b0;
     end else begin
       for (int i = 0; i < ENTRIES; i++) begin
         job_r[i] <= job_nxt[i];
@@ -609,6 +688,8 @@ module nd_sched_search
       drain_r <= drain_nxt;
       drop_scan_r <= drop_scan_r + 1'b1;
       hold_r <= hold_nxt;
+      drop_sweep_r <= drop_sweep_nxt;
+      drop_create_r <= drop_create_nxt;
       if (s3_index_r == ENTRY_W'(ENTRIES - 1)) begin
         best_valid_r <= run_valid_nxt;
         run_valid_r  <= 1'b0;
