@@ -105,6 +105,8 @@ module nd_controller
   logic alloc_take;
 
   // Word stages
+  logic word0_valid_r;
+  word_stat_t word0_r;
   logic [WORD_STAGES-1:0] word_valid_r;
   word_stat_t word1_r;
   logic word1_gen_r;
@@ -143,6 +145,9 @@ module nd_controller
   logic word4_cpre_pass_r;
   logic word4_last_r;
   logic word4_md_over_r;
+  logic [SIG_W-1:0] word4_sig_r;
+  logic [HALF_POS_W-1:0] word4_pos_r;
+  logic [FRAC_W-1:0] sidelobe_r;
   logic [CTX_BITS-1:0] word5_ctx_r;
   logic word5_gen_r;
   logic [CARRIER_W-1:0] word5_carrier_r;
@@ -155,6 +160,8 @@ module nd_controller
   logic [STAT_W-1:0] word5_scaled_r;
   logic [CHIP_POS_W-1:0] word5_expiry_r;
   logic [CONTEXTS-1:0] word5_near_r;
+  logic [SIG_W-1:0] word5_sig_r;
+  logic [HALF_POS_W-1:0] word5_pos_r;
   logic [CTX_BITS-1:0] word6_ctx_r;
   logic [CONTEXTS-1:0] word6_self_weak_r;
   logic [CONTEXTS-1:0] word6_other_weak_r;
@@ -166,6 +173,7 @@ module nd_controller
   logic [CTX_BITS-1:0] word4_ctx;
   logic [CTX_BITS-1:0] word_in_ctx;
   logic word_take;
+  logic word_accept;
   logic word_hazard;
   logic word5_apply;
   logic word5_ending;
@@ -342,8 +350,26 @@ module nd_controller
 
   // Word ends
 
+  // Register each word before the hazard check, so that the ready output depends on no input
+  assign o_word_ready = run_r && (!word0_valid_r || word_take);
+  assign word_accept  = i_word_valid && o_word_ready;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      word0_valid_r <= 1'b0;
+    end else begin
+      word0_valid_r <= word_accept || (word0_valid_r && !word_take);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (word_accept) begin
+      word0_r <= i_word;
+    end
+  end
+
   // Hold a word whose context is still in the pipeline
-  assign word_in_ctx = CTX_BITS'(i_word.ctx);
+  assign word_in_ctx = CTX_BITS'(word0_r.ctx);
 
   always_comb begin
     word_hazard = 1'b0;
@@ -354,8 +380,7 @@ module nd_controller
     if (word_valid_r[4] && word5_ctx_r == word_in_ctx) word_hazard = 1'b1;
   end
 
-  assign o_word_ready = run_r && !word_hazard && !pres_read;
-  assign word_take    = i_word_valid && o_word_ready;
+  assign word_take = word0_valid_r && !word_hazard && !pres_read;
 
   // Read the context record
   assign ram_re    = word_take || pres_read;
@@ -397,7 +422,7 @@ module nd_controller
 
   // Capture the record and context flags
   always_ff @(posedge i_clk) begin
-    word1_r         <= i_word;
+    word1_r         <= word0_r;
     word1_gen_r     <= gen_r[word_in_ctx];
     word1_first_r   <= !has_word_r[word_in_ctx];
     word1_carrier_r <= carrier_r[word_in_ctx];
@@ -433,6 +458,11 @@ module nd_controller
     word3_cuw_r     <= (word2_r.u_late > word2_cuw_r) ? word2_r.u_late : word2_cuw_r;
   end
 
+  // Register the sidelobe factor, because its multiply fills the stage
+  always_ff @(posedge i_clk) begin
+    sidelobe_r <= i_glb.sidelobe;
+  end
+
   // Compare with the thresholds and scale for the sidelobe test
   always_ff @(posedge i_clk) begin
     word4_r           <= word3_r;
@@ -443,11 +473,13 @@ module nd_controller
     word4_noise_r     <= word3_thr_r.noise;
     word4_cpre_r      <= word3_cpre_r;
     word4_cuw_r       <= word3_cuw_r;
-    word4_scaled_r    <= STAT_W'((40'(i_glb.sidelobe) * 40'(word3_cpre_r)) >> 8);
+    word4_scaled_r    <= STAT_W'((40'(sidelobe_r) * 40'(word3_cpre_r)) >> 8);
     word4_cuw_pass_r  <= word3_cuw_r > word3_thr_r.cuw;
     word4_cpre_pass_r <= word3_cpre_r > word3_thr_r.cpre;
     word4_last_r      <= word3_r.word == word3_static_r.r;
     word4_md_over_r   <= (word3_dynamic_r.md + 1'b1) > PW_W'(word3_static_r.nmd);
+    word4_sig_r       <= sig_r[CTX_BITS'(word3_r.ctx)];
+    word4_pos_r       <= pos_r[CTX_BITS'(word3_r.ctx)];
   end
 
   // Apply the dwell rules and accumulate
@@ -495,8 +527,8 @@ module nd_controller
   always_comb begin
     for (int i = 0; i < CONTEXTS; i++) begin
       word4_near[i] = live_r[i] && has_word_r[i] && (CTX_BITS'(i) != word4_ctx) &&
-          carrier_r[i] == word4_carrier_r && sig_r[i] != sig_r[word4_ctx] &&
-          pos_near(pos_r[i], pos_r[word4_ctx], word4_mask);
+          carrier_r[i] == word4_carrier_r && sig_r[i] != word4_sig_r &&
+          pos_near(pos_r[i], word4_pos_r, word4_mask);
     end
   end
 
@@ -513,6 +545,8 @@ module nd_controller
         word4_static_r.nw
     ), 1'b0});
     word5_near_r <= word4_near;
+    word5_sig_r <= word4_sig_r;
+    word5_pos_r <= word4_pos_r;
   end
 
   // Write back, end by rule and compare with the neighbours
@@ -762,8 +796,8 @@ module nd_controller
   always_comb begin
     tomb_insert_own.valid   = 1'b1;
     tomb_insert_own.carrier = word5_carrier_r;
-    tomb_insert_own.sig     = sig_r[word5_ctx_r];
-    tomb_insert_own.pos     = pos_r[word5_ctx_r];
+    tomb_insert_own.sig     = word5_sig_r;
+    tomb_insert_own.pos     = word5_pos_r;
   end
 
   assign tomb_insert    = word5_ending;

@@ -20,6 +20,7 @@ module nd_ctrl_tombs
     output own_t                     o_tomb         [  TOMBSTONES]
 );
 
+  // Table entries
   logic [TOMBSTONES-1:0] valid_r;
   logic [TOMBSTONES-1:0] gen_r;
   logic [CARRIER_W-1:0] carrier_r[TOMBSTONES];
@@ -30,6 +31,7 @@ module nd_ctrl_tombs
   logic [CHIP_POS_W-1:0] cap_r[TOMBSTONES];
   logic [TOMB_BITS-1:0] place_r;
 
+  // Renew pipeline
   logic renew1_valid_r;
   logic [TOMB_BITS-1:0] renew1_idx_r;
   logic renew1_gen_r;
@@ -44,10 +46,20 @@ module nd_ctrl_tombs
   logic [TOMB_BITS-1:0] renew3_idx_r;
   logic renew3_gen_r;
   logic [CHIP_POS_W-1:0] renew3_expiry_r;
+  logic [CHIP_POS_W-1:0] renew3_old_r;
+  logic renew4_valid_r;
+  logic [TOMB_BITS-1:0] renew4_idx_r;
+  logic renew4_gen_r;
+  logic [CHIP_POS_W-1:0] renew4_expiry_r;
+  logic renew4_later_r;
+
   logic [CHIP_POS_W-1:0] renew_cap_diff;
   logic [CHIP_POS_W-1:0] renew_old_diff;
+  logic [CHIP_POS_W-1:0] renew_ahead_diff;
   logic renew_write;
+  logic renew_store;
 
+  // Scan pipeline
   logic [TOMB_BITS-1:0] scan_r;
   logic scan1_valid_r;
   logic [TOMB_BITS-1:0] scan1_idx_r;
@@ -57,22 +69,46 @@ module nd_ctrl_tombs
   logic [TOMB_BITS-1:0] scan2_idx_r;
   logic scan2_gen_r;
   logic [CHIP_POS_W-1:0] scan2_chip_r;
+  logic [CHIP_POS_W-1:0] scan2_expiry_r;
+  logic scan3_valid_r;
+  logic [TOMB_BITS-1:0] scan3_idx_r;
+  logic scan3_gen_r;
+  logic scan3_late_r;
   logic [CHIP_POS_W-1:0] scan_diff;
+  logic [CHIP_POS_W-1:0] scan_ahead_diff;
   logic expire;
 
-  // Renew in three steps: now plus two words, cap, later than the old expiry
+  // Step the renew pipeline
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       renew1_valid_r <= 1'b0;
       renew2_valid_r <= 1'b0;
       renew3_valid_r <= 1'b0;
+      renew4_valid_r <= 1'b0;
     end else begin
       renew1_valid_r <= i_renew_valid && valid_r[i_renew_idx];
       renew2_valid_r <= renew1_valid_r;
       renew3_valid_r <= renew2_valid_r;
+      renew4_valid_r <= renew3_valid_r;
     end
   end
 
+  // Scan one tombstone a cycle for expiry
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      scan_r        <= '0;
+      scan1_valid_r <= 1'b0;
+      scan2_valid_r <= 1'b0;
+      scan3_valid_r <= 1'b0;
+    end else begin
+      scan_r        <= (32'(scan_r) == TOMBSTONES - 1) ? '0 : scan_r + 1'b1;
+      scan1_valid_r <= valid_r[scan_r];
+      scan2_valid_r <= scan1_valid_r;
+      scan3_valid_r <= scan2_valid_r;
+    end
+  end
+
+  // Renew in four steps: now plus two words, cap, compare with the old expiry, write
   always_ff @(posedge i_clk) begin
     renew1_idx_r <= i_renew_idx;
     renew1_gen_r <= gen_r[i_renew_idx];
@@ -85,27 +121,40 @@ module nd_ctrl_tombs
     renew3_idx_r <= renew2_idx_r;
     renew3_gen_r <= renew2_gen_r;
     renew3_expiry_r <= renew_cap_diff[CHIP_POS_W-1] ? renew2_expiry_r : renew2_cap_r;
+    renew4_idx_r <= renew3_idx_r;
+    renew4_gen_r <= renew3_gen_r;
+    renew4_expiry_r <= renew3_expiry_r;
   end
 
   assign renew_cap_diff = renew2_expiry_r - renew2_cap_r;
-  assign renew_old_diff = renew3_expiry_r - expiry_r[renew3_idx_r];
-  assign renew_write = renew3_valid_r && valid_r[renew3_idx_r] &&
-      (gen_r[renew3_idx_r] == renew3_gen_r) && !renew_old_diff[CHIP_POS_W-1] &&
-      (renew_old_diff != '0);
 
-  // Scan one tombstone a cycle for expiry
+  // A renew of the same tombstone one or two steps ahead can write the expiry after it was
+  // read, so its value is forwarded in both steps.
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      scan_r        <= '0;
-      scan1_valid_r <= 1'b0;
-      scan2_valid_r <= 1'b0;
+    if (renew_store && renew4_idx_r == renew2_idx_r) begin
+      renew3_old_r <= renew4_expiry_r;
     end else begin
-      scan_r        <= (32'(scan_r) == TOMBSTONES - 1) ? '0 : scan_r + 1'b1;
-      scan1_valid_r <= valid_r[scan_r];
-      scan2_valid_r <= scan1_valid_r;
+      renew3_old_r <= expiry_r[renew2_idx_r];
     end
   end
 
+  assign renew_old_diff   = renew3_expiry_r - renew3_old_r;
+  assign renew_ahead_diff = renew3_expiry_r - renew4_expiry_r;
+
+  always_ff @(posedge i_clk) begin
+    if (renew_store && renew4_idx_r == renew3_idx_r) begin
+      renew4_later_r <= !renew_ahead_diff[CHIP_POS_W-1] && (renew3_expiry_r != renew4_expiry_r);
+    end else begin
+      renew4_later_r <= !renew_old_diff[CHIP_POS_W-1] && (renew3_expiry_r != renew3_old_r);
+    end
+  end
+
+  // Write only a later expiry, and only to the same entry. An insert in the same cycle wins.
+  assign renew_write = renew4_valid_r && valid_r[renew4_idx_r] &&
+      (gen_r[renew4_idx_r] == renew4_gen_r) && renew4_later_r;
+  assign renew_store = renew_write && !i_insert_valid;
+
+  // Read the expiry a step ahead of the compare
   always_ff @(posedge i_clk) begin
     scan1_idx_r     <= scan_r;
     scan1_gen_r     <= gen_r[scan_r];
@@ -113,12 +162,30 @@ module nd_ctrl_tombs
     scan2_idx_r     <= scan1_idx_r;
     scan2_gen_r     <= scan1_gen_r;
     scan2_chip_r    <= i_wr_pos[scan1_carrier_r].chip;
+    if (renew_store && renew4_idx_r == scan1_idx_r) begin
+      scan2_expiry_r <= renew4_expiry_r;
+    end else begin
+      scan2_expiry_r <= expiry_r[scan1_idx_r];
+    end
+  end
+
+  // Compare with the chip count, taking a renew written meanwhile
+  assign scan_diff       = scan2_expiry_r - scan2_chip_r;
+  assign scan_ahead_diff = renew4_expiry_r - scan2_chip_r;
+
+  always_ff @(posedge i_clk) begin
+    scan3_idx_r <= scan2_idx_r;
+    scan3_gen_r <= scan2_gen_r;
+    if (renew_store && renew4_idx_r == scan2_idx_r) begin
+      scan3_late_r <= scan_ahead_diff[CHIP_POS_W-1];
+    end else begin
+      scan3_late_r <= scan_diff[CHIP_POS_W-1];
+    end
   end
 
   // Expire once the chip count passes the expiry
-  assign scan_diff = expiry_r[scan2_idx_r] - scan2_chip_r;
-  assign expire = scan2_valid_r && (gen_r[scan2_idx_r] == scan2_gen_r) && scan_diff[CHIP_POS_W-1] &&
-      !(renew_write && renew3_idx_r == scan2_idx_r);
+  assign expire = scan3_valid_r && (gen_r[scan3_idx_r] == scan3_gen_r) && scan3_late_r &&
+      !(renew_write && renew4_idx_r == scan3_idx_r);
 
   // Update valid bits and the placement pointer
   always_ff @(posedge i_clk) begin
@@ -133,7 +200,7 @@ module nd_ctrl_tombs
           gen_r[i]   <= !gen_r[i];
         end else if (i_restart[carrier_r[i]]) begin
           valid_r[i] <= 1'b0;
-        end else if (expire && scan2_idx_r == TOMB_BITS'(i)) begin
+        end else if (expire && scan3_idx_r == TOMB_BITS'(i)) begin
           valid_r[i] <= 1'b0;
         end
       end
@@ -158,7 +225,7 @@ module nd_ctrl_tombs
     if (i_insert_valid) begin
       expiry_r[place_r] <= i_insert_expiry;
     end else if (renew_write) begin
-      expiry_r[renew3_idx_r] <= renew3_expiry_r;
+      expiry_r[renew4_idx_r] <= renew4_expiry_r;
     end
   end
 
@@ -173,6 +240,26 @@ module nd_ctrl_tombs
   end
 
 `ifndef SYNTHESIS
+  logic [CHIP_POS_W-1:0] scan3_chip_r;
+  logic [CHIP_POS_W-1:0] check_scan_diff;
+  logic [CHIP_POS_W-1:0] check_renew_diff;
+
+  always_ff @(posedge i_clk) begin
+    scan3_chip_r <= scan2_chip_r;
+  end
+
+  assign check_scan_diff  = expiry_r[scan3_idx_r] - scan3_chip_r;
+  assign check_renew_diff = renew4_expiry_r - expiry_r[renew4_idx_r];
+
+  // Check the forwarded compares against the expiry in the table
+  a_scan_forward :
+  assert property (@(posedge i_clk) !i_rst_n || !scan3_valid_r ||
+      (gen_r[scan3_idx_r] != scan3_gen_r) || (scan3_late_r == check_scan_diff[CHIP_POS_W-1]));
+  a_renew_forward :
+  assert property (@(posedge i_clk) !i_rst_n || !renew4_valid_r || !valid_r[renew4_idx_r] ||
+      (gen_r[renew4_idx_r] != renew4_gen_r) || (renew4_later_r == (!check_renew_diff[CHIP_POS_W-1] &&
+      (check_renew_diff != '0))));
+
   // Check the scan pipeline only carries valid entries
   a_scan_follows :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) scan2_valid_r |-> $past(scan1_valid_r));

@@ -310,27 +310,55 @@ module nd_dpdi
     order_tag_r <= abs_tag_r;
   end
 
-  // Add hi + 3 lo / 8 and emit
+  logic                              sum_valid_r;
+  logic                              sum_slot_r;
+  logic [     HYP_W-1:0]             sum_h_r;
+  logic [           1:0]             sum_group_r;
+  logic                              sum_pass_last_r;
+  logic [GROUP_SIGS-1:0][STAT_W-1:0] sum_hi_r;
+  logic [GROUP_SIGS-1:0][STAT_W-1:0] sum_lo_r;
+
+  // Add the two lo terms ahead of hi to keep the carry chain of the output stage short
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      sum_valid_r <= 1'b0;
+    end else begin
+      sum_valid_r <= order_valid_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int q = 0; q < GROUP_SIGS; q++) begin
+      sum_hi_r[q] <= hi_r[q];
+      sum_lo_r[q] <= (lo_r[q] >> 2) + (lo_r[q] >> 3);
+    end
+    sum_slot_r <= order_tag_r.slot;
+    sum_h_r <= order_tag_r.h;
+    sum_group_r <= order_tag_r.group;
+    sum_pass_last_r <= order_tag_r.pass_last;
+  end
+
+  // Add hi and saturate, then emit
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       o_stat.valid <= 1'b0;
       o_pass_done  <= '0;
     end else begin
-      o_stat.valid <= order_valid_r;
-      o_pass_done.valid <= order_valid_r && order_tag_r.pass_last && (order_tag_r.group == 2'd3);
-      o_pass_done.slot <= order_tag_r.slot;
+      o_stat.valid <= sum_valid_r;
+      o_pass_done.valid <= sum_valid_r && sum_pass_last_r && (sum_group_r == 2'd3);
+      o_pass_done.slot <= sum_slot_r;
     end
   end
 
   always_ff @(posedge i_clk) begin
     for (int q = 0; q < GROUP_SIGS; q++) begin
       logic [STAT_W:0] total;
-      total = (STAT_W + 1)'(hi_r[q]) + (STAT_W + 1)'(lo_r[q] >> 2) + (STAT_W + 1)'(lo_r[q] >> 3);
+      total = (STAT_W + 1)'(sum_hi_r[q]) + (STAT_W + 1)'(sum_lo_r[q]);
       o_stat.t[q] <= total[STAT_W] ? '1 : total[STAT_W-1:0];
     end
-    o_stat.slot <= order_tag_r.slot;
-    o_stat.h <= order_tag_r.h;
-    o_stat.group <= order_tag_r.group;
+    o_stat.slot <= sum_slot_r;
+    o_stat.h <= sum_h_r;
+    o_stat.group <= sum_group_r;
   end
 
   // Clamp to the signed 32-bit range
