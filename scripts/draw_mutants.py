@@ -125,7 +125,7 @@ def main():
     print(f"draw: {len(control)} control and {len(data)} data lines in the pool")
 
     drawn = shuffle(control, args.control, args.seed) + shuffle(data, args.data, args.seed)
-    next_id = len(rows) + 1
+    next_id = max([int(row["id"][1:]) for row in rows] + [0]) + 1
     for entry in drawn:
         unit, rel, number, kind = entry.split("\t")
         text = (ROOT / rel).read_text().splitlines()[int(number) - 1]
