@@ -27,7 +27,8 @@ First review
      - High
      - Verification word R tests only the CUW: PTI if it passes, MDP
        otherwise. MD counts Cpre misses on words 1 to R-1.
-     - controller_mdp, controller_nmd0, controller_cuw_md, model_block_mdp
+     - controller_mdp, controller_nmd0, controller_cuw_md, model_block_mdp,
+       top_nmd0
    * - 2
      - Censoring at ξ_Cpre drove the noise estimate to zero from reset (and
        from a correct start at ξ_Cpre of 1.5 or less), so the thresholds
@@ -43,7 +44,7 @@ First review
      - The context accumulates early, on-time and late magnitudes and the
        on-time differential product over the words whose Cpre passed (and
        the CUW word on PTI).
-     - controller_mdp, back_est_cordic, model_block_mdp
+     - controller_mdp, back_est_cordic, model_block_mdp, top_quarter_mdp
    * - 4
      - Back-to-back beats of one carrier lost a chip in a read-modify-write of
        a shared ring word, and the ingress alone saturated the memory port.
@@ -65,7 +66,7 @@ First review
        twice.
      - High
      - Ownership compares absolute half-chip positions modulo 2·N_W.
-     - peak_owned, model_block_tick
+     - peak_owned, model_block_tick, top_frame_tick
    * - 7
      - A slow carrier's long job started just before fifteen fast jobs became
        ready, and the last fast job missed its deadline every slot.
@@ -80,7 +81,7 @@ First review
      - High
      - Caught-up contexts are served first in round-robin order, and contexts
        with a backlog take the remaining lanes, oldest block first.
-     - verify_backlog, verify_lastword
+     - verify_backlog, verify_lastword, top_late_find
    * - 9
      - At M = 128 the FHT cannot take 48 lanes, and 32 lanes in six passes
        need 116% of the search cycles for 16 carriers at 5.12 Mcps.
@@ -95,7 +96,7 @@ First review
      - Medium
      - The estimator takes one ending every 8 cycles and the DMA keeps up to
        16 bursts outstanding.
-     - back_est_throughput, back_dma_burst
+     - back_est_throughput, back_dma_burst, top_burst64
    * - 11
      - A complex multiply, a 48-input comparison tree and the noise
        estimator's compare, add and accumulate were each planned in one
@@ -104,7 +105,8 @@ First review
      - One multiply, or one add or compare wider than 16 bits, per stage.
        Complex multiplies take two stages and their accumulate a third, and
        comparisons are streamed.
-     - make synth (see implementation.rst)
+     - make synth and the unit runs of implementation.rst; the
+       whole-block timing is still open (known_issues.rst)
 
 Second review
 -------------
@@ -145,7 +147,7 @@ Second review
      - A report stays in the block until its OKAY. After an error the DMA
        collects the outstanding responses and, when software clears the
        error, reissues in order from the failed slot.
-     - back_dma_error
+     - back_dma_error, top_axi_error
    * - 4
      - A false CUW crossing in an early word ended the context in PTI, its
        tombstone expired before the preamble did, and a new context reported
@@ -162,7 +164,8 @@ Second review
      - Each lane has two accumulators, so the word and CUW codes are
        correlated in the same cycle, and a block costs at most 72 lane
        cycles.
-     - verify_full64, verify_lastword
+     - verify_full64, verify_lastword, top_late_find (worst report latency
+       1.39 µs)
    * - 6
      - Admission charged one pass of blocking, but with state for only two
        jobs a whole job of an intermediate carrier can block a fast one.

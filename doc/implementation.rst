@@ -274,6 +274,41 @@ by a wide add.
 The search found paths only through operators wider than 16 bits, so a chain
 of narrower adds in one stage is not in this list.
 
+Timing fixes
+------------
+
+The failing paths of the first whole-block run were fixed in the RTL and each
+unit was synthesized again on its own (``scripts/orfs.sh synth <unit>`` with
+mocked memories over 7,000 bits, slow corner, 2,350 ps). The whole block has
+not been synthesized again since these fixes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Change
+     - Worst slack before (ps)
+     - Worst slack after (ps)
+   * - nd_verify
+     - Dispatcher pick registered before the context read, new-context pin
+       and drop limit registered a stage earlier
+     - -78.9 (1,782 failing)
+     - +221.3
+   * - nd_scheduler
+     - Job updates forwarded instead of chained through table reads, drop
+       adds delayed a cycle, 16-bit age adds
+     - +5.6
+     - +466.3
+   * - nd_controller
+     - Tombstone scan and renew in three stages, word input registered,
+       sidelobe factor registered before its multiply
+     - -143.2 (7 failing)
+     - +162.5
+   * - nd_fht_dpdi
+     - Magnitude add split over two stages
+     - +445.7
+     - +569.0
+
 Layout
 ------
 

@@ -5,10 +5,26 @@ This is the one list of failing tests, missed targets, features not yet built
 and weaknesses found in the design. A failing test named here is also listed
 in dv/known_failures.txt, so that ``make test`` reports it without failing.
 
-Failing tests
--------------
+Failing tests and surviving mutants
+-----------------------------------
 
-None at present.
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Item
+     - Reason
+   * - Mutant m22 survives
+     - The fault (``i >= 0`` made ``i > 0`` in the round-robin pick of
+       nd_vdispatch) skips context 0 when other caught-up contexts are
+       eligible. It is not equivalent (eqy finds the difference), and no test
+       checks the round-robin order or bounds the wait of a caught-up block.
+       ``make mutants`` reports it as a known survivor.
+   * - Two mutants waived
+     - m23 (the reset value of a peak job's quiet flag, which is cleared at
+       every job start before it is read) and m29 (a loop in nd_ingress that
+       runs one pass past the last carrier). Both reasons are in
+       dv/mutants/mutants.tsv. m17 is proved equivalent by eqy.
 
 Missed targets and checks not yet met
 -------------------------------------
@@ -19,9 +35,25 @@ Missed targets and checks not yet met
 
    * - Item
      - Reason
-   * - Layout of the whole block
-     - The block is far past 40,000 cells, so it is laid out unit by unit
-       (implementation.rst). A layout of the whole block has not been run.
+   * - Timing at 425 MHz
+     - The first synthesis of the whole block (``make synth`` with mocked
+       memories, a snapshot taken before the timing fixes) failed setup at the
+       slow corner by up to 526.9 ps on 10,089 endpoints, in nd_verify,
+       nd_scheduler, nd_controller, nd_fht_dpdi and nd_sample_mem. The second
+       attempt fixed these paths unit by unit (implementation.rst gives the
+       figures). The whole block has not been synthesized again since.
+   * - Layout
+     - The block is far past 40,000 cells, so ``make pnr`` lays it out unit
+       by unit. Only nd_estimator has been routed: 0 DRC, setup +115.6 ps at
+       WC, but hold -4.5 ps on 51 outputs at BC. The other units have not
+       been laid out, and no synthesized netlist has run a top-level test.
+   * - Gate-level check
+     - ``scripts/gate_sim.sh nd_regs`` passes for nd_regs alone. The other
+       units and the whole block have not been simulated at gate level.
+   * - CI time
+     - ``make ci`` runs lint, tests, elaboration, proofs, coverage and
+       mutants one after another, which takes longer than the half-hour
+       aim.
    * - Operating point of the Monte Carlo study
      - The fixed-point loss is 0.04 dB against the 0.3 dB target (``make
        mc``), but with a false-alarm rate of 1e-3 per statistic the miss rate

@@ -1,0 +1,117 @@
+# Noddy-RACH
+
+Noddy-RACH acquires long random-access preambles on sixteen carriers of a LEO
+satellite gateway. Each carrier's samples are requantized to 4 bits and kept in
+an SRAM ring. Once per word period a 48-lane search correlator sweeps 192
+half-chip timing hypotheses against 16 signatures with differential
+post-detection integration, and the strongest peaks become contexts. An 8-lane
+active correlator then follows each context word by word under a multi-dwell
+controller, and every preamble that ends in PTI or MDP is written to a host
+ring as a 32-byte report over AXI4.
+
+```
+              APB4                                       AXI4 write (128-bit)
+                |                                                 ^
+           +---------+   config, counters                  +-------------+
+           | nd_regs |------------------------------+      | nd_report_  |
+           +---------+                              |      |    dma      |
+                                                    v      +-------------+
+ AXI4-Stream +------------+   +---------------+  +-----------+      ^
+ ----------->| nd_ingress |-->| nd_sample_mem |  | nd_codegen|  +-----------+
+ frame tick  +------------+   +---------------+  +-----------+  |nd_estimator|
+                                 |        |         |     |     +-----------+
+                                 v        v         v     v           ^
+                          +-----------+ +-----------------+    +--------------+
+                          | nd_search | |    nd_verify    |<-->| nd_controller|
+                          +-----------+ | (8 lanes, 64    |    +--------------+
+                                |       |  contexts)      |        ^
+                                v       +-----------------+        |
+                         +-------------+   +----------+   +---------+
+                         | nd_fht_dpdi |-->| nd_noise |-->| nd_peak |
+                         +-------------+   +----------+   +---------+
+                          nd_scheduler paces the search jobs
+```
+
+## Features
+
+Every feature below runs end to end through the ports in the top-level tests
+(`dv/top`), with each report compared bit for bit with the C++ reference model
+(`dv/model`).
+
+- AXI4-Stream input of one complex 12-bit sample a beat for sixteen carriers,
+  taken in every cycle outside reset, with per-carrier AGC, 4-bit
+  requantization and slot timing from a frame tick, also off a slot boundary.
+- Sample rings of two words plus the 96-chip window in 33 single-port
+  256 x 256 SRAMs, with overflow flagged and counted.
+- Gateway Gold codes (preferred pair of degree 13), Walsh signatures and the
+  QPSK cover of the unique word, with a segment-start table.
+- Search of 192 half-chip hypotheses and 16 signatures per carrier and word
+  with 48 lanes, a four-point FHT, block floating point and DPDI, for N_W of
+  1024, 2048 and 4096 and M of 128, 256 and 512, scheduled earliest deadline
+  first with one job set aside, and every unsearched hypothesis counted.
+- Noise estimation with a separate exclusion factor, restart on a level rise,
+  and peak selection with merging, sidelobe rejection and ownership
+  suppression by absolute position.
+- 64 contexts on eight two-accumulator verification lanes, with the
+  multi-dwell controller's PTI, MDP and reject endings, tombstones, timeout
+  and duplicate resolution.
+- CORDIC frequency and early-late timing estimates, 32-byte reports written
+  as two-beat AXI4 bursts with up to 16 outstanding, host ring full and error
+  handling, and interrupt coalescing.
+- APB4 registers with shadowed per-carrier configuration, an admission check
+  at commit, and counters.
+
+## Measured results
+
+| Figure | Result | Target | Make target |
+|---|---|---|---|
+| Search cycles per carrier-slot (N_W 1024, M 256) | 4,192 | 4 x (N_W + 24) = 4,192 | `make run-search_cycles` |
+| Verification lane cycles per block, mean and maximum with 64 contexts | 57.5 and 72 | 72 | `make run-verify_full64` |
+| Worst report latency, 4 carriers, PTI and MDP (1 us write response) | 590 cycles (1.39 us) | 10 us | `make run-top_latency` |
+| Worst report latency, preambles first found in words R-2 to R | 591 cycles (1.39 us) | 10 us | `make run-top_late_find` |
+| Worst report latency, 64 endings in one window | 775 cycles (1.82 us) | 10 us | `make run-top_burst64` |
+| Envelope, three word periods of 16 carriers at 5.12 Mcps, N_W 4096, R 8, 64 contexts | no dropped hypothesis, no overflow, worst latency 647 cycles (1.52 us) | no drop, no overflow | `make test-top-long` |
+| Estimator throughput | 7.9 cycles per ending | 8 | `make run-back_est_throughput` |
+| Fixed-point loss against floating point at Pmd = 1e-2 (M 256, L 16) | 0.04 dB | 0.3 dB | `make mc` |
+| SRAM in macros | 2,359,296 bits | 2.5 Mbit | doc/implementation.rst |
+| Line and branch coverage of the RTL | 99.1 % and 98.0 %, 28 of 28 cover points | 90 % | `make coverage` |
+
+The Monte Carlo operating point, the layout, the synthesis timing and the
+other open points are listed in doc/known_issues.rst.
+
+## Documents
+
+| Document | Contents |
+|---|---|
+| doc/interface.rst | Ports, register map, behaviour at the ports |
+| doc/algorithm.rst | Codes, arithmetic, rules and report layout, bit for bit |
+| doc/design_review.rst | Faults found in the plan, their fixes and the tests that cover them |
+| doc/known_issues.rst | Failing tests, missed targets and weaknesses |
+| doc/test_plan.rst | Tests, cover points and proofs for every feature and review case |
+| doc/implementation.rst | Synthesis, timing and layout on ASAP7 |
+
+The C register header is sw/include/nd_rach_regs.h.
+
+## Running the checks
+
+The test command is
+
+```
+make ci
+```
+
+which runs these targets in turn:
+
+| Target | What it does |
+|---|---|
+| `make lint` | Verilator -Wall and slang on the simulation and synthesis builds, and the Verible format check |
+| `make test` | Every unit, model and top-level test, ending with an 'N passed, N failed' line |
+| `make elab` | Yosys reads the whole design and fails on a latch, a combinational loop, or an undriven or multiply driven net |
+| `make formal` | SymbiYosys proofs of context ownership and the controller's bound |
+| `make coverage` | Line, branch and cover-point coverage of the RTL over the tests |
+| `make mutants` | The 30 one-line faults of dv/mutants/mutants.tsv, each on a copy, against its test |
+
+`.ci/run` installs what these need and runs `make ci`. Outside CI, `make
+test-top-long` runs the envelope test, `make mc` the Monte Carlo study,
+`make synth` the synthesis of the whole block and `make pnr` the layout of
+each unit.
