@@ -68,70 +68,40 @@ only.
 Memories
 --------
 
-The flow refuses an unmapped memory over 4,096 bits. Only the 256 x 256
-single-port RAM is mapped to a macro so far (``ND_ASAP7_MACROS``). The table
-gives each larger memory of the design and the macros it can be tiled onto.
-fakeram macros are single-port, and fakeregfile macros have one read and one
-write port.
+The flow refuses an unmapped memory of more than 4,096 bits. With
+``ND_ASAP7_MACROS`` defined, the RAM wrappers tile every memory of 4,096 bits
+or more onto the ASAP7 macros: nd_ram_sp onto fakeram7_64x256 or
+fakeram7_256x256 in row banks of up to 256 rows, and nd_ram_1r1w onto
+fakeregfile_32x46, fakeregfile_64x64 or fakeregfile_128x64 in row banks of up
+to 128 rows. Without the define the wrappers are the behavioural arrays that
+the tests use. ``make run-front_ram_macros`` checks every tiling against the
+behavioural model and counts its macros.
 
 .. list-table::
    :header-rows: 1
 
-   * - Instance
-     - Wrapper
+   * - Memory
      - Rows x bits
-     - Bits
-     - Tiling
-   * - u_sample_mem.g_bank[0..32]
-     - nd_ram_sp
-     - 256 x 256
-     - 65,536 each
-     - 1 fakeram7_256x256 each, mapped
-   * - u_fht_dpdi.u_dpdi.u_state
-     - nd_ram_1r1w
-     - 192 x 323
-     - 62,016
-     - 6 fakeregfile_128x64 and 6 fakeregfile_64x64 (two row banks, six 64-bit slices)
-   * - u_verify.u_segend.u_dpdi_ram
-     - nd_ram_sp
-     - 64 x 498
-     - 31,872
-     - 2 fakeram7_64x256
-   * - u_controller.u_dynamic_ram
-     - nd_ram_1r1w
-     - 64 x 266
-     - 17,024
-     - 5 fakeregfile_64x64
-   * - u_verify.u_run_ram
-     - nd_ram_sp
-     - 64 x 228
-     - 14,592
-     - 1 fakeram7_64x256
-   * - u_controller.u_static_ram
-     - nd_ram_1r1w
-     - 64 x 69
-     - 4,416
-     - 2 fakeregfile_64x64
-   * - u_report_dma.u_low, u_high
-     - nd_ram_1r1w
-     - 32 x 128
-     - 4,096 each
-     - Flops (at the limit), or 3 fakeregfile_32x46 each
-   * - u_scheduler.u_search.job_r
-     - none (array)
-     - 64 x 106
-     - 6,784
-     - Refused, because the array is read by 261 ports and is not a RAM
-   * - u_peak.u_rules.t_hist_r
-     - none (array)
-     - 2 x 2560
-     - 5,120
-     - Refused, for the same reason
+     - Macros
+   * - Sample rings (33 banks)
+     - 256 x 256 each
+     - 33 fakeram7_256x256
+   * - DPDI state (two banks)
+     - 96 x 323 each
+     - 12 fakeregfile_128x64
+   * - Verification segment-end state and run state
+     - 64 x 498 and 64 x 228
+     - 3 fakeram7_64x256
+   * - Controller dynamic and static state
+     - 64 x 266 and 64 x 69
+     - 7 fakeregfile_64x64
+   * - Report memories of nd_report_dma (two)
+     - 32 x 128 each
+     - 6 fakeregfile_32x46
 
-The last two arrays must be split into arrays of 4,096 bits or less (for
-example one per field) to pass the check, because they are register files by
-intent. The report memories of nd_report_dma are 8,192 flops and most of the
-49,000 cells of that unit, so the fakeregfile_32x46 tiling is worth having.
+The macros hold 2,347,648 bits, against the 2.5 Mbit limit. The first
+whole-block synthesis below was run before this mapping, with the unmapped
+memories mocked.
 
 Synthesis
 ---------

@@ -14,10 +14,10 @@ export SYNTH_MEMORY_MAX_BITS ?= 4096
 export SYNTH_MOCK_LARGE_MEMORIES ?= 0
 
 # Memory macros
-export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeram7_256x256.lef \
-                         $(PLATFORM_DIR)/lef/fakeram7_64x256.lef
-export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeram7_256x256.lib \
-                         $(PLATFORM_DIR)/lib/NLDM/fakeram7_64x256.lib
+ND_MACROS = fakeram7_256x256 fakeram7_64x256 fakeregfile_128x64 fakeregfile_64x64 \
+            fakeregfile_32x46
+export ADDITIONAL_LEFS = $(foreach macro,$(ND_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(ND_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 export GDS_ALLOW_EMPTY = fake.*
 export MACRO_PLACE_HALO = 2 2
 export ADDER_MAP_FILE :=

@@ -66,7 +66,7 @@ module tb_common;
   );
 
   // RAM wrappers at flop and macro sizes
-  localparam int unsigned RAM_CHECKS = 8;
+  localparam int unsigned RAM_CHECKS = 17;
   logic ram_start;
   logic ram_done  [RAM_CHECKS];
   int   ram_errors[RAM_CHECKS];
@@ -75,7 +75,8 @@ module tb_common;
       .DEPTH(64),
       .WIDTH(24),
       .SINGLE_PORT(1'b1),
-      .SEED(11)
+      .SEED(11),
+      .MACROS("ram64x256:0 ram256x256:0 rf32x46:0 rf64x64:0 rf128x64:0")
   ) u_sp_small (
       .clk   (clk),
       .start (ram_start),
@@ -87,7 +88,8 @@ module tb_common;
       .DEPTH(64),
       .WIDTH(300),
       .SINGLE_PORT(1'b1),
-      .SEED(12)
+      .SEED(12),
+      .MACROS("ram64x256:2 ram256x256:0 rf32x46:0 rf64x64:0 rf128x64:0")
   ) u_sp_64 (
       .clk   (clk),
       .start (ram_start),
@@ -99,7 +101,8 @@ module tb_common;
       .DEPTH(256),
       .WIDTH(256),
       .SINGLE_PORT(1'b1),
-      .SEED(13)
+      .SEED(13),
+      .MACROS("ram64x256:0 ram256x256:1 rf32x46:0 rf64x64:0 rf128x64:0")
   ) u_sp_256 (
       .clk   (clk),
       .start (ram_start),
@@ -111,7 +114,8 @@ module tb_common;
       .DEPTH(200),
       .WIDTH(64),
       .SINGLE_PORT(1'b1),
-      .SEED(14)
+      .SEED(14),
+      .MACROS("ram64x256:0 ram256x256:1 rf32x46:0 rf64x64:0 rf128x64:0")
   ) u_sp_200 (
       .clk   (clk),
       .start (ram_start),
@@ -123,7 +127,8 @@ module tb_common;
       .DEPTH(64),
       .WIDTH(24),
       .SINGLE_PORT(1'b0),
-      .SEED(15)
+      .SEED(15),
+      .MACROS("ram64x256:0 ram256x256:0 rf32x46:0 rf64x64:0 rf128x64:0")
   ) u_1r1w_small (
       .clk   (clk),
       .start (ram_start),
@@ -135,7 +140,8 @@ module tb_common;
       .DEPTH(32),
       .WIDTH(200),
       .SINGLE_PORT(1'b0),
-      .SEED(16)
+      .SEED(16),
+      .MACROS("ram64x256:0 ram256x256:0 rf32x46:5 rf64x64:0 rf128x64:0")
   ) u_1r1w_32 (
       .clk   (clk),
       .start (ram_start),
@@ -147,7 +153,8 @@ module tb_common;
       .DEPTH(64),
       .WIDTH(100),
       .SINGLE_PORT(1'b0),
-      .SEED(17)
+      .SEED(17),
+      .MACROS("ram64x256:0 ram256x256:0 rf32x46:0 rf64x64:2 rf128x64:0")
   ) u_1r1w_64 (
       .clk   (clk),
       .start (ram_start),
@@ -159,12 +166,130 @@ module tb_common;
       .DEPTH(128),
       .WIDTH(40),
       .SINGLE_PORT(1'b0),
-      .SEED(18)
+      .SEED(18),
+      .MACROS("ram64x256:0 ram256x256:0 rf32x46:0 rf64x64:0 rf128x64:1")
   ) u_1r1w_128 (
       .clk   (clk),
       .start (ram_start),
       .done  (ram_done[7]),
       .errors(ram_errors[7])
+  );
+
+  tb_ram_check #(
+      .DEPTH(32),
+      .WIDTH(128),
+      .SINGLE_PORT(1'b0),
+      .SEED(19),
+      .MACROS("ram64x256:0 ram256x256:0 rf32x46:3 rf64x64:0 rf128x64:0")
+  ) u_1r1w_dma (
+      .clk   (clk),
+      .start (ram_start),
+      .done  (ram_done[8]),
+      .errors(ram_errors[8])
+  );
+
+  tb_ram_check #(
+      .DEPTH(96),
+      .WIDTH(323),
+      .SINGLE_PORT(1'b0),
+      .SEED(20),
+      .MACROS("ram64x256:0 ram256x256:0 rf32x46:0 rf64x64:0 rf128x64:6")
+  ) u_1r1w_dpdi (
+      .clk   (clk),
+      .start (ram_start),
+      .done  (ram_done[9]),
+      .errors(ram_errors[9])
+  );
+
+  tb_ram_check #(
+      .DEPTH(192),
+      .WIDTH(323),
+      .SINGLE_PORT(1'b0),
+      .SEED(21),
+      .MACROS("ram64x256:0 ram256x256:0 rf32x46:0 rf64x64:6 rf128x64:6")
+  ) u_1r1w_192 (
+      .clk   (clk),
+      .start (ram_start),
+      .done  (ram_done[10]),
+      .errors(ram_errors[10])
+  );
+
+  tb_ram_check #(
+      .DEPTH(64),
+      .WIDTH(266),
+      .SINGLE_PORT(1'b0),
+      .SEED(22),
+      .MACROS("ram64x256:0 ram256x256:0 rf32x46:0 rf64x64:5 rf128x64:0")
+  ) u_1r1w_dynamic (
+      .clk   (clk),
+      .start (ram_start),
+      .done  (ram_done[11]),
+      .errors(ram_errors[11])
+  );
+
+  tb_ram_check #(
+      .DEPTH(64),
+      .WIDTH(69),
+      .SINGLE_PORT(1'b0),
+      .SEED(23),
+      .MACROS("ram64x256:0 ram256x256:0 rf32x46:0 rf64x64:2 rf128x64:0")
+  ) u_1r1w_static (
+      .clk   (clk),
+      .start (ram_start),
+      .done  (ram_done[12]),
+      .errors(ram_errors[12])
+  );
+
+  tb_ram_check #(
+      .DEPTH(160),
+      .WIDTH(50),
+      .SINGLE_PORT(1'b0),
+      .SEED(24),
+      .MACROS("ram64x256:0 ram256x256:0 rf32x46:2 rf64x64:0 rf128x64:1")
+  ) u_1r1w_160 (
+      .clk   (clk),
+      .start (ram_start),
+      .done  (ram_done[13]),
+      .errors(ram_errors[13])
+  );
+
+  tb_ram_check #(
+      .DEPTH(64),
+      .WIDTH(498),
+      .SINGLE_PORT(1'b1),
+      .SEED(25),
+      .MACROS("ram64x256:2 ram256x256:0 rf32x46:0 rf64x64:0 rf128x64:0")
+  ) u_sp_segend (
+      .clk   (clk),
+      .start (ram_start),
+      .done  (ram_done[14]),
+      .errors(ram_errors[14])
+  );
+
+  tb_ram_check #(
+      .DEPTH(64),
+      .WIDTH(228),
+      .SINGLE_PORT(1'b1),
+      .SEED(26),
+      .MACROS("ram64x256:1 ram256x256:0 rf32x46:0 rf64x64:0 rf128x64:0")
+  ) u_sp_run (
+      .clk   (clk),
+      .start (ram_start),
+      .done  (ram_done[15]),
+      .errors(ram_errors[15])
+  );
+
+  tb_ram_check #(
+      .DEPTH(320),
+      .WIDTH(40),
+      .SINGLE_PORT(1'b1),
+      .SEED(27),
+      .MACROS("ram64x256:1 ram256x256:1 rf32x46:0 rf64x64:0 rf128x64:0")
+  ) u_sp_320 (
+      .clk   (clk),
+      .start (ram_start),
+      .done  (ram_done[16]),
+      .errors(ram_errors[16])
   );
 
   // Model queues

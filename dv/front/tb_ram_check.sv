@@ -4,7 +4,8 @@ module tb_ram_check #(
     parameter int unsigned DEPTH       = 64,
     parameter int unsigned WIDTH       = 24,
     parameter bit          SINGLE_PORT = 1'b1,
-    parameter int unsigned SEED        = 1
+    parameter int unsigned SEED        = 1,
+    parameter string       MACROS      = ""
 ) (
     input  logic clk,
     input  logic start,
@@ -56,6 +57,11 @@ module tb_ram_check #(
     for (int bit_index = 0; bit_index < WIDTH; bit_index++) value[bit_index] = 1'($urandom);
     return value;
   endfunction
+
+  string instance_path;
+
+  // Name the macro scope
+  initial instance_path = $sformatf("%m");
 
   // Fill, then mix reads and writes against the model
   initial begin
@@ -117,6 +123,38 @@ module tb_ram_check #(
     end
     @(negedge clk);
     if (pending && rdata != expect_data) errors++;
+
+`ifdef ND_ASAP7_MACROS
+    // Compare the tiling with the expected macro counts
+    begin
+      string scope;
+      string seen;
+      int    ram64;
+      int    ram256;
+      int    file32;
+      int    file64;
+      int    file128;
+      scope = {instance_path, "."};
+      ram64 = tb_macro_pkg::count("fakeram7_64x256", scope);
+      ram256 = tb_macro_pkg::count("fakeram7_256x256", scope);
+      file32 = tb_macro_pkg::count("fakeregfile_32x46", scope);
+      file64 = tb_macro_pkg::count("fakeregfile_64x64", scope);
+      file128 = tb_macro_pkg::count("fakeregfile_128x64", scope);
+      seen = $sformatf(
+          "ram64x256:%0d ram256x256:%0d rf32x46:%0d rf64x64:%0d rf128x64:%0d",
+          ram64,
+          ram256,
+          file32,
+          file64,
+          file128
+      );
+      $display("tb_ram_check: %0dx%0d macros %s", DEPTH, WIDTH, seen);
+      if (seen != MACROS) begin
+        errors++;
+        $display("tb_ram_check: FAIL %0dx%0d macros %s expect %s", DEPTH, WIDTH, seen, MACROS);
+      end
+    end
+`endif
     en   = 1'b0;
     we   = 1'b0;
     re   = 1'b0;

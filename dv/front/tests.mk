@@ -3,7 +3,7 @@
 FRONT_BUILD := build/front
 FRONT_SIM := $(FRONT_BUILD)/obj/Vtb_front
 FRONT_TB := $(sort $(wildcard dv/front/*.sv))
-FRONT_MODELS := $(sort $(wildcard dv/front/models/*.sv))
+FRONT_MODELS := dv/front/models/tb_macro_pkg.sv $(filter-out %/tb_macro_pkg.sv,$(sort $(wildcard dv/front/models/*.sv)))
 FRONT_MACRO_SIM := $(FRONT_BUILD)/obj_macros/Vtb_front
 FRONT_RTL := $(shell cat rtl/common.f rtl/front.f 2>/dev/null)
 FRONT_TESTS := fifo ram codegen gold smem ingress chain

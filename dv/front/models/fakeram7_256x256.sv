@@ -22,4 +22,7 @@ module fakeram7_256x256 (
     end
   end
 
+  // Register for the tiling check
+  initial tb_macro_pkg::add("fakeram7_256x256", $sformatf("%m"));
+
 endmodule

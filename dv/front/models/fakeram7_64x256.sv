@@ -22,4 +22,7 @@ module fakeram7_64x256 (
     end
   end
 
+  // Register for the tiling check
+  initial tb_macro_pkg::add("fakeram7_64x256", $sformatf("%m"));
+
 endmodule

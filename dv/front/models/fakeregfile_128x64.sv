@@ -28,4 +28,7 @@ module fakeregfile_128x64 (
     end
   end
 
+  // Register for the tiling check
+  initial tb_macro_pkg::add("fakeregfile_128x64", $sformatf("%m"));
+
 endmodule

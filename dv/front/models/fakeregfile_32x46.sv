@@ -28,4 +28,7 @@ module fakeregfile_32x46 (
     end
   end
 
+  // Register for the tiling check
+  initial tb_macro_pkg::add("fakeregfile_32x46", $sformatf("%m"));
+
 endmodule

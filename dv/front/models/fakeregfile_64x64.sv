@@ -28,4 +28,7 @@ module fakeregfile_64x64 (
     end
   end
 
+  // Register for the tiling check
+  initial tb_macro_pkg::add("fakeregfile_64x64", $sformatf("%m"));
+
 endmodule

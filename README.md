@@ -73,7 +73,7 @@ Every feature below runs end to end through the ports in the top-level tests
 | Envelope, three word periods of 16 carriers at 5.12 Mcps, N_W 4096, R 8, 64 contexts | no dropped hypothesis, no overflow, worst latency 647 cycles (1.52 us) | no drop, no overflow | `make test-top-long` |
 | Estimator throughput | 7.9 cycles per ending | 8 | `make run-back_est_throughput` |
 | Fixed-point loss against floating point at Pmd = 1e-2 (M 256, L 16) | 0.04 dB | 0.3 dB | `make mc` |
-| SRAM in macros | 2,359,296 bits | 2.5 Mbit | doc/implementation.rst |
+| SRAM in macros | 2,347,648 bits | 2.5 Mbit | `make run-front_ram_macros`, doc/implementation.rst |
 | Line and branch coverage of the RTL | 99.1 % and 98.0 %, 28 of 28 cover points | 90 % | `make coverage` |
 
 The Monte Carlo operating point, the layout, the synthesis timing and the
