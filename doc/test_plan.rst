@@ -389,7 +389,7 @@ time-out (``FORMAL_TIMEOUT``, 1,800 s by default).
        once, and the kill, retire and estimator handshakes hold. The harness has 4 contexts
        and 4 tombstones.
    * - ``own_prove``
-     - k-induction, depth 4
+     - k-induction, depth 8
      - The same properties, unbounded.
    * - ``bound_bmc``
      - BMC, depth 40

@@ -1,6 +1,6 @@
 # Multi-dwell controller proofs
 #
-# Ownership, 4 contexts and 4 tombstones: k-induction at depth 4 and a bounded check at depth 20.
+# Ownership, 4 contexts and 4 tombstones: k-induction at depth 8 and a bounded check at depth 20.
 # Bound, the timeout unit at 4 contexts with bounds of 10 to 34 cycles: k-induction at depth 12
 # and a bounded check at depth 40.
 [tasks]
@@ -13,7 +13,7 @@ bound_prove bound
 own_bmc: mode bmc
 own_bmc: depth 20
 own_prove: mode prove
-own_prove: depth 4
+own_prove: depth 8
 bound_bmc: mode bmc
 bound_bmc: depth 40
 bound_prove: mode prove
