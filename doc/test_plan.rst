@@ -414,8 +414,8 @@ passed and the target was met.
      - Lines
      - Branches
    * - All RTL files
-     - 3,666 of 3,700 (99.1%)
-     - 1,296 of 1,323 (98.0%)
+     - 3,802 of 3,838 (99.1%)
+     - 1,335 of 1,367 (97.7%)
    * - ``rtl/peak/nd_peak_rank.sv``
      - 112 of 122 (91.8%)
      - 41 of 47 (87.2%)

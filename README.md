@@ -74,7 +74,9 @@ Every feature below runs end to end through the ports in the top-level tests
 | Estimator throughput | 7.9 cycles per ending | 8 | `make run-back_est_throughput` |
 | Fixed-point loss against floating point at Pmd = 1e-2 (M 256, L 16) | 0.04 dB | 0.3 dB | `make mc` |
 | SRAM in macros | 2,347,648 bits | 2.5 Mbit | `make run-front_ram_macros`, doc/implementation.rst |
-| Line and branch coverage of the RTL | 99.1 % and 98.0 %, 28 of 28 cover points | 90 % | `make coverage` |
+| Line and branch coverage of the RTL | 99.1 % and 97.7 %, 28 of 28 cover points | 90 % | `make coverage` |
+| Mutants | 26 killed, 1 proved equivalent by eqy, 2 waived, 1 known survivor | every one caught or proved, at most two waived | `make mutants` |
+| Proofs of ownership and the controller bound (4 contexts) | 4 of 4 tasks pass, two of them unbounded | pass | `make formal` |
 
 The Monte Carlo operating point, the layout, the synthesis timing and the
 other open points are listed in doc/known_issues.rst.
