@@ -111,9 +111,6 @@ Weaknesses
    * - Module size
      - nd_sched_search.sv has grown to about 790 lines after its timing fix,
        past the 600-line split point, and nd_controller.sv is close to it.
-   * - Shared types
-     - own_hit_t is defined the same way in nd_peak_pkg and
-       nd_controller_pkg instead of once in nd_pkg.
    * - DMA status path
      - In nd_report_dma synthesized alone, COAL_COUNT reaches the interrupt
        status through the unread count without a register (-475.6 ps with

@@ -98,7 +98,7 @@ module nd_rach_top
   thr_t                                     thr             [       NUM_CARRIERS];
   cand_t                                    cand;
   logic                                     cand_ready;
-  nd_peak_pkg::own_hit_t                    own_hit;
+  own_hit_t                                 own_hit;
   own_t                                     own             [NUM_CTX + NUM_TOMBS];
 
   // Verification path

@@ -4,14 +4,7 @@ package nd_controller_pkg;
 
   import nd_pkg::*;
 
-  localparam int unsigned OWN_IDX_W = 7;
   localparam int unsigned TIME_W = 34;
-
-  // Ownership hit from the peak manager
-  typedef struct packed {
-    logic                 valid;
-    logic [OWN_IDX_W-1:0] idx;
-  } own_hit_t;
 
   // Context fields fixed at allocation
   typedef struct packed {

@@ -6,7 +6,6 @@ package nd_peak_pkg;
 
   // Ownership table
   localparam int unsigned OWN_ENTRIES = NUM_CTX + NUM_TOMBS;
-  localparam int unsigned OWN_IDX_W = 7;
   localparam int unsigned OWN_SCAN = OWN_ENTRIES / 4;
 
   // Statistic stream
@@ -30,12 +29,6 @@ package nd_peak_pkg;
     logic valid;
     logic slot;
   } job_mark_t;
-
-  // Ownership entry that suppressed a candidate
-  typedef struct packed {
-    logic                 valid;
-    logic [OWN_IDX_W-1:0] idx;
-  } own_hit_t;
 
   // One group of four statistics inside the peak manager
   typedef struct packed {

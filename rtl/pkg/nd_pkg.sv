@@ -265,6 +265,13 @@ package nd_pkg;
     logic [HALF_POS_W-1:0] pos;
   } own_t;
 
+  // Ownership entry that suppressed a candidate
+  localparam int unsigned OWN_IDX_W = 7;
+  typedef struct packed {
+    logic                 valid;
+    logic [OWN_IDX_W-1:0] idx;
+  } own_hit_t;
+
   // Context ending handed to the estimator
   typedef struct packed {
     logic [CTX_W-1:0]         ctx;
