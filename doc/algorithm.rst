@@ -304,9 +304,10 @@ when the carrier's chip count passes ``end + 2*N_W``, where end is the chip
 count at the ending. A tombstone that suppresses a candidate is renewed to
 ``min(now + 2*N_W, created + (R+1)*N_W)`` (if that is later than its current
 expiry), where created is the chip count at the context's creation. The
-controller holds 64 tombstones and replaces the oldest when it needs a
-65th. A restart of a carrier clears its tombstones, because its chip count
-starts again from zero.
+controller holds 64 tombstones. A new tombstone takes a free entry (never
+used, expired or cleared) when there is one, and replaces the entry placed
+earliest only when all 64 hold unexpired tombstones. A restart of a carrier
+clears its tombstones, because its chip count starts again from zero.
 
 Verification runs in blocks of 16 chips. With c0 the block's first chip
 plus ``floor((h-1)/2)``, a block is ready when ``c0 + 16 < W``, where W is the
@@ -327,8 +328,23 @@ Estimator
 Frequency
 ~~~~~~~~~
 
-The accumulated on-time DPDI sum (x, y) enters a vectoring CORDIC in 36-bit
-signed arithmetic with a 17-bit angle φ in units of π/32768.
+The accumulated on-time DPDI sum (x, y) is first normalized, so that the
+angle is equally accurate at every magnitude the accumulator can hold. Both
+parts are shifted left by the same count k, which places the leading one of
+the larger magnitude at bit 30.
+
+.. code-block:: text
+
+   m = max(|x|, |y|)                 (32-bit unsigned)
+   k = (m == 0) ? 0 : max(0, 30 - msb(m))
+   x, y = x << k, y << k
+
+msb(m) is the index of the highest set bit of m, so after the shift
+``2^30 <= max(|x|, |y|) <= 2^31`` unless both parts are zero. The shift is
+exact and does not change the angle.
+
+The normalized (x, y) enters a vectoring CORDIC in 36-bit signed arithmetic
+with a 17-bit angle φ in units of π/32768.
 
 .. code-block:: text
 

@@ -10,6 +10,7 @@ TOP_TB_HDR := $(sort $(wildcard dv/top/*.h))
 TOP_MODEL_SRC := $(filter-out %_test.cpp %_mc.cpp %main.cpp,$(sort $(wildcard dv/model/nd_*.cpp)))
 TOP_MODEL_HDR := $(sort $(wildcard dv/model/*.h))
 TOP_SEED ?= 1
+TOP_BUILD_JOBS ?= 8
 
 # Quick tests run by make test
 TOP_TESTS := regs reset discards single timings noise_only endings nmd0 quarter_mdp ring_full \
@@ -39,7 +40,7 @@ $(TOP_SIM): $(TOP_RTL_LIST) $(TOP_RTL) $(TOP_TB_SRC) $(TOP_TB_HDR) $(TOP_MODEL_S
 	@mkdir -p $(TOP_BUILD)
 	flock $(TOP_BUILD)/build.lock $(VERILATOR) --cc --exe --build --assert -O2 \
 	    -Wno-fatal -Wno-lint -Wno-style --x-assign unique --x-initial unique --top-module nd_rach_top \
-	    -Mdir $(TOP_BUILD)/obj -o Vnd_rach_top -j 8 \
+	    -Mdir $(TOP_BUILD)/obj -o Vnd_rach_top -j $(TOP_BUILD_JOBS) \
 	    -CFLAGS "-O2 -std=c++17 -I$(abspath dv/top) -I$(abspath dv/model)" \
 	    -f $(TOP_RTL_LIST) $(abspath $(TOP_TB_SRC) $(TOP_MODEL_SRC)) \
 	    > $(TOP_BUILD)/build.log 2>&1 || { tail -40 $(TOP_BUILD)/build.log; exit 1; }
