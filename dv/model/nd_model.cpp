@@ -599,8 +599,13 @@ PeakResult find_peaks(const StatGrid& t, uint32_t th_cpre, bool estimate_valid, 
 // Estimator
 
 int16_t cordic_freq(int64_t x, int64_t y) {
-  x = wrap36(x);
-  y = wrap36(y);
+  // Normalize so that the larger magnitude has its leading one at bit 30
+  const uint64_t mag = std::max(uint64_t(std::llabs(x)), uint64_t(std::llabs(y))) & kU32Max;
+  int shift = 0;
+  if (mag != 0) shift = std::max(0, 30 - (63 - __builtin_clzll(mag)));
+  x = wrap36(x * (int64_t(1) << shift));
+  y = wrap36(y * (int64_t(1) << shift));
+
   int64_t phi = 0;
   if (x < 0) {
     phi = (y >= 0) ? 32768 : -32768;

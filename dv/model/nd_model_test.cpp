@@ -233,6 +233,48 @@ void test_cordic() {
   check(g.timing == -300 && g.freq == -12345 && g.pw == 16 && g.md == 3, "round trip");
 }
 
+void test_cordic_magnitude() {
+  std::printf("cordic_norm: angle against atan2 at magnitudes 1 to 2^31\n");
+  int worst = 0;
+  double worst_radius = 0;
+  double sum_sq = 0;
+  long count = 0;
+  for (int k = 0; k <= 124; ++k) {
+    const double radius = std::pow(2.0, k / 4.0);
+    int worst_here = 0;
+    for (int i = 0; i < 1024; ++i) {
+      // Round the point to integers and take the reference from the rounded point
+      const double theta = -kPi + (2 * kPi * (i + 0.37)) / 1024.0;
+      auto to_int = [](double v) {
+        return int64_t(std::llround(std::max(-2147483648.0, std::min(2147483647.0, v))));
+      };
+      const int64_t x = to_int(radius * std::cos(theta));
+      const int64_t y = to_int(radius * std::sin(theta));
+      if (x == 0 && y == 0) continue;
+      const double expect = std::atan2(double(y), double(x)) / kPi * 32768.0;
+      double err = std::fabs(double(cordic_freq(x, y)) - expect);
+      if (err > 32768.0) err = 65536.0 - err;
+      sum_sq += err * err;
+      ++count;
+      worst_here = std::max(worst_here, int(std::ceil(err)));
+    }
+    if (worst_here > worst) {
+      worst = worst_here;
+      worst_radius = radius;
+    }
+    if (k % 16 == 0) std::printf("  magnitude 2^%-5.2f worst %d LSB\n", k / 4.0, worst_here);
+  }
+  std::printf("  worst error %d LSB of pi/32768 (at magnitude %.3g), rms %.2f LSB\n", worst,
+              worst_radius, std::sqrt(sum_sq / double(count)));
+  check(worst <= 4, "CORDIC within 4 LSB at every magnitude");
+
+  // Check the extremes of the 32-bit accumulator
+  check(cordic_freq(-2147483648LL, 0) == -32768 || cordic_freq(-2147483648LL, 0) == 32767,
+        "most negative x");
+  check(std::abs(cordic_freq(0, -2147483648LL) + 16384) <= 4, "most negative y");
+  check(std::abs(cordic_freq(1, 1) - 8192) <= 4, "unit diagonal");
+}
+
 void test_clean_preamble() {
   std::printf("preamble: clean word at h=37, s=5 on N_W 1024, M 128\n");
   ChannelConfig cc;
@@ -906,6 +948,7 @@ int main(int argc, char** argv) {
       {"walsh", test_walsh},
       {"arith", test_arith},
       {"cordic", test_cordic},
+      {"cordic_norm", test_cordic_magnitude},
       {"preamble", test_clean_preamble},
       {"noise", test_noise},
       {"peaks", test_peaks},
