@@ -1,18 +1,23 @@
-// Fixed-point loss of the search statistic
+// Acquisition Monte Carlo at the operating point
 
 #include <algorithm>
+#include <array>
 #include <atomic>
 #include <chrono>
 #include <cmath>
 #include <cstdio>
 #include <cstdlib>
 #include <cstring>
+#include <map>
+#include <memory>
+#include <mutex>
 #include <random>
 #include <string>
 #include <thread>
 #include <vector>
 
 #include "nd_channel.h"
+#include "nd_mc.h"
 #include "nd_model.h"
 
 using namespace nd;
@@ -21,21 +26,126 @@ namespace {
 
 constexpr int kNw = 4096;
 constexpr int kM = 256;
+constexpr int kR = 8;
+constexpr double kChipRate = 5.12e6;
 constexpr double kNoiseRms = 64.0;
+constexpr double kMaxOffsetHz = 3000.0;
 constexpr uint8_t kAgcTarget = 0x50;
-constexpr size_t kJobSamples = 2 * kNw + kNumHyps;
+constexpr uint8_t kExclusion = 0x30;
+constexpr uint8_t kSidelobe = 0x40;
+constexpr int kNoiseShift = 4;
+constexpr uint64_t kBaseChip = 8;
+constexpr int kHalfWindow = 7;
+constexpr double kFloatUnit = 4096.0;
+constexpr int kCarriers = 16;
+constexpr int kLiveBins = 256;
+constexpr int kTailBins = 1024;
+constexpr double kPi = 3.14159265358979323846;
 
-struct Options {
-  int trials = 20000;
-  int noise_jobs = 400;
-  double ec_low = -24.0;
-  double ec_high = -16.0;
-  double ec_step = 0.5;
-  uint64_t seed = 2027;
-  bool offsets = false;      // fractional timing and frequency offset per trial
+// Search latency of the block model, passes at one carrier's share of the clock
+constexpr uint64_t kSearchLatency = (4 * (kNw + 24) + 82) / 83;
+
+// Thresholds and miss tolerance of one operating setting. A non-zero xi_ver gives rule 3 a
+// threshold of its own, which the specification does not have, to size that change.
+struct Setting {
+  uint8_t xi_cpre = 0x40;
+  uint8_t xi_cuw = 0x60;
+  int nmd = 1;
+  uint8_t xi_ver = 0;
 };
 
-std::vector<Cint> quantize(const std::vector<Iq>& x, uint16_t gain) {
+const uint8_t kXiCpre[] = {0x38, 0x3c, 0x40, 0x44, 0x48, 0x50};
+const uint8_t kXiCuw[] = {0x48, 0x50, 0x60, 0x80};
+const uint8_t kXiVer[] = {0x28, 0x30};
+const uint8_t kXiCpreVer[] = {0x40, 0x48};
+constexpr int kNumXiCpre = sizeof(kXiCpre);
+constexpr int kNumXiCuw = sizeof(kXiCuw);
+constexpr int kNumNmd = 4;
+
+// Operating point recorded in the algorithm specification
+const Setting kOperating = {0x48, 0x60, 3, 0};
+
+std::vector<Setting> make_settings() {
+  std::vector<Setting> list;
+  for (uint8_t xc : kXiCpre) {
+    for (uint8_t xu : kXiCuw) {
+      for (int nmd = 0; nmd < kNumNmd; ++nmd) list.push_back(Setting{xc, xu, nmd, 0});
+    }
+  }
+  for (uint8_t xc : kXiCpreVer) {
+    for (uint8_t xv : kXiVer) {
+      for (uint8_t xu : {uint8_t(0x50), uint8_t(0x60)}) {
+        for (int nmd = 0; nmd < kNumNmd; ++nmd) list.push_back(Setting{xc, xu, nmd, xv});
+      }
+    }
+  }
+  return list;
+}
+
+const std::vector<Setting> kSettings = make_settings();
+const int kNumSettings = int(kSettings.size());
+
+Setting setting_at(int index) { return kSettings[size_t(index)]; }
+
+int setting_index(const Setting& s) {
+  for (int i = 0; i < kNumSettings; ++i) {
+    const Setting& t = kSettings[size_t(i)];
+    if (t.xi_cpre == s.xi_cpre && t.xi_cuw == s.xi_cuw && t.nmd == s.nmd && t.xi_ver == s.xi_ver) {
+      return i;
+    }
+  }
+  return -1;
+}
+
+struct Options {
+  int trials = 8000;
+  int noise_slots = 24000;
+  int float_slots = 160;
+  double ec_low = -23.5;
+  double ec_high = -19.0;
+  double ec_step = 0.5;
+  uint64_t seed = 2027;
+  unsigned threads = 8;
+  bool quick = false;
+  bool losses = false;
+  std::string case_path;
+  int case_runs = 4000;
+};
+
+double seconds_since(const std::chrono::steady_clock::time_point& t0) {
+  return std::chrono::duration<double>(std::chrono::steady_clock::now() - t0).count();
+}
+
+uint64_t mix(uint64_t a, uint64_t b, uint64_t c) {
+  uint64_t x = a * 0x9e3779b97f4a7c15ull ^ (b + 0x632be59bd9b4e019ull) * 0xbf58476d1ce4e5b9ull;
+  x ^= (c + 0x94d049bb133111ebull) * 0xd6e8feb86659fd93ull;
+  x ^= x >> 31;
+  return x * 0x9e3779b97f4a7c15ull;
+}
+
+uint64_t slot_chip(int slot) { return kBaseChip + uint64_t(slot) * kNw; }
+
+// Float statistics in the integer units of the rules, kFloatUnit per float noise mean
+uint32_t to_units(double t, double scale) {
+  return sat_u32(uint64_t(std::llround(std::max(0.0, t * scale))));
+}
+
+WordStats scale_word(const WordStatsFloat& f, double scale) {
+  WordStats w;
+  w.t_early = to_units(f.t_early, scale);
+  w.t_ontime = to_units(f.t_ontime, scale);
+  w.t_late = to_units(f.t_late, scale);
+  w.u_early = to_units(f.u_early, scale);
+  w.u_ontime = to_units(f.u_ontime, scale);
+  w.u_late = to_units(f.u_late, scale);
+  w.s_ontime = Cint{int64_t(f.s_ontime.real() * scale), int64_t(f.s_ontime.imag() * scale)};
+  w.su_ontime = Cint{int64_t(f.su_ontime.real() * scale), int64_t(f.su_ontime.imag() * scale)};
+  return w;
+}
+
+std::vector<Cint> quantize(const std::vector<Cdouble>& raw, size_t from, uint16_t gain) {
+  const std::vector<Iq> x =
+      Channel::to_iq(std::vector<Cdouble>(raw.begin() + long(from), raw.end()));
   std::vector<Cint> v(x.size());
   for (size_t i = 0; i < x.size(); ++i) {
     v[i].re = level_value(requantize(x[i].i, gain));
@@ -44,11 +154,574 @@ std::vector<Cint> quantize(const std::vector<Iq>& x, uint16_t gain) {
   return v;
 }
 
-double seconds_since(const std::chrono::steady_clock::time_point& t0) {
-  return std::chrono::duration<double>(std::chrono::steady_clock::now() - t0).count();
+// Sum of the two samples of every chip at each half-chip, the chip-matched alternative to the
+// one sample per chip of the specification. It is used only to size that change.
+bool pair_mode = false;
+
+std::vector<Cint> pair_sum(const std::vector<Cint>& x) {
+  std::vector<Cint> out(x.size());
+  for (size_t i = 0; i + 1 < x.size(); ++i) {
+    out[i] = Cint{x[i].re + x[i + 1].re, x[i].im + x[i + 1].im};
+  }
+  return out;
 }
 
-// Ec/N0 at which the miss rate falls to the target, log-linear between grid points
+std::vector<Cdouble> pair_sum(const std::vector<Cdouble>& x) {
+  std::vector<Cdouble> out(x.size());
+  for (size_t i = 0; i + 1 < x.size(); ++i) out[i] = x[i] + x[i + 1];
+  return out;
+}
+
+// Candidate of peak rules 2 to 4, before the threshold and ownership
+struct Peak {
+  uint32_t t = 0;
+  int h = 0;
+  int sig = 0;
+};
+
+// Peak rules 2 to 4 at hypotheses lo to hi, in release order
+std::vector<Peak> peak_list(const StatGrid& t, int lo, int hi, uint8_t sidelobe) {
+  auto local_max = [&](int h, int s) {
+    const uint32_t v = t[h][s];
+    if (h > 0 && !(v > t[h - 1][s])) return false;
+    if (h < kNumHyps - 1 && !(v >= t[h + 1][s])) return false;
+    return true;
+  };
+  std::vector<Peak> out;
+  for (int h = lo; h <= hi; ++h) {
+    uint32_t tmax = 0;
+    for (int hh = std::max(0, h - 1); hh <= std::min(kNumHyps - 1, h + 1); ++hh) {
+      for (int s = 0; s < kNumSigs; ++s) tmax = std::max(tmax, t[hh][s]);
+    }
+    const uint64_t side = (uint64_t(sidelobe) * tmax) >> 8;
+    for (int s = 0; s < kNumSigs; ++s) {
+      const uint32_t v = t[h][s];
+      if (v == 0 || !local_max(h, s)) continue;
+      if (uint64_t(v) < side) continue;
+      if (h >= 2 && local_max(h - 2, s) && t[h - 2][s] >= v) continue;
+      if (h + 2 < kNumHyps && local_max(h + 2, s) && t[h + 2][s] > v) continue;
+      out.push_back(Peak{v, h, s});
+    }
+  }
+  std::stable_sort(out.begin(), out.end(), [](const Peak& a, const Peak& b) {
+    if (a.t != b.t) return a.t > b.t;
+    if (a.h != b.h) return a.h < b.h;
+    return a.sig < b.sig;
+  });
+  return out;
+}
+
+uint32_t position(int slot, int h) {
+  return uint32_t((2 * slot_chip(slot) + uint64_t(h)) % uint64_t(2 * kNw));
+}
+
+// A PTI or MDP ending
+struct Ended {
+  int sig = 0;
+  int h = 0;
+  int slot = 0;
+  Ending ending = Ending::kPti;
+};
+
+// Controller rules, ownership and tombstones of one carrier under one setting
+class Acquisition {
+ public:
+  Acquisition(const Setting& s, uint32_t noise) : setting_(s) { set_noise(noise); }
+
+  void set_noise(uint32_t noise) {
+    NoiseParams p;
+    p.xi_cpre = setting_.xi_cpre;
+    p.xi_cuw = setting_.xi_cuw;
+    th_cpre_ = scale_4p4(noise, p.xi_cpre);
+    th_cuw_ = scale_4p4(noise, p.xi_cuw);
+    th_ver_ = setting_.xi_ver ? scale_4p4(noise, setting_.xi_ver) : th_cpre_;
+  }
+
+  // Word ends of the contexts whose current word is data slot j
+  template <class Stats>
+  void words(int slot, Stats&& stats) {
+    std::vector<size_t> order(live_.size());
+    for (size_t i = 0; i < order.size(); ++i) order[i] = i;
+    std::stable_sort(order.begin(), order.end(),
+                     [&](size_t a, size_t b) { return live_[a].ctx.h < live_[b].ctx.h; });
+    for (size_t i : order) {
+      Entry& e = live_[i];
+      if (!e.ctx.live) continue;
+      const int w = slot - e.first_slot;
+      const WordStats& ws = stats(e.ctx.h, e.ctx.sig);
+      const WordDecision d = apply_word_rules(e.ctx, w, ws, th_ver_, th_cuw_);
+      ++context_words;
+      if (d.ended) {
+        e.ctx.live = false;
+        if (d.ending != Ending::kReject) {
+          ends.push_back(Ended{e.ctx.sig, e.ctx.h, e.first_slot, d.ending});
+          const uint64_t end = slot_chip(slot) + kNw + uint64_t(e.ctx.h + 2) / 2;
+          Tomb tb;
+          tb.sig = e.ctx.sig;
+          tb.pos = e.ctx.pos;
+          tb.expiry = end + 2 * kNw;
+          tb.created = e.created;
+          tombs_.push_back(tb);
+        }
+        continue;
+      }
+
+      // Resolve convergence with the other live contexts
+      for (size_t j = 0; j < live_.size(); ++j) {
+        if (j == i || !live_[j].ctx.live) continue;
+        const int weaker = converge(e.ctx, 0, live_[j].ctx, 1, kSidelobe);
+        if (weaker == 1) live_[j].ctx.live = false;
+        if (weaker == 0) {
+          e.ctx.live = false;
+          break;
+        }
+      }
+    }
+    live_.erase(std::remove_if(live_.begin(), live_.end(),
+                               [](const Entry& e) { return !e.ctx.live; }),
+                live_.end());
+  }
+
+  // Threshold, ownership and the eight best of one search job, then allocation
+  void search(int slot, const std::vector<Peak>& peaks) {
+    const uint64_t now = slot_chip(slot) + kNw + 95 + kSearchLatency;
+    tombs_.erase(std::remove_if(tombs_.begin(), tombs_.end(),
+                                [&](const Tomb& t) { return t.expiry <= now; }),
+                 tombs_.end());
+    int released = 0;
+    std::vector<Entry> fresh;
+    for (const Peak& p : peaks) {
+      if (!(p.t > th_cpre_)) break;
+      const uint32_t pos = position(slot, p.h);
+
+      // Suppress an owned candidate, live contexts first
+      bool owned = false;
+      for (const Entry& e : live_) {
+        if (e.ctx.sig == p.sig && pos_distance(pos, e.ctx.pos, kNw) <= 2) {
+          owned = true;
+          break;
+        }
+      }
+      for (size_t k = 0; !owned && k < tombs_.size(); ++k) {
+        Tomb& tb = tombs_[k];
+        if (tb.sig != p.sig || pos_distance(pos, tb.pos, kNw) > 2) continue;
+        owned = true;
+        const uint64_t renewed = std::min(now + 2 * kNw, tb.created + uint64_t(kR + 1) * kNw);
+        tb.expiry = std::max(tb.expiry, renewed);
+      }
+      if (owned) continue;
+
+      if (released == kMaxCand) {
+        ++dropped;
+        continue;
+      }
+      ++released;
+      Entry e;
+      e.ctx.live = true;
+      e.ctx.sig = p.sig;
+      e.ctx.h = p.h;
+      e.ctx.slot = uint32_t(slot);
+      e.ctx.start_chip = slot_chip(slot);
+      e.ctx.pos = pos;
+      e.ctx.nw = kNw;
+      e.ctx.m = kM;
+      e.ctx.r = kR;
+      e.ctx.nmd = setting_.nmd;
+      e.first_slot = slot;
+      e.created = now;
+      fresh.push_back(e);
+      candidates.push_back(p);
+    }
+    for (const Entry& e : fresh) live_.push_back(e);
+  }
+
+  int live() const { return int(live_.size()); }
+
+  std::vector<Ended> ends;
+  std::vector<Peak> candidates;
+  uint64_t dropped = 0;
+  uint64_t context_words = 0;
+
+ private:
+  struct Entry {
+    Context ctx;
+    int first_slot = 0;
+    uint64_t created = 0;
+  };
+  struct Tomb {
+    int sig = 0;
+    uint32_t pos = 0;
+    uint64_t expiry = 0;
+    uint64_t created = 0;
+  };
+
+  Setting setting_;
+  uint32_t th_cpre_ = 0;
+  uint32_t th_cuw_ = 0;
+  uint32_t th_ver_ = 0;
+  std::vector<Entry> live_;
+  std::vector<Tomb> tombs_;
+};
+
+// Check the candidate path against the model's own peak rules on one job
+bool matches_find_peaks(const StatGrid& grid, uint32_t th) {
+  const PeakResult ref = find_peaks(grid, th, true, kSidelobe, 0, 0, slot_chip(0), kNw, {});
+  const std::vector<Peak> list = peak_list(grid, 0, kNumHyps - 1, kSidelobe);
+  std::vector<Peak> mine;
+  uint32_t dropped = 0;
+  for (const Peak& p : list) {
+    if (!(p.t > th)) break;
+    if (mine.size() < size_t(kMaxCand)) {
+      mine.push_back(p);
+    } else {
+      ++dropped;
+    }
+  }
+  if (mine.size() != ref.released.size() || dropped != ref.dropped) return false;
+  for (size_t i = 0; i < mine.size(); ++i) {
+    if (mine[i].h != ref.released[i].h || mine[i].sig != ref.released[i].sig) return false;
+  }
+  return true;
+}
+
+// Noise-only streams, one carrier each
+struct NoiseTotals {
+  uint64_t slots = 0;
+  std::vector<uint64_t> candidates = std::vector<uint64_t>(kNumSettings, 0);
+  std::vector<uint64_t> dropped = std::vector<uint64_t>(kNumSettings, 0);
+  std::vector<uint64_t> reports = std::vector<uint64_t>(kNumSettings, 0);
+  std::vector<uint64_t> report_slots = std::vector<uint64_t>(kNumSettings, 0);
+  std::vector<uint64_t> context_words = std::vector<uint64_t>(kNumSettings, 0);
+  std::vector<std::vector<uint64_t>> live =
+      std::vector<std::vector<uint64_t>>(kNumSettings, std::vector<uint64_t>(kLiveBins, 0));
+  std::vector<uint64_t> tail = std::vector<uint64_t>(kTailBins, 0);
+  uint64_t stats = 0;
+  double noise_sum = 0;
+  uint64_t noise_count = 0;
+  uint64_t peak_checks = 0;
+  uint64_t peak_mismatches = 0;
+  std::vector<uint32_t> estimates;
+
+  void add(const NoiseTotals& o) {
+    slots += o.slots;
+    for (int i = 0; i < kNumSettings; ++i) {
+      candidates[i] += o.candidates[i];
+      dropped[i] += o.dropped[i];
+      reports[i] += o.reports[i];
+      report_slots[i] += o.report_slots[i];
+      context_words[i] += o.context_words[i];
+      for (int b = 0; b < kLiveBins; ++b) live[i][b] += o.live[i][b];
+    }
+    for (int b = 0; b < kTailBins; ++b) tail[b] += o.tail[b];
+    stats += o.stats;
+    noise_sum += o.noise_sum;
+    noise_count += o.noise_count;
+    peak_checks += o.peak_checks;
+    peak_mismatches += o.peak_mismatches;
+    estimates.insert(estimates.end(), o.estimates.begin(), o.estimates.end());
+  }
+};
+
+NoiseParams noise_params() {
+  NoiseParams p;
+  p.exclusion = kExclusion;
+  p.floor = 1;
+  p.shift = kNoiseShift;
+  return p;
+}
+
+// Sample window of a noise stream, slot j's search and words read from it
+class NoiseStream {
+ public:
+  NoiseStream(uint64_t seed, uint16_t gain) : gain_(gain) {
+    ChannelConfig cc;
+    cc.noise_rms = kNoiseRms;
+    cc.nw = kNw;
+    cc.chip_rate = kChipRate;
+    cc.seed = seed;
+    channel_ = std::make_unique<Channel>(cc);
+    raw_ = channel_->next_float(size_t(2 * slot_chip(1) + 256));
+    v_ = quantize(raw_, 0, gain_);
+    pair();
+  }
+
+  // Move the window on by one slot
+  void advance() {
+    std::vector<Cdouble> more = channel_->next_float(2 * kNw);
+    raw_.erase(raw_.begin(), raw_.begin() + 2 * kNw);
+    raw_.insert(raw_.end(), more.begin(), more.end());
+    const std::vector<Cint> q = quantize(more, 0, gain_);
+    v_.erase(v_.begin(), v_.begin() + 2 * kNw);
+    v_.insert(v_.end(), q.begin(), q.end());
+    pair();
+    ++slot_;
+  }
+
+  // Index of half-chip 2 S_j in the window
+  size_t first() const { return size_t(2 * kBaseChip); }
+  int slot() const { return slot_; }
+  const std::vector<Cint>& v() const { return pair_mode ? v_pair_ : v_; }
+  const std::vector<Cdouble>& raw() const { return pair_mode ? raw_pair_ : raw_; }
+
+ private:
+  void pair() {
+    if (!pair_mode) return;
+    v_pair_ = pair_sum(v_);
+    raw_pair_ = pair_sum(raw_);
+  }
+
+  std::vector<Cint> v_pair_;
+  std::vector<Cdouble> raw_pair_;
+  uint16_t gain_;
+  std::unique_ptr<Channel> channel_;
+  std::vector<Cdouble> raw_;
+  std::vector<Cint> v_;
+  int slot_ = 0;
+};
+
+constexpr int kWarmSlots = 48;
+
+void run_noise_stream(uint64_t seed, uint16_t gain, int slots, const Codes& codes,
+                      NoiseTotals& out, std::atomic<int>& done) {
+  NoiseStream stream(seed, gain);
+  NoiseEstimator estimator;
+  estimator.restart();
+  const NoiseParams params = noise_params();
+  std::vector<Acquisition> acq;
+  for (int i = 0; i < kNumSettings; ++i) acq.emplace_back(setting_at(i), 0);
+
+  for (int j = 0; j < kWarmSlots + slots; ++j) {
+    const bool counted = j >= kWarmSlots;
+    const uint32_t noise = estimator.noise();
+    for (Acquisition& a : acq) a.set_noise(noise);
+
+    // Word ends on this slot's data, shared by every setting
+    std::map<int, WordStats> cache;
+    auto stats = [&](int h, int sig) -> const WordStats& {
+      auto it = cache.find(h * kNumSigs + sig);
+      if (it != cache.end()) return it->second;
+      const WordStats w = word_stats(stream.v(), stream.first(), h, sig, kNw, kM, codes);
+      return cache.emplace(h * kNumSigs + sig, w).first->second;
+    };
+    std::vector<size_t> reports_before(kNumSettings);
+    std::vector<uint64_t> words_before(kNumSettings);
+    for (int i = 0; i < kNumSettings; ++i) {
+      reports_before[i] = acq[i].ends.size();
+      words_before[i] = acq[i].context_words;
+      acq[i].words(j, stats);
+    }
+
+    // Search job with the thresholds in force at its start
+    const StatGrid grid = search_stats(stream.v(), stream.first(), kNw, kM, codes);
+    const std::vector<Peak> peaks = peak_list(grid, 0, kNumHyps - 1, kSidelobe);
+    if (counted && (j % 16) == 0 && estimator.valid()) {
+      const uint32_t th = scale_4p4(noise, kXiCpre[j % kNumXiCpre]);
+      ++out.peak_checks;
+      if (!matches_find_peaks(grid, th)) ++out.peak_mismatches;
+    }
+    for (int i = 0; i < kNumSettings; ++i) {
+      const uint64_t drops = acq[i].dropped;
+      if (estimator.valid()) acq[i].search(j, peaks);
+      const size_t cands = acq[i].candidates.size();
+      acq[i].candidates.clear();
+      if (!counted) continue;
+      out.candidates[i] += cands + (acq[i].dropped - drops);
+      out.dropped[i] += acq[i].dropped - drops;
+      out.context_words[i] += acq[i].context_words - words_before[i];
+      const uint64_t fresh = acq[i].ends.size() - reports_before[i];
+      out.reports[i] += fresh;
+      out.report_slots[i] += fresh ? 1 : 0;
+      out.live[i][std::min(kLiveBins - 1, acq[i].live())]++;
+    }
+
+    // Exceedance of every statistic over the estimate in force
+    if (counted && noise > 0) {
+      for (const auto& row : grid) {
+        for (uint32_t t : row) {
+          const uint64_t bin = (uint64_t(t) * 64) / noise;
+          out.tail[std::min<uint64_t>(kTailBins - 1, bin)]++;
+        }
+      }
+      out.stats += kStatsPerJob;
+    }
+
+    estimator.update(grid, params);
+    if (counted) {
+      ++out.slots;
+      out.noise_sum += estimator.noise();
+      ++out.noise_count;
+      out.estimates.push_back(estimator.noise());
+    }
+    stream.advance();
+    ++done;
+  }
+}
+
+// Float noise level in rule units, from the model's estimator on scaled float statistics
+struct FloatNoise {
+  double scale = 0;
+  std::vector<uint32_t> estimates;
+};
+
+FloatNoise float_noise(uint64_t seed, int slots, const Codes& codes) {
+  FloatNoise out;
+  NoiseStream stream(seed, 0x1000);
+  NoiseEstimator estimator;
+  estimator.restart();
+  const NoiseParams params = noise_params();
+  for (int j = 0; j < slots; ++j) {
+    const StatGridFloat f = search_stats_float(stream.raw(), stream.first(), kNw, kM, codes);
+    if (j == 0) {
+      double sum = 0;
+      for (const auto& row : f) {
+        for (double t : row) sum += t;
+      }
+      out.scale = kFloatUnit / (sum / kStatsPerJob);
+    }
+    StatGrid grid(kNumHyps);
+    for (int h = 0; h < kNumHyps; ++h) {
+      for (int s = 0; s < kNumSigs; ++s) grid[h][s] = to_units(f[h][s], out.scale);
+    }
+    estimator.update(grid, params);
+    if (j >= kWarmSlots) out.estimates.push_back(estimator.noise());
+    stream.advance();
+  }
+  return out;
+}
+
+// One preamble, its search near the true hypothesis and its words, in one mode
+class PreambleTrial {
+ public:
+  PreambleTrial(uint64_t seed, double ec_n0_db, uint16_t gain, const Codes& codes)
+      : gain_(gain), codes_(codes) {
+    std::mt19937_64 pick(seed ^ 0x5a5a5a5a5a5a5a5aull);
+    std::uniform_real_distribution<double> unit(0.0, 1.0);
+    p_ = int(pick() % (kNumHyps - 1));
+    sig_ = int(pick() % kNumSigs);
+    frac_ = unit(pick);
+    freq_ = (2.0 * unit(pick) - 1.0) * kMaxOffsetHz;
+    const double phase = 2.0 * kPi * unit(pick);
+
+    ChannelConfig cc;
+    cc.noise_rms = kNoiseRms;
+    cc.nw = kNw;
+    cc.chip_rate = kChipRate;
+    cc.seed = seed;
+    channel_ = std::make_unique<Channel>(cc);
+    Terminal t;
+    t.sig = sig_;
+    t.start_half = double(2 * kBaseChip) + p_ + frac_;
+    t.freq_hz = freq_;
+    t.phase = phase;
+    t.ec_n0_db = ec_n0_db;
+    t.words = kR;
+    t.cuw = true;
+    channel_->add(t);
+    extend(kR + 1);
+
+    lo_ = std::max(0, p_ - kHalfWindow);
+    hi_ = std::min(kNumHyps - 1, p_ + 1 + kHalfWindow);
+    valid_lo_ = lo_ == 0 ? 0 : lo_ + 3;
+    valid_hi_ = hi_ == kNumHyps - 1 ? hi_ : hi_ - 3;
+  }
+
+  // Peaks of search slot j near the truth, fixed or float
+  std::vector<Peak> peaks(int slot, bool fixed, double scale) {
+    StatGrid grid(kNumHyps);
+    const size_t first = size_t(2 * slot_chip(slot));
+    for (int h = lo_; h <= hi_; ++h) {
+      if (fixed) {
+        grid[h] = search_stats_hyp(v(), first, h, kNw, kM, codes_);
+      } else {
+        const auto f = search_stats_hyp_float(raw(), first, h, kNw, kM, codes_);
+        for (int s = 0; s < kNumSigs; ++s) grid[h][s] = to_units(f[s], scale);
+      }
+    }
+    return peak_list(grid, valid_lo_, valid_hi_, kSidelobe);
+  }
+
+  // Word statistics of data slot j, cached across settings
+  const WordStats& word(int slot, int h, int sig, bool fixed, double scale) {
+    const int key = (slot * kNumHyps + h) * kNumSigs + sig;
+    std::map<int, WordStats>& cache = fixed ? cache_fixed_ : cache_float_;
+    auto it = cache.find(key);
+    if (it != cache.end()) return it->second;
+    extend(slot + 1);
+    const size_t first = size_t(2 * slot_chip(slot));
+    WordStats w;
+    if (fixed) {
+      w = word_stats(v(), first, h, sig, kNw, kM, codes_);
+    } else {
+      w = scale_word(word_stats_float(raw(), first, h, sig, kNw, kM, codes_), scale);
+    }
+    return cache.emplace(key, w).first->second;
+  }
+
+  // A report at the terminal's signature within two half-chips of its start
+  bool correct(const Ended& e) const {
+    return e.sig == sig_ && std::fabs(double(e.h) - (p_ + frac_ + 0.5)) <= 2.0 && e.slot < kR;
+  }
+
+ private:
+  // Samples up to the end of data slot j's window
+  void extend(int slot) {
+    const size_t need = size_t(2 * slot_chip(slot) + 2 * kNw + 256);
+    if (raw_.size() >= need) return;
+    const size_t from = raw_.size();
+    std::vector<Cdouble> more = channel_->next_float(need - from);
+    raw_.insert(raw_.end(), more.begin(), more.end());
+    const std::vector<Cint> q = quantize(more, 0, gain_);
+    v_.insert(v_.end(), q.begin(), q.end());
+    if (pair_mode) {
+      v_pair_ = pair_sum(v_);
+      raw_pair_ = pair_sum(raw_);
+    }
+  }
+
+  const std::vector<Cint>& v() const { return pair_mode ? v_pair_ : v_; }
+  const std::vector<Cdouble>& raw() const { return pair_mode ? raw_pair_ : raw_; }
+
+  std::vector<Cint> v_pair_;
+  std::vector<Cdouble> raw_pair_;
+  uint16_t gain_;
+  const Codes& codes_;
+  std::unique_ptr<Channel> channel_;
+  std::vector<Cdouble> raw_;
+  std::vector<Cint> v_;
+  std::map<int, WordStats> cache_fixed_;
+  std::map<int, WordStats> cache_float_;
+  int p_ = 0;
+  int sig_ = 0;
+  double frac_ = 0;
+  double freq_ = 0;
+  int lo_ = 0;
+  int hi_ = 0;
+  int valid_lo_ = 0;
+  int valid_hi_ = 0;
+};
+
+// Run every setting over one trial in one mode; returns the miss flags
+void run_trial_mode(PreambleTrial& trial, bool fixed, double scale, uint32_t noise,
+                    std::vector<uint8_t>& miss, std::vector<uint32_t>& words) {
+  std::vector<std::vector<Peak>> peaks(kR);
+  for (int j = 0; j < kR; ++j) peaks[j] = trial.peaks(j, fixed, scale);
+  for (int i = 0; i < kNumSettings; ++i) {
+    Acquisition a(setting_at(i), noise);
+    for (int j = 0; j < 2 * kR + 1; ++j) {
+      a.words(j, [&](int h, int sig) -> const WordStats& {
+        return trial.word(j, h, sig, fixed, scale);
+      });
+      if (j < kR) a.search(j, peaks[j]);
+      if (j >= kR - 1 && a.live() == 0) break;
+    }
+    bool found = false;
+    for (const Ended& e : a.ends) found = found || trial.correct(e);
+    miss[i] = found ? 0 : 1;
+    words[i] = uint32_t(a.context_words);
+  }
+}
+
+// Ec/N0 at which a miss rate falls to the target, log-linear between grid points
 double required_ec(const std::vector<double>& ec, const std::vector<double>& pmd, int trials,
                    double target) {
   const double floor = 0.5 / trials;
@@ -63,40 +736,327 @@ double required_ec(const std::vector<double>& ec, const std::vector<double>& pmd
   return std::nan("");
 }
 
+// Sum of 16 independent carriers' live contexts, from one carrier's histogram
+std::vector<double> carriers_live(const std::vector<uint64_t>& hist) {
+  double total = 0;
+  for (uint64_t n : hist) total += double(n);
+  std::vector<double> one(hist.size());
+  for (size_t i = 0; i < hist.size(); ++i) one[i] = double(hist[i]) / total;
+  std::vector<double> sum = {1.0};
+  for (int c = 0; c < kCarriers; ++c) {
+    std::vector<double> next(sum.size() + one.size() - 1, 0.0);
+    for (size_t a = 0; a < sum.size(); ++a) {
+      if (sum[a] == 0) continue;
+      for (size_t b = 0; b < one.size(); ++b) next[a + b] += sum[a] * one[b];
+    }
+    sum.swap(next);
+  }
+  return sum;
+}
+
+double dist_mean(const std::vector<double>& d) {
+  double m = 0;
+  for (size_t i = 0; i < d.size(); ++i) m += double(i) * d[i];
+  return m;
+}
+
+int dist_quantile(const std::vector<double>& d, double q) {
+  double c = 0;
+  for (size_t i = 0; i < d.size(); ++i) {
+    c += d[i];
+    if (c >= q) return int(i);
+  }
+  return int(d.size()) - 1;
+}
+
+std::string xi_text(uint8_t x) {
+  char buf[16];
+  std::snprintf(buf, sizeof(buf), "%.4g", x / 16.0);
+  return buf;
+}
+
+// Gain that the AGC settles at on noise for a target
+uint16_t settled_gain(uint8_t target, uint64_t seed) {
+  ChannelConfig cc;
+  cc.noise_rms = kNoiseRms;
+  cc.seed = seed;
+  Channel ch(cc);
+  Agc agc;
+  agc.restart(0x1000, target, false);
+  const std::vector<Iq> x = ch.next(kAgcBlock * 600);
+  int ui = 0;
+  int uq = 0;
+  for (const Iq& s : x) agc.take(s, ui, uq);
+  return agc.gain();
+}
+
+// Statistic variants of the loss breakdown, each on the samples of one word
+enum Variant {
+  kFloat,       // float, one sample a chip
+  kFloatLevels, // float arithmetic on the 4-bit values
+  kFixed,       // the specification at AGC target 5.0
+  kFixedLow,    // AGC target 4.0
+  kFixedHigh,   // AGC target 6.0
+  kFloatPair,   // float, both samples of a chip summed
+  kFixedPair,   // fixed point on summed 4-bit values
+  kCoherent,    // float, coherent over the word
+  kNumVariants
+};
+
+const char* const kVariantNames[kNumVariants] = {
+    "float, one sample a chip", "float on 4-bit values",     "fixed, AGC target 5.0",
+    "fixed, AGC target 4.0",    "fixed, AGC target 6.0",     "float, two samples a chip",
+    "fixed, two samples a chip", "float, coherent over a word"};
+
+struct LossSamples {
+  std::vector<Cdouble> raw;
+  std::vector<Cdouble> raw_pair;
+  std::vector<Cint> v[3];
+  std::vector<Cdouble> levels;
+  std::vector<Cint> v_pair;
+};
+
+LossSamples loss_samples(const std::vector<Cdouble>& raw, const uint16_t gains[3]) {
+  LossSamples out;
+  out.raw = raw;
+  out.raw_pair = pair_sum(raw);
+  for (int g = 0; g < 3; ++g) out.v[g] = quantize(raw, 0, gains[g]);
+  out.levels.resize(raw.size());
+  for (size_t i = 0; i < raw.size(); ++i) {
+    out.levels[i] = Cdouble(double(out.v[0][i].re), double(out.v[0][i].im));
+  }
+  out.v_pair = pair_sum(out.v[0]);
+  return out;
+}
+
+// Coherent sum over the word at one hypothesis, every signature
+std::array<double, kNumSigs> coherent_hyp(const std::vector<Cdouble>& r, int h,
+                                          const Codes& codes) {
+  Cdouble a[16];
+  for (int n = 0; n < kNw; ++n) a[n & 15] += double(codes.gold[n]) * r[size_t(2 * n + h)];
+  std::array<double, kNumSigs> t{};
+  for (int s = 0; s < kNumSigs; ++s) {
+    Cdouble z;
+    for (int p = 0; p < 16; ++p) z += double(walsh(s, p)) * a[p];
+    t[s] = std::abs(z);
+  }
+  return t;
+}
+
+std::array<double, kNumSigs> variant_hyp(const LossSamples& x, int variant, int h,
+                                         const Codes& codes) {
+  std::array<double, kNumSigs> out{};
+  auto from_fixed = [&](const std::array<uint32_t, kNumSigs>& t) {
+    for (int s = 0; s < kNumSigs; ++s) out[s] = double(t[s]);
+  };
+  switch (variant) {
+    case kFloat: return search_stats_hyp_float(x.raw, 0, h, kNw, kM, codes);
+    case kFloatLevels: return search_stats_hyp_float(x.levels, 0, h, kNw, kM, codes);
+    case kFixed: from_fixed(search_stats_hyp(x.v[0], 0, h, kNw, kM, codes)); break;
+    case kFixedLow: from_fixed(search_stats_hyp(x.v[1], 0, h, kNw, kM, codes)); break;
+    case kFixedHigh: from_fixed(search_stats_hyp(x.v[2], 0, h, kNw, kM, codes)); break;
+    case kFloatPair: return search_stats_hyp_float(x.raw_pair, 0, h, kNw, kM, codes);
+    case kFixedPair: from_fixed(search_stats_hyp(x.v_pair, 0, h, kNw, kM, codes)); break;
+    default: return coherent_hyp(x.raw, h, codes);
+  }
+  return out;
+}
+
+// Single-word miss rate of every variant under four channel conditions
+int run_losses(const Options& opt, const Codes& codes, const std::chrono::steady_clock::time_point& t0) {
+  const uint16_t gains[3] = {settled_gain(0x50, opt.seed), settled_gain(0x40, opt.seed),
+                             settled_gain(0x60, opt.seed)};
+  const double pfa = 4e-4;
+  const int noise_windows = opt.quick ? 20 : 240;
+  const int trials = opt.quick ? 100 : 2000;
+  const size_t samples = size_t(2 * kNw + kNumHyps + 4);
+  std::printf("\nLoss breakdown: one word, statistic at the true signature (better of h and h+1), "
+              "threshold for %.0e per statistic from %d noise-only words, %d trials a point\n",
+              pfa, noise_windows, trials);
+  std::printf("loss: AGC gains 0x%04x (target 5.0), 0x%04x (4.0), 0x%04x (6.0)\n", gains[0],
+              gains[1], gains[2]);
+
+  // Thresholds of every variant from noise-only words
+  std::vector<std::vector<double>> noise_stats(kNumVariants);
+  {
+    std::vector<std::vector<std::vector<double>>> parts(
+        opt.threads, std::vector<std::vector<double>>(kNumVariants));
+    std::atomic<int> next{0};
+    std::vector<std::thread> pool;
+    for (unsigned w = 0; w < opt.threads; ++w) {
+      pool.emplace_back([&, w]() {
+        for (int k = next++; k < noise_windows; k = next++) {
+          ChannelConfig cc;
+          cc.noise_rms = kNoiseRms;
+          cc.chip_rate = kChipRate;
+          cc.seed = mix(opt.seed, 31, uint64_t(k));
+          Channel ch(cc);
+          const LossSamples x = loss_samples(ch.next_float(samples), gains);
+          for (int v = 0; v < kNumVariants; ++v) {
+            for (int h = 0; h < kNumHyps; ++h) {
+              const auto t = variant_hyp(x, v, h, codes);
+              parts[w][size_t(v)].insert(parts[w][size_t(v)].end(), t.begin(), t.end());
+            }
+          }
+        }
+      });
+    }
+    for (std::thread& th : pool) th.join();
+    for (const auto& p : parts) {
+      for (int v = 0; v < kNumVariants; ++v) {
+        noise_stats[size_t(v)].insert(noise_stats[size_t(v)].end(), p[size_t(v)].begin(),
+                                      p[size_t(v)].end());
+      }
+    }
+  }
+  std::vector<double> th(kNumVariants);
+  for (int v = 0; v < kNumVariants; ++v) th[size_t(v)] = q_quantile(noise_stats[size_t(v)], pfa);
+  std::printf("loss: thresholds set, %.0f s\n", seconds_since(t0));
+
+  // Miss counts over the Ec/N0 grid and four channel conditions
+  std::vector<double> ec;
+  for (double e = -25.0; e <= -13.0 + 1e-9; e += 0.5) ec.push_back(e);
+  const int conditions = 4;
+  const char* const condition_names[conditions] = {"grid, no offset", "timing fraction",
+                                                   "frequency offset", "fraction and offset"};
+  std::vector<uint64_t> miss(size_t(conditions) * ec.size() * kNumVariants, 0);
+  std::mutex lock;
+  std::atomic<uint64_t> next{0};
+  const uint64_t total = uint64_t(conditions) * ec.size() * uint64_t(trials);
+  std::vector<std::thread> pool;
+  for (unsigned w = 0; w < opt.threads; ++w) {
+    pool.emplace_back([&]() {
+      std::vector<uint64_t> mine(miss.size(), 0);
+      for (uint64_t k = next++; k < total; k = next++) {
+        const size_t c = size_t(k / (ec.size() * uint64_t(trials)));
+        const size_t p = size_t((k / uint64_t(trials)) % ec.size());
+        std::mt19937_64 pick(mix(opt.seed, 41 + c, k));
+        std::uniform_real_distribution<double> unit(0.0, 1.0);
+        const int h = int(pick() % (kNumHyps - 1));
+        Terminal t;
+        t.sig = int(pick() % kNumSigs);
+        t.phase = 2.0 * kPi * unit(pick);
+        const double frac = unit(pick);
+        const double freq = (2.0 * unit(pick) - 1.0) * kMaxOffsetHz;
+        t.start_half = h + ((c & 1) ? frac : 0.0);
+        t.freq_hz = (c & 2) ? freq : 0.0;
+        t.ec_n0_db = ec[p];
+        t.words = 1;
+        t.cuw = false;
+        ChannelConfig cc;
+        cc.noise_rms = kNoiseRms;
+        cc.chip_rate = kChipRate;
+        cc.seed = mix(opt.seed, 51, k);
+        Channel ch(cc);
+        ch.add(t);
+        const LossSamples x = loss_samples(ch.next_float(samples), gains);
+        for (int v = 0; v < kNumVariants; ++v) {
+          const double a = variant_hyp(x, v, h, codes)[size_t(t.sig)];
+          const double b = variant_hyp(x, v, h + 1, codes)[size_t(t.sig)];
+          if (!(std::max(a, b) > th[size_t(v)])) {
+            ++mine[(c * ec.size() + p) * kNumVariants + size_t(v)];
+          }
+        }
+      }
+      std::lock_guard<std::mutex> g(lock);
+      for (size_t i = 0; i < miss.size(); ++i) miss[i] += mine[i];
+    });
+  }
+  for (std::thread& th2 : pool) th2.join();
+  std::printf("loss: trials done, %.0f s\n", seconds_since(t0));
+
+  // Ec/N0 at a single-word miss rate of 0.1 and 0.01
+  std::vector<std::vector<double>> at10(static_cast<size_t>(conditions), std::vector<double>(kNumVariants));
+  std::printf("\nEc/N0 in dB for a single-word miss rate of 0.1 (and 0.01)\n%-30s", "variant");
+  for (int c = 0; c < conditions; ++c) std::printf(" %22s", condition_names[c]);
+  std::printf("\n");
+  for (int v = 0; v < kNumVariants; ++v) {
+    std::printf("%-30s", kVariantNames[v]);
+    for (int c = 0; c < conditions; ++c) {
+      std::vector<double> pmd(ec.size());
+      for (size_t p = 0; p < ec.size(); ++p) {
+        pmd[p] = double(miss[(size_t(c) * ec.size() + p) * kNumVariants + size_t(v)]) / trials;
+      }
+      at10[size_t(c)][size_t(v)] = required_ec(ec, pmd, trials, 0.1);
+      std::printf("        %6.2f (%6.2f)", at10[size_t(c)][size_t(v)],
+                  required_ec(ec, pmd, trials, 0.01));
+    }
+    std::printf("\n");
+  }
+  auto item = [&](const char* name, double db) { std::printf("  %-52s %6.2f dB\n", name, db); };
+  std::printf("\nLosses at a single-word miss rate of 0.1\n");
+  item("half-chip timing fraction (float)", at10[1][kFloat] - at10[0][kFloat]);
+  item("frequency offset within 3 kHz (float)", at10[2][kFloat] - at10[0][kFloat]);
+  item("4-bit requantization at AGC target 5.0", at10[3][kFloatLevels] - at10[3][kFloat]);
+  item("AGC target 4.0 instead of 5.0 (fixed)", at10[3][kFixedLow] - at10[3][kFixed]);
+  item("AGC target 6.0 instead of 5.0 (fixed)", at10[3][kFixedHigh] - at10[3][kFixed]);
+  item("block floating point and magnitude rule", at10[3][kFixed] - at10[3][kFloatLevels]);
+  item("fixed point in all (fixed against float)", at10[3][kFixed] - at10[3][kFloat]);
+  item("one sample a chip against both summed (float)", at10[3][kFloat] - at10[3][kFloatPair]);
+  item("one sample a chip against both summed (fixed)", at10[3][kFixed] - at10[3][kFixedPair]);
+  item("DPDI against coherent over the word (grid, no offset)",
+       at10[0][kFloat] - at10[0][kCoherent]);
+  return 0;
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
   Options opt;
-  unsigned threads = std::max(1u, std::min(8u, std::thread::hardware_concurrency()));
+  opt.threads = std::max(1u, std::min(8u, std::thread::hardware_concurrency()));
   for (int i = 1; i < argc; ++i) {
     const std::string a = argv[i];
     if (a == "--quick") {
-      opt.trials = 1000;
-      opt.noise_jobs = 40;
+      opt.quick = true;
+      opt.trials = 150;
+      opt.noise_slots = 240;
+      opt.float_slots = 80;
       opt.ec_low = -22.0;
-      opt.ec_high = -16.5;
-    } else if (a == "--offsets") {
-      opt.offsets = true;
+      opt.ec_high = -20.0;
+      opt.ec_step = 1.0;
+      opt.threads = std::min(opt.threads, 2u);
     } else if (a == "--trials" && i + 1 < argc) {
       opt.trials = std::atoi(argv[++i]);
-    } else if (a == "--noise-jobs" && i + 1 < argc) {
-      opt.noise_jobs = std::atoi(argv[++i]);
+    } else if (a == "--noise-slots" && i + 1 < argc) {
+      opt.noise_slots = std::atoi(argv[++i]);
     } else if (a == "--threads" && i + 1 < argc) {
-      threads = unsigned(std::max(1, std::atoi(argv[++i])));
+      opt.threads = unsigned(std::max(1, std::atoi(argv[++i])));
     } else if (a == "--seed" && i + 1 < argc) {
       opt.seed = std::strtoull(argv[++i], nullptr, 0);
+    } else if (a == "--ec" && i + 3 < argc) {
+      opt.ec_low = std::atof(argv[++i]);
+      opt.ec_high = std::atof(argv[++i]);
+      opt.ec_step = std::atof(argv[++i]);
+    } else if (a == "--pair") {
+      pair_mode = true;
+    } else if (a == "--losses") {
+      opt.losses = true;
+    } else if (a == "--case" && i + 1 < argc) {
+      opt.case_path = argv[++i];
+    } else if (a == "--case-runs" && i + 1 < argc) {
+      opt.case_runs = std::atoi(argv[++i]);
     } else {
-      std::printf("usage: nd_mc [--quick] [--offsets] [--trials N] [--noise-jobs N] [--threads N] [--seed S]\n");
+      std::printf(
+          "usage: nd_mc [--quick] [--trials N] [--noise-slots N] [--threads N] [--seed S]\n"
+          "             [--ec LOW HIGH STEP] [--pair] [--losses] [--case FILE [--case-runs N]]\n");
       return 2;
     }
   }
+  if (!opt.case_path.empty()) {
+    return write_false_alarm_case(opt.case_path, opt.threads, opt.case_runs, opt.seed);
+  }
+
   const auto t0 = std::chrono::steady_clock::now();
   const Codes codes = make_codes(1);
-  std::printf("mc: N_W %d, M %d, L %d, noise %.0f LSB rms, %d trials a point, %d+%d noise jobs\n",
-              kNw, kM, kNw / kM, kNoiseRms, opt.trials, opt.noise_jobs, opt.noise_jobs);
-  std::printf("mc: %s\n", opt.offsets ? "timing fraction 0 to 1 half-chip, offset within 3 kHz at "
-                                          "5.12 Mcps, larger statistic of h and h+1"
-                                        : "timing on the half-chip grid, no frequency offset");
+  if (opt.losses) return run_losses(opt, codes, t0);
+  std::printf("mc: N_W %d, M %d, L %d, R %d, %.2f Mcps, offsets within %.0f Hz, noise %.0f LSB\n",
+              kNw, kM, kNw / kM, kR, kChipRate / 1e6, kMaxOffsetHz, kNoiseRms);
+  std::printf("mc: EXCLUSION %s, SIDELOBE 0x%02x, NOISE_SHIFT %d, %d settings, %u threads\n",
+              xi_text(kExclusion).c_str(), kSidelobe, kNoiseShift, kNumSettings, opt.threads);
+  if (pair_mode) {
+    std::printf("mc: both samples of every chip summed before the correlation, which the "
+                "specification does not do\n");
+  }
 
   // Settle the AGC on noise, then freeze it
   uint16_t gain = 0;
@@ -113,156 +1073,208 @@ int main(int argc, char** argv) {
     for (const Iq& s : x) agc.take(s, ui, uq);
     gain = agc.gain();
   }
-  std::printf("mc: AGC gain settled at 0x%04x on noise (target 5.0)\n", gain);
+  std::printf("mc: AGC gain settled at 0x%04x on noise (target %s)\n", gain,
+              xi_text(kAgcTarget).c_str());
 
-  // Collect noise-only statistics, one set for thresholds and one to check them
-  std::vector<double> train_fixed;
-  std::vector<double> train_float;
-  std::vector<double> check_fixed;
-  std::vector<double> check_float;
-  double mean_fixed = 0;
-  double mean_float = 0;
-  for (int set = 0; set < 2; ++set) {
-    for (int job = 0; job < opt.noise_jobs; ++job) {
-      ChannelConfig cc;
-      cc.noise_rms = kNoiseRms;
-      cc.nw = kNw;
-      cc.seed = opt.seed * 1000003ull + uint64_t(set) * 7777777ull + uint64_t(job) + 1;
-      Channel ch(cc);
-      const std::vector<Cdouble> raw = ch.next_float(kJobSamples);
-      const std::vector<Cint> v = quantize(Channel::to_iq(raw), gain);
-      const StatGrid fx = search_stats(v, 0, kNw, kM, codes);
-      const StatGridFloat fl = search_stats_float(raw, 0, kNw, kM, codes);
-      std::vector<double>& dst_fixed = set == 0 ? train_fixed : check_fixed;
-      std::vector<double>& dst_float = set == 0 ? train_float : check_float;
-      for (int h = 0; h < kNumHyps; ++h) {
-        for (int s = 0; s < kNumSigs; ++s) {
-          dst_fixed.push_back(double(fx[h][s]));
-          dst_float.push_back(fl[h][s]);
-          if (set == 0) {
-            mean_fixed += fx[h][s];
-            mean_float += fl[h][s];
-          }
-        }
+  // Run the noise-only streams, one per thread
+  NoiseTotals noise;
+  FloatNoise fnoise;
+  {
+    std::vector<NoiseTotals> parts(opt.threads);
+    std::atomic<int> done{0};
+    const int per = (opt.noise_slots + int(opt.threads) - 1) / int(opt.threads);
+    std::vector<std::thread> pool;
+    for (unsigned w = 0; w < opt.threads; ++w) {
+      pool.emplace_back([&, w]() {
+        run_noise_stream(mix(opt.seed, 11, w), gain, per, codes, parts[w], done);
+      });
+    }
+    std::thread floater([&]() { fnoise = float_noise(mix(opt.seed, 12, 0), opt.float_slots, codes); });
+    const int total = int(opt.threads) * (per + kWarmSlots);
+    for (int next = total / 10; done < total;) {
+      std::this_thread::sleep_for(std::chrono::milliseconds(200));
+      if (done >= next) {
+        std::printf("mc: noise slots %d of %d, %.0f s\n", done.load(), total, seconds_since(t0));
+        std::fflush(stdout);
+        next += total / 10;
       }
     }
-    std::printf("mc: noise set %d done, %.1f s\n", set, seconds_since(t0));
+    for (std::thread& th : pool) th.join();
+    floater.join();
+    for (const NoiseTotals& p : parts) noise.add(p);
   }
-  mean_fixed /= double(train_fixed.size());
-  mean_float /= double(train_float.size());
+  const double mean_noise = noise.noise_sum / double(noise.noise_count);
+  std::printf("mc: %llu noise slots, fixed estimate %.1f, float scale %.4g, %.0f s\n",
+              (unsigned long long)noise.slots, mean_noise, fnoise.scale, seconds_since(t0));
+  int status = 0;
+  if (noise.peak_mismatches) {
+    std::printf("mc: FAIL, candidate path differs from find_peaks on %llu of %llu jobs\n",
+                (unsigned long long)noise.peak_mismatches, (unsigned long long)noise.peak_checks);
+    status = 1;
+  } else {
+    std::printf("mc: candidate path equals find_peaks on %llu checked jobs\n",
+                (unsigned long long)noise.peak_checks);
+  }
+  if (noise.peak_checks == 0) status = 1;
 
-  // Thresholds for each false-alarm rate and their check on the second set
-  const std::vector<double> pfa_targets = {1e-2, 1e-3, 1e-4};
-  std::vector<double> th_fixed;
-  std::vector<double> th_float;
-  std::printf("\nFalse-alarm rate per statistic (%zu training, %zu check statistics)\n",
-              train_fixed.size(), check_fixed.size());
-  std::printf("%-8s %-6s %12s %8s %10s %22s\n", "Pfa", "mode", "threshold", "xi", "measured",
-              "95% interval");
-  for (double pfa : pfa_targets) {
-    for (int mode = 0; mode < 2; ++mode) {
-      const std::vector<double>& train = mode == 0 ? train_fixed : train_float;
-      const std::vector<double>& test = mode == 0 ? check_fixed : check_float;
-      const double th = q_quantile(train, pfa);
-      uint64_t hits = 0;
-      for (double x : test) hits += x > th ? 1 : 0;
-      double low = 0;
-      double high = 0;
-      binomial_interval(hits, test.size(), low, high);
-      const double xi = th / (mode == 0 ? mean_fixed : mean_float);
-      std::printf("%-8.0e %-6s %12.1f %8.3f %10.2e   [%.2e, %.2e]%s\n", pfa,
-                  mode == 0 ? "fixed" : "float", th, xi, double(hits) / test.size(), low, high,
-                  (pfa >= low && pfa <= high) ? "" : "  target outside");
-      (mode == 0 ? th_fixed : th_float).push_back(th);
-    }
+  // Exceedance of one statistic and false candidates per word
+  std::printf("\nNoise only, per carrier and word (%llu words)\n", (unsigned long long)noise.slots);
+  std::printf("%-8s %12s %12s %12s\n", "xi_Cpre", "P(T > th)", "candidates", "beyond 8");
+  for (int x = 0; x < kNumXiCpre; ++x) {
+    uint64_t above = 0;
+    for (int b = kXiCpre[x] * 4; b < kTailBins; ++b) above += noise.tail[b];
+    const int i = setting_index(Setting{kXiCpre[x], kXiCuw[0], 0, 0});
+    std::printf("%-8s %12.3e %12.3f %12.4f\n", xi_text(kXiCpre[x]).c_str(),
+                double(above) / double(noise.stats), double(noise.candidates[i]) / noise.slots,
+                double(noise.dropped[i]) / noise.slots);
+  }
+  std::printf("Upper tail of one statistic over the estimate\n");
+  for (double xi : {4.0, 5.0, 6.0, 8.0}) {
+    uint64_t above = 0;
+    for (int b = int(xi * 64); b < kTailBins; ++b) above += noise.tail[b];
+    std::printf("  T > %.1f N: %.3e (%llu of %llu)\n", xi, double(above) / double(noise.stats),
+                (unsigned long long)above, (unsigned long long)noise.stats);
   }
 
-  // Statistic at the true hypothesis and signature over an Ec/N0 grid
+  // Preamble trials over the Ec/N0 grid
   std::vector<double> ec;
   for (double e = opt.ec_low; e <= opt.ec_high + 1e-9; e += opt.ec_step) ec.push_back(e);
-  std::vector<std::vector<double>> det_fixed(ec.size());
-  std::vector<std::vector<double>> det_float(ec.size());
-  auto run_point = [&](size_t p) {
-    for (int trial = 0; trial < opt.trials; ++trial) {
-      // Draw the trial's hypothesis, signature and phase from its own seed
-      const uint64_t seed = opt.seed * 2000003ull + uint64_t(p) * 100000007ull + uint64_t(trial);
-      std::mt19937_64 pick(seed ^ 0x5a5a5a5a5a5a5a5aull);
-      const int h = int(pick() % (opt.offsets ? kNumHyps - 1 : kNumHyps));
-      const int sig = int(pick() % kNumSigs);
-      const double phase = double(pick() % 65536) / 65536.0 * 2.0 * 3.14159265358979323846;
-      const double frac = opt.offsets ? double(pick() % 1024) / 1024.0 : 0.0;
-      const double freq = opt.offsets ? (double(pick() % 6001) - 3000.0) : 0.0;
-      ChannelConfig cc;
-      cc.noise_rms = kNoiseRms;
-      cc.nw = kNw;
-      cc.seed = seed;
-      Channel ch(cc);
-      Terminal t;
-      t.sig = sig;
-      t.start_half = h + frac;
-      t.freq_hz = freq;
-      t.ec_n0_db = ec[p];
-      t.phase = phase;
-      t.words = 1;
-      t.cuw = false;
-      ch.add(t);
-      const std::vector<Cdouble> raw = ch.next_float(kJobSamples);
-      const std::vector<Cint> v = quantize(Channel::to_iq(raw), gain);
-      double fixed = double(search_stats_hyp(v, 0, h, kNw, kM, codes)[sig]);
-      double floating = search_stats_hyp_float(raw, 0, h, kNw, kM, codes)[sig];
-
-      // A fractional start puts the full chip at h+1, so take the better of the two
-      if (opt.offsets) {
-        fixed = std::max(fixed, double(search_stats_hyp(v, 0, h + 1, kNw, kM, codes)[sig]));
-        floating = std::max(floating, search_stats_hyp_float(raw, 0, h + 1, kNw, kM, codes)[sig]);
-      }
-      det_fixed[p].push_back(fixed);
-      det_float[p].push_back(floating);
+  const size_t points = ec.size();
+  std::vector<std::vector<uint64_t>> miss_fixed(points, std::vector<uint64_t>(kNumSettings, 0));
+  std::vector<std::vector<uint64_t>> miss_float(points, std::vector<uint64_t>(kNumSettings, 0));
+  std::vector<std::vector<uint64_t>> words_fixed(points, std::vector<uint64_t>(kNumSettings, 0));
+  {
+    std::printf("\nmc: %d preamble trials at each of %zu points from %.1f to %.1f dB\n",
+                opt.trials, points, ec.front(), ec.back());
+    std::fflush(stdout);
+    const uint64_t total = uint64_t(points) * uint64_t(opt.trials);
+    std::atomic<uint64_t> next{0};
+    std::atomic<uint64_t> done{0};
+    std::mutex lock;
+    std::vector<std::thread> pool;
+    for (unsigned w = 0; w < opt.threads; ++w) {
+      pool.emplace_back([&]() {
+        std::vector<uint8_t> miss(kNumSettings);
+        std::vector<uint32_t> words(kNumSettings);
+        std::vector<std::vector<uint64_t>> mf(points, std::vector<uint64_t>(kNumSettings, 0));
+        std::vector<std::vector<uint64_t>> ml(points, std::vector<uint64_t>(kNumSettings, 0));
+        std::vector<std::vector<uint64_t>> wf(points, std::vector<uint64_t>(kNumSettings, 0));
+        for (uint64_t k = next++; k < total; k = next++) {
+          const size_t p = size_t(k / uint64_t(opt.trials));
+          const uint64_t trial = k % uint64_t(opt.trials);
+          PreambleTrial t(mix(opt.seed, 13 + p, trial), ec[p], gain, codes);
+          const uint32_t nf = noise.estimates[trial % noise.estimates.size()];
+          const uint32_t nl = fnoise.estimates[trial % fnoise.estimates.size()];
+          run_trial_mode(t, true, 0, nf, miss, words);
+          for (int i = 0; i < kNumSettings; ++i) {
+            mf[p][i] += miss[i];
+            wf[p][i] += words[i];
+          }
+          run_trial_mode(t, false, fnoise.scale, nl, miss, words);
+          for (int i = 0; i < kNumSettings; ++i) ml[p][i] += miss[i];
+          const uint64_t d = ++done;
+          if (d % (total / 20 + 1) == 0) {
+            std::lock_guard<std::mutex> g(lock);
+            std::printf("mc: trials %llu of %llu, %.0f s\n", (unsigned long long)d,
+                        (unsigned long long)total, seconds_since(t0));
+            std::fflush(stdout);
+          }
+        }
+        std::lock_guard<std::mutex> g(lock);
+        for (size_t p = 0; p < points; ++p) {
+          for (int i = 0; i < kNumSettings; ++i) {
+            miss_fixed[p][i] += mf[p][i];
+            miss_float[p][i] += ml[p][i];
+            words_fixed[p][i] += wf[p][i];
+          }
+        }
+      });
     }
-  };
-
-  // Run the grid points on worker threads; results do not depend on the thread count
-  std::printf("\nmc: detection trials on %u threads\n", threads);
-  std::atomic<size_t> next{0};
-  std::vector<std::thread> pool;
-  for (unsigned w = 0; w < threads; ++w) {
-    pool.emplace_back([&]() {
-      for (size_t p = next++; p < ec.size(); p = next++) run_point(p);
-    });
+    for (std::thread& th : pool) th.join();
   }
-  for (std::thread& th : pool) th.join();
-  std::printf("mc: %zu points done, %.1f s\n", ec.size(), seconds_since(t0));
 
-  // Miss rate per point and the Ec/N0 for Pmd = 1e-2
-  int status = 0;
-  for (size_t k = 0; k < pfa_targets.size(); ++k) {
-    std::vector<double> pmd_fixed(ec.size());
-    std::vector<double> pmd_float(ec.size());
-    std::printf("\nMiss rate at Pfa %.0e\n%-10s %10s %10s\n", pfa_targets[k], "Ec/N0 dB", "fixed",
-                "float");
-    for (size_t p = 0; p < ec.size(); ++p) {
-      int miss_fixed = 0;
-      int miss_float = 0;
-      for (double x : det_fixed[p]) miss_fixed += x > th_fixed[k] ? 0 : 1;
-      for (double x : det_float[p]) miss_float += x > th_float[k] ? 0 : 1;
-      pmd_fixed[p] = double(miss_fixed) / opt.trials;
-      pmd_float[p] = double(miss_float) / opt.trials;
-      std::printf("%-10.1f %10.4f %10.4f\n", ec[p], pmd_fixed[p], pmd_float[p]);
+  // Miss rate near -21 dB and false reports, every setting
+  size_t p21 = 0;
+  for (size_t p = 0; p < points; ++p) {
+    if (std::fabs(ec[p] + 21.0) < std::fabs(ec[p21] + 21.0)) p21 = p;
+  }
+  std::printf("\nSettings: Pmd at %.1f dB fixed and float, Ec/N0 for Pmd 1e-2, Pfa fixed in false "
+              "reports per word and carrier with its 99%% Clopper-Pearson upper limit, false "
+              "candidates per word and carrier, live false contexts at %d carriers\n",
+              ec[p21], kCarriers);
+  std::printf("%-4s %-7s %-6s %-6s %8s %8s %8s %8s %10s %10s %9s %6s %6s\n", "N_MD", "xi_Cpre",
+              "xi_ver", "xi_CUW", "Pmd fix", "Pmd flt", "Ec fix", "Ec flt", "Pfa", "Pfa upper",
+              "cand/word", "live", "99.9%");
+  for (int i = 0; i < kNumSettings; ++i) {
+    const Setting& st = kSettings[size_t(i)];
+    double low = 0;
+    double high = 0;
+    clopper_pearson(noise.report_slots[i], noise.slots, 0.99, low, high);
+    const std::vector<double> live = carriers_live(noise.live[i]);
+    std::vector<double> pf(points);
+    std::vector<double> pl(points);
+    for (size_t p = 0; p < points; ++p) {
+      pf[p] = double(miss_fixed[p][i]) / opt.trials;
+      pl[p] = double(miss_float[p][i]) / opt.trials;
     }
-    const double e_fixed = required_ec(ec, pmd_fixed, opt.trials, 1e-2);
-    const double e_float = required_ec(ec, pmd_float, opt.trials, 1e-2);
-    const double loss = e_fixed - e_float;
-    std::printf("Pfa %.0e: Ec/N0 for Pmd 1e-2 is %.2f dB fixed, %.2f dB float, loss %.2f dB "
-                "(target 0.30 dB)\n",
-                pfa_targets[k], e_fixed, e_float, loss);
+    std::printf("%-4d %-7s %-6s %-6s %8.4f %8.4f %8.2f %8.2f %10.2e %10.2e %9.3f %6.1f %6d\n",
+                st.nmd, xi_text(st.xi_cpre).c_str(), st.xi_ver ? xi_text(st.xi_ver).c_str() : "-",
+                xi_text(st.xi_cuw).c_str(), pf[p21], pl[p21],
+                required_ec(ec, pf, opt.trials, 1e-2), required_ec(ec, pl, opt.trials, 1e-2),
+                double(noise.reports[i]) / noise.slots, high,
+                double(noise.candidates[i]) / noise.slots, dist_mean(live),
+                dist_quantile(live, 0.999));
+  }
+
+  // Operating point in detail
+  const int op = setting_index(kOperating);
+  std::printf("\nOperating point: xi_Cpre %s, xi_CUW %s, N_MD %d, EXCLUSION %s, SIDELOBE 0x%02x\n",
+              xi_text(kOperating.xi_cpre).c_str(), xi_text(kOperating.xi_cuw).c_str(),
+              kOperating.nmd, xi_text(kExclusion).c_str(), kSidelobe);
+  std::vector<double> pmd_fixed(points);
+  std::vector<double> pmd_float(points);
+  std::printf("%-10s %10s %10s %12s\n", "Ec/N0 dB", "Pmd fixed", "Pmd float", "ctx words");
+  for (size_t p = 0; p < points; ++p) {
+    pmd_fixed[p] = double(miss_fixed[p][op]) / opt.trials;
+    pmd_float[p] = double(miss_float[p][op]) / opt.trials;
+    std::printf("%-10.1f %10.4f %10.4f %12.2f\n", ec[p], pmd_fixed[p], pmd_float[p],
+                double(words_fixed[p][op]) / opt.trials);
+  }
+  const double e_fixed = required_ec(ec, pmd_fixed, opt.trials, 1e-2);
+  const double e_float = required_ec(ec, pmd_float, opt.trials, 1e-2);
+  const double loss = e_fixed - e_float;
+  double low = 0;
+  double high = 0;
+  clopper_pearson(noise.report_slots[op], noise.slots, 0.99, low, high);
+  const std::vector<double> live = carriers_live(noise.live[op]);
+  std::printf("Pmd 1e-2 at %.2f dB fixed, %.2f dB float, fixed-point loss %.2f dB (target 0.30)\n",
+              e_fixed, e_float, loss);
+  std::printf("Pfa %.3e false reports per word and carrier, 99%% interval [%.3e, %.3e]\n",
+              double(noise.reports[op]) / noise.slots, low, high);
+  uint64_t cuw_tail = 0;
+  for (int b = kOperating.xi_cuw * 4; b < kTailBins; ++b) cuw_tail += noise.tail[b];
+  std::printf("Pfa from the tail, at most %.2e (context words per word times three times P(T > "
+              "%s N) = %.2e)\n",
+              3.0 * double(noise.context_words[op]) / noise.slots * double(cuw_tail) / noise.stats,
+              xi_text(kOperating.xi_cuw).c_str(), double(cuw_tail) / noise.stats);
+  std::printf("False candidates %.3f per word and carrier, context words %.3f per word and carrier\n",
+              double(noise.candidates[op]) / noise.slots,
+              double(noise.context_words[op]) / noise.slots);
+  std::printf("Live false contexts at %d carriers: mean %.2f, 99.9%% %d, 99.99%% %d of %d\n",
+              kCarriers, dist_mean(live), dist_quantile(live, 0.999), dist_quantile(live, 0.9999),
+              kNumCtx);
+  std::printf("Contexts per preamble at %.1f dB: %.2f word periods\n", ec[p21],
+              double(words_fixed[p21][op]) / opt.trials);
+
+  if (!opt.quick) {
     if (std::isnan(loss)) {
       std::printf("mc: FAIL, Pmd 1e-2 not bracketed by the grid\n");
       status = 1;
-    } else if (k == 1 && loss > 0.3) {
-      std::printf("mc: FAIL, loss above 0.30 dB\n");
+    } else if (loss > 0.3) {
+      std::printf("mc: FAIL, fixed-point loss above 0.30 dB\n");
       status = 1;
     }
   }
-  std::printf("\nmc: %s in %.1f s\n", status ? "FAIL" : "PASS", seconds_since(t0));
+  std::printf("\nmc: %s in %.0f s\n", status ? "FAIL" : "PASS", seconds_since(t0));
   return status;
 }

@@ -16,9 +16,11 @@ $(MODEL_BUILD)/nd_model_test: $(MODEL_LIB_SRCS) $(MODEL_HDRS) $(MODEL_DIR)/nd_mo
 	@mkdir -p $(MODEL_BUILD)
 	$(MODEL_CXX) $(MODEL_CXXFLAGS) -o $@ $(MODEL_LIB_SRCS) $(MODEL_DIR)/nd_model_test.cpp
 
-$(MODEL_BUILD)/nd_mc: $(MODEL_LIB_SRCS) $(MODEL_HDRS) $(MODEL_DIR)/nd_mc.cpp
+MODEL_MC_SRCS := $(MODEL_DIR)/nd_mc.cpp $(MODEL_DIR)/nd_false_alarm_mc.cpp
+
+$(MODEL_BUILD)/nd_mc: $(MODEL_LIB_SRCS) $(MODEL_HDRS) $(MODEL_MC_SRCS) $(MODEL_DIR)/nd_mc.h
 	@mkdir -p $(MODEL_BUILD)
-	$(MODEL_CXX) $(MODEL_CXXFLAGS) -pthread -o $@ $(MODEL_LIB_SRCS) $(MODEL_DIR)/nd_mc.cpp
+	$(MODEL_CXX) $(MODEL_CXXFLAGS) -pthread -o $@ $(MODEL_LIB_SRCS) $(MODEL_MC_SRCS)
 
 $(addprefix run-model_,$(MODEL_TEST_NAMES)): run-model_%: $(MODEL_BUILD)/nd_model_test
 	$(MODEL_BUILD)/nd_model_test $*
@@ -27,7 +29,11 @@ run-model_mc_quick: $(MODEL_BUILD)/nd_mc
 	$(MODEL_BUILD)/nd_mc --quick
 
 # Full Monte Carlo study, outside CI
-.PHONY: mc
+.PHONY: mc fa-case
 mc: $(MODEL_BUILD)/nd_mc
-	$(MODEL_BUILD)/nd_mc --trials 20000
-	$(MODEL_BUILD)/nd_mc --trials 20000 --offsets
+	$(MODEL_BUILD)/nd_mc
+
+# Limits of top_false_alarm, committed in dv/tests/cases
+fa-case: $(MODEL_BUILD)/nd_mc
+	@mkdir -p dv/tests/cases
+	$(MODEL_BUILD)/nd_mc --case dv/tests/cases/false_alarm_limits.txt

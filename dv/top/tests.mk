@@ -14,7 +14,8 @@ TOP_BUILD_JOBS ?= 8
 
 # Quick tests run by make test
 TOP_TESTS := regs reset discards single timings noise_only endings nmd0 quarter_mdp ring_full \
-    axi_error coalesce frame_tick latency late_find collision reconfig reset_traffic burst64
+    axi_error coalesce frame_tick latency late_find collision reconfig reset_traffic burst64 \
+    false_alarm
 
 # Long tests, run by make test-top-long
 TOP_LONG_TESTS := envelope

@@ -1,0 +1,20 @@
+// Monte Carlo study helpers
+
+#ifndef ND_MC_H
+#define ND_MC_H
+
+#include <cstdint>
+#include <string>
+
+namespace nd {
+
+// Two-sided Clopper-Pearson interval of a binomial proportion
+void clopper_pearson(uint64_t hits, uint64_t trials, double confidence, double& low,
+                     double& high);
+
+// Noise-only runs of the false-alarm test through the block model, written as a case file
+int write_false_alarm_case(const std::string& path, unsigned threads, int runs, uint64_t seed);
+
+}  // namespace nd
+
+#endif
