@@ -437,3 +437,71 @@ Carlo study. That mode takes the channel samples unquantized, computes z, the
 DPDI sums and the magnitudes exactly in double precision, and uses the same
 thresholds as multiples of the floating-point noise mean. It is not compared
 with the RTL.
+
+Operating point
+---------------
+
+The block is operated at M = 256, L = 16 (N_W 4096), R = 8 and 5.12 Mcps with
+the settings below. They keep the false contexts of 16 carriers well inside
+the 64 contexts, so that real preambles always find one, and they give the
+lowest Ec/N0 for Pmd = 1e-2 among the settings that do.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Value
+   * - XI_CPRE
+     - 0x48 (4.5)
+   * - XI_CUW
+     - 0x60 (6.0)
+   * - N_MD
+     - 3
+   * - EXCLUSION
+     - 0x30 (3.0)
+   * - SIDELOBE
+     - 0x40 (0.25)
+   * - NOISE_SHIFT
+     - 4
+   * - NOISE_FLOOR
+     - 1
+   * - AGC_TARGET
+     - 0x50 (5.0)
+
+Pmd and Pfa are probabilities of the whole procedure. A preamble is missed
+when no PTI or MDP report carries its signature, a position within two
+half-chips of its first chip and a search slot inside the preamble. Pfa counts
+the PTI and MDP reports per word period of noise alone on one carrier. The
+terminal's timing has a random half-chip fraction, and its frequency offset
+is drawn within ±3 kHz.
+
+.. list-table:: Acquisition at the operating point (make mc)
+   :header-rows: 1
+
+   * - Figure
+     - Result
+   * - Ec/N0 for Pmd = 1e-2, fixed point
+     - -19.41 dB
+   * - Ec/N0 for Pmd = 1e-2, floating point
+     - -19.56 dB
+   * - Fixed-point loss at Pmd = 1e-2
+     - 0.15 dB
+   * - Pmd at Ec/N0 = -21 dB, fixed point
+     - 0.44
+   * - Pfa (false reports per word period and carrier)
+     - none in 12,000 word periods, below 4.4e-4 at 99 % confidence
+   * - False candidates per word period and carrier
+     - 0.254
+   * - Live false contexts at 16 carriers, mean and 99.9th percentile
+     - 16.3 and 30 of 64
+   * - Context word periods held by one preamble
+     - 8.2
+
+The 34 contexts that remain at the 99.9th percentile carry about four new
+preambles a word period across the 16 carriers.
+
+Note that Pmd = 1e-2 is reached near −19.4 dB and not near −21 dB. A lower
+XI_CPRE with the same N_MD gains up to about 1 dB, but the false contexts grow
+fourfold for each 0.5 of XI_CPRE, and at XI_CPRE 3.5 with N_MD 3 they alone
+average 270. The shortfall and the changes that would recover it are listed
+among the known issues.

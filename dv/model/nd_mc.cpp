@@ -98,11 +98,11 @@ int setting_index(const Setting& s) {
 }
 
 struct Options {
-  int trials = 8000;
-  int noise_slots = 24000;
+  int trials = 2000;
+  int noise_slots = 12000;
   int float_slots = 160;
-  double ec_low = -23.5;
-  double ec_high = -19.0;
+  double ec_low = -23.0;
+  double ec_high = -17.0;
   double ec_step = 0.5;
   uint64_t seed = 2027;
   unsigned threads = 8;
@@ -863,7 +863,8 @@ std::array<double, kNumSigs> variant_hyp(const LossSamples& x, int variant, int 
 }
 
 // Single-word miss rate of every variant under four channel conditions
-int run_losses(const Options& opt, const Codes& codes, const std::chrono::steady_clock::time_point& t0) {
+int run_losses(const Options& opt, const Codes& codes,
+               const std::chrono::steady_clock::time_point& t0) {
   const uint16_t gains[3] = {settled_gain(0x50, opt.seed), settled_gain(0x40, opt.seed),
                              settled_gain(0x60, opt.seed)};
   const double pfa = 4e-4;
@@ -966,7 +967,8 @@ int run_losses(const Options& opt, const Codes& codes, const std::chrono::steady
   std::printf("loss: trials done, %.0f s\n", seconds_since(t0));
 
   // Ec/N0 at a single-word miss rate of 0.1 and 0.01
-  std::vector<std::vector<double>> at10(static_cast<size_t>(conditions), std::vector<double>(kNumVariants));
+  std::vector<std::vector<double>> at10(static_cast<size_t>(conditions),
+                                        std::vector<double>(kNumVariants));
   std::printf("\nEc/N0 in dB for a single-word miss rate of 0.1 (and 0.01)\n%-30s", "variant");
   for (int c = 0; c < conditions; ++c) std::printf(" %22s", condition_names[c]);
   std::printf("\n");
@@ -1089,7 +1091,8 @@ int main(int argc, char** argv) {
         run_noise_stream(mix(opt.seed, 11, w), gain, per, codes, parts[w], done);
       });
     }
-    std::thread floater([&]() { fnoise = float_noise(mix(opt.seed, 12, 0), opt.float_slots, codes); });
+    std::thread floater(
+        [&]() { fnoise = float_noise(mix(opt.seed, 12, 0), opt.float_slots, codes); });
     const int total = int(opt.threads) * (per + kWarmSlots);
     for (int next = total / 10; done < total;) {
       std::this_thread::sleep_for(std::chrono::milliseconds(200));
@@ -1257,7 +1260,8 @@ int main(int argc, char** argv) {
               "%s N) = %.2e)\n",
               3.0 * double(noise.context_words[op]) / noise.slots * double(cuw_tail) / noise.stats,
               xi_text(kOperating.xi_cuw).c_str(), double(cuw_tail) / noise.stats);
-  std::printf("False candidates %.3f per word and carrier, context words %.3f per word and carrier\n",
+  std::printf("False candidates %.3f per word and carrier, context words %.3f per word and "
+              "carrier\n",
               double(noise.candidates[op]) / noise.slots,
               double(noise.context_words[op]) / noise.slots);
   std::printf("Live false contexts at %d carriers: mean %.2f, 99.9%% %d, 99.99%% %d of %d\n",

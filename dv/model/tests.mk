@@ -32,6 +32,7 @@ run-model_mc_quick: $(MODEL_BUILD)/nd_mc
 .PHONY: mc fa-case
 mc: $(MODEL_BUILD)/nd_mc
 	$(MODEL_BUILD)/nd_mc
+	$(MODEL_BUILD)/nd_mc --losses
 
 # Limits of top_false_alarm, committed in dv/tests/cases
 fa-case: $(MODEL_BUILD)/nd_mc

@@ -88,7 +88,8 @@ TB_TEST(false_alarm, 2500000) {
     lane.cfg.xi_cuw = static_cast<uint8_t>(shape.xi_cuw);
     lane.cfg.agc_gain_init = static_cast<uint16_t>(shape.gain);
     for (const Limit& l : limits) {
-      if (l.carrier[0] == c || l.carrier[1] == c) lane.cfg.xi_cpre = static_cast<uint8_t>(l.xi_cpre);
+      if (l.carrier[0] != c && l.carrier[1] != c) continue;
+      lane.cfg.xi_cpre = static_cast<uint8_t>(l.xi_cpre);
     }
   }
   start_lanes(env, lanes, static_cast<uint32_t>(shape.slots), kNoiseSeed);
@@ -109,10 +110,19 @@ TB_TEST(false_alarm, 2500000) {
                                    env.read_carrier(c, reg::kRejects) +
                                    env.read_carrier(c, reg::kDroppedCands);
   }
+  std::vector<uint32_t> predicted(static_cast<size_t>(shape.carriers), 0);
+  for (const nd::JobRecord& job : env.model.jobs) {
+    if (job.carrier >= shape.carriers) continue;
+    predicted[static_cast<size_t>(job.carrier)] +=
+        static_cast<uint32_t>(job.peaks.released.size()) + job.peaks.dropped;
+  }
   const int jobs = shape.slots - 2;
   for (const Limit& l : limits) {
     const uint32_t count = seen[static_cast<size_t>(l.carrier[0])] +
                            seen[static_cast<size_t>(l.carrier[1])];
+    info("XI_CPRE 0x%02x: the model predicts %u candidates on the same samples", l.xi_cpre,
+         predicted[static_cast<size_t>(l.carrier[0])] +
+             predicted[static_cast<size_t>(l.carrier[1])]);
     const double rate = static_cast<double>(count) / (2.0 * jobs);
     info("XI_CPRE 0x%02x: %u candidates on carriers %d and %d, %.3f per job and carrier "
          "(model %.3f in [%.3f, %.3f]), run limits %u to %u",
