@@ -442,9 +442,10 @@ Operating point
 ---------------
 
 The block is operated at M = 256, L = 16 (N_W 4096), R = 8 and 5.12 Mcps with
-the settings below. They keep the false contexts of 16 carriers well inside
-the 64 contexts, so that real preambles always find one, and they give the
-lowest Ec/N0 for Pmd = 1e-2 among the settings that do.
+the settings below. They hold the false contexts of 16 carriers at or below 30
+of the 64 contexts at the 99.9th percentile, so that real preambles always
+find one, and among the settings that do so they give the lowest Ec/N0 for
+Pmd = 1e-2.
 
 .. list-table::
    :header-rows: 1
@@ -473,7 +474,8 @@ when no PTI or MDP report carries its signature, a position within two
 half-chips of its first chip and a search slot inside the preamble. Pfa counts
 the PTI and MDP reports per word period of noise alone on one carrier. The
 terminal's timing has a random half-chip fraction, and its frequency offset
-is drawn within ±3 kHz.
+is drawn within ±3 kHz. Ec is the chip energy and N0 the density of noise
+that is white over the two-sample-a-chip bandwidth.
 
 .. list-table:: Acquisition at the operating point (make mc)
    :header-rows: 1
