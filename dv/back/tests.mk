@@ -5,6 +5,7 @@ BACK_SIM := $(BACK_BUILD)/obj/Vtb_back
 BACK_TB := $(sort $(wildcard dv/back/*.sv))
 BACK_C := dv/back/header_check.c dv/back/admission_model.c
 BACK_RTL := $(shell cat rtl/common.f rtl/back.f 2>/dev/null)
+BACK_BUILD_JOBS ?= 2
 BACK_TESTS := regs_apb regs_events regs_commit regs_admission_model regs_admission_limit header \
     dma_burst dma_backpressure dma_drop dma_error dma_coalesce dma_disable est_cordic est_throughput est_reset
 
@@ -17,7 +18,7 @@ $(BACK_SIM): $(BACK_RTL) $(BACK_TB) $(BACK_C) sw/include/nd_rach_regs.h rtl/comm
 	@echo "back: building $(BACK_SIM)"
 	@mkdir -p $(BACK_BUILD)
 	$(VERILATOR) --binary --timing --assert -O2 --timescale 1ns/1ps -Wno-fatal -Wno-lint -Wno-style \
-	    --top-module tb_back -Mdir $(BACK_BUILD)/obj -o Vtb_back -j 4 \
+	    --top-module tb_back -Mdir $(BACK_BUILD)/obj -o Vtb_back -j $(BACK_BUILD_JOBS) \
 	    -CFLAGS -I$(CURDIR)/sw/include \
 	    -f rtl/common.f -f rtl/back.f $(BACK_TB) $(addprefix $(CURDIR)/,$(BACK_C)) > $(BACK_BUILD)/build.log 2>&1 \
 	    || { tail -40 $(BACK_BUILD)/build.log; exit 1; }
