@@ -171,6 +171,7 @@ module nd_regs
   logic access_first;
   logic access_done;
   logic write_fire;
+  logic write_early;
   logic refuse;
   logic [APB_DATA_W-1:0] read_value;
   logic [CFG0_W-1:0] wdata0;
@@ -316,6 +317,7 @@ module nd_regs
   assign access_first = i_apb_psel && i_apb_penable && (apb_state_r == APB_IDLE);
   assign access_done = i_apb_psel && i_apb_penable && pready_r;
   assign write_fire = access_done && i_apb_pwrite && !pslverr_r;
+  assign write_early = access_first && i_apb_pwrite && !refuse;
   assign wdata0 = i_apb_pwdata[CFG0_W-1:0];
   assign wdata1 = i_apb_pwdata[CFG1_W-1:0];
   assign wdata2 = i_apb_pwdata[CFG2_W-1:0];
@@ -494,10 +496,6 @@ module nd_regs
       int_enable_r <= '0;
       ring_base_lo_r <= '0;
       ring_base_hi_r <= '0;
-      ring_size_r <= RING_SIZE_RESET;
-      ring_rd_r <= '0;
-      coal_count_r <= COAL_COUNT_RESET;
-      coal_timer_r <= '0;
     end else if (write_fire) begin
       unique case (access.kind)
         REG_G_CTRL: begin
@@ -511,6 +509,22 @@ module nd_regs
         REG_G_INT_ENABLE: int_enable_r <= i_apb_pwdata[INT_W-1:0];
         REG_G_RING_LO: ring_base_lo_r <= i_apb_pwdata[31:5];
         REG_G_RING_HI: ring_base_hi_r <= i_apb_pwdata[RING_HI_W-1:0];
+        default: ;
+      endcase
+    end
+  end
+
+  // Write the ring and coalescing registers in the first access cycle, one cycle before PREADY.
+  // nd_report_dma follows them a cycle later and forms its interrupt levels from the early copy,
+  // so that they start from flops and still change one cycle after the write completes.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ring_size_r <= RING_SIZE_RESET;
+      ring_rd_r <= '0;
+      coal_count_r <= COAL_COUNT_RESET;
+      coal_timer_r <= '0;
+    end else if (write_early) begin
+      unique case (access.kind)
         REG_G_RING_SIZE: ring_size_r <= i_apb_pwdata[15:0];
         REG_G_RING_RD: ring_rd_r <= i_apb_pwdata[15:0];
         REG_G_COAL_COUNT: coal_count_r <= i_apb_pwdata[15:0];

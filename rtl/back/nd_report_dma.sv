@@ -2,6 +2,7 @@
 
 module nd_report_dma
   import nd_pkg::*;
+  import nd_regs_pkg::*;
 (
     input logic i_clk,
     input logic i_rst_n,
@@ -38,7 +39,9 @@ module nd_report_dma
 
     // Registers
     // verilator lint_off UNUSEDSIGNAL
-    // Only the ring and coalescing fields of the global configuration are used here.
+    // Only the ring and coalescing fields of the global configuration are used here. nd_regs
+    // writes these four fields a cycle before the APB write completes, so each one holds the
+    // value that the register takes at the next edge.
     input  global_cfg_t i_glb,
     // verilator lint_on UNUSEDSIGNAL
     input  logic        i_axi_err_clear,
@@ -89,7 +92,17 @@ module nd_report_dma
   logic clear_seen_r;
   logic error_r;
   logic drop_r;
-  logic [SLOT_W-1:0] ring_rd_prev_r;
+  logic [SLOT_W-1:0] ring_wr_nxt;
+
+  // Ring and coalescing registers as software sees them
+  logic [SLOT_W-1:0] ring_size_r;
+  logic [SLOT_W-1:0] ring_rd_r;
+  logic [SLOT_W-1:0] coal_count_r;
+  logic [31:0] coal_timer_r;
+  logic ring_rd_moved_r;
+
+  // Coalescing state
+  logic [SLOT_W-1:0] unread_r;
   logic [31:0] timer_r;
 
   // Queue state
@@ -160,7 +173,7 @@ module nd_report_dma
   assign skip_aw = (aw_ptr_r != tail_r) && !awvalid_r && !halted_r && dropped_r[aw_index];
   assign decide = (aw_ptr_r != tail_r) && !awvalid_r && !halted_r && !dropped_r[aw_index] &&
       i_glb.dma_enable && (outstanding_r < MAX_OUT);
-  assign decide_drop = decide && (aw_next_slot_r == i_glb.ring_rd);
+  assign decide_drop = decide && (aw_next_slot_r == ring_rd_r);
   assign aw_fire = awvalid_r && i_m_axi_awready;
 
   always_ff @(posedge i_clk) begin
@@ -172,7 +185,7 @@ module nd_report_dma
     end else if (resume) begin
       aw_ptr_r <= head_r;
       aw_slot_r <= ring_wr_r;
-      aw_next_slot_r <= slot_after(ring_wr_r, i_glb.ring_size);
+      aw_next_slot_r <= slot_after(ring_wr_r, ring_size_r);
     end else begin
       if (aw_fire) begin
         awvalid_r <= 1'b0;
@@ -183,7 +196,7 @@ module nd_report_dma
       if (decide && !decide_drop) begin
         awvalid_r <= 1'b1;
         aw_slot_r <= aw_next_slot_r;
-        aw_next_slot_r <= slot_after(aw_next_slot_r, i_glb.ring_size);
+        aw_next_slot_r <= slot_after(aw_next_slot_r, ring_size_r);
       end
     end
   end
@@ -279,6 +292,7 @@ module nd_report_dma
   // Retire in order, skip dropped reports and advance RING_WR on each OKAY
   assign retire_skip = (head_r != w_ptr_r) && dropped_r[head_index];
   assign retire_okay = !retire_skip && (okays_r != '0);
+  assign ring_wr_nxt = retire_okay ? slot_after(ring_wr_r, ring_size_r) : ring_wr_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -295,46 +309,67 @@ module nd_report_dma
       if (retire_skip || retire_okay) begin
         head_r <= head_r + 1'b1;
       end
-      okays_r <= okays_r + OUT_W'(b_okay) - OUT_W'(retire_okay);
+      okays_r   <= okays_r + OUT_W'(b_okay) - OUT_W'(retire_okay);
+      ring_wr_r <= ring_wr_nxt;
       if (retire_okay) begin
-        ring_wr_r <= slot_after(ring_wr_r, i_glb.ring_size);
         reports_r <= reports_r + 1'b1;
       end
       drop_r <= decide_drop;
     end
   end
 
+  // Follow the ring and coalescing registers a cycle behind nd_regs
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ring_size_r <= RING_SIZE_RESET;
+      ring_rd_r <= '0;
+      coal_count_r <= COAL_COUNT_RESET;
+      coal_timer_r <= '0;
+      ring_rd_moved_r <= 1'b0;
+    end else begin
+      ring_size_r <= i_glb.ring_size;
+      ring_rd_r <= i_glb.ring_rd;
+      coal_count_r <= i_glb.coal_count;
+      coal_timer_r <= i_glb.coal_timer;
+      ring_rd_moved_r <= (i_glb.ring_rd != ring_rd_r);
+    end
+  end
+
+  // Count the unread reports from the next pointers, so that the threshold compare starts
+  // from flops and COUNT still follows RING_WR and RING_RD in the same cycle.
+  always_ff @(posedge i_clk) begin
+    logic [SLOT_W-1:0] unread;
+    unread = ring_wr_nxt - i_glb.ring_rd;
+    if (!i_rst_n) begin
+      unread_r <= '0;
+    end else if (ring_wr_nxt >= i_glb.ring_rd) begin
+      unread_r <= unread;
+    end else begin
+      unread_r <= unread + i_glb.ring_size;
+    end
+  end
+
   // Run the coalescing timer while reports are unread
-  logic [SLOT_W-1:0] unread;
-  logic [SLOT_W-1:0] unread_wrapped;
   logic [32:0] timer_inc;
-  assign unread = ring_wr_r - i_glb.ring_rd;
-  assign unread_wrapped = unread + i_glb.ring_size;
   assign timer_inc = {1'b0, timer_r} + 33'd1;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       timer_r <= '0;
-      ring_rd_prev_r <= '0;
-    end else begin
-      ring_rd_prev_r <= i_glb.ring_rd;
-      if (ring_wr_r == i_glb.ring_rd || ring_rd_prev_r != i_glb.ring_rd) begin
-        timer_r <= '0;
-      end else if (!timer_inc[32]) begin
-        timer_r <= timer_inc[31:0];
-      end
+    end else if (ring_wr_r == ring_rd_r || ring_rd_moved_r) begin
+      timer_r <= '0;
+    end else if (!timer_inc[32]) begin
+      timer_r <= timer_inc[31:0];
     end
   end
 
   // Report the levels and events to the registers
   always_comb begin
-    logic [SLOT_W-1:0] unread_count;
-    unread_count = (ring_wr_r >= i_glb.ring_rd) ? unread : unread_wrapped;
     o_status.wr_index = ring_wr_r;
     o_status.halted = halted_r;
     o_status.error = error_r;
-    o_status.irq_count = (i_glb.coal_count != '0) && (unread_count >= i_glb.coal_count);
-    o_status.irq_timer = (i_glb.coal_timer != '0) && (timer_r >= i_glb.coal_timer);
+    o_status.irq_count = (coal_count_r != '0) && (unread_r >= coal_count_r);
+    o_status.irq_timer = (coal_timer_r != '0) && (timer_r >= coal_timer_r);
     o_status.drop = drop_r;
     o_status.reports = reports_r;
   end
@@ -385,6 +420,12 @@ module nd_report_dma
       PTR_W'(aw_ptr_r - w_ptr_r) <= PTR_W'(aw_ptr_r - head_r));
   a_okays_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) okays_r <= MAX_OUT);
+
+  // Check the unread count against the pointers
+  a_unread_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      unread_r == ((ring_wr_r >= ring_rd_r) ? ring_wr_r - ring_rd_r :
+                   ring_wr_r - ring_rd_r + ring_size_r));
 `endif
 
 endmodule
