@@ -4,6 +4,12 @@ module tb_back_est;
   import nd_pkg::*;
 
   localparam int unsigned WATCHDOG_CYCLES = 200000;
+  localparam int unsigned NORM_MSB = 30;
+  localparam real HALF_TURN_LSB = 32768.0;
+  // Allow 4 LSB of angle error. The rounded ATAN entries can add up to 3.36 LSB, and the last
+  // rotation leaves up to 0.32 LSB.
+  localparam real ANGLE_ERROR_LIMIT = 4.0;
+  localparam int NUM_OCTAVES = 32;
 
   logic clk = 1'b0;
   logic rst_n;
@@ -49,14 +55,34 @@ module tb_back_est;
     end
   endfunction
 
-  // Vectoring CORDIC as the algorithm specification gives it
+  // Octave of max(|x|, |y|), -1 for the zero vector
+  function automatic int octave(longint x, longint y);
+    longint magnitude;
+    int msb;
+    magnitude = ((x < 0) ? -x : x) | ((y < 0) ? -y : y);
+    msb = -1;
+    for (int b = 0; b < 63; b++) begin
+      if (magnitude[b]) msb = b;
+    end
+    return msb;
+  endfunction
+
+  // Normalization shift as the algorithm specification gives it
+  function automatic int reference_shift(longint x, longint y);
+    int msb;
+    msb = octave(x, y);
+    if (msb < 0 || msb >= NORM_MSB) return 0;
+    return NORM_MSB - msb;
+  endfunction
+
+  // Vectoring CORDIC on the normalized sum as the algorithm specification gives it
   function automatic int reference_freq(longint x_in, longint y_in);
     int atan_table[16] = '{8192, 4836, 2555, 1297, 651, 326, 163, 81, 41, 20, 10, 5, 3, 1, 1, 0};
     longint x;
     longint y;
     longint phi;
-    x = x_in;
-    y = y_in;
+    x = x_in <<< reference_shift(x_in, y_in);
+    y = y_in <<< reference_shift(x_in, y_in);
     if (x < 0) begin
       phi = (y >= 0) ? 32768 : -32768;
       x   = -x;
@@ -142,10 +168,54 @@ module tb_back_est;
 
   ending_t stimulus[$];
   logic [REPORT_W-1:0] expected[$];
+  longint scaled_x[$];
+  longint scaled_y[$];
+  real true_angle[$];
+  int stimulus_octave[$];
+  real worst_error[NUM_OCTAVES];
+  int measured[NUM_OCTAVES];
+  int loads;
   int ready_percent;
   int accepted;
   int received;
   int accept_cycles[$];
+
+  // Compare the frequency of a report with the true angle of its sum, modulo a full turn
+  function automatic void measure(int index, logic [15:0] freq);
+    real error;
+    int  band;
+    band = stimulus_octave[index];
+    if (band < 0) return;
+    error = real'($signed(freq)) - true_angle[index];
+    while (error > HALF_TURN_LSB) error -= 2.0 * HALF_TURN_LSB;
+    while (error < -HALF_TURN_LSB) error += 2.0 * HALF_TURN_LSB;
+    if (error < 0.0) error = -error;
+    if (error > worst_error[band]) worst_error[band] = error;
+    measured[band]++;
+    check(error <= ANGLE_ERROR_LIMIT, $sformatf("report %0d angle off by %0.2f LSB", index, error));
+  endfunction
+
+  // Check the normalized sum at the CORDIC input
+  always @(posedge clk) begin
+    if (rst_n && u_dut.u_cordic_first.i_load) begin
+      if (loads < scaled_x.size()) begin
+        check(
+            longint'(u_dut.u_cordic_first.i_x) == scaled_x[loads] &&
+              longint'(u_dut.u_cordic_first.i_y) == scaled_y[loads],
+            $sformatf(
+            "ending %0d normalized to (%0d, %0d), expected (%0d, %0d)",
+            loads,
+            u_dut.u_cordic_first.i_x,
+            u_dut.u_cordic_first.i_y,
+            scaled_x[loads],
+            scaled_y[loads]
+            ));
+      end else begin
+        check(0, "CORDIC load without an ending");
+      end
+      loads++;
+    end
+  end
 
   // Drive endings and take reports once a cycle
   always @(negedge clk) begin
@@ -164,6 +234,7 @@ module tb_back_est;
       end
       if (report_valid && report_ready) begin
         if (received < expected.size()) begin
+          measure(received, report[64+:16]);
           if (report != expected[received]) begin
             errors++;
             $display("tb_back_est: FAIL report %0d\n  seen     %h\n  expected %h", received,
@@ -185,6 +256,47 @@ module tb_back_est;
     e = random_ending(x, y, early, ontime, late);
     expected.push_back(reference_report(e, stimulus.size()));
     stimulus.push_back(e);
+    scaled_x.push_back(x <<< reference_shift(x, y));
+    scaled_y.push_back(y <<< reference_shift(x, y));
+    stimulus_octave.push_back(octave(x, y));
+    true_angle.push_back($atan2(real'(y), real'(x)) / $acos(-1.0) * HALF_TURN_LSB);
+  endtask
+
+  // Sum of a given magnitude and angle, rounded and clipped to 32 bits
+  task automatic add_polar(real magnitude, real angle);
+    real pi;
+    longint x;
+    longint y;
+    pi = $acos(-1.0);
+    x  = longint'($floor(magnitude * $cos(angle * pi) + 0.5));
+    y  = longint'($floor(magnitude * $sin(angle * pi) + 0.5));
+    if (x > 64'sd2147483647) x = 64'sd2147483647;
+    if (y > 64'sd2147483647) y = 64'sd2147483647;
+    if (x < -64'sd2147483648) x = -64'sd2147483648;
+    if (y < -64'sd2147483648) y = -64'sd2147483648;
+    add(x, y, 100, 200, 100);
+  endtask
+
+  function automatic real random_unit();
+    return real'($urandom) / 4294967296.0;
+  endfunction
+
+  // Print the worst angle error of every octave of magnitude
+  task automatic report_accuracy();
+    real worst;
+    worst = 0.0;
+    for (int band = 0; band < NUM_OCTAVES; band++) begin
+      if (measured[band] != 0) begin
+        $display("tb_back_est: magnitude 2^%0d, %0d sums, worst angle error %0.2f LSB", band,
+                 measured[band], worst_error[band]);
+        if (worst_error[band] > worst) worst = worst_error[band];
+      end
+    end
+    $display("tb_back_est: worst angle error %0.2f LSB of pi/32768, limit %0.2f", worst,
+             ANGLE_ERROR_LIMIT);
+    for (int band = 0; band < NUM_OCTAVES; band++) begin
+      check(measured[band] != 0, $sformatf("no sum measured at magnitude 2^%0d", band));
+    end
   endtask
 
   task automatic run_until_done(int limit);
@@ -262,6 +374,52 @@ module tb_back_est;
     end
     ready_percent = 70;
     run_until_done(100000);
+
+    $display("tb_back_est: normalization edges");
+    add(64'sd1073741824, 0, 1, 2, 1);
+    add(64'sd1073741823, 0, 1, 2, 1);
+    add(-64'sd1073741824, 0, 1, 2, 1);
+    add(-64'sd1073741823, 5, 1, 2, 1);
+    add(-64'sd536870912, 0, 1, 2, 1);
+    add(-64'sd536870913, 0, 1, 2, 1);
+    add(3, -64'sd536870912, 1, 2, 1);
+    add(-2, -1, 1, 2, 1);
+    add(-2, 1, 1, 2, 1);
+    add(2, -2, 1, 2, 1);
+    add(-64'sd2147483648, 1, 1, 2, 1);
+    add(1, -64'sd2147483648, 1, 2, 1);
+    for (int b = 0; b < 32; b++) begin
+      add(-(64'sd1 <<< b), 0, 1, 2, 1);
+      add(0, -(64'sd1 <<< b), 1, 2, 1);
+      add((64'sd1 <<< b) - 1, 64'sd1 <<< (b / 2), 1, 2, 1);
+    end
+    ready_percent = 80;
+    run_until_done(20000);
+
+    $display("tb_back_est: angle error at magnitudes from 1 to 2^31, 125 sums an octave");
+    for (int band = 0; band < 31; band++) begin
+      for (int n = 0; n < 125; n++) begin
+        add_polar(2.0 ** (real'(band) + random_unit()), 2.0 * random_unit() - 1.0);
+      end
+    end
+    for (int n = 0; n < 125; n++) begin
+      add_polar(2147483648.0, 2.0 * random_unit() - 1.0);
+    end
+    ready_percent = 90;
+    run_until_done(100000);
+
+    $display("tb_back_est: angles within 64 LSB of +-pi at every magnitude");
+    for (int band = 0; band < 32; band++) begin
+      for (int n = 0; n < 16; n++) begin
+        real away;
+        away = 64.0 * random_unit() / HALF_TURN_LSB;
+        add_polar(2.0 ** (real'(band) + ((band < 31) ? random_unit() : 0.0)),
+                  (n % 2 == 0) ? 1.0 - away : away - 1.0);
+      end
+      add(-(64'sd1 <<< band), (band % 2 == 0) ? 64'sd1 : -64'sd1, 1, 2, 1);
+    end
+    run_until_done(40000);
+    report_accuracy();
   endtask
 
   // One ending every 8 cycles with no backpressure
@@ -308,8 +466,13 @@ module tb_back_est;
     end
     stimulus.delete();
     expected.delete();
+    scaled_x.delete();
+    scaled_y.delete();
+    true_angle.delete();
+    stimulus_octave.delete();
     accepted = 0;
     received = 0;
+    loads = 0;
     rst_n = 1'b1;
     $display("tb_back_est: eight endings after reset, sequence numbers from zero");
     ready_percent = 60;
@@ -325,6 +488,7 @@ module tb_back_est;
     cycle = 0;
     accepted = 0;
     received = 0;
+    loads = 0;
     ready_percent = 100;
     ending_valid = 1'b0;
     ending = '0;

@@ -17,6 +17,15 @@ module nd_estimator
   localparam int unsigned PHI_W = ANGLE_W + 1;
   localparam int unsigned SEQ_W = 16;
   localparam int unsigned DELTA_W = 7;
+  localparam int unsigned SHIFT_W = $clog2(DPDI_W);
+  localparam int unsigned NORM_MSB = DPDI_W - 2;
+
+  typedef enum logic [1:0] {
+    CAP_EMPTY,
+    CAP_MEASURE,
+    CAP_SCALE,
+    CAP_FULL
+  } cap_state_e;
 
   // Report fields that ride along with the computation
   typedef struct packed {
@@ -34,11 +43,12 @@ module nd_estimator
     logic [STAT_W-1:0]     noise;
   } meta_t;
 
-  // Capture stage
-  logic cap_valid_r;
+  // Capture and normalization stage
+  cap_state_e cap_state_r;
   meta_t cap_meta_r;
   logic signed [DPDI_W-1:0] cap_re_r;
   logic signed [DPDI_W-1:0] cap_im_r;
+  logic [SHIFT_W-1:0] cap_shift_r;
   logic [STAT_W-1:0] cap_early_r;
   logic [STAT_W-1:0] cap_ontime_r;
   logic [STAT_W-1:0] cap_late_r;
@@ -79,19 +89,70 @@ module nd_estimator
   assign s2_free = !s2_valid_r || s2_move;
   assign s1_move = s1_valid_r && first_done && divider_done && s2_free;
   assign s1_free = !s1_valid_r || s1_move;
-  assign cap_move = cap_valid_r && s1_free;
+  assign cap_move = (cap_state_r == CAP_FULL) && s1_free;
   // Take a new ending only into an empty capture register, so that ready does not depend on the
-  // report handshake. The 8-cycle first CORDIC half still sets the rate.
-  assign o_ending_ready = i_rst_n && !cap_valid_r;
+  // report handshake. The capture stage is busy for four cycles at least, and the 8-cycle first
+  // CORDIC half still sets the rate.
+  assign o_ending_ready = i_rst_n && (cap_state_r == CAP_EMPTY);
 
-  // Capture an ending
+  // Left shift that puts the leading one of max(|x|, |y|) at bit NORM_MSB
+  function automatic logic [SHIFT_W-1:0] norm_shift(logic signed [DPDI_W-1:0] x,
+                                                    logic signed [DPDI_W-1:0] y);
+    logic [ DPDI_W-1:0] magnitude_x;
+    logic [ DPDI_W-1:0] magnitude_y;
+    logic [ DPDI_W-1:0] leading;
+    logic [SHIFT_W-1:0] shift;
+    magnitude_x = x[DPDI_W-1] ? DPDI_W'(-x) : DPDI_W'(x);
+    magnitude_y = y[DPDI_W-1] ? DPDI_W'(-y) : DPDI_W'(y);
+    leading = magnitude_x | magnitude_y;
+    shift = '0;
+    for (int b = 0; b < NORM_MSB; b++) begin
+      if (leading[b]) begin
+        shift = SHIFT_W'(NORM_MSB - b);
+      end
+    end
+    if (leading[DPDI_W-1:NORM_MSB] != '0) begin
+      shift = '0;
+    end
+    return shift;
+  endfunction
+
+  // Capture an ending, measure its shift, then scale it in place
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      cap_valid_r <= 1'b0;
-    end else if (i_ending_valid && o_ending_ready) begin
-      cap_valid_r <= 1'b1;
-    end else if (cap_move) begin
-      cap_valid_r <= 1'b0;
+      cap_state_r <= CAP_EMPTY;
+    end else begin
+      unique case (cap_state_r)
+        CAP_EMPTY: begin
+          if (i_ending_valid) begin
+            cap_state_r <= CAP_MEASURE;
+          end
+        end
+        CAP_MEASURE: cap_state_r <= CAP_SCALE;
+        CAP_SCALE: cap_state_r <= CAP_FULL;
+        CAP_FULL: begin
+          if (cap_move) begin
+            cap_state_r <= CAP_EMPTY;
+          end
+        end
+        default: cap_state_r <= CAP_EMPTY;
+      endcase
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (cap_state_r == CAP_MEASURE) begin
+      cap_shift_r <= norm_shift(cap_re_r, cap_im_r);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_ending_valid && o_ending_ready) begin
+      cap_re_r <= i_ending.acc_dp_re;
+      cap_im_r <= i_ending.acc_dp_im;
+    end else if (cap_state_r == CAP_SCALE) begin
+      cap_re_r <= cap_re_r <<< cap_shift_r;
+      cap_im_r <= cap_im_r <<< cap_shift_r;
     end
   end
 
@@ -109,8 +170,6 @@ module nd_estimator
       cap_meta_r.cpre <= i_ending.cpre;
       cap_meta_r.cuw <= i_ending.cuw;
       cap_meta_r.noise <= i_ending.noise;
-      cap_re_r <= i_ending.acc_dp_re;
-      cap_im_r <= i_ending.acc_dp_im;
       cap_early_r <= i_ending.acc_early;
       cap_ontime_r <= i_ending.acc_ontime;
       cap_late_r <= i_ending.acc_late;
@@ -245,7 +304,7 @@ module nd_estimator
   assign unused_vector = ^{second_x, second_y, second_phi[PHI_W-1], i_ending.ctx};
 
 `ifndef SYNTHESIS
-  // Check the handshakes and that only PTI and MDP endings arrive
+  // Check the handshakes, the ending kinds and the scaled range
   a_report_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_report_valid && !i_report_ready |=> o_report_valid && $stable(
@@ -254,6 +313,12 @@ module nd_estimator
   a_ending_kind :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_ending_valid |-> i_ending.ending inside {END_PTI, END_MDP});
+  a_scaled_in_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      cap_state_r == CAP_FULL && (cap_re_r != '0 || cap_im_r != '0) |->
+      norm_shift(
+      cap_re_r, cap_im_r
+  ) == '0);
   a_halves_in_step :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       s1_valid_r |-> first_done == divider_done);
