@@ -4,35 +4,61 @@ set -euo pipefail
 root=$(cd "$(dirname "$0")/.." && pwd)
 top=${1:-nd_regs}
 netlist=${2:-$root/build/synth/$top/results/asap7/$top/base/1_2_yosys.v}
-bench=$root/dv/gate/${top}_gate_tb.sv
-work=$root/build/gate/$top
+work=${GATE_WORK:-$root/build/gate/$top}
 : "${FLOW_HOME:?FLOW_HOME must point at the OpenROAD flow}"
 cells=$FLOW_HOME/platforms/asap7/verilog/stdcell
+models=$root/dv/front/models
 
 # Check the inputs
 [ -s "$netlist" ] || {
   echo "gate: no netlist $netlist (run scripts/orfs.sh synth $top)"
   exit 1
 }
-[ -s "$bench" ] || {
-  echo "gate: no testbench $bench"
+command -v iverilog > /dev/null || {
+  echo "gate: FAIL, iverilog not found"
   exit 1
 }
-mkdir -p "$work"
+mkdir -p "$work/models"
+echo "gate: $top from $netlist"
 
-# Compile the netlist with the RVT cell models
-echo "gate: compiling $netlist"
-iverilog -g2012 -o "$work/sim.vvp" -s "${top}_gate_tb" "$bench" "$netlist" \
-  "$cells"/*RVT*.v "$cells/empty.v" > "$work/compile.log" 2>&1 || {
-  tail -n 20 "$work/compile.log"
-  echo "gate: FAIL, compile error"
-  exit 1
+# Drop the registry call from the macro models, because Icarus does not parse a package call
+for model in "$models"/fake*.sv; do
+  grep -v "tb_macro_pkg::add" "$model" > "$work/models/$(basename "$model")"
+done
+
+# Compile one bench with the RVT cells and the macro models
+compile() {
+  local bench=$1 name=$2 image=$3
+  iverilog -g2012 -o "$image" -s "$name" "$bench" "$netlist" "$cells"/*RVT*.v "$cells/empty.v" \
+    "$work"/models/fake*.sv > "$work/compile_$name.log" 2>&1 || {
+    grep -v "ifnone with an edge-sensitive path" "$work/compile_$name.log" | tail -n 20
+    echo "gate: FAIL, $name does not compile"
+    exit 1
+  }
 }
 
-# Run from unknown state
-echo "gate: running ${top}_gate_tb"
-vvp -n "$work/sim.vvp" | tee "$work/sim.log"
-grep -q "^gate: PASS" "$work/sim.log" || {
-  echo "gate: FAIL"
-  exit 1
+# Run one bench and keep its log
+run() {
+  local image=$1 log=$2
+  vvp -n "$image" | tee "$log"
+  grep -q "^gate: PASS" "$log" || {
+    echo "gate: FAIL, see $log"
+    exit 1
+  }
 }
+
+# Write and run the reset bench from the netlist ports
+echo "gate: writing the reset bench"
+python3 "$root/dv/gate/gate_bench.py" "$top" "$netlist" "$work/reset_tb.sv"
+compile "$work/reset_tb.sv" gate_tb "$work/reset.vvp"
+echo "gate: running the reset bench"
+run "$work/reset.vvp" "$work/reset.log"
+
+# Run the unit's own gate bench, where there is one
+bench=$root/dv/gate/${top}_gate_tb.sv
+if [ -s "$bench" ]; then
+  compile "$bench" "${top}_gate_tb" "$work/unit.vvp"
+  echo "gate: running ${top}_gate_tb"
+  run "$work/unit.vvp" "$work/unit.log"
+fi
+echo "gate: $top passed"

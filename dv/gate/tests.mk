@@ -1,0 +1,60 @@
+# Gate-level checks of the synthesized netlists, outside make test
+
+GATE_UNITS := nd_ingress nd_sample_mem nd_codegen nd_search nd_fht_dpdi nd_noise nd_peak \
+    nd_verify nd_controller nd_estimator nd_scheduler nd_report_dma nd_regs
+GATE_SYNTH ?= build/synth
+GATE_RTL := $(shell sed -n 's/^-f //p' rtl/nd_rach.f 2>/dev/null | xargs cat 2>/dev/null) rtl/nd_rach_top.sv
+GATE_NETLIST = $(GATE_SYNTH)/$(1)/results/asap7/$(1)/base/1_2_yosys.v
+
+.PHONY: gate gate-top $(addprefix gate-,$(GATE_UNITS))
+
+# Reset from X of every unit in Icarus
+gate: $(addprefix gate-,$(GATE_UNITS))
+
+# Synthesize a unit when its netlist is missing or older than the RTL of this tree
+define GATE_NETLIST_RULE
+$(call GATE_NETLIST,$(1)): $(if $(filter build/synth,$(GATE_SYNTH)),$(GATE_RTL) syn/config.mk)
+	scripts/orfs.sh synth $(1)
+endef
+
+define GATE_UNIT_RULE
+
+gate-$(1): $(call GATE_NETLIST,$(1))
+	scripts/gate_sim.sh $(1) $(call GATE_NETLIST,$(1))
+endef
+
+$(foreach unit,$(GATE_UNITS),$(eval $(call GATE_UNIT_RULE,$(unit))))
+$(foreach unit,$(GATE_UNITS) nd_rach_top,$(eval $(call GATE_NETLIST_RULE,$(unit))))
+
+# Top-level test on the netlist of the whole block in Verilator
+GATE_TOP_BUILD := build/gate/top
+GATE_TOP_BIN := $(GATE_TOP_BUILD)/obj/Vnd_rach_top
+GATE_TOP_NETLIST ?= $(call GATE_NETLIST,nd_rach_top)
+GATE_TOP_TEST ?= single
+GATE_CELLS := $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+GATE_CELL_MODELS := $(filter-out %SEQ_RVT_TT_220101.v,$(wildcard $(GATE_CELLS)/*RVT*.v)) \
+    $(GATE_CELLS)/dff.v $(GATE_CELLS)/empty.v dv/gate/asap7_flops.sv
+GATE_MACRO_MODELS := dv/front/models/tb_macro_pkg.sv \
+    $(filter-out %/tb_macro_pkg.sv,$(sort $(wildcard dv/front/models/*.sv)))
+GATE_TOP_SRC := $(sort $(wildcard dv/top/*.cpp)) \
+    $(filter-out %_test.cpp %_mc.cpp %main.cpp,$(sort $(wildcard dv/model/nd_*.cpp)))
+GATE_TOP_HDR := $(sort $(wildcard dv/top/*.h dv/model/*.h))
+GATE_TOP_JOBS ?= 2
+
+$(GATE_TOP_BIN): $(GATE_TOP_NETLIST) $(GATE_MACRO_MODELS) $(GATE_TOP_SRC) $(GATE_TOP_HDR) \
+    dv/gate/asap7_flops.sv dv/gate/tests.mk
+	@echo "gate-top: building $(GATE_TOP_BIN) from $(GATE_TOP_NETLIST)"
+	@mkdir -p $(GATE_TOP_BUILD)
+	/usr/bin/time -v $(VERILATOR) --cc --exe --build -O1 -Wno-fatal -Wno-lint -Wno-style \
+	    -Wno-SPECIFYIGN --x-assign unique --x-initial unique --top-module nd_rach_top \
+	    -Mdir $(GATE_TOP_BUILD)/obj -o Vnd_rach_top -j $(GATE_TOP_JOBS) \
+	    -CFLAGS "-O1 -std=c++17 -I$(abspath dv/top) -I$(abspath dv/model)" \
+	    $(GATE_TOP_NETLIST) $(GATE_CELL_MODELS) $(GATE_MACRO_MODELS) $(abspath $(GATE_TOP_SRC)) \
+	    > $(GATE_TOP_BUILD)/build.log 2>&1 || { tail -40 $(GATE_TOP_BUILD)/build.log; exit 1; }
+	@grep -E "Elapsed|Maximum resident" $(GATE_TOP_BUILD)/build.log
+
+gate-top: $(GATE_TOP_BIN)
+	@echo "gate-top: running top_$(GATE_TOP_TEST) on the netlist"
+	set -o pipefail; /usr/bin/time -f "gate-top: %e s, %M kB" $(GATE_TOP_BIN) \
+	    +test=$(GATE_TOP_TEST) +seed=1 +verilator+rand+reset+2 +verilator+seed+1 \
+	    | tee $(GATE_TOP_BUILD)/top_$(GATE_TOP_TEST).log
