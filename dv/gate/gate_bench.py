@@ -13,6 +13,7 @@ RESET = "i_rst_n"
 
 PORT_RE = re.compile(r"^\s*(input|output)\s+(?:wire\s+)?(?:\[(\d+):(\d+)\]\s+)?(\\?\S+?)\s*;")
 RANGE_RE = re.compile(r"^(\w+)\[(\d+)(?::(\d+))?\]$")
+STRIDE_RE = re.compile(r"^(.*)/(\d+)$")
 
 
 def read_ports(netlist, top):
@@ -52,8 +53,9 @@ def bit_range(text, widths):
 def read_excuses(top, widths):
     """Return the outputs whose bits may stay unknown while a qualifier bit is low."""
     excuses = {}
+    notes = []
     if not EXCUSES.exists():
-        return excuses
+        return excuses, notes
     for line in EXCUSES.read_text(encoding="utf-8").splitlines():
         fields = line.split(None, 3)
         if not fields or fields[0].startswith("#"):
@@ -63,12 +65,31 @@ def read_excuses(top, widths):
         unit, bits, qualifier, _reason = fields
         if unit != top:
             continue
+
+        # Repeat a range over every element of a flattened array
+        stride = 0
+        match_bits, match_qualifier = STRIDE_RE.match(bits), STRIDE_RE.match(qualifier)
+        if match_bits and match_qualifier and match_bits.group(2) == match_qualifier.group(2):
+            bits, qualifier, stride = match_bits.group(1), match_qualifier.group(1), int(
+                match_bits.group(2)
+            )
+        elif match_bits or match_qualifier:
+            sys.exit(f"gate_bench: bits and qualifier need the same stride: {line}")
         name, msb, lsb = bit_range(bits, widths)
-        excuses.setdefault(name, []).append((msb, lsb, bit_range(qualifier, widths)))
-    return excuses
+        qname, qbit, _ = bit_range(qualifier, widths)
+        count = len(excuses.get(name, []))
+        offset = 0
+        while True:
+            excuses.setdefault(name, []).append((msb + offset, lsb + offset, qname, qbit + offset))
+            offset += stride
+            if stride == 0 or msb + offset >= widths[name] or qbit + offset >= widths[qname]:
+                break
+        count = len(excuses[name]) - count
+        notes.append(f"{name}[{msb}:{lsb}] excused while {qname}[{qbit}] is low, {count} times")
+    return excuses, notes
 
 
-def write_bench(top, ports, excuses, reset_cycles, idle_cycles):
+def write_bench(top, ports, excuses, notes, reset_cycles, idle_cycles):
     """Return the text of the testbench."""
     names = [name for _direction, name, _width in ports]
     if CLOCK not in names or RESET not in names:
@@ -94,12 +115,12 @@ def write_bench(top, ports, excuses, reset_cycles, idle_cycles):
         if name not in excuses:
             continue
         terms = []
-        for msb, lsb, (qname, qbit, _) in excuses[name]:
+        for msb, lsb, qname, qbit in excuses[name]:
             mask = sum(1 << bit for bit in range(lsb, msb + 1))
             terms.append(f"({{{width}{{{qname}[{qbit}] === 1'b0}}}} & {width}'h{mask:x})")
         lines.append(f"  assign {name}_excused = {' | '.join(terms)};")
 
-    excused_bits = sum(msb - lsb + 1 for spans in excuses.values() for msb, lsb, _q in spans)
+    excused_bits = sum(msb - lsb + 1 for spans in excuses.values() for msb, lsb, _name, _bit in spans)
     lines += ["", "  initial clk = 1'b0;", "  always #5 clk = !clk;", ""]
 
     # Check every output bit
@@ -123,9 +144,7 @@ def write_bench(top, ports, excuses, reset_cycles, idle_cycles):
     lines += ["  endtask", ""]
 
     lines += ["  initial begin", "    errors = 0;", "    rst_n = 1'b0;"]
-    for name in excuses:
-        for msb, lsb, (qname, qbit, _) in excuses[name]:
-            lines += [f'    $display("gate: {name}[{msb}:{lsb}] excused while {qname}[{qbit}] is low");']
+    lines += [f'    $display("gate: {note}");' for note in notes]
     lines += [f"    {n} = '0;" for n, _w in inputs]
     lines += [
         "    #1;",
@@ -175,11 +194,11 @@ def main():
     # Read the ports and the excused bits
     ports = read_ports(args.netlist, args.top)
     widths = {name: width for direction, name, width in ports if direction == "output"}
-    excuses = read_excuses(args.top, widths)
+    excuses, notes = read_excuses(args.top, widths)
     print(f"gate_bench: {args.top} has {len(ports)} ports, {len(excuses)} with excused bits")
 
     # Write the bench
-    text = write_bench(args.top, ports, excuses, args.reset_cycles, args.idle_cycles)
+    text = write_bench(args.top, ports, excuses, notes, args.reset_cycles, args.idle_cycles)
     pathlib.Path(args.bench).write_text(text, encoding="utf-8")
 
 
