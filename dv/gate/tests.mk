@@ -6,10 +6,10 @@ GATE_SYNTH ?= build/synth
 GATE_RTL := $(shell sed -n 's/^-f //p' rtl/nd_rach.f 2>/dev/null | xargs cat 2>/dev/null) rtl/nd_rach_top.sv
 GATE_NETLIST = $(GATE_SYNTH)/$(1)/results/asap7/$(1)/base/1_2_yosys.v
 
-.PHONY: gate gate-top $(addprefix gate-,$(GATE_UNITS))
+.PHONY: gate gate-top $(addprefix gate-,$(GATE_UNITS) nd_rach_top)
 
-# Reset from X of every unit in Icarus
-gate: $(addprefix gate-,$(GATE_UNITS))
+# Reset from X of every unit and of the whole block in Icarus
+gate: $(addprefix gate-,$(GATE_UNITS) nd_rach_top)
 
 # Synthesize a unit when its netlist is missing or older than the RTL of this tree
 define GATE_NETLIST_RULE
@@ -23,7 +23,7 @@ gate-$(1): $(call GATE_NETLIST,$(1))
 	scripts/gate_sim.sh $(1) $(call GATE_NETLIST,$(1))
 endef
 
-$(foreach unit,$(GATE_UNITS),$(eval $(call GATE_UNIT_RULE,$(unit))))
+$(foreach unit,$(GATE_UNITS) nd_rach_top,$(eval $(call GATE_UNIT_RULE,$(unit))))
 $(foreach unit,$(GATE_UNITS) nd_rach_top,$(eval $(call GATE_NETLIST_RULE,$(unit))))
 
 # Top-level test on the netlist of the whole block in Verilator
