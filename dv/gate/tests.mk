@@ -58,3 +58,35 @@ gate-top: $(GATE_TOP_BIN)
 	set -o pipefail; /usr/bin/time -f "gate-top: %e s, %M kB" $(GATE_TOP_BIN) \
 	    +test=$(GATE_TOP_TEST) +seed=1 +verilator+rand+reset+2 +verilator+seed+1 \
 	    | tee $(GATE_TOP_BUILD)/top_$(GATE_TOP_TEST).log
+
+# Estimator and DMA netlists against their own unit testbench, with the rest of tb_back in RTL
+GATE_BACK_BUILD := build/gate/back
+GATE_BACK_BIN := $(GATE_BACK_BUILD)/obj/Vtb_back
+GATE_BACK_UNITS := nd_estimator nd_report_dma
+GATE_BACK_RTL := $(filter-out %/nd_estimator.sv %/nd_report_dma.sv %/nd_cordic.sv \
+    %/nd_timing_divider.sv,$(shell cat rtl/common.f rtl/back.f 2>/dev/null))
+GATE_BACK_TESTS := est_cordic est_throughput est_reset dma_burst dma_backpressure dma_drop \
+    dma_error dma_coalesce dma_disable
+
+.PHONY: gate-back
+
+$(GATE_BACK_BIN): $(foreach unit,$(GATE_BACK_UNITS),$(call GATE_NETLIST,$(unit))) $(GATE_BACK_RTL) \
+    $(GATE_MACRO_MODELS) $(sort $(wildcard dv/back/*.sv)) dv/gate/asap7_flops.sv dv/gate/tests.mk
+	@echo "gate-back: building $(GATE_BACK_BIN)"
+	@mkdir -p $(GATE_BACK_BUILD)
+	$(VERILATOR) --binary --timing -O1 --timescale 1ns/1ps -Wno-fatal -Wno-lint -Wno-style \
+	    -Wno-SPECIFYIGN --x-assign unique --x-initial unique --top-module tb_back \
+	    -Mdir $(GATE_BACK_BUILD)/obj -o Vtb_back -j $(GATE_TOP_JOBS) \
+	    -CFLAGS "-O1 -I$(CURDIR)/sw/include" $(GATE_BACK_RTL) \
+	    $(foreach unit,$(GATE_BACK_UNITS),$(call GATE_NETLIST,$(unit))) $(GATE_CELL_MODELS) \
+	    $(GATE_MACRO_MODELS) $(sort $(wildcard dv/back/*.sv)) \
+	    $(addprefix $(CURDIR)/,dv/back/header_check.c dv/back/admission_model.c) \
+	    > $(GATE_BACK_BUILD)/build.log 2>&1 || { tail -40 $(GATE_BACK_BUILD)/build.log; exit 1; }
+
+gate-back: $(GATE_BACK_BIN)
+	@failed=0; for test in $(GATE_BACK_TESTS); do \
+	  echo "gate-back: running back_$$test on the netlists"; \
+	  $(GATE_BACK_BIN) +back_$$test +verilator+seed+1 +verilator+rand+reset+2 \
+	    > $(GATE_BACK_BUILD)/back_$$test.log 2>&1 || failed=$$((failed + 1)); \
+	  tail -n 2 $(GATE_BACK_BUILD)/back_$$test.log; \
+	done; echo "gate-back: $$failed tests failed"; [ $$failed -eq 0 ]
