@@ -326,32 +326,77 @@ because at about 30,000 cells an hour each needs close to two hours.
 Gate-level check
 ----------------
 
-scripts/gate_sim.sh compiles the synthesized netlist of a unit with the ASAP7
-RVT cell models and empty.v in Icarus, and runs the unit's testbench from
-dv/gate/. Every flop starts unknown. The nd_regs testbench confirms that the
-outputs are unknown before the first edge, holds reset for four cycles and
-checks that every output bit is 0 or 1. It then reads ID in the first cycle
-after reset and VERSION after it.
+The synthesized netlists are simulated outside ``make test``. ``make gate``
+resets every unit and the whole block from unknown state in Icarus, ``make
+gate-back`` runs the nd_estimator and nd_report_dma netlists against their own
+unit testbench, and ``make gate-top`` runs one top-level test on the netlist of
+the whole block in Verilator. A target synthesizes a missing or out-of-date
+netlist with scripts/orfs.sh first. Set ``GATE_SYNTH`` to take the netlists
+from another build folder, for example one synthesized from a copy with
+``ND_SRC``, and ``GATE_TOP_NETLIST`` to name the whole-block netlist.
+
+Reset from unknown state
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+``make gate-<unit>`` runs ``scripts/gate_sim.sh <unit> <netlist>``. The script
+writes a testbench from the ports of the netlist (dv/gate/gate_bench.py) and
+compiles it in Icarus 13 with the RVT cell models, empty.v and the macro models
+of dv/front/models. Every flop and every macro row starts unknown. The
+testbench drives every input to 0, holds ``i_rst_n`` low for four cycles and
+then runs 16 idle cycles. It fails if no output bit is unknown before the first
+edge, and if any output bit is unknown after the fourth reset edge or in any
+idle cycle. nd_regs also runs dv/gate/nd_regs_gate_tb.sv, which reads ID in
+the first cycle after reset (one wait state, 0x4E445241) and then VERSION.
+
+The payload of a record may stay unknown while the record's valid bit is 0.
+dv/gate/excused.txt lists each such field with its valid bit and the reason.
+No valid, ready, state, enable, interrupt or count output is excused, and an
+excused field must be known in any cycle in which its valid bit is 1. The
+excused fields are the data of handshaked records (reports, ring words, read
+data, AXI address and write data, statistics, candidates, word statistics,
+endings and context starts), the carrier field of the counter events, the
+carrier, signature and position of the ownership entries, and the
+segment-start table until ``o_table_ready``.
 
 .. list-table::
    :header-rows: 1
 
    * - Unit
-     - Check
+     - Cells
+     - Output bits
+     - Excused while valid is 0
      - Result
-   * - nd_regs
-     - Every output known after reset (1,375 bits)
-     - Passed
-   * - nd_regs
-     - ID read in the first cycle after reset, one wait state, 0x4E445241
-     - Passed
-   * - nd_regs
-     - VERSION read, known data, no PSLVERR
-     - Passed
+%UNIT_ROWS%
 
-Icarus prints "ifnone with an edge-sensitive path is not supported" for the
-flop models. Timing is not simulated, so the message does not affect the
-result.
+The unit netlists were synthesized with ``scripts/orfs.sh synth <unit>`` from
+commit 3cf0fdc and the whole block with ``make synth`` from commit e6b3565,
+whose RTL is the same. The whole-block check takes 6 minutes 19 seconds and
+7.1 GB in Icarus.
+
+Only the slot bit of the quiet mark of nd_noise (``o_job_quiet``) is unknown
+after reset while its valid bit is 0. It is shifted in from a pipeline without
+reset and is known from the fourth cycle after reset. Every other excused field
+is unknown from power-up until its record is first loaded.
+
+The testbench was checked once against a netlist that must fail. A copy of
+nd_estimator with the reset of its report valid flop removed was synthesized
+and run. The check failed, with ``o_report_valid`` unknown in reset and in every
+idle cycle, and with ``o_report`` no longer excused.
+
+Inputs are held at 0 during and after reset. A reset with unknown inputs was
+not run. Icarus prints "ifnone with an edge-sensitive path is not supported"
+for the flop models. Timing is not simulated, so the message does not affect
+the result.
+
+Unit testbenches on netlists
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+%BACK%
+
+Top-level test on the netlist
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+%TOP%
 
 Not run
 -------

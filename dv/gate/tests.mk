@@ -86,7 +86,8 @@ $(GATE_BACK_BIN): $(foreach unit,$(GATE_BACK_UNITS),$(call GATE_NETLIST,$(unit))
 gate-back: $(GATE_BACK_BIN)
 	@failed=0; for test in $(GATE_BACK_TESTS); do \
 	  echo "gate-back: running back_$$test on the netlists"; \
-	  $(GATE_BACK_BIN) +back_$$test +verilator+seed+1 +verilator+rand+reset+2 \
-	    > $(GATE_BACK_BUILD)/back_$$test.log 2>&1 || failed=$$((failed + 1)); \
-	  tail -n 2 $(GATE_BACK_BUILD)/back_$$test.log; \
+	  log=$(GATE_BACK_BUILD)/back_$$test.log; \
+	  $(GATE_BACK_BIN) +back_$$test +verilator+seed+1 +verilator+rand+reset+2 > $$log 2>&1 \
+	    && grep -q ": PASS" $$log || failed=$$((failed + 1)); \
+	  grep -E ": (PASS|FAIL)|watchdog|checks failed" $$log || echo "gate-back: no result in $$log"; \
 	done; echo "gate-back: $$failed tests failed"; [ $$failed -eq 0 ]
