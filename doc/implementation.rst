@@ -366,7 +366,76 @@ segment-start table until ``o_table_ready``.
      - Output bits
      - Excused while valid is 0
      - Result
-%UNIT_ROWS%
+   * - nd_ingress
+     - 49,567
+     - 1,407
+     - 330
+     - Passed
+   * - nd_sample_mem
+     - 19,007
+     - 268
+     - 256
+     - Passed
+   * - nd_codegen
+     - 4,545
+     - 1,249
+     - 1,248
+     - Passed
+   * - nd_search
+     - 133,656
+     - 122
+     - 14
+     - Passed
+   * - nd_fht_dpdi
+     - 29,518
+     - 142
+     - 140
+     - Passed
+   * - nd_noise
+     - 26,449
+     - 1,554
+     - 1
+     - Passed
+   * - nd_peak
+     - 74,533
+     - 131
+     - 116
+     - Passed
+   * - nd_verify
+     - 137,399
+     - 903
+     - 349
+     - Passed
+   * - nd_controller
+     - 132,153
+     - 3,263
+     - 3,088
+     - Passed
+   * - nd_estimator
+     - 10,375
+     - 258
+     - 256
+     - Passed
+   * - nd_scheduler
+     - 72,611
+     - 741
+     - 31
+     - Passed
+   * - nd_report_dma
+     - 2,574
+     - 267
+     - 168
+     - Passed
+   * - nd_regs
+     - 49,122
+     - 1,375
+     - 0
+     - Passed, with the ID and VERSION reads
+   * - nd_rach_top
+     - 718,554
+     - 249
+     - 168
+     - Passed
 
 The unit netlists were synthesized with ``scripts/orfs.sh synth <unit>`` from
 commit 3cf0fdc and the whole block with ``make synth`` from commit e6b3565,

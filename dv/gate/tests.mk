@@ -91,3 +91,60 @@ gate-back: $(GATE_BACK_BIN)
 	    && grep -q ": PASS" $$log || failed=$$((failed + 1)); \
 	  grep -E ": (PASS|FAIL)|watchdog|checks failed" $$log || echo "gate-back: no result in $$log"; \
 	done; echo "gate-back: $$failed tests failed"; [ $$failed -eq 0 ]
+
+# Sample memory netlist against the front-end testbench
+GATE_FRONT_BUILD := build/gate/front
+GATE_FRONT_BIN := $(GATE_FRONT_BUILD)/obj/Vtb_front
+GATE_FRONT_RTL := $(filter-out %/nd_sample_mem.sv,$(shell cat rtl/common.f rtl/front.f 2>/dev/null))
+GATE_FRONT_TESTS := smem chain
+
+# DPDI netlist against the search testbench
+GATE_SEARCH_BUILD := build/gate/search
+GATE_SEARCH_BIN := $(GATE_SEARCH_BUILD)/obj/Vtb_search
+GATE_SEARCH_RTL := $(filter-out %/nd_fht_dpdi.sv,$(shell cat rtl/common.f rtl/search.f 2>/dev/null))
+GATE_SEARCH_TESTS := m256 restart
+
+.PHONY: gate-front gate-search
+
+$(GATE_FRONT_BIN): $(call GATE_NETLIST,nd_sample_mem) $(GATE_FRONT_RTL) $(GATE_MACRO_MODELS) \
+    $(sort $(wildcard dv/front/*.sv)) dv/gate/asap7_flops.sv dv/gate/tests.mk
+	@echo "gate-front: building $(GATE_FRONT_BIN)"
+	@mkdir -p $(GATE_FRONT_BUILD)
+	$(VERILATOR) --binary --timing -O1 --timescale 1ns/1ps -Wno-fatal -Wno-lint -Wno-style \
+	    -Wno-SPECIFYIGN --x-assign unique --x-initial unique --top-module tb_front \
+	    -Mdir $(GATE_FRONT_BUILD)/obj -o Vtb_front -j $(GATE_TOP_JOBS) -CFLAGS -O1 \
+	    $(GATE_FRONT_RTL) $(call GATE_NETLIST,nd_sample_mem) $(GATE_CELL_MODELS) \
+	    $(GATE_MACRO_MODELS) $(sort $(wildcard dv/front/*.sv)) \
+	    > $(GATE_FRONT_BUILD)/build.log 2>&1 || { tail -40 $(GATE_FRONT_BUILD)/build.log; exit 1; }
+
+$(GATE_SEARCH_BIN): $(call GATE_NETLIST,nd_fht_dpdi) $(GATE_SEARCH_RTL) $(GATE_MACRO_MODELS) \
+    dv/search/tb_search.sv dv/search/tb_search.cpp dv/model/nd_model.cpp dv/gate/asap7_flops.sv \
+    dv/gate/tests.mk
+	@echo "gate-search: building $(GATE_SEARCH_BIN)"
+	@mkdir -p $(GATE_SEARCH_BUILD)
+	$(VERILATOR) --cc --exe --build -O1 -Wno-fatal -Wno-lint -Wno-style -Wno-SPECIFYIGN \
+	    --x-assign unique --x-initial unique --top-module tb_search \
+	    -Mdir $(GATE_SEARCH_BUILD)/obj -o Vtb_search -j $(GATE_TOP_JOBS) \
+	    -CFLAGS "-O1 -std=c++17 -I$(CURDIR)/dv/model" \
+	    $(GATE_SEARCH_RTL) $(call GATE_NETLIST,nd_fht_dpdi) $(GATE_CELL_MODELS) \
+	    $(GATE_MACRO_MODELS) dv/search/tb_search.sv dv/search/tb_search.cpp \
+	    $(CURDIR)/dv/model/nd_model.cpp \
+	    > $(GATE_SEARCH_BUILD)/build.log 2>&1 || { tail -40 $(GATE_SEARCH_BUILD)/build.log; exit 1; }
+
+gate-front: $(GATE_FRONT_BIN)
+	@failed=0; for test in $(GATE_FRONT_TESTS); do \
+	  echo "gate-front: running front_$$test on the nd_sample_mem netlist"; \
+	  log=$(GATE_FRONT_BUILD)/front_$$test.log; \
+	  $(GATE_FRONT_BIN) +front_$$test +verilator+seed+1 +verilator+rand+reset+2 > $$log 2>&1 \
+	    && grep -qE ": PASS(ED)?$$" $$log || failed=$$((failed + 1)); \
+	  grep -E ": (PASS|FAIL)|ERROR|watchdog" $$log | tail -n 3 || echo "gate-front: no result in $$log"; \
+	done; echo "gate-front: $$failed tests failed"; [ $$failed -eq 0 ]
+
+gate-search: $(GATE_SEARCH_BIN)
+	@failed=0; for test in $(GATE_SEARCH_TESTS); do \
+	  echo "gate-search: running search_$$test on the nd_fht_dpdi netlist"; \
+	  log=$(GATE_SEARCH_BUILD)/search_$$test.log; \
+	  $(GATE_SEARCH_BIN) +test=$$test +verilator+rand+reset+2 +verilator+seed+1 > $$log 2>&1 \
+	    && grep -qE ": PASS(ED)?$$" $$log || failed=$$((failed + 1)); \
+	  grep -E ": (PASS|FAIL)|ERROR|watchdog" $$log | tail -n 3 || echo "gate-search: no result in $$log"; \
+	done; echo "gate-search: $$failed tests failed"; [ $$failed -eq 0 ]
