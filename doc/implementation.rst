@@ -327,10 +327,11 @@ Gate-level check
 ----------------
 
 The synthesized netlists are simulated outside ``make test``. ``make gate``
-resets every unit and the whole block from unknown state in Icarus, ``make
-gate-back`` runs the nd_estimator and nd_report_dma netlists against their own
-unit testbench, and ``make gate-top`` runs one top-level test on the netlist of
-the whole block in Verilator. A target synthesizes a missing or out-of-date
+resets every unit and the whole block from unknown state in Icarus.
+``make gate-back``, ``make gate-front`` and ``make gate-search`` run the
+netlists of four units against their own unit testbenches, and ``make
+gate-top`` runs one top-level test on the netlist of the whole block in
+Verilator. A target synthesizes a missing or out-of-date
 netlist with scripts/orfs.sh first. Set ``GATE_SYNTH`` to take the netlists
 from another build folder, for example one synthesized from a copy with
 ``ND_SRC``, and ``GATE_TOP_NETLIST`` to name the whole-block netlist.
@@ -460,12 +461,61 @@ the result.
 Unit testbenches on netlists
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-%BACK%
+The testbenches of four units connect to a netlist as they are, because every
+port of these units is a packed vector or struct. Each target builds the
+testbench in Verilator with the unit's netlist in place of its RTL, the same
+cell and macro models as ``make gate-top``, the other modules of the testbench
+in RTL, and random initial state (``+verilator+rand+reset+2``). Verilator
+simulates two states, so these runs check function, and unknown values are
+left to the reset check above.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Netlist
+     - Tests
+     - Result
+   * - ``make gate-back``
+     - nd_estimator, nd_report_dma
+     - back_est_cordic, back_est_throughput, back_est_reset, back_dma_burst,
+       back_dma_backpressure, back_dma_drop, back_dma_error, back_dma_coalesce,
+       back_dma_disable
+     - 9 of 9 passed
+   * - ``make gate-front``
+     - nd_sample_mem
+     - front_smem, front_chain
+     - 2 of 2 passed
+   * - ``make gate-search``
+     - nd_fht_dpdi
+     - search_m256, search_restart
+     - 2 of 2 passed
+
+The testbenches of the other units were not run on netlists. Their ports carry
+unpacked arrays, which the netlist flattens into vectors, so they do not
+connect without an adapter module.
 
 Top-level test on the netlist
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-%TOP%
+``make gate-top`` builds the top-level harness of dv/top against the netlist
+of the whole block in Verilator and runs top_single, the shortest test that
+carries a preamble from the sample port to a report that is compared with the
+model (``GATE_TOP_TEST`` names another test). The build takes the RVT cell
+models without the sequential file, the macro models, ``--x-initial unique``
+and ``+verilator+rand+reset+2``. The platform model of DFFHQx4, the one flop
+that synthesis uses, is a UDP table, which Verilator does not take, so
+dv/gate/asap7_flops.sv models it.
+
+The build was started on the 718,554-cell netlist and stopped after 37 minutes,
+still in Verilator's conversion before any C++ was written, with 6.6 GB
+resident and 18.5 minutes of CPU on a shared machine. The nd_regs netlist
+(49,122 cells) builds the same way in 5.4 minutes, 4.3 of them in the C++
+compile with two jobs, and then runs 17,500 cycles a second. Scaled to the
+whole block, the C++ compile alone would take about an hour, which did not fit
+in the time left, so no top-level test has run on a netlist. A build without
+inlining (``-fno-inline``) was tried on nd_regs and did not get through its
+precompiled header in 15 minutes.
 
 Not run
 -------
