@@ -148,3 +148,31 @@ gate-search: $(GATE_SEARCH_BIN)
 	    && grep -qE ": PASS(ED)?$$" $$log || failed=$$((failed + 1)); \
 	  grep -E ": (PASS|FAIL)|ERROR|watchdog" $$log | tail -n 3 || echo "gate-search: no result in $$log"; \
 	done; echo "gate-search: $$failed tests failed"; [ $$failed -eq 0 ]
+
+# Top-level test with the units of packed ports as netlists and the rest in RTL
+GATE_MIXED_BUILD := build/gate/mixed
+GATE_MIXED_BIN := $(GATE_MIXED_BUILD)/obj/Vnd_rach_top
+GATE_MIXED_UNITS := nd_sample_mem nd_fht_dpdi nd_estimator nd_report_dma
+GATE_MIXED_RTL := $(filter-out $(addprefix %/,$(addsuffix .sv,$(GATE_MIXED_UNITS))),$(GATE_RTL))
+GATE_MIXED_NETLISTS := $(foreach unit,$(GATE_MIXED_UNITS),$(call GATE_NETLIST,$(unit)))
+
+.PHONY: gate-top-mixed
+
+$(GATE_MIXED_BIN): $(GATE_MIXED_NETLISTS) $(GATE_MIXED_RTL) $(GATE_MACRO_MODELS) $(GATE_TOP_SRC) \
+    $(GATE_TOP_HDR) dv/gate/asap7_flops.sv dv/gate/tests.mk
+	@echo "gate-top-mixed: building $(GATE_MIXED_BIN)"
+	@mkdir -p $(GATE_MIXED_BUILD)
+	/usr/bin/time -v $(VERILATOR) --cc --exe --build -O1 -Wno-fatal -Wno-lint -Wno-style \
+	    -Wno-SPECIFYIGN --x-assign unique --x-initial unique --top-module nd_rach_top \
+	    -Mdir $(GATE_MIXED_BUILD)/obj -o Vnd_rach_top -j $(GATE_TOP_JOBS) \
+	    -CFLAGS "-O1 -std=c++17 -I$(abspath dv/top) -I$(abspath dv/model)" \
+	    $(GATE_MIXED_RTL) $(GATE_MIXED_NETLISTS) $(GATE_CELL_MODELS) $(GATE_MACRO_MODELS) \
+	    $(abspath $(GATE_TOP_SRC)) \
+	    > $(GATE_MIXED_BUILD)/build.log 2>&1 || { tail -40 $(GATE_MIXED_BUILD)/build.log; exit 1; }
+	@grep -E "Elapsed|Maximum resident" $(GATE_MIXED_BUILD)/build.log
+
+gate-top-mixed: $(GATE_MIXED_BIN)
+	@echo "gate-top-mixed: running top_$(GATE_TOP_TEST) with $(GATE_MIXED_UNITS) as netlists"
+	set -o pipefail; /usr/bin/time -f "gate-top-mixed: %e s, %M kB" $(GATE_MIXED_BIN) \
+	    +test=$(GATE_TOP_TEST) +seed=1 +verilator+rand+reset+2 +verilator+seed+1 \
+	    | tee $(GATE_MIXED_BUILD)/top_$(GATE_TOP_TEST).log
