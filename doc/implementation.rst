@@ -327,14 +327,15 @@ Gate-level check
 ----------------
 
 The synthesized netlists are simulated outside ``make test``. ``make gate``
-resets every unit and the whole block from unknown state in Icarus.
-``make gate-back``, ``make gate-front`` and ``make gate-search`` run the
-netlists of four units against their own unit testbenches, and ``make
-gate-top`` runs one top-level test on the netlist of the whole block in
-Verilator. A target synthesizes a missing or out-of-date
-netlist with scripts/orfs.sh first. Set ``GATE_SYNTH`` to take the netlists
-from another build folder, for example one synthesized from a copy with
-``ND_SRC``, and ``GATE_TOP_NETLIST`` to name the whole-block netlist.
+resets every unit and the whole block from unknown state in Icarus. ``make
+gate-back``, ``make gate-front`` and ``make gate-search`` run the netlists of
+four units against their own unit testbenches. ``make gate-top`` runs one
+top-level test on the netlist of the whole block in Verilator, and ``make
+gate-top-mixed`` runs it with the four unit netlists in an RTL top level. A
+target synthesizes a missing or out-of-date netlist with scripts/orfs.sh
+first. Set ``GATE_SYNTH`` to take the netlists from another build folder, for
+example one synthesized from a copy with ``ND_SRC``, and ``GATE_TOP_NETLIST``
+to name the whole-block netlist.
 
 Reset from unknown state
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -513,9 +514,34 @@ resident and 18.5 minutes of CPU on a shared machine. The nd_regs netlist
 (49,122 cells) builds the same way in 5.4 minutes, 4.3 of them in the C++
 compile with two jobs, and then runs 17,500 cycles a second. Scaled to the
 whole block, the C++ compile alone would take about an hour, which did not fit
-in the time left, so no top-level test has run on a netlist. A build without
-inlining (``-fno-inline``) was tried on nd_regs and did not get through its
-precompiled header in 15 minutes.
+in the time left, so top_single has not run on the whole-block netlist. A
+build without inlining (``-fno-inline``) was tried on nd_regs and did not get
+through its precompiled header in 15 minutes.
+
+``make gate-top-mixed`` runs the same test on the RTL top level with the unit
+netlists of nd_sample_mem, nd_fht_dpdi, nd_estimator and nd_report_dma in place
+of their RTL. These are the units whose ports connect to a netlist as they are.
+The preamble passes through the sample memory and DPDI netlists, and its
+report through the estimator and DMA netlists to the AXI port.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Test
+     - Build
+     - Run
+     - Result
+   * - ``make gate-top-mixed``
+     - top_single
+     - 5 min 26 s, 1.25 GB
+     - 736,876 cycles in 81 s
+     - Passed, one report seen and one predicted
+   * - ``make gate-top``
+     - top_single
+     - Stopped after 37 min in conversion, 6.6 GB
+     - Not run
+     - Not run
 
 Not run
 -------
