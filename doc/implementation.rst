@@ -332,8 +332,8 @@ gate-back``, ``make gate-front`` and ``make gate-search`` run the netlists of
 four units against their own unit testbenches. ``make gate-top`` runs one
 top-level test on the netlist of the whole block in Verilator, and ``make
 gate-top-mixed`` runs it with the four unit netlists in an RTL top level. A
-target synthesizes a missing or out-of-date netlist with scripts/orfs.sh
-first. Set ``GATE_SYNTH`` to take the netlists from another build folder, for
+target synthesizes a missing or out-of-date netlist in build/synth with
+scripts/orfs.sh first. Set ``GATE_SYNTH`` to take the netlists from another build folder, for
 example one synthesized from a copy with ``ND_SRC``, and ``GATE_TOP_NETLIST``
 to name the whole-block netlist.
 
