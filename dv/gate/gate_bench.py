@@ -19,12 +19,16 @@ STRIDE_RE = re.compile(r"^(.*)/(\d+)$")
 def read_ports(netlist, top):
     """Return the (direction, name, width) list of the top module of a netlist."""
     ports = []
+    header = ""
     inside = False
     with open(netlist, encoding="utf-8") as text:
         for line in text:
             if not inside:
                 inside = re.match(rf"^\s*module\s+{re.escape(top)}\s*\(", line) is not None
+                header = line
                 continue
+            if ");" not in header:
+                header += line
             if re.match(r"^\s*endmodule", line):
                 break
             match = PORT_RE.match(line)
@@ -34,6 +38,13 @@ def read_ports(netlist, top):
                 ports.append((direction, name, width))
     if not inside:
         sys.exit(f"gate_bench: no module {top} in {netlist}")
+
+    # Fail on a port of the header without an input or output declaration
+    listed = re.search(r"\((.*?)\);", header, re.S)
+    names = {name.strip() for name in listed.group(1).split(",")} if listed else set()
+    missing = names - {name for _direction, name, _width in ports}
+    if not names or missing:
+        sys.exit(f"gate_bench: ports of {top} not declared as input or output: {sorted(missing)}")
     return ports
 
 
