@@ -441,8 +441,8 @@ segment-start table until ``o_table_ready``.
 
 The unit netlists were synthesized with ``scripts/orfs.sh synth <unit>`` from
 commit 3cf0fdc and the whole block with ``make synth`` from commit e6b3565,
-whose RTL is the same. The whole-block check takes 6 minutes 19 seconds and
-7.1 GB in Icarus.
+whose RTL is the same. The 13 unit checks take about 4 minutes together, and
+the whole-block check takes 6 minutes 19 seconds and 7.1 GB in Icarus.
 
 Only the slot bit of the quiet mark of nd_noise (``o_job_quiet``) is unknown
 after reset while its valid bit is 0. It is shifted in from a pipeline without
