@@ -522,7 +522,8 @@ through its precompiled header in 15 minutes.
 netlists of nd_sample_mem, nd_fht_dpdi, nd_estimator and nd_report_dma in place
 of their RTL. These are the units whose ports connect to a netlist as they are.
 The preamble passes through the sample memory and DPDI netlists, and its
-report through the estimator and DMA netlists to the AXI port.
+report through the estimator and DMA netlists to the AXI port. The envelope
+test was not run on the netlists.
 
 .. list-table::
    :header-rows: 1
@@ -537,6 +538,11 @@ report through the estimator and DMA netlists to the AXI port.
      - 5 min 26 s, 1.25 GB
      - 736,876 cycles in 81 s
      - Passed, one report seen and one predicted
+   * - ``make gate-top-mixed GATE_TOP_TEST=<test>``
+     - The other 18 quick top-level tests of ``make test``
+     - Same build
+     - 1 s to 165 s each
+     - 18 of 18 passed
    * - ``make gate-top``
      - top_single
      - Stopped after 37 min in conversion, 6.6 GB
