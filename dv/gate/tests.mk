@@ -11,14 +11,13 @@ GATE_NETLIST = $(GATE_SYNTH)/$(1)/results/asap7/$(1)/base/1_2_yosys.v
 # Reset from X of every unit and of the whole block in Icarus
 gate: $(addprefix gate-,$(GATE_UNITS) nd_rach_top)
 
-# Synthesize a unit when its netlist is missing or older than the RTL of this tree
+# Synthesize a unit or the block when its netlist is missing or older than the RTL
 define GATE_NETLIST_RULE
 $(call GATE_NETLIST,$(1)): $(if $(filter build/synth,$(GATE_SYNTH)),$(GATE_RTL) syn/config.mk)
 	scripts/orfs.sh synth $(1)
 endef
 
 define GATE_UNIT_RULE
-
 gate-$(1): $(call GATE_NETLIST,$(1))
 	scripts/gate_sim.sh $(1) $(call GATE_NETLIST,$(1))
 endef
