@@ -326,32 +326,228 @@ because at about 30,000 cells an hour each needs close to two hours.
 Gate-level check
 ----------------
 
-scripts/gate_sim.sh compiles the synthesized netlist of a unit with the ASAP7
-RVT cell models and empty.v in Icarus, and runs the unit's testbench from
-dv/gate/. Every flop starts unknown. The nd_regs testbench confirms that the
-outputs are unknown before the first edge, holds reset for four cycles and
-checks that every output bit is 0 or 1. It then reads ID in the first cycle
-after reset and VERSION after it.
+The synthesized netlists are simulated outside ``make test``. ``make gate``
+resets every unit and the whole block from unknown state in Icarus. ``make
+gate-back``, ``make gate-front`` and ``make gate-search`` run the netlists of
+four units against their own unit testbenches. ``make gate-top`` runs one
+top-level test on the netlist of the whole block in Verilator, and ``make
+gate-top-mixed`` runs it with the four unit netlists in an RTL top level. A
+target synthesizes a missing or out-of-date netlist in build/synth with
+scripts/orfs.sh first. Set ``GATE_SYNTH`` to take the netlists from another build folder, for
+example one synthesized from a copy with ``ND_SRC``, and ``GATE_TOP_NETLIST``
+to name the whole-block netlist.
+
+Reset from unknown state
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+``make gate-<unit>`` runs ``scripts/gate_sim.sh <unit> <netlist>``. The script
+writes a testbench from the ports of the netlist (dv/gate/gate_bench.py) and
+compiles it in Icarus 13 with the RVT cell models, empty.v and the macro models
+of dv/front/models. Every flop and every macro row starts unknown. The
+testbench drives every input to 0, holds ``i_rst_n`` low for four cycles and
+then runs 16 idle cycles. It fails if no output bit is unknown before the first
+edge, and if any output bit is unknown after the fourth reset edge or in any
+idle cycle. nd_regs also runs dv/gate/nd_regs_gate_tb.sv, which reads ID in
+the first cycle after reset (one wait state, 0x4E445241) and then VERSION.
+
+The payload of a record may stay unknown while the record's valid bit is 0.
+dv/gate/excused.txt lists each such field with its valid bit and the reason.
+No valid, ready, state, enable, interrupt or count output is excused, and an
+excused field must be known in any cycle in which its valid bit is 1. The
+excused fields are the data of handshaked records (reports, ring words, read
+data, AXI address and write data, statistics, candidates, word statistics,
+endings and context starts), the carrier field of the counter events, the
+carrier, signature and position of the ownership entries, and the
+segment-start table until ``o_table_ready``.
 
 .. list-table::
    :header-rows: 1
 
    * - Unit
-     - Check
+     - Cells
+     - Output bits
+     - Excused while valid is 0
      - Result
-   * - nd_regs
-     - Every output known after reset (1,375 bits)
+   * - nd_ingress
+     - 49,567
+     - 1,407
+     - 330
+     - Passed
+   * - nd_sample_mem
+     - 19,007
+     - 268
+     - 256
+     - Passed
+   * - nd_codegen
+     - 4,545
+     - 1,249
+     - 1,248
+     - Passed
+   * - nd_search
+     - 133,656
+     - 122
+     - 14
+     - Passed
+   * - nd_fht_dpdi
+     - 29,518
+     - 142
+     - 140
+     - Passed
+   * - nd_noise
+     - 26,449
+     - 1,554
+     - 1
+     - Passed
+   * - nd_peak
+     - 74,533
+     - 131
+     - 116
+     - Passed
+   * - nd_verify
+     - 137,399
+     - 903
+     - 349
+     - Passed
+   * - nd_controller
+     - 132,153
+     - 3,263
+     - 3,088
+     - Passed
+   * - nd_estimator
+     - 10,375
+     - 258
+     - 256
+     - Passed
+   * - nd_scheduler
+     - 72,611
+     - 741
+     - 31
+     - Passed
+   * - nd_report_dma
+     - 2,574
+     - 267
+     - 168
      - Passed
    * - nd_regs
-     - ID read in the first cycle after reset, one wait state, 0x4E445241
-     - Passed
-   * - nd_regs
-     - VERSION read, known data, no PSLVERR
+     - 49,122
+     - 1,375
+     - 0
+     - Passed, with the ID and VERSION reads
+   * - nd_rach_top
+     - 718,554
+     - 249
+     - 168
      - Passed
 
-Icarus prints "ifnone with an edge-sensitive path is not supported" for the
-flop models. Timing is not simulated, so the message does not affect the
-result.
+The unit netlists were synthesized with ``scripts/orfs.sh synth <unit>`` from
+commit 3cf0fdc and the whole block with ``make synth`` from commit e6b3565,
+whose RTL is the same. The 13 unit checks take about 4 minutes together, and
+the whole-block check takes 6 minutes 19 seconds and 7.1 GB in Icarus.
+
+Only the slot bit of the quiet mark of nd_noise (``o_job_quiet``) is unknown
+after reset while its valid bit is 0. It is shifted in from a pipeline without
+reset and is known from the fourth cycle after reset. Every other excused field
+is unknown from power-up until its record is first loaded.
+
+The testbench was checked once against a netlist that must fail. A copy of
+nd_estimator with the reset of its report valid flop removed was synthesized
+and run. The check failed, with ``o_report_valid`` unknown in reset and in every
+idle cycle, and with ``o_report`` no longer excused.
+
+Inputs are held at 0 during and after reset. A reset with unknown inputs was
+not run. Icarus prints "ifnone with an edge-sensitive path is not supported"
+for the flop models. Timing is not simulated, so the message does not affect
+the result.
+
+Unit testbenches on netlists
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The testbenches of four units connect to a netlist as they are, because every
+port of these units is a packed vector or struct. Each target builds the
+testbench in Verilator with the unit's netlist in place of its RTL, the same
+cell and macro models as ``make gate-top``, the other modules of the testbench
+in RTL, and random initial state (``+verilator+rand+reset+2``). Verilator
+simulates two states, so these runs check function, and unknown values are
+left to the reset check above.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Netlist
+     - Tests
+     - Result
+   * - ``make gate-back``
+     - nd_estimator, nd_report_dma
+     - back_est_cordic, back_est_throughput, back_est_reset, back_dma_burst,
+       back_dma_backpressure, back_dma_drop, back_dma_error, back_dma_coalesce,
+       back_dma_disable
+     - 9 of 9 passed
+   * - ``make gate-front``
+     - nd_sample_mem
+     - front_smem, front_chain
+     - 2 of 2 passed
+   * - ``make gate-search``
+     - nd_fht_dpdi
+     - search_m256, search_restart
+     - 2 of 2 passed
+
+The testbenches of the other units were not run on netlists. Their ports carry
+unpacked arrays, which the netlist flattens into vectors, so they do not
+connect without an adapter module.
+
+Top-level test on the netlist
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``make gate-top`` builds the top-level harness of dv/top against the netlist
+of the whole block in Verilator and runs top_single, the shortest test that
+carries a preamble from the sample port to a report that is compared with the
+model (``GATE_TOP_TEST`` names another test). The build takes the RVT cell
+models without the sequential file, the macro models, ``--x-initial unique``
+and ``+verilator+rand+reset+2``. The platform model of DFFHQx4, the one flop
+that synthesis uses, is a UDP table, which Verilator does not take, so
+dv/gate/asap7_flops.sv models it.
+
+The build was started on the 718,554-cell netlist and stopped after 37 minutes,
+still in Verilator's conversion before any C++ was written, with 6.6 GB
+resident and 18.5 minutes of CPU on a shared machine. The nd_regs netlist
+(49,122 cells) builds the same way in 5.4 minutes, 4.3 of them in the C++
+compile with two jobs, and then runs 17,500 cycles a second. Scaled to the
+whole block, the C++ compile alone would take about an hour, which did not fit
+in the time left, so top_single has not run on the whole-block netlist. A
+build without inlining (``-fno-inline``) was tried on nd_regs and did not get
+through its precompiled header in 15 minutes.
+
+``make gate-top-mixed`` runs the same test on the RTL top level with the unit
+netlists of nd_sample_mem, nd_fht_dpdi, nd_estimator and nd_report_dma in place
+of their RTL. These are the units whose ports connect to a netlist as they are.
+The preamble passes through the sample memory and DPDI netlists, and its
+report through the estimator and DMA netlists to the AXI port. The envelope
+test was not run on the netlists.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Test
+     - Build
+     - Run
+     - Result
+   * - ``make gate-top-mixed``
+     - top_single
+     - 5 min 26 s, 1.25 GB
+     - 736,876 cycles in 81 s
+     - Passed, one report seen and one predicted
+   * - ``make gate-top-mixed GATE_TOP_TEST=<test>``
+     - The other 18 quick top-level tests of ``make test``
+     - Same build
+     - 1 s to 165 s each
+     - 18 of 18 passed
+   * - ``make gate-top``
+     - top_single
+     - Stopped after 37 min in conversion, 6.6 GB
+     - Not run
+     - Not run
 
 Not run
 -------

@@ -1,0 +1,177 @@
+# Gate-level checks of the synthesized netlists, outside make test
+
+GATE_UNITS := nd_ingress nd_sample_mem nd_codegen nd_search nd_fht_dpdi nd_noise nd_peak \
+    nd_verify nd_controller nd_estimator nd_scheduler nd_report_dma nd_regs
+GATE_SYNTH ?= build/synth
+GATE_RTL := $(shell sed -n 's/^-f //p' rtl/nd_rach.f 2>/dev/null | xargs cat 2>/dev/null) rtl/nd_rach_top.sv
+GATE_NETLIST = $(GATE_SYNTH)/$(1)/results/asap7/$(1)/base/1_2_yosys.v
+
+.PHONY: gate gate-top $(addprefix gate-,$(GATE_UNITS) nd_rach_top)
+
+# Reset from X of every unit and of the whole block in Icarus
+gate: $(addprefix gate-,$(GATE_UNITS) nd_rach_top)
+
+# Synthesize a unit or the block when its netlist is missing or older than the RTL
+define GATE_NETLIST_RULE
+$(call GATE_NETLIST,$(1)): $(if $(filter build/synth,$(GATE_SYNTH)),$(GATE_RTL) syn/config.mk)
+	scripts/orfs.sh synth $(1)
+endef
+
+define GATE_UNIT_RULE
+gate-$(1): $(call GATE_NETLIST,$(1))
+	scripts/gate_sim.sh $(1) $(call GATE_NETLIST,$(1))
+endef
+
+$(foreach unit,$(GATE_UNITS) nd_rach_top,$(eval $(call GATE_UNIT_RULE,$(unit))))
+$(foreach unit,$(GATE_UNITS) nd_rach_top,$(eval $(call GATE_NETLIST_RULE,$(unit))))
+
+# Top-level test on the netlist of the whole block in Verilator
+GATE_TOP_BUILD := build/gate/top
+GATE_TOP_BIN := $(GATE_TOP_BUILD)/obj/Vnd_rach_top
+GATE_TOP_NETLIST ?= $(call GATE_NETLIST,nd_rach_top)
+GATE_TOP_TEST ?= single
+GATE_CELLS := $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+GATE_CELL_MODELS := $(filter-out %SEQ_RVT_TT_220101.v,$(wildcard $(GATE_CELLS)/*RVT*.v)) \
+    $(GATE_CELLS)/dff.v $(GATE_CELLS)/empty.v dv/gate/asap7_flops.sv
+GATE_MACRO_MODELS := dv/front/models/tb_macro_pkg.sv \
+    $(filter-out %/tb_macro_pkg.sv,$(sort $(wildcard dv/front/models/*.sv)))
+GATE_TOP_SRC := $(sort $(wildcard dv/top/*.cpp)) \
+    $(filter-out %_test.cpp %_mc.cpp %main.cpp,$(sort $(wildcard dv/model/nd_*.cpp)))
+GATE_TOP_HDR := $(sort $(wildcard dv/top/*.h dv/model/*.h))
+GATE_TOP_JOBS ?= 2
+
+$(GATE_TOP_BIN): $(GATE_TOP_NETLIST) $(GATE_MACRO_MODELS) $(GATE_TOP_SRC) $(GATE_TOP_HDR) \
+    dv/gate/asap7_flops.sv dv/gate/tests.mk
+	@echo "gate-top: building $(GATE_TOP_BIN) from $(GATE_TOP_NETLIST)"
+	@mkdir -p $(GATE_TOP_BUILD)
+	/usr/bin/time -v $(VERILATOR) --cc --exe --build -O1 -Wno-fatal -Wno-lint -Wno-style \
+	    -Wno-SPECIFYIGN --x-assign unique --x-initial unique --top-module nd_rach_top \
+	    -Mdir $(GATE_TOP_BUILD)/obj -o Vnd_rach_top -j $(GATE_TOP_JOBS) \
+	    -CFLAGS "-O1 -std=c++17 -I$(abspath dv/top) -I$(abspath dv/model)" \
+	    $(GATE_TOP_NETLIST) $(GATE_CELL_MODELS) $(GATE_MACRO_MODELS) $(abspath $(GATE_TOP_SRC)) \
+	    > $(GATE_TOP_BUILD)/build.log 2>&1 || { tail -40 $(GATE_TOP_BUILD)/build.log; exit 1; }
+	@grep -E "Elapsed|Maximum resident" $(GATE_TOP_BUILD)/build.log
+
+gate-top: $(GATE_TOP_BIN)
+	@echo "gate-top: running top_$(GATE_TOP_TEST) on the netlist"
+	set -o pipefail; /usr/bin/time -f "gate-top: %e s, %M kB" $(GATE_TOP_BIN) \
+	    +test=$(GATE_TOP_TEST) +seed=1 +verilator+rand+reset+2 +verilator+seed+1 \
+	    | tee $(GATE_TOP_BUILD)/top_$(GATE_TOP_TEST).log
+
+# Estimator and DMA netlists against their own unit testbench, with the rest of tb_back in RTL
+GATE_BACK_BUILD := build/gate/back
+GATE_BACK_BIN := $(GATE_BACK_BUILD)/obj/Vtb_back
+GATE_BACK_UNITS := nd_estimator nd_report_dma
+GATE_BACK_RTL := $(filter-out %/nd_estimator.sv %/nd_report_dma.sv %/nd_cordic.sv \
+    %/nd_timing_divider.sv,$(shell cat rtl/common.f rtl/back.f 2>/dev/null))
+GATE_BACK_TESTS := est_cordic est_throughput est_reset dma_burst dma_backpressure dma_drop \
+    dma_error dma_coalesce dma_disable
+
+.PHONY: gate-back
+
+$(GATE_BACK_BIN): $(foreach unit,$(GATE_BACK_UNITS),$(call GATE_NETLIST,$(unit))) $(GATE_BACK_RTL) \
+    $(GATE_MACRO_MODELS) $(sort $(wildcard dv/back/*.sv)) dv/gate/asap7_flops.sv dv/gate/tests.mk
+	@echo "gate-back: building $(GATE_BACK_BIN)"
+	@mkdir -p $(GATE_BACK_BUILD)
+	$(VERILATOR) --binary --timing -O1 --timescale 1ns/1ps -Wno-fatal -Wno-lint -Wno-style \
+	    -Wno-SPECIFYIGN --x-assign unique --x-initial unique --top-module tb_back \
+	    -Mdir $(GATE_BACK_BUILD)/obj -o Vtb_back -j $(GATE_TOP_JOBS) \
+	    -CFLAGS "-O1 -I$(CURDIR)/sw/include" $(GATE_BACK_RTL) \
+	    $(foreach unit,$(GATE_BACK_UNITS),$(call GATE_NETLIST,$(unit))) $(GATE_CELL_MODELS) \
+	    $(GATE_MACRO_MODELS) $(sort $(wildcard dv/back/*.sv)) \
+	    $(addprefix $(CURDIR)/,dv/back/header_check.c dv/back/admission_model.c) \
+	    > $(GATE_BACK_BUILD)/build.log 2>&1 || { tail -40 $(GATE_BACK_BUILD)/build.log; exit 1; }
+
+gate-back: $(GATE_BACK_BIN)
+	@failed=0; for test in $(GATE_BACK_TESTS); do \
+	  echo "gate-back: running back_$$test on the netlists"; \
+	  log=$(GATE_BACK_BUILD)/back_$$test.log; \
+	  $(GATE_BACK_BIN) +back_$$test +verilator+seed+1 +verilator+rand+reset+2 > $$log 2>&1 \
+	    && grep -q ": PASS" $$log || failed=$$((failed + 1)); \
+	  grep -E ": (PASS|FAIL)|watchdog|checks failed" $$log || echo "gate-back: no result in $$log"; \
+	done; echo "gate-back: $$failed tests failed"; [ $$failed -eq 0 ]
+
+# Sample memory netlist against the front-end testbench
+GATE_FRONT_BUILD := build/gate/front
+GATE_FRONT_BIN := $(GATE_FRONT_BUILD)/obj/Vtb_front
+GATE_FRONT_RTL := $(filter-out %/nd_sample_mem.sv,$(shell cat rtl/common.f rtl/front.f 2>/dev/null))
+GATE_FRONT_TESTS := smem chain
+
+# DPDI netlist against the search testbench
+GATE_SEARCH_BUILD := build/gate/search
+GATE_SEARCH_BIN := $(GATE_SEARCH_BUILD)/obj/Vtb_search
+GATE_SEARCH_RTL := $(filter-out %/nd_fht_dpdi.sv,$(shell cat rtl/common.f rtl/search.f 2>/dev/null))
+GATE_SEARCH_TESTS := m256 restart
+
+.PHONY: gate-front gate-search
+
+$(GATE_FRONT_BIN): $(call GATE_NETLIST,nd_sample_mem) $(GATE_FRONT_RTL) $(GATE_MACRO_MODELS) \
+    $(sort $(wildcard dv/front/*.sv)) dv/gate/asap7_flops.sv dv/gate/tests.mk
+	@echo "gate-front: building $(GATE_FRONT_BIN)"
+	@mkdir -p $(GATE_FRONT_BUILD)
+	$(VERILATOR) --binary --timing -O1 --timescale 1ns/1ps -Wno-fatal -Wno-lint -Wno-style \
+	    -Wno-SPECIFYIGN --x-assign unique --x-initial unique --top-module tb_front \
+	    -Mdir $(GATE_FRONT_BUILD)/obj -o Vtb_front -j $(GATE_TOP_JOBS) -CFLAGS -O1 \
+	    $(GATE_FRONT_RTL) $(call GATE_NETLIST,nd_sample_mem) $(GATE_CELL_MODELS) \
+	    $(GATE_MACRO_MODELS) $(sort $(wildcard dv/front/*.sv)) \
+	    > $(GATE_FRONT_BUILD)/build.log 2>&1 || { tail -40 $(GATE_FRONT_BUILD)/build.log; exit 1; }
+
+$(GATE_SEARCH_BIN): $(call GATE_NETLIST,nd_fht_dpdi) $(GATE_SEARCH_RTL) $(GATE_MACRO_MODELS) \
+    dv/search/tb_search.sv dv/search/tb_search.cpp dv/model/nd_model.cpp dv/gate/asap7_flops.sv \
+    dv/gate/tests.mk
+	@echo "gate-search: building $(GATE_SEARCH_BIN)"
+	@mkdir -p $(GATE_SEARCH_BUILD)
+	$(VERILATOR) --cc --exe --build -O1 -Wno-fatal -Wno-lint -Wno-style -Wno-SPECIFYIGN \
+	    --x-assign unique --x-initial unique --top-module tb_search \
+	    -Mdir $(GATE_SEARCH_BUILD)/obj -o Vtb_search -j $(GATE_TOP_JOBS) \
+	    -CFLAGS "-O1 -std=c++17 -I$(CURDIR)/dv/model" \
+	    $(GATE_SEARCH_RTL) $(call GATE_NETLIST,nd_fht_dpdi) $(GATE_CELL_MODELS) \
+	    $(GATE_MACRO_MODELS) dv/search/tb_search.sv dv/search/tb_search.cpp \
+	    $(CURDIR)/dv/model/nd_model.cpp \
+	    > $(GATE_SEARCH_BUILD)/build.log 2>&1 || { tail -40 $(GATE_SEARCH_BUILD)/build.log; exit 1; }
+
+gate-front: $(GATE_FRONT_BIN)
+	@failed=0; for test in $(GATE_FRONT_TESTS); do \
+	  echo "gate-front: running front_$$test on the nd_sample_mem netlist"; \
+	  log=$(GATE_FRONT_BUILD)/front_$$test.log; \
+	  $(GATE_FRONT_BIN) +front_$$test +verilator+seed+1 +verilator+rand+reset+2 > $$log 2>&1 \
+	    && grep -qE ": PASS(ED)?$$" $$log || failed=$$((failed + 1)); \
+	  grep -E ": (PASS|FAIL)|ERROR|watchdog" $$log | tail -n 3 || echo "gate-front: no result in $$log"; \
+	done; echo "gate-front: $$failed tests failed"; [ $$failed -eq 0 ]
+
+gate-search: $(GATE_SEARCH_BIN)
+	@failed=0; for test in $(GATE_SEARCH_TESTS); do \
+	  echo "gate-search: running search_$$test on the nd_fht_dpdi netlist"; \
+	  log=$(GATE_SEARCH_BUILD)/search_$$test.log; \
+	  $(GATE_SEARCH_BIN) +test=$$test +verilator+rand+reset+2 +verilator+seed+1 > $$log 2>&1 \
+	    && grep -qE ": PASS(ED)?$$" $$log || failed=$$((failed + 1)); \
+	  grep -E ": (PASS|FAIL)|ERROR|watchdog" $$log | tail -n 3 || echo "gate-search: no result in $$log"; \
+	done; echo "gate-search: $$failed tests failed"; [ $$failed -eq 0 ]
+
+# Top-level test with the units of packed ports as netlists and the rest in RTL
+GATE_MIXED_BUILD := build/gate/mixed
+GATE_MIXED_BIN := $(GATE_MIXED_BUILD)/obj/Vnd_rach_top
+GATE_MIXED_UNITS := nd_sample_mem nd_fht_dpdi nd_estimator nd_report_dma
+GATE_MIXED_RTL := $(filter-out $(addprefix %/,$(addsuffix .sv,$(GATE_MIXED_UNITS))),$(GATE_RTL))
+GATE_MIXED_NETLISTS := $(foreach unit,$(GATE_MIXED_UNITS),$(call GATE_NETLIST,$(unit)))
+
+.PHONY: gate-top-mixed
+
+$(GATE_MIXED_BIN): $(GATE_MIXED_NETLISTS) $(GATE_MIXED_RTL) $(GATE_MACRO_MODELS) $(GATE_TOP_SRC) \
+    $(GATE_TOP_HDR) dv/gate/asap7_flops.sv dv/gate/tests.mk
+	@echo "gate-top-mixed: building $(GATE_MIXED_BIN)"
+	@mkdir -p $(GATE_MIXED_BUILD)
+	/usr/bin/time -v $(VERILATOR) --cc --exe --build -O1 -Wno-fatal -Wno-lint -Wno-style \
+	    -Wno-SPECIFYIGN --x-assign unique --x-initial unique --top-module nd_rach_top \
+	    -Mdir $(GATE_MIXED_BUILD)/obj -o Vnd_rach_top -j $(GATE_TOP_JOBS) \
+	    -CFLAGS "-O1 -std=c++17 -I$(abspath dv/top) -I$(abspath dv/model)" \
+	    $(GATE_MIXED_RTL) $(GATE_MIXED_NETLISTS) $(GATE_CELL_MODELS) $(GATE_MACRO_MODELS) \
+	    $(abspath $(GATE_TOP_SRC)) \
+	    > $(GATE_MIXED_BUILD)/build.log 2>&1 || { tail -40 $(GATE_MIXED_BUILD)/build.log; exit 1; }
+	@grep -E "Elapsed|Maximum resident" $(GATE_MIXED_BUILD)/build.log
+
+gate-top-mixed: $(GATE_MIXED_BIN)
+	@echo "gate-top-mixed: running top_$(GATE_TOP_TEST) with $(GATE_MIXED_UNITS) as netlists"
+	set -o pipefail; /usr/bin/time -f "gate-top-mixed: %e s, %M kB" $(GATE_MIXED_BIN) \
+	    +test=$(GATE_TOP_TEST) +seed=1 +verilator+rand+reset+2 +verilator+seed+1 \
+	    | tee $(GATE_MIXED_BUILD)/top_$(GATE_TOP_TEST).log
