@@ -15,10 +15,9 @@ TESTS :=
 -include $(sort $(wildcard dv/*/tests.mk))
 include mk/checks.mk
 
-.PHONY: ci lint lint-verilator lint-slang lint-format format test elab synth pnr list-tests
-.PHONY: mutants
+.PHONY: lint lint-verilator lint-slang lint-format format test elab synth pnr list-tests
 
-ci: lint test elab formal coverage mutants
+# ci, coverage, formal and mutants are scheduled in mk/checks.mk
 
 lint: lint-verilator lint-slang lint-format
 
@@ -45,13 +44,10 @@ format:
 	$(VERIBLE_FORMAT) --inplace $(VERIBLE_FLAGS) $(SV_SOURCES)
 
 test:
-	@scripts/run_tests.sh $(TESTS)
+	+@$(CHECK_MAKE) -j$(TEST_JOBS) test-check
 
 list-tests:
 	@echo $(TESTS)
-
-mutants:
-	@scripts/run_mutants.sh
 
 elab:
 	@mkdir -p $(BUILD)/elab

@@ -1,17 +1,33 @@
-# Coverage and formal checks
+# Checks and their schedule
 
 # Read once, whether from the Makefile or from a second -f
 ifndef ND_CHECKS_MK
 ND_CHECKS_MK := 1
 
 SBY ?= sby
+NPROC := $(shell nproc)
+CI_JOBS ?= $(NPROC)
+TEST_JOBS ?= $(NPROC)
+COV_JOBS ?= $(NPROC)
+FORMAL_JOBS ?= $(NPROC)
+MUTANT_JOBS ?= $(or $(filter-out 0,$(shell echo $$(($(NPROC) / 2)))),1)
+MUTANT_NICE ?= nice -n 10
+CI_DIR := build/ci
 FORMAL_BUILD := build/formal
 FORMAL_SBY := $(sort $(shell find formal -name '*.sby' 2>/dev/null))
+CHECK_MAKE = $(MAKE) --no-print-directory -k -Otarget
 
-.PHONY: coverage formal
+# Start the tests that take minutes first, and the areas that hold them
+LONG_TESTS := top_envelope top_random%
+FIRST_AREAS := top search
+TEST_ORDER := $(filter $(LONG_TESTS),$(TESTS)) $(filter-out $(LONG_TESTS),$(TESTS))
 
-coverage:
-	@scripts/coverage.sh
+.PHONY: coverage formal ci
+
+# Run a check's last step, keeping its status and output for the CI summary
+record = set -o pipefail; mkdir -p $(CI_DIR); status=0; \
+  { $(2); } 2>&1 | tee $(CI_DIR)/$(1).log || status=$$?; \
+  echo $$status >$(CI_DIR)/$(1).status; exit $$status
 
 # Print a variable or the list of <AREA>_*SIM variables for the coverage script
 cov-print-vars-%:
@@ -20,44 +36,204 @@ cov-print-vars-%:
 cov-print-%:
 	@echo $($*)
 
+# Test areas and the simulators each one shares among its tests
+TEST_AREAS := $(sort $(foreach test,$(TESTS),$(firstword $(subst _, ,$(test)))))
+AREA_NAMES := $(join $(TEST_AREAS),$(addprefix :,$(shell echo $(TEST_AREAS) | tr a-z- A-Z_)))
+area_upper = $(patsubst $(1):%,%,$(filter $(1):%,$(AREA_NAMES)))
+area_sims = $(foreach name,$(sort $(filter $(call area_upper,$(1))_SIM $(call area_upper,$(1))_%_SIM, \
+  $(.VARIABLES))),$($(name)))
+area_tests = $(foreach test,$(TEST_ORDER),$(if $(filter $(1)_%,$(test)),$(test)))
+test_area = $(firstword $(subst _, ,$(1)))
+
+# Make every target of a list wait for the one a given number of places before it
+chain = $(foreach pair,$(filter-out :|%,$(join $(wordlist $(shell echo $$(($(2) + 1))),999,$(1)), \
+  $(addprefix :|,$(1)))),$(eval $(subst :|,: | ,$(pair))))
+
+# Tests
+AREA_ORDER := $(foreach area,$(FIRST_AREAS),$(filter $(area),$(TEST_AREAS))) $(filter-out $(FIRST_AREAS),$(TEST_AREAS))
+BUILT_AREAS := $(foreach area,$(AREA_ORDER),$(if $(strip $(call area_sims,$(area))),$(area)))
+TEST_BUILDS := $(addprefix test-build-,$(BUILT_AREAS))
+TEST_RUNS := $(addprefix test-run-,$(TEST_ORDER))
+
+.PHONY: test-start test-check $(TEST_BUILDS) $(TEST_RUNS)
+
+test-start:
+	@rm -f build/logs/*.result
+	@echo "test: $(words $(TESTS)) tests"
+
+$(TEST_BUILDS): test-build-%: | test-start
+	+@scripts/run_tests.sh build $* $(call area_sims,$*)
+
+$(TEST_RUNS): test-run-%: | test-start
+	+@scripts/run_tests.sh one $*
+
+test-check: $(TEST_RUNS)
+	@$(call record,test,scripts/run_tests.sh summary $(TESTS))
+
+# Each test waits for its area's build. Where an area shares no simulator, its first test builds.
+define TEST_AREA_RULES
+ifneq ($(strip $(call area_sims,$(1))),)
+$(addprefix test-run-,$(call area_tests,$(1))): | test-build-$(1)
+else
+$(addprefix test-run-,$(wordlist 2,999,$(call area_tests,$(1)))): | \
+    test-run-$(firstword $(call area_tests,$(1)))
+endif
+endef
+$(foreach area,$(TEST_AREAS),$(eval $(call TEST_AREA_RULES,$(area))))
+
+# Build one area at a time, the top level first, to bound the memory of the compilers
+$(call chain,$(TEST_BUILDS),1)
+
+# Coverage
+COV_EXCLUDED_AREAS := $(shell awk '$$1 == "area" && NF >= 3 { print $$2 }' dv/cov/exclusions.txt)
+COV_EXCLUDED_TESTS := $(shell awk '$$1 == "test" && NF >= 3 { print $$2 }' dv/cov/exclusions.txt)
+COV_AREA_LIST := $(filter-out $(COV_EXCLUDED_AREAS),$(if $(COV_AREAS),$(filter $(COV_AREAS),$(TEST_AREAS)),$(TEST_AREAS)))
+COV_TESTS := $(filter-out $(COV_EXCLUDED_TESTS),$(foreach test,$(TEST_ORDER), \
+  $(if $(filter $(call test_area,$(test)),$(COV_AREA_LIST)),$(test))))
+COV_BUILDS := $(addprefix coverage-build-,$(filter $(COV_AREA_LIST),$(AREA_ORDER)))
+COV_RUNS := $(addprefix coverage-run-,$(COV_TESTS))
+
+.PHONY: coverage-start coverage-check $(COV_BUILDS) $(COV_RUNS)
+
+coverage:
+	+@$(CHECK_MAKE) -j$(COV_JOBS) coverage-check
+
+coverage-start:
+	@scripts/coverage.sh start
+	@echo "coverage: $(words $(COV_TESTS)) tests in $(words $(COV_BUILDS)) areas"
+
+$(COV_BUILDS): coverage-build-%: | coverage-start
+	+@scripts/coverage.sh build $*
+
+$(COV_RUNS): coverage-run-%: | coverage-start
+	+@scripts/coverage.sh run $*
+
+coverage-check: $(COV_RUNS) | coverage-start
+	@$(call record,coverage,scripts/coverage.sh report $(TESTS))
+
+$(foreach test,$(COV_TESTS),$(eval coverage-run-$(test): | coverage-build-$(call test_area,$(test))))
+$(call chain,$(COV_BUILDS),1)
+
+# Mutants, each lane of the pool taking one mutant at a time
+MUTANT_IDS := $(shell scripts/run_mutants.sh list)
+MUTANT_RUNS := $(addprefix mutant-,$(MUTANT_IDS))
+
+.PHONY: mutants mutants-start mutants-check $(MUTANT_RUNS)
+
+mutants:
+	+@$(CHECK_MAKE) -j$(MUTANT_JOBS) mutants-check
+
+mutants-start:
+	@scripts/run_mutants.sh start
+
+$(MUTANT_RUNS): mutant-%: | mutants-start
+	+@$(MUTANT_NICE) scripts/run_mutants.sh one $*
+
+mutants-check: $(MUTANT_RUNS)
+	@$(call record,mutants,scripts/run_mutants.sh summary $(MUTANT_IDS))
+
+$(call chain,$(MUTANT_RUNS),$(MUTANT_JOBS))
+
 # Option of one task from a .sby file: $(call sby_option,file,task,key)
 sby_option = awk -v task=$(2) -v key=$(3) '/^\[/ { on = ($$0 == "[options]") } \
   on && ($$1 == key || $$1 == task":" && $$2 == key) { print $$NF }' $(1) | tail -n 1
 
-# Run every SymbiYosys task and accept only PASS
+# Tasks of a .sby file, or default
+sby_tasks = $(or $(shell awk '/^\[/ { on = ($$0 == "[tasks]"); next } on && NF { print $$1 }' $(1)),default)
+
+# Run one SymbiYosys task and accept only PASS: $(call formal_task,file,task)
+define formal_task
+dir=$(CURDIR)/$(FORMAL_BUILD)/$$(dirname $(1) | sed 's|^formal/||; s|/|_|g'); \
+name=$$(basename $(1) .sby); \
+work=$$dir/$${name}_$(2); \
+args=$(2); [ $(2) = default ] && args=""; \
+mode=$$($(call sby_option,$(1),$(2),mode)); \
+depth=$$($(call sby_option,$(1),$(2),depth)); \
+engine=$$(awk -v task=$(2) '/^\[/ { on = ($$0 == "[engines]"); next } \
+  on && NF { sub("^" task ":", ""); if ($$0 !~ /^[a-z_]+:/) print $$1 }' $(1) | head -n 1); \
+mkdir -p $$dir; rm -rf $$work; \
+echo "formal: $(1) task $(2), $$mode with $$engine, running"; \
+start=$$(date +%s); \
+(cd $$(dirname $(1)) && timeout $${FORMAL_TIMEOUT:-1800} $(SBY) -f -d $$work \
+  $$(basename $(1)) $$args) > $$dir/$${name}_$(2).log 2>&1; \
+rc=$$?; \
+result=$$(awk '{ print $$1; exit }' $$work/status 2>/dev/null); \
+[ $$rc -eq 124 ] && result=TIMEOUT; \
+[ -n "$$result" ] || result="ERROR (exit $$rc)"; \
+if [ "$$mode" = bmc ]; then bound="bounded, depth $${depth:-20}"; \
+elif [ "$$engine" = abc ]; then bound="unbounded (pdr)"; \
+else bound="unbounded (induction, depth $${depth:-20})"; fi; \
+echo "formal: $(1) task $(2) $$result, $$bound ($$(($$(date +%s) - start))s)"; \
+echo "$$result" > $(FORMAL_BUILD)/results/$${name}_$(2).result; \
+if [ "$$result" != PASS ]; then tail -n 8 $$dir/$${name}_$(2).log | sed 's/^/    /'; fi
+endef
+
+FORMAL_PAIRS := $(foreach sby,$(FORMAL_SBY),$(addprefix $(sby)@,$(call sby_tasks,$(sby))))
+formal_name = $(basename $(notdir $(firstword $(subst @, ,$(1)))))_$(lastword $(subst @, ,$(1)))
+FORMAL_RUNS := $(foreach pair,$(FORMAL_PAIRS),formal-$(call formal_name,$(pair)))
+
+.PHONY: formal-start formal-check $(FORMAL_RUNS)
+
 formal:
-	@test -n "$(FORMAL_SBY)" || { echo "formal: FAIL no .sby files under formal/"; exit 1; }
-	@status=0; \
-	for sby in $(FORMAL_SBY); do \
-	  name=$$(basename $$sby .sby); \
-	  dir=$(CURDIR)/$(FORMAL_BUILD)/$$(dirname $$sby | sed 's|^formal/||; s|/|_|g'); \
-	  mkdir -p $$dir; \
-	  tasks=$$(awk '/^\[/ { on = ($$0 == "[tasks]"); next } on && NF { print $$1 }' $$sby); \
-	  for task in $${tasks:-default}; do \
-	    work=$$dir/$${name}_$$task; \
-	    args=$$task; [ $$task = default ] && args=""; \
-	    mode=$$($(call sby_option,$$sby,$$task,mode)); \
-	    depth=$$($(call sby_option,$$sby,$$task,depth)); \
-	    engine=$$(awk -v task=$$task '/^\[/ { on = ($$0 == "[engines]"); next } \
-	      on && NF { sub("^" task ":", ""); if ($$0 !~ /^[a-z_]+:/) print $$1 }' $$sby | head -n 1); \
-	    echo "formal: $$sby task $$task, $$mode with $$engine, running"; \
-	    rm -rf $$work; \
-	    (cd $$(dirname $$sby) && timeout $${FORMAL_TIMEOUT:-1800} $(SBY) -f -d $$work \
-	      $$(basename $$sby) $$args) > $$dir/$${name}_$$task.log 2>&1; \
-	    rc=$$?; \
-	    result=$$(awk '{ print $$1; exit }' $$work/status 2>/dev/null); \
-	    [ $$rc -eq 124 ] && result=TIMEOUT; \
-	    [ -n "$$result" ] || result="ERROR (exit $$rc)"; \
-	    if [ "$$mode" = bmc ]; then bound="bounded, depth $${depth:-20}"; \
-	    elif [ "$$engine" = abc ]; then bound="unbounded (pdr)"; \
-	    else bound="unbounded (induction, depth $${depth:-20})"; fi; \
-	    echo "formal: $$sby task $$task $$result, $$bound"; \
-	    if [ "$$result" != PASS ]; then \
-	      status=1; tail -n 8 $$dir/$${name}_$$task.log | sed 's/^/    /'; \
-	    fi; \
-	  done; \
+	+@$(CHECK_MAKE) -j$(FORMAL_JOBS) formal-check
+
+formal-start:
+	@rm -rf $(FORMAL_BUILD)/results
+	@mkdir -p $(FORMAL_BUILD)/results
+
+$(foreach pair,$(FORMAL_PAIRS),$(eval formal-$(call formal_name,$(pair)): | formal-start; \
+  @$$(call formal_task,$(firstword $(subst @, ,$(pair))),$(lastword $(subst @, ,$(pair))))))
+
+# Accept the proofs only if every task of every .sby file passed
+define formal_summary
+status=0; \
+test -n "$(FORMAL_SBY)" || { echo "formal: FAIL no .sby files under formal/"; status=1; }; \
+for pair in $(FORMAL_PAIRS); do \
+  sby=$${pair%@*}; task=$${pair#*@}; name=$$(basename $$sby .sby); \
+  result=$$(cat $(FORMAL_BUILD)/results/$${name}_$$task.result 2>/dev/null); \
+  [ "$$result" = PASS ] || { echo "formal: $$sby task $$task $${result:-not run}"; status=1; }; \
+done; \
+if [ $$status -eq 0 ]; then echo "formal: passed"; else echo "formal: FAILED"; fi; \
+exit $$status
+endef
+
+formal-check: $(FORMAL_RUNS)
+	@$(call record,formal,$(formal_summary))
+
+# Lint and elaboration as single steps
+.PHONY: lint-check elab-check
+
+lint-check:
+	+@$(call record,lint,$(MAKE) --no-print-directory lint)
+
+elab-check:
+	+@$(call record,elab,$(MAKE) --no-print-directory elab)
+
+# Every check in one schedule, the long chains first and the mutants filling idle cores
+CI_CHECKS := lint test elab formal coverage mutants
+CI_FIRST := test-build-top coverage-build-top $(addprefix test-run-,$(filter $(LONG_TESTS),$(TESTS))) \
+  $(addprefix coverage-run-,$(filter $(LONG_TESTS),$(COV_TESTS)))
+CI_GOALS := $(filter $(TEST_BUILDS) $(COV_BUILDS) $(TEST_RUNS) $(COV_RUNS),$(CI_FIRST)) \
+  formal-check test-check coverage-check lint-check elab-check mutants-check
+
+# Run every check, then list each one's result and last line
+ci:
+	+@rm -rf $(CI_DIR); mkdir -p $(CI_DIR); start=$$(date +%s); \
+	echo "ci: $(CI_CHECKS) side by side, $(CI_JOBS) jobs"; \
+	$(CHECK_MAKE) -j$(CI_JOBS) CI_SCHEDULE=1 $(CI_GOALS); \
+	status=0; \
+	for check in $(CI_CHECKS); do \
+	  rc=$$(cat $(CI_DIR)/$$check.status 2>/dev/null); \
+	  last=$$(tail -n 1 $(CI_DIR)/$$check.log 2>/dev/null); \
+	  if [ "$$rc" = 0 ]; then echo "ci: $$check passed, $$last"; \
+	  else echo "ci: $$check FAILED ($${rc:-not run}), $$last"; status=1; fi; \
 	done; \
-	if [ $$status -eq 0 ]; then echo "formal: passed"; else echo "formal: FAILED"; fi; \
+	echo "ci: finished in $$(($$(date +%s) - start))s"; \
 	exit $$status
+
+# Let the mutant lanes start only once the tests' builds are done, to bound memory
+ifdef CI_SCHEDULE
+$(wordlist 1,$(MUTANT_JOBS),$(MUTANT_RUNS)): | $(lastword $(TEST_BUILDS))
+endif
 
 endif

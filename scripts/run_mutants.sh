@@ -1,13 +1,16 @@
 #!/usr/bin/env bash
-# Apply each mutant of the table to a copy of the repository and run its test
+# Mutant steps called by make, each mutant on its own copy of the repository
+#   run_mutants.sh list          print the ids of the units that take part
+#   run_mutants.sh start         clear the results of the last run
+#   run_mutants.sh one <id>      apply one mutant and run its test
+#   run_mutants.sh summary <id>...  count the results
 set -u
 root=$(cd "$(dirname "$0")/.." && pwd)
 table=$root/dv/mutants/mutants.tsv
 units=${MUTANT_UNITS:-front search peak verify controller back}
-jobs=${MUTANT_JOBS:-$(nproc)}
 work=$root/build/mutants
-mkdir -p "$work"
-[ -f "$table" ] || { echo "mutants: no table at $table"; exit 1; }
+test_timeout=${MUTANT_TIMEOUT:-1800}
+[ -f "$table" ] || { echo "mutants: no table at $table" >&2; exit 1; }
 
 # Run one mutant and print one result line
 run_one() {
@@ -54,7 +57,7 @@ EOF
 
   # Run the catching test; only a failing check or the cycle watchdog is a kill
   local log=$copy/mutant.log rc
-  (cd "$copy" && timeout 1800 make --no-print-directory "run-$test") >"$log" 2>&1
+  (cd "$copy" && timeout "$test_timeout" make --no-print-directory "run-$test") >"$log" 2>&1
   rc=$?
   if grep -Eq "%Error: Exiting due to|\.(cpp|h|c):[0-9]+:[0-9]+: (fatal )?error:" "$log"; then
     echo "$id broken: did not build ($unit $operator at $file:$line)"
@@ -70,30 +73,54 @@ EOF
   rm -rf "$copy/build"
 }
 
-if [ "${1:-}" = one ]; then
-  run_one "$2"
-  exit 0
-fi
+# Count the results of the given ids
+summary() {
+  local results=$work/results.txt id killed waived proved broken survived=0 known_survived=0 rest
+  : >"$results"
+  for id in "$@"; do
+    if [ -s "$work/$id.result" ]; then
+      cat "$work/$id.result" >>"$results"
+    else
+      echo "$id broken: no result, the run did not finish" >>"$results"
+    fi
+  done
+  killed=$(grep -c " killed " "$results")
+  waived=$(grep -c " waived" "$results")
+  proved=$(grep -c " proved equivalent" "$results")
+  broken=$(grep -c " broken" "$results")
+  grep " broken" "$results"
+  while read -r id rest; do
+    if grep -q "^mutant $id\b" "$root/dv/known_failures.txt" 2>/dev/null; then
+      known_survived=$((known_survived + 1))
+      echo "known survivor: $id $rest"
+    else
+      survived=$((survived + 1))
+      echo "SURVIVED: $id $rest"
+    fi
+  done < <(grep " survived" "$results")
+  echo "mutants: $killed killed, $proved proved equivalent, $((survived + known_survived)) survived ($known_survived of them known issues), $waived waived, $broken broken"
+  [ "$#" -gt 0 ] && [ "$survived" -eq 0 ] && [ "$broken" -eq 0 ]
+}
 
-# Pick the rows of the units that take part
-ids=$(awk -F'\t' -v units=" $units " 'NR > 1 && index(units, " " $2 " ") { print $1 }' "$table")
-echo "mutants: running $(echo "$ids" | wc -w) mutants of units: $units, $jobs at a time"
-results=$work/results.txt
-echo "$ids" | xargs -P "$jobs" -n 1 "$0" one | tee "$results"
-
-killed=$(grep -c " killed " "$results")
-waived=$(grep -c " waived" "$results")
-proved=$(grep -c " proved equivalent" "$results")
-broken=$(grep -c " broken" "$results")
-survived=0
-known_survived=0
-while read -r id rest; do
-  if grep -q "^mutant $id\b" dv/known_failures.txt 2>/dev/null; then
-    known_survived=$((known_survived + 1))
-    echo "known survivor: $id $rest"
-  else
-    survived=$((survived + 1))
-  fi
-done < <(grep " survived" "$results")
-echo "mutants: $killed killed, $proved proved equivalent, $((survived + known_survived)) survived ($known_survived of them known issues), $waived waived, $broken broken"
-[ "$survived" -eq 0 ] && [ "$broken" -eq 0 ]
+mode=${1:-}
+shift || true
+case $mode in
+  list)
+    awk -F'\t' -v units=" $units " 'NR > 1 && index(units, " " $2 " ") { print $1 }' "$table"
+    ;;
+  start)
+    mkdir -p "$work"
+    rm -f "$work"/*.result "$work/results.txt"
+    echo "mutants: running $("$0" list | wc -w) mutants of units: $units"
+    ;;
+  one)
+    mkdir -p "$work"
+    rm -f "$work/$1.result"
+    run_one "$1" | tee "$work/$1.result"
+    ;;
+  summary) summary "$@" ;;
+  *)
+    echo "usage: $0 list | start | one <id> | summary <id>..."
+    exit 2
+    ;;
+esac

@@ -1,63 +1,90 @@
 #!/usr/bin/env bash
-# Run every registered test and summarize
+# Test runner steps called by make
+#   run_tests.sh build <area> <simulator>...  build an area's simulators once
+#   run_tests.sh one <test>                   run one test and record its result
+#   run_tests.sh summary <test>...            summarize the recorded results
 set -u
-mkdir -p build/logs
+logs=build/logs
 known=dv/known_failures.txt
-jobs=${TEST_JOBS:-$(nproc)}
+test_timeout=${TEST_TIMEOUT:-1800}
+mkdir -p "$logs"
 
-# Run one test and record its result
-run_test() {
-  local t=$1 log=build/logs/$1.log start secs result
+# Build every simulator of one area before its tests start
+build_area() {
+  local area=$1 log=$logs/build_$1.log start
+  shift
   start=$(date +%s)
-  if make --no-print-directory "run-$t" >"$log" 2>&1; then
-    result=pass
+  rm -f "$logs/build_$area.result"
+  if [ "$#" = 0 ]; then
+    echo "fail" >"$logs/build_$area.result"
+    echo "test: build of $area FAILED, no simulator named"
+  elif make --no-print-directory "$@" >"$log" 2>&1; then
+    echo "pass" >"$logs/build_$area.result"
+    echo "test: built $area ($(($(date +%s) - start))s)"
   else
+    echo "fail" >"$logs/build_$area.result"
+    echo "test: build of $area FAILED, log in $log"
+  fi
+}
+
+# Run one test under a time limit
+run_one() {
+  local t=$1 area=${1%%_*} log=$logs/$1.log start secs result rc
+  start=$(date +%s)
+  rm -f "$logs/$t.result"
+  if [ "$(cat "$logs/build_$area.result" 2>/dev/null)" = fail ]; then
+    echo "build of $area failed, log in $logs/build_$area.log" >"$log"
     result=fail
+  else
+    timeout "$test_timeout" make --no-print-directory "run-$t" >"$log" 2>&1
+    rc=$?
+    result=pass
+    if [ "$rc" = 124 ]; then
+      echo "time-out after ${test_timeout}s" >>"$log"
+      result=fail
+    elif [ "$rc" != 0 ]; then
+      result=fail
+    fi
   fi
   secs=$(($(date +%s) - start))
-  echo "$result $secs" >"build/logs/$t.result"
+  echo "$result $secs" >"$logs/$t.result"
   printf 'test %-40s %s (%ss)\n' "$t" "$result" "$secs"
 }
-export -f run_test
-
-# Build each area once with its first test, then run the rest side by side
-rm -f build/logs/*.result
-echo "tests: $# tests, $jobs at a time"
-areas=$(for t in "$@"; do echo "${t%%_*}"; done | sort -u)
-for area in $areas; do
-  (
-    members=()
-    for t in "$@"; do
-      [ "${t%%_*}" = "$area" ] && members+=("$t")
-    done
-    run_test "${members[0]}"
-    printf '%s\n' "${members[@]:1}" | grep . | xargs -r -P "$jobs" -I{} bash -c 'run_test {}'
-  ) &
-done
-wait
 
 # Summarize in the registered order
-passed=0
-failed=0
-known_failed=0
-for t in "$@"; do
-  result=missing
-  [ -f "build/logs/$t.result" ] && read -r result _ <"build/logs/$t.result"
-  is_known=0
-  if [ -f "$known" ] && grep -q "^$t\b" "$known"; then
-    is_known=1
-  fi
-  if [ "$result" = pass ]; then
-    passed=$((passed + 1))
-    [ "$is_known" = 1 ] && echo "note: $t is listed in $known but passed"
-  elif [ "$is_known" = 1 ]; then
-    known_failed=$((known_failed + 1))
-    echo "known failure: $t"
-  else
-    failed=$((failed + 1))
-    echo "FAILED: $t ($result), log in build/logs/$t.log"
-    tail -n 15 "build/logs/$t.log" | sed 's/^/    /'
-  fi
-done
-echo "$passed passed, $((failed + known_failed)) failed ($known_failed of them known issues listed in $known)"
-[ "$failed" -eq 0 ]
+summary() {
+  local t result is_known passed=0 failed=0 known_failed=0
+  for t in "$@"; do
+    result=missing
+    [ -f "$logs/$t.result" ] && read -r result _ <"$logs/$t.result"
+    is_known=0
+    if [ -f "$known" ] && grep -q "^$t\b" "$known"; then
+      is_known=1
+    fi
+    if [ "$result" = pass ]; then
+      passed=$((passed + 1))
+      [ "$is_known" = 1 ] && echo "note: $t is listed in $known but passed"
+    elif [ "$is_known" = 1 ]; then
+      known_failed=$((known_failed + 1))
+      echo "known failure: $t"
+    else
+      failed=$((failed + 1))
+      echo "FAILED: $t ($result), log in $logs/$t.log"
+      [ -f "$logs/$t.log" ] && tail -n 15 "$logs/$t.log" | sed 's/^/    /'
+    fi
+  done
+  echo "$passed passed, $((failed + known_failed)) failed ($known_failed of them known issues listed in $known)"
+  [ "$failed" -eq 0 ] && [ "$#" -gt 0 ]
+}
+
+mode=${1:-}
+shift || true
+case $mode in
+  build) build_area "$@" ;;
+  one) run_one "$1" ;;
+  summary) summary "$@" ;;
+  *)
+    echo "usage: $0 build <area> <simulator>... | one <test> | summary <test>..."
+    exit 2
+    ;;
+esac
