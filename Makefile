@@ -20,6 +20,7 @@ include mk/checks.mk
 # ci, coverage, formal and mutants are scheduled in mk/checks.mk
 
 lint: lint-verilator lint-slang lint-format
+	@echo "lint: passed"
 
 # Lint both shipped builds, simulation and synthesis
 lint-verilator:

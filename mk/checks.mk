@@ -211,6 +211,7 @@ elab-check:
 
 # Every check in one schedule, the long chains first and the mutants filling idle cores
 CI_CHECKS := lint test elab formal coverage mutants
+CI_RESULT_LINE := ^(lint: passed|[0-9]+ passed, |elab: passed|formal: (passed|FAILED)|total lines |mutants: [0-9])
 CI_FIRST := test-build-top coverage-build-top $(addprefix test-run-,$(filter $(LONG_TESTS),$(TESTS))) \
   $(addprefix coverage-run-,$(filter $(LONG_TESTS),$(COV_TESTS)))
 CI_GOALS := $(filter $(TEST_BUILDS) $(COV_BUILDS) $(TEST_RUNS) $(COV_RUNS),$(CI_FIRST)) \
@@ -224,7 +225,7 @@ ci:
 	status=0; \
 	for check in $(CI_CHECKS); do \
 	  rc=$$(cat $(CI_DIR)/$$check.status 2>/dev/null); \
-	  last=$$(tail -n 1 $(CI_DIR)/$$check.log 2>/dev/null); \
+	  last=$$(grep -E "$(CI_RESULT_LINE)" $(CI_DIR)/$$check.log 2>/dev/null | tail -n 1); \
 	  if [ "$$rc" = 0 ]; then echo "ci: $$check passed, $$last"; \
 	  else echo "ci: $$check FAILED ($${rc:-not run}), $$last"; status=1; fi; \
 	done; \

@@ -11,7 +11,7 @@ out=$root/build/cov
 target=${COV_TARGET:-90}
 test_timeout=${COV_TEST_TIMEOUT:-3600}
 exclusions=dv/cov/exclusions.txt
-mk="make --no-print-directory -f $root/Makefile -f $root/mk/checks.mk"
+mk="make --no-print-directory --output-sync=none -f $root/Makefile -f $root/mk/checks.mk"
 cover_sources=$(echo "$root"/dv/cov/*.sv)
 coverage_flags="--coverage-line --coverage-user"
 
@@ -97,7 +97,7 @@ run_test() {
   done
   old=()
   for entry in $sims; do old+=(-o "$entry"); done
-  timeout "$test_timeout" make --no-print-directory -C "$farm" -f "$root/Makefile" \
+  timeout "$test_timeout" make --no-print-directory --output-sync=none -C "$farm" -f "$root/Makefile" \
     "${upper}_BUILD=$out/$area" "${old[@]}" "run-$test" >"$out/logs/$test.log" 2>&1
   rc=$?
   if [ -f "$farm/coverage.dat" ]; then

@@ -57,7 +57,7 @@ EOF
 
   # Run the catching test; only a failing check or the cycle watchdog is a kill
   local log=$copy/mutant.log rc
-  (cd "$copy" && timeout "$test_timeout" make --no-print-directory "run-$test") >"$log" 2>&1
+  (cd "$copy" && timeout "$test_timeout" make --no-print-directory --output-sync=none "run-$test") >"$log" 2>&1
   rc=$?
   if grep -Eq "%Error: Exiting due to|\.(cpp|h|c):[0-9]+:[0-9]+: (fatal )?error:" "$log"; then
     echo "$id broken: did not build ($unit $operator at $file:$line)"
@@ -73,16 +73,17 @@ EOF
   rm -rf "$copy/build"
 }
 
-# Count the results of the given ids
+# Count the results of the given ids, taking a missing or unknown result as broken
 summary() {
-  local results=$work/results.txt id killed waived proved broken survived=0 known_survived=0 rest
+  local results=$work/results.txt id line killed waived proved broken survived=0 known_survived=0 rest
   : >"$results"
+  [ "$#" -gt 0 ] || echo "mutants: FAIL no mutant of units $units in $table"
   for id in "$@"; do
-    if [ -s "$work/$id.result" ]; then
-      cat "$work/$id.result" >>"$results"
-    else
-      echo "$id broken: no result, the run did not finish" >>"$results"
+    line=$(cat "$work/$id.result" 2>/dev/null)
+    if ! [[ $line =~ ^$id\ (killed|survived|waived|proved\ equivalent|broken) ]]; then
+      line="$id broken: no result, the run did not finish"
     fi
+    echo "$line" >>"$results"
   done
   killed=$(grep -c " killed " "$results")
   waived=$(grep -c " waived" "$results")
@@ -116,7 +117,10 @@ case $mode in
   one)
     mkdir -p "$work"
     rm -f "$work/$1.result"
-    run_one "$1" | tee "$work/$1.result"
+    TIMEFORMAT='%R %U %S'
+    { time run_one "$1" >"$work/$1.line"; } 2>"$work/$1.time"
+    echo "$(cat "$work/$1.line") $(tail -n 1 "$work/$1.time" | awk '{ printf "(%.0fs, %.0f CPU-s)", $1, $2 + $3 }')" \
+      | tee "$work/$1.result"
     ;;
   summary) summary "$@" ;;
   *)

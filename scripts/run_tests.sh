@@ -7,20 +7,29 @@ set -u
 logs=build/logs
 known=dv/known_failures.txt
 test_timeout=${TEST_TIMEOUT:-1800}
+TIMEFORMAT='%R %U %S'
 mkdir -p "$logs"
+
+# Print the wall and CPU seconds that bash's time wrote to a file
+timing() {
+  awk '{ printf "%.0fs, %.0f CPU-s", $1, $2 + $3 }' "$1"
+}
 
 # Build every simulator of one area before its tests start
 build_area() {
-  local area=$1 log=$logs/build_$1.log start
+  local area=$1 log=$logs/build_$1.log rc
   shift
-  start=$(date +%s)
   rm -f "$logs/build_$area.result"
   if [ "$#" = 0 ]; then
     echo "fail" >"$logs/build_$area.result"
     echo "test: build of $area FAILED, no simulator named"
-  elif make --no-print-directory "$@" >"$log" 2>&1; then
+    return
+  fi
+  { time make --no-print-directory --output-sync=none "$@" >"$log" 2>&1; } 2>"$log.time"
+  rc=$?
+  if [ "$rc" = 0 ]; then
     echo "pass" >"$logs/build_$area.result"
-    echo "test: built $area ($(($(date +%s) - start))s)"
+    echo "test: built $area ($(timing "$log.time"))"
   else
     echo "fail" >"$logs/build_$area.result"
     echo "test: build of $area FAILED, log in $log"
@@ -29,14 +38,15 @@ build_area() {
 
 # Run one test under a time limit
 run_one() {
-  local t=$1 area=${1%%_*} log=$logs/$1.log start secs result rc
-  start=$(date +%s)
+  local t=$1 area=${1%%_*} log=$logs/$1.log result rc
   rm -f "$logs/$t.result"
+  echo "0 0 0" >"$log.time"
   if [ "$(cat "$logs/build_$area.result" 2>/dev/null)" = fail ]; then
     echo "build of $area failed, log in $logs/build_$area.log" >"$log"
     result=fail
   else
-    timeout "$test_timeout" make --no-print-directory "run-$t" >"$log" 2>&1
+    { time timeout "$test_timeout" make --no-print-directory --output-sync=none "run-$t" \
+      >"$log" 2>&1; } 2>"$log.time"
     rc=$?
     result=pass
     if [ "$rc" = 124 ]; then
@@ -46,14 +56,14 @@ run_one() {
       result=fail
     fi
   fi
-  secs=$(($(date +%s) - start))
-  echo "$result $secs" >"$logs/$t.result"
-  printf 'test %-40s %s (%ss)\n' "$t" "$result" "$secs"
+  echo "$result $(awk '{ printf "%.0f", $1 }' "$log.time")" >"$logs/$t.result"
+  printf 'test %-40s %s (%s)\n' "$t" "$result" "$(timing "$log.time")"
 }
 
 # Summarize in the registered order
 summary() {
   local t result is_known passed=0 failed=0 known_failed=0
+  [ "$#" -gt 0 ] || echo "test: FAIL no tests registered"
   for t in "$@"; do
     result=missing
     [ -f "$logs/$t.result" ] && read -r result _ <"$logs/$t.result"
