@@ -15,6 +15,13 @@ mk="make --no-print-directory --output-sync=none -f $root/Makefile -f $root/mk/c
 cover_sources=$(echo "$root"/dv/cov/*.sv)
 coverage_flags="--coverage-line --coverage-user"
 
+TIMEFORMAT='%R %U %S'
+
+# Print the wall and CPU seconds that bash's time wrote to a file
+timing() {
+  tail -n 1 "$1" | awk '{ printf "%.0fs, %.0f CPU-s", $1, $2 + $3 }'
+}
+
 excluded() {
   awk -v kind="$1" -v name="$2" '$1 == kind && $2 == name && NF >= 3 { found = 1 } END { exit !found }' \
     "$exclusions"
@@ -47,11 +54,10 @@ start() {
 
 # Build one area with coverage into its own folder
 build_area() {
-  local area=$1 upper sims sim source extra start
+  local area=$1 upper sims sim source extra
   upper=$(upper_name "$area")
   sims=$(query_vars "$upper" "${upper}_BUILD=$out/$area")
   extra="$cover_sources $root/dv/cov/nd_cov_write.cpp"
-  start=$(date +%s)
   rm -f "$out/logs/build_$area.result"
 
   # Rebuild when a cover-point file changed, because the area's rule does not know them
@@ -64,9 +70,9 @@ build_area() {
   if [ -z "$sims" ]; then
     echo "coverage: FAIL area $area has no ${upper}_SIM Verilator build" | tee "$out/logs/build_$area.log"
     echo fail >"$out/logs/build_$area.result"
-  elif $mk "${upper}_BUILD=$out/$area" VERILATOR="verilator $coverage_flags $extra" $sims \
-      >"$out/logs/build_$area.log" 2>&1; then
-    echo "coverage: built $area ($(($(date +%s) - start))s)"
+  elif { time $mk "${upper}_BUILD=$out/$area" VERILATOR="verilator $coverage_flags $extra" $sims \
+      >"$out/logs/build_$area.log" 2>&1; } 2>"$out/logs/build_$area.time"; then
+    echo "coverage: built $area ($(timing "$out/logs/build_$area.time"))"
     echo pass >"$out/logs/build_$area.result"
   else
     echo "coverage: FAIL build of $area, log in $out/logs/build_$area.log"
@@ -77,10 +83,9 @@ build_area() {
 
 # Run one test in its own folder, so that its coverage.dat is not shared
 run_test() {
-  local test=$1 area upper sims farm entry old rc start line
+  local test=$1 area upper sims farm entry old rc line
   area=${test%%_*}
   upper=$(upper_name "$area")
-  start=$(date +%s)
   rm -f "$out/logs/$test.result"
   if [ "$(cat "$out/logs/build_$area.result" 2>/dev/null)" != pass ]; then
     line="coverage: $test FAILED, area $area did not build"
@@ -97,14 +102,15 @@ run_test() {
   done
   old=()
   for entry in $sims; do old+=(-o "$entry"); done
-  timeout "$test_timeout" make --no-print-directory --output-sync=none -C "$farm" -f "$root/Makefile" \
-    "${upper}_BUILD=$out/$area" "${old[@]}" "run-$test" >"$out/logs/$test.log" 2>&1
+  { time timeout "$test_timeout" make --no-print-directory --output-sync=none -C "$farm" \
+    -f "$root/Makefile" "${upper}_BUILD=$out/$area" "${old[@]}" "run-$test" \
+    >"$out/logs/$test.log" 2>&1; } 2>"$out/logs/$test.time"
   rc=$?
   if [ -f "$farm/coverage.dat" ]; then
     mv "$farm/coverage.dat" "$out/dat/$test.dat"
   fi
   if [ $rc -eq 0 ] && [ -f "$out/dat/$test.dat" ]; then
-    line="coverage: $test passed ($(($(date +%s) - start))s)"
+    line="coverage: $test passed ($(timing "$out/logs/$test.time"))"
   elif [ $rc -eq 124 ]; then
     line="coverage: $test FAILED, time-out after ${test_timeout}s"
   elif [ $rc -ne 0 ]; then
