@@ -226,8 +226,10 @@ ci:
 	for check in $(CI_CHECKS); do \
 	  rc=$$(cat $(CI_DIR)/$$check.status 2>/dev/null); \
 	  last=$$(grep -E "$(CI_RESULT_LINE)" $(CI_DIR)/$$check.log 2>/dev/null | tail -n 1); \
-	  if [ "$$rc" = 0 ]; then echo "ci: $$check passed, $$last"; \
-	  else echo "ci: $$check FAILED ($${rc:-not run}), $$last"; status=1; fi; \
+	  if [ "$$rc" = 0 ]; then printf 'ci: %-9s passed  %s\n' $$check "$$last"; continue; fi; \
+	  [ -n "$$rc" ] || last="not run"; \
+	  printf 'ci: %-9s FAILED  %s\n' $$check "$${last:-exit $$rc}"; \
+	  status=1; \
 	done; \
 	echo "ci: finished in $$(($$(date +%s) - start))s"; \
 	exit $$status
