@@ -50,7 +50,8 @@ chain = $(foreach pair,$(filter-out :|%,$(join $(wordlist $(shell echo $$(($(2) 
   $(addprefix :|,$(1)))),$(eval $(subst :|,: | ,$(pair))))
 
 # Tests
-AREA_ORDER := $(foreach area,$(FIRST_AREAS),$(filter $(area),$(TEST_AREAS))) $(filter-out $(FIRST_AREAS),$(TEST_AREAS))
+AREA_ORDER := $(foreach area,$(FIRST_AREAS),$(filter $(area),$(TEST_AREAS))) \
+  $(filter-out $(FIRST_AREAS),$(TEST_AREAS))
 BUILT_AREAS := $(foreach area,$(AREA_ORDER),$(if $(strip $(call area_sims,$(area))),$(area)))
 TEST_BUILDS := $(addprefix test-build-,$(BUILT_AREAS))
 TEST_RUNS := $(addprefix test-run-,$(TEST_ORDER))
@@ -87,7 +88,8 @@ $(call chain,$(TEST_BUILDS),1)
 # Coverage
 COV_EXCLUDED_AREAS := $(shell awk '$$1 == "area" && NF >= 3 { print $$2 }' dv/cov/exclusions.txt)
 COV_EXCLUDED_TESTS := $(shell awk '$$1 == "test" && NF >= 3 { print $$2 }' dv/cov/exclusions.txt)
-COV_AREA_LIST := $(filter-out $(COV_EXCLUDED_AREAS),$(if $(COV_AREAS),$(filter $(COV_AREAS),$(TEST_AREAS)),$(TEST_AREAS)))
+COV_AREA_LIST := $(filter-out $(COV_EXCLUDED_AREAS), \
+  $(if $(COV_AREAS),$(filter $(COV_AREAS),$(TEST_AREAS)),$(TEST_AREAS)))
 COV_TESTS := $(filter-out $(COV_EXCLUDED_TESTS),$(foreach test,$(TEST_ORDER), \
   $(if $(filter $(call test_area,$(test)),$(COV_AREA_LIST)),$(test))))
 COV_BUILDS := $(addprefix coverage-build-,$(filter $(COV_AREA_LIST),$(AREA_ORDER)))
