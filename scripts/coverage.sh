@@ -1,9 +1,5 @@
 #!/usr/bin/env bash
-# Coverage steps called by make
-#   coverage.sh start         clear the data of the last run
-#   coverage.sh build <area>  build an area with coverage into its own folder
-#   coverage.sh run <test>    run one test and keep its data
-#   coverage.sh report        merge the data and score the RTL
+# Line, branch and cover-point coverage of the RTL
 set -u -o pipefail
 cd "$(dirname "$0")/.."
 root=$PWD

@@ -1,9 +1,5 @@
 #!/usr/bin/env bash
-# Mutant steps called by make, each mutant on its own copy of the repository
-#   run_mutants.sh list          print the ids of the units that take part
-#   run_mutants.sh start         clear the results of the last run
-#   run_mutants.sh one <id>      apply one mutant and run its test
-#   run_mutants.sh summary <id>...  count the results
+# Mutants, each applied to its own copy of the repository
 set -u
 root=$(cd "$(dirname "$0")/.." && pwd)
 table=$root/dv/mutants/mutants.tsv

@@ -1,8 +1,5 @@
 #!/usr/bin/env bash
-# Test runner steps called by make
-#   run_tests.sh build <area> <simulator>...  build an area's simulators once
-#   run_tests.sh one <test>                   run one test and record its result
-#   run_tests.sh summary <test>...            summarize the recorded results
+# Test builds, runs and summary
 set -u
 logs=build/logs
 known=dv/known_failures.txt
