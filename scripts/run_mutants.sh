@@ -1,13 +1,12 @@
 #!/usr/bin/env bash
-# Apply each mutant of the table to a copy of the repository and run its test
+# Mutants, each applied to its own copy of the repository
 set -u
 root=$(cd "$(dirname "$0")/.." && pwd)
 table=$root/dv/mutants/mutants.tsv
 units=${MUTANT_UNITS:-front search peak verify controller back}
-jobs=${MUTANT_JOBS:-$(nproc)}
 work=$root/build/mutants
-mkdir -p "$work"
-[ -f "$table" ] || { echo "mutants: no table at $table"; exit 1; }
+test_timeout=${MUTANT_TIMEOUT:-1800}
+[ -f "$table" ] || { echo "mutants: no table at $table" >&2; exit 1; }
 
 # Run one mutant and print one result line
 run_one() {
@@ -54,7 +53,7 @@ EOF
 
   # Run the catching test; only a failing check or the cycle watchdog is a kill
   local log=$copy/mutant.log rc
-  (cd "$copy" && timeout 1800 make --no-print-directory "run-$test") >"$log" 2>&1
+  (cd "$copy" && timeout "$test_timeout" make --no-print-directory --output-sync=none "run-$test") >"$log" 2>&1
   rc=$?
   if grep -Eq "%Error: Exiting due to|\.(cpp|h|c):[0-9]+:[0-9]+: (fatal )?error:" "$log"; then
     echo "$id broken: did not build ($unit $operator at $file:$line)"
@@ -70,30 +69,58 @@ EOF
   rm -rf "$copy/build"
 }
 
-if [ "${1:-}" = one ]; then
-  run_one "$2"
-  exit 0
-fi
+# Count the results of the given ids, taking a missing or unknown result as broken
+summary() {
+  local results=$work/results.txt id line killed waived proved broken survived=0 known_survived=0 rest
+  : >"$results"
+  [ "$#" -gt 0 ] || echo "mutants: FAIL no mutant of units $units in $table"
+  for id in "$@"; do
+    line=$(cat "$work/$id.result" 2>/dev/null)
+    if ! [[ $line =~ ^$id\ (killed|survived|waived|proved\ equivalent|broken) ]]; then
+      line="$id broken: no result, the run did not finish"
+    fi
+    echo "$line" >>"$results"
+  done
+  killed=$(grep -c " killed " "$results")
+  waived=$(grep -c " waived" "$results")
+  proved=$(grep -c " proved equivalent" "$results")
+  broken=$(grep -c " broken" "$results")
+  grep " broken" "$results"
+  while read -r id rest; do
+    if grep -q "^mutant $id\b" "$root/dv/known_failures.txt" 2>/dev/null; then
+      known_survived=$((known_survived + 1))
+      echo "known survivor: $id $rest"
+    else
+      survived=$((survived + 1))
+      echo "SURVIVED: $id $rest"
+    fi
+  done < <(grep " survived" "$results")
+  echo "mutants: $killed killed, $proved proved equivalent, $((survived + known_survived)) survived ($known_survived of them known issues), $waived waived, $broken broken"
+  [ "$#" -gt 0 ] && [ "$survived" -eq 0 ] && [ "$broken" -eq 0 ]
+}
 
-# Pick the rows of the units that take part
-ids=$(awk -F'\t' -v units=" $units " 'NR > 1 && index(units, " " $2 " ") { print $1 }' "$table")
-echo "mutants: running $(echo "$ids" | wc -w) mutants of units: $units, $jobs at a time"
-results=$work/results.txt
-echo "$ids" | xargs -P "$jobs" -n 1 "$0" one | tee "$results"
-
-killed=$(grep -c " killed " "$results")
-waived=$(grep -c " waived" "$results")
-proved=$(grep -c " proved equivalent" "$results")
-broken=$(grep -c " broken" "$results")
-survived=0
-known_survived=0
-while read -r id rest; do
-  if grep -q "^mutant $id\b" dv/known_failures.txt 2>/dev/null; then
-    known_survived=$((known_survived + 1))
-    echo "known survivor: $id $rest"
-  else
-    survived=$((survived + 1))
-  fi
-done < <(grep " survived" "$results")
-echo "mutants: $killed killed, $proved proved equivalent, $((survived + known_survived)) survived ($known_survived of them known issues), $waived waived, $broken broken"
-[ "$survived" -eq 0 ] && [ "$broken" -eq 0 ]
+mode=${1:-}
+shift || true
+case $mode in
+  list)
+    awk -F'\t' -v units=" $units " 'NR > 1 && index(units, " " $2 " ") { print $1 }' "$table"
+    ;;
+  start)
+    mkdir -p "$work"
+    rm -f "$work"/*.result "$work/results.txt"
+    echo "mutants: running $("$0" list | wc -w) mutants of units: $units"
+    ;;
+  one)
+    mkdir -p "$work"
+    rm -f "$work/$1.result"
+    TIMEFORMAT='%R %U %S'
+    { time run_one "$1" >"$work/$1.line"; } 2>"$work/$1.time"
+    echo "$(cat "$work/$1.line") $(tail -n 1 "$work/$1.time" | awk '{ printf "(%.0fs, %.0f CPU-s)", $1, $2 + $3 }')" \
+      | tee "$work/$1.result"
+    ;;
+  summary) summary "$@" ;;
+  *)
+    echo "usage: $0 list | start | one <id> | summary <id>..."
+    exit 2
+    ;;
+esac
