@@ -28,49 +28,69 @@ module nd_vfetch
   localparam int unsigned TAG_INDEX_BIT = VLANE_W;
 
   logic [VLANE_W-1:0] rr_r;
-  logic [VLANE_W-1:0] pick;
-  logic pick_valid;
+  logic [VLANE_W-1:0] rr_start;
+  logic [VLANE_W-1:0] pick_r;
+  logic pick_valid_r;
+  logic [VLANE_W-1:0] pick_nxt;
+  logic pick_valid_nxt;
+  logic granted;
   logic [VLANE_W-1:0] fill_lane;
   logic fill_index;
   logic [RING_WORD_W-1:0] rotated;
 
-  // Pick a requesting lane round robin
+  // Present the lane picked last cycle, so that the memory address does not wait for the
+  // round-robin search. A lane keeps its request until it is granted, so the pick stays valid.
   always_comb begin
-    pick = rr_r;
-    pick_valid = 1'b0;
-    for (int k = NUM_VLANES - 1; k >= 0; k--) begin
-      if (i_fetch[(32'(rr_r)+k)%NUM_VLANES].valid) begin
-        pick = VLANE_W'((32'(rr_r) + k) % NUM_VLANES);
-        pick_valid = 1'b1;
-      end
-    end
+    o_vreq.valid = pick_valid_r && i_fetch[pick_r].valid;
+    o_vreq.carrier = i_fetch[pick_r].carrier;
+    o_vreq.word = i_fetch[pick_r].word;
+    o_vreq.tag = '0;
+    o_vreq.tag[TAG_LANE_LSB+:VLANE_W] = pick_r;
+    o_vreq.tag[TAG_INDEX_BIT] = i_fetch[pick_r].index;
   end
 
-  always_comb begin
-    o_vreq.valid = pick_valid;
-    o_vreq.carrier = i_fetch[pick].carrier;
-    o_vreq.word = i_fetch[pick].word;
-    o_vreq.tag = '0;
-    o_vreq.tag[TAG_LANE_LSB+:VLANE_W] = pick;
-    o_vreq.tag[TAG_INDEX_BIT] = i_fetch[pick].index;
-  end
+  assign granted = o_vreq.valid && i_vgnt;
 
   always_comb begin
     o_gnt = '0;
-    if (pick_valid && i_vgnt) begin
-      o_gnt[pick] = 1'b1;
+    if (granted) begin
+      o_gnt[pick_r] = 1'b1;
     end
   end
 
   // Flag a word already overwritten when granted
-  assign o_late = i_wr_pos[i_fetch[pick].carrier].chip > i_limit[pick];
+  assign o_late   = i_wr_pos[i_fetch[pick_r].carrier].chip > i_limit[pick_r];
+
+  // Hold a refused pick, otherwise pick the next requesting lane round robin
+  assign rr_start = granted ? pick_r + 1'b1 : rr_r;
+
+  always_comb begin
+    pick_nxt = rr_start;
+    pick_valid_nxt = 1'b0;
+    for (int k = NUM_VLANES - 1; k >= 0; k--) begin
+      if (i_fetch[(32'(rr_start)+k)%NUM_VLANES].valid) begin
+        pick_nxt = VLANE_W'((32'(rr_start) + k) % NUM_VLANES);
+        pick_valid_nxt = 1'b1;
+      end
+    end
+    if (o_vreq.valid && !i_vgnt) begin
+      pick_nxt = pick_r;
+      pick_valid_nxt = 1'b1;
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       rr_r <= '0;
-    end else if (pick_valid && i_vgnt) begin
-      rr_r <= pick + 1'b1;
+      pick_valid_r <= 1'b0;
+    end else begin
+      rr_r <= rr_start;
+      pick_valid_r <= pick_valid_nxt;
     end
+  end
+
+  always_ff @(posedge i_clk) begin
+    pick_r <= pick_nxt;
   end
 
   // Rotate returned words to the lane's first chip
@@ -97,6 +117,13 @@ module nd_vfetch
   a_word_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_vreq.valid |-> o_vreq.word < REGION_W'(REGION_WORDS));
+
+  // A refused request is offered again
+  a_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_vreq.valid && !i_vgnt |=> o_vreq.valid && pick_r == $past(
+      pick_r
+  ));
 `endif
 
 endmodule
