@@ -1,5 +1,6 @@
 # Front-end unit tests, one shared Verilator build
 
+UNIT_BUILD_JOBS ?= 4
 FRONT_BUILD := build/front
 FRONT_SIM := $(FRONT_BUILD)/obj/Vtb_front
 FRONT_TB := $(sort $(wildcard dv/front/*.sv))
@@ -16,7 +17,7 @@ $(FRONT_SIM): $(FRONT_RTL) $(FRONT_TB) rtl/common.f rtl/front.f dv/front/tests.m
 	@echo "front: building $(FRONT_SIM)"
 	@mkdir -p $(FRONT_BUILD)
 	$(VERILATOR) --binary --timing --assert -O2 --timescale 1ns/1ps -Wno-fatal -Wno-lint -Wno-style \
-	    --top-module tb_front -Mdir $(FRONT_BUILD)/obj -o Vtb_front -j 4 \
+	    --top-module tb_front -Mdir $(FRONT_BUILD)/obj -o Vtb_front -j $(UNIT_BUILD_JOBS) \
 	    -f rtl/common.f -f rtl/front.f $(FRONT_TB) > $(FRONT_BUILD)/build.log 2>&1 \
 	    || { tail -40 $(FRONT_BUILD)/build.log; exit 1; }
 
@@ -25,7 +26,7 @@ $(FRONT_MACRO_SIM): $(FRONT_RTL) $(FRONT_TB) $(FRONT_MODELS) rtl/common.f rtl/fr
 	@echo "front: building $(FRONT_MACRO_SIM)"
 	@mkdir -p $(FRONT_BUILD)
 	$(VERILATOR) --binary --timing --assert -O2 --timescale 1ns/1ps -Wno-fatal -Wno-lint -Wno-style \
-	    -DND_ASAP7_MACROS --top-module tb_front -Mdir $(FRONT_BUILD)/obj_macros -o Vtb_front -j 4 \
+	    -DND_ASAP7_MACROS --top-module tb_front -Mdir $(FRONT_BUILD)/obj_macros -o Vtb_front -j $(UNIT_BUILD_JOBS) \
 	    -f rtl/common.f -f rtl/front.f $(FRONT_MODELS) $(FRONT_TB) > $(FRONT_BUILD)/build_macros.log 2>&1 \
 	    || { tail -40 $(FRONT_BUILD)/build_macros.log; exit 1; }
 

@@ -1,5 +1,6 @@
 # Search path tests, one shared Verilator build
 
+UNIT_BUILD_JOBS ?= 4
 SEARCH_BUILD := build/search
 SEARCH_SIM := $(SEARCH_BUILD)/obj/Vtb_search
 SEARCH_RTL := $(shell cat rtl/common.f rtl/search.f 2>/dev/null)
@@ -16,7 +17,7 @@ $(SEARCH_SIM): $(SEARCH_RTL) $(SEARCH_TB) $(SEARCH_MODEL) rtl/common.f rtl/searc
 	@mkdir -p $(SEARCH_BUILD)
 	$(VERILATOR) --cc --exe --build --assert -O2 -Wno-fatal -Wno-lint -Wno-style \
 	    -CFLAGS "-O2 -std=c++17 -I$(CURDIR)/dv/model" --top-module tb_search -Mdir $(SEARCH_BUILD)/obj \
-	    -o Vtb_search -j 4 -f rtl/common.f -f rtl/search.f $(SEARCH_TB) $(CURDIR)/dv/model/nd_model.cpp \
+	    -o Vtb_search -j $(UNIT_BUILD_JOBS) -f rtl/common.f -f rtl/search.f $(SEARCH_TB) $(CURDIR)/dv/model/nd_model.cpp \
 	    > $(SEARCH_BUILD)/build.log 2>&1 || { tail -40 $(SEARCH_BUILD)/build.log; exit 1; }
 
 define SEARCH_RUN_RULE

@@ -63,6 +63,11 @@ module tb_verify;
   localparam int RUN_THRESHOLD = 24;
   localparam int MAX_CASES = 128;
   localparam longint RESET_AT = 30000;
+  localparam int RR_TEST = 10;
+  localparam longint WAIT_BOUND = 960;
+  localparam longint SCAN_LAG = 80;
+  localparam longint BUSY_LAG = 300;
+  localparam longint SETTLE = 1000;
 
   // Clock and reset
   logic clk = 1'b0;
@@ -188,6 +193,14 @@ module tb_verify;
   int unfinished;
   int late_drops;
 
+  // Round-robin order of caught-up contexts
+  int dispatched[MAX_CASES];
+  longint last_dispatch[MAX_CASES];
+  int rr_model;
+  longint settled_at;
+  longint wait_max;
+  int rr_checked;
+
   function automatic int ring_len(int nw_code);
     return 2 * (1024 << nw_code) + 96;
   endfunction
@@ -308,6 +321,8 @@ module tb_verify;
     block_max = 0;
     catch_up_max = 0;
     unfinished = 0;
+    wait_max = 0;
+    rr_checked = 0;
     late_drops = 0;
     table_ready = 1'b0;
     for (int g = 0; g < 2; g++) begin
@@ -570,6 +585,94 @@ module tb_verify;
     end
   end
 
+  // First chip of a context's next block, and the cycle it became ready or -1
+  function automatic longint block_first(int i);
+    return ctx_base[i] + 16 * longint'(dispatched[i]) + longint'(early_offset(ctx_h[i]));
+  endfunction
+
+  function automatic longint ready_cycle(int i, int ahead);
+    automatic longint last = block_first(i) + 16 * longint'(ahead) + 16;
+    automatic int blocks = ctx_r[i] * ((1024 << ctx_nw[i]) / 16);
+    if (dispatched[i] + ahead >= blocks || last >= chips_done[ctx_carrier[i]] || last >= MAX_CHIPS) begin
+      return -1;
+    end
+    return chip_time[ctx_carrier[i]][last];
+  endfunction
+
+  // A caught-up context that the dispatcher has seen for long enough and that no lane holds
+  function automatic bit waits_caught_up(int i);
+    automatic longint ready = ready_cycle(i, 0);
+    if (!started[i] || kill_sent[i] || ready < 0 || ready_cycle(i, 1) >= 0) return 1'b0;
+    return ready + SCAN_LAG <= cycle && last_dispatch[i] + BUSY_LAG <= cycle;
+  endfunction
+
+  function automatic int rr_distance(int ctx);
+    return (ctx - rr_model + NUM_CTX) % NUM_CTX;
+  endfunction
+
+  // Check the round-robin order and the wait of caught-up blocks in the round-robin test
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (int i = 0; i < MAX_CASES; i++) begin
+        dispatched[i] = 0;
+        last_dispatch[i] = 0;
+      end
+      rr_model   = -1;
+      settled_at = -1;
+    end else if (dut.u_dispatch.fire) begin
+      automatic int p = int'(dut.u_dispatch.pick_r);
+      automatic int ip = index_of[p];
+      automatic longint ready = (ip >= 0) ? ready_cycle(ip, 0) : -1;
+      automatic bit caught = ready >= 0 && ready_cycle(ip, 1) < 0;
+      automatic bit all_caught = 1'b1;
+      for (int i = 0; i < num_ctx; i++) begin
+        if (!started[i] || !caught_up[i]) all_caught = 1'b0;
+      end
+      if (test_id == RR_TEST && settled_at < 0 && all_caught) begin
+        settled_at = cycle + SETTLE;
+        $display("tb_verify: cycle %0d, every context caught up, order checked from cycle %0d",
+                 cycle, settled_at);
+      end
+      if (ip >= 0 && ready < 0 && block_first(ip) + 16 < MAX_CHIPS) begin
+        $display("ERROR: context %0d dispatched before its block %0d was ready", p, dispatched[ip]);
+        errors++;
+      end
+      if (test_id == RR_TEST && settled_at >= 0 && cycle >= settled_at && ip >= 0) begin
+        if (!caught) begin
+          $display(
+              "tb_verify: cycle %0d, context %0d dispatched with a backlog, order check restarts",
+              cycle, p);
+          rr_model = -1;
+        end else begin
+          // No context that waited long enough to be seen may lie before the pick
+          if (rr_model >= 0) begin
+            for (int i = 0; i < num_ctx; i++) begin
+              automatic int q = ctx_id[i];
+              if (i != ip && waits_caught_up(i) && rr_distance(q) < rr_distance(p)) begin
+                $display(
+                    "ERROR: cycle %0d, context %0d dispatched from pointer %0d ahead of context %0d, caught up and ready since cycle %0d",
+                    cycle, p, rr_model, q, ready_cycle(i, 0));
+                errors++;
+              end
+            end
+            rr_checked++;
+          end
+          rr_model = (p + 1) % NUM_CTX;
+          if (cycle - ready > wait_max) wait_max = cycle - ready;
+          if (cycle - ready > WAIT_BOUND) begin
+            $display("ERROR: cycle %0d, caught-up block of context %0d waited %0d cycles", cycle,
+                     p, cycle - ready);
+            errors++;
+          end
+        end
+      end
+      if (ip >= 0) begin
+        dispatched[ip]++;
+        last_dispatch[ip] = cycle;
+      end
+    end
+  end
+
   // Check that a granted read never needs a chip before the carrier's pin
   always @(posedge clk) begin
     if (rst_n && vgnt) begin
@@ -664,6 +767,15 @@ module tb_verify;
       end
     end
     if (catch_up_max != 0) $display("tb_verify: longest catch-up %0d cycles", catch_up_max);
+    if (test_id == RR_TEST) begin
+      $display(
+          "tb_verify: %0d caught-up dispatches checked for order, longest wait %0d cycles (bound %0d)",
+          rr_checked, wait_max, WAIT_BOUND);
+      if (rr_checked < 100) begin
+        $display("ERROR: only %0d caught-up dispatches checked", rr_checked);
+        errors++;
+      end
+    end
     if (errors == 0 && tbv_mismatches() == 0) begin
       $display("tb_verify: test %0d PASSED", test_id);
       $finish;

@@ -277,6 +277,30 @@ void build(int test) {
       }
       break;
     }
+    case 10: {
+      // Caught-up contexts around the wrap from 63 to 0. The blocks of contexts 0 and 1 are
+      // ready three chips after the others, so that they wait while the pointer passes 63.
+      g_scn.carriers.push_back(make_carrier(0, 1, 21, 6, 6600));
+      const int ids[] = {0, 1, 2, 3, 4, 5, 20, 21, 22, 23, 40, 41, 42, 43, 58, 59, 60, 61, 62, 63};
+      int k = 0;
+      for (int id : ids) {
+        Context x;
+        x.ctx = id;
+        x.carrier = 0;
+        x.sig = k & 15;
+        x.h = (id < 2 ? 46 : 40) + (k & 1);
+        x.base = 1000 + 1024;
+        x.r = 4;
+        x.init_chip = x.base + 100;
+        g_scn.contexts.push_back(x);
+        ++k;
+      }
+      Preamble p;
+      p.sig = 0;
+      p.first_half = 2 * 1000 + 46;
+      g_scn.preambles.push_back(p);
+      break;
+    }
     default:
       break;
   }

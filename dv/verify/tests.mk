@@ -1,6 +1,7 @@
 # Verification engine tests, one shared Verilator build
 
 VERILATOR ?= verilator
+UNIT_BUILD_JOBS ?= 4
 VERIFY_BUILD := build/verify
 VERIFY_SIM := $(VERIFY_BUILD)/obj/Vtb_verify
 VERIFY_TB := dv/verify/tb_verify.sv
@@ -9,7 +10,7 @@ VERIFY_RTL := $(shell cat rtl/common.f rtl/verify.f 2>/dev/null) rtl/front/nd_co
     rtl/front/nd_sample_mem.sv
 
 # Test name, scenario, seed and s to read through the design's sample memory
-VERIFY_CASES := basic:0 modes:1 full64:2 backlog:3 kill:4 lastword:5 drop:6 reset:7 reuse:8 kill_random:9 full64_seed2:2:2 kill_random_seed3:9:3 \
+VERIFY_CASES := basic:0 modes:1 full64:2 backlog:3 kill:4 lastword:5 drop:6 reset:7 reuse:8 kill_random:9 rr:10 full64_seed2:2:2 kill_random_seed3:9:3 \
     basic_smem:0:1:s full64_smem:2:1:s lastword_smem:5:1:s
 VERIFY_TESTS := $(foreach case,$(VERIFY_CASES),$(word 1,$(subst :, ,$(case))))
 
@@ -22,7 +23,7 @@ $(VERIFY_SIM): $(VERIFY_RTL) $(VERIFY_TB) $(VERIFY_CPP) dv/model/nd_model.h rtl/
 	@mkdir -p $(VERIFY_BUILD)
 	$(VERILATOR) --binary --timing --assert -O2 --timescale 1ns/1ps -Wno-fatal -Wno-lint -Wno-style \
 	    --x-assign unique --x-initial unique \
-	    --top-module tb_verify -Mdir $(VERIFY_BUILD)/obj -o Vtb_verify -j 4 \
+	    --top-module tb_verify -Mdir $(VERIFY_BUILD)/obj -o Vtb_verify -j $(UNIT_BUILD_JOBS) \
 	    -CFLAGS "-O2 -I$(CURDIR)/dv/model" \
 	    -f rtl/common.f rtl/front/nd_code_block.sv rtl/front/nd_sample_mem.sv -f rtl/verify.f $(VERIFY_TB) $(VERIFY_CPP) > $(VERIFY_BUILD)/build.log 2>&1 \
 	    || { tail -40 $(VERIFY_BUILD)/build.log; exit 1; }
