@@ -5,5 +5,7 @@ rtl/search/nd_search.sv
 rtl/search/nd_fht.sv
 rtl/search/nd_dpdi.sv
 rtl/search/nd_fht_dpdi.sv
+rtl/search/nd_sched_sweep.sv
+rtl/search/nd_sched_drops.sv
 rtl/search/nd_sched_search.sv
 rtl/search/nd_scheduler.sv

@@ -27,13 +27,8 @@ module nd_sched_search
     output job_evt_t     o_job_abort
 );
 
-  // Keep three jobs a carrier, because the job of slot k can still run when slot k+2 starts.
-  // Entries are indexed {carrier, job}, and job 3 of every carrier stays empty.
-  localparam int unsigned CARRIER_JOBS = 3;
-  localparam int unsigned ENTRIES = 4 * NUM_CARRIERS;
-  localparam int unsigned ENTRY_W = $clog2(ENTRIES);
-  localparam int unsigned DROP_W = 10;
-  localparam int unsigned HYPS_PER_JOB = NUM_HYPS;
+  localparam int unsigned ENTRIES = SCHED_ENTRIES;
+  localparam int unsigned ENTRY_W = SCHED_ENTRY_W;
 
   typedef enum logic [1:0] {
     EXIT_NONE  = 2'd0,
@@ -72,10 +67,6 @@ module nd_sched_search
   job_t       [    ENTRIES-1:0] job_nxt;
   logic       [            1:0] newest_r         [NUM_CARRIERS];
   logic       [            1:0] newest_nxt       [NUM_CARRIERS];
-  logic                         pin_valid_r      [     ENTRIES];
-  logic       [ CHIP_POS_W-1:0] pin_chip_r       [     ENTRIES];
-  logic       [     DROP_W-1:0] drop_r           [NUM_CARRIERS];
-  logic       [     DROP_W-1:0] drop_nxt         [NUM_CARRIERS];
   logic       [    CYCLE_W-1:0] now_r;
 
   // Job states shared with the noise estimator and the peak manager
@@ -88,36 +79,21 @@ module nd_sched_search
   job_evt_t                     end_nxt;
   job_evt_t                     abort_nxt;
 
-  // Slot event pipeline
-  logic                         event_valid_r;
-  logic       [  CARRIER_W-1:0] event_carrier_r;
-  logic       [ SLOT_NUM_W-1:0] event_slot_r;
-  logic       [ CHIP_POS_W-1:0] event_start_r;
-  logic       [RING_CHIP_W-1:0] event_ring_r;
-  logic       [RING_CHIP_W-1:0] event_age_r;
-  logic       [RING_CHIP_W-1:0] event_ring_len;
-  logic       [RING_CHIP_W-1:0] event_ring_start;
-
-  // Sweep pipeline
-  logic       [    ENTRY_W-1:0] sweep_r;
-  logic       [    ENTRY_W-1:0] s1_index_r;
-  logic                         s1_valid_r;
-  logic                         s1_epoch_r;
-  logic       [ CHIP_POS_W-1:0] s1_start_r;
-  logic       [ CHIP_POS_W-1:0] s1_wr_r;
-  logic       [ CAPACITY_W-1:0] s1_cpc_r;
-  nw_e                          s1_nw_r;
-  logic       [    ENTRY_W-1:0] s2_index_r;
-  logic                         s2_valid_r;
-  logic                         s2_epoch_r;
-  logic       [ CHIP_POS_W-1:0] s2_age_r;
-  logic       [    CYCLE_W-1:0] s2_period_r;
-  nw_e                          s2_nw_r;
-  logic       [    ENTRY_W-1:0] s3_index_r;
-  logic                         s3_epoch_r;
-  logic                         s3_ready_r;
-  logic                         s3_expire_r;
-  logic       [    CYCLE_W-1:0] s3_deadline_r;
+  // Slot events and the sweep
+  logic                         event_valid;
+  logic       [  CARRIER_W-1:0] event_carrier;
+  logic       [ SLOT_NUM_W-1:0] event_slot;
+  logic       [ CHIP_POS_W-1:0] event_start;
+  logic       [RING_CHIP_W-1:0] event_ring;
+  logic       [    ENTRY_W-1:0] sweep_index;
+  logic                         sweep_epoch;
+  logic                         sweep_ready;
+  logic                         sweep_expire;
+  logic       [    CYCLE_W-1:0] sweep_deadline;
+  logic                         job_valid        [     ENTRIES];
+  logic                         job_epoch        [     ENTRIES];
+  logic       [ CHIP_POS_W-1:0] job_start        [     ENTRIES];
+  logic       [     PASS_W-1:0] job_done         [     ENTRIES];
 
   // Earliest deadline
   logic                         run_valid_r;
@@ -139,12 +115,6 @@ module nd_sched_search
   logic                         issue_slot_r;
   pass_done_t                   pass_done_r;
   logic                         table_ready_r;
-  logic                         event2_valid_r;
-  logic       [  CARRIER_W-1:0] event2_carrier_r;
-  logic       [ SLOT_NUM_W-1:0] event2_slot_r;
-  logic       [ CHIP_POS_W-1:0] event2_start_r;
-  logic       [ CHIP_POS_W-1:0] event_wr_r;
-  logic       [RING_CHIP_W-1:0] event2_ring_r;
   job_evt_t                     job_evt_nxt;
 
   // Registered inputs
@@ -156,10 +126,6 @@ module nd_sched_search
   logic                         cmd_ok_r;
   logic                         hold_r;
   logic                         hold_nxt;
-
-  // Drop counter output
-  logic       [  CARRIER_W-1:0] drop_scan_r;
-  evt_t                         drop_evt_nxt;
 
   // Functions and the offer read a few fields of a job
   /* verilator lint_off UNUSEDSIGNAL */
@@ -210,89 +176,44 @@ module nd_sched_search
     end
   end
 
-  // Capture a slot start and place it in the ring
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      event_valid_r <= 1'b0;
-    end else begin
-      event_valid_r <= i_slot_evt.valid && i_cfg[i_slot_evt.carrier].enable &&
-          i_wr_pos[i_slot_evt.carrier].active && !i_restart[i_slot_evt.carrier] &&
-          !restart_r[i_slot_evt.carrier];
+  // Place slot starts, sweep the jobs and pin their oldest chips
+  always_comb begin
+    for (int i = 0; i < ENTRIES; i++) begin
+      job_valid[i] = job_r[i].valid;
+      job_epoch[i] = job_r[i].epoch;
+      job_start[i] = job_r[i].start_chip;
+      job_done[i]  = job_r[i].done;
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    event_carrier_r <= i_slot_evt.carrier;
-    event_slot_r <= i_slot_evt.slot_num;
-    event_start_r <= i_slot_evt.start_chip;
-    event_ring_r <= i_wr_pos[i_slot_evt.carrier].ring;
-    event_wr_r <= i_wr_pos[i_slot_evt.carrier].chip;
-  end
-
-  // Measure how far the write position has passed the slot start
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      event2_valid_r <= 1'b0;
-    end else begin
-      event2_valid_r <= event_valid_r && !restart_r[event_carrier_r];
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    event2_carrier_r <= event_carrier_r;
-    event2_slot_r <= event_slot_r;
-    event2_start_r <= event_start_r;
-    event_age_r <= RING_CHIP_W'(event_wr_r - event_start_r);
-    event2_ring_r <= event_ring_r;
-  end
-
-  assign event_ring_len = ring_chips(cfg_nw_r[event2_carrier_r]);
-  assign event_ring_start = (event2_ring_r >= event_age_r) ? event2_ring_r - event_age_r :
-      event2_ring_r + event_ring_len - event_age_r;
-
-  // Sweep every job once in 64 cycles
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      sweep_r <= '0;
-    end else begin
-      sweep_r <= sweep_r + 1'b1;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    logic [CARRIER_W-1:0] carrier;
-    carrier = sweep_r[ENTRY_W-1:2];
-    s1_index_r <= sweep_r;
-    s1_valid_r <= job_r[sweep_r].valid;
-    s1_epoch_r <= job_r[sweep_r].epoch;
-    s1_start_r <= job_r[sweep_r].start_chip;
-    s1_wr_r <= i_wr_pos[carrier].chip;
-    s1_cpc_r <= cpc_r[carrier];
-    s1_nw_r <= cfg_nw_r[carrier];
-  end
-
-  always_ff @(posedge i_clk) begin
-    s2_index_r <= s1_index_r;
-    s2_valid_r <= s1_valid_r;
-    s2_epoch_r <= s1_epoch_r;
-    s2_age_r <= s1_wr_r - s1_start_r;
-    s2_period_r <= CYCLE_W'(s1_cpc_r) << nw_log2(s1_nw_r);
-    s2_nw_r <= s1_nw_r;
-  end
-
-  // Mark a job ready once chip S_k + N_W + 94 is written, and expire it at S_k + 2 N_W + 81.
-  // The ring is written in whole 16-chip words, so the word holding S_k can reopen 15 chips early.
-  always_ff @(posedge i_clk) begin
-    logic [CHIP_POS_W-1:0] ready_age;
-    logic [CHIP_POS_W-1:0] expire_age;
-    ready_age  = CHIP_POS_W'(16'(nw_chips(s2_nw_r)) + 16'(WINDOW_CHIPS - 1));
-    expire_age = CHIP_POS_W'(16'({nw_chips(s2_nw_r), 1'b0}) + 16'(WINDOW_CHIPS - 15));
-    s3_index_r <= s2_index_r;
-    s3_epoch_r <= s2_epoch_r;
-    s3_ready_r <= s2_valid_r && (s2_age_r >= ready_age);
-    s3_expire_r <= s2_valid_r && (s2_age_r >= expire_age);
-    s3_deadline_r <= now_r + s2_period_r;
-  end
+  nd_sched_sweep u_sweep (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_cfg           (i_cfg),
+      .i_wr_pos        (i_wr_pos),
+      .i_restart       (i_restart),
+      .i_restart_prev  (restart_r),
+      .i_m             (cfg_m_r),
+      .i_nw            (cfg_nw_r),
+      .i_cpc           (cpc_r),
+      .i_now           (now_r),
+      .i_job_valid     (job_valid),
+      .i_job_epoch     (job_epoch),
+      .i_job_start     (job_start),
+      .i_job_done      (job_done),
+      .i_slot_evt      (i_slot_evt),
+      .o_event_valid   (event_valid),
+      .o_event_carrier (event_carrier),
+      .o_event_slot    (event_slot),
+      .o_event_start   (event_start),
+      .o_event_ring    (event_ring),
+      .o_sweep_index   (sweep_index),
+      .o_sweep_epoch   (sweep_epoch),
+      .o_sweep_ready   (sweep_ready),
+      .o_sweep_expire  (sweep_expire),
+      .o_sweep_deadline(sweep_deadline),
+      .o_search_pin    (o_search_pin)
+  );
 
   // Offer the chosen job's next pass. The offer is checked a cycle ahead, and it is held for
   // a cycle after any issue, restart or expiry because those change the state it was checked on.
@@ -358,24 +279,19 @@ module nd_sched_search
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Job of each update step, forwarded from the steps before it
-  job_t                 issue_job;
-  job_t                 done_job;
-  job_t                 sweep_job;
-  logic [  ENTRY_W-1:0] done_index;
-  job_t                 drain_job;
-  job_t                 active_job;
-  job_t [  ENTRIES-1:0] merged_job;
-  logic                 sweep_write;
+  job_t               issue_job;
+  job_t               done_job;
+  job_t               sweep_job;
+  logic [ENTRY_W-1:0] done_index;
+  job_t               drain_job;
+  job_t               active_job;
+  job_t [ENTRIES-1:0] merged_job;
+  logic               sweep_write;
 
-  // Dropped hypotheses are added a cycle late, away from the job update
-  logic                 drop_sweep_r;
-  logic                 drop_sweep_nxt;
-  logic [CARRIER_W-1:0] drop_sweep_carrier_r;
-  logic [          7:0] drop_sweep_amount_r;
-  logic [          7:0] drop_sweep_amount_nxt;
-  logic                 drop_create_r;
-  logic                 drop_create_nxt;
-  logic [CARRIER_W-1:0] drop_create_carrier_r;
+  // Dropped hypotheses of the job update
+  logic               drop_sweep_nxt;
+  logic [        7:0] drop_sweep_amount_nxt;
+  logic               drop_create_nxt;
 
   // A job state takes a new job once its holder has issued every pass, so that the new job's
   // statistics, which come a word later, always follow the last ones of the old job
@@ -512,7 +428,7 @@ module nd_sched_search
     end
 
     // Apply the sweep: mark ready, expire, and keep the earliest deadline
-    index   = s3_index_r;
+    index   = sweep_index;
     carrier = index[ENTRY_W-1:2];
     if (pass_done_r.valid && (done_index == index)) begin
       sweep_job = done_job;
@@ -521,13 +437,13 @@ module nd_sched_search
     end else begin
       sweep_job = job_r[index];
     end
-    sweep_write = sweep_job.valid && (sweep_job.epoch == s3_epoch_r);
+    sweep_write = sweep_job.valid && (sweep_job.epoch == sweep_epoch);
     if (sweep_write) begin
-      if (s3_ready_r && !sweep_job.ready) begin
+      if (sweep_ready && !sweep_job.ready) begin
         sweep_job.ready = 1'b1;
-        sweep_job.deadline = s3_deadline_r;
+        sweep_job.deadline = sweep_deadline;
       end
-      if (s3_expire_r && !sweep_job.doomed && (sweep_job.issued < job_passes(
+      if (sweep_expire && !sweep_job.doomed && (sweep_job.issued < job_passes(
               cfg_m_r[carrier]
           ))) begin
         drop_sweep_nxt = 1'b1;
@@ -543,7 +459,7 @@ module nd_sched_search
           sweep_job.valid = 1'b0;
         end
       end
-      if (!s3_expire_r && eligible(
+      if (!sweep_expire && eligible(
               job_r[index], cfg_m_r[carrier], open_r
           ) && (!run_valid_nxt || $signed(
               job_r[index].deadline - run_deadline_nxt
@@ -556,7 +472,7 @@ module nd_sched_search
 
     // Merge the three steps per entry, the last step wins
     for (int i = 0; i < ENTRIES; i++) begin
-      if (sweep_write && (s3_index_r == ENTRY_W'(i))) begin
+      if (sweep_write && (sweep_index == ENTRY_W'(i))) begin
         merged_job[i] = sweep_job;
       end else if (pass_done_r.valid && (done_index == ENTRY_W'(i))) begin
         merged_job[i] = done_job;
@@ -569,8 +485,8 @@ module nd_sched_search
     job_nxt = merged_job;
 
     // Create a job at a slot start
-    if (event2_valid_r && !restart_r[event2_carrier_r]) begin
-      carrier = event2_carrier_r;
+    if (event_valid && !restart_r[event_carrier]) begin
+      carrier = event_carrier;
       for (int e = 0; e < CARRIER_JOBS; e++) begin
         index = {carrier, 2'(e)};
         if (!placed && !job_nxt[index].valid) begin
@@ -578,9 +494,9 @@ module nd_sched_search
           job = '0;
           job.valid = 1'b1;
           job.epoch = !job_nxt[index].epoch;
-          job.start_chip = event2_start_r;
-          job.slot_num = event2_slot_r;
-          job.ring_start = event_ring_start;
+          job.start_chip = event_start;
+          job.slot_num = event_slot;
+          job.ring_start = event_ring;
           job_nxt[index] = job;
           newest_nxt[carrier] = 2'(e);
         end
@@ -627,34 +543,17 @@ module nd_sched_search
     end
   end
 
-  // Add the dropped hypotheses and emit one carrier's count a cycle
-  always_comb begin
-    drop_evt_nxt = '0;
-    for (int c = 0; c < NUM_CARRIERS; c++) begin
-      drop_nxt[c] = drop_r[c];
-      if (drop_sweep_r && (drop_sweep_carrier_r == CARRIER_W'(c))) begin
-        drop_nxt[c] = drop_nxt[c] + DROP_W'(drop_sweep_amount_r);
-      end
-      if (drop_create_r && (drop_create_carrier_r == CARRIER_W'(c))) begin
-        drop_nxt[c] = drop_nxt[c] + DROP_W'(HYPS_PER_JOB);
-      end
-      if (realign_drop_r[c]) begin
-        drop_nxt[c] = drop_nxt[c] + DROP_W'(HYPS_PER_JOB);
-      end
-    end
-    if (drop_r[drop_scan_r] != '0) begin
-      drop_evt_nxt.valid = 1'b1;
-      drop_evt_nxt.carrier = drop_scan_r;
-      drop_evt_nxt.amount = (drop_r[drop_scan_r] > DROP_W'(255)) ? 8'd255 : 8'(drop_r[drop_scan_r]);
-      drop_nxt[drop_scan_r] = drop_nxt[drop_scan_r] - DROP_W'(drop_evt_nxt.amount);
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    drop_sweep_carrier_r  <= s3_index_r[ENTRY_W-1:2];
-    drop_sweep_amount_r   <= drop_sweep_amount_nxt;
-    drop_create_carrier_r <= event2_carrier_r;
-  end
+  nd_sched_drops u_drops (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_expire_valid  (drop_sweep_nxt),
+      .i_expire_carrier(sweep_index[ENTRY_W-1:2]),
+      .i_expire_amount (drop_sweep_amount_nxt),
+      .i_create_valid  (drop_create_nxt),
+      .i_create_carrier(event_carrier),
+      .i_realign       (realign_drop_r),
+      .o_evt_drop_hyp  (o_evt_drop_hyp)
+  );
 
   // Register job state
   always_ff @(posedge i_clk) begin
@@ -664,7 +563,6 @@ module nd_sched_search
       end
       for (int c = 0; c < NUM_CARRIERS; c++) begin
         newest_r[c] <= '0;
-        drop_r[c]   <= '0;
       end
       active_r[0] <= '0;
       active_r[1] <= '0;
@@ -672,25 +570,18 @@ module nd_sched_search
       drain_r[1] <= '0;
       run_valid_r <= 1'b0;
       best_valid_r <= 1'b0;
-      drop_scan_r <= '0;
       hold_r <= 1'b0;
-      drop_sweep_r <= 1'b0;
-      drop_create_r <= 1'b0;
     end else begin
       for (int i = 0; i < ENTRIES; i++) begin
         job_r[i] <= job_nxt[i];
       end
       for (int c = 0; c < NUM_CARRIERS; c++) begin
         newest_r[c] <= newest_nxt[c];
-        drop_r[c]   <= drop_nxt[c];
       end
       active_r <= active_nxt;
-      drain_r <= drain_nxt;
-      drop_scan_r <= drop_scan_r + 1'b1;
-      hold_r <= hold_nxt;
-      drop_sweep_r <= drop_sweep_nxt;
-      drop_create_r <= drop_create_nxt;
-      if (s3_index_r == ENTRY_W'(ENTRIES - 1)) begin
+      drain_r  <= drain_nxt;
+      hold_r   <= hold_nxt;
+      if (sweep_index == ENTRY_W'(ENTRIES - 1)) begin
         best_valid_r <= run_valid_nxt;
         run_valid_r  <= 1'b0;
       end else begin
@@ -702,7 +593,7 @@ module nd_sched_search
   always_ff @(posedge i_clk) begin
     run_index_r <= run_index_nxt;
     run_deadline_r <= run_deadline_nxt;
-    if (s3_index_r == ENTRY_W'(ENTRIES - 1)) begin
+    if (sweep_index == ENTRY_W'(ENTRIES - 1)) begin
       best_index_r <= run_index_nxt;
     end
   end
@@ -710,60 +601,13 @@ module nd_sched_search
   // Announce, end and abort jobs
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      o_job_evt <= '0;
-      o_job_end <= '0;
+      o_job_evt   <= '0;
+      o_job_end   <= '0;
       o_job_abort <= '0;
-      o_evt_drop_hyp <= '0;
     end else begin
-      o_job_evt <= job_evt_nxt;
-      o_evt_drop_hyp <= drop_evt_nxt;
-      o_job_end <= end_nxt;
+      o_job_evt   <= job_evt_nxt;
+      o_job_end   <= end_nxt;
       o_job_abort <= abort_nxt;
-    end
-  end
-
-  // Pin the first chip of the oldest pass still reading
-  always_ff @(posedge i_clk) begin
-    for (int i = 0; i < ENTRIES; i++) begin
-      logic [PASS_W-1:0] done;
-      done = job_r[i].done;
-      pin_valid_r[i] <= job_r[i].valid;
-      pin_chip_r[i] <= job_r[i].start_chip + ((cfg_m_r[i>>2] == SEG_128) ?
-          CHIP_POS_W'({done, 4'd0}) : CHIP_POS_W'({done, 4'd0}) + CHIP_POS_W'({done, 3'd0}));
-    end
-  end
-
-  for (genvar c = 0; c < NUM_CARRIERS; c++) begin : g_pin
-    logic                    valid  [CARRIER_JOBS];
-    logic [  CHIP_POS_W-1:0] chip   [CARRIER_JOBS];
-    logic [CARRIER_JOBS-1:0] earlier[CARRIER_JOBS];
-
-    // Compare every pair in one level, then select
-    always_comb begin
-      for (int e = 0; e < CARRIER_JOBS; e++) begin
-        valid[e] = pin_valid_r[4*c+e];
-        chip[e]  = pin_chip_r[4*c+e];
-      end
-      for (int a = 0; a < CARRIER_JOBS; a++) begin
-        for (int b = 0; b < CARRIER_JOBS; b++) begin
-          earlier[a][b] = !valid[b] || (a == b) ||
-              ((a < b) ? ($signed(chip[a] - chip[b]) <= 0) : ($signed(chip[a] - chip[b]) < 0));
-        end
-      end
-    end
-
-    always_ff @(posedge i_clk) begin
-      if (!i_rst_n) begin
-        o_search_pin[c] <= '0;
-      end else begin
-        o_search_pin[c].valid <= valid[0] || valid[1] || valid[2];
-        o_search_pin[c].chip  <= '0;
-        for (int e = 0; e < CARRIER_JOBS; e++) begin
-          if (valid[e] && (&earlier[e])) begin
-            o_search_pin[c].chip <= chip[e];
-          end
-        end
-      end
     end
   end
 

@@ -17,6 +17,12 @@ package nd_search_pkg;
   localparam int unsigned GROUPS = 4;
   localparam int unsigned GROUP_SIGS = NUM_SIGS / GROUPS;
 
+  // Search job table. Keep three jobs a carrier, because the job of slot k can still run when
+  // slot k+2 starts. Entries are indexed {carrier, job}, and job 3 of every carrier stays empty.
+  localparam int unsigned CARRIER_JOBS = 3;
+  localparam int unsigned SCHED_ENTRIES = 4 * NUM_CARRIERS;
+  localparam int unsigned SCHED_ENTRY_W = $clog2(SCHED_ENTRIES);
+
   // FHT and DPDI widths
   localparam int unsigned WHT4_W = PHASE_W + 2;
   localparam int unsigned DPDI_ROWS = NUM_SLANES * GROUPS;

@@ -1,0 +1,233 @@
+// Search job timing and pins
+
+module nd_sched_sweep
+  import nd_pkg::*;
+  import nd_search_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // Carrier state, with the job table's registered copies
+    input carrier_cfg_t                  i_cfg         [NUM_CARRIERS],
+    input wr_pos_t                       i_wr_pos      [NUM_CARRIERS],
+    input logic                          i_restart     [NUM_CARRIERS],
+    input logic                          i_restart_prev[NUM_CARRIERS],
+    input seg_e                          i_m           [NUM_CARRIERS],
+    input nw_e                           i_nw          [NUM_CARRIERS],
+    input logic         [CAPACITY_W-1:0] i_cpc         [NUM_CARRIERS],
+    input logic         [   CYCLE_W-1:0] i_now,
+
+    // Job table fields
+    input logic                  i_job_valid[SCHED_ENTRIES],
+    input logic                  i_job_epoch[SCHED_ENTRIES],
+    input logic [CHIP_POS_W-1:0] i_job_start[SCHED_ENTRIES],
+    input logic [    PASS_W-1:0] i_job_done [SCHED_ENTRIES],
+
+    // Slot start placed in the ring
+    input  slot_evt_t                   i_slot_evt,
+    output logic                        o_event_valid,
+    output logic      [  CARRIER_W-1:0] o_event_carrier,
+    output logic      [ SLOT_NUM_W-1:0] o_event_slot,
+    output logic      [ CHIP_POS_W-1:0] o_event_start,
+    output logic      [RING_CHIP_W-1:0] o_event_ring,
+
+    // Sweep result of one job a cycle
+    output logic [SCHED_ENTRY_W-1:0] o_sweep_index,
+    output logic                     o_sweep_epoch,
+    output logic                     o_sweep_ready,
+    output logic                     o_sweep_expire,
+    output logic [      CYCLE_W-1:0] o_sweep_deadline,
+
+    output pin_t o_search_pin[NUM_CARRIERS]
+);
+
+  // Slot event pipeline
+  logic                     event_valid_r;
+  logic [    CARRIER_W-1:0] event_carrier_r;
+  logic [   SLOT_NUM_W-1:0] event_slot_r;
+  logic [   CHIP_POS_W-1:0] event_start_r;
+  logic [   CHIP_POS_W-1:0] event_wr_r;
+  logic [  RING_CHIP_W-1:0] event_ring_r;
+  logic [  RING_CHIP_W-1:0] event_age_r;
+  logic [  RING_CHIP_W-1:0] event2_ring_r;
+  logic [  RING_CHIP_W-1:0] event_ring_len;
+  logic                     event2_valid_r;
+  logic [    CARRIER_W-1:0] event2_carrier_r;
+  logic [   SLOT_NUM_W-1:0] event2_slot_r;
+  logic [   CHIP_POS_W-1:0] event2_start_r;
+  logic [  RING_CHIP_W-1:0] event_ring_start;
+
+  // Sweep pipeline
+  logic [SCHED_ENTRY_W-1:0] sweep_r;
+  logic [SCHED_ENTRY_W-1:0] s1_index_r;
+  logic                     s1_valid_r;
+  logic                     s1_epoch_r;
+  logic [   CHIP_POS_W-1:0] s1_start_r;
+  logic [   CHIP_POS_W-1:0] s1_wr_r;
+  logic [   CAPACITY_W-1:0] s1_cpc_r;
+  nw_e                      s1_nw_r;
+  logic [SCHED_ENTRY_W-1:0] s2_index_r;
+  logic                     s2_valid_r;
+  logic                     s2_epoch_r;
+  logic [   CHIP_POS_W-1:0] s2_age_r;
+  logic [      CYCLE_W-1:0] s2_period_r;
+  nw_e                      s2_nw_r;
+  logic [SCHED_ENTRY_W-1:0] s3_index_r;
+  logic                     s3_epoch_r;
+  logic                     s3_ready_r;
+  logic                     s3_expire_r;
+  logic [      CYCLE_W-1:0] s3_deadline_r;
+
+  // Pins of every job
+  logic                     pin_valid_r      [SCHED_ENTRIES];
+  logic [   CHIP_POS_W-1:0] pin_chip_r       [SCHED_ENTRIES];
+
+  // Capture a slot start and place it in the ring
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      event_valid_r <= 1'b0;
+    end else begin
+      event_valid_r <= i_slot_evt.valid && i_cfg[i_slot_evt.carrier].enable &&
+          i_wr_pos[i_slot_evt.carrier].active && !i_restart[i_slot_evt.carrier] &&
+          !i_restart_prev[i_slot_evt.carrier];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    event_carrier_r <= i_slot_evt.carrier;
+    event_slot_r <= i_slot_evt.slot_num;
+    event_start_r <= i_slot_evt.start_chip;
+    event_ring_r <= i_wr_pos[i_slot_evt.carrier].ring;
+    event_wr_r <= i_wr_pos[i_slot_evt.carrier].chip;
+  end
+
+  // Measure how far the write position has passed the slot start
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      event2_valid_r <= 1'b0;
+    end else begin
+      event2_valid_r <= event_valid_r && !i_restart_prev[event_carrier_r];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    event2_carrier_r <= event_carrier_r;
+    event2_slot_r <= event_slot_r;
+    event2_start_r <= event_start_r;
+    event_age_r <= RING_CHIP_W'(event_wr_r - event_start_r);
+    event2_ring_r <= event_ring_r;
+  end
+
+  assign event_ring_len = ring_chips(i_nw[event2_carrier_r]);
+  assign event_ring_start = (event2_ring_r >= event_age_r) ? event2_ring_r - event_age_r :
+      event2_ring_r + event_ring_len - event_age_r;
+
+  assign o_event_valid = event2_valid_r;
+  assign o_event_carrier = event2_carrier_r;
+  assign o_event_slot = event2_slot_r;
+  assign o_event_start = event2_start_r;
+  assign o_event_ring = event_ring_start;
+
+  // Sweep every job once in 64 cycles
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      sweep_r <= '0;
+    end else begin
+      sweep_r <= sweep_r + 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    logic [CARRIER_W-1:0] carrier;
+    carrier = sweep_r[SCHED_ENTRY_W-1:2];
+    s1_index_r <= sweep_r;
+    s1_valid_r <= i_job_valid[sweep_r];
+    s1_epoch_r <= i_job_epoch[sweep_r];
+    s1_start_r <= i_job_start[sweep_r];
+    s1_wr_r <= i_wr_pos[carrier].chip;
+    s1_cpc_r <= i_cpc[carrier];
+    s1_nw_r <= i_nw[carrier];
+  end
+
+  always_ff @(posedge i_clk) begin
+    s2_index_r <= s1_index_r;
+    s2_valid_r <= s1_valid_r;
+    s2_epoch_r <= s1_epoch_r;
+    s2_age_r <= s1_wr_r - s1_start_r;
+    s2_period_r <= CYCLE_W'(s1_cpc_r) << nw_log2(s1_nw_r);
+    s2_nw_r <= s1_nw_r;
+  end
+
+  // Mark a job ready once chip S_k + N_W + 94 is written, and expire it at S_k + 2 N_W + 81.
+  // The ring is written in whole 16-chip words, so the word holding S_k can reopen 15 chips early.
+  always_ff @(posedge i_clk) begin
+    logic [CHIP_POS_W-1:0] ready_age;
+    logic [CHIP_POS_W-1:0] expire_age;
+    ready_age  = CHIP_POS_W'(16'(nw_chips(s2_nw_r)) + 16'(WINDOW_CHIPS - 1));
+    expire_age = CHIP_POS_W'(16'({nw_chips(s2_nw_r), 1'b0}) + 16'(WINDOW_CHIPS - 15));
+    s3_index_r <= s2_index_r;
+    s3_epoch_r <= s2_epoch_r;
+    s3_ready_r <= s2_valid_r && (s2_age_r >= ready_age);
+    s3_expire_r <= s2_valid_r && (s2_age_r >= expire_age);
+    s3_deadline_r <= i_now + s2_period_r;
+  end
+
+  assign o_sweep_index = s3_index_r;
+  assign o_sweep_epoch = s3_epoch_r;
+  assign o_sweep_ready = s3_ready_r;
+  assign o_sweep_expire = s3_expire_r;
+  assign o_sweep_deadline = s3_deadline_r;
+
+  // Pin the first chip of the oldest pass still reading
+  always_ff @(posedge i_clk) begin
+    for (int i = 0; i < SCHED_ENTRIES; i++) begin
+      logic [PASS_W-1:0] done;
+      done = i_job_done[i];
+      pin_valid_r[i] <= i_job_valid[i];
+      pin_chip_r[i] <= i_job_start[i] + ((i_m[i>>2] == SEG_128) ?
+          CHIP_POS_W'({done, 4'd0}) : CHIP_POS_W'({done, 4'd0}) + CHIP_POS_W'({done, 3'd0}));
+    end
+  end
+
+  for (genvar c = 0; c < NUM_CARRIERS; c++) begin : g_pin
+    logic                    valid  [CARRIER_JOBS];
+    logic [  CHIP_POS_W-1:0] chip   [CARRIER_JOBS];
+    logic [CARRIER_JOBS-1:0] earlier[CARRIER_JOBS];
+
+    // Compare every pair in one level, then select
+    always_comb begin
+      for (int e = 0; e < CARRIER_JOBS; e++) begin
+        valid[e] = pin_valid_r[4*c+e];
+        chip[e]  = pin_chip_r[4*c+e];
+      end
+      for (int a = 0; a < CARRIER_JOBS; a++) begin
+        for (int b = 0; b < CARRIER_JOBS; b++) begin
+          earlier[a][b] = !valid[b] || (a == b) ||
+              ((a < b) ? ($signed(chip[a] - chip[b]) <= 0) : ($signed(chip[a] - chip[b]) < 0));
+        end
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        o_search_pin[c] <= '0;
+      end else begin
+        o_search_pin[c].valid <= valid[0] || valid[1] || valid[2];
+        o_search_pin[c].chip  <= '0;
+        for (int e = 0; e < CARRIER_JOBS; e++) begin
+          if (valid[e] && (&earlier[e])) begin
+            o_search_pin[c].chip <= chip[e];
+          end
+        end
+      end
+    end
+  end
+
+`ifndef SYNTHESIS
+  // Place the slot start inside the ring
+  a_event_ring :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      event2_valid_r |-> event_ring_start < event_ring_len);
+`endif
+
+endmodule
