@@ -46,86 +46,90 @@ module nd_sched_search
     job_evt_t           info;
   } owner_t;
 
-  // One search job of one carrier
+  // Control state of one search job of one carrier. Its start, slot number, ring position and
+  // deadline are kept beside it, because they are written once and need none of the forwarding.
   typedef struct packed {
-    logic                   valid;
-    logic                   epoch;
-    logic                   ready;
-    logic                   started;
-    logic                   slot;
-    logic                   doomed;
-    logic [PASS_W-1:0]      issued;
-    logic [PASS_W-1:0]      done;
-    logic [CHIP_POS_W-1:0]  start_chip;
-    logic [SLOT_NUM_W-1:0]  slot_num;
-    logic [RING_CHIP_W-1:0] ring_start;
-    logic [CYCLE_W-1:0]     deadline;
+    logic              valid;
+    logic              epoch;
+    logic              ready;
+    logic              started;
+    logic              slot;
+    logic              doomed;
+    logic [PASS_W-1:0] issued;
+    logic [PASS_W-1:0] done;
   } job_t;
 
   // Packed so that synthesis keeps the job table in flops
-  job_t       [    ENTRIES-1:0] job_r;
-  job_t       [    ENTRIES-1:0] job_nxt;
-  logic       [            1:0] newest_r         [NUM_CARRIERS];
-  logic       [            1:0] newest_nxt       [NUM_CARRIERS];
-  logic       [    CYCLE_W-1:0] now_r;
+  job_t       [    ENTRIES-1:0]                  job_r;
+  job_t       [    ENTRIES-1:0]                  job_nxt;
+  logic       [    ENTRIES-1:0][ CHIP_POS_W-1:0] start_r;
+  logic       [    ENTRIES-1:0][ SLOT_NUM_W-1:0] slot_num_r;
+  logic       [    ENTRIES-1:0][RING_CHIP_W-1:0] ring_start_r;
+  logic       [    ENTRIES-1:0][    CYCLE_W-1:0] deadline_r;
+  logic                                          create_write;
+  logic       [    ENTRY_W-1:0]                  create_index;
+  logic                                          ready_write;
+  logic       [            1:0]                  newest_r         [NUM_CARRIERS];
+  logic       [            1:0]                  newest_nxt       [NUM_CARRIERS];
+  logic       [    CYCLE_W-1:0]                  now_r;
 
   // Job states shared with the noise estimator and the peak manager
-  owner_t                       active_r         [           2];
-  owner_t                       active_nxt       [           2];
-  owner_t                       drain_r          [           2];
-  owner_t                       drain_nxt        [           2];
-  logic       [            1:0] open_r;
-  logic       [            1:0] idle_r;
-  job_evt_t                     end_nxt;
-  job_evt_t                     abort_nxt;
+  owner_t                                        active_r         [           2];
+  owner_t                                        active_nxt       [           2];
+  owner_t                                        drain_r          [           2];
+  owner_t                                        drain_nxt        [           2];
+  logic       [            1:0]                  open_r;
+  logic       [            1:0]                  idle_r;
+  job_evt_t                                      end_nxt;
+  job_evt_t                                      abort_nxt;
 
   // Slot events and the sweep
-  logic                         event_valid;
-  logic       [  CARRIER_W-1:0] event_carrier;
-  logic       [ SLOT_NUM_W-1:0] event_slot;
-  logic       [ CHIP_POS_W-1:0] event_start;
-  logic       [RING_CHIP_W-1:0] event_ring;
-  logic       [    ENTRY_W-1:0] sweep_index;
-  logic                         sweep_epoch;
-  logic                         sweep_ready;
-  logic                         sweep_expire;
-  logic       [    CYCLE_W-1:0] sweep_deadline;
-  logic                         job_valid        [     ENTRIES];
-  logic                         job_epoch        [     ENTRIES];
-  logic       [ CHIP_POS_W-1:0] job_start        [     ENTRIES];
-  logic       [     PASS_W-1:0] job_done         [     ENTRIES];
+  logic                                          event_valid;
+  logic       [  CARRIER_W-1:0]                  event_carrier;
+  logic       [ SLOT_NUM_W-1:0]                  event_slot;
+  logic       [ CHIP_POS_W-1:0]                  event_start;
+  logic       [RING_CHIP_W-1:0]                  event_ring;
+  logic       [    ENTRY_W-1:0]                  sweep_index;
+  logic                                          sweep_epoch;
+  logic                                          sweep_ready;
+  logic                                          sweep_expire;
+  logic       [    CYCLE_W-1:0]                  sweep_deadline;
+  logic                                          job_valid        [     ENTRIES];
+  logic                                          job_epoch        [     ENTRIES];
+  logic       [ CHIP_POS_W-1:0]                  job_start        [     ENTRIES];
+  logic       [     PASS_W-1:0]                  job_done         [     ENTRIES];
 
   // Earliest deadline
-  logic                         run_valid_r;
-  logic                         run_valid_nxt;
-  logic       [    ENTRY_W-1:0] run_index_r;
-  logic       [    ENTRY_W-1:0] run_index_nxt;
-  logic       [    CYCLE_W-1:0] run_deadline_r;
-  logic       [    CYCLE_W-1:0] run_deadline_nxt;
-  logic                         best_valid_r;
-  logic       [    ENTRY_W-1:0] best_index_r;
+  logic                                          run_valid_r;
+  logic                                          run_valid_nxt;
+  logic       [    ENTRY_W-1:0]                  run_index_r;
+  logic       [    ENTRY_W-1:0]                  run_index_nxt;
+  logic       [    CYCLE_W-1:0]                  run_deadline_r;
+  logic       [    CYCLE_W-1:0]                  run_deadline_nxt;
+  logic                                          best_valid_r;
+  logic       [    ENTRY_W-1:0]                  best_index_r;
 
   // Pass offer
-  logic       [    ENTRY_W-1:0] cmd_index_r;
-  logic                         cmd_valid_r;
-  pass_cmd_t                    cmd_r;
-  logic                         issue;
-  logic                         issue_r;
-  logic       [    ENTRY_W-1:0] issue_index_r;
-  logic                         issue_slot_r;
-  pass_done_t                   pass_done_r;
-  logic                         table_ready_r;
-  job_evt_t                     job_evt_nxt;
+  logic       [    ENTRY_W-1:0]                  cmd_index_r;
+  logic                                          cmd_valid_r;
+  pass_cmd_t                                     cmd_r;
+  logic                                          issue;
+  logic                                          issue_r;
+  logic       [    ENTRY_W-1:0]                  issue_index_r;
+  logic                                          issue_slot_r;
+  pass_done_t                                    pass_done_r;
+  logic                                          table_ready_r;
+  job_evt_t                                      job_evt_nxt;
 
   // Registered inputs
-  seg_e                         cfg_m_r          [NUM_CARRIERS];
-  nw_e                          cfg_nw_r         [NUM_CARRIERS];
-  logic       [ CAPACITY_W-1:0] cpc_r            [NUM_CARRIERS];
-  logic                         restart_r        [NUM_CARRIERS];
-  logic                         realign_drop_r   [NUM_CARRIERS];
-  logic                         cmd_ok_r;
-  logic                         hold_r;
-  logic                         hold_nxt;
+  seg_e                                          cfg_m_r          [NUM_CARRIERS];
+  nw_e                                           cfg_nw_r         [NUM_CARRIERS];
+  logic       [ CAPACITY_W-1:0]                  cpc_r            [NUM_CARRIERS];
+  logic                                          restart_r        [NUM_CARRIERS];
+  logic                                          realign_drop_r   [NUM_CARRIERS];
+  logic                                          cmd_ok_r;
+  logic                                          hold_r;
+  logic                                          hold_nxt;
 
   // Functions and the offer read a few fields of a job
   /* verilator lint_off UNUSEDSIGNAL */
@@ -181,7 +185,7 @@ module nd_sched_search
     for (int i = 0; i < ENTRIES; i++) begin
       job_valid[i] = job_r[i].valid;
       job_epoch[i] = job_r[i].epoch;
-      job_start[i] = job_r[i].start_chip;
+      job_start[i] = start_r[i];
       job_done[i]  = job_r[i].done;
     end
   end
@@ -262,7 +266,7 @@ module nd_sched_search
     h0 = (cfg_m_r[carrier] == SEG_128) ? HYP_W'({job.issued, 5'd0}) :
         HYP_W'({job.issued, 5'd0}) + HYP_W'({job.issued, 4'd0});
     ring_len = ring_chips(cfg_nw_r[carrier]);
-    ring = job.ring_start + RING_CHIP_W'(h0 >> 1);
+    ring = ring_start_r[best_index_r] + RING_CHIP_W'(h0 >> 1);
     cmd_index_r <= best_index_r;
     cmd_ok_r <= eligible(
         job, cfg_m_r[carrier], open_r
@@ -333,6 +337,9 @@ module nd_sched_search
     drop_sweep_nxt = 1'b0;
     drop_sweep_amount_nxt = '0;
     drop_create_nxt = 1'b0;
+    create_write = 1'b0;
+    create_index = '0;
+    ready_write = 1'b0;
 
     // Emit one end, one abort and one announcement a cycle, a drained job first
     for (int s = 0; s < 2; s++) begin
@@ -381,8 +388,8 @@ module nd_sched_search
         active_nxt[issue_slot_r].info.valid = 1'b1;
         active_nxt[issue_slot_r].info.slot = issue_slot_r;
         active_nxt[issue_slot_r].info.carrier = carrier;
-        active_nxt[issue_slot_r].info.slot_num = issue_job.slot_num;
-        active_nxt[issue_slot_r].info.start_chip = issue_job.start_chip;
+        active_nxt[issue_slot_r].info.slot_num = slot_num_r[issue_index_r];
+        active_nxt[issue_slot_r].info.start_chip = start_r[issue_index_r];
         active_nxt[issue_slot_r].info.nw = cfg_nw_r[carrier];
       end
       issue_job.issued = issue_job.issued + 1'b1;
@@ -441,7 +448,7 @@ module nd_sched_search
     if (sweep_write) begin
       if (sweep_ready && !sweep_job.ready) begin
         sweep_job.ready = 1'b1;
-        sweep_job.deadline = sweep_deadline;
+        ready_write = 1'b1;
       end
       if (sweep_expire && !sweep_job.doomed && (sweep_job.issued < job_passes(
               cfg_m_r[carrier]
@@ -462,11 +469,11 @@ module nd_sched_search
       if (!sweep_expire && eligible(
               job_r[index], cfg_m_r[carrier], open_r
           ) && (!run_valid_nxt || $signed(
-              job_r[index].deadline - run_deadline_nxt
+              deadline_r[index] - run_deadline_nxt
           ) < 0)) begin
         run_valid_nxt = 1'b1;
         run_index_nxt = index;
-        run_deadline_nxt = job_r[index].deadline;
+        run_deadline_nxt = deadline_r[index];
       end
     end
 
@@ -494,9 +501,8 @@ module nd_sched_search
           job = '0;
           job.valid = 1'b1;
           job.epoch = !job_nxt[index].epoch;
-          job.start_chip = event_start;
-          job.slot_num = event_slot;
-          job.ring_start = event_ring;
+          create_write = 1'b1;
+          create_index = index;
           job_nxt[index] = job;
           newest_nxt[carrier] = 2'(e);
         end
@@ -587,6 +593,18 @@ module nd_sched_search
       end else begin
         run_valid_r <= run_valid_nxt;
       end
+    end
+  end
+
+  // Write a new job's fields, and its deadline once it is ready
+  always_ff @(posedge i_clk) begin
+    if (create_write) begin
+      start_r[create_index] <= event_start;
+      slot_num_r[create_index] <= event_slot;
+      ring_start_r[create_index] <= event_ring;
+    end
+    if (ready_write) begin
+      deadline_r[sweep_index] <= sweep_deadline;
     end
   end
 
