@@ -596,7 +596,8 @@ module nd_sched_search
     end
   end
 
-  // Write a new job's fields, and its deadline once it is ready
+  // Write a new job's fields, and its deadline once it is ready. The fourth entry of every
+  // carrier is held at zero so that synthesis removes it.
   always_ff @(posedge i_clk) begin
     if (create_write) begin
       start_r[create_index] <= event_start;
@@ -605,6 +606,12 @@ module nd_sched_search
     end
     if (ready_write) begin
       deadline_r[sweep_index] <= sweep_deadline;
+    end
+    for (int c = 0; c < NUM_CARRIERS; c++) begin
+      start_r[4*c+CARRIER_JOBS] <= '0;
+      slot_num_r[4*c+CARRIER_JOBS] <= '0;
+      ring_start_r[4*c+CARRIER_JOBS] <= '0;
+      deadline_r[4*c+CARRIER_JOBS] <= '0;
     end
   end
 
