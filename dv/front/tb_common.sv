@@ -89,7 +89,7 @@ module tb_common;
       .WIDTH(300),
       .SINGLE_PORT(1'b1),
       .SEED(12),
-      .MACROS("ram64x256:2 ram256x256:0 rf32x46:0 rf64x64:0 rf128x64:0")
+      .MACROS("ram64x256:0 ram256x256:0 rf32x46:0 rf64x64:5 rf128x64:0")
   ) u_sp_64 (
       .clk   (clk),
       .start (ram_start),
@@ -258,7 +258,7 @@ module tb_common;
       .WIDTH(498),
       .SINGLE_PORT(1'b1),
       .SEED(25),
-      .MACROS("ram64x256:2 ram256x256:0 rf32x46:0 rf64x64:0 rf128x64:0")
+      .MACROS("ram64x256:0 ram256x256:0 rf32x46:0 rf64x64:8 rf128x64:0")
   ) u_sp_segend (
       .clk   (clk),
       .start (ram_start),
@@ -271,7 +271,7 @@ module tb_common;
       .WIDTH(228),
       .SINGLE_PORT(1'b1),
       .SEED(26),
-      .MACROS("ram64x256:1 ram256x256:0 rf32x46:0 rf64x64:0 rf128x64:0")
+      .MACROS("ram64x256:0 ram256x256:0 rf32x46:0 rf64x64:4 rf128x64:0")
   ) u_sp_run (
       .clk   (clk),
       .start (ram_start),
@@ -284,7 +284,7 @@ module tb_common;
       .WIDTH(40),
       .SINGLE_PORT(1'b1),
       .SEED(27),
-      .MACROS("ram64x256:1 ram256x256:1 rf32x46:0 rf64x64:0 rf128x64:0")
+      .MACROS("ram64x256:0 ram256x256:1 rf32x46:0 rf64x64:1 rf128x64:0")
   ) u_sp_320 (
       .clk   (clk),
       .start (ram_start),

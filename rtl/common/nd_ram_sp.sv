@@ -13,8 +13,7 @@ module nd_ram_sp #(
 );
 
   localparam int unsigned MACRO_MIN_BITS = 4096;
-  localparam int unsigned MACRO_W = 256;
-  localparam int unsigned TILES = (WIDTH + MACRO_W - 1) / MACRO_W;
+  localparam int unsigned SHORT_ROWS = 64;
   localparam int unsigned BANK_SHIFT = 8;
   localparam int unsigned BANK_ROWS = 1 << BANK_SHIFT;
   localparam int unsigned BANKS = (DEPTH + BANK_ROWS - 1) / BANK_ROWS;
@@ -32,22 +31,24 @@ module nd_ram_sp #(
   if (USE_MACRO) begin : g_macro
     // The upper bits of a short bank address are never used
     /* verilator lint_off UNUSEDSIGNAL */
-    logic [  WIDE_ADDR_W-1:0] addr_wide;
+    logic [WIDE_ADDR_W-1:0] addr_wide;
     /* verilator lint_on UNUSEDSIGNAL */
-    logic [TILES*MACRO_W-1:0] wdata_wide;
-    logic [        WIDTH-1:0] bank_rdata [BANKS];
+    logic [      WIDTH-1:0] bank_rdata[BANKS];
 
-    assign addr_wide  = WIDE_ADDR_W'(i_addr);
-    assign wdata_wide = (TILES * MACRO_W)'(i_wdata);
+    assign addr_wide = WIDE_ADDR_W'(i_addr);
 
-    // Bank the rows by 256, then tile the width in 256-bit macros
+    // Bank the rows by 256, then tile the width. A bank of at most 64 rows goes to 64-bit
+    // register files used as one port, at about 60 % of the area of the 64-row SRAM.
     for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank
       localparam int unsigned ROWS = (bank == BANKS - 1) ? DEPTH - bank * BANK_ROWS : BANK_ROWS;
-      localparam int unsigned MACRO_DEPTH = (ROWS <= 64) ? 64 : 256;
+      localparam int unsigned MACRO_DEPTH = (ROWS <= SHORT_ROWS) ? SHORT_ROWS : BANK_ROWS;
+      localparam int unsigned MACRO_W = (MACRO_DEPTH == SHORT_ROWS) ? 64 : 256;
       localparam int unsigned MACRO_ADDR_W = $clog2(MACRO_DEPTH);
+      localparam int unsigned TILES = (WIDTH + MACRO_W - 1) / MACRO_W;
 
       logic                     bank_en;
       logic [ MACRO_ADDR_W-1:0] macro_addr;
+      logic [TILES*MACRO_W-1:0] wdata_wide;
       // The padding bits of the last tile are never read
       /* verilator lint_off UNUSEDSIGNAL */
       logic [TILES*MACRO_W-1:0] rdata_wide;
@@ -61,17 +62,21 @@ module nd_ram_sp #(
       end
 
       assign macro_addr = addr_wide[MACRO_ADDR_W-1:0];
+      assign wdata_wide = (TILES * MACRO_W)'(i_wdata);
       assign bank_rdata[bank] = rdata_wide[WIDTH-1:0];
 
       for (genvar tile = 0; tile < TILES; tile++) begin : g_tile
-        if (MACRO_DEPTH == 64) begin : g_64
-          fakeram7_64x256 u_macro (
-              .clk    (i_clk),
-              .ce_in  (bank_en),
-              .we_in  (i_we),
-              .addr_in(macro_addr),
-              .wd_in  (wdata_wide[tile*MACRO_W+:MACRO_W]),
-              .rd_out (rdata_wide[tile*MACRO_W+:MACRO_W])
+        if (MACRO_DEPTH == SHORT_ROWS) begin : g_64
+          fakeregfile_64x64 u_macro (
+              .rclk     (i_clk),
+              .wclk     (i_clk),
+              .ren_in   (bank_en && !i_we),
+              .raddr_in (macro_addr),
+              .rdata_out(rdata_wide[tile*MACRO_W+:MACRO_W]),
+              .wen_in   (bank_en && i_we),
+              .waddr_in (macro_addr),
+              .wdata_in (wdata_wide[tile*MACRO_W+:MACRO_W]),
+              .wmask_in ({MACRO_W{1'b1}})
           );
         end else begin : g_256
           fakeram7_256x256 u_macro (
