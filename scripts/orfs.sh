@@ -72,6 +72,7 @@ if [ "$step" = synth ]; then
   wc_libs=$(make -s -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/config.mk" \
     print-WC_LIB_FILES | sed "s/^WC_LIB_FILES: //")
   ND_LIBS="$wc_libs" ND_NETLIST=$results/1_2_yosys.v ND_SDC=$results/1_synth.sdc \
+    ND_ENDPOINTS=$work/endpoints.txt \
     sta -exit -no_splash "$root/syn/synth_timing.tcl" > "$work/timing.txt" 2>&1 || {
     tail -n 20 "$work/timing.txt"
     echo "orfs: timing of $top failed"

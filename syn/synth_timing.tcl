@@ -15,19 +15,49 @@ puts "wns [format %.1f [expr {min($worst, 0.0)}]]"
 puts "tns [format %.1f [sta::total_negative_slack -max]]"
 report_checks -path_delay max -digits 1 -fields {fanout}
 
-# Group register, macro and output pins by the instance they sit in
+# Name a register by its output net, because the flattened netlist numbers its instances
+proc register_name {pin} {
+  if {[string first / [get_full_name $pin]] < 0} {
+    return [get_full_name $pin]
+  }
+  set inst [get_cells -of_objects $pin]
+  foreach out [get_pins -of_objects $inst] {
+    if {[get_property $out direction] ne "output"} {
+      continue
+    }
+    set net [get_nets -quiet -of_objects $out]
+    if {$net eq ""} {
+      continue
+    }
+    set name [string map {\\ ""} [get_full_name $net]]
+    if {![regexp {^_[0-9]+_$} $name]} {
+      return $name
+    }
+  }
+  return ""
+}
+
+# Group register, macro and output pins by the unit instance their register names start with
+set endpoints [open $::env(ND_ENDPOINTS) w]
 foreach pin [concat [all_registers -data_pins] [all_outputs]] {
-  set name [get_full_name $pin]
-  set dot [string first . $name]
-  set unit [expr {$dot > 0 ? [string range $name 0 [expr {$dot - 1}]] : $::env(DESIGN_NAME)}]
   set slack [get_property $pin slack_max]
   if {$slack eq "INF" || $slack eq ""} {
     continue
+  }
+  set name [register_name $pin]
+  puts $endpoints "[get_full_name $pin] [expr {$name eq "" ? "-" : $name}] $slack"
+  if {$name eq ""} {
+    set unit unnamed
+  } elseif {[regexp {^(u_[A-Za-z0-9_]+)\.} $name -> prefix]} {
+    set unit $prefix
+  } else {
+    set unit $::env(DESIGN_NAME)
   }
   lappend pins($unit) $pin
   if {![info exists worst_pin($unit)] || $slack < $worst_slack($unit)} {
     set worst_pin($unit) $pin
     set worst_slack($unit) $slack
+    set worst_name($unit) $name
   }
   if {![info exists failing($unit)]} {
     set failing($unit) 0
@@ -38,13 +68,14 @@ foreach pin [concat [all_registers -data_pins] [all_outputs]] {
     set total($unit) [expr {$total($unit) + $slack}]
   }
 }
+close $endpoints
 
 # Report the worst path of every unit
 foreach unit [lsort [array names pins]] {
-  puts [format "unit %-14s worst %8.1f ps  failing %6d of %6d  tns %10.1f" $unit \
-      $worst_slack($unit) $failing($unit) [llength $pins($unit)] $total($unit)]
+  puts [format "unit %-14s worst %8.1f ps  failing %6d of %6d  tns %10.1f  at %s" $unit \
+      $worst_slack($unit) $failing($unit) [llength $pins($unit)] $total($unit) $worst_name($unit)]
 }
 foreach unit [lsort [array names pins]] {
   puts "\n==== $unit"
-  report_checks -path_delay max -to $worst_pin($unit) -digits 1 -fields {fanout}
+  report_checks -path_delay max -to $worst_pin($unit) -digits 1 -fields {fanout net}
 }
