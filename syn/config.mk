@@ -29,9 +29,10 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # Repair hold past zero in the global-route pass only. The last repair runs on
-# estimated parasitics and detailed routing costs a few picoseconds of hold on
-# short output paths. The same margin at clock tree synthesis adds far more buffers.
-ND_GRT_HOLD_MARGIN ?= 10
+# global-route parasitics, which put the fast-corner clock insertion about 17 ps later
+# than the routed tree does, so a register that drives an output port loses that much
+# hold after routing. The same margin at clock tree synthesis adds far more buffers.
+ND_GRT_HOLD_MARGIN ?= 30
 ifneq ($(filter do-5_1_grt,$(MAKECMDGOALS)),)
 export HOLD_SLACK_MARGIN = $(ND_GRT_HOLD_MARGIN)
 endif

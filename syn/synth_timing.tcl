@@ -15,10 +15,16 @@ puts "wns [format %.1f [expr {min($worst, 0.0)}]]"
 puts "tns [format %.1f [sta::total_negative_slack -max]]"
 report_checks -path_delay max -digits 1 -fields {fanout}
 
-# Name a register by its output net, because the flattened netlist numbers its instances
+# Name a register by its instance, or by its output net where the netlist numbers the instance
 proc register_name {pin} {
-  if {[string first / [get_full_name $pin]] < 0} {
-    return [get_full_name $pin]
+  set pin_name [string map {\\ ""} [get_full_name $pin]]
+  set slash [string last / $pin_name]
+  if {$slash < 0} {
+    return $pin_name
+  }
+  set inst_name [string range $pin_name 0 [expr {$slash - 1}]]
+  if {![regexp {^_[0-9]+_$} $inst_name]} {
+    return $inst_name
   }
   set inst [get_cells -of_objects $pin]
   foreach out [get_pins -of_objects $inst] {
