@@ -3,8 +3,8 @@
 set -euo pipefail
 root=$(cd "$(dirname "$0")/.." && pwd)
 step=${1:-synth}
-units="nd_estimator nd_noise nd_report_dma nd_regs nd_codegen nd_sample_mem nd_peak nd_controller
-  nd_ingress nd_scheduler nd_fht_dpdi nd_verify nd_search"
+units="nd_report_dma nd_codegen nd_estimator nd_noise nd_fht_dpdi nd_sample_mem nd_regs nd_ingress
+  nd_peak nd_scheduler nd_controller nd_verify nd_search"
 
 # Lay the block out unit by unit when no top is named, because it is too large whole
 if [ "$step" = pnr ] && [ $# -lt 2 ]; then
@@ -80,6 +80,20 @@ if [ "$step" = synth ]; then
   }
   grep -E "^(wns|tns|unit)" "$work/timing.txt"
   exit 0
+fi
+
+# Refuse a unit whose layout would not fit in memory
+flow synth || {
+  tail -n 30 "$work/flow.log"
+  echo "orfs: synthesis of $top failed"
+  exit 1
+}
+cells=$(awk '$NF == "cells" {print $1; exit}' "$reports/synth_stat.txt")
+limit=${ND_MAX_CELLS:-40000}
+echo "orfs: $top has ${cells:-unknown} cells after synthesis"
+if [ -z "$cells" ] || [ "$cells" -gt "$limit" ]; then
+  echo "orfs: $top not laid out, past the limit of $limit cells"
+  exit 1
 fi
 
 # Lay out through routing and report both corners
