@@ -34,9 +34,10 @@ Constraints
 
 The minimum delays model a port that faces a flop of another unit on the same
 clock tree. The unit trees measured about 100 ps of insertion delay at the fast
-corner. With a 30 ps minimum input delay the flow had to repair up to 180 ps of hold
-on the inputs of nd_estimator and nd_noise, and both layouts stopped at the
-hold buffer limit.
+corner. With a 30 ps minimum input delay the flow had to repair up to 180 ps of
+hold on the inputs of nd_estimator and nd_noise, and both layouts stopped at the
+hold buffer limit. The only exception in the synthesis timing is the false path
+from ``i_rst_n``, because the reset net is not buffered before placement.
 
 Commands
 --------
@@ -51,19 +52,32 @@ Commands
    * - ``scripts/orfs.sh synth <unit>``
      - Synthesis and timing of one unit
    * - ``make pnr``
-     - Layout of every unit in turn through routing, then timing at both corners. A unit
-       passes with no router violation, no unrouted net and no negative slack
+     - Layout of every unit in turn through routing, then timing at both corners
    * - ``scripts/orfs.sh pnr <unit>``
      - Layout of one unit
    * - ``scripts/gate_sim.sh nd_regs``
      - Gate-level reset test of the synthesized nd_regs in Icarus
 
 Results go to build/synth/<top>/ and build/pnr/<top>/, and the flow log of a
-run is flow.log in that folder. Set ``ND_SRC`` to synthesize a copy of the
-repository instead of the working tree, and ``NUM_CORES`` to limit the flow
-(the default is 4). Before placement the reset net is not buffered, so the
-synthesis timing report leaves out paths from ``i_rst_n`` and times data pins
-only.
+run is flow.log in that folder. Set ``ND_SRC`` to run the flow on the RTL of a
+copy of the repository instead of the working tree, and ``NUM_CORES`` to limit
+the flow (the default is 4). ``make pnr`` takes the units in the order of
+``ND_UNITS`` if it is set, smallest first otherwise, and ends with the number of
+units that did not pass.
+
+The synthesis timing report (timing.txt) gives the worst and total negative
+slack, then one line per unit with its worst slack, its failing endpoints and
+the register at the end of its worst path, then that path. The units are told
+apart by the instance name of the endpoint register, which keeps the RTL
+hierarchy in the flattened netlist, or by the net on its output where the
+instance is numbered. Every endpoint and its slack is listed in endpoints.txt.
+
+A unit layout passes when the router reports no violation, the count of
+signal nets without wires in the routed database is zero, and no setup or hold
+slack is negative at either corner. A missing figure fails the layout. A
+unit of more than 40,000 cells after synthesis (``ND_MAX_CELLS``) is stopped
+before floorplanning and counted as not laid out, because the router would need
+far more memory and time than one layout can have.
 
 Memories
 --------
@@ -99,131 +113,161 @@ behavioural model and counts its macros.
      - 32 x 128 each
      - 6 fakeregfile_32x46
 
-The macros hold 2,347,648 bits, against the 2.5 Mbit limit. The first
-whole-block synthesis below was run before this mapping, with the unmapped
-memories mocked.
+The macros hold 2,347,648 bits, against the 2.5 Mbit limit. The whole-block
+synthesis below contains exactly these 61 macros and no mocked memory.
 
 Synthesis
 ---------
 
-Figures come from a copy of the repository taken at 11:27 UTC
-(build/synth/snapshot-1127), synthesized with ``scripts/orfs.sh synth <top>``
-and timed at WC on the synthesized netlist (timing.txt in the run folder).
-Slack is for register inputs and outputs, with the reset path left out. The
-whole block was run as ``SYNTH_MOCK_LARGE_MEMORIES=1 SYNTH_MEMORY_MAX_BITS=7000
-make synth``, which shrinks the four unmapped wrapper memories over 7,000 bits
-to one row and keeps the smaller arrays as flops. Its area contains the 33
-fakeram7_256x256 macros (90,800 um2) and leaves out the four mocked memories.
-Without these two settings the flow refuses the block at its memory check.
+The whole block was synthesized with ``make synth`` (``NUM_CORES=4``) at commit
+e6b3565, whose RTL is the same as that of 3cf0fdc. Every memory is mapped to
+the macros and nothing is mocked. Yosys took 36 minutes and 4.1 GB. Timing is
+for the slow corner on the synthesized netlist, with ideal clocks and without
+the buffering that placement adds.
 
 .. list-table::
    :header-rows: 1
 
-   * - Top
-     - Cells
-     - Area (um2)
-     - Worst slack (ps)
-     - Failing endpoints
-   * - nd_regs
-     - 49,563
-     - 6,573
-     - 437.3
-     - 0
-   * - nd_report_dma
-     - 49,056
-     - 6,599
-     - -443.5
-     - 2 (TNS -620.9 ps)
-   * - nd_noise
-     - 26,449
-     - 3,889
-     - 168.2
-     - 0
-   * - nd_estimator
-     - 10,305
-     - 1,383
-     - 85.1
-     - 0
-   * - nd_rach_top
-     - 801,633
-     - 196,762
-     - -526.9
-     - 10,089 (TNS -2,191,873 ps)
+   * - Figure
+     - Result
+   * - Cells
+     - 718,554, of which 100,055 are flops
+   * - Area
+     - 194,934 um2, of which 100,754 um2 are macros
+   * - Macros
+     - 61 (33 fakeram7_256x256, 3 fakeram7_64x256, 12 fakeregfile_128x64,
+       7 fakeregfile_64x64, 6 fakeregfile_32x46)
+   * - Worst slack at WC
+     - -80.7 ps
+   * - Total negative slack at WC
+     - -9,461.3 ps
+   * - Failing endpoints
+     - 165, all at macro address pins of nd_sample_mem
 
-The worst path of each unit in the whole-block run is given below.
+The netlist is flat, so the figures of each unit below were taken from it by
+name. The worst slack and failing endpoints come from timing.txt. For the cells
+and area, every cell was given the unit of the nearest named register or macro
+in its fanout (or, for the few cells that only drive ports, in its fanin). Two
+tie cells were left over. This split was made on the netlist outside the flow
+and is not repeated by ``make synth``.
 
 .. list-table::
    :header-rows: 1
 
    * - Unit
+     - Cells
+     - Flops
+     - Area (um2)
      - Worst slack (ps)
-     - Failing endpoints
      - Worst path
-   * - nd_verify
-     - -526.9
-     - 3,546
-     - ``u_dispatch.left_r`` to ``u_dispatch.next_chip_r``
-   * - nd_scheduler
-     - -429.1
-     - 4,414
-     - ``u_search.cmd_index_r`` to ``u_search.drop_r``
-   * - nd_controller
-     - -157.9
-     - 2,093
-     - ``u_tombs.scan2_idx_r`` to ``u_tombs.valid_r``
-   * - nd_fht_dpdi
-     - -83.4
-     - 3
-     - ``u_dpdi.lo_r`` to ``u_dpdi.o_stat``
    * - nd_sample_mem
-     - -8.6
-     - 33
-     - ``u_verify.u_fetch.rr_r`` to the macro inputs of every bank
-   * - nd_estimator
-     - 208.3
-     - 0
-     - ``u_cordic_second.iter_r`` to ``u_cordic_second.o_y``
-   * - nd_noise
-     - 140.7
-     - 0
-     - ``job_carrier_r`` to ``lim_prod_r``
-   * - nd_regs
-     - 425.2
-     - 0
-     - ``i_apb_pwdata`` to ``o_apb_pready``
-   * - nd_peak
-     - 409.2
-     - 0
-     - to ``u_rules.s2_lo_wins_r``
-   * - nd_ingress
-     - 459.9
-     - 0
-     - ``product_stage_r`` to ``level_stage_r``
-   * - nd_report_dma
-     - 930.7
-     - 0
-     - ``ring_wr_r`` to ``ring_wr_r``
+     - 19,431
+     - 282
+     - 92,514
+     - -80.7
+     - ``u_verify.u_fetch.rr_r`` to ``addr_in`` of every bank macro
+   * - nd_verify
+     - 132,783
+     - 15,490
+     - 21,096
+     - +380.2
+     - ``u_dispatch.init_carrier_r`` to ``u_dispatch.u_pin.o_pin``
+   * - nd_controller
+     - 131,811
+     - 19,084
+     - 19,022
+     - +450.8
+     - ``word4_dynamic_r`` to ``dynamic_wdata``
    * - nd_search
-     - 1196.1
-     - 0
+     - 130,699
+     - 20,757
+     - 17,455
+     - +1,211.2
      - to ``g_lane[3].u_lane.acc_r``
+   * - nd_peak
+     - 71,169
+     - 10,725
+     - 9,490
+     - +371.2
+     - ``u_rules.beat_r`` to ``u_rules.s2_thr_ok_r``
+   * - nd_scheduler
+     - 71,630
+     - 8,416
+     - 9,098
+     - +373.5
+     - ``u_search.issue_index_r`` to ``u_search.job_r``
+   * - nd_fht_dpdi
+     - 27,022
+     - 3,530
+     - 7,038
+     - +388.2
+     - ``u_dpdi.add_shift_r`` to ``u_dpdi.acc_sum_im_r``
+   * - nd_ingress
+     - 48,935
+     - 8,141
+     - 6,700
+     - +518.2
+     - ``product_stage_r`` to ``level_stage_r``
+   * - nd_regs
+     - 43,044
+     - 6,437
+     - 5,918
+     - +368.5
+     - ``i_apb_pwdata`` to ``pready_r``
+   * - nd_noise
+     - 25,448
+     - 4,359
+     - 3,772
+     - +391.6
+     - ``job_carrier_r`` to ``lim_prod_r``
+   * - nd_estimator
+     - 9,102
+     - 1,296
+     - 1,258
+     - +375.3
+     - ``u_cordic_first.iter_r`` to ``u_cordic_first.o_x``
    * - nd_codegen
-     - 1683.9
-     - 0
-     - ``build_state_r`` to ``o_table``
+     - 5,471
+     - 1,301
+     - 821
+     - +1,731.6
+     - ``step_r`` to ``o_table``
+   * - nd_report_dma
+     - 2,007
+     - 237
+     - 754
+     - +826.5
+     - ``ring_wr_r`` to ``ring_wr_r``
 
-The failing path of nd_report_dma as its own top runs from the coalescing threshold
-(``i_glb.coal_count``) to ``o_status.irq_count``, through the unread count and
-its comparison, with no register between the ports. Inside the block the
-same logic has +930.7 ps, because the ports then face registers instead of 40 %
-of the period on each side.
+The failing endpoints are address bits 1, 3, 4, 5 and 7 of all 33 ring banks
+(-15.9 to -80.7 ps). Each path starts at the round-robin pointer of the
+verification fetch (``u_verify.u_fetch.rr_r``), goes through the fetch request
+select, the arbiter of nd_sample_mem and the add that forms the global ring
+word from carrier and word, and reaches the 33 macros through one gate. The
+logic arrives at that gate after 1,272 ps, and the unbuffered fanout of 33 macro
+pins adds 1,058 ps. Placement will buffer the fanout, but the address must still
+cross the whole macro array in less than 1 ns after a request select, an
+arbiter and a wide add, so the access should be registered before the macros.
+
+Of the five largest units, the rings of nd_sample_mem are at the envelope
+(2,162,688 bits for the 2,121,728 that sixteen carriers of 2·4096 + 96 chips
+need), and so are the search accumulators (48 lanes × 16 phases × two 10-bit
+sums, the width that 32 chips at level 15 need at M = 512). nd_controller keeps
+each context's last Cpre statistic and the same value times the sidelobe
+fraction in flops (2 × 64 × 32 bits), so one of the two arrays is duplicated
+state, and its timeout deadlines are 34-bit cycle stamps, where a wrap-safe compare
+over (R+1)·N_W chips at 1.28 Mcps needs 26 bits. nd_verify keeps about 4,900 flops of per-context dispatch
+state (next chip, blocks left, hypothesis, key and the two minimum positions)
+beside the context-state RAM. nd_peak holds the statistics of two jobs at 32
+bits (3,072 flops of history and 2,752 of candidate lists), which is what the
+one-deep pre-emption of a search job needs.
 
 Every stage must hold one multiply, or one add or compare wider than 16 bits.
-The coarse netlist of the snapshot (Yosys after ``proc``, ``opt`` and
+The coarse netlist of an earlier snapshot (Yosys after ``proc``, ``opt`` and
 ``wreduce``) was searched for register-to-register paths through two such
 operators. A comparison with zero is the sign bit of a subtraction and was not
 counted. The paths found are listed below. No path holds a multiply followed
-by a wide add.
+by a wide add. The search has not been repeated on the commit above.
 
 .. list-table::
    :header-rows: 1
@@ -247,10 +291,10 @@ of narrower adds in one stage is not in this list.
 Timing fixes
 ------------
 
-The failing paths of the first whole-block run were fixed in the RTL and each
-unit was synthesized again on its own (``scripts/orfs.sh synth <unit>`` with
-mocked memories over 7,000 bits, slow corner, 2,350 ps). The whole block has
-not been synthesized again since these fixes.
+The failing paths of a first whole-block run, made with mocked memories, were
+fixed in the RTL and each unit was synthesized again on its own
+(``scripts/orfs.sh synth <unit>`` with mocked memories over 7,000 bits, slow
+corner, 2,350 ps). These fixes are in the commit of the synthesis section.
 
 .. list-table::
    :header-rows: 1
@@ -284,44 +328,39 @@ Layout
 
 The whole block is far past 40,000 cells, so ``make pnr`` lays it out unit by
 unit, each unit as its own top with the shared configuration and constraints.
-The units were taken from the snapshot of the synthesis section. A layout
-passes when every net is routed with no router violation and no setup or hold
-slack is negative at either corner.
+Every layout below was run with ``NUM_CORES=3 scripts/orfs.sh pnr <unit>`` on a
+clone of the repository, and the commit of each row is that of the
+configuration and scripts. The RTL of every row is that of commit 3cf0fdc.
+
+The last hold repair of the flow runs after global routing, on global-route
+parasitics. These put the fast-corner clock insertion of nd_estimator at
+96.2 ps, where the routed tree gives 79.1 ps, so a register that drives an
+output port directly lost 17 ps of hold after routing. The configuration
+therefore repairs hold to a margin of 30 ps (``ND_GRT_HOLD_MARGIN``) in the
+global-route pass only. Paths between two registers see the same change at
+both ends and do not need the margin, but the repair cannot tell them apart.
 
 .. list-table::
    :header-rows: 1
 
    * - Unit
-     - Cells
+     - Commit
+     - Cells after layout
      - Routed
      - DRC
      - Setup WC (ps)
+     - Hold WC (ps)
+     - Setup BC (ps)
      - Hold BC (ps)
    * - nd_estimator
-     - 11,805 after layout
-     - Yes
+     - 5736780 (10 ps margin)
+     - 12,574
+     - Yes, 0 unrouted nets
      - 0
-     - +115.6
-     - -4.5 (51 endpoints, TNS -126.0)
-   * - nd_noise
-     - 26,449 before placement
-     - No, stopped in the third detailed-routing pass
-     - 5,975, then 528 after the second pass
-     - Not timed
-     - Not timed
-
-The first nd_estimator layout was routed with no violation and met setup
-(+115.6 ps at WC), but 51 outputs missed hold at BC by up to 4.5 ps (TNS
--126 ps), because the last hold repair runs on global-route parasitics. Their
-clock arrived after 79 ps, against the 94 ps that the minimum output delay
-assumes for the capturing flop. A run
-again from clock tree synthesis with a 20 ps hold margin (``HOLD_SLACK_MARGIN``)
-stopped at the hold buffer limit with 1,122 endpoints to repair, so the margin
-is not in the configuration. The unrouted-net count of syn/route_timing.tcl was
-added after this layout and has not been run on it.
-
-nd_regs and nd_report_dma are each about 49,000 cells and were not laid out,
-because at about 30,000 cells an hour each needs close to two hours.
+     - +263.2
+     - +26.0
+     - +345.7
+     - -4.0 (TNS -214.8)
 
 Gate-level check
 ----------------
@@ -356,10 +395,6 @@ result.
 Not run
 -------
 
-* Layout of the whole block, and of nd_regs, nd_report_dma, nd_codegen,
-  nd_sample_mem, nd_peak, nd_controller, nd_ingress, nd_scheduler,
-  nd_fht_dpdi, nd_verify and nd_search.
-* Synthesis and timing of the four mocked memories, which need the macro
-  tiling above.
+* Layout of the whole block.
 * A top-level test on the synthesized netlist. The gate-level check covers
   nd_regs only.
