@@ -33,9 +33,11 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # than the routed tree does, so a register that drives an output port loses that much
 # hold after routing. The same margin at clock tree synthesis adds far more buffers.
 ND_GRT_HOLD_MARGIN ?= 30
+export ND_GRT_HOLD_BUFFERS ?= 50
 ifneq ($(filter do-5_1_grt,$(MAKECMDGOALS)),)
 export HOLD_SLACK_MARGIN = $(ND_GRT_HOLD_MARGIN)
 endif
+export PRE_GLOBAL_ROUTE_TCL = $(ND_ROOT)/syn/grt_hold.tcl
 
 export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY ?= 0.55
