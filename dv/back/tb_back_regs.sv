@@ -309,6 +309,7 @@ module tb_back_regs;
   endfunction
 
   admit_cfg_t model_active[NUM_CARRIERS];
+  int model_capacity = 332;
 
   // Write a carrier configuration, commit it and apply it when admitted
   task automatic configure(input int carrier, input bit enable, input int rate, input int nw,
@@ -320,7 +321,7 @@ module tb_back_regs;
     bit expected;
     next = model_active;
     next[carrier] = '{enable, rate, nw, m};
-    expected = !enable || model_admits(next, 332);
+    expected = !enable || model_admits(next, model_capacity);
     write_reg(carrier_addr(carrier, REG_C_CFG0), make_cfg0(enable, rate, nw, m, 8, 1));
     commit(carrier, waits);
     check(waits > 1 && waits <= 65, $sformatf("COMMIT wait states %0d", waits));
@@ -909,6 +910,18 @@ module tb_back_regs;
         configure($urandom_range(0, 15), $urandom_range(0, 3) != 0, $urandom_range(0, 2),
                   $urandom_range(0, 2), $urandom_range(0, 2), admitted);
       end
+
+      $display("tb_back_regs: 200 random commits at random CAPACITY values");
+      for (int n = 0; n < 200; n++) begin
+        if (n % 20 == 0) begin
+          model_capacity = (n % 100 == 0) ? $urandom_range(1, 65535) : $urandom_range(150, 800);
+          write_reg(REG_CAPACITY, 32'(model_capacity));
+        end
+        configure($urandom_range(0, 15), $urandom_range(0, 3) != 0, $urandom_range(0, 2),
+                  $urandom_range(0, 2), $urandom_range(0, 2), admitted);
+      end
+      model_capacity = 332;
+      write_reg(REG_CAPACITY, 32'(model_capacity));
     end else begin
       $display("tb_back_regs: 13 carriers 5.12 Mcps N_W 4096 M 128 admitted, the 14th refused");
       for (int c = 0; c < 13; c++) begin

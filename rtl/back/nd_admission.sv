@@ -145,7 +145,18 @@ module nd_admission
       end
       mix_r     <= has_128 && has_other;
       present_r <= present;
-      limit_r   <= ACC_W'(i_capacity) * ACC_W'(ADMIT_CEILING);
+    end
+  end
+
+  // Multiply CAPACITY by the ceiling one bit a scan step, most significant bit first
+  // The scan has exactly one step for each of the 16 bits of the ceiling, and CAPACITY cannot
+  // change while the COMMIT write waits, so the product is ready well before the compare.
+  localparam logic [15:0] CEILING = 16'(ADMIT_CEILING);
+  always_ff @(posedge i_clk) begin
+    if (state_r == ST_IDLE && i_start) begin
+      limit_r <= '0;
+    end else if (state_r == ST_SCAN) begin
+      limit_r <= (limit_r << 1) + (CEILING[4'(LAST_CARRIER-carrier_r)] ? ACC_W'(i_capacity) : '0);
     end
   end
 
@@ -246,6 +257,16 @@ module nd_admission
   assign o_admitted = admitted_r;
 
 `ifndef SYNTHESIS
+  // Check the scan has one step for each bit of the ceiling
+  if (NUM_CARRIERS != $bits(CEILING)) begin : g_ceiling_steps
+    $error("nd_admission: the serial product needs %0d scan steps", $bits(CEILING));
+  end
+
+  // Check the serial product before the compare
+  a_limit_product :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      state_r == ST_COMPARE |-> limit_r == ACC_W'(i_capacity) * ACC_W'(ADMIT_CEILING));
+
   // Check the result arrives well inside the commit budget
   int unsigned busy_cycles;
   always_ff @(posedge i_clk) begin
