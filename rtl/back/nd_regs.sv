@@ -516,7 +516,7 @@ module nd_regs
 
   // Write the ring and coalescing registers in the first access cycle, one cycle before PREADY.
   // nd_report_dma follows them a cycle later and forms its interrupt levels from the early copy,
-  // so that they start from flops and still change one cycle after the write completes.
+  // so that the levels start from flops and still follow the write at the edge that completes it.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       ring_size_r <= RING_SIZE_RESET;
