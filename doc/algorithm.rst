@@ -318,6 +318,16 @@ word has been reopened by a later lap: at dispatch when
 dropped block adds nothing to its sums and counts one dropped hypothesis, and
 the word's statistics are still delivered.
 
+A lane that falls free takes one block. Contexts with exactly one ready
+block are served first, in round-robin order of context number, from the
+context after the one last served this way (context 0 after reset), wrapping
+from 63 to 0. Only when none waits does the lane go to a context with more
+ready blocks, the one whose oldest ready block has waited longest. The
+dispatcher sees a block as ready up to 70 cycles after it is. A context with
+one ready block is therefore dispatched before any other such context is
+served twice, and at the envelope (64 contexts, 120 lane cycles a block and 8
+lanes) within 960 cycles of becoming ready.
+
 A context number is reused only after every lane block of the context has
 retired and, for PTI and MDP, after the estimator has taken its ending. Lane
 results that arrive for a context that has ended are discarded.
