@@ -494,7 +494,8 @@ class Model {
   // Event timing; a search job completes this many chips after its samples are in
   void set_search_latency(int carrier, uint32_t chips);
 
-  // Events closer than this many cycles (counted in beats across carriers) are races
+  // Events closer than this many cycles (counted in beats across carriers) are races.
+  // Chips are converted to cycles with GlobalConfig::capacity.
   void set_race_margin(uint32_t cycles) { race_margin_ = cycles; }
 
   // Outputs in model order
@@ -503,6 +504,12 @@ class Model {
   std::vector<EndingRecord> endings;
   std::vector<ReportRecord> reports;
   std::vector<RingWrite> ring_writes[kNumCarriers];
+  struct Restart {
+    uint64_t beat = 0;  // beats of the carrier before the restart, discarded ones included
+    CarrierConfig cfg;
+    bool running = false;
+  };
+  std::vector<Restart> restarts[kNumCarriers];
   bool keep_ring_writes = false;
   bool keep_job_stats = true;
 
@@ -550,6 +557,7 @@ class Model {
     std::deque<PendingJob> jobs;    // started, waiting for their samples
     uint32_t search_latency = 0;
     bool latency_set = false;
+    uint64_t beats = 0;             // every beat of the carrier, discarded ones included
     bool noise_updated = false;
     uint64_t last_noise_chip = 0;   // chip of the latest noise update
     NoiseEstimator prev_noise;

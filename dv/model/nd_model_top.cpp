@@ -8,11 +8,11 @@ namespace nd {
 
 namespace {
 
-constexpr uint32_t kCapacity = 332;
-
 int search_passes(int m) { return m == 128 ? 6 : 4; }
 
-uint32_t cycles_per_chip(int rate) { return kCapacity >> rate; }
+uint32_t cycles_per_chip(uint16_t capacity, int rate) {
+  return std::max<uint32_t>(1, uint32_t(capacity) >> rate);
+}
 
 int64_t sign_extend12(uint32_t x) {
   int64_t v = x & 0xfff;
@@ -52,7 +52,7 @@ uint64_t Model::word_due(const Context& x) const {
 }
 
 uint32_t Model::margin_chips(int c) const {
-  const uint32_t cpc = cycles_per_chip(carrier_[c].cfg.rate);
+  const uint32_t cpc = cycles_per_chip(glb_.capacity, carrier_[c].cfg.rate);
   return (race_margin_ + cpc - 1) / cpc;
 }
 
@@ -149,6 +149,7 @@ void Model::restart_carrier(int c) {
   }
 
   k.running = run;
+  restarts[c].push_back(Restart{k.beats, k.cfg, run});
   k.jobs.clear();
   k.v.clear();
   k.anchor = 0;
@@ -160,7 +161,7 @@ void Model::restart_carrier(int c) {
   k.ingress.restart(k.cfg.agc_gain_init, k.cfg.agc_target, k.cfg.agc_freeze, k.cfg.nw());
   if (!k.latency_set) {
     const uint64_t cycles = uint64_t(search_passes(k.cfg.m())) * uint64_t(k.cfg.nw() + 24);
-    const uint32_t cpc = cycles_per_chip(k.cfg.rate);
+    const uint32_t cpc = cycles_per_chip(glb_.capacity, k.cfg.rate);
     k.search_latency = uint32_t((cycles + cpc - 1) / cpc);
   }
 }
@@ -177,6 +178,7 @@ void Model::beat_tdata(int carrier, uint32_t tdata) {
 void Model::beat(int carrier, const Iq& x) {
   ++beat_index_;
   Carrier& k = carrier_[carrier];
+  ++k.beats;
   if (!k.running) {
     ++k.counters.discards;
     return;
@@ -308,7 +310,16 @@ void Model::run_job(int c) {
 
 void Model::allocate(int c, const Candidate& cand, JobRecord& job) {
   Carrier& k = carrier_[c];
-  if (any_end_ && beat_index_ <= last_end_beat_ + race_margin_) job.race |= kRaceContext;
+
+  // A context that ended within the margin may still be busy in the block
+  if (any_end_ && beat_index_ <= last_end_beat_ + race_margin_) {
+    int free = 0;
+    for (const Context& x : ctx_) free += x.live ? 0 : 1;
+    for (auto e = endings.rbegin(); e != endings.rend() && e->beat + race_margin_ >= beat_index_;
+         ++e)
+      --free;
+    if (free <= 0) job.race |= kRaceContext;
+  }
   for (int i = 0; i < kNumCtx; ++i) {
     if (ctx_[i].live) continue;
     Context x;
