@@ -45,6 +45,7 @@ class AxisDriver {
   uint64_t beats_taken[kCarriers] = {};
   uint64_t ticks = 0;
   bool garble = true;
+  bool hold = false;  // offer no new beat, as a source may
 
   std::function<void(int carrier, uint32_t tdata, uint64_t cycle)> on_beat;
   std::function<void(uint64_t cycle)> on_tick;
@@ -104,7 +105,7 @@ class AxisDriver {
   void drive() {
     bool tick = clock_->cycle == tick_cycle_;
     dut_->i_frame_tick = tick;
-    if (!holding_ && !tick) pick();
+    if (!holding_ && !tick && !hold) pick();
     if (holding_) {
       uint32_t data = streams[carrier_].tdata[streams[carrier_].next];
       if (garble) data |= noise_bits_;

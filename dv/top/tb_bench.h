@@ -35,6 +35,8 @@ class Bench {
   uint64_t progress_every = 0;
   std::vector<std::function<void()>> monitors;  // run before every edge
   std::function<bool()> finished;
+  std::function<void()> resume;
+  uint64_t design_stops = 0;  // cycles with a failed assertion
 
   uint64_t now() const { return clock.cycle; }
 
@@ -65,7 +67,13 @@ class Bench {
     if (progress_every && clock.cycle % progress_every == 0)
       info("%llu beats taken, %zu report bursts answered",
            static_cast<unsigned long long>(axis.total_taken()), axi.bursts.size());
-    if (finished && finished()) fatal("simulation finished early (assertion or $finish)");
+    if (finished && finished()) {
+      if (!resume) fatal("simulation finished early (assertion or $finish)");
+
+      // Count a failed assertion once and run on, so that the checks at the end still report
+      if (design_stops++ == 0) error("assertion failed or $stop in the design");
+      resume();
+    }
   }
 
   void run(uint64_t cycles) {

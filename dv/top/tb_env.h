@@ -9,10 +9,12 @@
 #include <vector>
 
 #include "Vnd_rach_top.h"
+#include "nd_channel.h"
 #include "nd_model.h"
 #include "tb_bench.h"
 #include "tb_check.h"
 #include "tb_host.h"
+#include "tb_levels.h"
 #include "tb_regs.h"
 #include "verilated.h"
 
@@ -22,6 +24,13 @@ using Dut = Vnd_rach_top;
 
 constexpr uint32_t kTableBuildCycles = 3968;
 constexpr uint32_t kCapacityReal = 332;
+constexpr uint32_t kRaceMarginCycles = 4000;
+
+// A terminal as placed in a carrier's sample stream, start_half counting its beats
+struct Placed {
+  int carrier = 0;
+  nd::Terminal terminal;
+};
 
 class Env {
  public:
@@ -38,8 +47,18 @@ class Env {
   bool ctrl_enable = false;
   bool dma_enable = false;
 
+  std::vector<Placed> placed;
+  uint64_t beat_base[kCarriers] = {};  // stream beats taken before the model was last reset
+  uint32_t last_report_drops = 0;
+
   // Reset, then wait for the segment-start table
   void power_on();
+
+  // Start the model and the placed terminals afresh after a block reset
+  void reset_model();
+
+  // Every placed terminal is reported at most once, and every expected one exactly once
+  void check_once();
 
   // Global registers, model updated when the write completes
   void set_ctrl(bool enable, bool dma);
@@ -65,6 +84,9 @@ class Env {
 
   // Run a number of cycles, serving the ring
   void run(uint64_t cycles, uint64_t serve_every);
+
+  // Stream beats of a carrier taken at or before a cycle
+  uint64_t beats_by(int carrier, uint64_t cycle) const;
 
   // Model race flags of every record of a carrier
   uint32_t carrier_race(int carrier) const;

@@ -10,6 +10,9 @@
 
 int main(int argc, char** argv) {
   Verilated::commandArgs(argc, argv);
+
+  // Report a failed assertion through the bench, so that its cycle is printed
+  Verilated::fatalOnError(false);
   const char* arg = Verilated::commandArgsPlusMatch("test=");
   if (!arg || !*arg) {
     printf("usage: %s +test=<name> [+seed=<n>]\n", argv[0]);
@@ -39,11 +42,15 @@ int main(int argc, char** argv) {
     env.bench.budget = test->budget;
     try {
       test->run(env);
+      env.check_once();
     } catch (const tb::Fatal& e) {
       printf("[%10llu] %s: FATAL %s\n", static_cast<unsigned long long>(env.bench.now()),
              label.c_str(), e.what());
       ok = false;
     }
+    if (env.bench.design_stops)
+      tb::info("%llu cycles with a failed assertion",
+               static_cast<unsigned long long>(env.bench.design_stops));
     if (tb::Log::get().errors) ok = false;
     tb::info("%llu cycles", static_cast<unsigned long long>(env.bench.now()));
   }

@@ -23,6 +23,23 @@ nd::CarrierConfig fast_config(int r, int nmd) {
   return c;
 }
 
+nd::CarrierConfig carrier_config(int rate, int nw_code, int m_code, int r, int nmd) {
+  nd::CarrierConfig c = fast_config(r, nmd);
+  c.rate = rate;
+  c.nw_code = nw_code;
+  c.m_code = m_code;
+  return c;
+}
+
+uint32_t admitting_capacity(const std::vector<Lane>& lanes, const std::vector<uint32_t>& list) {
+  std::vector<nd::CarrierConfig> set(kCarriers);
+  for (nd::CarrierConfig& c : set) c.enable = false;
+  for (const Lane& lane : lanes) set[lane.carrier] = lane.cfg;
+  for (uint32_t capacity : list)
+    if (nd::admission_check(set, static_cast<uint16_t>(capacity))) return capacity;
+  return 0;
+}
+
 uint64_t slot_start(const nd::CarrierConfig& cfg, uint32_t slot) {
   return cfg.window_offset + uint64_t{slot} * static_cast<uint64_t>(cfg.nw());
 }
@@ -47,7 +64,8 @@ void setup_block(Env& env, uint32_t ring_size, uint32_t coal_count) {
   env.bench.write(reg::kCoalCount, coal_count);
 }
 
-void start_lanes(Env& env, std::vector<Lane>& lanes, uint32_t slots, uint64_t seed) {
+void start_lanes(Env& env, std::vector<Lane>& lanes, uint32_t slots, uint64_t seed,
+                 uint32_t extra_chips) {
   for (Lane& lane : lanes) {
     expect_eq(env.commit(lane.carrier, lane.cfg), 0, "lane commit");
   }
@@ -64,13 +82,34 @@ void start_lanes(Env& env, std::vector<Lane>& lanes, uint32_t slots, uint64_t se
     ch.nw = cfg.nw();
     ch.seed = seed * 1000 + static_cast<uint64_t>(lane.carrier);
     nd::Channel channel(ch);
-    for (const nd::Terminal& t : lane.terminals) channel.add(t);
-    uint64_t chips = slot_start(cfg, slots) + 40;
+    double offset = static_cast<double>(env.bench.axis.streams[lane.carrier].tdata.size());
+    for (const nd::Terminal& t : lane.terminals) {
+      channel.add(t);
+      nd::Terminal in_stream = t;
+      in_stream.start_half += offset;
+      env.placed.push_back({lane.carrier, in_stream});
+    }
+    uint64_t chips = slot_start(cfg, slots) + extra_chips;
     std::vector<nd::Iq> samples = channel.next(2 * chips);
     env.stream(lane.carrier, samples, start + 3 * static_cast<uint64_t>(lane.carrier));
     info("carrier %d: %zu terminals, %u slots, %llu chips", lane.carrier, lane.terminals.size(),
          slots, static_cast<unsigned long long>(chips));
   }
+}
+
+void run_lanes(Env& env, const std::vector<Lane>& lanes, const std::function<void()>& before_stop) {
+  constexpr uint64_t serve_every = 3000;
+  env.drain(serve_every);
+
+  // Let the last words and reports finish before the carriers stop
+  uint64_t tail = 0;
+  for (const Lane& lane : lanes) tail = std::max(tail, word_cycles(env, lane.cfg));
+  env.run(tail / 4 + 20000, serve_every);
+  if (before_stop) before_stop();
+  env.set_ctrl(false, true);
+  env.run(8000, serve_every);
+  env.ring.service();
+  info("traffic done");
 }
 
 uint64_t word_cycles(const Env& env, const nd::CarrierConfig& cfg) {

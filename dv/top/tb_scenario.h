@@ -4,6 +4,7 @@
 #define TB_SCENARIO_H
 
 #include <cstdint>
+#include <functional>
 #include <vector>
 
 #include "nd_channel.h"
@@ -45,8 +46,19 @@ nd::Terminal terminal_at(const nd::CarrierConfig& cfg, uint32_t slot, double h, 
 // Reset the block and program the ring, AXI slave and capacity
 void setup_block(Env& env, uint32_t ring_size, uint32_t coal_count);
 
-// Commit every lane, enable the block and queue each lane's samples
-void start_lanes(Env& env, std::vector<Lane>& lanes, uint32_t slots, uint64_t seed);
+// Carrier with every rate and size field given, thresholds at 8 times the noise
+nd::CarrierConfig carrier_config(int rate, int nw_code, int m_code, int r, int nmd);
+
+// Commit every lane, enable the block and queue each lane's samples up to a slot start
+void start_lanes(Env& env, std::vector<Lane>& lanes, uint32_t slots, uint64_t seed,
+                 uint32_t extra_chips = 40);
+
+// Stream every lane, let the last words and reports finish, then stop the carriers
+void run_lanes(Env& env, const std::vector<Lane>& lanes,
+               const std::function<void()>& before_stop = nullptr);
+
+// Smallest capacity in the list that admits every lane, zero when none does
+uint32_t admitting_capacity(const std::vector<Lane>& lanes, const std::vector<uint32_t>& list);
 
 // Word period of a carrier in cycles
 uint64_t word_cycles(const Env& env, const nd::CarrierConfig& cfg);

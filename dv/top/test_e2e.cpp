@@ -12,22 +12,7 @@ using namespace tb;
 
 namespace {
 
-constexpr uint64_t kServeEvery = 3000;
 constexpr uint64_t kLatencyLimit = 4250;  // 10 us at 425 MHz
-
-// Stream every lane, let the last words and reports finish, then stop the carriers
-void run_lanes(Env& env, const std::vector<Lane>& lanes,
-               const std::function<void()>& before_stop = nullptr) {
-  env.drain(kServeEvery);
-  uint64_t tail = 0;
-  for (const Lane& lane : lanes) tail = std::max(tail, word_cycles(env, lane.cfg));
-  env.run(tail / 4 + 20000, kServeEvery);
-  if (before_stop) before_stop();
-  env.set_ctrl(false, true);
-  env.run(8000, kServeEvery);
-  env.ring.service();
-  info("traffic done");
-}
 
 void finish(Env& env, const std::vector<Truth>& truth) {
   env.compare_reports();
@@ -393,7 +378,7 @@ TB_TEST(envelope, 8000000) {
       truth.push_back({c, sig, 1, h, freq, 1});
     }
   }
-  start_lanes(env, lanes, 11, 22);
+  start_lanes(env, lanes, 10, 22, 200);
   run_lanes(env, lanes);
   finish(env, truth);
   for (int c = 0; c < kCarriers; ++c) {
@@ -508,8 +493,7 @@ TB_TEST(reset_traffic, 2000000) {
   expect_eq(env.bench.read(reg::kReports), 0, "REPORTS after reset");
 
   info("run again from reset");
-  env.model = nd::Model();
-  env.glb = nd::GlobalConfig();
+  env.reset_model();
   env.ring.seen.clear();
   env.set_capacity(env.capacity);
   env.ring.setup(env.ring.base, 16);

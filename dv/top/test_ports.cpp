@@ -483,8 +483,7 @@ TB_TEST(reset, 400000) {
   expect_eq(r.setup_cycle, release, "APB setup phase in the first cycle after reset");
   expect_eq(r.done_cycle, release + 2, "APB read completion cycle");
   expect_eq(r.rdata, reg::kIdValue, "ID read in the first cycle after reset");
-  env.model = nd::Model();
-  env.glb = nd::GlobalConfig();
+  env.reset_model();
 
   env.bench.wait_until([&] { return env.bench.axis.idle(); }, 1000, "burst sent");
   uint64_t after_reset = env.bench.axis.beats_taken[5] - before_reset;
