@@ -27,8 +27,10 @@ which registers its tests and builds its model into ``build/<area>/``.
      - Runs one test, for example ``make run-controller_pti``.
    * - ``make list-tests``
      - Prints the names of the registered tests.
-   * - ``make run-top_envelope``
-     - Runs the full-envelope test, which is left out of ``make test`` because of its length.
+   * - ``make run-top_random_1 TOP_SEED=5``
+     - Runs a top-level test on another seed. ``TOP_SEED`` (1 by default) seeds the bench, and
+       the random scenarios ``top_random_1`` to ``top_random_4`` also draw their scenario from
+       it.
    * - ``make mc``
      - Runs the reference model's Monte Carlo study of fixed point against floating point.
    * - ``make coverage``
@@ -89,7 +91,7 @@ exists in its area's ``tests.mk``.
    * - RAM wrappers and FIFO
      - ``front_ram``, ``front_ram_macros``, ``front_fifo``
    * - Ingress, AGC, requantization, slot timing, ring buffers
-     - ``front_ingress``, ``front_chain``, ``front_smem``, ``top_discards``
+     - ``front_ingress``, ``front_chain``, ``front_smem``, ``top_discards``, ``top_rates``
    * - Ingress overflow, flagged and counted
      - ``front_ingress``
    * - Code generator and segment-start table
@@ -114,7 +116,8 @@ exists in its area's ``tests.mk``.
      - ``controller_collision``, ``controller_sidelobe``, ``controller_kill_dup``,
        ``top_collision``
    * - Estimator, CORDIC and early-late timing
-     - ``back_est_cordic``, ``back_est_throughput``, ``top_timings``, ``top_quarter_mdp``
+     - ``back_est_cordic``, ``back_est_throughput``, ``top_timings``, ``top_quarter_mdp``,
+       ``top_freq_edge``
    * - Scheduler and admission
      - ``search_review``, ``search_review_aligned``, ``search_overload``,
        ``back_regs_admission_model``, ``back_regs_admission_limit``, ``model_admission``
@@ -127,6 +130,12 @@ exists in its area's ``tests.mk``.
        ``top_regs``
    * - One carrier end to end
      - ``top_single``
+   * - Every configuration field, events at random times, AXI backpressure
+     - ``top_random_1`` to ``top_random_4``
+   * - Word lengths of 2,048 and 4,096 chips with R = 16
+     - ``top_long_words``
+   * - Chip rates of 1.28 and 2.56 Mcps
+     - ``top_rates``, ``top_freq_edge``, ``top_random_2``, ``top_random_4``
 
 Targets and invariants
 ----------------------
@@ -138,7 +147,7 @@ Targets and invariants
    * - Target or invariant
      - Tests or runs
    * - Full envelope for three word periods, no dropped hypothesis, no overflow
-     - ``top_envelope`` (outside ``make test``)
+     - ``top_envelope``
    * - Report within 10 µs of the last chip
      - ``top_latency``, ``top_late_find``, ``top_burst64``, ``top_envelope``. The limit is checked as 4,250
        cycles at 425 MHz.
@@ -152,8 +161,8 @@ Targets and invariants
      - ``controller_timeout``, ``controller_kill_timeout``, ``controller_random``, and the
        ``bound`` tasks of the controller proof
    * - No preamble reported twice
-     - ``controller_tomb_race``, ``controller_tomb_renew``, ``top_collision``,
-       ``top_frame_tick``, and the ``own`` tasks of the controller proof
+     - The exactly-once check of every top-level test (below), ``controller_tomb_race``,
+       ``controller_tomb_renew``, and the ``own`` tasks of the controller proof
    * - False-alarm rate within the model's interval
      - ``top_noise_only``, ``peak_noise_xi10``, ``peak_noise_xi15``
 
@@ -167,16 +176,137 @@ Corner cases
    * - Case
      - Tests
    * - Preamble at the window edge or across a ring wrap
-     - ``top_timings`` (hypotheses 0 and 191), ``peak_edges``, ``verify_basic``,
+     - ``top_timings`` (hypotheses 0 and 191), ``top_long_words`` (hypothesis 188),
+       ``top_random_1`` to ``top_random_4`` (a fifth of the terminals at hypotheses 0 to 1 and
+       190 to 191, every preamble across ring wraps), ``peak_edges``, ``verify_basic``,
        ``front_ingress``
    * - Two terminals on one signature less than a segment apart
-     - ``peak_segment``, ``controller_same_sig``, ``top_collision`` (55 chips apart)
+     - ``peak_segment``, ``controller_same_sig``, ``top_collision`` (55 chips apart),
+       ``top_random_1`` to ``top_random_4`` (4 to 95 chips apart)
    * - CUW arriving with MD equal to N_MD
-     - ``controller_cuw_md``, ``top_nmd0``
+     - ``controller_cuw_md``, ``top_nmd0`` (N_MD 1), ``top_nmd3_cuw`` (N_MD 3, three words
+       missed, PTI at word R and also MDP)
    * - Reconfiguration of a carrier with live contexts
-     - ``controller_kill_reconfig``, ``top_reconfig``, ``search_restart``, ``peak_restart``
+     - ``controller_kill_reconfig``, ``top_reconfig``, ``top_random_1`` to ``top_random_4``,
+       ``search_restart``, ``peak_restart``
    * - Frequency offset near ±1/(2·M·Tc)
-     - ``top_timings`` (9.7 kHz at M = 256 and 5.12 Mcps), ``back_est_cordic``
+     - ``top_freq_edge`` (0.96 of the range at M of 128, 256 and 512 and each chip rate),
+       ``top_timings`` (9.7 kHz at M = 256 and 5.12 Mcps), ``top_random_1`` to ``top_random_4``,
+       ``back_est_cordic``
+
+Top-level checks
+----------------
+
+Every top-level test ends with the same checks of the harness (``dv/top/tb_env.cpp``), so a new
+scenario gets them without code of its own.
+
+Comparison with the model
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each report read from the host ring is matched with a model report of the same carrier,
+signature, position and slot, and its eight words are compared bit for bit. The model places
+events on chip counts, and the block on clock cycles, so the specification leaves the order of
+two events open when they fall close together. The model flags such events when they are
+within 4,000 cycles of each other, and the comparison is loose in exactly these places.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Comparison
+     - Where it is loose, and why
+   * - Sequence number (word 0, bits 15:0)
+     - Never compared with the model, because endings of different carriers in one window
+       can reach the estimator in either order. The ring reader checks that it increases.
+   * - Noise field (word 5)
+     - Not compared on a report flagged ``kRaceNoise``, because a search job of the carrier
+       ends near the ending and the field can hold the estimate before or after it.
+   * - Other report words
+     - A mismatch on a report flagged ``kRaceThreshold`` or ``kRaceTimeout`` is printed and
+       not counted, because a noise update or the timeout falls near one of its word ends.
+   * - A report that the model did not predict
+     - Printed, not counted, when its carrier has a ``kRaceContext`` or ``kRaceOwnership``
+       flag. The first is set when the model has no free context once the contexts ended
+       within the margin are taken out, the second when an ending, a word end of the owner or
+       a tombstone expiry falls near an ownership check.
+   * - A model report that was not seen
+     - Printed, not counted, when the report carries any flag other than ``kRaceOrder``.
+   * - DISCARDS, DROPPED_HYPS and OVERFLOWS (zero)
+     - Always exact.
+   * - DETECTS and MDPS against the reports read
+     - Always exact, counting the PTI and MDP reports of the carrier in the ring, unless a
+       report was dropped for a full ring.
+   * - DETECTS, MDPS, REJECTS and DROPPED_CANDS against the model, and their sum against the
+       contexts the model created
+     - Exact on a carrier with no flag. On a flagged carrier the values are printed with the
+       model's.
+
+Exactly once
+~~~~~~~~~~~~
+
+The harness knows every terminal that a test places in a sample stream, and this check does not
+use the model. Each report goes to the nearest terminal of its carrier and signature whose
+position lies within one segment (2·M half-chips) of the report's, in the carrier's restart in
+force when the report was written. A terminal that gets two reports in one restart fails.
+
+A terminal is expected, and must get exactly one report with its own ending (PTI with the CUW,
+MDP without it) and M code, when all of the following hold:
+
+* its preamble has R words and starts in the window of slot 1 or later,
+* its carrier runs from its first chip until 200 chips after its last, with no restart,
+* no terminal of the same signature starts within 3 chips of it, no terminal of another
+  signature more than 4 dB stronger starts within 1.5 chips, and at most five others start in
+  its slot,
+* its Ec/N0 is at least 7.5 dB above the mean crossing E\ :sub:`0`.
+
+E\ :sub:`0` is the level at which the mean word statistic meets the higher of the two
+thresholds, with ξ the larger of XI_CPRE and XI_CUW and f the offset.
+
+.. code-block:: text
+
+   E0 = 10 log10(1.772 ξ / (M sqrt(L - 1))) - 20 log10(sinc(f M Tc))
+
+``make run-top_levels`` measures the model's word and CUW statistics at E\ :sub:`0` + 7.5 dB
+for every N_W and M, at ξ of 5 and 10, and at no offset and 0.96 of the range. Every one lies
+at least 4.5 standard deviations above its threshold (4.83 at the least, N_W 2048, M 512, ξ 5
+at 0.96 of the range). If REPORT_DROPS is not zero, that many expected terminals may go
+without a report. An expected terminal at least 11 dB above E\ :sub:`0` also has its timing
+checked against the truth within 24/64 half-chip and its frequency within 2,000/32,768 of
+1/(2·M·Tc), unless the test sends a frame tick.
+
+Random scenarios
+~~~~~~~~~~~~~~~~
+
+``top_random_1`` to ``top_random_4`` each draw one scenario from their seed and run its samples
+for 2,000,000 cycles. The odd seeds run at CAPACITY 332, and the even seeds at 166 so that
+carriers at 1.28 Mcps and words of 4,096 chips fit. Four to eight carriers get a random
+configuration that admission accepts (chip rate, N_W, M, R from 4 to 16 and as long as the
+stream allows, N_MD from 0 to 3, window offset, XI_CPRE and XI_CUW from 5 to 10), and some
+carry only noise. Each stretch of a carrier between restarts gets two to five complete
+preambles with a random signature, slot and hypothesis (a fifth of them at the window edges),
+an offset within 0.97 of the range (a quarter near its ends), a level from 3 dB below to
+17 dB above E\ :sub:`0`, the CUW on most, and now and then a second terminal of the same
+signature 4 to 95 chips later or of another signature at the same timing. The AXI slave draws
+AW and W ready rates from 30 to 100 %, a response latency from 40 to 1,500 cycles and gaps in
+BVALID. During the run one carrier is reconfigured, one is disabled for one to three words and
+enabled again, seeds 2 and 3 write a new gateway code, and counters are read at random times and
+must never decrease.
+
+Failing top-level tests
+~~~~~~~~~~~~~~~~~~~~~~~
+
+These tests fail today and are listed in ``dv/known_failures.txt``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Test
+     - Failure
+   * - ``top_stop_in_job``
+     - CTRL.ENABLE is cleared while the search job of slot 0 runs (N_W 4096). The assertion
+       ``a_stat_in_job`` fires in nd_noise and nd_peak, because statistics of the aborted job
+       still arrive.
 
 Resets
 ------
@@ -449,4 +579,4 @@ Not yet covered
 ---------------
 
 * Total SRAM against the 2.5 Mbit limit is taken from synthesis, not from a test.
-* The full-envelope test ``top_envelope`` is outside ``make test`` and outside the coverage run.
+* The full-envelope test ``top_envelope`` is outside the coverage run.

@@ -12,16 +12,14 @@ TOP_MODEL_HDR := $(sort $(wildcard dv/model/*.h))
 TOP_SEED ?= 1
 TOP_BUILD_JOBS ?= 8
 
-# Quick tests run by make test
+# Tests run by make test
 TOP_TESTS := regs reset discards single timings noise_only endings nmd0 quarter_mdp ring_full \
-    axi_error coalesce frame_tick latency late_find collision reconfig reset_traffic burst64
+    axi_error coalesce frame_tick latency late_find collision reconfig reset_traffic burst64 \
+    envelope long_words nmd3_cuw rates freq_edge stop_in_job random_1 random_2 random_3 random_4
 
-# Long tests, run by make test-top-long
-TOP_LONG_TESTS := envelope
+TESTS += $(addprefix top_,$(TOP_TESTS)) top_harness top_levels
 
-TESTS += $(addprefix top_,$(TOP_TESTS)) top_harness
-
-.PHONY: $(addprefix run-top_,$(TOP_TESTS) $(TOP_LONG_TESTS)) run-top_harness test-top-long
+.PHONY: $(addprefix run-top_,$(TOP_TESTS)) run-top_harness run-top_levels
 .PHONY: top-sim
 
 # Checkers and drivers against a behavioural stand-in of the ports
@@ -31,6 +29,16 @@ $(TOP_BUILD)/tb_selftest: dv/top/selftest/tb_selftest.cpp $(TOP_TB_HDR)
 
 run-top_harness: $(TOP_BUILD)/tb_selftest
 	set -o pipefail; $(TOP_BUILD)/tb_selftest | tee $(TOP_BUILD)/top_harness.log
+
+# Model word statistics at the level that makes a terminal expected
+$(TOP_BUILD)/tb_levels: dv/top/selftest/tb_levels.cpp dv/top/tb_levels.h $(TOP_MODEL_SRC) \
+    $(TOP_MODEL_HDR)
+	@mkdir -p $(TOP_BUILD)
+	$(CXX) -O2 -std=c++17 -Wall -Idv/top -Idv/model -o $@ dv/top/selftest/tb_levels.cpp \
+	    $(TOP_MODEL_SRC)
+
+run-top_levels: $(TOP_BUILD)/tb_levels
+	set -o pipefail; $(TOP_BUILD)/tb_levels | tee $(TOP_BUILD)/top_levels.log
 
 top-sim: $(TOP_SIM)
 
@@ -52,6 +60,4 @@ run-top_$(1): $$(TOP_SIM)
 	    +verilator+seed+$$(TOP_SEED) | tee $$(TOP_BUILD)/top_$(1).log
 endef
 
-$(foreach test,$(TOP_TESTS) $(TOP_LONG_TESTS),$(eval $(call TOP_RUN_RULE,$(test))))
-
-test-top-long: $(addprefix run-top_,$(TOP_LONG_TESTS))
+$(foreach test,$(TOP_TESTS),$(eval $(call TOP_RUN_RULE,$(test))))
