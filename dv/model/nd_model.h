@@ -412,7 +412,8 @@ enum RaceFlag : uint32_t {
   kRaceOrder = 1u << 2,       // order against another carrier's event is not fixed
   kRaceOwnership = 1u << 3,   // a candidate met an ending or tombstone expiry near its release
   kRaceContext = 1u << 4,     // context exhaustion, or a context number freed near the allocation
-  kRaceTimeout = 1u << 5      // the timeout falls near a word end
+  kRaceTimeout = 1u << 5,     // the timeout falls near a word end
+  kRaceConverge = 1u << 6     // a word end of a converging neighbour falls near this one
 };
 
 // Records of the transaction-level model

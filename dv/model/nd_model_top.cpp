@@ -400,6 +400,18 @@ void Model::run_word(int i) {
     rec.race |= kRaceTimeout;
   }
 
+  // A neighbour of another signature whose word end is near can take part in either order
+  for (int j = 0; j < kNumCtx; ++j) {
+    const Context& y = ctx_[j];
+    if (j == i || !y.live || y.carrier != c || y.sig == x.sig) continue;
+    if (pos_distance(y.pos, x.pos, x.nw) > 2) continue;
+    const uint64_t next = word_due(y);
+    const uint64_t last = next - uint64_t(y.nw);
+    if (next <= now + margin || (y.words_done > 0 && last + margin >= now)) {
+      rec.race |= kRaceConverge;
+    }
+  }
+
   rec.decision = apply_word_rules(x, w, rec.stats, rec.th_cpre, rec.th_cuw);
   words.push_back(rec);
   if (rec.decision.ended) {
@@ -493,7 +505,7 @@ void Model::end_context(int i, Ending e, Reason reason, uint32_t race) {
   rep.ctx = i;
   rep.chip = now;
   rep.beat = beat_index_;
-  rep.race = race & (kRaceThreshold | kRaceTimeout);
+  rep.race = race & (kRaceThreshold | kRaceTimeout | kRaceConverge);
   if (k.noise_updated && now <= k.last_noise_chip + margin) rep.race |= kRaceNoise;
   if (!k.jobs.empty() && job_due(c, k.jobs.front()) <= now + margin) rep.race |= kRaceNoise;
   if (!reports.empty() && reports.back().beat + race_margin_ >= beat_index_) {
