@@ -149,8 +149,8 @@ Targets and invariants
    * - Full envelope for three word periods, no dropped hypothesis, no overflow
      - ``top_envelope``
    * - Report within 10 µs of the last chip
-     - ``top_latency``, ``top_late_find``, ``top_burst64``, ``top_envelope``. The limit is checked as 4,250
-       cycles at 425 MHz.
+     - ``top_latency``, ``top_late_find``, ``top_burst64``, ``top_envelope``, ``top_rates``. The
+       limit is checked as 4,250 cycles at 425 MHz.
    * - RTL bit-exact with the fixed-point model
      - Every search, peak, verify and top test compares its results with the model.
    * - At most 0.3 dB fixed-point loss at P\ :sub:`md` = 10\ :sup:`-2`
@@ -222,13 +222,15 @@ within 4,000 cycles of each other, and the comparison is loose in exactly these 
      - Not compared on a report flagged ``kRaceNoise``, because a search job of the carrier
        ends near the ending and the field can hold the estimate before or after it.
    * - Other report words
-     - A mismatch on a report flagged ``kRaceThreshold`` or ``kRaceTimeout`` is printed and
-       not counted, because a noise update or the timeout falls near one of its word ends.
+     - A mismatch on a report flagged ``kRaceThreshold`` is printed and not counted, because a
+       noise update of the carrier falls near one of its word ends and changes the decision.
    * - A report that the model did not predict
-     - Printed, not counted, when its carrier has a ``kRaceContext`` or ``kRaceOwnership``
-       flag. The first is set when the model has no free context once the contexts ended
-       within the margin are taken out, the second when an ending, a word end of the owner or
-       a tombstone expiry falls near an ownership check.
+     - Printed, not counted, when its carrier has a ``kRaceContext``, ``kRaceOwnership`` or
+       ``kRaceConverge`` flag. The first is set when the model has no free context once the
+       contexts ended within the margin are taken out, the second when an ending, a word end of
+       the owner or a tombstone expiry falls near an ownership check, and the third when a
+       context of another signature within 2 half-chips ends a word near this one, so that the
+       convergence check can see the two word ends in either order.
    * - A model report that was not seen
      - Printed, not counted, when the report carries any flag other than ``kRaceOrder``.
    * - DISCARDS, DROPPED_HYPS and OVERFLOWS (zero)
@@ -247,7 +249,9 @@ Exactly once
 The harness knows every terminal that a test places in a sample stream, and this check does not
 use the model. Each report goes to the nearest terminal of its carrier and signature whose
 position lies within one segment (2·M half-chips) of the report's, in the carrier's restart in
-force when the report was written. A terminal that gets two reports in one restart fails.
+force when the report was written. A terminal that gets two reports in one restart fails. A
+report that ends in MDP with PW 1 followed noise alone (no verification word passed, which
+N_MD >= R - 1 allows), and it is given to no terminal.
 
 A terminal is expected, and must get exactly one report with its own ending (PTI with the CUW,
 MDP without it) and M code, when all of the following hold:
@@ -307,6 +311,10 @@ These tests fail today and are listed in ``dv/known_failures.txt``.
      - CTRL.ENABLE is cleared while the search job of slot 0 runs (N_W 4096). The assertion
        ``a_stat_in_job`` fires in nd_noise and nd_peak, because statistics of the aborted job
        still arrive.
+   * - ``top_code_in_job``
+     - GOLD_CODE is written while the search job of slot 0 runs, which restarts the carrier.
+       The same assertions fire for 192 cycles. The carrier then finds a preamble of the new
+       code.
 
 Resets
 ------

@@ -171,8 +171,8 @@ int Env::compare_reports() {
     while (it != range.second && matched[it->second]) ++it;
     if (it == range.second) {
       ++extra;
-      if (carrier_race(d.carrier) & (nd::kRaceContext | nd::kRaceOwnership))
-        info("report not predicted, carrier has context or ownership races: %s",
+      if (carrier_race(d.carrier) & (nd::kRaceContext | nd::kRaceOwnership | nd::kRaceConverge))
+        info("report not predicted, carrier has context, ownership or convergence races: %s",
              describe(s.words).c_str());
       else
         error("report not predicted by the model: %s", describe(s.words).c_str());
@@ -388,10 +388,17 @@ void Env::check_once() {
   // Give each report to the nearest terminal of its carrier and signature within a segment
   std::map<std::pair<size_t, int>, std::vector<size_t>> owner;
   int unplaced = 0;
+  int noise_mdp = 0;
   for (size_t r = 0; r < ring.seen.size(); ++r) {
     const SeenReport& s = ring.seen[r];
     Report d = decode(s.words);
     int c = d.carrier;
+
+    // An MDP ending with no passed word followed noise alone, as N_MD >= R - 1 allows
+    if (d.ending == 2 && d.pw <= 1) {
+      ++noise_mdp;
+      continue;
+    }
     uint64_t when = s.bresp_cycle ? s.bresp_cycle : s.read_cycle;
     uint64_t late = beats_by(c, when);
     uint64_t early = beats_by(c, when > 20000 ? when - 20000 : 0);
@@ -468,8 +475,8 @@ void Env::check_once() {
            p.carrier, t.sig, d.freq, freq, t.freq_hz);
   }
   info("exactly once: %zu terminals, %zu expected, %u of them not reported, %d reports from no "
-       "placed terminal, %u dropped for a full ring",
-       placed.size(), expected_count, missing, unplaced, drops);
+       "placed terminal, %d MDP reports with no passed word, %u dropped for a full ring",
+       placed.size(), expected_count, missing, unplaced, noise_mdp, drops);
   if (Log::get().errors != before) info("exactly-once check failed");
 }
 

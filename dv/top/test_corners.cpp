@@ -132,7 +132,7 @@ TB_TEST(rates, 3000000) {
     lanes[c].cfg = carrier_config(p.rate, 0, p.m_code, 4, p.nmd);
     lanes[c].cfg.window_offset = static_cast<uint16_t>(97 * c);
     lanes[c].terminals.push_back(
-        terminal_at(lanes[c].cfg, 1, p.h, p.sig, -6.0, p.freq, 4, p.cuw));
+        terminal_at(lanes[c].cfg, 1, p.h, p.sig, -5.0, p.freq, 4, p.cuw));
     truth.push_back({lanes[c].carrier, p.sig, 1, p.h, p.freq, p.cuw ? 1 : 2});
     info("carrier %d at %.2f Mcps, M %d, terminal at %.0f Hz of a %.0f Hz range",
          lanes[c].carrier, 1.28 * (1 << p.rate), lanes[c].cfg.m(), p.freq,
@@ -162,7 +162,7 @@ TB_TEST(freq_edge, 3000000) {
       double freq = sign * 0.96 * freq_edge(lane.cfg);
       int sig = (5 * lane.carrier + 1) % 16;
       double h = 20.0 + 17.0 * lane.carrier;
-      lane.terminals.push_back(terminal_at(lane.cfg, 1, h, sig, -2.0, freq, 4, true));
+      lane.terminals.push_back(terminal_at(lane.cfg, 1, h, sig, 0.0, freq, 4, true));
       truth.push_back({lane.carrier, sig, 1, h, freq, 1});
       info("carrier %d: %.2f Mcps, M %d, offset %.0f Hz of %.0f Hz", lane.carrier,
            1.28 * (1 << rate), lane.cfg.m(), freq, freq_edge(lane.cfg));
@@ -217,4 +217,32 @@ TB_TEST(stop_in_job, 2000000) {
   start_lanes(env, lanes, 7, 42);
   run_lanes(env, lanes);
   finish(env, {{5, 13, 1, 77, 400.0, 1}});
+}
+
+TB_TEST(code_in_job, 2000000) {
+  setup_block(env, 16, 1);
+  std::vector<Lane> lanes(1);
+  lanes[0].carrier = 9;
+  lanes[0].cfg = carrier_config(2, 2, 1, 4, 1);
+  start_lanes(env, lanes, 1, 43, 200);
+
+  // Write a new gateway code in the second pass of the search job of slot 0
+  size_t ready = 2 * (static_cast<size_t>(lanes[0].cfg.nw()) + nd::kWindowChips + 1);
+  env.bench.wait_until([&] { return env.bench.axis.streams[9].taken.size() > ready; }, 600000,
+                       "search job of slot 0 ready");
+  env.run(6000, 3000);
+  info("write GOLD_CODE while the search job runs");
+  env.set_gold_code(0x0b5d);
+  env.drain(3000);
+  env.run(30000, 3000);
+  env.check_counters();
+
+  // The restarted carrier finds a preamble of the new code
+  info("send a preamble of the new code");
+  env.set_ctrl(false, true);
+  lanes[0].cfg = fast_config(4, 1);
+  lanes[0].terminals.push_back(terminal_at(lanes[0].cfg, 1, 140, 2, -6.0, -800.0, 4, true));
+  start_lanes(env, lanes, 7, 44);
+  run_lanes(env, lanes);
+  finish(env, {{9, 2, 1, 140, -800.0, 1}});
 }

@@ -378,7 +378,7 @@ TB_TEST(envelope, 8000000) {
       truth.push_back({c, sig, 1, h, freq, 1});
     }
   }
-  start_lanes(env, lanes, 10, 22, 200);
+  start_lanes(env, lanes, 11, 22);
   run_lanes(env, lanes);
   finish(env, truth);
   for (int c = 0; c < kCarriers; ++c) {

@@ -62,7 +62,7 @@ double cycles_per_beat(uint32_t capacity, int rate) {
 }
 
 // Random legal configuration whose preamble of R words fits the stream
-nd::CarrierConfig draw_config(Random& rnd, uint32_t capacity) {
+nd::CarrierConfig draw_config(Random& rnd, uint32_t capacity, double cycles) {
   for (;;) {
     nd::CarrierConfig c = carrier_config(rnd.range(0, 2), rnd.range(0, 2), rnd.range(0, 2), 4,
                                          rnd.range(0, 3));
@@ -70,7 +70,7 @@ nd::CarrierConfig draw_config(Random& rnd, uint32_t capacity) {
     c.xi_cpre = static_cast<uint8_t>(rnd.range(0x50, 0xa0));
     c.xi_cuw = static_cast<uint8_t>(rnd.range(0x50, 0xa0));
     double chip = 2 * cycles_per_beat(capacity, c.rate);
-    int longest = static_cast<int>((kStreamCycles - c.window_offset * chip) / (c.nw() * chip)) - 3;
+    int longest = static_cast<int>((cycles - c.window_offset * chip) / (c.nw() * chip)) - 3;
     if (longest < 4) continue;
     c.r = rnd.range(4, std::min(16, longest));
     return c;
@@ -175,7 +175,10 @@ void run_random(Env& env, uint64_t seed) {
   env.set_capacity(capacity);
   info("capacity %u", capacity);
 
-  // Carriers and their first configurations
+  // Carriers and their first configurations, short enough for the half before a code change
+  bool code_change = seed % 4 >= 2;
+  double code_cycle = kStreamCycles * rnd.uniform(0.45, 0.6);
+  double budget = code_change ? kStreamCycles * 0.45 : kStreamCycles;
   std::vector<Carrier> carriers;
   std::vector<int> numbers(kCarriers);
   for (int c = 0; c < kCarriers; ++c) numbers[c] = c;
@@ -185,10 +188,10 @@ void run_random(Env& env, uint64_t seed) {
     Carrier k;
     k.number = numbers[pick];
     numbers.erase(numbers.begin() + pick);
-    k.cfg = draw_config(rnd, capacity);
+    k.cfg = draw_config(rnd, capacity, budget);
     carriers.push_back(k);
     for (int tries = 0; tries < 20 && !admits(carriers, capacity); ++tries)
-      carriers.back().cfg = draw_config(rnd, capacity);
+      carriers.back().cfg = draw_config(rnd, capacity, budget);
     if (!admits(carriers, capacity)) carriers.pop_back();
   }
   for (size_t n = 0; n < carriers.size(); ++n) carriers[n].noise_only = n < 2 && rnd.chance(0.5);
@@ -202,8 +205,6 @@ void run_random(Env& env, uint64_t seed) {
 
   // Plan a gateway code change, a reconfiguration and a disable with its re-enable
   std::vector<Action> actions;
-  bool code_change = seed % 4 >= 2;
-  double code_cycle = kStreamCycles * rnd.uniform(0.45, 0.6);
   for (Carrier& k : carriers) {
     Span first;
     first.begin = 0;

@@ -15,7 +15,8 @@ TOP_BUILD_JOBS ?= 8
 # Tests run by make test
 TOP_TESTS := regs reset discards single timings noise_only endings nmd0 quarter_mdp ring_full \
     axi_error coalesce frame_tick latency late_find collision reconfig reset_traffic burst64 \
-    envelope long_words nmd3_cuw rates freq_edge stop_in_job random_1 random_2 random_3 random_4
+    envelope long_words nmd3_cuw rates freq_edge stop_in_job code_in_job \
+    random_1 random_2 random_3 random_4
 
 TESTS += $(addprefix top_,$(TOP_TESTS)) top_harness top_levels
 
