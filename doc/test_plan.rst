@@ -190,7 +190,8 @@ Corner cases
      - ``controller_kill_reconfig``, ``top_reconfig``, ``top_random_1`` to ``top_random_4``,
        ``search_restart``, ``peak_restart``
    * - Frequency offset near ±1/(2·M·Tc)
-     - ``top_freq_edge`` (0.96 of the range at M of 128, 256 and 512 and each chip rate),
+     - ``top_freq_edge`` (0.96 of the range at M of 128, 256 and 512 and each chip rate, the
+       report within 1,600/32,768 of the range of the truth and equal to the model's),
        ``top_timings`` (9.7 kHz at M = 256 and 5.12 Mcps), ``top_random_1`` to ``top_random_4``,
        ``back_est_cordic``
 
@@ -229,8 +230,9 @@ within 4,000 cycles of each other, and the comparison is loose in exactly these 
        ``kRaceConverge`` flag. The first is set when the model has no free context once the
        contexts ended within the margin are taken out, the second when an ending, a word end of
        the owner or a tombstone expiry falls near an ownership check, and the third when a
-       context of another signature within 2 half-chips ends a word near this one, so that the
-       convergence check can see the two word ends in either order.
+       context of another signature within 2 half-chips ends a word near this one and their
+       Cpre statistics differ by more than a factor of two, so that the convergence check can
+       see the two word ends in either order and end either one.
    * - A model report that was not seen
      - Printed, not counted, when the report carries any flag other than ``kRaceOrder``.
    * - DISCARDS, DROPPED_HYPS and OVERFLOWS (zero)
@@ -292,9 +294,11 @@ an offset within 0.97 of the range (a quarter near its ends), a level from 3 dB 
 17 dB above E\ :sub:`0`, the CUW on most, and now and then a second terminal of the same
 signature 4 to 95 chips later or of another signature at the same timing. The AXI slave draws
 AW and W ready rates from 30 to 100 %, a response latency from 40 to 1,500 cycles and gaps in
-BVALID. During the run one carrier is reconfigured, one is disabled for one to three words and
-enabled again, seeds 2 and 3 write a new gateway code, and counters are read at random times and
-must never decrease.
+BVALID. During the run one carrier is reconfigured (R, N_MD, window offset and XI_CPRE) and one
+is disabled for one to three words and enabled again, where the drawn carrier's stream leaves
+room, seeds 2 and 3 write a new gateway code, and counters are read at random times and must
+never decrease. Each action is taken with the sample source held for a few cycles, so that no
+beat is taken in the cycle of the register write.
 
 Failing top-level tests
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -315,6 +319,9 @@ These tests fail today and are listed in ``dv/known_failures.txt``.
      - GOLD_CODE is written while the search job of slot 0 runs, which restarts the carrier.
        The same assertions fire for 192 cycles. The carrier then finds a preamble of the new
        code.
+   * - ``top_random_2``
+     - Its gateway code write lands while a search job runs, and the same assertions fire for
+       192 cycles. Every report and counter after it still matches the model.
 
 Resets
 ------
@@ -333,7 +340,10 @@ access or a beat.
    * - Reset of a unit with work in flight
      - ``controller_reset``, ``verify_reset``, ``back_est_reset``, ``peak_restart``
    * - Carrier restart by a commit or a gateway code write
-     - ``front_ingress``, ``search_restart``, ``search_realign``, ``controller_kill_reconfig``
+     - ``front_ingress``, ``search_restart``, ``search_realign``, ``controller_kill_reconfig``,
+       ``top_random_1`` to ``top_random_4``, ``top_code_in_job``
+   * - Carrier stop by CTRL.ENABLE while a search job runs
+     - ``top_stop_in_job``
 
 Architecture cases
 ------------------

@@ -400,16 +400,20 @@ void Model::run_word(int i) {
     rec.race |= kRaceTimeout;
   }
 
-  // A neighbour of another signature whose word end is near can take part in either order
+  // A weaker or stronger neighbour of another signature whose word end is near can meet the
+  // convergence check in either order
+  const uint64_t mine = rec.stats.cpre();
   for (int j = 0; j < kNumCtx; ++j) {
     const Context& y = ctx_[j];
     if (j == i || !y.live || y.carrier != c || y.sig == x.sig) continue;
     if (pos_distance(y.pos, x.pos, x.nw) > 2) continue;
     const uint64_t next = word_due(y);
     const uint64_t last = next - uint64_t(y.nw);
-    if (next <= now + margin || (y.words_done > 0 && last + margin >= now)) {
-      rec.race |= kRaceConverge;
-    }
+    if (next > now + margin && (y.words_done == 0 || last + margin < now)) continue;
+    const uint64_t theirs = y.last_cpre;
+    const bool apart = y.words_done == 0 ? mine <= rec.th_cpre
+                                         : 2 * std::min(mine, theirs) < std::max(mine, theirs);
+    if (apart) rec.race |= kRaceConverge;
   }
 
   rec.decision = apply_word_rules(x, w, rec.stats, rec.th_cpre, rec.th_cuw);

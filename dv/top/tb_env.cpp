@@ -10,7 +10,7 @@
 namespace tb {
 
 Env::Env(uint64_t seed)
-    : dut(new Dut), bench(dut.get(), seed), ring(bench) {
+    : dut(new Dut), bench(dut.get(), seed), ring(bench), seed(seed) {
   bench.finished = [] { return Verilated::gotFinish(); };
   bench.resume = [] { Verilated::gotFinish(false); };
   bench.progress_every = 250000;
@@ -268,15 +268,17 @@ bool Env::check_counters() {
     snprintf(what, sizeof what, "carrier %d DROPPED_CANDS", c);
     expect_eq(dropped_cands, m.dropped_cands, what);
 
-    // Every context the model created has ended exactly once
-    uint32_t created = 0;
+    // Every context the model created has ended exactly once, or is live while carriers run
+    uint32_t ended = 0, live = 0;
     for (const nd::EndingRecord& e : model.endings)
-      if (e.carrier == c) ++created;
+      if (e.carrier == c) ++ended;
     for (const nd::Context& x : model.contexts())
-      if (x.live && x.carrier == c) ++created;
-    expect(detects + mdps + rejects == created,
-           "carrier %d: DETECTS + MDPS + REJECTS = %u, contexts created %u", c,
-           detects + mdps + rejects, created);
+      if (x.live && x.carrier == c) ++live;
+    uint32_t sum = detects + mdps + rejects;
+    bool stopped = !ctrl_enable || live == 0;
+    expect(stopped ? sum == ended + live : sum >= ended && sum <= ended + live,
+           "carrier %d: DETECTS + MDPS + REJECTS = %u, contexts ended %u and live %u in the model",
+           c, sum, ended, live);
   }
   expect(reports == ring.seen.size(), "REPORTS %u, reports read from the ring %zu", reports,
          ring.seen.size());

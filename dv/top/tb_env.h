@@ -24,7 +24,6 @@ using Dut = Vnd_rach_top;
 
 constexpr uint32_t kTableBuildCycles = 3968;
 constexpr uint32_t kCapacityReal = 332;
-constexpr uint32_t kRaceMarginCycles = 4000;
 
 // A terminal as placed in a carrier's sample stream, start_half counting its beats
 struct Placed {
@@ -40,6 +39,7 @@ class Env {
   std::unique_ptr<Dut> dut;
   Bench<Dut> bench;
   RingReader<Dut> ring;
+  uint64_t seed;
   nd::Model model;
   nd::GlobalConfig glb;
   nd::CarrierConfig cfg[kCarriers];

@@ -231,7 +231,7 @@ void run_random(Env& env, uint64_t seed) {
   for (int kind = 0; kind < 2; ++kind) {
     Carrier& k = carriers[rnd.below(carriers.size())];
     Span& s = k.spans.front();
-    if (k.spans.size() > 1 && k.spans.back().begin != k.code_beat) continue;
+    if (k.spans.size() > (code_change ? 2u : 1u)) continue;
     int nw = s.cfg.nw();
     int slot = 0;
     double at = rnd.uniform(0.15, 0.35) * static_cast<double>(s.end);
@@ -369,7 +369,8 @@ void run_random(Env& env, uint64_t seed) {
 
 }  // namespace
 
-TB_TEST(random_1, 4000000) { run_random(env, 1); }
-TB_TEST(random_2, 4000000) { run_random(env, 2); }
-TB_TEST(random_3, 4000000) { run_random(env, 3); }
-TB_TEST(random_4, 4000000) { run_random(env, 4); }
+// Each test keeps its scenario at the default seed, and another +seed draws new ones
+TB_TEST(random_1, 4000000) { run_random(env, 1 + 4 * (env.seed - 1)); }
+TB_TEST(random_2, 4000000) { run_random(env, 2 + 4 * (env.seed - 1)); }
+TB_TEST(random_3, 4000000) { run_random(env, 3 + 4 * (env.seed - 1)); }
+TB_TEST(random_4, 4000000) { run_random(env, 4 + 4 * (env.seed - 1)); }
