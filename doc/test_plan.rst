@@ -133,7 +133,8 @@ exists in its area's ``tests.mk``.
    * - Every configuration field, events at random times, AXI backpressure
      - ``top_random_1`` to ``top_random_4``
    * - Word lengths of 2,048 and 4,096 chips with R = 16
-     - ``top_long_words``
+     - ``top_long_words`` (at CAPACITY 96, the least that admits its four carriers, so that the
+       chips come 3.5 times faster in clock cycles than at 425 MHz)
    * - Chip rates of 1.28 and 2.56 Mcps
      - ``top_rates``, ``top_freq_edge``, ``top_random_2``, ``top_random_4``
 
@@ -265,7 +266,7 @@ MDP without it) and M code, when all of the following hold:
   its slot,
 * its Ec/N0 is at least 7.5 dB above the mean crossing E\ :sub:`0`.
 
-E\ :sub:`0` is the level at which the mean word statistic meets the higher of the two
+E\ :sub:`0` approximates the level at which the mean word statistic meets the higher of the two
 thresholds, with ξ the larger of XI_CPRE and XI_CUW and f the offset.
 
 .. code-block:: text
@@ -313,8 +314,7 @@ These tests fail today and are listed in ``dv/known_failures.txt``.
      - Failure
    * - ``top_stop_in_job``
      - CTRL.ENABLE is cleared while the search job of slot 0 runs (N_W 4096). The assertion
-       ``a_stat_in_job`` fires in nd_noise and nd_peak, because statistics of the aborted job
-       still arrive.
+       ``a_stat_in_job`` fires in nd_noise and nd_peak for 128 to 192 cycles after the stop.
    * - ``top_code_in_job``
      - GOLD_CODE is written while the search job of slot 0 runs, which restarts the carrier.
        The same assertions fire for 192 cycles. The carrier then finds a preamble of the new

@@ -417,7 +417,8 @@ void Env::check_once() {
         if (p.terminal.start_half >= static_cast<double>(late)) continue;
         if (static_cast<double>(late) > span_end(p, nw) + 2.0 * nw * (ep.cfg.r + 2) + 400.0)
           continue;
-        double q = std::fmod(p.terminal.start_half - static_cast<double>(ep.begin) + 0.5, ring_half);
+        double q =
+            std::fmod(p.terminal.start_half - static_cast<double>(ep.begin) + 0.5, ring_half);
         if (q < 0) q += ring_half;
         double dist = std::fabs(q - d.pos);
         dist = std::min(dist, ring_half - dist);

@@ -56,7 +56,7 @@ TB_TEST(long_words, 4000000) {
     truth.push_back({c, p.sig, 1, p.h, p.freq, p.cuw ? 1 : 2});
   }
 
-  // Run the chips four times faster than at 425 MHz, so that R 16 at N_W 4096 fits the budget
+  // Lower CAPACITY to the least that admits the carriers, so that R 16 at N_W 4096 fits the budget
   uint32_t capacity = admitting_capacity(lanes, {83, 96, 112, 128, 166});
   expect(capacity != 0, "no capacity admits the long-word carriers");
   info("capacity %u, %u cycles a chip at 5.12 Mcps", capacity, capacity / 4);
@@ -111,7 +111,8 @@ TB_TEST(nmd3_cuw, 1500000) {
     expect_eq(d.md, 3, "MD of a report with MD equal to N_MD");
     expect_eq(d.pw, r - 3, "PW of a report with three missed words");
   }
-  expect(env.read_carrier(2, reg::kRejects) >= 1, "carrier 2: third miss with N_MD 2 did not reject");
+  expect(env.read_carrier(2, reg::kRejects) >= 1,
+         "carrier 2: third miss with N_MD 2 did not reject");
 }
 
 TB_TEST(rates, 3000000) {

@@ -352,7 +352,8 @@ void run_random(Env& env, uint64_t seed) {
       next_read = env.bench.now() + static_cast<uint64_t>(rnd.range(5000, 40000));
     }
   }
-  for (const Action& a : actions) expect(a.done, "planned action on carrier %d not taken", a.carrier);
+  for (const Action& a : actions)
+    expect(a.done, "planned action on carrier %d not taken", a.carrier);
 
   // Let the last reports out, then compare with the model
   std::vector<Lane> lanes;
