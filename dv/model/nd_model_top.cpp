@@ -8,11 +8,11 @@ namespace nd {
 
 namespace {
 
-constexpr uint32_t kCapacity = 332;
-
 int search_passes(int m) { return m == 128 ? 6 : 4; }
 
-uint32_t cycles_per_chip(int rate) { return kCapacity >> rate; }
+uint32_t cycles_per_chip(uint16_t capacity, int rate) {
+  return std::max<uint32_t>(1, uint32_t(capacity) >> rate);
+}
 
 int64_t sign_extend12(uint32_t x) {
   int64_t v = x & 0xfff;
@@ -52,7 +52,7 @@ uint64_t Model::word_due(const Context& x) const {
 }
 
 uint32_t Model::margin_chips(int c) const {
-  const uint32_t cpc = cycles_per_chip(carrier_[c].cfg.rate);
+  const uint32_t cpc = cycles_per_chip(glb_.capacity, carrier_[c].cfg.rate);
   return (race_margin_ + cpc - 1) / cpc;
 }
 
@@ -149,6 +149,7 @@ void Model::restart_carrier(int c) {
   }
 
   k.running = run;
+  restarts[c].push_back(Restart{k.beats, k.cfg, run});
   k.jobs.clear();
   k.v.clear();
   k.anchor = 0;
@@ -160,7 +161,7 @@ void Model::restart_carrier(int c) {
   k.ingress.restart(k.cfg.agc_gain_init, k.cfg.agc_target, k.cfg.agc_freeze, k.cfg.nw());
   if (!k.latency_set) {
     const uint64_t cycles = uint64_t(search_passes(k.cfg.m())) * uint64_t(k.cfg.nw() + 24);
-    const uint32_t cpc = cycles_per_chip(k.cfg.rate);
+    const uint32_t cpc = cycles_per_chip(glb_.capacity, k.cfg.rate);
     k.search_latency = uint32_t((cycles + cpc - 1) / cpc);
   }
 }
@@ -177,6 +178,7 @@ void Model::beat_tdata(int carrier, uint32_t tdata) {
 void Model::beat(int carrier, const Iq& x) {
   ++beat_index_;
   Carrier& k = carrier_[carrier];
+  ++k.beats;
   if (!k.running) {
     ++k.counters.discards;
     return;
@@ -308,7 +310,16 @@ void Model::run_job(int c) {
 
 void Model::allocate(int c, const Candidate& cand, JobRecord& job) {
   Carrier& k = carrier_[c];
-  if (any_end_ && beat_index_ <= last_end_beat_ + race_margin_) job.race |= kRaceContext;
+
+  // A context that ended within the margin may still be busy in the block
+  if (any_end_ && beat_index_ <= last_end_beat_ + race_margin_) {
+    int free = 0;
+    for (const Context& x : ctx_) free += x.live ? 0 : 1;
+    for (auto e = endings.rbegin(); e != endings.rend() && e->beat + race_margin_ >= beat_index_;
+         ++e)
+      --free;
+    if (free <= 0) job.race |= kRaceContext;
+  }
   for (int i = 0; i < kNumCtx; ++i) {
     if (ctx_[i].live) continue;
     Context x;
@@ -387,6 +398,22 @@ void Model::run_word(int i) {
   if (!k.jobs.empty() && job_due(c, k.jobs.front()) <= now + margin) rec.race |= kRaceThreshold;
   if (uint64_t(x.created_chip) + uint64_t(x.r + 1) * uint64_t(x.nw) <= now + margin) {
     rec.race |= kRaceTimeout;
+  }
+
+  // A weaker or stronger neighbour of another signature whose word end is near can meet the
+  // convergence check in either order
+  const uint64_t mine = rec.stats.cpre();
+  for (int j = 0; j < kNumCtx; ++j) {
+    const Context& y = ctx_[j];
+    if (j == i || !y.live || y.carrier != c || y.sig == x.sig) continue;
+    if (pos_distance(y.pos, x.pos, x.nw) > 2) continue;
+    const uint64_t next = word_due(y);
+    const uint64_t last = next - uint64_t(y.nw);
+    if (next > now + margin && (y.words_done == 0 || last + margin < now)) continue;
+    const uint64_t theirs = y.last_cpre;
+    const bool apart = y.words_done == 0 ? mine <= rec.th_cpre
+                                         : 2 * std::min(mine, theirs) < std::max(mine, theirs);
+    if (apart) rec.race |= kRaceConverge;
   }
 
   rec.decision = apply_word_rules(x, w, rec.stats, rec.th_cpre, rec.th_cuw);
@@ -482,7 +509,7 @@ void Model::end_context(int i, Ending e, Reason reason, uint32_t race) {
   rep.ctx = i;
   rep.chip = now;
   rep.beat = beat_index_;
-  rep.race = race & (kRaceThreshold | kRaceTimeout);
+  rep.race = race & (kRaceThreshold | kRaceTimeout | kRaceConverge);
   if (k.noise_updated && now <= k.last_noise_chip + margin) rep.race |= kRaceNoise;
   if (!k.jobs.empty() && job_due(c, k.jobs.front()) <= now + margin) rep.race |= kRaceNoise;
   if (!reports.empty() && reports.back().beat + race_margin_ >= beat_index_) {
