@@ -321,7 +321,9 @@ module tb_peak;
         exp_cands[job.slot_num].push_back(r);
       end
       exp_drops[c] += pm_dropped();
-      for (int i = 0; i < pm_hits(); i++) exp_hits.push_back(pm_hit(i));
+      for (int i = 0; i < pm_hits(); i++) begin
+        if (pm_hit(i) >= NUM_CTX) exp_hits.push_back(pm_hit(i));
+      end
     end
     exp_thr[c].valid = 1'b1;
     exp_thr[c].noise = pm_noise(c);
@@ -473,8 +475,8 @@ module tb_peak;
                  seen_drops[c], exp_drops[c]);
       end
     end
-    sorted_exp  = exp_hits;
-    sorted_seen = seen_hits;
+    sorted_exp  = exp_hits.unique();
+    sorted_seen = seen_hits.unique();
     sorted_exp.sort();
     sorted_seen.sort();
     if (sorted_exp != sorted_seen) begin
@@ -708,9 +710,56 @@ module tb_peak;
     expect_count(job.slot_num, 2);
     expect_cand(job.slot_num, 0, 8, 120);
     expect_cand(job.slot_num, 1, 6, 150);
-    if (exp_hits.size() != 2 || exp_hits[0] != 70 || exp_hits[1] != 5) begin
+    if (exp_hits.size() != 1 || exp_hits[0] != 70) begin
       errors++;
-      $display("ERROR model hits %p, case needs 70 and 5", exp_hits);
+      $display("ERROR model renewals %p, case needs 70", exp_hits);
+    end
+  endtask
+
+  // A tombstone hit by a quiet job is not renewed, and one hit by the next job is
+  task automatic test_quiet_renew();
+    job_t job;
+    int   nums[3];
+    set_owner(NUM_CTX + 9, 14, 5, 80);
+    for (int word = 0; word < 3; word++) begin
+      new_job(job, 14, word % 2, 32'(1024 * word));
+      fill_exp(job, (word == 0) ? 40.0 : 1000.0);
+      if (word > 0) add_peak(job, 80, 5, PEAK);
+      nums[word] = job.slot_num;
+      run_job(job);
+    end
+    check_all();
+    if (!job_quiet_exp[nums[0]] || !job_quiet_exp[nums[1]] || job_quiet_exp[nums[2]]) begin
+      errors++;
+      $display("ERROR model quiet flags %0d %0d %0d, case needs 1 1 0", job_quiet_exp[nums[0]],
+               job_quiet_exp[nums[1]], job_quiet_exp[nums[2]]);
+    end
+    if (seen_hits.size() != 1) begin
+      errors++;
+      $display("ERROR %0d renewals seen, the case needs one from the last job", seen_hits.size());
+    end
+  endtask
+
+  // Every tombstone that one job hits is renewed, 48 of them
+  task automatic test_renew_burst();
+    job_t job;
+    int   base;
+    warm_up(15, 0);
+    new_job(job, 15, 1, 32'd5000);
+    base = (2 * int'(job.start_chip)) % 2048;
+    for (int k = 0; k < 3; k++) begin
+      for (int sig = 0; sig < NUM_SIGS; sig++) begin
+        add_peak(job, 40 + 60 * k, sig, PEAK);
+        set_owner(NUM_CTX + 16 * k + sig, 15, sig, (base + 40 + 60 * k) % 2048);
+      end
+    end
+    add_peak(job, 130, 3, PEAK);
+    run_job(job);
+    check_all();
+    expect_count(job.slot_num, 1);
+    if (seen_hits.size() != 3 * NUM_SIGS) begin
+      errors++;
+      $display("ERROR %0d renewals seen, the case needs %0d", seen_hits.size(), 3 * NUM_SIGS);
     end
   endtask
 
@@ -844,6 +893,8 @@ module tb_peak;
       "sidelobe":       test_sidelobe();
       "overflow":       test_overflow();
       "owned":          test_owned();
+      "quiet_renew":    test_quiet_renew();
+      "renew_burst":    test_renew_burst();
       "edges":          test_edges();
       "plateau":        test_plateau();
       "interleave":     test_interleave();

@@ -6,7 +6,7 @@ PEAK_TB := dv/peak/tb_peak.sv
 PEAK_CPP := $(CURDIR)/dv/peak/peak_model_dpi.cpp $(CURDIR)/dv/model/nd_model.cpp
 PEAK_RTL := $(shell cat rtl/common.f rtl/peak.f 2>/dev/null)
 PEAK_TESTS := noise_xi10 noise_xi15 level_rise exclusion_edge segment collision sidelobe overflow owned \
-    edges plateau interleave restart
+    quiet_renew renew_burst edges plateau interleave restart
 
 TESTS += $(addprefix peak_,$(PEAK_TESTS))
 
@@ -18,7 +18,7 @@ $(PEAK_SIM): $(PEAK_RTL) $(PEAK_TB) $(PEAK_CPP) dv/model/nd_model.h rtl/common.f
 	@mkdir -p $(PEAK_BUILD)
 	$(VERILATOR) --binary --timing --assert -O2 --timescale 1ns/1ps -Wno-fatal -Wno-lint \
 	    -Wno-style --x-assign unique --x-initial unique --top-module tb_peak \
-	    -Mdir $(PEAK_BUILD)/obj -o Vtb_peak -j 4 -CFLAGS "-O2 -std=c++17 -I$(CURDIR)/dv/model" \
+	    -Mdir $(PEAK_BUILD)/obj -o Vtb_peak -j 2 -CFLAGS "-O2 -std=c++17 -I$(CURDIR)/dv/model" \
 	    -f rtl/common.f -f rtl/peak.f $(PEAK_TB) $(PEAK_CPP) > $(PEAK_BUILD)/build.log 2>&1 \
 	    || { tail -40 $(PEAK_BUILD)/build.log; exit 1; }
 

@@ -33,8 +33,7 @@ module nd_peak
   // Drain past the noise estimator's quiet flag, which follows the job end by 8 cycles
   localparam int unsigned DRAIN_CYCLES = 12;
   localparam int unsigned DRAIN_W = $clog2(DRAIN_CYCLES + 1);
-  localparam int unsigned HIT_DEPTH = 4;
-  localparam int unsigned HIT_PTR_W = $clog2(HIT_DEPTH);
+  localparam int unsigned TOMB_BITS = $clog2(NUM_TOMBS);
 
   typedef enum logic [2:0] {
     JOB_IDLE,
@@ -326,48 +325,67 @@ module nd_peak
       .o_evt_drop_cand    (o_evt_drop_cand)
   );
 
-  // Queue ownership hits, up to four a decision
-  logic [    LANES-1:0]                hit_bits_r  [HIT_DEPTH];
-  logic [    LANES-1:0][OWN_IDX_W-1:0] hit_idx_r   [HIT_DEPTH];
-  logic [HIT_PTR_W-1:0]                hit_wr_r;
-  logic [HIT_PTR_W-1:0]                hit_rd_r;
-  logic [  HIT_PTR_W:0]                hit_count_r;
-  logic                                hit_push;
-  logic                                hit_pop;
-  logic [    LANES-1:0]                hit_head;
-  logic [    LANES-1:0]                hit_first;
-  logic [          1:0]                hit_lane;
+  // Mark the tombstones that a job hits, and renew them only once the job is released and not
+  // quiet. A mark is dropped when its entry goes invalid, so that a reused entry is not renewed.
+  logic [NUM_TOMBS-1:0] renew_r    [NUM_JOB_STATES];
+  logic [NUM_TOMBS-1:0] renew_hit;
+  logic [NUM_TOMBS-1:0] tomb_valid;
+  logic                 dec_own;
 
-  assign hit_push  = dec.valid && dec.epoch == epoch_r[dec.slot] && dec.hit != '0 &&
-      hit_count_r != (HIT_PTR_W + 1)'(HIT_DEPTH);
-  assign hit_head = hit_bits_r[hit_rd_r];
-  assign hit_first = hit_head & (~hit_head + LANES'(1));
-  assign hit_pop = hit_count_r != '0 && hit_head == hit_first;
+  assign dec_own = dec.valid && dec.epoch == epoch_r[dec.slot];
 
   always_comb begin
-    hit_lane = '0;
-    for (int i = LANES - 1; i >= 0; i--) if (hit_head[i]) hit_lane = 2'(i);
+    renew_hit = '0;
+    for (int i = 0; i < LANES; i++) begin
+      if (dec_own && dec.hit[i] && 32'(dec.hit_idx[i]) >= NUM_CTX) begin
+        renew_hit[TOMB_BITS'(32'(dec.hit_idx[i])-NUM_CTX)] = 1'b1;
+      end
+    end
+    for (int t = 0; t < NUM_TOMBS; t++) tomb_valid[t] = i_own[NUM_CTX+t].valid;
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      hit_wr_r    <= '0;
-      hit_rd_r    <= '0;
-      hit_count_r <= '0;
-      o_own_hit   <= '0;
+      for (int j = 0; j < NUM_JOB_STATES; j++) renew_r[j] <= '0;
     end else begin
-      o_own_hit.valid <= hit_count_r != '0;
-      o_own_hit.idx   <= hit_idx_r[hit_rd_r][hit_lane];
-      if (hit_push) begin
-        hit_bits_r[hit_wr_r] <= dec.hit;
-        hit_idx_r[hit_wr_r]  <= dec.hit_idx;
-        hit_wr_r             <= hit_wr_r + HIT_PTR_W'(1);
+      for (int j = 0; j < NUM_JOB_STATES; j++) begin
+        if (clear[j] || kill[j] || (release_valid && release_slot == 1'(j))) begin
+          renew_r[j] <= '0;
+        end else if (dec_own && dec.slot == 1'(j)) begin
+          renew_r[j] <= (renew_r[j] | renew_hit) & tomb_valid;
+        end else begin
+          renew_r[j] <= renew_r[j] & tomb_valid;
+        end
       end
-      if (hit_count_r != '0) begin
-        if (hit_pop) hit_rd_r <= hit_rd_r + HIT_PTR_W'(1);
-        else hit_bits_r[hit_rd_r] <= hit_head & ~hit_first;
+    end
+  end
+
+  // Send the marks of a released job one a cycle
+  logic [NUM_TOMBS-1:0] send_r;
+  logic [NUM_TOMBS-1:0] send_first;
+  logic [TOMB_BITS-1:0] send_idx;
+
+  always_comb begin
+    send_idx   = '0;
+    send_first = '0;
+    for (int t = NUM_TOMBS - 1; t >= 0; t--) begin
+      if (send_r[t]) send_idx = TOMB_BITS'(t);
+    end
+    if (send_r != '0) send_first[send_idx] = 1'b1;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      send_r    <= '0;
+      o_own_hit <= '0;
+    end else begin
+      o_own_hit.valid <= send_r != '0;
+      o_own_hit.idx   <= OWN_IDX_W'(NUM_CTX) + OWN_IDX_W'(send_idx);
+      if (release_valid && !quiet_r[release_slot]) begin
+        send_r <= ((send_r & ~send_first) | renew_r[release_slot]) & tomb_valid;
+      end else begin
+        send_r <= send_r & ~send_first & tomb_valid;
       end
-      hit_count_r <= hit_count_r + (HIT_PTR_W + 1)'(hit_push) - (HIT_PTR_W + 1)'(hit_pop);
     end
   end
 
@@ -409,11 +427,10 @@ module nd_peak
       end_r.valid && state_r[end_r.slot] == JOB_RUN |->
       next_h_r[end_r.slot] == 8'(NUM_HYPS) && !(stat_r.valid && stat_r.slot == end_r.slot));
 
-  // No ownership hit is lost
-  a_hit_room :
+  // Only tombstones are renewed
+  a_hit_tomb :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      dec.valid && dec.epoch == epoch_r[dec.slot] && dec.hit != '0 |->
-      hit_count_r != (HIT_PTR_W + 1)'(HIT_DEPTH));
+      o_own_hit.valid |-> 32'(o_own_hit.idx) >= NUM_CTX);
 
   // The quiet flag arrives before the release
   a_quiet_in_time :
