@@ -263,15 +263,17 @@ descending T (ties go to the lower h, then the lower s). The others are
 counted as dropped candidates. A job whose noise update took case 1 or 2
 releases nothing, counts no dropped candidate and renews no tombstone. When
 several entries own a candidate, live contexts are checked before
-tombstones, and only one entry is renewed.
+tombstones, and only one entry is renewed. The renewals of a job are applied
+when its candidates are released, once for each tombstone however many of the
+job's candidates it owned. A tombstone that expires or is cleared before then
+is not renewed.
 
 Controller rules
 ----------------
 
-A released candidate takes the lowest-numbered free context. With none free it
-is dropped and counted. The context records the carrier, signature, h, slot k,
-pos, and ``PW = 1, MD = 0``. At the end of each verification word w it
-applies these rules in order.
+A released candidate takes the lowest-numbered free context. The context
+records the carrier, signature, h, slot k, pos, and ``PW = 1, MD = 0``. At the
+end of each verification word w it applies these rules in order.
 
 1. If the CUW statistic > Th_CUW, the context ends in PTI.
 2. Otherwise, if w = R, it ends in MDP.
@@ -293,6 +295,18 @@ differ, and one's latest Cpre statistic is below ``(SIDELOBE * c) >> 8`` of
 the other's latest Cpre statistic c. The weaker ends as a reject (duplicate).
 The check runs at every word end of either context, and only contexts with at
 least one completed word take part.
+
+Every context has a level, which is the T of its candidate until its first
+verification word ends and then the Cpre statistic of its latest word. When
+every context is live, a released candidate displaces the live context of the
+lowest level if that level is below ``T >> 1``, where T is the candidate's
+statistic. Of equal levels the lower context number is displaced. The
+displaced context ends as a reject (displaced), and the candidate takes its
+place. Otherwise the candidate is dropped and counted. A context that has
+ended counts as free here, although its number is reused only as described
+below, so a candidate that meets such a context waits for it instead of
+displacing another. This keeps false alarms near the threshold from holding
+contexts that real preambles need.
 
 A context also ends as a reject when its timeout expires (``(R+1) * N_W``
 chip periods of clock cycles, less 64 cycles, after its creation), when its

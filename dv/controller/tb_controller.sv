@@ -14,6 +14,12 @@ module tb_controller;
   localparam logic [STAT_W-1:0] NOISE = 32'd123;
   localparam logic [FRAC_W-1:0] SIDELOBE = 8'h80;
 
+  // The controller picks a free context two cycles before it accepts a candidate
+  localparam int FREE_DELAY = 3;
+
+  // Word statistics reach the context levels this many cycles after they are taken
+  localparam int LEVEL_SLACK = 12;
+
   // Stimulus records
   typedef struct {
     int carrier;
@@ -60,6 +66,9 @@ module tb_controller;
     int md;
     bit has_word;
     longint last_cpre;
+    longint level;
+    longint level_old;
+    longint level_cycle;
     longint cpre_level;
     longint cuw_level;
     longint acc_e;
@@ -188,7 +197,7 @@ module tb_controller;
   int exp_mdp = 0;
   int exp_reject = 0;
   int reports = 0;
-  int reasons[6];
+  int reasons[8];
   int suppressed = 0;
   int allocated = 0;
   int late_words = 0;
@@ -307,6 +316,23 @@ module tb_controller;
     else exp_reject++;
     if (kind != END_REJECT) begin
       mtomb_t t;
+      int held;
+
+      // Replace the earliest placed tombstone when every entry holds a live one
+      held = 0;
+      foreach (mt[i]) begin
+        if (mt[i].valid && chip[mt[i].carrier] <= mt[i].expiry) held++;
+      end
+      if (held >= NTOMB) begin
+        foreach (mt[i]) begin
+          if (mt[i].valid && chip[mt[i].carrier] <= mt[i].expiry) begin
+            $display("[%0d] model: tombstone %0d/%0d/%0d replaced", cycle, mt[i].carrier,
+                     mt[i].sig, mt[i].pos);
+            mt[i].valid = 1'b0;
+            break;
+          end
+        end
+      end
       t.valid = 1'b1;
       t.carrier = m[ctx].carrier;
       t.sig = m[ctx].sig;
@@ -319,6 +345,34 @@ module tb_controller;
     $display("[%0d] model: context %0d ends %s %s (pw %0d md %0d)", cycle, ctx, kind.name(),
              reason.name(), m[ctx].pw, m[ctx].md);
   endtask
+
+  // Model: the live context of the lowest level, the lower number on a tie
+  function automatic int model_weakest();
+    int weakest;
+    weakest = -1;
+    for (int i = 0; i < NCTX; i++) begin
+      if (m[i].live && (weakest < 0 || m[i].level < m[weakest].level)) weakest = i;
+    end
+    return weakest;
+  endfunction
+
+  // Model: could the controller have taken context c as the weakest below a limit. A level
+  // that changed in the last few cycles may not have reached the controller yet.
+  function automatic bit model_may_displace(int c, longint limit);
+    longint choices[2];
+    choices[0] = m[c].level;
+    choices[1] = (cycle - m[c].level_cycle <= LEVEL_SLACK) ? m[c].level_old : m[c].level;
+    foreach (choices[k]) begin
+      bit ok;
+      ok = choices[k] < limit;
+      for (int j = 0; j < NCTX; j++) begin
+        if (j == c || !m[j].live || cycle - m[j].level_cycle <= LEVEL_SLACK) continue;
+        if (m[j].level < choices[k] || (m[j].level == choices[k] && j < c)) ok = 1'b0;
+      end
+      if (ok) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
 
   // Model: allocate or drop an accepted candidate
   task automatic model_candidate(cand_req_t req);
@@ -340,6 +394,19 @@ module tb_controller;
       end
     end
     if (ctx < 0) begin
+      int weakest;
+      weakest = model_weakest();
+      if (weakest >= 0 && m[weakest].level < (req.strength >> 1) &&
+          cycle - m[weakest].level_cycle > LEVEL_SLACK) begin
+        fail($sformatf(
+             "candidate %0d/%0d/%0d dropped, but context %0d of level %0d is weaker",
+             req.carrier,
+             req.sig,
+             req.h,
+             weakest,
+             m[weakest].level
+             ));
+      end
       $display("[%0d] model: candidate %0d/%0d/%0d dropped, no free context", cycle, req.carrier,
                req.sig, req.h);
       exp_drops++;
@@ -362,6 +429,7 @@ module tb_controller;
     m[ctx].bound = longint'(m[ctx].r + 1) * m[ctx].nw *
         longint'(cycles_per_chip(glb.capacity, cfg[req.carrier].rate));
     m[ctx].pw = 1;
+    m[ctx].level = req.strength;
     exp_init_ctx.push_back(ctx);
     exp_init_req.push_back(req);
     scripts[key_of(req.carrier, req.sig, req.h, req.start_chip+nw_of(req.carrier))] = '{
@@ -386,6 +454,9 @@ module tb_controller;
     cuw = max3(s.u_early, s.u_ontime, s.u_late);
     m[c].cuw_level = cuw;
     m[c].last_cpre = cpre;
+    m[c].level_old = m[c].level;
+    m[c].level_cycle = cycle;
+    m[c].level = cpre;
     m[c].has_word = 1'b1;
     if (cuw > TH_CUW) begin
       m[c].acc_e  = sat_u(m[c].acc_e + s.u_early);
@@ -486,7 +557,7 @@ module tb_controller;
            ));
     end
     m[c].report_wait = 1'b0;
-    model_try_free(c, 1);
+    model_try_free(c, FREE_DELAY);
   endtask
 
   // Check one kill against the model
@@ -502,6 +573,20 @@ module tb_controller;
         fail($sformatf("timeout of context %0d at age %0d, bound %0d", c, age, m[c].bound));
       end
       model_end(c, END_REJECT, REASON_TIMEOUT);
+    end
+    if (m[c].live && reason == REASON_DISPLACED) begin
+      int weakest;
+      weakest = model_weakest();
+      $display("[%0d] dut: context %0d of level %0d displaced", cycle, c, m[c].level);
+      if (!cand_busy || !model_may_displace(c, cand_cur.strength >> 1)) begin
+        fail($sformatf(
+             "context %0d displaced, expected the weakest %0d below %0d",
+             c,
+             weakest,
+             cand_busy ? (cand_cur.strength >> 1) : 0
+             ));
+      end
+      model_end(c, END_REJECT, REASON_DISPLACED);
     end
     if (m[c].live || !m[c].busy || m[c].killed) begin
       fail($sformatf(
@@ -636,7 +721,7 @@ module tb_controller;
       int c;
       c = int'(retired_ctx);
       m[c].retired = 1'b1;
-      model_try_free(c, 1);
+      model_try_free(c, FREE_DELAY);
       e[c].active = 1'b0;
     end
 

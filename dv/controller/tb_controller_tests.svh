@@ -100,6 +100,40 @@ task automatic run_test();
       expect_counts(1, 0, 1, 0);
       if (suppressed != 5) fail("candidates of the same preamble were not all suppressed");
     end
+    "tomb_free": begin
+      // Fill every tombstone, clear the eight of carrier 5, then place eight more
+      for (int i = 0; i < NTOMB; i++) begin
+        push_cand(i / 8, i % 16, 10 + 20 * (i % 8), 1, "C");
+      end
+      for (int k = 0; k < 8; k++) push_cand(9, k, 20 + 20 * k, 2, "C", 3000, 0, 10, 0, 200);
+
+      // Probe the tombstones of the other carriers, which must all still be in place
+      for (int i = 0; i < NTOMB; i++) begin
+        if (i / 8 != 5) push_cand(i / 8, i % 16, 10 + 20 * (i % 8), 3, "C", 3000, 0, 10, 0, 300);
+      end
+      wait_chip(0, 3 * 1024 + 250);
+      request_restart(5, 1'b1);
+      drain();
+      expect_counts(NTOMB + 8, 0, 0, 0);
+      if (suppressed != NTOMB - 8) begin
+        fail($sformatf("%0d probes suppressed, the case needs %0d", suppressed, NTOMB - 8));
+      end
+    end
+    "tomb_evict": begin
+      // Fill every tombstone, then one more replaces the earliest placed
+      for (int i = 0; i < NTOMB; i++) begin
+        push_cand(i / 8, i % 16, 10 + 20 * (i % 8), 1, "C");
+      end
+      push_cand(9, 0, 20, 2, "C", 3000, 0, 10, 0, 200);
+      for (int i = 0; i < NTOMB; i++) begin
+        push_cand(i / 8, i % 16, 10 + 20 * (i % 8), 3, "C", 3000, 0, 10, 0, 300);
+      end
+      drain();
+      expect_counts(NTOMB + 2, 0, 0, 0);
+      if (suppressed != NTOMB - 1) begin
+        fail($sformatf("%0d probes suppressed, the case needs %0d", suppressed, NTOMB - 1));
+      end
+    end
     "kill_dup": begin
       push_cand(6, 1, 70, 1, "PPPPPPPC");
       push_cand(6, 2, 70, 1, "PPPPPPPC", 1100, 0, 800, 1);
@@ -144,6 +178,29 @@ task automatic run_test();
       drain(60000);
       expect_counts(NCTX, 0, 0, 1);
     end
+    "displace": begin
+      for (int i = 0; i < NCTX - 1; i++) begin
+        push_cand(i / 8, i % 16, 10 + 20 * (i % 8), 1, "PPPPPPPC");
+      end
+      push_cand(7, 15, 150, 1, "PPPPPPPC", 1200);
+      push_cand(9, 0, 100, 1, "PPPPPPPC");
+      push_cand(9, 1, 120, 1, "PPPPPPPC");
+      drain(60000);
+      expect_counts(NCTX, 0, 1, 1);
+      expect_reason(REASON_DISPLACED, 1);
+    end
+    "displace_wait": begin
+      for (int i = 0; i < NCTX - 1; i++) begin
+        push_cand(i / 8, i % 16, 10 + 20 * (i % 8), 1, "PPPPPPPC");
+      end
+      push_cand(7, 15, 150, 1, "MM", 3000, 0, 3000);
+      push_cand(9, 0, 100, 1, "PPPPPPPC", 3000, 0, 10, 0, 2300);
+      drain(60000);
+      expect_counts(NCTX, 0, 1, 0);
+      expect_reason(REASON_DISPLACED, 0);
+      expect_reason(REASON_MISSED, 1);
+      if (allocated != NCTX + 1) fail("the candidate did not wait for the ended context");
+    end
     "reset": begin
       push_cand(0, 3, 40, 1, "PPPPPPPC");
       push_cand(1, 4, 40, 1, "PPPC");
@@ -171,11 +228,17 @@ task automatic run_test();
           end
         end
       end
+
+      // Overfill the contexts, so that weak ones are displaced and the rest is dropped
+      for (int j = 0; j < NCTX + 8; j++) begin
+        push_cand(j % NUM_CARRIERS, rnd(16), 150 + (j / NUM_CARRIERS) * 8, 6, "PPPPPPPC", 2000);
+      end
       drain(80000);
-      $display("tb_controller: random: PTI %0d MDP %0d reject %0d drops %0d", exp_pti, exp_mdp,
-               exp_reject, exp_drops);
-      if (exp_pti == 0 || exp_mdp == 0 || exp_reject == 0 || exp_drops == 0) begin
-        fail("random run did not reach every ending and a drop");
+      $display("tb_controller: random: PTI %0d MDP %0d reject %0d drops %0d displaced %0d", exp_pti,
+               exp_mdp, exp_reject, exp_drops, reasons[REASON_DISPLACED]);
+      if (exp_pti == 0 || exp_mdp == 0 || exp_reject == 0 || exp_drops == 0 ||
+          reasons[REASON_DISPLACED] == 0) begin
+        fail("random run did not reach every ending, a displacement and a drop");
       end
     end
     default: fail($sformatf("unknown test %s", test_name));

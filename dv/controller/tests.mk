@@ -6,7 +6,9 @@ CONTROLLER_SIM := $(CONTROLLER_BUILD)/obj/Vtb_controller
 CONTROLLER_TB := dv/controller/tb_controller.sv dv/controller/tb_controller_tests.svh
 CONTROLLER_RTL := $(shell cat rtl/common.f rtl/controller.f 2>/dev/null) rtl/verify/nd_verify_pkg.sv
 CONTROLLER_TESTS := pti mdp reject nmd0 cuw_md late_find same_sig collision sidelobe timeout \
-    tomb_race tomb_renew kill_dup kill_timeout kill_reconfig all_busy reset random
+    tomb_race tomb_renew tomb_free tomb_evict \
+    kill_dup kill_timeout kill_reconfig all_busy displace displace_wait reset \
+    random
 
 TESTS += $(addprefix controller_,$(CONTROLLER_TESTS))
 
@@ -16,7 +18,7 @@ $(CONTROLLER_SIM): $(CONTROLLER_RTL) $(CONTROLLER_TB) rtl/common.f rtl/controlle
 	@echo "controller: building $(CONTROLLER_SIM)"
 	@mkdir -p $(CONTROLLER_BUILD)
 	$(VERILATOR) --binary --timing --assert -O2 --timescale 1ns/1ps -Wno-fatal -Wno-lint -Wno-style \
-	    --top-module tb_controller -Mdir $(CONTROLLER_BUILD)/obj -o Vtb_controller -j 4 \
+	    --top-module tb_controller -Mdir $(CONTROLLER_BUILD)/obj -o Vtb_controller -j 2 \
 	    -Idv/controller -f rtl/common.f rtl/verify/nd_verify_pkg.sv -f rtl/controller.f \
 	    dv/controller/tb_controller.sv > $(CONTROLLER_BUILD)/build.log 2>&1 \
 	    || { tail -40 $(CONTROLLER_BUILD)/build.log; exit 1; }

@@ -540,11 +540,11 @@ TB_TEST(burst64, 1500000) {
   env.compare_reports();
   env.check_counters();
 
-  // Sidelobe contexts can take a few of the 64, so a few terminals find no free context
+  // False alarms near the threshold are displaced, so every terminal gets a context
   uint32_t dropped = 0;
   for (int c = 0; c < kCarriers; ++c) dropped += env.read_carrier(c, reg::kDroppedCands);
   info("64 terminals: %zu reports, %u candidates without a context", env.ring.seen.size(), dropped);
-  expect(env.ring.seen.size() >= 60, "only %zu reports from 64 terminals", env.ring.seen.size());
+  expect(env.ring.seen.size() == 64, "only %zu reports from 64 terminals", env.ring.seen.size());
   Latency l = measure_latency(env, lanes, kLatencyLimit);
   info("64 endings: worst latency %llu cycles (%.2f us), mean %.0f cycles",
        static_cast<unsigned long long>(l.worst), l.worst / 425.0, l.mean);

@@ -79,30 +79,17 @@ module nd_controller
   logic timeout_valid;
   logic [CTX_BITS-1:0] timeout_ctx;
 
-  // Allocation stages
-  logic alloc_a_valid_r;
-  logic alloc_b_valid_r;
-
-  // Candidates and configurations are staged whole, and not every field is used after stage A
-  /* verilator lint_off UNUSEDSIGNAL */
-  cand_t alloc_a_r;
-  cand_t alloc_b_r;
-  carrier_cfg_t alloc_b_cfg_r;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic alloc_b_owned_r;
-  logic alloc_b_free_r;
-  logic [CTX_BITS-1:0] alloc_b_ctx_r;
-  logic [CHIP_POS_W-1:0] alloc_b_base_r;
-  logic [CHIP_POS_W-1:0] alloc_b_created_r;
-  logic [CHIP_POS_W-1:0] alloc_b_span_r;
-  carrier_cfg_t alloc_a_cfg;
-  logic [HALF_POS_W-1:0] alloc_a_mask;
-  logic alloc_a_owned;
-  logic alloc_a_free;
-  logic [CTX_BITS-1:0] alloc_a_ctx;
+  // Allocation
   logic alloc_commit;
-  logic alloc_cancel;
-  logic alloc_take;
+  logic alloc_dirty;
+  logic [CTX_BITS-1:0] alloc_ctx;
+  // The candidate is passed whole, and its span is read only by the bound check
+  /* verilator lint_off UNUSEDSIGNAL */
+  cand_t alloc_cand;
+  carrier_cfg_t alloc_cfg;
+  logic [CHIP_POS_W-1:0] alloc_span;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [CONTEXTS-1:0] displace_hit;
 
   // Word stages
   logic word0_valid_r;
@@ -211,11 +198,7 @@ module nd_controller
   logic evt_pti_valid_r;
   logic evt_mdp_valid_r;
   logic evt_reject_valid_r;
-  logic evt_drop_valid_r;
   logic [CARRIER_W-1:0] evt_carrier_r;
-  logic [CARRIER_W-1:0] evt_drop_carrier_r;
-  ctx_init_t ctx_init_r;
-  logic ctx_init_valid_r;
 
   // Tombstone port
   own_t tomb_own[TOMBSTONES];
@@ -243,93 +226,38 @@ module nd_controller
     run_r <= i_rst_n;
   end
 
-  // Take one candidate every second cycle, so the next one sees this one in the table
-  assign o_cand_ready = run_r && !alloc_a_valid_r;
-  assign alloc_take   = i_cand.valid && o_cand_ready;
+  // Take candidates, displacing the weakest context when every one is live
+  assign alloc_dirty = word5_apply || (live_r & (restart_hit | rule_hit | dup_hit | timeout_hit)) != '0;
 
-  // Check ownership and find the lowest free context
-  assign alloc_a_cfg  = i_cfg[alloc_a_r.carrier];
-  assign alloc_a_mask = pos_mask(alloc_a_cfg.nw);
-
-  always_comb begin
-    alloc_a_owned = 1'b0;
-    for (int i = 0; i < CONTEXTS + TOMBSTONES; i++) begin
-      if (o_own[i].valid && o_own[i].carrier == alloc_a_r.carrier &&
-          o_own[i].sig == alloc_a_r.sig && pos_near(
-              o_own[i].pos, alloc_a_r.pos, alloc_a_mask
-          )) begin
-        alloc_a_owned = 1'b1;
-      end
-    end
-  end
-
-  assign alloc_a_free = |(~busy_r);
-  assign alloc_a_ctx  = lowest(~busy_r);
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      alloc_a_valid_r <= 1'b0;
-      alloc_b_valid_r <= 1'b0;
-    end else begin
-      alloc_a_valid_r <= alloc_take;
-      alloc_b_valid_r <= alloc_a_valid_r && !i_restart[alloc_a_r.carrier];
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (alloc_take) begin
-      alloc_a_r <= i_cand;
-    end
-    alloc_b_r         <= alloc_a_r;
-    alloc_b_owned_r   <= alloc_a_owned;
-    alloc_b_free_r    <= alloc_a_free;
-    alloc_b_ctx_r     <= alloc_a_ctx;
-    alloc_b_cfg_r     <= alloc_a_cfg;
-    alloc_b_base_r    <= alloc_a_r.start_chip + CHIP_POS_W'(nw_chips(alloc_a_cfg.nw));
-    alloc_b_created_r <= i_wr_pos[alloc_a_r.carrier].chip;
-    alloc_b_span_r    <= CHIP_POS_W'(alloc_a_cfg.r + 1'b1) << (NW_SHIFT_MIN + 32'(alloc_a_cfg.nw));
-  end
-
-  // Commit the context unless owned or restarted meanwhile
-  assign alloc_cancel = !alloc_b_valid_r || alloc_b_owned_r || i_restart[alloc_b_r.carrier];
-  assign alloc_commit = !alloc_cancel && alloc_b_free_r;
-
-  always_comb begin
-    static_wdata.m        = alloc_b_cfg_r.m;
-    static_wdata.nw       = alloc_b_cfg_r.nw;
-    static_wdata.r        = alloc_b_cfg_r.r;
-    static_wdata.nmd      = alloc_b_cfg_r.nmd;
-    static_wdata.slot_num = alloc_b_r.slot_num;
-    static_wdata.h        = alloc_b_r.h;
-    static_wdata.cap      = alloc_b_created_r + alloc_b_span_r;
-  end
-
-  // Start verification of the new context
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      ctx_init_valid_r <= 1'b0;
-      evt_drop_valid_r <= 1'b0;
-    end else begin
-      ctx_init_valid_r <= alloc_commit;
-      evt_drop_valid_r <= !alloc_cancel && !alloc_b_free_r;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    ctx_init_r.ctx       <= CTX_W'(alloc_b_ctx_r);
-    ctx_init_r.carrier   <= alloc_b_r.carrier;
-    ctx_init_r.sig       <= alloc_b_r.sig;
-    ctx_init_r.h         <= alloc_b_r.h;
-    ctx_init_r.base_chip <= alloc_b_base_r;
-    ctx_init_r.nw        <= alloc_b_cfg_r.nw;
-    ctx_init_r.m         <= alloc_b_cfg_r.m;
-    ctx_init_r.r         <= alloc_b_cfg_r.r;
-    evt_drop_carrier_r   <= alloc_b_r.carrier;
-  end
-
-  assign o_ctx_init       = ctx_init_r;
-  assign o_ctx_init_valid = ctx_init_valid_r;
-  assign o_evt_drop_cand  = '{valid: evt_drop_valid_r, carrier: evt_drop_carrier_r, amount: 8'd1};
+  nd_ctrl_alloc #(
+      .CONTEXTS    (CONTEXTS),
+      .TOMBSTONES  (TOMBSTONES),
+      .NW_SHIFT_MIN(NW_SHIFT_MIN)
+  ) u_alloc (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_run           (run_r),
+      .i_cfg           (i_cfg),
+      .i_restart       (i_restart),
+      .i_wr_pos        (i_wr_pos),
+      .i_cand          (i_cand),
+      .o_cand_ready    (o_cand_ready),
+      .i_own           (o_own),
+      .i_busy          (busy_r),
+      .i_live          (live_r),
+      .i_level         (cpre_last_r),
+      .i_dirty         (alloc_dirty),
+      .o_commit        (alloc_commit),
+      .o_ctx           (alloc_ctx),
+      .o_cand          (alloc_cand),
+      .o_cfg           (alloc_cfg),
+      .o_span          (alloc_span),
+      .o_static        (static_wdata),
+      .o_displace      (displace_hit),
+      .o_ctx_init      (o_ctx_init),
+      .o_ctx_init_valid(o_ctx_init_valid),
+      .o_evt_drop_cand (o_evt_drop_cand)
+  );
 
   // Arm the timeout
   nd_ctrl_timeout #(
@@ -339,10 +267,10 @@ module nd_controller
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
       .i_arm_valid   (alloc_commit),
-      .i_arm_ctx     (alloc_b_ctx_r),
-      .i_arm_words   (alloc_b_cfg_r.r + 1'b1),
-      .i_arm_nw      (alloc_b_cfg_r.nw),
-      .i_arm_cpc     (cycles_per_chip(i_glb.capacity, alloc_b_cfg_r.rate)),
+      .i_arm_ctx     (alloc_ctx),
+      .i_arm_words   (alloc_cfg.r + 1'b1),
+      .i_arm_nw      (alloc_cfg.nw),
+      .i_arm_cpc     (cycles_per_chip(i_glb.capacity, alloc_cfg.rate)),
       .i_live        (live_r),
       .o_expire_valid(timeout_valid),
       .o_expire_ctx  (timeout_ctx)
@@ -395,7 +323,7 @@ module nd_controller
       .i_raddr(ram_raddr),
       .o_rdata(static_rdata),
       .i_we   (alloc_commit),
-      .i_waddr(alloc_b_ctx_r),
+      .i_waddr(alloc_ctx),
       .i_wdata(static_wdata)
   );
 
@@ -570,7 +498,11 @@ module nd_controller
     end
   end
 
+  // Take the candidate statistic as the level of a new context
   always_ff @(posedge i_clk) begin
+    if (alloc_commit) begin
+      cpre_last_r[alloc_ctx] <= alloc_cand.t;
+    end
     if (word5_apply) begin
       cpre_last_r[word5_ctx_r]   <= word5_cpre_r;
       cpre_scaled_r[word5_ctx_r] <= word5_scaled_r;
@@ -610,12 +542,15 @@ module nd_controller
     if (timeout_valid) begin
       timeout_hit[timeout_ctx] = 1'b1;
     end
-    end_now  = live_r & (restart_hit | rule_hit | dup_hit | timeout_hit);
+  end
+
+  always_comb begin
+    end_now  = live_r & (restart_hit | rule_hit | dup_hit | displace_hit | timeout_hit);
     free_now = busy_r & ~live_r & killed_r & retired_r & ~report_wait_r;
   end
 
-  // Record each ending. A restart wins over the rules, the rules over a duplicate, and a
-  // duplicate over a timeout.
+  // Record each ending. A restart wins over the rules, the rules over a duplicate, a duplicate
+  // over a displacement, and that over a timeout.
   always_ff @(posedge i_clk) begin
     for (int i = 0; i < CONTEXTS; i++) begin
       if (end_now[i]) begin
@@ -630,6 +565,9 @@ module nd_controller
         end else if (dup_hit[i]) begin
           end_kind_r[i]   <= END_REJECT;
           end_reason_r[i] <= REASON_DUPLICATE;
+        end else if (displace_hit[i]) begin
+          end_kind_r[i]   <= END_REJECT;
+          end_reason_r[i] <= REASON_DISPLACED;
         end else begin
           end_kind_r[i]   <= END_REJECT;
           end_reason_r[i] <= REASON_TIMEOUT;
@@ -651,7 +589,7 @@ module nd_controller
       report_wait_r  <= '0;
     end else begin
       for (int i = 0; i < CONTEXTS; i++) begin
-        if (alloc_commit && alloc_b_ctx_r == CTX_BITS'(i)) begin
+        if (alloc_commit && alloc_ctx == CTX_BITS'(i)) begin
           live_r[i]         <= 1'b1;
           busy_r[i]         <= 1'b1;
           gen_r[i]          <= !gen_r[i];
@@ -690,9 +628,9 @@ module nd_controller
   // Record ownership fields
   always_ff @(posedge i_clk) begin
     if (alloc_commit) begin
-      carrier_r[alloc_b_ctx_r] <= alloc_b_r.carrier;
-      sig_r[alloc_b_ctx_r]     <= alloc_b_r.sig;
-      pos_r[alloc_b_ctx_r]     <= alloc_b_r.pos;
+      carrier_r[alloc_ctx] <= alloc_cand.carrier;
+      sig_r[alloc_ctx]     <= alloc_cand.sig;
+      pos_r[alloc_ctx]     <= alloc_cand.pos;
     end
   end
 
@@ -859,10 +797,10 @@ module nd_controller
   // Track the age of every live context against its bound
   always_ff @(posedge i_clk) begin
     for (int i = 0; i < CONTEXTS; i++) begin
-      if (alloc_commit && alloc_b_ctx_r == CTX_BITS'(i)) begin
+      if (alloc_commit && alloc_ctx == CTX_BITS'(i)) begin
         age_r[i] <= TIME_W'(1);
-        bound_r[i] <= TIME_W'(alloc_b_span_r) * TIME_W'(cycles_per_chip(
-            i_glb.capacity, alloc_b_cfg_r.rate
+        bound_r[i] <= TIME_W'(alloc_span) * TIME_W'(cycles_per_chip(
+            i_glb.capacity, alloc_cfg.rate
         ));
       end else if (live_r[i]) begin
         age_r[i] <= age_r[i] + 1'b1;
@@ -882,8 +820,6 @@ module nd_controller
   // Check ownership and the invariants that make it inductive, in the form the proof takes
   a_own_exclusive :
   assert property (@(posedge i_clk) !i_rst_n || !own_overlap);
-  a_alloc_single :
-  assert property (@(posedge i_clk) !i_rst_n || !(alloc_a_valid_r && alloc_b_valid_r));
   a_live_busy :
   assert property (@(posedge i_clk) !i_rst_n || (live_r & ~busy_r) == '0);
 
@@ -918,8 +854,6 @@ module nd_controller
       o_ending_valid && !i_ending_ready |=> o_ending_valid && $stable(
       o_ending
   ));
-  a_alloc_free :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) alloc_commit |-> !busy_r[alloc_b_ctx_r]);
   a_queue_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) word5_ending |-> !queue_full);
   a_word_ctx_range :

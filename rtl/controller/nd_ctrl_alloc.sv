@@ -1,0 +1,274 @@
+// Context allocation
+
+module nd_ctrl_alloc
+  import nd_pkg::*;
+  import nd_verify_pkg::*;
+  import nd_controller_pkg::*;
+#(
+    parameter  int unsigned CONTEXTS     = NUM_CTX,
+    parameter  int unsigned TOMBSTONES   = NUM_TOMBS,
+    parameter  int unsigned NW_SHIFT_MIN = 10,
+    localparam int unsigned CTX_BITS     = $clog2(CONTEXTS)
+) (
+    input  logic                          i_clk,
+    input  logic                          i_rst_n,
+    input  logic                          i_run,
+    input  carrier_cfg_t                  i_cfg           [       NUM_CARRIERS],
+    input  logic                          i_restart       [       NUM_CARRIERS],
+    input  wr_pos_t                       i_wr_pos        [       NUM_CARRIERS],
+    input  cand_t                         i_cand,
+    output logic                          o_cand_ready,
+    input  own_t                          i_own           [CONTEXTS+TOMBSTONES],
+    input  logic         [  CONTEXTS-1:0] i_busy,
+    input  logic         [  CONTEXTS-1:0] i_live,
+    input  logic         [    STAT_W-1:0] i_level         [           CONTEXTS],
+    input  logic                          i_dirty,
+    output logic                          o_commit,
+    output logic         [  CTX_BITS-1:0] o_ctx,
+    output cand_t                         o_cand,
+    output carrier_cfg_t                  o_cfg,
+    output logic         [CHIP_POS_W-1:0] o_span,
+    output ctx_static_t                   o_static,
+    output logic         [  CONTEXTS-1:0] o_displace,
+    output ctx_init_t                     o_ctx_init,
+    output logic                          o_ctx_init_valid,
+    output evt_t                          o_evt_drop_cand
+);
+
+  // Allocation state
+  alloc_state_e                  state_r;
+  logic                          restart_r;
+  logic                          accept_commit_r;
+  logic                          accept_drop_r;
+
+  // Candidates and configurations are staged whole, and not every field is used after stage A
+  /* verilator lint_off UNUSEDSIGNAL */
+  cand_t                         a_r;
+  cand_t                         b_r;
+  carrier_cfg_t                  b_cfg_r;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                          b_owned_r;
+  logic                          b_free_r;
+  logic         [  CTX_BITS-1:0] b_ctx_r;
+  logic         [CHIP_POS_W-1:0] b_base_r;
+  logic         [CHIP_POS_W-1:0] b_created_r;
+  logic         [CHIP_POS_W-1:0] b_span_r;
+  carrier_cfg_t                  a_cfg;
+  logic         [HALF_POS_W-1:0] a_mask;
+  logic                          a_owned;
+  logic                          a_free;
+  logic         [  CTX_BITS-1:0] a_ctx;
+  logic                          commit;
+  logic                          restart;
+  logic                          ended;
+
+  // Displacement
+  logic                          scan_start;
+  logic                          scan_done;
+  logic                          scan_found;
+  logic         [  CTX_BITS-1:0] scan_victim;
+  logic                          displace_valid;
+
+  // Start and verification outputs
+  logic                          ctx_init_valid_r;
+  ctx_init_t                     ctx_init_r;
+  logic                          evt_drop_valid_r;
+  logic         [ CARRIER_W-1:0] evt_drop_carrier_r;
+
+  // Decide on a candidate before it is accepted, so that it can wait for a context to be
+  // freed or displaced. One candidate is in flight, so each one sees the last in the table.
+  assign o_cand_ready = state_r == ALLOC_ACCEPT;
+  assign restart      = restart_r || i_restart[a_r.carrier];
+  assign ended        = (i_busy & ~i_live) != '0;
+
+  // Check ownership and find the lowest free context
+  assign a_cfg        = i_cfg[a_r.carrier];
+  assign a_mask       = pos_mask(a_cfg.nw);
+
+  always_comb begin
+    a_owned = 1'b0;
+    for (int i = 0; i < CONTEXTS + TOMBSTONES; i++) begin
+      if (i_own[i].valid && i_own[i].carrier == a_r.carrier && i_own[i].sig == a_r.sig && pos_near(
+              i_own[i].pos, a_r.pos, a_mask
+          )) begin
+        a_owned = 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    a_ctx = '0;
+    for (int i = CONTEXTS - 1; i >= 0; i--) begin
+      if (!i_busy[i]) a_ctx = CTX_BITS'(i);
+    end
+  end
+
+  assign a_free = i_busy != '1;
+
+  // Step the allocation. With every context live the weakest one is looked for, and with one
+  // that has ended but is not yet free the candidate waits for it.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      state_r         <= ALLOC_IDLE;
+      restart_r       <= 1'b0;
+      accept_commit_r <= 1'b0;
+      accept_drop_r   <= 1'b0;
+    end else begin
+      restart_r <= state_r != ALLOC_IDLE && restart;
+      case (state_r)
+        ALLOC_IDLE: begin
+          if (i_run && i_cand.valid) state_r <= ALLOC_CHECK;
+        end
+        ALLOC_CHECK: begin
+          state_r <= ALLOC_DECIDE;
+        end
+        ALLOC_DECIDE: begin
+          accept_commit_r <= 1'b0;
+          accept_drop_r   <= 1'b0;
+          if (b_owned_r || restart) begin
+            state_r <= ALLOC_ACCEPT;
+          end else if (b_free_r) begin
+            accept_commit_r <= 1'b1;
+            state_r         <= ALLOC_ACCEPT;
+          end else if (ended) begin
+            state_r <= ALLOC_WAIT;
+          end else begin
+            state_r <= ALLOC_SCAN;
+          end
+        end
+        ALLOC_ACCEPT: begin
+          accept_commit_r <= 1'b0;
+          accept_drop_r   <= 1'b0;
+          state_r         <= ALLOC_IDLE;
+        end
+        ALLOC_WAIT: begin
+          if (restart || i_busy != '1) state_r <= ALLOC_CHECK;
+        end
+        ALLOC_SCAN: begin
+          if (restart || ended || i_busy != '1) begin
+            state_r <= ALLOC_WAIT;
+          end else if (!i_dirty && scan_done) begin
+            if (scan_found) begin
+              state_r <= ALLOC_WAIT;
+            end else begin
+              accept_commit_r <= 1'b0;
+              accept_drop_r   <= 1'b1;
+              state_r         <= ALLOC_ACCEPT;
+            end
+          end
+        end
+        default: state_r <= ALLOC_IDLE;
+      endcase
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (state_r == ALLOC_IDLE) begin
+      a_r <= i_cand;
+    end
+    b_r         <= a_r;
+    b_owned_r   <= a_owned;
+    b_free_r    <= a_free;
+    b_ctx_r     <= a_ctx;
+    b_cfg_r     <= a_cfg;
+    b_base_r    <= a_r.start_chip + CHIP_POS_W'(nw_chips(a_cfg.nw));
+    b_created_r <= i_wr_pos[a_r.carrier].chip;
+    b_span_r    <= CHIP_POS_W'(a_cfg.r + 1'b1) << (NW_SHIFT_MIN + 32'(a_cfg.nw));
+  end
+
+  // Commit the context unless owned or restarted meanwhile
+  assign commit = state_r == ALLOC_ACCEPT && accept_commit_r && !b_owned_r && !restart;
+
+  // Find the weakest live context, again after any change of a level or a live bit
+  assign scan_start = state_r == ALLOC_DECIDE || (state_r == ALLOC_SCAN && i_dirty);
+  assign displace_valid = state_r == ALLOC_SCAN && !restart && !ended && i_busy == '1 &&
+      !i_dirty && scan_done && scan_found;
+
+  nd_ctrl_displace #(
+      .CONTEXTS(CONTEXTS)
+  ) u_displace (
+      .i_clk   (i_clk),
+      .i_rst_n (i_rst_n),
+      .i_start (scan_start),
+      .i_live  (i_live),
+      .i_level (i_level),
+      .i_limit (a_r.t >> 1),
+      .o_done  (scan_done),
+      .o_found (scan_found),
+      .o_victim(scan_victim)
+  );
+
+  always_comb begin
+    o_displace = '0;
+    if (displace_valid) begin
+      o_displace[scan_victim] = 1'b1;
+    end
+  end
+
+  // Hand the new context to the parent
+  assign o_commit = commit;
+  assign o_ctx    = b_ctx_r;
+  assign o_cand   = b_r;
+  assign o_cfg    = b_cfg_r;
+  assign o_span   = b_span_r;
+
+  always_comb begin
+    o_static.m        = b_cfg_r.m;
+    o_static.nw       = b_cfg_r.nw;
+    o_static.r        = b_cfg_r.r;
+    o_static.nmd      = b_cfg_r.nmd;
+    o_static.slot_num = b_r.slot_num;
+    o_static.h        = b_r.h;
+    o_static.cap      = b_created_r + b_span_r;
+  end
+
+  // Start verification of the new context
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ctx_init_valid_r <= 1'b0;
+      evt_drop_valid_r <= 1'b0;
+    end else begin
+      ctx_init_valid_r <= commit;
+      evt_drop_valid_r <= state_r == ALLOC_ACCEPT && accept_drop_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    ctx_init_r.ctx       <= CTX_W'(b_ctx_r);
+    ctx_init_r.carrier   <= b_r.carrier;
+    ctx_init_r.sig       <= b_r.sig;
+    ctx_init_r.h         <= b_r.h;
+    ctx_init_r.base_chip <= b_base_r;
+    ctx_init_r.nw        <= b_cfg_r.nw;
+    ctx_init_r.m         <= b_cfg_r.m;
+    ctx_init_r.r         <= b_cfg_r.r;
+    evt_drop_carrier_r   <= a_r.carrier;
+  end
+
+  assign o_ctx_init       = ctx_init_r;
+  assign o_ctx_init_valid = ctx_init_valid_r;
+  assign o_evt_drop_cand  = '{valid: evt_drop_valid_r, carrier: evt_drop_carrier_r, amount: 8'd1};
+
+`ifndef SYNTHESIS
+  // Check the state and the outcome flags, in the form the proof takes
+  a_alloc_state :
+  assert property (@(posedge i_clk) !i_rst_n || state_r <= ALLOC_SCAN);
+  a_alloc_outcome :
+  assert property (@(posedge i_clk) !i_rst_n ||
+      ((state_r == ALLOC_ACCEPT || !accept_commit_r) && !(accept_commit_r && accept_drop_r)));
+
+`ifndef FORMAL
+  // Check a commit takes a free context and a displacement a live one
+  a_alloc_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) commit |-> !i_busy[b_ctx_r]);
+  a_displace_live :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) displace_valid |-> i_live[scan_victim]);
+
+  // Check the candidate holds while it is decided
+  a_cand_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      state_r != ALLOC_IDLE |-> i_cand.valid && i_cand == a_r);
+`endif
+`endif
+
+endmodule
