@@ -29,7 +29,12 @@ module nd_ctrl_tombs
   nw_e nw_r[TOMBSTONES];
   logic [CHIP_POS_W-1:0] expiry_r[TOMBSTONES];
   logic [CHIP_POS_W-1:0] cap_r[TOMBSTONES];
-  logic [TOMB_BITS-1:0] place_r;
+
+  // Placement order, entry i before entry j for i < j. Only pairs of valid entries are read,
+  // and both of them were placed after reset, so the order needs no reset.
+  logic [TOMBSTONES-1:0] before_r[TOMBSTONES];
+  logic [TOMBSTONES-1:0] oldest;
+  logic [TOMB_BITS-1:0] place;
 
   // Renew pipeline
   logic renew1_valid_r;
@@ -78,6 +83,12 @@ module nd_ctrl_tombs
   logic [CHIP_POS_W-1:0] scan_ahead_diff;
   logic expire;
 
+  // Drop a renew or a scan of an entry that is placed anew. An entry can be freed and placed
+  // twice within the pipeline, which brings its generation bit back.
+  function automatic logic placed(logic [TOMB_BITS-1:0] idx);
+    return i_insert_valid && place == idx;
+  endfunction
+
   // Step the renew pipeline
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -86,10 +97,10 @@ module nd_ctrl_tombs
       renew3_valid_r <= 1'b0;
       renew4_valid_r <= 1'b0;
     end else begin
-      renew1_valid_r <= i_renew_valid && valid_r[i_renew_idx];
-      renew2_valid_r <= renew1_valid_r;
-      renew3_valid_r <= renew2_valid_r;
-      renew4_valid_r <= renew3_valid_r;
+      renew1_valid_r <= i_renew_valid && valid_r[i_renew_idx] && !placed(i_renew_idx);
+      renew2_valid_r <= renew1_valid_r && !placed(renew1_idx_r);
+      renew3_valid_r <= renew2_valid_r && !placed(renew2_idx_r);
+      renew4_valid_r <= renew3_valid_r && !placed(renew3_idx_r);
     end
   end
 
@@ -102,9 +113,9 @@ module nd_ctrl_tombs
       scan3_valid_r <= 1'b0;
     end else begin
       scan_r        <= (32'(scan_r) == TOMBSTONES - 1) ? '0 : scan_r + 1'b1;
-      scan1_valid_r <= valid_r[scan_r];
-      scan2_valid_r <= scan1_valid_r;
-      scan3_valid_r <= scan2_valid_r;
+      scan1_valid_r <= valid_r[scan_r] && !placed(scan_r);
+      scan2_valid_r <= scan1_valid_r && !placed(scan1_idx_r);
+      scan3_valid_r <= scan2_valid_r && !placed(scan2_idx_r);
     end
   end
 
@@ -187,15 +198,51 @@ module nd_ctrl_tombs
   assign expire = scan3_valid_r && (gen_r[scan3_idx_r] == scan3_gen_r) && scan3_late_r &&
       !(renew_write && renew4_idx_r == scan3_idx_r);
 
-  // Update valid bits and the placement pointer
+  // Take the lowest free entry, else the valid entry placed before every other
+  for (genvar i = 0; i < TOMBSTONES; i++) begin : g_oldest
+    logic [TOMBSTONES-1:0] earlier;
+
+    for (genvar j = 0; j < TOMBSTONES; j++) begin : g_pair
+      if (j < i) begin : g_below
+        assign earlier[j] = valid_r[j] && before_r[j][i];
+      end else if (j > i) begin : g_above
+        assign earlier[j] = valid_r[j] && !before_r[i][j];
+      end else begin : g_self
+        assign earlier[j] = 1'b0;
+      end
+    end
+
+    assign oldest[i] = valid_r[i] && earlier == '0;
+  end
+
+  always_comb begin
+    place = '0;
+    for (int i = TOMBSTONES - 1; i >= 0; i--) begin
+      if (oldest[i]) place = TOMB_BITS'(i);
+    end
+    for (int i = TOMBSTONES - 1; i >= 0; i--) begin
+      if (!valid_r[i]) place = TOMB_BITS'(i);
+    end
+  end
+
+  // Order the placed entry after every other
+  always_ff @(posedge i_clk) begin
+    if (i_insert_valid) begin
+      for (int j = 0; j < TOMBSTONES; j++) begin
+        if (32'(place) < j) before_r[place][j] <= 1'b0;
+        if (j < 32'(place)) before_r[j][place] <= 1'b1;
+      end
+    end
+  end
+
+  // Update valid bits
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       valid_r <= '0;
       gen_r   <= '0;
-      place_r <= '0;
     end else begin
       for (int i = 0; i < TOMBSTONES; i++) begin
-        if (i_insert_valid && place_r == TOMB_BITS'(i)) begin
+        if (i_insert_valid && place == TOMB_BITS'(i)) begin
           valid_r[i] <= i_insert_own.valid;
           gen_r[i]   <= !gen_r[i];
         end else if (i_restart[carrier_r[i]]) begin
@@ -204,26 +251,23 @@ module nd_ctrl_tombs
           valid_r[i] <= 1'b0;
         end
       end
-      if (i_insert_valid) begin
-        place_r <= (32'(place_r) == TOMBSTONES - 1) ? '0 : place_r + 1'b1;
-      end
     end
   end
 
   // Write tombstone fields
   always_ff @(posedge i_clk) begin
     if (i_insert_valid) begin
-      carrier_r[place_r] <= i_insert_own.carrier;
-      sig_r[place_r]     <= i_insert_own.sig;
-      pos_r[place_r]     <= i_insert_own.pos;
-      nw_r[place_r]      <= i_insert_nw;
-      cap_r[place_r]     <= i_insert_cap;
+      carrier_r[place] <= i_insert_own.carrier;
+      sig_r[place]     <= i_insert_own.sig;
+      pos_r[place]     <= i_insert_own.pos;
+      nw_r[place]      <= i_insert_nw;
+      cap_r[place]     <= i_insert_cap;
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (i_insert_valid) begin
-      expiry_r[place_r] <= i_insert_expiry;
+      expiry_r[place] <= i_insert_expiry;
     end else if (renew_write) begin
       expiry_r[renew4_idx_r] <= renew4_expiry_r;
     end
@@ -271,9 +315,14 @@ module nd_ctrl_tombs
   a_insert_valid :
   assert property (@(posedge i_clk) !i_rst_n || !i_insert_valid || i_insert_own.valid);
 
-  // Check the pointer range
-  a_place_range :
-  assert property (@(posedge i_clk) !i_rst_n || 32'(place_r) < TOMBSTONES);
+  // Check a valid entry is replaced only when every entry is valid, and then the oldest. Keep
+  // this one out of the proofs, because the placement order is a total order only when
+  // reached from reset.
+`ifndef FORMAL
+  a_place_free :
+  assert property (@(posedge i_clk) !i_rst_n || !i_insert_valid || !valid_r[place] ||
+      (valid_r == '1 && oldest[place]));
+`endif
 `endif
 
 endmodule
