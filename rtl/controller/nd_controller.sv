@@ -44,7 +44,6 @@ module nd_controller
 
   localparam int unsigned STATIC_W = $bits(ctx_static_t);
   localparam int unsigned DYNAMIC_W = $bits(ctx_dynamic_t);
-  localparam int unsigned WORD_STAGES = 5;
   localparam int unsigned NW_SHIFT_MIN = 10;
 
   // Context state
@@ -94,78 +93,25 @@ module nd_controller
   // Word stages
   logic word0_valid_r;
   word_stat_t word0_r;
-  logic [WORD_STAGES-1:0] word_valid_r;
-  word_stat_t word1_r;
-  logic word1_gen_r;
-  logic word1_first_r;
-  logic [CARRIER_W-1:0] word1_carrier_r;
-  word_stat_t word2_r;
-  logic word2_gen_r;
-  logic [CARRIER_W-1:0] word2_carrier_r;
-  ctx_static_t word2_static_r;
-  ctx_dynamic_t word2_dynamic_r;
-  thr_t word2_thr_r;
-  logic [STAT_W-1:0] word2_cpre_r;
-  logic [STAT_W-1:0] word2_cuw_r;
-  word_stat_t word3_r;
-  logic word3_gen_r;
-  logic [CARRIER_W-1:0] word3_carrier_r;
-  ctx_static_t word3_static_r;
-  ctx_dynamic_t word3_dynamic_r;
-  /* verilator lint_off UNUSEDSIGNAL */
-  thr_t word3_thr_r;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic [STAT_W-1:0] word3_cpre_r;
-  logic [STAT_W-1:0] word3_cuw_r;
-  /* verilator lint_off UNUSEDSIGNAL */
-  word_stat_t word4_r;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic word4_gen_r;
-  logic [CARRIER_W-1:0] word4_carrier_r;
-  ctx_static_t word4_static_r;
-  ctx_dynamic_t word4_dynamic_r;
-  logic [STAT_W-1:0] word4_noise_r;
-  logic [STAT_W-1:0] word4_cpre_r;
-  logic [STAT_W-1:0] word4_cuw_r;
-  logic [STAT_W-1:0] word4_scaled_r;
-  logic word4_cuw_pass_r;
-  logic word4_cpre_pass_r;
-  logic word4_last_r;
-  logic word4_md_over_r;
-  logic [SIG_W-1:0] word4_sig_r;
-  logic [HALF_POS_W-1:0] word4_pos_r;
-  logic [FRAC_W-1:0] sidelobe_r;
-  logic [CTX_BITS-1:0] word5_ctx_r;
-  logic word5_gen_r;
-  logic [CARRIER_W-1:0] word5_carrier_r;
-  dwell_e word5_dwell_r;
-  /* verilator lint_off UNUSEDSIGNAL */
-  ctx_static_t word5_static_r;
-  /* verilator lint_on UNUSEDSIGNAL */
-  ctx_dynamic_t word5_dynamic_r;
-  logic [STAT_W-1:0] word5_cpre_r;
-  logic [STAT_W-1:0] word5_scaled_r;
-  logic [CHIP_POS_W-1:0] word5_expiry_r;
-  logic [CONTEXTS-1:0] word5_near_r;
-  logic [SIG_W-1:0] word5_sig_r;
-  logic [HALF_POS_W-1:0] word5_pos_r;
-  logic [CTX_BITS-1:0] word6_ctx_r;
-  logic [CONTEXTS-1:0] word6_self_weak_r;
-  logic [CONTEXTS-1:0] word6_other_weak_r;
-  ctx_dynamic_t word1_init;
-  ctx_dynamic_t word4_dynamic;
-  dwell_e word4_dwell;
-  logic [CONTEXTS-1:0] word4_near;
-  logic [HALF_POS_W-1:0] word4_mask;
-  logic [CTX_BITS-1:0] word4_ctx;
   logic [CTX_BITS-1:0] word_in_ctx;
   logic word_take;
   logic word_accept;
   logic word_hazard;
-  logic word5_apply;
-  logic word5_ending;
-  logic [CONTEXTS-1:0] word6_self_hit;
-  logic word6_active_r;
+  logic word_apply;
+  logic word_ending;
+  logic report_push;
+  logic [CTX_BITS-1:0] word_ctx;
+  dwell_e word_dwell;
+  // Only the word length and the cap of the static record are read at a word end
+  /* verilator lint_off UNUSEDSIGNAL */
+  ctx_static_t word_static;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [STAT_W-1:0] word_cpre;
+  logic [STAT_W-1:0] word_scaled;
+  logic [CARRIER_W-1:0] word_carrier;
+  logic [SIG_W-1:0] word_sig;
+  logic [HALF_POS_W-1:0] word_pos;
+  logic [CHIP_POS_W-1:0] word_expiry;
 
   // Context RAMs
   logic ram_re;
@@ -227,7 +173,7 @@ module nd_controller
   end
 
   // Take candidates, displacing the weakest context when every one is live
-  assign alloc_dirty = word5_apply || (live_r & (restart_hit | rule_hit | dup_hit | timeout_hit)) != '0;
+  assign alloc_dirty = word_apply || (live_r & (restart_hit | rule_hit | dup_hit | timeout_hit)) != '0;
 
   nd_ctrl_alloc #(
       .CONTEXTS    (CONTEXTS),
@@ -299,14 +245,6 @@ module nd_controller
   // Hold a word whose context is still in the pipeline
   assign word_in_ctx = CTX_BITS'(word0_r.ctx);
 
-  always_comb begin
-    word_hazard = 1'b0;
-    if (word_valid_r[0] && CTX_BITS'(word1_r.ctx) == word_in_ctx) word_hazard = 1'b1;
-    if (word_valid_r[1] && CTX_BITS'(word2_r.ctx) == word_in_ctx) word_hazard = 1'b1;
-    if (word_valid_r[2] && CTX_BITS'(word3_r.ctx) == word_in_ctx) word_hazard = 1'b1;
-    if (word_valid_r[3] && CTX_BITS'(word4_r.ctx) == word_in_ctx) word_hazard = 1'b1;
-    if (word_valid_r[4] && word5_ctx_r == word_in_ctx) word_hazard = 1'b1;
-  end
 
   assign word_take = word0_valid_r && !word_hazard && !pres_read;
 
@@ -335,196 +273,58 @@ module nd_controller
       .i_re   (ram_re),
       .i_raddr(ram_raddr),
       .o_rdata(dynamic_rdata),
-      .i_we   (word5_apply),
-      .i_waddr(word5_ctx_r),
+      .i_we   (word_apply),
+      .i_waddr(word_ctx),
       .i_wdata(dynamic_wdata)
   );
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      word_valid_r <= '0;
-    end else begin
-      word_valid_r <= {word_valid_r[WORD_STAGES-2:0], word_take};
-    end
-  end
-
-  // Capture the record and context flags
-  always_ff @(posedge i_clk) begin
-    word1_r         <= word0_r;
-    word1_gen_r     <= gen_r[word_in_ctx];
-    word1_first_r   <= !has_word_r[word_in_ctx];
-    word1_carrier_r <= carrier_r[word_in_ctx];
-  end
-
-  // A first word starts from PW = 1 and empty accumulators
-  always_comb begin
-    word1_init    = '0;
-    word1_init.pw = PW_W'(1);
-  end
-
-  // Take the first level of the maxima and the thresholds in force
-  always_ff @(posedge i_clk) begin
-    word2_r         <= word1_r;
-    word2_gen_r     <= word1_gen_r;
-    word2_carrier_r <= word1_carrier_r;
-    word2_static_r  <= ctx_static_t'(static_rdata);
-    word2_dynamic_r <= word1_first_r ? word1_init : ctx_dynamic_t'(dynamic_rdata);
-    word2_thr_r     <= i_thr[word1_carrier_r];
-    word2_cpre_r    <= (word1_r.t_ontime > word1_r.t_early) ? word1_r.t_ontime : word1_r.t_early;
-    word2_cuw_r     <= (word1_r.u_ontime > word1_r.u_early) ? word1_r.u_ontime : word1_r.u_early;
-  end
-
-  // Form the Cpre and CUW statistics
-  always_ff @(posedge i_clk) begin
-    word3_r         <= word2_r;
-    word3_gen_r     <= word2_gen_r;
-    word3_carrier_r <= word2_carrier_r;
-    word3_static_r  <= word2_static_r;
-    word3_dynamic_r <= word2_dynamic_r;
-    word3_thr_r     <= word2_thr_r;
-    word3_cpre_r    <= (word2_r.t_late > word2_cpre_r) ? word2_r.t_late : word2_cpre_r;
-    word3_cuw_r     <= (word2_r.u_late > word2_cuw_r) ? word2_r.u_late : word2_cuw_r;
-  end
-
-  // Register the sidelobe factor, because its multiply fills the stage
-  always_ff @(posedge i_clk) begin
-    sidelobe_r <= i_glb.sidelobe;
-  end
-
-  // Compare with the thresholds and scale for the sidelobe test
-  always_ff @(posedge i_clk) begin
-    word4_r           <= word3_r;
-    word4_gen_r       <= word3_gen_r;
-    word4_carrier_r   <= word3_carrier_r;
-    word4_static_r    <= word3_static_r;
-    word4_dynamic_r   <= word3_dynamic_r;
-    word4_noise_r     <= word3_thr_r.noise;
-    word4_cpre_r      <= word3_cpre_r;
-    word4_cuw_r       <= word3_cuw_r;
-    word4_scaled_r    <= STAT_W'((40'(sidelobe_r) * 40'(word3_cpre_r)) >> 8);
-    word4_cuw_pass_r  <= word3_cuw_r > word3_thr_r.cuw;
-    word4_cpre_pass_r <= word3_cpre_r > word3_thr_r.cpre;
-    word4_last_r      <= word3_r.word == word3_static_r.r;
-    word4_md_over_r   <= (word3_dynamic_r.md + 1'b1) > PW_W'(word3_static_r.nmd);
-    word4_sig_r       <= sig_r[CTX_BITS'(word3_r.ctx)];
-    word4_pos_r       <= pos_r[CTX_BITS'(word3_r.ctx)];
-  end
-
-  // Apply the dwell rules and accumulate
-  always_comb begin
-    if (word4_cuw_pass_r) begin
-      word4_dwell = DWELL_PTI;
-    end else if (word4_last_r) begin
-      word4_dwell = DWELL_MDP;
-    end else if (word4_cpre_pass_r) begin
-      word4_dwell = DWELL_PASS;
-    end else if (word4_md_over_r) begin
-      word4_dwell = DWELL_REJECT;
-    end else begin
-      word4_dwell = DWELL_MISS;
-    end
-  end
-
-  always_comb begin
-    word4_dynamic       = word4_dynamic_r;
-    word4_dynamic.noise = word4_noise_r;
-    word4_dynamic.cuw   = word4_cuw_r;
-    if (word4_dwell == DWELL_PTI) begin
-      word4_dynamic.acc_early  = add_sat_u(word4_dynamic_r.acc_early, word4_r.u_early);
-      word4_dynamic.acc_ontime = add_sat_u(word4_dynamic_r.acc_ontime, word4_r.u_ontime);
-      word4_dynamic.acc_late   = add_sat_u(word4_dynamic_r.acc_late, word4_r.u_late);
-      word4_dynamic.acc_dp_re  = add_sat_s(word4_dynamic_r.acc_dp_re, word4_r.su_re);
-      word4_dynamic.acc_dp_im  = add_sat_s(word4_dynamic_r.acc_dp_im, word4_r.su_im);
-    end else if (word4_dwell == DWELL_PASS) begin
-      word4_dynamic.pw         = word4_dynamic_r.pw + 1'b1;
-      word4_dynamic.cpre       = word4_cpre_r;
-      word4_dynamic.acc_early  = add_sat_u(word4_dynamic_r.acc_early, word4_r.t_early);
-      word4_dynamic.acc_ontime = add_sat_u(word4_dynamic_r.acc_ontime, word4_r.t_ontime);
-      word4_dynamic.acc_late   = add_sat_u(word4_dynamic_r.acc_late, word4_r.t_late);
-      word4_dynamic.acc_dp_re  = add_sat_s(word4_dynamic_r.acc_dp_re, word4_r.s_re);
-      word4_dynamic.acc_dp_im  = add_sat_s(word4_dynamic_r.acc_dp_im, word4_r.s_im);
-    end else if (word4_dwell == DWELL_MISS || word4_dwell == DWELL_REJECT) begin
-      word4_dynamic.md = word4_dynamic_r.md + 1'b1;
-    end
-  end
-
-  // Find live neighbours of other signatures for convergence
-  assign word4_ctx  = CTX_BITS'(word4_r.ctx);
-  assign word4_mask = pos_mask(word4_static_r.nw);
-
-  always_comb begin
-    for (int i = 0; i < CONTEXTS; i++) begin
-      word4_near[i] = live_r[i] && has_word_r[i] && (CTX_BITS'(i) != word4_ctx) &&
-          carrier_r[i] == word4_carrier_r && sig_r[i] != word4_sig_r &&
-          pos_near(pos_r[i], word4_pos_r, word4_mask);
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    word5_ctx_r <= word4_ctx;
-    word5_gen_r <= word4_gen_r;
-    word5_carrier_r <= word4_carrier_r;
-    word5_dwell_r <= word4_dwell;
-    word5_static_r <= word4_static_r;
-    word5_dynamic_r <= word4_dynamic;
-    word5_cpre_r <= word4_cpre_r;
-    word5_scaled_r <= word4_scaled_r;
-    word5_expiry_r <= i_wr_pos[word4_carrier_r].chip + CHIP_POS_W'({nw_chips(
-        word4_static_r.nw
-    ), 1'b0});
-    word5_near_r <= word4_near;
-    word5_sig_r <= word4_sig_r;
-    word5_pos_r <= word4_pos_r;
-  end
-
-  // Write back, end by rule and compare with the neighbours
-  assign word5_apply = word_valid_r[4] && live_r[word5_ctx_r] &&
-      (gen_r[word5_ctx_r] == word5_gen_r) && !restart_hit[word5_ctx_r];
-  assign word5_ending = word5_apply && (word5_dwell_r == DWELL_PTI || word5_dwell_r == DWELL_MDP);
-  assign dynamic_wdata = word5_dynamic_r;
-
-  always_comb begin
-    rule_hit = '0;
-    if (word5_apply && (word5_ending || word5_dwell_r == DWELL_REJECT)) begin
-      rule_hit[word5_ctx_r] = 1'b1;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    word6_ctx_r <= word5_ctx_r;
-    for (int i = 0; i < CONTEXTS; i++) begin
-      word6_self_weak_r[i]  <= word5_near_r[i] && (word5_cpre_r < cpre_scaled_r[i]);
-      word6_other_weak_r[i] <= word5_near_r[i] && (cpre_last_r[i] < word5_scaled_r);
-    end
-  end
+  // Decide the dwell of each word
+  nd_ctrl_word #(
+      .CONTEXTS(CONTEXTS)
+  ) u_word (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_take         (word_take),
+      .i_word         (word0_r),
+      .i_ctx          (word_in_ctx),
+      .o_hazard       (word_hazard),
+      .i_sidelobe     (i_glb.sidelobe),
+      .i_thr          (i_thr),
+      .i_wr_pos       (i_wr_pos),
+      .i_static_rdata (ctx_static_t'(static_rdata)),
+      .i_dynamic_rdata(ctx_dynamic_t'(dynamic_rdata)),
+      .i_live         (live_r),
+      .i_has_word     (has_word_r),
+      .i_gen          (gen_r),
+      .i_carrier      (carrier_r),
+      .i_sig          (sig_r),
+      .i_pos          (pos_r),
+      .i_cpre_last    (cpre_last_r),
+      .i_cpre_scaled  (cpre_scaled_r),
+      .o_apply        (word_apply),
+      .o_ending       (word_ending),
+      .o_ctx          (word_ctx),
+      .o_dwell        (word_dwell),
+      .o_dynamic      (dynamic_wdata),
+      .o_static       (word_static),
+      .o_cpre         (word_cpre),
+      .o_scaled       (word_scaled),
+      .o_carrier      (word_carrier),
+      .o_sig          (word_sig),
+      .o_pos          (word_pos),
+      .o_expiry       (word_expiry),
+      .o_rule_hit     (rule_hit),
+      .o_dup_hit      (dup_hit)
+  );
 
   // Take the candidate statistic as the level of a new context
   always_ff @(posedge i_clk) begin
     if (alloc_commit) begin
       cpre_last_r[alloc_ctx] <= alloc_cand.t;
     end
-    if (word5_apply) begin
-      cpre_last_r[word5_ctx_r]   <= word5_cpre_r;
-      cpre_scaled_r[word5_ctx_r] <= word5_scaled_r;
-    end
-  end
-
-  // End the weaker of a converged pair as a duplicate. A context weaker than any neighbour
-  // ends alone, otherwise every neighbour weaker than it ends.
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      word6_active_r <= 1'b0;
-    end else begin
-      word6_active_r <= word5_apply && (word5_dwell_r == DWELL_PASS || word5_dwell_r == DWELL_MISS);
-    end
-  end
-
-  always_comb begin
-    word6_self_hit = '0;
-    word6_self_hit[word6_ctx_r] = |word6_self_weak_r;
-    dup_hit = '0;
-    if (word6_active_r) begin
-      dup_hit = (|word6_self_weak_r) ? word6_self_hit : word6_other_weak_r;
+    if (word_apply) begin
+      cpre_last_r[word_ctx]   <= word_cpre;
+      cpre_scaled_r[word_ctx] <= word_scaled;
     end
   end
 
@@ -559,9 +359,9 @@ module nd_controller
           end_reason_r[i] <= (i_glb.enable && i_cfg[carrier_r[i]].enable) ?
               REASON_RECONFIGURED : REASON_DISABLED;
         end else if (rule_hit[i]) begin
-          end_kind_r[i]   <= (word5_dwell_r == DWELL_PTI) ? END_PTI :
-              (word5_dwell_r == DWELL_MDP) ? END_MDP : END_REJECT;
-          end_reason_r[i] <= word5_ending ? REASON_NONE : REASON_MISSED;
+          end_kind_r[i]   <= (word_dwell == DWELL_PTI) ? END_PTI :
+              (word_dwell == DWELL_MDP) ? END_MDP : END_REJECT;
+          end_reason_r[i] <= word_ending ? REASON_NONE : REASON_MISSED;
         end else if (dup_hit[i]) begin
           end_kind_r[i]   <= END_REJECT;
           end_reason_r[i] <= REASON_DUPLICATE;
@@ -602,9 +402,9 @@ module nd_controller
           if (end_now[i]) begin
             live_r[i]         <= 1'b0;
             kill_pending_r[i] <= 1'b1;
-            report_wait_r[i]  <= word5_ending && rule_hit[i] && !restart_hit[i];
+            report_wait_r[i]  <= word_ending && rule_hit[i] && !restart_hit[i];
           end
-          if (word5_apply && word5_ctx_r == CTX_BITS'(i)) begin
+          if (word_apply && word_ctx == CTX_BITS'(i)) begin
             has_word_r[i] <= 1'b1;
           end
           if (kill_valid_r && kill_ctx_r == CTX_BITS'(i)) begin
@@ -663,15 +463,18 @@ module nd_controller
   assign o_evt_mdp        = '{valid: evt_mdp_valid_r, carrier: evt_carrier_r, amount: 8'd1};
   assign o_evt_reject     = '{valid: evt_reject_valid_r, carrier: evt_carrier_r, amount: 8'd1};
 
-  // Queue PTI and MDP endings for the estimator
+  // Queue PTI and MDP endings for the estimator. The word stages leave a restart out of their
+  // decision to keep the restart input off the long paths, so it is applied here.
+  assign report_push      = word_ending && !restart_hit[word_ctx];
+
   nd_fifo #(
       .DEPTH(CONTEXTS),
       .WIDTH(CTX_BITS)
   ) u_ending_queue (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_push (word5_ending),
-      .i_data (word5_ctx_r),
+      .i_push (report_push),
+      .i_data (word_ctx),
       .o_full (queue_full),
       .i_pop  (pres_read),
       .o_data (queue_head),
@@ -733,12 +536,12 @@ module nd_controller
   // Leave a tombstone at each PTI and MDP ending
   always_comb begin
     tomb_insert_own.valid   = 1'b1;
-    tomb_insert_own.carrier = word5_carrier_r;
-    tomb_insert_own.sig     = word5_sig_r;
-    tomb_insert_own.pos     = word5_pos_r;
+    tomb_insert_own.carrier = word_carrier;
+    tomb_insert_own.sig     = word_sig;
+    tomb_insert_own.pos     = word_pos;
   end
 
-  assign tomb_insert    = word5_ending;
+  assign tomb_insert    = word_ending;
   assign tomb_renew     = i_own_hit.valid && (32'(i_own_hit.idx) >= CONTEXTS);
   assign tomb_renew_idx = TOMB_BITS'(32'(i_own_hit.idx) - CONTEXTS);
 
@@ -751,9 +554,9 @@ module nd_controller
       .i_wr_pos       (i_wr_pos),
       .i_insert_valid (tomb_insert),
       .i_insert_own   (tomb_insert_own),
-      .i_insert_nw    (word5_static_r.nw),
-      .i_insert_expiry(word5_expiry_r),
-      .i_insert_cap   (word5_static_r.cap),
+      .i_insert_nw    (word_static.nw),
+      .i_insert_expiry(word_expiry),
+      .i_insert_cap   (word_static.cap),
       .i_renew_valid  (tomb_renew),
       .i_renew_idx    (tomb_renew_idx),
       .o_tomb         (tomb_own)
@@ -855,7 +658,7 @@ module nd_controller
       o_ending
   ));
   a_queue_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) word5_ending |-> !queue_full);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) report_push |-> !queue_full);
   a_word_ctx_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_word_valid |-> 32'(i_word.ctx) < CONTEXTS);

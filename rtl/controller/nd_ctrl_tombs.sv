@@ -235,6 +235,18 @@ module nd_ctrl_tombs
     end
   end
 
+  // A tombstone left in the cycle of its carrier's restart is cleared in the next cycle, because
+  // the insert does not wait for the restart input.
+  logic restart_r[NUM_CARRIERS];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int c = 0; c < NUM_CARRIERS; c++) restart_r[c] <= 1'b0;
+    end else begin
+      restart_r <= i_restart;
+    end
+  end
+
   // Update valid bits
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -245,7 +257,7 @@ module nd_ctrl_tombs
         if (i_insert_valid && place == TOMB_BITS'(i)) begin
           valid_r[i] <= i_insert_own.valid;
           gen_r[i]   <= !gen_r[i];
-        end else if (i_restart[carrier_r[i]]) begin
+        end else if (i_restart[carrier_r[i]] || restart_r[carrier_r[i]]) begin
           valid_r[i] <= 1'b0;
         end else if (expire && scan3_idx_r == TOMB_BITS'(i)) begin
           valid_r[i] <= 1'b0;
