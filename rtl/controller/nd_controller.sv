@@ -44,7 +44,6 @@ module nd_controller
 
   localparam int unsigned STATIC_W = $bits(ctx_static_t);
   localparam int unsigned DYNAMIC_W = $bits(ctx_dynamic_t);
-  localparam int unsigned WORD_STAGES = 5;
   localparam int unsigned NW_SHIFT_MIN = 10;
 
   // Context state
@@ -79,106 +78,40 @@ module nd_controller
   logic timeout_valid;
   logic [CTX_BITS-1:0] timeout_ctx;
 
-  // Allocation stages
-  logic alloc_a_valid_r;
-  logic alloc_b_valid_r;
-
-  // Candidates and configurations are staged whole, and not every field is used after stage A
-  /* verilator lint_off UNUSEDSIGNAL */
-  cand_t alloc_a_r;
-  cand_t alloc_b_r;
-  carrier_cfg_t alloc_b_cfg_r;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic alloc_b_owned_r;
-  logic alloc_b_free_r;
-  logic [CTX_BITS-1:0] alloc_b_ctx_r;
-  logic [CHIP_POS_W-1:0] alloc_b_base_r;
-  logic [CHIP_POS_W-1:0] alloc_b_created_r;
-  logic [CHIP_POS_W-1:0] alloc_b_span_r;
-  carrier_cfg_t alloc_a_cfg;
-  logic [HALF_POS_W-1:0] alloc_a_mask;
-  logic alloc_a_owned;
-  logic alloc_a_free;
-  logic [CTX_BITS-1:0] alloc_a_ctx;
+  // Allocation
   logic alloc_commit;
-  logic alloc_cancel;
-  logic alloc_take;
+  logic alloc_dirty;
+  logic [CTX_BITS-1:0] alloc_ctx;
+  // The candidate is passed whole, and its span is read only by the bound check
+  /* verilator lint_off UNUSEDSIGNAL */
+  cand_t alloc_cand;
+  carrier_cfg_t alloc_cfg;
+  logic [CHIP_POS_W-1:0] alloc_span;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [CONTEXTS-1:0] displace_hit;
 
   // Word stages
   logic word0_valid_r;
   word_stat_t word0_r;
-  logic [WORD_STAGES-1:0] word_valid_r;
-  word_stat_t word1_r;
-  logic word1_gen_r;
-  logic word1_first_r;
-  logic [CARRIER_W-1:0] word1_carrier_r;
-  word_stat_t word2_r;
-  logic word2_gen_r;
-  logic [CARRIER_W-1:0] word2_carrier_r;
-  ctx_static_t word2_static_r;
-  ctx_dynamic_t word2_dynamic_r;
-  thr_t word2_thr_r;
-  logic [STAT_W-1:0] word2_cpre_r;
-  logic [STAT_W-1:0] word2_cuw_r;
-  word_stat_t word3_r;
-  logic word3_gen_r;
-  logic [CARRIER_W-1:0] word3_carrier_r;
-  ctx_static_t word3_static_r;
-  ctx_dynamic_t word3_dynamic_r;
-  /* verilator lint_off UNUSEDSIGNAL */
-  thr_t word3_thr_r;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic [STAT_W-1:0] word3_cpre_r;
-  logic [STAT_W-1:0] word3_cuw_r;
-  /* verilator lint_off UNUSEDSIGNAL */
-  word_stat_t word4_r;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic word4_gen_r;
-  logic [CARRIER_W-1:0] word4_carrier_r;
-  ctx_static_t word4_static_r;
-  ctx_dynamic_t word4_dynamic_r;
-  logic [STAT_W-1:0] word4_noise_r;
-  logic [STAT_W-1:0] word4_cpre_r;
-  logic [STAT_W-1:0] word4_cuw_r;
-  logic [STAT_W-1:0] word4_scaled_r;
-  logic word4_cuw_pass_r;
-  logic word4_cpre_pass_r;
-  logic word4_last_r;
-  logic word4_md_over_r;
-  logic [SIG_W-1:0] word4_sig_r;
-  logic [HALF_POS_W-1:0] word4_pos_r;
-  logic [FRAC_W-1:0] sidelobe_r;
-  logic [CTX_BITS-1:0] word5_ctx_r;
-  logic word5_gen_r;
-  logic [CARRIER_W-1:0] word5_carrier_r;
-  dwell_e word5_dwell_r;
-  /* verilator lint_off UNUSEDSIGNAL */
-  ctx_static_t word5_static_r;
-  /* verilator lint_on UNUSEDSIGNAL */
-  ctx_dynamic_t word5_dynamic_r;
-  logic [STAT_W-1:0] word5_cpre_r;
-  logic [STAT_W-1:0] word5_scaled_r;
-  logic [CHIP_POS_W-1:0] word5_expiry_r;
-  logic [CONTEXTS-1:0] word5_near_r;
-  logic [SIG_W-1:0] word5_sig_r;
-  logic [HALF_POS_W-1:0] word5_pos_r;
-  logic [CTX_BITS-1:0] word6_ctx_r;
-  logic [CONTEXTS-1:0] word6_self_weak_r;
-  logic [CONTEXTS-1:0] word6_other_weak_r;
-  ctx_dynamic_t word1_init;
-  ctx_dynamic_t word4_dynamic;
-  dwell_e word4_dwell;
-  logic [CONTEXTS-1:0] word4_near;
-  logic [HALF_POS_W-1:0] word4_mask;
-  logic [CTX_BITS-1:0] word4_ctx;
   logic [CTX_BITS-1:0] word_in_ctx;
   logic word_take;
   logic word_accept;
   logic word_hazard;
-  logic word5_apply;
-  logic word5_ending;
-  logic [CONTEXTS-1:0] word6_self_hit;
-  logic word6_active_r;
+  logic word_apply;
+  logic word_ending;
+  logic report_push;
+  logic [CTX_BITS-1:0] word_ctx;
+  dwell_e word_dwell;
+  // Only the word length and the cap of the static record are read at a word end
+  /* verilator lint_off UNUSEDSIGNAL */
+  ctx_static_t word_static;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [STAT_W-1:0] word_cpre;
+  logic [STAT_W-1:0] word_scaled;
+  logic [CARRIER_W-1:0] word_carrier;
+  logic [SIG_W-1:0] word_sig;
+  logic [HALF_POS_W-1:0] word_pos;
+  logic [CHIP_POS_W-1:0] word_expiry;
 
   // Context RAMs
   logic ram_re;
@@ -211,11 +144,7 @@ module nd_controller
   logic evt_pti_valid_r;
   logic evt_mdp_valid_r;
   logic evt_reject_valid_r;
-  logic evt_drop_valid_r;
   logic [CARRIER_W-1:0] evt_carrier_r;
-  logic [CARRIER_W-1:0] evt_drop_carrier_r;
-  ctx_init_t ctx_init_r;
-  logic ctx_init_valid_r;
 
   // Tombstone port
   own_t tomb_own[TOMBSTONES];
@@ -243,93 +172,38 @@ module nd_controller
     run_r <= i_rst_n;
   end
 
-  // Take one candidate every second cycle, so the next one sees this one in the table
-  assign o_cand_ready = run_r && !alloc_a_valid_r;
-  assign alloc_take   = i_cand.valid && o_cand_ready;
+  // Take candidates, displacing the weakest context when every one is live
+  assign alloc_dirty = word_apply || (live_r & (restart_hit | rule_hit | dup_hit | timeout_hit)) != '0;
 
-  // Check ownership and find the lowest free context
-  assign alloc_a_cfg  = i_cfg[alloc_a_r.carrier];
-  assign alloc_a_mask = pos_mask(alloc_a_cfg.nw);
-
-  always_comb begin
-    alloc_a_owned = 1'b0;
-    for (int i = 0; i < CONTEXTS + TOMBSTONES; i++) begin
-      if (o_own[i].valid && o_own[i].carrier == alloc_a_r.carrier &&
-          o_own[i].sig == alloc_a_r.sig && pos_near(
-              o_own[i].pos, alloc_a_r.pos, alloc_a_mask
-          )) begin
-        alloc_a_owned = 1'b1;
-      end
-    end
-  end
-
-  assign alloc_a_free = |(~busy_r);
-  assign alloc_a_ctx  = lowest(~busy_r);
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      alloc_a_valid_r <= 1'b0;
-      alloc_b_valid_r <= 1'b0;
-    end else begin
-      alloc_a_valid_r <= alloc_take;
-      alloc_b_valid_r <= alloc_a_valid_r && !i_restart[alloc_a_r.carrier];
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (alloc_take) begin
-      alloc_a_r <= i_cand;
-    end
-    alloc_b_r         <= alloc_a_r;
-    alloc_b_owned_r   <= alloc_a_owned;
-    alloc_b_free_r    <= alloc_a_free;
-    alloc_b_ctx_r     <= alloc_a_ctx;
-    alloc_b_cfg_r     <= alloc_a_cfg;
-    alloc_b_base_r    <= alloc_a_r.start_chip + CHIP_POS_W'(nw_chips(alloc_a_cfg.nw));
-    alloc_b_created_r <= i_wr_pos[alloc_a_r.carrier].chip;
-    alloc_b_span_r    <= CHIP_POS_W'(alloc_a_cfg.r + 1'b1) << (NW_SHIFT_MIN + 32'(alloc_a_cfg.nw));
-  end
-
-  // Commit the context unless owned or restarted meanwhile
-  assign alloc_cancel = !alloc_b_valid_r || alloc_b_owned_r || i_restart[alloc_b_r.carrier];
-  assign alloc_commit = !alloc_cancel && alloc_b_free_r;
-
-  always_comb begin
-    static_wdata.m        = alloc_b_cfg_r.m;
-    static_wdata.nw       = alloc_b_cfg_r.nw;
-    static_wdata.r        = alloc_b_cfg_r.r;
-    static_wdata.nmd      = alloc_b_cfg_r.nmd;
-    static_wdata.slot_num = alloc_b_r.slot_num;
-    static_wdata.h        = alloc_b_r.h;
-    static_wdata.cap      = alloc_b_created_r + alloc_b_span_r;
-  end
-
-  // Start verification of the new context
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      ctx_init_valid_r <= 1'b0;
-      evt_drop_valid_r <= 1'b0;
-    end else begin
-      ctx_init_valid_r <= alloc_commit;
-      evt_drop_valid_r <= !alloc_cancel && !alloc_b_free_r;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    ctx_init_r.ctx       <= CTX_W'(alloc_b_ctx_r);
-    ctx_init_r.carrier   <= alloc_b_r.carrier;
-    ctx_init_r.sig       <= alloc_b_r.sig;
-    ctx_init_r.h         <= alloc_b_r.h;
-    ctx_init_r.base_chip <= alloc_b_base_r;
-    ctx_init_r.nw        <= alloc_b_cfg_r.nw;
-    ctx_init_r.m         <= alloc_b_cfg_r.m;
-    ctx_init_r.r         <= alloc_b_cfg_r.r;
-    evt_drop_carrier_r   <= alloc_b_r.carrier;
-  end
-
-  assign o_ctx_init       = ctx_init_r;
-  assign o_ctx_init_valid = ctx_init_valid_r;
-  assign o_evt_drop_cand  = '{valid: evt_drop_valid_r, carrier: evt_drop_carrier_r, amount: 8'd1};
+  nd_ctrl_alloc #(
+      .CONTEXTS    (CONTEXTS),
+      .TOMBSTONES  (TOMBSTONES),
+      .NW_SHIFT_MIN(NW_SHIFT_MIN)
+  ) u_alloc (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_run           (run_r),
+      .i_cfg           (i_cfg),
+      .i_restart       (i_restart),
+      .i_wr_pos        (i_wr_pos),
+      .i_cand          (i_cand),
+      .o_cand_ready    (o_cand_ready),
+      .i_own           (o_own),
+      .i_busy          (busy_r),
+      .i_live          (live_r),
+      .i_level         (cpre_last_r),
+      .i_dirty         (alloc_dirty),
+      .o_commit        (alloc_commit),
+      .o_ctx           (alloc_ctx),
+      .o_cand          (alloc_cand),
+      .o_cfg           (alloc_cfg),
+      .o_span          (alloc_span),
+      .o_static        (static_wdata),
+      .o_displace      (displace_hit),
+      .o_ctx_init      (o_ctx_init),
+      .o_ctx_init_valid(o_ctx_init_valid),
+      .o_evt_drop_cand (o_evt_drop_cand)
+  );
 
   // Arm the timeout
   nd_ctrl_timeout #(
@@ -339,10 +213,10 @@ module nd_controller
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
       .i_arm_valid   (alloc_commit),
-      .i_arm_ctx     (alloc_b_ctx_r),
-      .i_arm_words   (alloc_b_cfg_r.r + 1'b1),
-      .i_arm_nw      (alloc_b_cfg_r.nw),
-      .i_arm_cpc     (cycles_per_chip(i_glb.capacity, alloc_b_cfg_r.rate)),
+      .i_arm_ctx     (alloc_ctx),
+      .i_arm_words   (alloc_cfg.r + 1'b1),
+      .i_arm_nw      (alloc_cfg.nw),
+      .i_arm_cpc     (cycles_per_chip(i_glb.capacity, alloc_cfg.rate)),
       .i_live        (live_r),
       .o_expire_valid(timeout_valid),
       .o_expire_ctx  (timeout_ctx)
@@ -371,14 +245,6 @@ module nd_controller
   // Hold a word whose context is still in the pipeline
   assign word_in_ctx = CTX_BITS'(word0_r.ctx);
 
-  always_comb begin
-    word_hazard = 1'b0;
-    if (word_valid_r[0] && CTX_BITS'(word1_r.ctx) == word_in_ctx) word_hazard = 1'b1;
-    if (word_valid_r[1] && CTX_BITS'(word2_r.ctx) == word_in_ctx) word_hazard = 1'b1;
-    if (word_valid_r[2] && CTX_BITS'(word3_r.ctx) == word_in_ctx) word_hazard = 1'b1;
-    if (word_valid_r[3] && CTX_BITS'(word4_r.ctx) == word_in_ctx) word_hazard = 1'b1;
-    if (word_valid_r[4] && word5_ctx_r == word_in_ctx) word_hazard = 1'b1;
-  end
 
   assign word_take = word0_valid_r && !word_hazard && !pres_read;
 
@@ -395,7 +261,7 @@ module nd_controller
       .i_raddr(ram_raddr),
       .o_rdata(static_rdata),
       .i_we   (alloc_commit),
-      .i_waddr(alloc_b_ctx_r),
+      .i_waddr(alloc_ctx),
       .i_wdata(static_wdata)
   );
 
@@ -407,192 +273,58 @@ module nd_controller
       .i_re   (ram_re),
       .i_raddr(ram_raddr),
       .o_rdata(dynamic_rdata),
-      .i_we   (word5_apply),
-      .i_waddr(word5_ctx_r),
+      .i_we   (word_apply),
+      .i_waddr(word_ctx),
       .i_wdata(dynamic_wdata)
   );
 
+  // Decide the dwell of each word
+  nd_ctrl_word #(
+      .CONTEXTS(CONTEXTS)
+  ) u_word (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_take         (word_take),
+      .i_word         (word0_r),
+      .i_ctx          (word_in_ctx),
+      .o_hazard       (word_hazard),
+      .i_sidelobe     (i_glb.sidelobe),
+      .i_thr          (i_thr),
+      .i_wr_pos       (i_wr_pos),
+      .i_static_rdata (ctx_static_t'(static_rdata)),
+      .i_dynamic_rdata(ctx_dynamic_t'(dynamic_rdata)),
+      .i_live         (live_r),
+      .i_has_word     (has_word_r),
+      .i_gen          (gen_r),
+      .i_carrier      (carrier_r),
+      .i_sig          (sig_r),
+      .i_pos          (pos_r),
+      .i_cpre_last    (cpre_last_r),
+      .i_cpre_scaled  (cpre_scaled_r),
+      .o_apply        (word_apply),
+      .o_ending       (word_ending),
+      .o_ctx          (word_ctx),
+      .o_dwell        (word_dwell),
+      .o_dynamic      (dynamic_wdata),
+      .o_static       (word_static),
+      .o_cpre         (word_cpre),
+      .o_scaled       (word_scaled),
+      .o_carrier      (word_carrier),
+      .o_sig          (word_sig),
+      .o_pos          (word_pos),
+      .o_expiry       (word_expiry),
+      .o_rule_hit     (rule_hit),
+      .o_dup_hit      (dup_hit)
+  );
+
+  // Take the candidate statistic as the level of a new context
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      word_valid_r <= '0;
-    end else begin
-      word_valid_r <= {word_valid_r[WORD_STAGES-2:0], word_take};
+    if (alloc_commit) begin
+      cpre_last_r[alloc_ctx] <= alloc_cand.t;
     end
-  end
-
-  // Capture the record and context flags
-  always_ff @(posedge i_clk) begin
-    word1_r         <= word0_r;
-    word1_gen_r     <= gen_r[word_in_ctx];
-    word1_first_r   <= !has_word_r[word_in_ctx];
-    word1_carrier_r <= carrier_r[word_in_ctx];
-  end
-
-  // A first word starts from PW = 1 and empty accumulators
-  always_comb begin
-    word1_init    = '0;
-    word1_init.pw = PW_W'(1);
-  end
-
-  // Take the first level of the maxima and the thresholds in force
-  always_ff @(posedge i_clk) begin
-    word2_r         <= word1_r;
-    word2_gen_r     <= word1_gen_r;
-    word2_carrier_r <= word1_carrier_r;
-    word2_static_r  <= ctx_static_t'(static_rdata);
-    word2_dynamic_r <= word1_first_r ? word1_init : ctx_dynamic_t'(dynamic_rdata);
-    word2_thr_r     <= i_thr[word1_carrier_r];
-    word2_cpre_r    <= (word1_r.t_ontime > word1_r.t_early) ? word1_r.t_ontime : word1_r.t_early;
-    word2_cuw_r     <= (word1_r.u_ontime > word1_r.u_early) ? word1_r.u_ontime : word1_r.u_early;
-  end
-
-  // Form the Cpre and CUW statistics
-  always_ff @(posedge i_clk) begin
-    word3_r         <= word2_r;
-    word3_gen_r     <= word2_gen_r;
-    word3_carrier_r <= word2_carrier_r;
-    word3_static_r  <= word2_static_r;
-    word3_dynamic_r <= word2_dynamic_r;
-    word3_thr_r     <= word2_thr_r;
-    word3_cpre_r    <= (word2_r.t_late > word2_cpre_r) ? word2_r.t_late : word2_cpre_r;
-    word3_cuw_r     <= (word2_r.u_late > word2_cuw_r) ? word2_r.u_late : word2_cuw_r;
-  end
-
-  // Register the sidelobe factor, because its multiply fills the stage
-  always_ff @(posedge i_clk) begin
-    sidelobe_r <= i_glb.sidelobe;
-  end
-
-  // Compare with the thresholds and scale for the sidelobe test
-  always_ff @(posedge i_clk) begin
-    word4_r           <= word3_r;
-    word4_gen_r       <= word3_gen_r;
-    word4_carrier_r   <= word3_carrier_r;
-    word4_static_r    <= word3_static_r;
-    word4_dynamic_r   <= word3_dynamic_r;
-    word4_noise_r     <= word3_thr_r.noise;
-    word4_cpre_r      <= word3_cpre_r;
-    word4_cuw_r       <= word3_cuw_r;
-    word4_scaled_r    <= STAT_W'((40'(sidelobe_r) * 40'(word3_cpre_r)) >> 8);
-    word4_cuw_pass_r  <= word3_cuw_r > word3_thr_r.cuw;
-    word4_cpre_pass_r <= word3_cpre_r > word3_thr_r.cpre;
-    word4_last_r      <= word3_r.word == word3_static_r.r;
-    word4_md_over_r   <= (word3_dynamic_r.md + 1'b1) > PW_W'(word3_static_r.nmd);
-    word4_sig_r       <= sig_r[CTX_BITS'(word3_r.ctx)];
-    word4_pos_r       <= pos_r[CTX_BITS'(word3_r.ctx)];
-  end
-
-  // Apply the dwell rules and accumulate
-  always_comb begin
-    if (word4_cuw_pass_r) begin
-      word4_dwell = DWELL_PTI;
-    end else if (word4_last_r) begin
-      word4_dwell = DWELL_MDP;
-    end else if (word4_cpre_pass_r) begin
-      word4_dwell = DWELL_PASS;
-    end else if (word4_md_over_r) begin
-      word4_dwell = DWELL_REJECT;
-    end else begin
-      word4_dwell = DWELL_MISS;
-    end
-  end
-
-  always_comb begin
-    word4_dynamic       = word4_dynamic_r;
-    word4_dynamic.noise = word4_noise_r;
-    word4_dynamic.cuw   = word4_cuw_r;
-    if (word4_dwell == DWELL_PTI) begin
-      word4_dynamic.acc_early  = add_sat_u(word4_dynamic_r.acc_early, word4_r.u_early);
-      word4_dynamic.acc_ontime = add_sat_u(word4_dynamic_r.acc_ontime, word4_r.u_ontime);
-      word4_dynamic.acc_late   = add_sat_u(word4_dynamic_r.acc_late, word4_r.u_late);
-      word4_dynamic.acc_dp_re  = add_sat_s(word4_dynamic_r.acc_dp_re, word4_r.su_re);
-      word4_dynamic.acc_dp_im  = add_sat_s(word4_dynamic_r.acc_dp_im, word4_r.su_im);
-    end else if (word4_dwell == DWELL_PASS) begin
-      word4_dynamic.pw         = word4_dynamic_r.pw + 1'b1;
-      word4_dynamic.cpre       = word4_cpre_r;
-      word4_dynamic.acc_early  = add_sat_u(word4_dynamic_r.acc_early, word4_r.t_early);
-      word4_dynamic.acc_ontime = add_sat_u(word4_dynamic_r.acc_ontime, word4_r.t_ontime);
-      word4_dynamic.acc_late   = add_sat_u(word4_dynamic_r.acc_late, word4_r.t_late);
-      word4_dynamic.acc_dp_re  = add_sat_s(word4_dynamic_r.acc_dp_re, word4_r.s_re);
-      word4_dynamic.acc_dp_im  = add_sat_s(word4_dynamic_r.acc_dp_im, word4_r.s_im);
-    end else if (word4_dwell == DWELL_MISS || word4_dwell == DWELL_REJECT) begin
-      word4_dynamic.md = word4_dynamic_r.md + 1'b1;
-    end
-  end
-
-  // Find live neighbours of other signatures for convergence
-  assign word4_ctx  = CTX_BITS'(word4_r.ctx);
-  assign word4_mask = pos_mask(word4_static_r.nw);
-
-  always_comb begin
-    for (int i = 0; i < CONTEXTS; i++) begin
-      word4_near[i] = live_r[i] && has_word_r[i] && (CTX_BITS'(i) != word4_ctx) &&
-          carrier_r[i] == word4_carrier_r && sig_r[i] != word4_sig_r &&
-          pos_near(pos_r[i], word4_pos_r, word4_mask);
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    word5_ctx_r <= word4_ctx;
-    word5_gen_r <= word4_gen_r;
-    word5_carrier_r <= word4_carrier_r;
-    word5_dwell_r <= word4_dwell;
-    word5_static_r <= word4_static_r;
-    word5_dynamic_r <= word4_dynamic;
-    word5_cpre_r <= word4_cpre_r;
-    word5_scaled_r <= word4_scaled_r;
-    word5_expiry_r <= i_wr_pos[word4_carrier_r].chip + CHIP_POS_W'({nw_chips(
-        word4_static_r.nw
-    ), 1'b0});
-    word5_near_r <= word4_near;
-    word5_sig_r <= word4_sig_r;
-    word5_pos_r <= word4_pos_r;
-  end
-
-  // Write back, end by rule and compare with the neighbours
-  assign word5_apply = word_valid_r[4] && live_r[word5_ctx_r] &&
-      (gen_r[word5_ctx_r] == word5_gen_r) && !restart_hit[word5_ctx_r];
-  assign word5_ending = word5_apply && (word5_dwell_r == DWELL_PTI || word5_dwell_r == DWELL_MDP);
-  assign dynamic_wdata = word5_dynamic_r;
-
-  always_comb begin
-    rule_hit = '0;
-    if (word5_apply && (word5_ending || word5_dwell_r == DWELL_REJECT)) begin
-      rule_hit[word5_ctx_r] = 1'b1;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    word6_ctx_r <= word5_ctx_r;
-    for (int i = 0; i < CONTEXTS; i++) begin
-      word6_self_weak_r[i]  <= word5_near_r[i] && (word5_cpre_r < cpre_scaled_r[i]);
-      word6_other_weak_r[i] <= word5_near_r[i] && (cpre_last_r[i] < word5_scaled_r);
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (word5_apply) begin
-      cpre_last_r[word5_ctx_r]   <= word5_cpre_r;
-      cpre_scaled_r[word5_ctx_r] <= word5_scaled_r;
-    end
-  end
-
-  // End the weaker of a converged pair as a duplicate. A context weaker than any neighbour
-  // ends alone, otherwise every neighbour weaker than it ends.
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      word6_active_r <= 1'b0;
-    end else begin
-      word6_active_r <= word5_apply && (word5_dwell_r == DWELL_PASS || word5_dwell_r == DWELL_MISS);
-    end
-  end
-
-  always_comb begin
-    word6_self_hit = '0;
-    word6_self_hit[word6_ctx_r] = |word6_self_weak_r;
-    dup_hit = '0;
-    if (word6_active_r) begin
-      dup_hit = (|word6_self_weak_r) ? word6_self_hit : word6_other_weak_r;
+    if (word_apply) begin
+      cpre_last_r[word_ctx]   <= word_cpre;
+      cpre_scaled_r[word_ctx] <= word_scaled;
     end
   end
 
@@ -610,12 +342,15 @@ module nd_controller
     if (timeout_valid) begin
       timeout_hit[timeout_ctx] = 1'b1;
     end
-    end_now  = live_r & (restart_hit | rule_hit | dup_hit | timeout_hit);
+  end
+
+  always_comb begin
+    end_now  = live_r & (restart_hit | rule_hit | dup_hit | displace_hit | timeout_hit);
     free_now = busy_r & ~live_r & killed_r & retired_r & ~report_wait_r;
   end
 
-  // Record each ending. A restart wins over the rules, the rules over a duplicate, and a
-  // duplicate over a timeout.
+  // Record each ending. A restart wins over the rules, the rules over a duplicate, a duplicate
+  // over a displacement, and that over a timeout.
   always_ff @(posedge i_clk) begin
     for (int i = 0; i < CONTEXTS; i++) begin
       if (end_now[i]) begin
@@ -624,12 +359,15 @@ module nd_controller
           end_reason_r[i] <= (i_glb.enable && i_cfg[carrier_r[i]].enable) ?
               REASON_RECONFIGURED : REASON_DISABLED;
         end else if (rule_hit[i]) begin
-          end_kind_r[i]   <= (word5_dwell_r == DWELL_PTI) ? END_PTI :
-              (word5_dwell_r == DWELL_MDP) ? END_MDP : END_REJECT;
-          end_reason_r[i] <= word5_ending ? REASON_NONE : REASON_MISSED;
+          end_kind_r[i]   <= (word_dwell == DWELL_PTI) ? END_PTI :
+              (word_dwell == DWELL_MDP) ? END_MDP : END_REJECT;
+          end_reason_r[i] <= word_ending ? REASON_NONE : REASON_MISSED;
         end else if (dup_hit[i]) begin
           end_kind_r[i]   <= END_REJECT;
           end_reason_r[i] <= REASON_DUPLICATE;
+        end else if (displace_hit[i]) begin
+          end_kind_r[i]   <= END_REJECT;
+          end_reason_r[i] <= REASON_DISPLACED;
         end else begin
           end_kind_r[i]   <= END_REJECT;
           end_reason_r[i] <= REASON_TIMEOUT;
@@ -651,7 +389,7 @@ module nd_controller
       report_wait_r  <= '0;
     end else begin
       for (int i = 0; i < CONTEXTS; i++) begin
-        if (alloc_commit && alloc_b_ctx_r == CTX_BITS'(i)) begin
+        if (alloc_commit && alloc_ctx == CTX_BITS'(i)) begin
           live_r[i]         <= 1'b1;
           busy_r[i]         <= 1'b1;
           gen_r[i]          <= !gen_r[i];
@@ -664,9 +402,9 @@ module nd_controller
           if (end_now[i]) begin
             live_r[i]         <= 1'b0;
             kill_pending_r[i] <= 1'b1;
-            report_wait_r[i]  <= word5_ending && rule_hit[i] && !restart_hit[i];
+            report_wait_r[i]  <= word_ending && rule_hit[i] && !restart_hit[i];
           end
-          if (word5_apply && word5_ctx_r == CTX_BITS'(i)) begin
+          if (word_apply && word_ctx == CTX_BITS'(i)) begin
             has_word_r[i] <= 1'b1;
           end
           if (kill_valid_r && kill_ctx_r == CTX_BITS'(i)) begin
@@ -690,9 +428,9 @@ module nd_controller
   // Record ownership fields
   always_ff @(posedge i_clk) begin
     if (alloc_commit) begin
-      carrier_r[alloc_b_ctx_r] <= alloc_b_r.carrier;
-      sig_r[alloc_b_ctx_r]     <= alloc_b_r.sig;
-      pos_r[alloc_b_ctx_r]     <= alloc_b_r.pos;
+      carrier_r[alloc_ctx] <= alloc_cand.carrier;
+      sig_r[alloc_ctx]     <= alloc_cand.sig;
+      pos_r[alloc_ctx]     <= alloc_cand.pos;
     end
   end
 
@@ -725,15 +463,18 @@ module nd_controller
   assign o_evt_mdp        = '{valid: evt_mdp_valid_r, carrier: evt_carrier_r, amount: 8'd1};
   assign o_evt_reject     = '{valid: evt_reject_valid_r, carrier: evt_carrier_r, amount: 8'd1};
 
-  // Queue PTI and MDP endings for the estimator
+  // Queue PTI and MDP endings for the estimator. The word stages leave a restart out of their
+  // decision to keep the restart input off the long paths, so it is applied here.
+  assign report_push      = word_ending && !restart_hit[word_ctx];
+
   nd_fifo #(
       .DEPTH(CONTEXTS),
       .WIDTH(CTX_BITS)
   ) u_ending_queue (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_push (word5_ending),
-      .i_data (word5_ctx_r),
+      .i_push (report_push),
+      .i_data (word_ctx),
       .o_full (queue_full),
       .i_pop  (pres_read),
       .o_data (queue_head),
@@ -795,12 +536,12 @@ module nd_controller
   // Leave a tombstone at each PTI and MDP ending
   always_comb begin
     tomb_insert_own.valid   = 1'b1;
-    tomb_insert_own.carrier = word5_carrier_r;
-    tomb_insert_own.sig     = word5_sig_r;
-    tomb_insert_own.pos     = word5_pos_r;
+    tomb_insert_own.carrier = word_carrier;
+    tomb_insert_own.sig     = word_sig;
+    tomb_insert_own.pos     = word_pos;
   end
 
-  assign tomb_insert    = word5_ending;
+  assign tomb_insert    = word_ending;
   assign tomb_renew     = i_own_hit.valid && (32'(i_own_hit.idx) >= CONTEXTS);
   assign tomb_renew_idx = TOMB_BITS'(32'(i_own_hit.idx) - CONTEXTS);
 
@@ -813,9 +554,9 @@ module nd_controller
       .i_wr_pos       (i_wr_pos),
       .i_insert_valid (tomb_insert),
       .i_insert_own   (tomb_insert_own),
-      .i_insert_nw    (word5_static_r.nw),
-      .i_insert_expiry(word5_expiry_r),
-      .i_insert_cap   (word5_static_r.cap),
+      .i_insert_nw    (word_static.nw),
+      .i_insert_expiry(word_expiry),
+      .i_insert_cap   (word_static.cap),
       .i_renew_valid  (tomb_renew),
       .i_renew_idx    (tomb_renew_idx),
       .o_tomb         (tomb_own)
@@ -859,10 +600,10 @@ module nd_controller
   // Track the age of every live context against its bound
   always_ff @(posedge i_clk) begin
     for (int i = 0; i < CONTEXTS; i++) begin
-      if (alloc_commit && alloc_b_ctx_r == CTX_BITS'(i)) begin
+      if (alloc_commit && alloc_ctx == CTX_BITS'(i)) begin
         age_r[i] <= TIME_W'(1);
-        bound_r[i] <= TIME_W'(alloc_b_span_r) * TIME_W'(cycles_per_chip(
-            i_glb.capacity, alloc_b_cfg_r.rate
+        bound_r[i] <= TIME_W'(alloc_span) * TIME_W'(cycles_per_chip(
+            i_glb.capacity, alloc_cfg.rate
         ));
       end else if (live_r[i]) begin
         age_r[i] <= age_r[i] + 1'b1;
@@ -882,8 +623,6 @@ module nd_controller
   // Check ownership and the invariants that make it inductive, in the form the proof takes
   a_own_exclusive :
   assert property (@(posedge i_clk) !i_rst_n || !own_overlap);
-  a_alloc_single :
-  assert property (@(posedge i_clk) !i_rst_n || !(alloc_a_valid_r && alloc_b_valid_r));
   a_live_busy :
   assert property (@(posedge i_clk) !i_rst_n || (live_r & ~busy_r) == '0);
 
@@ -918,10 +657,8 @@ module nd_controller
       o_ending_valid && !i_ending_ready |=> o_ending_valid && $stable(
       o_ending
   ));
-  a_alloc_free :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) alloc_commit |-> !busy_r[alloc_b_ctx_r]);
   a_queue_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) word5_ending |-> !queue_full);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) report_push |-> !queue_full);
   a_word_ctx_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_word_valid |-> 32'(i_word.ctx) < CONTEXTS);
