@@ -296,17 +296,22 @@ the other's latest Cpre statistic c. The weaker ends as a reject (duplicate).
 The check runs at every word end of either context, and only contexts with at
 least one completed word take part.
 
-Every context has a level, which is the T of its candidate until its first
-verification word ends and then the Cpre statistic of its latest word. When
-every context is live, a released candidate displaces the live context of the
-lowest level if that level is below ``T >> 1``, where T is the candidate's
-statistic. Of equal levels the lower context number is displaced. The
-displaced context ends as a reject (displaced), and the candidate takes its
-place. Otherwise the candidate is dropped and counted. A context that has
+A context is displaceable once it has completed a verification word and has
+PW = 1 and MD >= 1, that is, it has missed a word and has never passed one.
+When every context is live, a released candidate displaces the
+lowest-numbered displaceable context. The displaced context ends as a reject
+(displaced), and the candidate takes its place. With no displaceable context
+the candidate is dropped and counted. A context that is still in its first
+word, or has passed a word, is never displaced, because it may hold a real
+preamble that the search cannot find again. The word-end rules of a context
+take effect before a displacement that would select it, so a context whose
+word end is being decided is not displaceable until the decision is made.
+
+Candidates are allocated one at a time in release order. A context that has
 ended counts as free here, although its number is reused only as described
 below, so a candidate that meets such a context waits for it instead of
-displacing another. This keeps false alarms near the threshold from holding
-contexts that real preambles need.
+displacing another, and the next candidate sees that context as taken. A
+waiting candidate whose carrier restarts is dropped and counted.
 
 A context also ends as a reject when its timeout expires (``(R+1) * N_W``
 chip periods of clock cycles, less 64 cycles, after its creation), when its
