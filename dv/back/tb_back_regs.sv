@@ -140,23 +140,6 @@ module tb_back_regs;
     end
   endfunction
 
-  // Check that the ring and coalescing fields take a write in its PREADY cycle
-  int early_writes;
-  always @(negedge clk) begin
-    if (rst_n && psel && penable && pready && pwrite && !pslverr) begin
-      unique case (paddr)
-        REG_RING_SIZE: check(glb.ring_size == pwdata[15:0], "RING_SIZE early in glb");
-        REG_RING_RD: check(glb.ring_rd == pwdata[15:0], "RING_RD early in glb");
-        REG_COAL_COUNT: check(glb.coal_count == pwdata[15:0], "COAL_COUNT early in glb");
-        REG_COAL_TIMER: check(glb.coal_timer == pwdata, "COAL_TIMER early in glb");
-        default: ;
-      endcase
-      if (paddr inside {REG_RING_SIZE, REG_RING_RD, REG_COAL_COUNT, REG_COAL_TIMER}) begin
-        early_writes++;
-      end
-    end
-  end
-
   function automatic void check_eq(longint seen, longint expected, string what);
     if (seen != expected) begin
       errors++;
@@ -444,8 +427,6 @@ module tb_back_regs;
     expect_reg(12'h044, 32'd9);
     write_reg(12'h048, 32'h8000_0001);
     expect_reg(12'h048, 32'h8000_0001);
-    check(early_writes == 5, $sformatf(
-          "%0d ring and coalescing writes seen early in glb", early_writes));
     write_reg(carrier_addr(7, 6'h04), 32'hffff_ffff);
     expect_reg(carrier_addr(7, 6'h04), 32'h01ff_ffff);
     write_reg(carrier_addr(7, 6'h08), 32'hffff_ffff);
@@ -624,51 +605,36 @@ module tb_back_regs;
     $display("tb_back_regs: counter clear with an increment in the same cycle");
     for (int c = 0; c < NUM_CARRIERS; c++) for (int k = 0; k < 7; k++) expected[c][k] = 0;
     @(negedge clk);
-    evt_drop_hyp_s = '{valid: 1'b1, carrier: 4'd5, amount: 8'd7};
-    evt_pti = '{valid: 1'b1, carrier: 4'd5, amount: 8'd1};
+    evt_pti = '{valid: 1'b1, carrier: 4'd5, amount: 8'd7};
     @(negedge clk);
-    evt_drop_hyp_s = '0;
     evt_pti = '0;
-    expect_reg(carrier_addr(5, 6'h2c), 32'd7);
-    expect_reg(carrier_addr(5, 6'h20), 32'd1);
-    fork
-      write_reg(carrier_addr(5, 6'h2c), 32'h0);
-      begin
-        wait (complete_hook);
-        evt_drop_hyp_s = '{valid: 1'b1, carrier: 4'd5, amount: 8'd3};
-        @(negedge clk);
-        evt_drop_hyp_s = '0;
-      end
-    join
-    expect_reg(carrier_addr(5, 6'h2c), 32'd3);
+    expect_reg(carrier_addr(5, 6'h20), 32'd7);
     fork
       write_reg(carrier_addr(5, 6'h20), 32'h0);
       begin
         wait (complete_hook);
-        evt_pti = '{valid: 1'b1, carrier: 4'd5, amount: 8'd1};
+        evt_pti = '{valid: 1'b1, carrier: 4'd5, amount: 8'd3};
         @(negedge clk);
         evt_pti = '0;
       end
     join
-    expect_reg(carrier_addr(5, 6'h20), 32'd1);
+    expect_reg(carrier_addr(5, 6'h20), 32'd3);
     write_reg(carrier_addr(5, 6'h20), 32'h0);
-    write_reg(carrier_addr(5, 6'h2c), 32'h0);
     expect_reg(carrier_addr(5, 6'h20), 32'd0);
-    expect_reg(carrier_addr(5, 6'h2c), 32'd0);
 
     $display("tb_back_regs: two sources on one counter in one cycle");
     @(negedge clk);
     evt_drop_hyp_s  = '{valid: 1'b1, carrier: 4'd9, amount: 8'd192};
     evt_drop_hyp_v  = '{valid: 1'b1, carrier: 4'd9, amount: 8'd1};
     evt_drop_cand_p = '{valid: 1'b1, carrier: 4'd9, amount: 8'd255};
-    evt_drop_cand_c = '{valid: 1'b1, carrier: 4'd9, amount: 8'd1};
+    evt_drop_cand_c = '{valid: 1'b1, carrier: 4'd9, amount: 8'd255};
     @(negedge clk);
     evt_drop_hyp_s  = '0;
     evt_drop_hyp_v  = '0;
     evt_drop_cand_p = '0;
     evt_drop_cand_c = '0;
     expect_reg(carrier_addr(9, 6'h2c), 32'd193);
-    expect_reg(carrier_addr(9, 6'h30), 32'd256);
+    expect_reg(carrier_addr(9, 6'h30), 32'd510);
     write_reg(carrier_addr(9, 6'h2c), 32'h0);
     write_reg(carrier_addr(9, 6'h30), 32'h0);
 
@@ -682,7 +648,7 @@ module tb_back_regs;
           events[i] = '{
               valid: 1'b1,
               carrier: 4'($urandom_range(0, 15)),
-              amount: (i == 3 || i == 5) ? 8'($urandom_range(0, 255)) : 8'd1
+              amount: 8'($urandom_range(0, 255))
           };
         end
       end

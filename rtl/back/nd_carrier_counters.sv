@@ -45,29 +45,7 @@ module nd_carrier_counters
     return (event_in.valid && event_in.carrier == carrier) ? AMOUNT_W'(event_in.amount) : '0;
   endfunction
 
-  // Single increment of one event for one carrier
-  function automatic logic event_hit(logic valid, logic [CARRIER_W-1:0] event_carrier,
-                                     logic [CARRIER_W-1:0] carrier);
-    return valid && event_carrier == carrier;
-  endfunction
-
-  // Add one through a ripple carry, which is far smaller than the prefix adder that synthesis
-  // builds for a plus sign and still settles within the cycle at 32 bits.
-  function automatic logic [COUNT_W-1:0] increment(logic [COUNT_W-1:0] value, logic carry_in);
-    logic [COUNT_W-1:0] result;
-    logic carry;
-    carry = carry_in;
-    for (int b = 0; b < COUNT_W; b++) begin
-      result[b] = value[b] ^ carry;
-      carry = carry & value[b];
-    end
-    return result;
-  endfunction
-
   // Add every source, a clear that meets an increment keeps the increment
-  // Only the search drops and the peak manager's candidate drops carry an amount above one. The
-  // other counters take a single increment, so their amount field is not read and each counter
-  // needs an incrementer instead of an adder.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       for (int c = 0; c < NUM_CARRIERS; c++) begin
@@ -77,36 +55,21 @@ module nd_carrier_counters
       end
     end else begin
       for (int c = 0; c < NUM_CARRIERS; c++) begin
-        logic hit[NUM_COUNTERS];
-        logic [AMOUNT_W-1:0] hyp_amount;
-        logic [AMOUNT_W-1:0] cand_amount;
-        logic [COUNT_W-1:0] base[NUM_COUNTERS];
-        hit[CNT_DETECTS] = event_hit(i_evt_pti.valid, i_evt_pti.carrier, CARRIER_W'(c));
-        hit[CNT_MDPS] = event_hit(i_evt_mdp.valid, i_evt_mdp.carrier, CARRIER_W'(c));
-        hit[CNT_REJECTS] = event_hit(i_evt_reject.valid, i_evt_reject.carrier, CARRIER_W'(c));
-        hit[CNT_DROPPED_HYPS] = 1'b0;
-        hit[CNT_DROPPED_CANDS] = 1'b0;
-        hit[CNT_DISCARDS] = event_hit(i_evt_discard.valid, i_evt_discard.carrier, CARRIER_W'(c));
-        hit[CNT_OVERFLOWS] = event_hit(i_evt_overflow.valid, i_evt_overflow.carrier, CARRIER_W'(c));
-        hyp_amount = event_amount(i_evt_drop_hyp_s, CARRIER_W'(c)) +
-            AMOUNT_W'(event_hit(i_evt_drop_hyp_v.valid, i_evt_drop_hyp_v.carrier, CARRIER_W'(c)));
-        cand_amount = event_amount(i_evt_drop_cand_p, CARRIER_W'(c)) +
-            AMOUNT_W'(event_hit(i_evt_drop_cand_c.valid, i_evt_drop_cand_c.carrier, CARRIER_W'(c)));
-
-        // Clear the base of the written counter
+        logic [AMOUNT_W-1:0] amount[NUM_COUNTERS];
+        amount[CNT_DETECTS] = event_amount(i_evt_pti, CARRIER_W'(c));
+        amount[CNT_MDPS] = event_amount(i_evt_mdp, CARRIER_W'(c));
+        amount[CNT_REJECTS] = event_amount(i_evt_reject, CARRIER_W'(c));
+        amount[CNT_DROPPED_HYPS] = event_amount(i_evt_drop_hyp_s, CARRIER_W'(c)) +
+            event_amount(i_evt_drop_hyp_v, CARRIER_W'(c));
+        amount[CNT_DROPPED_CANDS] = event_amount(i_evt_drop_cand_p, CARRIER_W'(c)) +
+            event_amount(i_evt_drop_cand_c, CARRIER_W'(c));
+        amount[CNT_DISCARDS] = event_amount(i_evt_discard, CARRIER_W'(c));
+        amount[CNT_OVERFLOWS] = event_amount(i_evt_overflow, CARRIER_W'(c));
         for (int k = 0; k < NUM_COUNTERS; k++) begin
-          base[k] = (i_clear && i_clear_carrier == CARRIER_W'(c) && i_clear_index == INDEX_W'(k)) ?
-              '0 : count_r[c][k];
-        end
-
-        // Add the amount or one
-        for (int k = 0; k < NUM_COUNTERS; k++) begin
-          if (INDEX_W'(k) == CNT_DROPPED_HYPS) begin
-            count_r[c][k] <= base[k] + COUNT_W'(hyp_amount);
-          end else if (INDEX_W'(k) == CNT_DROPPED_CANDS) begin
-            count_r[c][k] <= base[k] + COUNT_W'(cand_amount);
+          if (i_clear && i_clear_carrier == CARRIER_W'(c) && i_clear_index == INDEX_W'(k)) begin
+            count_r[c][k] <= COUNT_W'(amount[k]);
           end else begin
-            count_r[c][k] <= increment(base[k], hit[k]);
+            count_r[c][k] <= count_r[c][k] + COUNT_W'(amount[k]);
           end
         end
       end
@@ -115,32 +78,11 @@ module nd_carrier_counters
 
   assign o_count = count_r;
 
-  // Single events count one whatever their amount field holds
-  logic unused_amounts;
-  assign unused_amounts = ^{
-    i_evt_pti.amount,
-    i_evt_mdp.amount,
-    i_evt_reject.amount,
-    i_evt_drop_hyp_v.amount,
-    i_evt_drop_cand_c.amount,
-    i_evt_discard.amount,
-    i_evt_overflow.amount
-  };
-
 `ifndef SYNTHESIS
-  // Check the clear names a counter and that single events count one
+  // Check the clear names a counter
   a_clear_index :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_clear |-> 32'(i_clear_index) < NUM_COUNTERS);
-  a_single_amount :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (!i_evt_pti.valid || i_evt_pti.amount == 8'd1) &&
-      (!i_evt_mdp.valid || i_evt_mdp.amount == 8'd1) &&
-      (!i_evt_reject.valid || i_evt_reject.amount == 8'd1) &&
-      (!i_evt_drop_hyp_v.valid || i_evt_drop_hyp_v.amount == 8'd1) &&
-      (!i_evt_drop_cand_c.valid || i_evt_drop_cand_c.amount == 8'd1) &&
-      (!i_evt_discard.valid || i_evt_discard.amount == 8'd1) &&
-      (!i_evt_overflow.valid || i_evt_overflow.amount == 8'd1));
 `endif
 
 endmodule
