@@ -329,22 +329,15 @@ Layout
 The whole block is far past 40,000 cells, so ``make pnr`` lays it out unit by
 unit, each unit as its own top with the shared configuration and constraints.
 Every layout below was run with ``NUM_CORES=3 scripts/orfs.sh pnr <unit>`` on a
-clone of the repository, and the commit of each row is that of the
-configuration and scripts. The RTL of every row is that of commit 3cf0fdc.
-
-The last hold repair of the flow runs after global routing, on global-route
-parasitics. These put the fast-corner clock insertion of nd_estimator at
-96.2 ps, where the routed tree gives 79.1 ps, so a register that drives an
-output port directly lost 17 ps of hold after routing. The configuration
-therefore repairs hold to a margin of 30 ps (``ND_GRT_HOLD_MARGIN``) in the
-global-route pass only. Paths between two registers see the same change at
-both ends and do not need the margin, but the repair cannot tell them apart.
+clone of the repository. The RTL of every layout is that of commit 3cf0fdc,
+and the commit in the table is that of the configuration and scripts.
 
 .. list-table::
    :header-rows: 1
 
    * - Unit
      - Commit
+     - Cells after synthesis
      - Cells after layout
      - Routed
      - DRC
@@ -352,15 +345,56 @@ both ends and do not need the margin, but the repair cannot tell them apart.
      - Hold WC (ps)
      - Setup BC (ps)
      - Hold BC (ps)
+     - Result
+   * - nd_codegen
+     - 8cda9f5
+     - 4,545
+     - 10,294
+     - Yes
+     - 0
+     - +825.2
+     - +42.8
+     - +1,142.4
+     - +15.2
+     - Passed
    * - nd_estimator
-     - 5736780 (10 ps margin)
+     - 5736780
+     - 10,375
      - 12,574
-     - Yes, 0 unrouted nets
+     - Yes
      - 0
      - +263.2
      - +26.0
      - +345.7
      - -4.0 (TNS -214.8)
+     - Failed, hold margin 10 ps
+
+Routed means that the routed database has no signal net without wires. The
+cells after layout leave out fill cells and include the tap cells, the port
+buffers and every buffer that timing repair inserted.
+
+The last hold repair of the flow runs after global routing, on global-route
+parasitics. These put the fast-corner clock insertion of nd_estimator at
+96.2 ps, where the routed tree gives 79.1 ps, so a register that drives an
+output port directly lost 17 ps of hold after routing. The first nd_estimator
+layout, with a 10 ps margin in that pass, ended with -4.0 ps of hold at BC on
+such outputs. The configuration therefore repairs hold to a margin of 30 ps
+(``ND_GRT_HOLD_MARGIN``) in the global-route pass only. Paths between two
+registers see the same change of insertion delay at both ends and do not need
+the margin, but the repair cannot tell them apart. The margin is not used at
+clock tree synthesis, where it would add buffers on estimates that are further
+off (102.7 ps of insertion delay for the same register).
+
+The margin costs buffers on every output that a register drives directly,
+because the minimum output delay of -94 ps asks for about 144 ps of data
+arrival at the fast corner. The first nd_codegen layout stopped at the hold
+buffer cap of the flow (a fifth of the instances, 1,206 buffers) with every
+endpoint at +8.0 ps or better. syn/grt_hold.tcl raises the cap of the
+global-route pass to half of the instances (``ND_GRT_HOLD_BUFFERS``), and the
+second layout, run again from the clock tree, inserted 2,111 hold buffers
+there. Most of the 5,749 cells that the layout added to nd_codegen are port
+buffers (1,264) and hold buffers (2,123) on the 1,248 bits of its registered
+table output.
 
 Gate-level check
 ----------------
@@ -396,5 +430,18 @@ Not run
 -------
 
 * Layout of the whole block.
+* Layout of nd_noise, nd_fht_dpdi and nd_sample_mem. Each is under the cell
+  limit (about 25,000, 27,000 and 19,000 cells in the whole-block netlist) but
+  was not run for lack of time.
+* Layout of nd_regs, nd_ingress, nd_peak, nd_scheduler, nd_controller,
+  nd_verify and nd_search, which are past 40,000 cells (43,000 to 133,000 in
+  the whole-block netlist). Only nd_controller has a size parameter
+  (``CONTEXTS`` and ``TOMBSTONES``), which the flow can set through
+  ``VERILOG_TOP_PARAMS``. A reduced nd_controller has not been synthesized or
+  laid out. The other six have no parameter that sets their size, so they
+  cannot be laid out smaller without an RTL change.
+* Setup and hold at the fast and slow corners with the parasitics of a layout
+  of the whole block, and timing of the ports between units, which are only
+  modelled by the port delays.
 * A top-level test on the synthesized netlist. The gate-level check covers
   nd_regs only.
