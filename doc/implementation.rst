@@ -436,10 +436,14 @@ Not run
 * Layout of nd_regs, nd_ingress, nd_peak, nd_scheduler, nd_controller,
   nd_verify and nd_search, which are past 40,000 cells (43,000 to 133,000 in
   the whole-block netlist). Only nd_controller has a size parameter
-  (``CONTEXTS`` and ``TOMBSTONES``), which the flow can set through
-  ``VERILOG_TOP_PARAMS``. A reduced nd_controller has not been synthesized or
-  laid out. The other six have no parameter that sets their size, so they
-  cannot be laid out smaller without an RTL change.
+  (``CONTEXTS`` and ``TOMBSTONES``), which the flow sets from
+  ``VERILOG_TOP_PARAMS``. Synthesized alone with
+  ``VERILOG_TOP_PARAMS="CONTEXTS 16 TOMBSTONES 16" scripts/orfs.sh synth
+  nd_controller`` it has 55,664 cells (worst slack +316.7 ps at WC), and with
+  8 and 8 it has 49,484 cells (+368.8 ps), because below 64 rows its state
+  memories fall back to flops. Neither fits under the limit, so no reduced
+  nd_controller was laid out. The other six units have no parameter that sets
+  their size, so they cannot be laid out smaller without an RTL change.
 * Setup and hold at the fast and slow corners with the parasitics of a layout
   of the whole block, and timing of the ports between units, which are only
   modelled by the port delays.
