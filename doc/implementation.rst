@@ -440,8 +440,8 @@ Not run
   ``VERILOG_TOP_PARAMS``. Synthesized alone with
   ``VERILOG_TOP_PARAMS="CONTEXTS 16 TOMBSTONES 16" scripts/orfs.sh synth
   nd_controller`` it has 55,664 cells (worst slack +316.7 ps at WC), and with
-  8 and 8 it has 49,484 cells (+368.8 ps), because below 64 rows its state
-  memories fall back to flops. Neither fits under the limit, so no reduced
+  8 and 8 it has 49,484 cells (+368.8 ps), because its state memories then
+  fall below the macro size and become flops. Neither fits under the limit, so no reduced
   nd_controller was laid out. The other six units have no parameter that sets
   their size, so they cannot be laid out smaller without an RTL change.
 * Setup and hold at the fast and slow corners with the parasitics of a layout
