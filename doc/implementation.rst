@@ -368,6 +368,17 @@ and the commit in the table is that of the configuration and scripts.
      - +345.7
      - -4.0 (TNS -214.8)
      - Failed, hold margin 10 ps
+   * - nd_estimator
+     - 8cda9f5
+     - 10,375
+     - 14,774
+     - Yes
+     - 0
+     - +231.3
+     - +40.4
+     - +331.6
+     - +11.9
+     - Passed
 
 Routed means that the routed database has no signal net without wires. The
 cells after layout leave out fill cells and include the tap cells, the port
@@ -379,7 +390,9 @@ parasitics. These put the fast-corner clock insertion of nd_estimator at
 output port directly lost 17 ps of hold after routing. The first nd_estimator
 layout, with a 10 ps margin in that pass, ended with -4.0 ps of hold at BC on
 such outputs. The configuration therefore repairs hold to a margin of 30 ps
-(``ND_GRT_HOLD_MARGIN``) in the global-route pass only. Paths between two
+(``ND_GRT_HOLD_MARGIN``) in the global-route pass only. The second
+nd_estimator layout was run again from the clock tree with this margin and
+ended with +11.9 ps of hold at BC. Paths between two
 registers see the same change of insertion delay at both ends and do not need
 the margin, but the repair cannot tell them apart. The margin is not used at
 clock tree synthesis, where it would add buffers on estimates that are further
@@ -430,9 +443,9 @@ Not run
 -------
 
 * Layout of the whole block.
-* Layout of nd_noise, nd_fht_dpdi and nd_sample_mem. Each is under the cell
-  limit (about 25,000, 27,000 and 19,000 cells in the whole-block netlist) but
-  was not run for lack of time.
+* Layout of nd_report_dma, nd_noise, nd_fht_dpdi and nd_sample_mem. Each is
+  under the cell limit (about 2,000, 25,000, 27,000 and 19,000 cells in the
+  whole-block netlist) but was not run for lack of time.
 * Layout of nd_regs, nd_ingress, nd_peak, nd_scheduler, nd_controller,
   nd_verify and nd_search, which are past 40,000 cells (43,000 to 133,000 in
   the whole-block netlist). Only nd_controller has a size parameter
