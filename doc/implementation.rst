@@ -391,8 +391,8 @@ output port directly lost 17 ps of hold after routing. The first nd_estimator
 layout, with a 10 ps margin in that pass, ended with -4.0 ps of hold at BC on
 such outputs. The configuration therefore repairs hold to a margin of 30 ps
 (``ND_GRT_HOLD_MARGIN``) in the global-route pass only. The second
-nd_estimator layout was run again from the clock tree with this margin and
-ended with +11.9 ps of hold at BC. Paths between two
+nd_estimator layout started again from the database of the first after clock
+tree synthesis and ended with +11.9 ps of hold at BC. Paths between two
 registers see the same change of insertion delay at both ends and do not need
 the margin, but the repair cannot tell them apart. The margin is not used at
 clock tree synthesis, where it would add buffers on estimates that are further
@@ -404,8 +404,8 @@ arrival at the fast corner. The first nd_codegen layout stopped at the hold
 buffer cap of the flow (a fifth of the instances, 1,206 buffers) with every
 endpoint at +8.0 ps or better. syn/grt_hold.tcl raises the cap of the
 global-route pass to half of the instances (``ND_GRT_HOLD_BUFFERS``), and the
-second layout, run again from the clock tree, inserted 2,111 hold buffers
-there. Most of the 5,749 cells that the layout added to nd_codegen are port
+second layout, started again from the same clock tree, inserted 2,111 hold
+buffers there. Most of the 5,749 cells that the layout added to nd_codegen are port
 buffers (1,264) and hold buffers (2,123) on the 1,248 bits of its registered
 table output.
 
