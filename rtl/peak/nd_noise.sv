@@ -82,6 +82,7 @@ module nd_noise
 
   // Job states
   logic                    job_active_r [NUM_JOB_STATES];
+  logic                    job_drop_r   [NUM_JOB_STATES];
   logic                    job_fresh_r  [NUM_JOB_STATES];
   logic [   CARRIER_W-1:0] job_carrier_r[NUM_JOB_STATES];
   logic                    job_valid_r  [NUM_JOB_STATES];
@@ -95,7 +96,7 @@ module nd_noise
   logic                    stat_take;
   logic                    stat_first;
 
-  assign stat_take  = stat_r.valid && job_active_r[stat_r.slot];
+  assign stat_take  = stat_r.valid && job_active_r[stat_r.slot] && !job_drop_r[stat_r.slot];
   assign stat_first = stat_take && job_fresh_r[stat_r.slot];
 
   // Track job states
@@ -103,20 +104,27 @@ module nd_noise
 
   assign end_take = end_r.valid && job_active_r[end_r.slot];
 
+  // A restart drops the job at once, but the job state stays held until the job's end or abort,
+  // because the passes already issued still deliver their statistics up to then.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       for (int j = 0; j < NUM_JOB_STATES; j++) begin
         job_active_r[j] <= 1'b0;
+        job_drop_r[j]   <= 1'b0;
         job_fresh_r[j]  <= 1'b0;
       end
     end else begin
       for (int j = 0; j < NUM_JOB_STATES; j++) begin
         if (evt_r.valid && evt_r.slot == 1'(j)) begin
           job_active_r[j] <= 1'b1;
+          job_drop_r[j]   <= 1'b0;
           job_fresh_r[j]  <= 1'b1;
-        end else if ((abort_r.valid && abort_r.slot == 1'(j)) || i_restart[job_carrier_r[j]] ||
+        end else if ((abort_r.valid && abort_r.slot == 1'(j)) ||
                      (end_take && end_r.slot == 1'(j))) begin
           job_active_r[j] <= 1'b0;
+          job_drop_r[j]   <= 1'b0;
+        end else if (job_active_r[j] && i_restart[job_carrier_r[j]]) begin
+          job_drop_r[j] <= 1'b1;
         end else if (stat_first && stat_r.slot == 1'(j)) begin
           job_fresh_r[j] <= 1'b0;
         end
@@ -294,7 +302,7 @@ module nd_noise
     if (!i_rst_n) begin
       for (int k = 0; k < END_DELAY; k++) mark_valid_r[k] <= 1'b0;
     end else begin
-      mark_valid_r[0] <= end_take && !i_restart[mark_in.carrier];
+      mark_valid_r[0] <= end_take && !job_drop_r[end_r.slot] && !i_restart[mark_in.carrier];
       for (int k = 1; k < END_DELAY; k++) begin
         mark_valid_r[k] <= mark_valid_r[k-1] && !i_restart[mark_r[k-1].carrier];
       end
