@@ -236,6 +236,11 @@ starts. A verification word is compared with those in force when its
 statistics reach the controller. A dropped search job leaves the estimate
 unchanged.
 
+A restart discards the carrier's search job as soon as it takes effect. The
+statistics of the job's passes that leave the search after the restart are
+ignored, so the job changes neither the estimate nor the candidates, releases
+nothing and renews no tombstone.
+
 Peak rules
 ----------
 
