@@ -86,10 +86,6 @@ module nd_peak
   logic                        next_r      [NUM_JOB_STATES];
   job_evt_t                    next_evt_r  [NUM_JOB_STATES];
 
-  // A job dropped by a restart still delivers the statistics of its issued passes until its
-  // end or abort arrives, and they are ignored
-  logic                        discard_r   [NUM_JOB_STATES];
-
   // Start a job when its state is free, or at its first statistic at the latest
   logic                        stat_own    [NUM_JOB_STATES];
   logic                        start       [NUM_JOB_STATES];
@@ -189,22 +185,6 @@ module nd_peak
       if (state_r[j] == JOB_DRAIN && drain_r[j] == '0 && !kill[j] && !clear[j]) begin
         release_valid = 1'b1;
         release_slot  = 1'(j);
-      end
-    end
-  end
-
-  // Hold the discard until the dropped job's end or abort
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      for (int j = 0; j < NUM_JOB_STATES; j++) discard_r[j] <= 1'b0;
-    end else begin
-      for (int j = 0; j < NUM_JOB_STATES; j++) begin
-        if ((end_r.valid && end_r.slot == 1'(j)) || (abort_r.valid && abort_r.slot == 1'(j))) begin
-          discard_r[j] <= 1'b0;
-        end else if ((state_r[j] == JOB_RUN && i_restart[carrier_r[j]]) ||
-                     (next_r[j] && i_restart[next_evt_r[j].carrier])) begin
-          discard_r[j] <= 1'b1;
-        end
       end
     end
   end
@@ -410,6 +390,26 @@ module nd_peak
   end
 
 `ifndef SYNTHESIS
+  // A job dropped by a restart still delivers the statistics of its issued passes until its end
+  // or abort arrives, and they are ignored
+  logic discard_r[NUM_JOB_STATES];
+
+  // Hold the discard until the dropped job's end or abort
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int j = 0; j < NUM_JOB_STATES; j++) discard_r[j] <= 1'b0;
+    end else begin
+      for (int j = 0; j < NUM_JOB_STATES; j++) begin
+        if ((end_r.valid && end_r.slot == 1'(j)) || (abort_r.valid && abort_r.slot == 1'(j))) begin
+          discard_r[j] <= 1'b0;
+        end else if ((state_r[j] == JOB_RUN && i_restart[carrier_r[j]]) ||
+                     (next_r[j] && i_restart[next_evt_r[j].carrier])) begin
+          discard_r[j] <= 1'b1;
+        end
+      end
+    end
+  end
+
   // Statistics arrive only for an announced or running job, or for a job that a restart dropped
   // before its end or abort
   a_stat_in_job :
