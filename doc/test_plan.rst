@@ -38,8 +38,8 @@ which registers its tests and builds its model into ``build/<area>/``.
    * - ``make formal``
      - Runs every SymbiYosys task under ``formal/`` and accepts only PASS.
 
-The coverage and formal targets are defined in ``mk/checks.mk``. Until the top-level Makefile
-includes that file, you call them as ``make -f Makefile -f mk/checks.mk coverage``.
+The coverage, formal and mutant targets and the schedule of ``make ci`` are defined in
+``mk/checks.mk``, which the Makefile includes.
 
 Test areas
 ----------
@@ -105,19 +105,26 @@ exists in its area's ``tests.mk``.
        ``top_noise_only``
    * - Peak manager, merging, eight candidates, ownership
      - ``peak_segment``, ``peak_collision``, ``peak_sidelobe``, ``peak_overflow``,
-       ``peak_owned``, ``peak_edges``, ``peak_plateau``, ``peak_interleave``
+       ``peak_owned``, ``peak_edges``, ``peak_plateau``, ``peak_interleave``,
+       ``peak_quiet_renew``, ``peak_renew_burst``
    * - Verification engine, 64 contexts and 8 lanes
      - ``verify_basic``, ``verify_modes``, ``verify_full64``, ``verify_backlog``,
-       ``verify_basic_smem``, ``verify_full64_smem``
+       ``verify_basic_smem``, ``verify_full64_smem``, ``verify_rr`` (round-robin order of
+       caught-up contexts across the wrap to context 0, and the 960-cycle wait bound)
    * - Multi-dwell controller, PTI, MDP, reject, timeout
      - ``controller_pti``, ``controller_mdp``, ``controller_reject``, ``controller_nmd0``,
        ``controller_timeout``, ``controller_random``, ``top_endings``
+   * - Displacement of a context that missed a word and never passed one
+     - ``controller_displace``, ``controller_displace_wait``, ``controller_random``,
+       ``model_displace``, ``top_burst64``
+   * - Tombstone placement in a free entry first
+     - ``controller_tomb_free``, ``controller_tomb_evict``
    * - Two contexts on one burst
      - ``controller_collision``, ``controller_sidelobe``, ``controller_kill_dup``,
        ``top_collision``
    * - Estimator, CORDIC and early-late timing
-     - ``back_est_cordic``, ``back_est_throughput``, ``top_timings``, ``top_quarter_mdp``,
-       ``top_freq_edge``
+     - ``back_est_cordic``, ``back_est_throughput``, ``model_cordic_norm``, ``top_timings``,
+       ``top_quarter_mdp``, ``top_freq_edge``
    * - Scheduler and admission
      - ``search_review``, ``search_review_aligned``, ``search_overload``,
        ``back_regs_admission_model``, ``back_regs_admission_limit``, ``model_admission``
@@ -165,7 +172,9 @@ Targets and invariants
      - The exactly-once check of every top-level test (below), ``controller_tomb_race``,
        ``controller_tomb_renew``, and the ``own`` tasks of the controller proof
    * - False-alarm rate within the model's interval
-     - ``top_noise_only``, ``peak_noise_xi10``, ``peak_noise_xi15``
+     - ``top_false_alarm`` (candidates per job at three thresholds against limits from
+       noise-only runs of the model, ``make fa-case``), ``top_noise_only``,
+       ``peak_noise_xi10``, ``peak_noise_xi15``
 
 Corner cases
 ------------
@@ -300,28 +309,6 @@ is disabled for one to three words and enabled again, where the drawn carrier's 
 room, seeds 2 and 3 write a new gateway code, and counters are read at random times and must
 never decrease. Each action is taken with the sample source held for a few cycles, so that no
 beat is taken in the cycle of the register write.
-
-Failing top-level tests
-~~~~~~~~~~~~~~~~~~~~~~~
-
-These tests fail today and are listed in ``dv/known_failures.txt``.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 25 75
-
-   * - Test
-     - Failure
-   * - ``top_stop_in_job``
-     - CTRL.ENABLE is cleared while the search job of slot 0 runs (N_W 4096). The assertion
-       ``a_stat_in_job`` fires in nd_noise and nd_peak for 128 to 192 cycles after the stop.
-   * - ``top_code_in_job``
-     - GOLD_CODE is written while the search job of slot 0 runs, which restarts the carrier.
-       The same assertions fire for 192 cycles. The carrier then finds a preamble of the new
-       code.
-   * - ``top_random_2``
-     - Its gateway code write lands while a search job runs, and the same assertions fire for
-       192 cycles. Every report and counter after it still matches the model.
 
 Resets
 ------
@@ -597,4 +584,3 @@ Not yet covered
 ---------------
 
 * Total SRAM against the 2.5 Mbit limit is taken from synthesis, not from a test.
-* The full-envelope test ``top_envelope`` is outside the coverage run.
