@@ -37,6 +37,7 @@ export ND_GRT_HOLD_BUFFERS ?= 50
 ifneq ($(filter do-5_1_grt,$(MAKECMDGOALS)),)
 export HOLD_SLACK_MARGIN = $(ND_GRT_HOLD_MARGIN)
 endif
+export PRE_CTS_TCL = $(ND_ROOT)/syn/grt_hold.tcl
 export PRE_GLOBAL_ROUTE_TCL = $(ND_ROOT)/syn/grt_hold.tcl
 
 export CORE_UTILIZATION ?= 40
