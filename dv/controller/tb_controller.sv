@@ -17,9 +17,6 @@ module tb_controller;
   // The controller picks a free context two cycles before it accepts a candidate
   localparam int FREE_DELAY = 3;
 
-  // Word statistics reach the context levels this many cycles after they are taken
-  localparam int LEVEL_SLACK = 12;
-
   // Stimulus records
   typedef struct {
     int carrier;
@@ -28,6 +25,8 @@ module tb_controller;
     int slot;
     longint start_chip;
     longint send_chip;
+    int race_ctx;
+    int race_word;
     bit direct;
     string pattern;
     int strength;
@@ -66,9 +65,6 @@ module tb_controller;
     int md;
     bit has_word;
     longint last_cpre;
-    longint level;
-    longint level_old;
-    longint level_cycle;
     longint cpre_level;
     longint cuw_level;
     longint acc_e;
@@ -182,6 +178,7 @@ module tb_controller;
   script_t scripts[string];
   cand_req_t cand_cur;
   bit cand_busy;
+  bit cand_restart;
   word_stat_t word_q[$];
   int retire_q[$];
   int restart_req[$];
@@ -201,6 +198,7 @@ module tb_controller;
   int suppressed = 0;
   int allocated = 0;
   int late_words = 0;
+  int displaced_q[$];
   int ready_percent = 100;
   int ready_seed = 7;
   int rand_seed = 1;
@@ -346,38 +344,37 @@ module tb_controller;
              reason.name(), m[ctx].pw, m[ctx].md);
   endtask
 
-  // Model: the live context of the lowest level, the lower number on a tie
-  function automatic int model_weakest();
-    int weakest;
-    weakest = -1;
-    for (int i = 0; i < NCTX; i++) begin
-      if (m[i].live && (weakest < 0 || m[i].level < m[weakest].level)) weakest = i;
-    end
-    return weakest;
+  // Model: a live context that has missed a word and never passed one
+  function automatic bit model_displaceable(int c);
+    return m[c].live && m[c].has_word && m[c].pw == 1 && m[c].md >= 1;
   endfunction
 
-  // Model: could the controller have taken context c as the weakest below a limit. A level
-  // that changed in the last few cycles may not have reached the controller yet.
-  function automatic bit model_may_displace(int c, longint limit);
-    longint choices[2];
-    choices[0] = m[c].level;
-    choices[1] = (cycle - m[c].level_cycle <= LEVEL_SLACK) ? m[c].level_old : m[c].level;
-    foreach (choices[k]) begin
-      bit ok;
-      ok = choices[k] < limit;
-      for (int j = 0; j < NCTX; j++) begin
-        if (j == c || !m[j].live || cycle - m[j].level_cycle <= LEVEL_SLACK) continue;
-        if (m[j].level < choices[k] || (m[j].level == choices[k] && j < c)) ok = 1'b0;
-      end
-      if (ok) return 1'b1;
+  // Model: the lowest-numbered displaceable context, or -1
+  function automatic int model_first_displaceable();
+    for (int i = 0; i < NCTX; i++) begin
+      if (model_displaceable(i)) return i;
     end
-    return 1'b0;
+    return -1;
+  endfunction
+
+  // Model: a context that has ended but is not yet free
+  function automatic int model_first_ended();
+    for (int i = 0; i < NCTX; i++) begin
+      if (m[i].busy && !m[i].live && (m[i].free_at == 0 || m[i].free_at > cycle)) return i;
+    end
+    return -1;
   endfunction
 
   // Model: allocate or drop an accepted candidate
   task automatic model_candidate(cand_req_t req);
     int owner;
     int ctx;
+    if (cand_restart) begin
+      $display("[%0d] model: candidate %0d/%0d/%0d dropped, its carrier restarted", cycle,
+               req.carrier, req.sig, req.h);
+      exp_drops++;
+      return;
+    end
     owner =
         model_owner(req.carrier, req.sig, (2 * req.start_chip + req.h) % (2 * nw_of(req.carrier)));
     if (owner >= 0) begin
@@ -394,17 +391,18 @@ module tb_controller;
       end
     end
     if (ctx < 0) begin
-      int weakest;
-      weakest = model_weakest();
-      if (weakest >= 0 && m[weakest].level < (req.strength >> 1) &&
-          cycle - m[weakest].level_cycle > LEVEL_SLACK) begin
+      int first;
+      int ended;
+      first = model_first_displaceable();
+      ended = model_first_ended();
+      if (first >= 0 || ended >= 0) begin
         fail($sformatf(
-             "candidate %0d/%0d/%0d dropped, but context %0d of level %0d is weaker",
+             "candidate %0d/%0d/%0d dropped, but context %0d is displaceable and %0d has ended",
              req.carrier,
              req.sig,
              req.h,
-             weakest,
-             m[weakest].level
+             first,
+             ended
              ));
       end
       $display("[%0d] model: candidate %0d/%0d/%0d dropped, no free context", cycle, req.carrier,
@@ -429,7 +427,6 @@ module tb_controller;
     m[ctx].bound = longint'(m[ctx].r + 1) * m[ctx].nw *
         longint'(cycles_per_chip(glb.capacity, cfg[req.carrier].rate));
     m[ctx].pw = 1;
-    m[ctx].level = req.strength;
     exp_init_ctx.push_back(ctx);
     exp_init_req.push_back(req);
     scripts[key_of(req.carrier, req.sig, req.h, req.start_chip+nw_of(req.carrier))] = '{
@@ -454,9 +451,6 @@ module tb_controller;
     cuw = max3(s.u_early, s.u_ontime, s.u_late);
     m[c].cuw_level = cuw;
     m[c].last_cpre = cpre;
-    m[c].level_old = m[c].level;
-    m[c].level_cycle = cycle;
-    m[c].level = cpre;
     m[c].has_word = 1'b1;
     if (cuw > TH_CUW) begin
       m[c].acc_e  = sat_u(m[c].acc_e + s.u_early);
@@ -574,20 +568,6 @@ module tb_controller;
       end
       model_end(c, END_REJECT, REASON_TIMEOUT);
     end
-    if (m[c].live && reason == REASON_DISPLACED) begin
-      int weakest;
-      weakest = model_weakest();
-      $display("[%0d] dut: context %0d of level %0d displaced", cycle, c, m[c].level);
-      if (!cand_busy || !model_may_displace(c, cand_cur.strength >> 1)) begin
-        fail($sformatf(
-             "context %0d displaced, expected the weakest %0d below %0d",
-             c,
-             weakest,
-             cand_busy ? (cand_cur.strength >> 1) : 0
-             ));
-      end
-      model_end(c, END_REJECT, REASON_DISPLACED);
-    end
     if (m[c].live || !m[c].busy || m[c].killed) begin
       fail($sformatf(
            "kill of context %0d not expected (live %0d busy %0d killed %0d)",
@@ -630,7 +610,48 @@ module tb_controller;
     end
   end
 
+  // Check a displacement against the model when the controller makes it
+  task automatic check_displace();
+    int c;
+    int first;
+    int ended;
+    c = -1;
+    for (int i = NCTX - 1; i >= 0; i--) begin
+      if (u_dut.displace_hit[i]) c = i;
+    end
+    if (c < 0) return;
+    first = model_first_displaceable();
+    ended = -1;
+    for (int i = NCTX - 1; i >= 0; i--) begin
+      if (!m[i].live) ended = i;
+    end
+    $display("[%0d] dut: context %0d displaced (pw %0d md %0d)", cycle, c, m[c].pw, m[c].md);
+    if (!cand_busy || c != first || ended >= 0) begin
+      fail($sformatf(
+           "context %0d displaced, expected %0d (candidate %0d, context %0d not live)",
+           c,
+           first,
+           cand_busy,
+           ended
+           ));
+    end
+
+    // Leave a context whose carrier restarts in this cycle to the restart
+    if (m[c].live && !restart[m[c].carrier]) begin
+      model_end(c, END_REJECT, REASON_DISPLACED);
+      displaced_q.push_back(c);
+    end
+  endtask
+
   task automatic tb_observe();
+    // Candidate of a restarting carrier
+    if (cand_busy && restart[cand_cur.carrier]) begin
+      cand_restart = 1'b1;
+    end
+
+    // Displacement
+    check_displace();
+
     // Candidate taken
     if (cand.valid && cand_ready) begin
       model_candidate(cand_cur);
@@ -808,7 +829,9 @@ module tb_controller;
 
     // Peak: release the next candidate, suppressing owned ones
     own_hit = '0;
-    if (!cand_busy && cand_q.size() > 0 && chip[cand_q[0].carrier] >= cand_q[0].send_chip) begin
+    if (!cand_busy && cand_q.size() > 0 && chip[cand_q[0].carrier] >= cand_q[0].send_chip &&
+        (cand_q[0].race_ctx < 0 || (word_valid && int'(word.ctx) == cand_q[0].race_ctx &&
+                                    int'(word.word) == cand_q[0].race_word))) begin
       cand_req_t req;
       int dut_owner;
       int model_own;
@@ -850,6 +873,7 @@ module tb_controller;
       end else begin
         cand_cur = req;
         cand_busy = 1'b1;
+        cand_restart = 1'b0;
         cand.carrier = CARRIER_W'(req.carrier);
         cand.sig = SIG_W'(req.sig);
         cand.h = HYP_W'(req.h);
@@ -875,12 +899,20 @@ module tb_controller;
     r.slot = slot;
     r.start_chip = longint'(slot) * nw_of(carrier);
     r.send_chip = r.start_chip + nw_of(carrier) + 100 + extra;
+    r.race_ctx = -1;
+    r.race_word = 0;
     r.direct = direct;
     r.pattern = pattern;
     r.strength = strength;
     r.retire_delay = retire_delay;
     r.late_word = late_word;
     cand_q.push_back(r);
+  endtask
+
+  // Release the last candidate with the given word of a context, so that its end is in flight
+  task automatic race_last(int ctx, int w);
+    cand_q[cand_q.size()-1].race_ctx  = ctx;
+    cand_q[cand_q.size()-1].race_word = w;
   endtask
 
   // Reset the controller alone and forget every expectation

@@ -11,6 +11,7 @@ task automatic configure_test();
       cfg[1].nmd = NMD_W'(1);
     end
     "all_busy": ready_percent = 30;
+    "displace_race": cfg[0].nmd = NMD_W'(3);
     "random": ready_percent = 50;
     default: ;
   endcase
@@ -179,27 +180,90 @@ task automatic run_test();
       expect_counts(NCTX, 0, 0, 1);
     end
     "displace": begin
+      // Fill every context, the last one missing its first word, then offer two more
       for (int i = 0; i < NCTX - 1; i++) begin
         push_cand(i / 8, i % 16, 10 + 20 * (i % 8), 1, "PPPPPPPC");
       end
-      push_cand(7, 15, 150, 1, "PPPPPPPC", 1200);
-      push_cand(9, 0, 100, 1, "PPPPPPPC");
-      push_cand(9, 1, 120, 1, "PPPPPPPC");
+      push_cand(7, 15, 150, 1, "MPPPPPPC");
+      push_cand(9, 0, 100, 1, "PPPPPPPC", 3000, 0, 10, 0, 1300);
+      push_cand(9, 1, 120, 1, "PPPPPPPC", 3000, 0, 10, 0, 1300);
       drain(60000);
       expect_counts(NCTX, 0, 1, 1);
       expect_reason(REASON_DISPLACED, 1);
+      if (displaced_q.size() != 1 || displaced_q[0] != NCTX - 1) begin
+        fail("the context that missed its first word was not the one displaced");
+      end
     end
     "displace_wait": begin
+      // The last context ends while its number is still held, so the candidate waits for it
+      // and the one after it finds every context taken
       for (int i = 0; i < NCTX - 1; i++) begin
         push_cand(i / 8, i % 16, 10 + 20 * (i % 8), 1, "PPPPPPPC");
       end
       push_cand(7, 15, 150, 1, "MM", 3000, 0, 3000);
       push_cand(9, 0, 100, 1, "PPPPPPPC", 3000, 0, 10, 0, 2300);
+      push_cand(9, 1, 120, 1, "PPPPPPPC", 3000, 0, 10, 0, 2300);
       drain(60000);
-      expect_counts(NCTX, 0, 1, 0);
+      expect_counts(NCTX, 0, 1, 1);
       expect_reason(REASON_DISPLACED, 0);
       expect_reason(REASON_MISSED, 1);
       if (allocated != NCTX + 1) fail("the candidate did not wait for the ended context");
+    end
+    "displace_guard": begin
+      // Contexts 0 to 31 pass their first word and then miss, and 32 to 63 start a slot later
+      for (int i = 0; i < NCTX / 2; i++) begin
+        push_cand(i / 8, i % 16, 10 + 20 * (i % 8), 1, "PMPPPPPC");
+      end
+      for (int i = NCTX / 2; i < NCTX; i++) begin
+        push_cand(i / 8, i % 16, 10 + 20 * (i % 8), 2, (i == 40 || i == 50) ? "MPPPPPPC" :
+                  "PPPPPPPC");
+      end
+
+      // Offer one while the late contexts are in their first word, then three after it
+      push_cand(9, 0, 100, 2, "PPPPPPPC", 3000, 0, 10, 0, 300);
+      push_cand(9, 1, 120, 3, "PPPPPPPC", 3000, 0, 10, 0, 300);
+      push_cand(9, 2, 140, 3, "PPPPPPPC", 3000, 0, 10, 0, 300);
+      push_cand(9, 3, 160, 3, "PPPPPPPC", 3000, 0, 10, 0, 300);
+      drain(60000);
+      expect_counts(NCTX, 0, 2, 2);
+      expect_reason(REASON_DISPLACED, 2);
+      if (displaced_q.size() != 2 || displaced_q[0] != 40 || displaced_q[1] != 50) begin
+        fail("contexts 40 and 50 were not displaced in that order");
+      end
+    end
+    "displace_race": begin
+      // Contexts 3 to 5 miss their first word. A candidate arrives with the second word of
+      // context 3, which passes, and another with the third word of context 5, which misses.
+      for (int i = 0; i < NCTX; i++) begin
+        push_cand(i / 8, i % 16, 10 + 20 * (i % 8), 1, (i == 3) ? "MPPPPPPC" :
+                  (i == 4) ? "MMPPPPPC" : (i == 5) ? "MMMPPPPC" : "PPPPPPPC");
+      end
+      push_cand(9, 0, 100, 1, "PPPPPPPC");
+      race_last(3, 2);
+      push_cand(9, 1, 120, 1, "PPPPPPPC");
+      race_last(5, 3);
+      drain(60000);
+      expect_counts(NCTX, 0, 2, 0);
+      expect_reason(REASON_DISPLACED, 2);
+      if (displaced_q.size() != 2 || displaced_q[0] != 4 || displaced_q[1] != 5) begin
+        fail("contexts 4 and 5 were not displaced in that order");
+      end
+    end
+    "displace_restart": begin
+      // The candidate waits for an ended context, and its carrier restarts meanwhile
+      for (int i = 0; i < NCTX - 1; i++) begin
+        push_cand(i / 8, i % 16, 10 + 20 * (i % 8), 1, "PPPPPPPC");
+      end
+      push_cand(7, 15, 150, 1, "MM", 3000, 0, 3000);
+      push_cand(9, 0, 100, 1, "PPPPPPPC", 3000, 0, 10, 0, 2300);
+      push_cand(10, 1, 120, 6, "PPPPPPPC");
+      wait_chip(9, 4 * 1024 + 800);
+      if (!cand_busy || cand_cur.carrier != 9) fail("the candidate of carrier 9 is not waiting");
+      request_restart(9, 1'b1);
+      drain(60000);
+      expect_counts(NCTX, 0, 1, 1);
+      expect_reason(REASON_MISSED, 1);
+      if (allocated != NCTX + 1) fail("the candidate after the restart did not take a context");
     end
     "reset": begin
       push_cand(0, 3, 40, 1, "PPPPPPPC");

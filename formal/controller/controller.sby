@@ -1,6 +1,7 @@
 # Multi-dwell controller proofs
 #
-# Ownership, 4 contexts and 4 tombstones: k-induction at depth 8 and a bounded check at depth 20.
+# Ownership and displacement, 4 contexts and 4 tombstones: k-induction at depth 8 and a bounded
+# check at depth 20.
 # Bound, the timeout unit at 4 contexts with bounds of 10 to 34 cycles: k-induction at depth 12
 # and a bounded check at depth 40.
 [tasks]

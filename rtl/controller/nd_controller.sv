@@ -52,6 +52,7 @@ module nd_controller
   logic [CONTEXTS-1:0] busy_r;
   logic [CONTEXTS-1:0] gen_r;
   logic [CONTEXTS-1:0] has_word_r;
+  logic [CONTEXTS-1:0] displaceable_r;
   logic [CONTEXTS-1:0] kill_pending_r;
   logic [CONTEXTS-1:0] killed_r;
   logic [CONTEXTS-1:0] retired_r;
@@ -80,7 +81,6 @@ module nd_controller
 
   // Allocation
   logic alloc_commit;
-  logic alloc_dirty;
   logic [CTX_BITS-1:0] alloc_ctx;
   // The candidate is passed whole, and its span is read only by the bound check
   /* verilator lint_off UNUSEDSIGNAL */
@@ -95,6 +95,8 @@ module nd_controller
   word_stat_t word0_r;
   logic [CTX_BITS-1:0] word_in_ctx;
   logic word_take;
+  logic word_busy;
+  logic word_stages_busy;
   logic word_accept;
   logic word_hazard;
   logic word_apply;
@@ -172,8 +174,9 @@ module nd_controller
     run_r <= i_rst_n;
   end
 
-  // Take candidates, displacing the weakest context when every one is live
-  assign alloc_dirty = word_apply || (live_r & (restart_hit | rule_hit | dup_hit | timeout_hit)) != '0;
+  // Take candidates, displacing a context that has missed and never passed when every one is
+  // live. A word at the port counts as in flight, so that its end is decided first.
+  assign word_busy = i_word_valid || word0_valid_r || word_stages_busy;
 
   nd_ctrl_alloc #(
       .CONTEXTS    (CONTEXTS),
@@ -191,8 +194,8 @@ module nd_controller
       .i_own           (o_own),
       .i_busy          (busy_r),
       .i_live          (live_r),
-      .i_level         (cpre_last_r),
-      .i_dirty         (alloc_dirty),
+      .i_displaceable  (displaceable_r),
+      .i_word_busy     (word_busy),
       .o_commit        (alloc_commit),
       .o_ctx           (alloc_ctx),
       .o_cand          (alloc_cand),
@@ -288,6 +291,7 @@ module nd_controller
       .i_word         (word0_r),
       .i_ctx          (word_in_ctx),
       .o_hazard       (word_hazard),
+      .o_busy         (word_stages_busy),
       .i_sidelobe     (i_glb.sidelobe),
       .i_thr          (i_thr),
       .i_wr_pos       (i_wr_pos),
@@ -317,11 +321,8 @@ module nd_controller
       .o_dup_hit      (dup_hit)
   );
 
-  // Take the candidate statistic as the level of a new context
+  // Keep the latest statistics for the convergence check
   always_ff @(posedge i_clk) begin
-    if (alloc_commit) begin
-      cpre_last_r[alloc_ctx] <= alloc_cand.t;
-    end
     if (word_apply) begin
       cpre_last_r[word_ctx]   <= word_cpre;
       cpre_scaled_r[word_ctx] <= word_scaled;
@@ -383,6 +384,7 @@ module nd_controller
       busy_r         <= '0;
       gen_r          <= '0;
       has_word_r     <= '0;
+      displaceable_r <= '0;
       kill_pending_r <= '0;
       killed_r       <= '0;
       retired_r      <= '0;
@@ -394,18 +396,21 @@ module nd_controller
           busy_r[i]         <= 1'b1;
           gen_r[i]          <= !gen_r[i];
           has_word_r[i]     <= 1'b0;
+          displaceable_r[i] <= 1'b0;
           kill_pending_r[i] <= 1'b0;
           killed_r[i]       <= 1'b0;
           retired_r[i]      <= 1'b0;
           report_wait_r[i]  <= 1'b0;
         end else begin
+          if (word_apply && word_ctx == CTX_BITS'(i)) begin
+            has_word_r[i]     <= 1'b1;
+            displaceable_r[i] <= word_dwell == DWELL_MISS && dynamic_wdata.pw == PW_W'(1);
+          end
           if (end_now[i]) begin
             live_r[i]         <= 1'b0;
+            displaceable_r[i] <= 1'b0;
             kill_pending_r[i] <= 1'b1;
             report_wait_r[i]  <= word_ending && rule_hit[i] && !restart_hit[i];
-          end
-          if (word_apply && word_ctx == CTX_BITS'(i)) begin
-            has_word_r[i] <= 1'b1;
           end
           if (kill_valid_r && kill_ctx_r == CTX_BITS'(i)) begin
             kill_pending_r[i] <= 1'b0;
@@ -625,6 +630,14 @@ module nd_controller
   assert property (@(posedge i_clk) !i_rst_n || !own_overlap);
   a_live_busy :
   assert property (@(posedge i_clk) !i_rst_n || (live_r & ~busy_r) == '0);
+
+  // Check a displaced context was displaceable and had no word end in flight
+  a_displaceable_live :
+  assert property (@(posedge i_clk) !i_rst_n || (displaceable_r & ~live_r) == '0);
+  a_displace_displaceable :
+  assert property (@(posedge i_clk) !i_rst_n || (displace_hit & ~displaceable_r) == '0);
+  a_displace_settled :
+  assert property (@(posedge i_clk) !i_rst_n || displace_hit == '0 || !word_busy);
 
 `ifndef FORMAL
   // Check the bound in cycles, which the timeout proof covers at small sizes

@@ -33,16 +33,13 @@ package nd_controller_pkg;
 
   // Candidate allocation
   typedef enum logic [2:0] {
-    ALLOC_IDLE   = 3'd0,
-    ALLOC_CHECK  = 3'd1,
-    ALLOC_DECIDE = 3'd2,
-    ALLOC_ACCEPT = 3'd3,
-    ALLOC_WAIT   = 3'd4,
-    ALLOC_SCAN   = 3'd5
+    ALLOC_IDLE     = 3'd0,
+    ALLOC_CHECK    = 3'd1,
+    ALLOC_DECIDE   = 3'd2,
+    ALLOC_ACCEPT   = 3'd3,
+    ALLOC_WAIT     = 3'd4,
+    ALLOC_DISPLACE = 3'd5
   } alloc_state_e;
-
-  // Reject reason of a displaced context, next after the reasons of the block package
-  localparam reason_e REASON_DISPLACED = reason_e'(3'd6);
 
   // Outcome of one word end
   typedef enum logic [2:0] {

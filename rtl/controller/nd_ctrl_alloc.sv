@@ -21,8 +21,8 @@ module nd_ctrl_alloc
     input  own_t                          i_own           [CONTEXTS+TOMBSTONES],
     input  logic         [  CONTEXTS-1:0] i_busy,
     input  logic         [  CONTEXTS-1:0] i_live,
-    input  logic         [    STAT_W-1:0] i_level         [           CONTEXTS],
-    input  logic                          i_dirty,
+    input  logic         [  CONTEXTS-1:0] i_displaceable,
+    input  logic                          i_word_busy,
     output logic                          o_commit,
     output logic         [  CTX_BITS-1:0] o_ctx,
     output cand_t                         o_cand,
@@ -61,12 +61,12 @@ module nd_ctrl_alloc
   logic                          commit;
   logic                          restart;
   logic                          ended;
+  logic                          drop_restart;
 
   // Displacement
-  logic                          scan_start;
-  logic                          scan_done;
-  logic                          scan_found;
-  logic         [  CTX_BITS-1:0] scan_victim;
+  logic         [  CONTEXTS-1:0] sampled;
+  logic         [  CONTEXTS-1:0] first;
+  logic                          settled;
   logic                          displace_valid;
 
   // Start and verification outputs
@@ -79,6 +79,7 @@ module nd_ctrl_alloc
   // freed or displaced. One candidate is in flight, so each one sees the last in the table.
   assign o_cand_ready = state_r == ALLOC_ACCEPT;
   assign restart      = restart_r || i_restart[a_r.carrier];
+  assign drop_restart = state_r == ALLOC_ACCEPT && accept_commit_r && restart;
   assign ended        = (i_busy & ~i_live) != '0;
 
   // Check ownership and find the lowest free context
@@ -105,8 +106,9 @@ module nd_ctrl_alloc
 
   assign a_free = i_busy != '1;
 
-  // Step the allocation. With every context live the weakest one is looked for, and with one
-  // that has ended but is not yet free the candidate waits for it.
+  // Step the allocation. With every context live a displaceable one is looked for, and with
+  // one that has ended but is not yet free the candidate waits for it. A candidate whose
+  // carrier restarts from the cycle it is presented is dropped and counted.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       state_r         <= ALLOC_IDLE;
@@ -114,7 +116,11 @@ module nd_ctrl_alloc
       accept_commit_r <= 1'b0;
       accept_drop_r   <= 1'b0;
     end else begin
-      restart_r <= state_r != ALLOC_IDLE && restart;
+      if (state_r == ALLOC_IDLE) begin
+        restart_r <= i_run && i_cand.valid && i_restart[i_cand.carrier];
+      end else begin
+        restart_r <= restart;
+      end
       case (state_r)
         ALLOC_IDLE: begin
           if (i_run && i_cand.valid) state_r <= ALLOC_CHECK;
@@ -125,7 +131,10 @@ module nd_ctrl_alloc
         ALLOC_DECIDE: begin
           accept_commit_r <= 1'b0;
           accept_drop_r   <= 1'b0;
-          if (b_owned_r || restart) begin
+          if (restart) begin
+            accept_drop_r <= 1'b1;
+            state_r       <= ALLOC_ACCEPT;
+          end else if (b_owned_r) begin
             state_r <= ALLOC_ACCEPT;
           end else if (b_free_r) begin
             accept_commit_r <= 1'b1;
@@ -133,7 +142,7 @@ module nd_ctrl_alloc
           end else if (ended) begin
             state_r <= ALLOC_WAIT;
           end else begin
-            state_r <= ALLOC_SCAN;
+            state_r <= ALLOC_DISPLACE;
           end
         end
         ALLOC_ACCEPT: begin
@@ -144,11 +153,11 @@ module nd_ctrl_alloc
         ALLOC_WAIT: begin
           if (restart || i_busy != '1) state_r <= ALLOC_CHECK;
         end
-        ALLOC_SCAN: begin
+        ALLOC_DISPLACE: begin
           if (restart || ended || i_busy != '1) begin
             state_r <= ALLOC_WAIT;
-          end else if (!i_dirty && scan_done) begin
-            if (scan_found) begin
+          end else if (settled) begin
+            if (first != '0) begin
               state_r <= ALLOC_WAIT;
             end else begin
               accept_commit_r <= 1'b0;
@@ -179,38 +188,30 @@ module nd_ctrl_alloc
   // Commit the context unless owned or restarted meanwhile
   assign commit = state_r == ALLOC_ACCEPT && accept_commit_r && !b_owned_r && !restart;
 
-  // Find the weakest live context, again after any change of a level or a live bit
-  assign scan_start = state_r == ALLOC_DECIDE || (state_r == ALLOC_SCAN && i_dirty);
-  assign displace_valid = state_r == ALLOC_SCAN && !restart && !ended && i_busy == '1 &&
-      !i_dirty && scan_done && scan_found;
-
+  // Find the lowest displaceable context
   nd_ctrl_displace #(
       .CONTEXTS(CONTEXTS)
   ) u_displace (
-      .i_clk   (i_clk),
-      .i_rst_n (i_rst_n),
-      .i_start (scan_start),
-      .i_live  (i_live),
-      .i_level (i_level),
-      .i_limit (a_r.t >> 1),
-      .o_done  (scan_done),
-      .o_found (scan_found),
-      .o_victim(scan_victim)
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_displaceable(i_displaceable),
+      .o_sampled     (sampled),
+      .o_first       (first)
   );
 
-  always_comb begin
-    o_displace = '0;
-    if (displace_valid) begin
-      o_displace[scan_victim] = 1'b1;
-    end
-  end
+  // Displace or drop only with no word end in flight and the flags unchanged since sampled,
+  // so that every word end already taken is decided before a context is selected
+  assign settled = !i_word_busy && sampled == i_displaceable;
+  assign displace_valid = state_r == ALLOC_DISPLACE && !restart && !ended && i_busy == '1 &&
+      settled;
+  assign o_displace = displace_valid ? first : '0;
 
   // Hand the new context to the parent
   assign o_commit = commit;
-  assign o_ctx    = b_ctx_r;
-  assign o_cand   = b_r;
-  assign o_cfg    = b_cfg_r;
-  assign o_span   = b_span_r;
+  assign o_ctx = b_ctx_r;
+  assign o_cand = b_r;
+  assign o_cfg = b_cfg_r;
+  assign o_span = b_span_r;
 
   always_comb begin
     o_static.m        = b_cfg_r.m;
@@ -229,7 +230,7 @@ module nd_ctrl_alloc
       evt_drop_valid_r <= 1'b0;
     end else begin
       ctx_init_valid_r <= commit;
-      evt_drop_valid_r <= state_r == ALLOC_ACCEPT && accept_drop_r;
+      evt_drop_valid_r <= (state_r == ALLOC_ACCEPT && accept_drop_r) || drop_restart;
     end
   end
 
@@ -252,7 +253,7 @@ module nd_ctrl_alloc
 `ifndef SYNTHESIS
   // Check the state and the outcome flags, in the form the proof takes
   a_alloc_state :
-  assert property (@(posedge i_clk) !i_rst_n || state_r <= ALLOC_SCAN);
+  assert property (@(posedge i_clk) !i_rst_n || state_r <= ALLOC_DISPLACE);
   a_alloc_outcome :
   assert property (@(posedge i_clk) !i_rst_n ||
       ((state_r == ALLOC_ACCEPT || !accept_commit_r) && !(accept_commit_r && accept_drop_r)));
@@ -262,7 +263,7 @@ module nd_ctrl_alloc
   a_alloc_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) commit |-> !i_busy[b_ctx_r]);
   a_displace_live :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) displace_valid |-> i_live[scan_victim]);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_displace & ~i_live) == '0);
 
   // Check the candidate holds while it is decided
   a_cand_held :

@@ -14,6 +14,7 @@ module nd_ctrl_word
     input  word_stat_t                    i_word,
     input  logic         [  CTX_BITS-1:0] i_ctx,
     output logic                          o_hazard,
+    output logic                          o_busy,
     input  logic         [    FRAC_W-1:0] i_sidelobe,
     input  thr_t                          i_thr          [NUM_CARRIERS],
     input  wr_pos_t                       i_wr_pos       [NUM_CARRIERS],
@@ -132,6 +133,9 @@ module nd_ctrl_word
     if (word_valid_r[3] && CTX_BITS'(word4_r.ctx) == i_ctx) o_hazard = 1'b1;
     if (word_valid_r[4] && word5_ctx_r == i_ctx) o_hazard = 1'b1;
   end
+
+  // Report any word whose end is not yet decided
+  assign o_busy = word_valid_r != '0 || word6_active_r;
 
   // Capture the record and context flags
   always_ff @(posedge i_clk) begin

@@ -125,7 +125,8 @@ package nd_pkg;
     REASON_TIMEOUT      = 3'd2,
     REASON_RECONFIGURED = 3'd3,
     REASON_DISABLED     = 3'd4,
-    REASON_DUPLICATE    = 3'd5
+    REASON_DUPLICATE    = 3'd5,
+    REASON_DISPLACED    = 3'd6
   } reason_e;
 
   // Active configuration of one carrier
