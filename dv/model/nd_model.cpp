@@ -724,6 +724,55 @@ int converge(const Context& a, int ia, const Context& b, int ib, uint8_t sidelob
   return -1;
 }
 
+bool displaceable(const Context& c) {
+  return c.live && c.words_done >= 1 && c.pw == 1 && c.md >= 1;
+}
+
+int choose_context(const std::array<Context, kNumCtx>& ctx, bool& displace) {
+  displace = false;
+  for (int i = 0; i < kNumCtx; ++i) {
+    if (!ctx[i].live) return i;
+  }
+  for (int i = 0; i < kNumCtx; ++i) {
+    if (displaceable(ctx[i])) {
+      displace = true;
+      return i;
+    }
+  }
+  return -1;
+}
+
+// Tombstone table
+
+int tomb_entry(const TombTable& tombs, const uint64_t* chips) {
+  // Take a free entry first
+  for (int t = 0; t < kNumTombs; ++t) {
+    if (!tombs[t].live(chips[tombs[t].carrier])) return t;
+  }
+
+  // Replace the entry placed earliest
+  int oldest = 0;
+  for (int t = 1; t < kNumTombs; ++t) {
+    if (tombs[t].order < tombs[oldest].order) oldest = t;
+  }
+  return oldest;
+}
+
+void renew_tombs(TombTable& tombs, const std::vector<int>& entries, uint64_t now) {
+  std::vector<bool> done(kNumTombs, false);
+  for (int e : entries) {
+    if (done[e]) continue;
+    done[e] = true;
+    Tombstone& t = tombs[e];
+
+    // Skip an entry that expired or was cleared before the release
+    if (!t.live(now)) continue;
+    const uint64_t renewed =
+        std::min(now + 2 * uint64_t(t.nw), t.created + uint64_t(t.r + 1) * uint64_t(t.nw));
+    if (renewed > t.expiry) t.expiry = renewed;
+  }
+}
+
 ReportFields ending_report(const Context& c, Ending e, uint32_t noise, uint16_t seq) {
   ReportFields f;
   f.seq = seq;

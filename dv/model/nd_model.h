@@ -297,7 +297,8 @@ enum class Reason : uint8_t {
   kTimeout = 2,
   kReconfigured = 3,
   kDisabled = 4,
-  kDuplicate = 5
+  kDuplicate = 5,
+  kDisplaced = 6
 };
 
 struct ReportFields {
@@ -360,6 +361,35 @@ WordDecision apply_word_rules(Context& c, int w, const WordStats& s, uint32_t th
 
 // Convergence of two live contexts after a word end; returns the weaker index or -1
 int converge(const Context& a, int ia, const Context& b, int ib, uint8_t sidelobe);
+
+// A context that has missed a word and never passed one
+bool displaceable(const Context& c);
+
+// Context for a released candidate: the lowest-numbered free one, else the lowest-numbered
+// displaceable one with displace set, else -1
+int choose_context(const std::array<Context, kNumCtx>& ctx, bool& displace);
+
+// Tombstone table entry
+struct Tombstone {
+  bool valid = false;
+  int carrier = 0;
+  int sig = 0;
+  uint32_t pos = 0;
+  uint64_t expiry = 0;
+  uint64_t created = 0;       // context creation chip
+  uint64_t order = 0;         // placement count
+  int nw = 4096;
+  int r = 8;
+  bool live(uint64_t chips) const { return valid && chips <= expiry; }
+};
+
+using TombTable = std::array<Tombstone, kNumTombs>;
+
+// Entry for a new tombstone, chips holding each carrier's chip count
+int tomb_entry(const TombTable& tombs, const uint64_t* chips);
+
+// Renew each tombstone of a job once, entries given as indices into the table
+void renew_tombs(TombTable& tombs, const std::vector<int>& entries, uint64_t now);
 
 // Report fields of a PTI or MDP ending
 ReportFields ending_report(const Context& c, Ending e, uint32_t noise, uint16_t seq);
@@ -523,21 +553,17 @@ class Model {
   const CarrierCounters& counters(int carrier) const { return carrier_[carrier].counters; }
   const std::array<Context, kNumCtx>& contexts() const { return ctx_; }
   std::vector<Owner> owners() const;
+  const TombTable& tombstones() const { return tomb_; }
   const Codes& codes() const { return codes_; }
 
- private:
-  struct Tomb {
-    bool valid = false;
-    int carrier = 0;
-    int sig = 0;
-    uint32_t pos = 0;
-    uint64_t expiry = 0;
-    uint64_t created = 0;     // context creation chip
-    uint64_t order = 0;       // age for replacement
-    int nw = 4096;
-    int r = 8;
-  };
+  // Apply the renewals of a completed job and allocate its candidates in release order
+  void release(int carrier, JobRecord& job);
 
+  // Backdoor loads of controller state for unit tests
+  void load_context(int i, const Context& x) { ctx_[i] = x; }
+  void load_tombstone(int i, const Tombstone& t) { tomb_[i] = t; }
+
+ private:
   struct PendingJob {
     uint32_t slot = 0;
     uint64_t start_chip = 0;
@@ -573,18 +599,19 @@ class Model {
   void run_timeouts(int c);
   void end_context(int ctx, Ending e, Reason reason, uint32_t race);
   void allocate(int c, const Candidate& cand, JobRecord& job);
+  uint32_t displace_race(int chosen) const;
   uint64_t slot_start(const Carrier& k, uint32_t slot) const;
   uint64_t job_due(int c, const PendingJob& job) const;
   uint64_t word_due(const Context& x) const;
   uint32_t margin_chips(int c) const;
-  bool tomb_live(const Tomb& t) const;
+  bool tomb_live(const Tombstone& t) const;
   NoiseParams noise_params(int c) const;
 
   GlobalConfig glb_;
   Codes codes_;
   Carrier carrier_[kNumCarriers];
   std::array<Context, kNumCtx> ctx_{};
-  std::array<Tomb, kNumTombs> tomb_{};
+  TombTable tomb_{};
   uint64_t tomb_order_ = 0;
   uint16_t seq_ = 0;
   uint32_t race_margin_ = 4000;

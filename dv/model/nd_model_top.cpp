@@ -56,8 +56,8 @@ uint32_t Model::margin_chips(int c) const {
   return (race_margin_ + cpc - 1) / cpc;
 }
 
-bool Model::tomb_live(const Tomb& t) const {
-  return t.valid && carrier_[t.carrier].ingress.chips() <= t.expiry;
+bool Model::tomb_live(const Tombstone& t) const {
+  return t.live(carrier_[t.carrier].ingress.chips());
 }
 
 std::vector<Owner> Model::owners() const {
@@ -144,7 +144,7 @@ void Model::restart_carrier(int c) {
   for (int i = 0; i < kNumCtx; ++i) {
     if (ctx_[i].live && ctx_[i].carrier == c) end_context(i, Ending::kReject, reason, 0);
   }
-  for (Tomb& t : tomb_) {
+  for (Tombstone& t : tomb_) {
     if (t.carrier == c) t.valid = false;
   }
 
@@ -286,7 +286,7 @@ void Model::run_job(int c) {
         job.race |= kRaceOwnership;
       }
     }
-    for (const Tomb& tb : tomb_) {
+    for (const Tombstone& tb : tomb_) {
       if (tb.valid && tb.carrier == c && tb.sig == cand.sig &&
           pos_distance(tb.pos, cand.pos, nw) <= 2 && tb.expiry + margin >= now) {
         job.race |= kRaceOwnership;
@@ -294,18 +294,36 @@ void Model::run_job(int c) {
     }
   }
 
-  // Renew the tombstones that suppressed a candidate
-  for (int hit : job.peaks.owner_hits) {
-    if (hit < kNumCtx) continue;
-    Tomb& tb = tomb_[hit - kNumCtx];
-    const uint64_t renewed =
-        std::min(now + 2 * uint64_t(tb.nw), tb.created + uint64_t(tb.r + 1) * uint64_t(tb.nw));
-    if (renewed > tb.expiry) tb.expiry = renewed;
-  }
-
-  for (const Candidate& cand : job.peaks.released) allocate(c, cand, job);
+  release(c, job);
   if (keep_job_stats) job.t = std::move(t);
   jobs.push_back(std::move(job));
+}
+
+void Model::release(int c, JobRecord& job) {
+  if (job.quiet) return;
+
+  // Renew each owning tombstone once, with the chip count at the release
+  std::vector<int> entries;
+  for (int hit : job.peaks.owner_hits) {
+    if (hit >= kNumCtx) entries.push_back(hit - kNumCtx);
+  }
+  renew_tombs(tomb_, entries, carrier_[c].ingress.chips());
+
+  for (const Candidate& cand : job.peaks.released) allocate(c, cand, job);
+}
+
+uint32_t Model::displace_race(int chosen) const {
+  // A word end near now at or below the chosen number can change which context is displaceable
+  for (int j = 0; j <= chosen; ++j) {
+    const Context& x = ctx_[j];
+    if (!x.live) continue;
+    const uint64_t now = carrier_[x.carrier].ingress.chips();
+    const uint64_t margin = margin_chips(x.carrier);
+    const uint64_t next = word_due(x);
+    if (next <= now + margin) return kRaceContext;
+    if (x.words_done >= 1 && next - uint64_t(x.nw) + margin >= now) return kRaceContext;
+  }
+  return kRaceNone;
 }
 
 void Model::allocate(int c, const Candidate& cand, JobRecord& job) {
@@ -320,26 +338,35 @@ void Model::allocate(int c, const Candidate& cand, JobRecord& job) {
       --free;
     if (free <= 0) job.race |= kRaceContext;
   }
-  for (int i = 0; i < kNumCtx; ++i) {
-    if (ctx_[i].live) continue;
-    Context x;
-    x.live = true;
-    x.carrier = c;
-    x.sig = cand.sig;
-    x.h = cand.h;
-    x.slot = cand.slot;
-    x.start_chip = cand.start_chip;
-    x.created_chip = k.ingress.chips();
-    x.pos = cand.pos;
-    x.nw = k.cfg.nw();
-    x.m = k.cfg.m();
-    x.r = k.cfg.r;
-    x.nmd = k.cfg.nmd;
-    ctx_[i] = x;
+
+  // Take a free context, or displace one when every context is live
+  bool displace = false;
+  const int i = choose_context(ctx_, displace);
+  if (i < 0) {
+    ++k.counters.dropped_cands;
+    job.race |= kRaceContext;
     return;
   }
-  ++k.counters.dropped_cands;
-  job.race |= kRaceContext;
+  if (displace) {
+    const uint32_t race = displace_race(i);
+    job.race |= race;
+    end_context(i, Ending::kReject, Reason::kDisplaced, race);
+  }
+
+  Context x;
+  x.live = true;
+  x.carrier = c;
+  x.sig = cand.sig;
+  x.h = cand.h;
+  x.slot = cand.slot;
+  x.start_chip = cand.start_chip;
+  x.created_chip = k.ingress.chips();
+  x.pos = cand.pos;
+  x.nw = k.cfg.nw();
+  x.m = k.cfg.m();
+  x.r = k.cfg.r;
+  x.nmd = k.cfg.nmd;
+  ctx_[i] = x;
 }
 
 void Model::run_due_words(int c) {
@@ -477,21 +504,10 @@ void Model::end_context(int i, Ending e, Reason reason, uint32_t race) {
     ++k.counters.mdps;
   }
 
-  // Leave a tombstone, replacing the oldest when all are taken
-  int slot = -1;
-  for (int t = 0; t < kNumTombs; ++t) {
-    if (!tomb_live(tomb_[t])) {
-      slot = t;
-      break;
-    }
-  }
-  if (slot < 0) {
-    slot = 0;
-    for (int t = 1; t < kNumTombs; ++t) {
-      if (tomb_[t].order < tomb_[slot].order) slot = t;
-    }
-  }
-  Tomb& tb = tomb_[slot];
+  // Leave a tombstone in a free entry, or in the earliest placed when none is free
+  uint64_t chips[kNumCarriers];
+  for (int n = 0; n < kNumCarriers; ++n) chips[n] = carrier_[n].ingress.chips();
+  Tombstone& tb = tomb_[tomb_entry(tomb_, chips)];
   tb.valid = true;
   tb.carrier = c;
   tb.sig = x.sig;
