@@ -1,5 +1,6 @@
 // Reference model self-tests
 
+#include <algorithm>
 #include <cmath>
 #include <cstdio>
 #include <cstdlib>
@@ -940,6 +941,287 @@ void test_model_noise_only() {
   check(std::fabs(b.model.noise(9) - mean) < 0.05 * mean, "estimate within 5% of the mean");
 }
 
+// Live context with the given word counts
+Context context_at(int carrier, int sig, uint32_t pos, int words, int pw, int md) {
+  Context x;
+  x.live = true;
+  x.carrier = carrier;
+  x.sig = sig;
+  x.h = int(pos % kNumHyps);
+  x.pos = pos;
+  x.nw = 1024;
+  x.m = 128;
+  x.r = 8;
+  x.nmd = 7;
+  x.words_done = words;
+  x.pw = pw;
+  x.md = md;
+  return x;
+}
+
+Candidate candidate_at(int carrier, int sig, int h, uint32_t t) {
+  Candidate c;
+  c.carrier = carrier;
+  c.sig = sig;
+  c.h = h;
+  c.t = t;
+  c.slot = 9;
+  c.start_chip = 9 * 1024;
+  c.pos = uint32_t((2 * c.start_chip + h) % 2048);
+  return c;
+}
+
+void test_displace() {
+  std::printf("displace: all 64 live, three displaceable, four candidates\n");
+  Model m;
+
+  // Fill every context with ones that have passed a word
+  for (int i = 0; i < kNumCtx; ++i) m.load_context(i, context_at(0, i % 16, 30 * i, 2, 2, 1));
+
+  // Add a first-word context below the displaceable ones
+  m.load_context(5, context_at(0, 5, 150, 0, 1, 0));
+  m.load_context(21, context_at(0, 5, 630, 1, 1, 1));
+  m.load_context(22, context_at(0, 6, 660, 3, 1, 2));
+  m.load_context(47, context_at(3, 15, 1410, 2, 1, 2));
+  check(displaceable(m.contexts()[21]) && displaceable(m.contexts()[47]), "PW 1, MD >= 1");
+  check(!displaceable(m.contexts()[5]) && !displaceable(m.contexts()[0]), "first word, PW 2");
+
+  // Release four candidates in order
+  JobRecord job;
+  job.carrier = 0;
+  for (int n = 0; n < 4; ++n) {
+    job.peaks.released.push_back(candidate_at(0, n, 10 + 20 * n, 900 - n));
+  }
+  m.release(0, job);
+  for (const EndingRecord& e : m.endings) {
+    std::printf("  ended ctx %d carrier %d reason %d\n", e.ctx, e.carrier, int(e.reason));
+  }
+
+  // Expect 21, 22 and 47 displaced in that order, the fourth candidate dropped
+  const int expect_ctx[3] = {21, 22, 47};
+  check(m.endings.size() == 3, "three endings");
+  for (size_t n = 0; n < m.endings.size() && n < 3; ++n) {
+    const EndingRecord& e = m.endings[n];
+    check(e.ctx == expect_ctx[n] && e.ending == Ending::kReject && e.reason == Reason::kDisplaced,
+          "displaced in context number order");
+    const Context& x = m.contexts()[expect_ctx[n]];
+    check(x.live && x.carrier == 0 && x.sig == int(n) && x.h == 10 + 20 * int(n) &&
+              x.words_done == 0 && x.pw == 1 && x.md == 0,
+          "candidate takes the displaced context");
+  }
+  check(m.counters(0).rejects == 2 && m.counters(3).rejects == 1, "REJECTS of both carriers");
+  check(m.counters(0).dropped_cands == 1, "fourth candidate dropped and counted");
+  check(m.reports.empty(), "no report");
+  bool tomb = false;
+  for (const Tombstone& t : m.tombstones()) tomb = tomb || t.valid;
+  check(!tomb, "no tombstone from a displacement");
+  check(m.contexts()[5].pw == 1 && m.contexts()[5].words_done == 0 && m.contexts()[5].pos == 150,
+        "first-word context kept");
+}
+
+void test_no_displace() {
+  std::printf("no_displace: all 64 live, none displaceable\n");
+  Model m;
+
+  // Mix first-word contexts and ones with PW >= 2
+  for (int i = 0; i < kNumCtx; ++i) {
+    if (i % 3 == 0) {
+      m.load_context(i, context_at(1, i % 16, 30 * i, 0, 1, 0));
+    } else if (i % 3 == 1) {
+      m.load_context(i, context_at(1, i % 16, 30 * i, 3, 2, 1));
+    } else {
+      m.load_context(i, context_at(2, i % 16, 30 * i, 5, 3, 2));
+    }
+  }
+  bool none = true;
+  for (const Context& x : m.contexts()) none = none && !displaceable(x);
+  check(none, "no context displaceable");
+
+  JobRecord job;
+  job.carrier = 1;
+  job.peaks.released.push_back(candidate_at(1, 4, 33, 5000));
+  job.peaks.released.push_back(candidate_at(1, 8, 77, 4000));
+  m.release(1, job);
+  std::printf("  endings %zu, DROPPED_CANDS %u\n", m.endings.size(), m.counters(1).dropped_cands);
+  check(m.endings.empty(), "nothing displaced");
+  check(m.counters(1).dropped_cands == 2 && m.counters(1).rejects == 0, "both candidates dropped");
+  check((job.race & kRaceContext) != 0, "exhaustion flagged");
+  bool kept = true;
+  for (int i = 0; i < kNumCtx; ++i) {
+    const Context& x = m.contexts()[i];
+    kept = kept && x.live && x.pos == uint32_t(30 * i) && x.sig == i % 16;
+  }
+  check(kept, "contexts unchanged");
+}
+
+void test_tomb_free() {
+  std::printf("tomb_free: a new tombstone takes a free entry before the earliest placed\n");
+  TombTable table{};
+  uint64_t chips[kNumCarriers] = {};
+  chips[0] = 5000;
+
+  // Place 64 tombstones, each into a free entry
+  bool free_taken = true;
+  for (int n = 0; n < kNumTombs; ++n) {
+    const int e = tomb_entry(table, chips);
+    free_taken = free_taken && !table[e].valid;
+    table[e].valid = true;
+    table[e].carrier = 0;
+    table[e].expiry = 6000 + n;
+    table[e].order = uint64_t(n);
+  }
+  check(free_taken, "empty table fills free entries");
+  auto entry_of = [&](uint64_t order) {
+    for (int t = 0; t < kNumTombs; ++t) {
+      if (table[t].valid && table[t].order == order) return t;
+    }
+    return -1;
+  };
+
+  // Free the 41st placed by expiry and the 13th by clearing, out of order
+  const int first = entry_of(0);
+  const int expired = entry_of(40);
+  const int cleared = entry_of(12);
+  table[expired].expiry = 4999;
+  table[cleared].valid = false;
+  table[entry_of(30)].expiry = 5000;
+  int e = tomb_entry(table, chips);
+  std::printf("  first %d expired %d cleared %d, new entry %d\n", first, expired, cleared, e);
+  check(e == expired || e == cleared, "takes a free entry, not the earliest placed");
+  table[e].valid = true;
+  table[e].expiry = 7000;
+  table[e].order = 64;
+  const int other = e == expired ? cleared : expired;
+  e = tomb_entry(table, chips);
+  check(e == other, "then the other free entry");
+  table[e].valid = true;
+  table[e].expiry = 7001;
+  table[e].order = 65;
+
+  // Replace the earliest placed once all hold unexpired tombstones
+  e = tomb_entry(table, chips);
+  check(e == first, "full table replaces the earliest placed");
+  table[e].order = 66;
+  check(tomb_entry(table, chips) == entry_of(1), "then the second placed");
+
+  // Check the same through a PTI or MDP ending in the block model
+  std::printf("tomb_free: MDP ending with one free entry among 64\n");
+  Bench b(41, 5, 4, 0);
+  for (int t = 0; t < kNumTombs; ++t) {
+    Tombstone tb;
+    tb.valid = t != 37;
+    tb.carrier = 1;
+    tb.sig = t % 16;
+    tb.pos = uint32_t(20 * t);
+    tb.expiry = 1000000;
+    tb.order = uint64_t(t);
+    b.model.load_tombstone(t, tb);
+  }
+  b.preamble(4, 2, 120, -8.0, false, 4);
+  b.feed(2 * 1024 * 9);
+  b.print();
+  check(b.model.reports.size() == 1, "one report");
+  const Tombstone& t37 = b.model.tombstones()[37];
+  const Tombstone& t0 = b.model.tombstones()[0];
+  if (!b.model.reports.empty()) {
+    const ReportRecord& r = b.model.reports[0];
+    check(t37.valid && t37.carrier == 5 && t37.sig == 4 && t37.pos == r.fields.pos &&
+              t37.expiry == r.chip + 2 * 1024,
+          "tombstone in the free entry, expiring 2 N_W after the ending");
+  }
+  check(t0.valid && t0.carrier == 1 && t0.expiry == 1000000, "earliest placed kept");
+}
+
+// Tombstones and one owning context for the renewal tests
+struct RenewalBench {
+  Bench bench;
+  JobRecord job;
+
+  explicit RenewalBench(bool quiet) : bench(71, 9, 8, 1) {
+    bench.feed(2 * 6144);
+    auto tomb = [&](int entry, int sig, uint32_t pos, uint64_t created, uint64_t expiry, int r) {
+      Tombstone t;
+      t.valid = true;
+      t.carrier = 9;
+      t.sig = sig;
+      t.pos = pos;
+      t.created = created;
+      t.expiry = expiry;
+      t.order = uint64_t(entry);
+      t.nw = 1024;
+      t.r = r;
+      bench.model.load_tombstone(entry, t);
+    };
+    tomb(3, 2, 20, 0, 6200, 8);
+    tomb(7, 2, 60, 2000, 6300, 4);
+    tomb(11, 5, 100, 0, 7000, 8);
+    tomb(15, 6, 140, 0, 6170, 8);
+    Context x = context_at(9, 5, 101, 0, 1, 0);
+    x.start_chip = 6000;
+    x.created_chip = 6000;
+    bench.model.load_context(63, x);
+
+    // Peaks at pos = h: two owned by entry 3, one each by 7, by context 63 and by 15
+    StatGrid t(kNumHyps);
+    for (auto& row : t) row.fill(0);
+    t[19][2] = 1000;
+    t[22][2] = 900;
+    t[60][2] = 800;
+    t[100][5] = 700;
+    t[140][6] = 600;
+    t[170][9] = 500;
+    job.carrier = 9;
+    job.quiet = quiet;
+    job.peaks = find_peaks(t, 100, true, 0x40, 9, 6, 0, 1024, bench.model.owners());
+
+    // Release 50 chips later, after entry 15 has expired
+    bench.feed(2 * 50);
+  }
+
+  uint64_t expiry(int entry) const { return bench.model.tombstones()[entry].expiry; }
+
+  int live_at(uint32_t pos) const {
+    int n = 0;
+    for (const Context& x : bench.model.contexts()) {
+      n += (x.live && x.carrier == 9 && x.pos == pos) ? 1 : 0;
+    }
+    return n;
+  }
+};
+
+void test_renewal() {
+  std::printf("renewal: once per tombstone at the release, none for a quiet job\n");
+  RenewalBench b(false);
+  const std::vector<int>& hits = b.job.peaks.owner_hits;
+  std::printf("  owner hits %zu, released %zu, chips %llu\n", hits.size(),
+              b.job.peaks.released.size(), (unsigned long long)b.bench.model.chips(9));
+  check(b.bench.model.chips(9) == 6194, "release at chip 6,194");
+  check(hits.size() == 5 && std::count(hits.begin(), hits.end(), kNumCtx + 3) == 2 &&
+            std::count(hits.begin(), hits.end(), 63) == 1,
+        "two hits on entry 3, context 63 before entry 11");
+  check(b.job.peaks.released.size() == 1 && b.job.peaks.released[0].h == 170, "one released");
+  const size_t before = b.bench.model.endings.size();
+  b.bench.model.release(9, b.job);
+  std::printf("  expiries %llu %llu %llu %llu\n", (unsigned long long)b.expiry(3),
+              (unsigned long long)b.expiry(7), (unsigned long long)b.expiry(11),
+              (unsigned long long)b.expiry(15));
+
+  // min(6194 + 2048, 0 + 9 * 1024) and min(8242, 2000 + 5 * 1024)
+  check(b.expiry(3) == 8242, "entry 3 renewed once from the release chip");
+  check(b.expiry(7) == 7120, "entry 7 renewed up to creation plus (R+1) N_W");
+  check(b.expiry(11) == 7000, "entry 11 not renewed, a live context owns first");
+  check(b.expiry(15) == 6170, "entry 15 expired before the release, not renewed");
+  check(b.live_at(170) == 1 && b.bench.model.endings.size() == before, "candidate allocated");
+
+  std::printf("renewal: quiet job\n");
+  RenewalBench q(true);
+  const uint32_t dropped = q.bench.model.counters(9).dropped_cands;
+  q.bench.model.release(9, q.job);
+  check(q.expiry(3) == 6200 && q.expiry(7) == 6300 && q.expiry(11) == 7000, "nothing renewed");
+  check(q.live_at(170) == 0, "nothing released");
+  check(q.bench.model.counters(9).dropped_cands == dropped, "nothing dropped");
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -962,6 +1244,10 @@ int main(int argc, char** argv) {
       {"block_missed", test_model_missed},
       {"block_two_carriers", test_model_two_carriers},
       {"block_noise_only", test_model_noise_only},
+      {"displace", test_displace},
+      {"no_displace", test_no_displace},
+      {"tomb_free", test_tomb_free},
+      {"renewal", test_renewal},
   };
   std::vector<std::string> names;
   for (int i = 1; i < argc; ++i) names.push_back(argv[i]);
