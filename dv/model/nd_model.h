@@ -441,7 +441,8 @@ enum RaceFlag : uint32_t {
   kRaceNoise = 1u << 1,       // the noise field could hold the value before or after a job
   kRaceOrder = 1u << 2,       // order against another carrier's event is not fixed
   kRaceOwnership = 1u << 3,   // a candidate met an ending or tombstone expiry near its release
-  kRaceContext = 1u << 4,     // context exhaustion, or a context number freed near the allocation
+  kRaceContext = 1u << 4,     // context exhaustion, a displacement near a word end, or a context
+                              // number freed near the allocation
   kRaceTimeout = 1u << 5,     // the timeout falls near a word end
   kRaceConverge = 1u << 6     // a word end of a converging neighbour falls near this one
 };
