@@ -346,6 +346,7 @@ struct Context {
   uint32_t acc_late = 0;
   int64_t acc_re = 0;
   int64_t acc_im = 0;
+  uint32_t race = 0;          // race flags its report inherits
 };
 
 struct WordDecision {
@@ -453,6 +454,7 @@ struct JobRecord {
   uint32_t slot = 0;
   uint64_t start_chip = 0;    // S_k
   uint64_t ready_chip = 0;    // chip count at which the job is complete in the model
+  uint64_t beat = 0;          // input beat count at the release
   bool estimate_valid = false;
   uint32_t th_cpre = 0;       // in force at the job start
   uint32_t noise_after = 0;
@@ -601,6 +603,8 @@ class Model {
   void end_context(int ctx, Ending e, Reason reason, uint32_t race);
   void allocate(int c, const Candidate& cand, JobRecord& job);
   uint32_t displace_race(int chosen) const;
+  void flag_recent_releases();
+  void flag_job_contexts(const JobRecord& job);
   uint64_t slot_start(const Carrier& k, uint32_t slot) const;
   uint64_t job_due(int c, const PendingJob& job) const;
   uint64_t word_due(const Context& x) const;
@@ -613,6 +617,7 @@ class Model {
   Carrier carrier_[kNumCarriers];
   std::array<Context, kNumCtx> ctx_{};
   TombTable tomb_{};
+  std::vector<Candidate> dropped_;   // candidates dropped for want of a context
   uint64_t tomb_order_ = 0;
   uint16_t seq_ = 0;
   uint32_t race_margin_ = 4000;

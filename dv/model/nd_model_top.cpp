@@ -148,6 +148,9 @@ void Model::restart_carrier(int c) {
     if (t.carrier == c) t.valid = false;
   }
 
+  dropped_.erase(std::remove_if(dropped_.begin(), dropped_.end(),
+                                [c](const Candidate& d) { return d.carrier == c; }),
+                 dropped_.end());
   k.running = run;
   restarts[c].push_back(Restart{k.beats, k.cfg, run});
   k.jobs.clear();
@@ -255,6 +258,7 @@ void Model::run_job(int c) {
   job.slot = pending.slot;
   job.start_chip = pending.start_chip;
   job.ready_chip = now;
+  job.beat = beat_index_;
   job.estimate_valid = k.noise.valid();
   job.th_cpre = k.noise.th_cpre(params);
   StatGrid t = search_stats(k.v, size_t(2 * pending.start_chip), nw, k.cfg.m(), codes_);
@@ -310,6 +314,16 @@ void Model::release(int c, JobRecord& job) {
   renew_tombs(tomb_, entries, carrier_[c].ingress.chips());
 
   for (const Candidate& cand : job.peaks.released) allocate(c, cand, job);
+  if (job.race & kRaceContext) flag_job_contexts(job);
+}
+
+void Model::flag_job_contexts(const JobRecord& job) {
+  for (Context& x : ctx_) {
+    if (x.live && x.carrier == job.carrier && x.slot == job.slot &&
+        x.start_chip == job.start_chip) {
+      x.race |= kRaceContext;
+    }
+  }
 }
 
 uint32_t Model::displace_race(int chosen) const {
@@ -324,6 +338,15 @@ uint32_t Model::displace_race(int chosen) const {
     if (x.words_done >= 1 && next - uint64_t(x.nw) + margin >= now) return kRaceContext;
   }
   return kRaceNone;
+}
+
+void Model::flag_recent_releases() {
+  // Releases of other carriers within the margin can take the last contexts in either order
+  for (auto j = jobs.rbegin(); j != jobs.rend() && j->beat + race_margin_ >= beat_index_; ++j) {
+    if (j->peaks.released.empty()) continue;
+    j->race |= kRaceContext;
+    flag_job_contexts(*j);
+  }
 }
 
 void Model::allocate(int c, const Candidate& cand, JobRecord& job) {
@@ -344,10 +367,13 @@ void Model::allocate(int c, const Candidate& cand, JobRecord& job) {
   const int i = choose_context(ctx_, displace);
   if (i < 0) {
     ++k.counters.dropped_cands;
+    dropped_.push_back(cand);
     job.race |= kRaceContext;
+    flag_recent_releases();
     return;
   }
   if (displace) {
+    flag_recent_releases();
     const uint32_t race = displace_race(i);
     job.race |= race;
     end_context(i, Ending::kReject, Reason::kDisplaced, race);
@@ -526,6 +552,14 @@ void Model::end_context(int i, Ending e, Reason reason, uint32_t race) {
   rep.chip = now;
   rep.beat = beat_index_;
   rep.race = race & (kRaceThreshold | kRaceTimeout | kRaceConverge);
+  rep.race |= x.race & kRaceContext;
+
+  // A preamble found again after its candidate was dropped could have had a context earlier
+  for (const Candidate& d : dropped_) {
+    if (d.carrier == c && d.sig == x.sig && pos_distance(d.pos, x.pos, x.nw) <= 2) {
+      rep.race |= kRaceContext;
+    }
+  }
   if (k.noise_updated && now <= k.last_noise_chip + margin) rep.race |= kRaceNoise;
   if (!k.jobs.empty() && job_due(c, k.jobs.front()) <= now + margin) rep.race |= kRaceNoise;
   if (!reports.empty() && reports.back().beat + race_margin_ >= beat_index_) {
