@@ -305,7 +305,8 @@ A context is displaceable once it has completed a verification word and has
 PW = 1 and MD >= 1, that is, it has missed a word and has never passed one.
 When every context is live, a released candidate displaces the
 lowest-numbered displaceable context. The displaced context ends as a reject
-(displaced), and the candidate takes its place. With no displaceable context
+(displaced), counted in the REJECTS of its own carrier, and the candidate
+takes its place. With no displaceable context
 the candidate is dropped and counted. A context that is still in its first
 word, or has passed a word, is never displaced, because it may hold a real
 preamble that the search cannot find again. The word-end rules of a context
@@ -328,8 +329,8 @@ when the carrier's chip count passes ``end + 2*N_W``, where end is the chip
 count at the ending. A tombstone that suppresses a candidate is renewed to
 ``min(now + 2*N_W, created + (R+1)*N_W)`` (if that is later than its current
 expiry), where created is the chip count at the context's creation. The
-controller holds 64 tombstones. A new tombstone takes a free entry (never
-used, expired or cleared) when there is one, and replaces the entry placed
+controller holds 64 tombstones. A new tombstone takes the lowest-numbered
+free entry (never used, expired or cleared) when there is one, and replaces the entry placed
 earliest only when all 64 hold unexpired tombstones. A restart of a carrier
 clears its tombstones, because its chip count starts again from zero.
 

@@ -115,10 +115,11 @@ exists in its area's ``tests.mk``.
      - ``controller_pti``, ``controller_mdp``, ``controller_reject``, ``controller_nmd0``,
        ``controller_timeout``, ``controller_random``, ``top_endings``
    * - Displacement of a context that missed a word and never passed one
-     - ``controller_displace``, ``controller_displace_wait``, ``controller_random``,
-       ``model_displace``, ``top_burst64``
+     - ``controller_displace``, ``controller_displace_wait``, ``controller_displace_guard``,
+       ``controller_displace_race``, ``controller_displace_restart``, ``controller_random``,
+       ``model_displace``, ``model_no_displace``, ``top_burst64``
    * - Tombstone placement in a free entry first
-     - ``controller_tomb_free``, ``controller_tomb_evict``
+     - ``controller_tomb_free``, ``controller_tomb_evict``, ``model_tomb_free``, ``model_renewal``
    * - Two contexts on one burst
      - ``controller_collision``, ``controller_sidelobe``, ``controller_kill_dup``,
        ``top_collision``
@@ -521,7 +522,8 @@ time-out (``FORMAL_TIMEOUT``, 1,800 s by default).
    * - ``own_bmc``
      - BMC, depth 20
      - No two contexts or tombstones own one position, every context ends once and is freed
-       once, and the kill, retire and estimator handshakes hold. The harness has 4 contexts
+       once, a displaced context was displaceable and had no word end in flight, and the kill,
+       retire and estimator handshakes hold. The harness has 4 contexts
        and 4 tombstones.
    * - ``own_prove``
      - k-induction, depth 8
@@ -572,7 +574,7 @@ of ``nd_dpdi`` and one branch of the job start in ``nd_sched_search``.
      - 20 steps
    * - ``own_prove``
      - PASS
-     - Unbounded, induction length 4
+     - Unbounded, induction length 8
    * - ``bound_bmc``
      - PASS
      - 40 steps

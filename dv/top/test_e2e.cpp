@@ -524,7 +524,7 @@ TB_TEST(burst64, 1500000) {
   env.compare_reports();
   env.check_counters();
 
-  // False alarms near the threshold are displaced, so every terminal gets a context
+  // False alarms that missed a word are displaced, so every terminal gets a context
   uint32_t dropped = 0;
   for (int c = 0; c < kCarriers; ++c) dropped += env.read_carrier(c, reg::kDroppedCands);
   info("64 terminals: %zu reports, %u candidates without a context", env.ring.seen.size(), dropped);
