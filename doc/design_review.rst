@@ -174,3 +174,93 @@ Second review
        two-job limit can put ahead of it plus the longest pass, counting only
        carriers with longer word periods.
      - back_regs_admission_model, model_admission
+
+Review of the displacement and tombstone changes
+------------------------------------------------
+
+The later changes (CORDIC normalization, free-first tombstone placement,
+renewals applied at release, displacement of a context when all 64 are live,
+and the registered interrupt count and fetch pick) were reviewed in the same
+way, from the requirements and the changed specification only. The first
+displacement rule displaced the live context of the lowest level when that
+level was below half the candidate's statistic. Rows 1 and 2 led to the rule
+in the specification now.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 27 25
+
+   * - Case
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - 1
+     - Levels were compared across carriers whose statistics scale with M
+       and whose thresholds differ, so a noise candidate on a carrier at
+       M 512 displaced a confirmed preamble on a carrier at M 128, which was
+       then never reported.
+     - High
+     - Only a context that has completed a word with PW = 1 and MD >= 1 is
+       displaceable, the lowest-numbered first, with no level comparison.
+     - controller_displace, controller_displace_guard, model_displace,
+       top_burst64
+   * - 2
+     - A preamble whose last Cpre word missed had a noise-level level and was
+       displaced during its CUW word. It could not be found again, so a
+       report that the old rules always gave was lost.
+     - High
+     - A context that has passed a word, or is in its first word, is never
+       displaced.
+     - controller_displace_guard, model_no_displace
+   * - 3
+     - Two candidates could wait for the same ended context and both be
+       granted its number.
+     - Medium
+     - Candidates are allocated one at a time, and a context claimed by a
+       waiting candidate is taken for the next one.
+     - controller_displace_wait
+   * - 4
+     - A word end and a displacement of the same context in one cycle had no
+       stated order, so a PTI could be lost or a context end twice.
+     - Medium
+     - A displacement waits until no word end is in flight, so the word-end
+       rules take effect first. The assertion that a displaced context was
+       displaceable with no word end in flight is in the ownership proof.
+     - controller_displace_race, make formal (own_bmc, own_prove)
+   * - 5
+     - Displacement churn under noise at a low XI_CPRE adds backlog that the
+       verification budget was not recomputed for.
+     - Medium
+     - None yet. Only contexts that missed a word are displaced, which limits
+       the churn, but no run has measured it. Listed in known_issues.rst.
+     - None
+   * - 6
+     - A renewal deferred to the release could land on a tombstone placed
+       anew in the same entry.
+     - Low
+     - Renews and scans of an entry placed anew are dropped, and a pending
+       mark is dropped when its entry goes invalid. The replacement of a
+       full table between hit and release is still open (known_issues.rst).
+     - controller_tomb_free, peak_renew_burst, model_renewal
+   * - 7
+     - A candidate waiting for an ended context survived its carrier's
+       restart and took the context with the old slot and position.
+     - Low
+     - A candidate whose carrier restarts before its context is created is
+       dropped and counted.
+     - controller_displace_restart
+   * - 8
+     - A RING_SIZE write with wrapped ring pointers could leave the unread
+       count behind the COUNT interrupt stale for a cycle.
+     - Low
+     - The registers pass RING_SIZE and the other DMA fields to the DMA a
+       cycle before PREADY, and the count is formed from the next pointers.
+       No test writes RING_SIZE with wrapped pointers (known_issues.rst).
+     - back_dma_coalesce (COUNT across a ring wrap), not this case
+   * - 9
+     - With both parts of the frequency sum zero the CORDIC reads 18,182, and
+       a sum saturated in one part biases the angle.
+     - Low
+     - None. Model and RTL follow the same rule. Listed in known_issues.rst.
+     - None

@@ -84,8 +84,9 @@ Memories
 
 The flow refuses an unmapped memory of more than 4,096 bits. With
 ``ND_ASAP7_MACROS`` defined, the RAM wrappers tile every memory of 4,096 bits
-or more onto the ASAP7 macros: nd_ram_sp onto fakeram7_64x256 or
-fakeram7_256x256 in row banks of up to 256 rows, and nd_ram_1r1w onto
+or more onto the ASAP7 macros: nd_ram_sp onto fakeregfile_64x64 used as one
+port where it has at most 64 rows, and otherwise onto fakeram7_256x256 in row
+banks of up to 256 rows, and nd_ram_1r1w onto
 fakeregfile_32x46, fakeregfile_64x64 or fakeregfile_128x64 in row banks of up
 to 128 rows. Without the define the wrappers are the behavioural arrays that
 the tests use. ``make run-front_ram_macros`` checks every tiling against the
@@ -105,7 +106,7 @@ behavioural model and counts its macros.
      - 12 fakeregfile_128x64
    * - Verification segment-end state and run state
      - 64 x 498 and 64 x 228
-     - 3 fakeram7_64x256
+     - 8 and 4 fakeregfile_64x64
    * - Controller dynamic and static state
      - 64 x 266 and 64 x 69
      - 7 fakeregfile_64x64
@@ -113,8 +114,10 @@ behavioural model and counts its macros.
      - 32 x 128 each
      - 6 fakeregfile_32x46
 
-The macros hold 2,347,648 bits, against the 2.5 Mbit limit. The whole-block
-synthesis below contains exactly these 61 macros and no mocked memory.
+The 70 macros hold 2,347,648 bits, against the 2.5 Mbit limit. The first
+whole-block synthesis below was run before the verification states moved from
+three fakeram7_64x256 to twelve fakeregfile_64x64 (the same bits in less
+area), so it contains 61 macros. It has no mocked memory.
 
 Synthesis
 ---------
@@ -291,6 +294,63 @@ of narrower adds in one stage is not in this list.
 Timing fixes
 ------------
 
+The only failing paths of the whole-block run above, from the fetch pointer to
+the ring macro addresses, were fixed by registering the fetch arbiter's pick a
+cycle ahead in nd_vfetch, so that the ring address leaves a flop. The whole
+block was then synthesized again with ``scripts/orfs.sh synth`` at commit
+77d8e04 (``NUM_CORES=2``): 718,246 cells and 194,950 um2, with no negative slack
+at WC. The worst path is +259.7 ps in nd_sample_mem, from the registered pick
+(``u_fetch.pick_r``) to the macro addresses, and every other unit has +393 ps
+or more. The later changes to the controller, the peak manager, the noise
+estimator, the estimator and the report DMA were each synthesized alone
+(``scripts/orfs.sh synth <unit>``), with no negative slack. The last change to
+nd_noise and nd_peak (a search job discarded by a restart) came after their
+runs and has not been synthesized.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit alone
+     - Cells
+     - Area (um2)
+     - Worst slack (ps)
+   * - nd_controller
+     - Not recorded
+     - 20,716
+     - +476.7
+   * - nd_peak
+     - Not recorded
+     - 9,872
+     - +418
+   * - nd_noise
+     - Not recorded
+     - 3,889
+     - +168
+   * - nd_report_dma
+     - 2,799
+     - 856.1
+     - +351.8
+   * - nd_estimator
+     - 11,526
+     - 1,503.2
+     - +812.6
+   * - nd_regs
+     - 46,095
+     - 6,137.8
+     - +534.5
+   * - nd_scheduler
+     - 65,529
+     - 8,637
+     - +580.5
+   * - nd_verify
+     - 135,401
+     - 19,534
+     - +569.8
+
+The nd_regs figure was taken before its counter change was withdrawn, so the
+unit as committed is slightly larger. The earlier fixes below came from a
+first whole-block run made with mocked memories.
+
 The failing paths of a first whole-block run, made with mocked memories, were
 fixed in the RTL and each unit was synthesized again on its own
 (``scripts/orfs.sh synth <unit>`` with mocked memories over 7,000 bits, slow
@@ -379,6 +439,28 @@ and the commit in the table is that of the configuration and scripts.
      - +331.6
      - +11.9
      - Passed
+   * - nd_report_dma
+     - 26ee086
+     - 2,799
+     - Not recorded
+     - Stopped at clock tree synthesis
+     - Not run
+     - Not run
+     - Not run
+     - Not run
+     - Not run
+     - Failed, hold buffer cap
+   * - nd_report_dma
+     - a4d5bb5
+     - 2,799
+     - Not recorded (1,217 um2)
+     - Yes
+     - 0
+     - +166.9
+     - +35.8
+     - +353.9
+     - +15.5
+     - Passed
 
 Routed means that the routed database has no signal net without wires. The
 cells after layout leave out fill cells and include the tap cells, the port
@@ -408,6 +490,12 @@ second layout, started again from the same clock tree, inserted 2,111 hold
 buffers there. Most of the 5,749 cells that the layout added to nd_codegen are port
 buffers (1,264) and hold buffers (2,123) on the 1,248 bits of its registered
 table output.
+
+The nd_report_dma layouts were run with ``NUM_CORES=2`` from the RTL of commit
+26ee086, which holds the registered interrupt count. The first stopped at clock
+tree synthesis when hold repair reached the same cap on the wide AXI write
+outputs, so syn/grt_hold.tcl now raises the cap at clock tree synthesis as
+well, and the second layout passed.
 
 Gate-level check
 ----------------

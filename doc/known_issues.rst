@@ -14,12 +14,6 @@ Failing tests and surviving mutants
 
    * - Item
      - Reason
-   * - Mutant m22 survives
-     - The fault (``i >= 0`` made ``i > 0`` in the round-robin pick of
-       nd_vdispatch) skips context 0 when other caught-up contexts are
-       eligible. It is not equivalent (eqy finds the difference), and no test
-       checks the round-robin order or bounds the wait of a caught-up block.
-       ``make mutants`` reports it as a known survivor.
    * - Two mutants waived
      - m23 (the reset value of a peak job's quiet flag, which is cleared at
        every job start before it is read) and m29 (a loop in nd_ingress that
@@ -35,34 +29,53 @@ Missed targets and checks not yet met
 
    * - Item
      - Reason
-   * - Timing at 425 MHz
-     - The first synthesis of the whole block (``make synth`` with mocked
-       memories, a snapshot taken before the timing fixes) failed setup at the
-       slow corner by up to 526.9 ps on 10,089 endpoints, in nd_verify,
-       nd_scheduler, nd_controller, nd_fht_dpdi and nd_sample_mem. The second
-       attempt fixed these paths unit by unit (implementation.rst gives the
-       figures). The whole block has not been synthesized again since.
+   * - Acquisition at Ec/N0 = -21 dB
+     - At the operating point of doc/algorithm.rst (XI_CPRE 4.5, XI_CUW 6,
+       N_MD 3, M 256, L 16, R 8) the preamble miss rate reaches 1e-2 at
+       -19.41 dB in fixed point and -19.56 dB in floating point (``make
+       mc``), not near -21 dB. Lower thresholds reach -20.44 dB, but noise
+       alone then holds about 270 contexts. The loss breakdown of ``make mc``
+       puts 1.74 dB in correlating one sample a chip instead of the sum of
+       both, and 1.05 dB in the half-chip timing grid. Two changes of the
+       specification were sized in the model only and are not built: a
+       separate verification threshold for controller rule 3 (-20.42 dB) and
+       chip-matched correlation of the summed sample pair (-20.80 dB, and
+       -21.47 dB with both). This is listed after two attempts.
    * - Layout
-     - The block is far past 40,000 cells, so ``make pnr`` lays it out unit
-       by unit. Only nd_estimator has been routed: 0 DRC, setup +115.6 ps at
-       WC, but hold -4.5 ps on 51 outputs at BC. The other units have not
-       been laid out, and no synthesized netlist has run a top-level test.
+     - ``make pnr`` lays the block out unit by unit. nd_codegen and
+       nd_estimator pass with no router violation, no unrouted net and no
+       negative setup or hold slack at WC and BC, and so does nd_report_dma
+       after a second attempt that raised the hold-buffer cap at clock tree
+       synthesis (router violations 0, hold at BC +15.5 ps). nd_sample_mem,
+       nd_noise and nd_fht_dpdi fit the 40,000-cell limit but were not laid
+       out for lack of time. The units
+       nd_regs, nd_ingress, nd_peak, nd_scheduler, nd_controller, nd_verify
+       and nd_search are past 40,000 cells and have no size parameter that
+       brings them under it (nd_controller at 8 contexts is still 49,484
+       cells), so none of them is laid out, whole or reduced.
+   * - Whole-block timing at the final commit
+     - The whole block met 2,350 ps at WC with no negative slack at commit
+       77d8e04 (``make synth``, worst +259.7 ps in nd_sample_mem). The later
+       changes of the controller, peak manager, estimator and report DMA were
+       synthesized unit by unit only, and the restart fix in nd_noise and
+       nd_peak not at all. Timing after placement is known only for the
+       units laid out.
    * - Gate-level check
-     - ``scripts/gate_sim.sh nd_regs`` passes for nd_regs alone. The other
-       units and the whole block have not been simulated at gate level.
+     - Every unit and the whole-block netlist leave reset from unknown state
+       with every control output known (``make gate``). The 19 quick
+       top-level tests pass with the nd_sample_mem, nd_fht_dpdi,
+       nd_estimator and nd_report_dma netlists in the RTL top level (``make
+       gate-top-mixed``). ``make gate-top`` did not finish: Verilator's
+       conversion of the 718,554-cell whole-block netlist was stopped after
+       37 minutes at 6.6 GB, before any C++ was written, so no test has run
+       on the whole-block netlist. The unit testbenches run on the netlists of
+       those four units only, because the ports of the others are unpacked
+       arrays that the netlist flattens and no adapter exists.
    * - CI time
-     - ``make ci`` runs lint, tests, elaboration, proofs, coverage and
-       mutants one after another, which takes longer than the half-hour
-       aim.
-   * - Operating point of the Monte Carlo study
-     - The fixed-point loss is 0.04 dB against the 0.3 dB target (``make
-       mc``), but with a false-alarm rate of 1e-3 per statistic the miss rate
-       of 1e-2 is reached near Ec/N0 = -18.3 dB, not near -21 dB. At -21 dB
-       the miss rate is about 0.3.
-   * - Envelope test in CI
-     - ``make test-top-long`` runs the envelope test (three word periods of
-       16 carriers at 5.12 Mcps, all 64 contexts busy) in about 6 minutes, so
-       it is outside the quick set that CI runs.
+     - ``make ci`` runs the six checks side by side in one make schedule,
+       so its time is set by their total CPU time, about 10,000 CPU-seconds
+       with the envelope and the random top-level tests. A model of the
+       schedule on 8 cores gives about 23 minutes.
 
 Weaknesses
 ----------
@@ -73,45 +86,93 @@ Weaknesses
 
    * - Item
      - Description
-   * - Tombstone renewal by a quiet job
-     - The peak manager sends ownership hits while the statistics stream in.
-       A job that later turns out quiet (more than 1,536 excluded statistics)
-       has already renewed the tombstones it hit, although the algorithm
-       specification says that a quiet job renews none. The renewal only
-       lengthens a tombstone. No test covers it.
-   * - CORDIC resolution on small sums
-     - The CORDIC starts from the accumulated sum without normalization. At a
-       magnitude near 1,000 the angle is about 12 LSB off, against 3 LSB at
-       3e4 and above.
+   * - Zero frequency sum
+     - When both parts of the accumulated on-time sum are zero (an MDP ending
+       in which no word passed), the CORDIC turns on every step and the
+       report's frequency reads 18,182, about +0.55 of the range. The rule
+       is the same in the model and the RTL, so the tests agree on it.
+   * - Saturated frequency sum
+     - The on-time sum saturates per part at sat32. With long words, large
+       M, R 16 and a strong terminal, one part can saturate before the other
+       and bias the angle (about 695 LSB after 16 words at M 512, worked by
+       hand, not simulated).
+   * - Renewal after an eviction
+     - A pending renewal mark of the peak manager is dropped only when its
+       tombstone entry goes invalid. If, with all 64 entries taken, the
+       earliest tombstone is replaced between a job's hit and its release,
+       the new tombstone is renewed instead.
+   * - Ring size write and the interrupt
+     - The unread count behind the COUNT interrupt is kept from the ring
+       pointers. A RING_SIZE write with wrapped pointers has not been tested
+       against the one-cycle interrupt rule.
+   * - Displacement under churn
+     - The verification budget was not recomputed for contexts created by
+       displacement, and no noise-only envelope run at a low XI_CPRE has
+       measured displacements and backlog against it.
+   * - Tombstone expiry scan
+     - Expiry is found by a scan, up to 67 cycles after the chip count passes
+       it.
+   * - Candidate release held off
+     - While a candidate waits for an ended context to be freed, the
+       controller holds its candidate ready low, which can last hundreds of
+       cycles when many reports wait for the estimator. If it stays low for
+       about one word (N_W cycles), the peak manager cuts the release short
+       and counts the rest as dropped candidates.
    * - Reject reason not visible
      - The reason of a reject (missed, timeout, reconfigured, disabled,
-       duplicate) is kept inside the controller. REJECTS counts every reason
-       together.
-   * - Ownership-hit queue
-     - The peak manager queues four ownership hits. A longer burst loses a
-       tombstone renewal, and an assertion fires.
-   * - Candidate release held off
-     - If the controller holds its candidate ready low for about one word
-       (N_W cycles), the peak manager cuts the release short and counts the
-       rest as dropped candidates.
-   * - Tombstone replacement
-     - Tombstones are replaced in the order they were placed, so a valid
-       tombstone can be replaced while a slot freed out of order is empty.
-       Expiry is found by a scan, up to 67 cycles after the chip count passes
-       it.
+       duplicate, displaced) is kept inside the controller. REJECTS counts
+       every reason together.
    * - Verification block cost under memory load
-     - A block costs 57.5 lane cycles on average and at most 72 in the
+     - A block costs 58.6 lane cycles on average and at most 69 in the
        64-context runs (``make run-verify_full64``). With ring writes every
-       other cycle (``make run-verify_modes``) the maximum was 101 cycles.
+       other cycle (``make run-verify_modes``) the maximum was 103 cycles.
    * - Model and races
-     - The reference model counts its timeout in chips and does not model
-       scheduler drops. Where it flags a carrier as subject to a timing race
-       (context exhaustion, for example), the top-level tests compare that
-       carrier's counters loosely.
+     - The model counts its timeout in chips and does not model scheduler
+       drops. It flags events within 4,000 cycles of each other whose order
+       the specification leaves open, and the top-level tests then compare
+       the flagged report words, reports and counters loosely, as listed in
+       the test plan. On busy random carriers the convergence flag often
+       applies, so DETECTS, MDPS, REJECTS and DROPPED_CANDS are printed next
+       to the model's values instead of compared. DETECTS and MDPS are still
+       checked against the reports read from the ring.
+   * - Unspecified orders
+     - The specification does not give the order in which the word ends of
+       two converging contexts of one carrier reach the convergence check,
+       nor whether a beat taken in the cycle of a GOLD_CODE write or of a
+       commit to a disabled carrier belongs to the old or the new run.
+   * - Expected terminals
+     - The exactly-once check expects a report from every terminal 7.5 dB
+       above a computed crossing level. That rests on 4.5 sigma of the
+       model's word statistics (``make run-top_levels``), not on a measured
+       miss rate. In most directed tests and in the envelope test no
+       terminal meets that level (the envelope's are 6.4 dB over it), so
+       there the check finds double reports but cannot find a missing one.
+       Those tests still compare every report with the model.
+   * - Top-level configurations not run
+     - N_W 2048 and 4096 at 1.28 Mcps are not run at the top level, and R 16
+       runs only at a reduced CAPACITY.
+   * - False-alarm test range
+     - ``top_false_alarm`` accepts a count of one run within the range that
+       holds 99.9 % of the model's noise-only runs, about ±40 % at XI_CPRE
+       0x44, because each carrier's noise estimate settles within the run. A
+       smaller error in the rate would pass.
+   * - Gate-level reset with idle inputs
+     - ``make gate`` holds every input at 0 during and after reset. A reset
+       with unknown or active inputs has not been run at gate level.
+   * - Hold buffers
+     - The 30 ps hold margin of the global-route pass adds one or two buffers
+       on every output bit driven directly by a register, because the minimum
+       output delay asks for about 144 ps of data arrival at BC. nd_codegen
+       doubles in cells.
+   * - Area left on the table
+     - Not cut: the controller keeps its latest Cpre statistics twice (as
+       read and scaled by the sidelobe fraction, 2,048 flops each) and 34-bit
+       timeout stamps where 26 bits suffice, the dispatcher of nd_verify keeps
+       about 4,900 flops of per-context position state beside the context
+       RAM, the tombstone placement order takes about 2,016 flops, and the
+       112 counters of nd_regs (about 56 % of the unit) are flops rather than
+       a register file.
    * - Module size
-     - nd_sched_search.sv has grown to about 790 lines after its timing fix,
-       past the 600-line split point, and nd_controller.sv is close to it.
-   * - DMA status path
-     - In nd_report_dma synthesized alone, COAL_COUNT reaches the interrupt
-       status through the unread count without a register (-475.6 ps with
-       40 % port budgets). Inside the block the same path has slack.
+     - nd_controller.sv (669 lines, about 90 of them assertions),
+       nd_vdispatch.sv (714) and nd_ingress.sv (698) are past 600 lines in
+       total, but each holds fewer than 600 lines of logic.

@@ -53,9 +53,11 @@ Every feature below runs end to end through the ports in the top-level tests
   and peak selection with merging, sidelobe rejection and ownership
   suppression by absolute position.
 - 64 contexts on eight two-accumulator verification lanes, with the
-  multi-dwell controller's PTI, MDP and reject endings, tombstones, timeout
-  and duplicate resolution.
-- CORDIC frequency and early-late timing estimates, 32-byte reports written
+  multi-dwell controller's PTI, MDP and reject endings, tombstones, timeout,
+  duplicate resolution, and displacement of a context that missed a word and
+  never passed one when a new candidate finds all 64 live.
+- CORDIC frequency estimate from a normalized sum and early-late timing
+  estimate, 32-byte reports written
   as two-beat AXI4 bursts with up to 16 outstanding, host ring full and error
   handling, and interrupt coalescing.
 - APB4 registers with shadowed per-carrier configuration, an admission check
@@ -66,20 +68,30 @@ Every feature below runs end to end through the ports in the top-level tests
 | Figure | Result | Target | Make target |
 |---|---|---|---|
 | Search cycles per carrier-slot (N_W 1024, M 256) | 4,192 | 4 x (N_W + 24) = 4,192 | `make run-search_cycles` |
-| Verification lane cycles per block, mean and maximum with 64 contexts | 57.5 and 72 | 72 | `make run-verify_full64` |
-| Worst report latency, 4 carriers, PTI and MDP (1 us write response) | 590 cycles (1.39 us) | 10 us | `make run-top_latency` |
-| Worst report latency, preambles first found in words R-2 to R | 591 cycles (1.39 us) | 10 us | `make run-top_late_find` |
-| Worst report latency, 64 endings in one window | 775 cycles (1.82 us) | 10 us | `make run-top_burst64` |
-| Envelope, three word periods of 16 carriers at 5.12 Mcps, N_W 4096, R 8, 64 contexts | no dropped hypothesis, no overflow, worst latency 647 cycles (1.52 us) | no drop, no overflow | `make test-top-long` |
-| Estimator throughput | 7.9 cycles per ending | 8 | `make run-back_est_throughput` |
-| Fixed-point loss against floating point at Pmd = 1e-2 (M 256, L 16) | 0.04 dB | 0.3 dB | `make mc` |
+| Verification lane cycles per block, mean and maximum with 64 contexts | 58.6 and 69 | 72 | `make run-verify_full64` |
+| Worst report latency, 4 carriers, PTI and MDP (1 us write response) | 596 cycles (1.40 us) | 10 us | `make run-top_latency` |
+| Worst report latency, preambles first found in words R-2 to R | 597 cycles (1.40 us) | 10 us | `make run-top_late_find` |
+| 64 terminals at once on 16 carriers | 64 reports, worst latency 798 cycles (1.88 us) | 64 reports within 10 us | `make run-top_burst64` |
+| Envelope, three word periods of 16 carriers at 5.12 Mcps, N_W 4096, R 8, 64 contexts | no dropped hypothesis, no overflow, 64 reports, worst latency 653 cycles (1.54 us) | no drop, no overflow, 10 us | `make run-top_envelope` |
+| Estimator throughput | 7.94 cycles per ending | 8 | `make run-back_est_throughput` |
+| CORDIC angle error, magnitudes 1 to 2^31 | at most 4 LSB of pi/32768 (model), 3.53 LSB (RTL test) | 4 LSB | `make run-model_cordic_norm`, `make run-back_est_cordic` |
+| Ec/N0 at a preamble miss rate of 1e-2 (XI_CPRE 4.5, XI_CUW 6, N_MD 3, M 256, L 16, R 8, offsets up to 3 kHz) | -19.41 dB fixed point, -19.56 dB floating point | near -21 dB (missed, see known issues) | `make mc` |
+| Fixed-point loss against floating point at a preamble miss rate of 1e-2 | 0.15 dB | 0.3 dB | `make mc` |
+| False reports on noise alone at that operating point | none in 12,000 word periods (below 4.4e-4 a word at 99 %) | | `make mc` |
+| Live false contexts, 16 carriers of N_W 4096, R 8 | mean 16.3, 99.9th percentile 30 of 64 | | `make mc` |
 | SRAM in macros | 2,347,648 bits | 2.5 Mbit | `make run-front_ram_macros`, doc/implementation.rst |
-| Line and branch coverage of the RTL | 99.1 % and 97.7 %, 28 of 28 cover points | 90 % | `make coverage` |
-| Mutants | 26 killed, 1 proved equivalent by eqy, 2 waived, 1 known survivor | every one caught or proved, at most two waived | `make mutants` |
-| Proofs of ownership and the controller bound (4 contexts) | 4 of 4 tasks pass, two of them unbounded | pass | `make formal` |
+| Whole-block synthesis at WC, 2,350 ps | no negative slack, worst +259.7 ps, 718,246 cells, 194,950 um2 | no negative slack | `make synth` (commit 77d8e04) |
+| Unit layouts at WC and BC | nd_codegen, nd_estimator and nd_report_dma pass with no DRC and no negative slack, the other ten units are not laid out | every unit | `make pnr` |
+| Line and branch coverage of the RTL | 99.1 % and 97.7 %, 28 of 28 cover points (before the last changes) | 90 % | `make coverage` |
+| Mutants | 27 killed, 1 proved equivalent by eqy, 2 waived (before the last changes) | every one caught or proved, at most two waived | `make mutants` |
+| Proofs of ownership, displacement and the controller bound (4 contexts) | 4 of 4 tasks pass, two of them unbounded | pass | `make formal` |
 
-The Monte Carlo operating point, the layout, the synthesis timing and the
-other open points are listed in doc/known_issues.rst.
+The layout covers only the units named above. nd_regs, nd_ingress, nd_peak,
+nd_scheduler, nd_controller, nd_verify and nd_search are past the 40,000-cell
+limit of unit layout and have no size parameter that brings them under it,
+so none of them is laid out, whole or at a reduced size. The missed
+acquisition target, the layout and the other open points are listed in
+doc/known_issues.rst.
 
 ## Documents
 
@@ -102,18 +114,32 @@ The test command is
 make ci
 ```
 
-which runs these targets in turn:
+which runs these six checks side by side and ends with one line for each:
 
 | Target | What it does |
 |---|---|
 | `make lint` | Verilator -Wall and slang on the simulation and synthesis builds, and the Verible format check |
-| `make test` | Every unit, model and top-level test, ending with an 'N passed, N failed' line |
+| `make test` | Every unit, model and top-level test, the envelope and the random top-level tests included, ending with an 'N passed, N failed' line |
 | `make elab` | Yosys reads the whole design and fails on a latch, a combinational loop, or an undriven or multiply driven net |
-| `make formal` | SymbiYosys proofs of context ownership and the controller's bound |
+| `make formal` | SymbiYosys proofs of context ownership and the controller's bound, one task per job |
 | `make coverage` | Line, branch and cover-point coverage of the RTL over the tests |
 | `make mutants` | The 30 one-line faults of dv/mutants/mutants.tsv, each on a copy, against its test |
 
-`.ci/run` installs what these need and runs `make ci`. Outside CI, `make
-test-top-long` runs the envelope test, `make mc` the Monte Carlo study,
-`make synth` the synthesis of the whole block and `make pnr` the layout of
-each unit.
+Each target also runs alone. `make ci` puts them all in one make schedule of
+`CI_JOBS` jobs, the number of cores by default. Each test area's simulator is
+built once and shared by its tests, and the coverage build of an area is built
+once for its coverage runs. The top-level builds and the longest tests start
+first, and the mutants run at a lower priority on the cores that the other
+checks leave idle. A check that fails, does not finish, or cannot find its
+tool fails `make ci`.
+
+Run alone, `make test`, `make coverage`, `make formal` and `make mutants` take
+`TEST_JOBS`, `COV_JOBS`, `FORMAL_JOBS` and `MUTANT_JOBS` jobs. A test that runs
+past `TEST_TIMEOUT` seconds (1,800 by default) counts as failed. The logs are
+in build/logs, build/cov/logs, build/formal and build/mutants, and build/ci
+keeps the output of each check of the last `make ci`.
+
+`.ci/run` installs what these need, checks that every tool is on the path, and
+runs `make ci`. Outside CI, `make mc` runs the Monte Carlo study, `make synth`
+the synthesis of the whole block, `make pnr` the layout of each unit and `make
+gate` the gate-level reset check of every unit netlist.
