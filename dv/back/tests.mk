@@ -13,13 +13,16 @@ TESTS += $(addprefix back_,$(BACK_TESTS))
 
 .PHONY: $(addprefix run-back_,$(BACK_TESTS))
 
+# Compile the bench without optimization. Verilator inlines the estimator bench's loops into one
+# coroutine of about 12 MB of C++, which takes over ten minutes at -Os, and every back test runs
+# in under a second at -O0.
 $(BACK_SIM): $(BACK_RTL) $(BACK_TB) $(BACK_C) sw/include/nd_rach_regs.h rtl/common.f rtl/back.f \
     dv/back/tests.mk
 	@echo "back: building $(BACK_SIM)"
 	@mkdir -p $(BACK_BUILD)
 	$(VERILATOR) --binary --timing --assert -O2 --timescale 1ns/1ps -Wno-fatal -Wno-lint -Wno-style \
 	    --top-module tb_back -Mdir $(BACK_BUILD)/obj -o Vtb_back -j $(BACK_BUILD_JOBS) \
-	    -CFLAGS -I$(CURDIR)/sw/include \
+	    -CFLAGS -I$(CURDIR)/sw/include -MAKEFLAGS "OPT_FAST=-O0" \
 	    -f rtl/common.f -f rtl/back.f $(BACK_TB) $(addprefix $(CURDIR)/,$(BACK_C)) > $(BACK_BUILD)/build.log 2>&1 \
 	    || { tail -40 $(BACK_BUILD)/build.log; exit 1; }
 
