@@ -303,9 +303,16 @@ at WC. The worst path is +259.7 ps in nd_sample_mem, from the registered pick
 (``u_fetch.pick_r``) to the macro addresses, and every other unit has +393 ps
 or more. The later changes to the controller, the peak manager, the noise
 estimator, the estimator and the report DMA were each synthesized alone
-(``scripts/orfs.sh synth <unit>``), with no negative slack. The last change to
-nd_noise and nd_peak (a search job discarded by a restart) came after their
-runs and has not been synthesized.
+(``scripts/orfs.sh synth <unit>``), with no negative slack.
+
+A third whole-block run (``make synth``, ``NUM_CORES=2``) at commit 26ee086,
+which holds those unit changes except the last displacement rule of the
+controller and the restart fix of nd_noise and nd_peak, gave 735,957 cells and
+195,346 um2 with 70 macros, and no negative slack at WC. Its worst unit slacks
+are +180.6 ps in nd_sample_mem (at the macro addresses), +186.8 ps in nd_regs,
++363.4 ps in nd_controller and at least +398.9 ps in every other unit. The
+final controller was synthesized alone (the table below), and the restart fix
+of nd_noise and nd_peak has not been synthesized.
 
 .. list-table::
    :header-rows: 1

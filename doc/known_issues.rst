@@ -55,11 +55,10 @@ Missed targets and checks not yet met
        cells), so none of them is laid out, whole or reduced.
    * - Whole-block timing at the final commit
      - The whole block met 2,350 ps at WC with no negative slack at commit
-       77d8e04 (``make synth``, worst +259.7 ps in nd_sample_mem). The later
-       changes of the controller, peak manager, estimator and report DMA were
-       synthesized unit by unit only, and the restart fix in nd_noise and
-       nd_peak not at all. Timing after placement is known only for the
-       units laid out.
+       26ee086 (``make synth``, worst +180.6 ps in nd_sample_mem). The final
+       displacement rule of the controller was synthesized with the unit
+       alone, and the restart fix in nd_noise and nd_peak not at all. Timing
+       after placement is known only for the units laid out.
    * - Gate-level check
      - Every unit and the whole-block netlist leave reset from unknown state
        with every control output known (``make gate``). The 19 quick

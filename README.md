@@ -80,7 +80,7 @@ Every feature below runs end to end through the ports in the top-level tests
 | False reports on noise alone at that operating point | none in 12,000 word periods (below 4.4e-4 a word at 99 %) | | `make mc` |
 | Live false contexts, 16 carriers of N_W 4096, R 8 | mean 16.3, 99.9th percentile 30 of 64 | | `make mc` |
 | SRAM in macros | 2,347,648 bits | 2.5 Mbit | `make run-front_ram_macros`, doc/implementation.rst |
-| Whole-block synthesis at WC, 2,350 ps | no negative slack, worst +259.7 ps, 718,246 cells, 194,950 um2 | no negative slack | `make synth` (commit 77d8e04) |
+| Whole-block synthesis at WC, 2,350 ps | no negative slack, worst +180.6 ps, 735,957 cells, 195,346 um2 with 70 macros | no negative slack | `make synth` (commit 26ee086) |
 | Unit layouts at WC and BC | nd_codegen, nd_estimator and nd_report_dma pass with no DRC and no negative slack, the other ten units are not laid out | every unit | `make pnr` |
 | Line and branch coverage of the RTL | 99.1 % and 97.7 %, 28 of 28 cover points (before the last changes) | 90 % | `make coverage` |
 | Mutants | 27 killed, 1 proved equivalent by eqy, 2 waived (before the last changes) | every one caught or proved, at most two waived | `make mutants` |
