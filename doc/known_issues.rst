@@ -70,11 +70,6 @@ Missed targets and checks not yet met
        on the whole-block netlist. The unit testbenches run on the netlists of
        those four units only, because the ports of the others are unpacked
        arrays that the netlist flattens and no adapter exists.
-   * - CI time
-     - ``make ci`` runs the six checks side by side in one make schedule,
-       so its time is set by their total CPU time, about 10,000 CPU-seconds
-       with the envelope and the random top-level tests. A model of the
-       schedule on 8 cores gives about 23 minutes.
 
 Weaknesses
 ----------

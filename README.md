@@ -82,8 +82,8 @@ Every feature below runs end to end through the ports in the top-level tests
 | SRAM in macros | 2,347,648 bits | 2.5 Mbit | `make run-front_ram_macros`, doc/implementation.rst |
 | Whole-block synthesis at WC, 2,350 ps | no negative slack, worst +180.6 ps, 735,957 cells, 195,346 um2 with 70 macros | no negative slack | `make synth` (commit 26ee086) |
 | Unit layouts at WC and BC | nd_codegen, nd_estimator and nd_report_dma pass with no DRC and no negative slack, the other ten units are not laid out | every unit | `make pnr` |
-| Line and branch coverage of the RTL | 99.1 % and 97.7 %, 28 of 28 cover points (before the last changes) | 90 % | `make coverage` |
-| Mutants | 27 killed, 1 proved equivalent by eqy, 2 waived (before the last changes) | every one caught or proved, at most two waived | `make mutants` |
+| Line and branch coverage of the RTL | 99.0 % and 97.6 %, 28 of 28 cover points | 90 % | `make coverage` |
+| Mutants | 27 killed, 1 proved equivalent by eqy, 2 waived, none survived | every one caught or proved, at most two waived | `make mutants` |
 | Proofs of ownership, displacement and the controller bound (4 contexts) | 4 of 4 tasks pass, two of them unbounded | pass | `make formal` |
 
 The layout covers only the units named above. nd_regs, nd_ingress, nd_peak,
@@ -131,7 +131,8 @@ built once and shared by its tests, and the coverage build of an area is built
 once for its coverage runs. The top-level builds and the longest tests start
 first, and the mutants run at a lower priority on the cores that the other
 checks leave idle. A check that fails, does not finish, or cannot find its
-tool fails `make ci`.
+tool fails `make ci`. In a clean clone with an empty HOME on 8 cores, `.ci/run`
+took 1,170 s, of which `make ci` is nearly all.
 
 Run alone, `make test`, `make coverage`, `make formal` and `make mutants` take
 `TEST_JOBS`, `COV_JOBS`, `FORMAL_JOBS` and `MUTANT_JOBS` jobs. A test that runs
