@@ -82,6 +82,14 @@ if [ "$step" = synth ]; then
   exit 0
 fi
 
+# Lay out the largest units at a reduced size unless told otherwise
+if [ -z "${VERILOG_TOP_PARAMS+set}" ]; then
+  case "$top" in
+    nd_controller) export VERILOG_TOP_PARAMS="CONTEXTS 16 TOMBSTONES 16" ;;
+  esac
+fi
+[ -n "${VERILOG_TOP_PARAMS:-}" ] && echo "orfs: $top with parameters $VERILOG_TOP_PARAMS"
+
 # Refuse a unit whose layout would not fit in memory
 flow synth || {
   tail -n 30 "$work/flow.log"
@@ -89,7 +97,7 @@ flow synth || {
   exit 1
 }
 cells=$(awk '$NF == "cells" {print $1; exit}' "$reports/synth_stat.txt")
-limit=${ND_MAX_CELLS:-40000}
+limit=${ND_MAX_CELLS:-60000}
 echo "orfs: $top has ${cells:-unknown} cells after synthesis"
 if [ -z "$cells" ] || [ "$cells" -gt "$limit" ]; then
   echo "orfs: $top not laid out, past the limit of $limit cells"
