@@ -3,7 +3,11 @@
 module nd_search
   import nd_pkg::*;
   import nd_search_pkg::*;
-(
+#(
+    parameter  int unsigned LANES       = NUM_SLANES,
+    localparam int unsigned SAMPLE_TAPS = 7 * (LANES - 1) + 2,
+    localparam int unsigned CODE_TAPS   = LANE_STAGGER * (LANES - 1) + 1
+) (
     input  logic        i_clk,
     input  logic        i_rst_n,
     input  pass_cmd_t   i_pass,
@@ -25,21 +29,21 @@ module nd_search
     logic gold;
   } chip_ctrl_t;
 
-  logic                        step;
-  logic                        push_valid;
-  logic                        push_wide;
-  logic                        push_load;
-  logic                        push_last;
-  logic                        push_gold;
-  logic       [  SAMPLE_W-1:0] push_even;
-  logic       [  SAMPLE_W-1:0] push_odd;
-  logic       [  SAMPLE_W-1:0] sample_r   [SAMPLE_TAPS];
-  chip_ctrl_t                  ctrl_r     [  CODE_TAPS];
-  logic       [NUM_SLANES-1:0] lane_offer;
-  logic       [           1:0] lane_group [ NUM_SLANES];
-  phase_sum_t [    GROUPS-1:0] lane_sum   [ NUM_SLANES];
-  logic       [           1:0] bus_group;
-  phase_sum_t [    GROUPS-1:0] bus_sum;
+  logic                      step;
+  logic                      push_valid;
+  logic                      push_wide;
+  logic                      push_load;
+  logic                      push_last;
+  logic                      push_gold;
+  logic       [SAMPLE_W-1:0] push_even;
+  logic       [SAMPLE_W-1:0] push_odd;
+  logic       [SAMPLE_W-1:0] sample_r   [SAMPLE_TAPS];
+  chip_ctrl_t                ctrl_r     [  CODE_TAPS];
+  logic       [   LANES-1:0] lane_offer;
+  logic       [         1:0] lane_group [      LANES];
+  phase_sum_t [  GROUPS-1:0] lane_sum   [      LANES];
+  logic       [         1:0] bus_group;
+  phase_sum_t [  GROUPS-1:0] bus_sum;
 
   nd_search_feed u_feed (
       .i_clk       (i_clk),
@@ -93,7 +97,7 @@ module nd_search
   end
 
   // Lane j works on chip n at step n + 4j, tapping sample 2n + h0 + j
-  for (genvar j = 0; j < NUM_SLANES; j++) begin : g_lane
+  for (genvar j = 0; j < LANES; j++) begin : g_lane
     logic lane_valid;
 
     // Lanes above 31 sit out passes at M = 128
@@ -122,7 +126,7 @@ module nd_search
   always_comb begin
     bus_group = '0;
     bus_sum   = '0;
-    for (int j = 0; j < NUM_SLANES; j++) begin
+    for (int j = 0; j < LANES; j++) begin
       bus_group = bus_group | lane_group[j];
       bus_sum   = bus_sum | lane_sum[j];
     end
@@ -142,6 +146,11 @@ module nd_search
       o_offer.re[q] <= bus_sum[q].re;
       o_offer.im[q] <= bus_sum[q].im;
     end
+  end
+
+  // Check the lane count. A reduced build keeps lanes 0 to LANES - 1 as they are at full size.
+  if (LANES < 1 || LANES > NUM_SLANES) begin : g_lanes_check
+    $error("nd_search: LANES must lie between 1 and %0d", NUM_SLANES);
   end
 
 `ifndef SYNTHESIS

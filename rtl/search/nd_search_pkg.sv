@@ -8,8 +8,6 @@ package nd_search_pkg;
   localparam int unsigned LANE_W = 6;
   localparam int unsigned LANE_STAGGER = 4;
   localparam int unsigned SAMPLE_W = 2 * LEVEL_W;
-  localparam int unsigned SAMPLE_TAPS = 7 * (NUM_SLANES - 1) + 2;
-  localparam int unsigned CODE_TAPS = LANE_STAGGER * (NUM_SLANES - 1) + 1;
   localparam int unsigned WORD_BUF_DEPTH = 4;
   localparam int unsigned PASS_W = 3;
   localparam int unsigned PUSH_W = 13;
