@@ -54,6 +54,23 @@ results=$work/results/asap7/$top/base
 reports=$work/reports/asap7/$top/base
 : > "$work/flow.log"
 
+# Lay out the largest units at a reduced size unless told otherwise
+if [ "$step" = pnr ] && [ -z "${VERILOG_TOP_PARAMS+set}" ]; then
+  case "$top" in
+    nd_controller) export VERILOG_TOP_PARAMS="CONTEXTS 16 TOMBSTONES 16" ;;
+    nd_search) export VERILOG_TOP_PARAMS="LANES 12" ;;
+  esac
+fi
+[ -n "${VERILOG_TOP_PARAMS:-}" ] && echo "orfs: $top with parameters $VERILOG_TOP_PARAMS"
+
+# Start again when the parameters differ from those of the last run here
+stamp="params ${VERILOG_TOP_PARAMS:-none}"
+if [ -f "$work/params.txt" ] && [ "$(cat "$work/params.txt")" != "$stamp" ]; then
+  echo "orfs: parameters changed, clearing $work"
+  find "$work" -mindepth 1 -maxdepth 1 ! -name files.txt ! -name flow.log -exec rm -rf {} +
+fi
+echo "$stamp" > "$work/params.txt"
+
 # Synthesize and time the netlist at the slow corner
 if [ "$step" = synth ]; then
   flow synth || {
@@ -81,14 +98,6 @@ if [ "$step" = synth ]; then
   grep -E "^(wns|tns|unit)" "$work/timing.txt"
   exit 0
 fi
-
-# Lay out the largest units at a reduced size unless told otherwise
-if [ -z "${VERILOG_TOP_PARAMS+set}" ]; then
-  case "$top" in
-    nd_controller) export VERILOG_TOP_PARAMS="CONTEXTS 16 TOMBSTONES 16" ;;
-  esac
-fi
-[ -n "${VERILOG_TOP_PARAMS:-}" ] && echo "orfs: $top with parameters $VERILOG_TOP_PARAMS"
 
 # Refuse a unit whose layout would not fit in memory
 flow synth || {
