@@ -2,7 +2,10 @@
 
 module nd_sched_drops
   import nd_pkg::*;
-(
+#(
+    parameter  int unsigned CARRIERS     = NUM_CARRIERS,
+    localparam int unsigned CARRIER_BITS = $clog2(CARRIERS)
+) (
     input logic i_clk,
     input logic i_rst_n,
 
@@ -12,7 +15,7 @@ module nd_sched_drops
     input logic [          7:0] i_expire_amount,
     input logic                 i_create_valid,
     input logic [CARRIER_W-1:0] i_create_carrier,
-    input logic                 i_realign       [NUM_CARRIERS],
+    input logic                 i_realign       [CARRIERS],
 
     output evt_t o_evt_drop_hyp
 );
@@ -20,17 +23,17 @@ module nd_sched_drops
   localparam int unsigned DROP_W = 10;
   localparam int unsigned HYPS_PER_JOB = NUM_HYPS;
 
-  logic [   DROP_W-1:0] drop_r                [NUM_CARRIERS];
-  logic [   DROP_W-1:0] drop_nxt              [NUM_CARRIERS];
-  logic [CARRIER_W-1:0] drop_scan_r;
-  evt_t                 drop_evt_nxt;
+  logic [      DROP_W-1:0] drop_r                [CARRIERS];
+  logic [      DROP_W-1:0] drop_nxt              [CARRIERS];
+  logic [CARRIER_BITS-1:0] drop_scan_r;
+  evt_t                    drop_evt_nxt;
 
   // Dropped hypotheses are added a cycle late, away from the job update
-  logic                 drop_sweep_r;
-  logic [CARRIER_W-1:0] drop_sweep_carrier_r;
-  logic [          7:0] drop_sweep_amount_r;
-  logic                 drop_create_r;
-  logic [CARRIER_W-1:0] drop_create_carrier_r;
+  logic                    drop_sweep_r;
+  logic [   CARRIER_W-1:0] drop_sweep_carrier_r;
+  logic [             7:0] drop_sweep_amount_r;
+  logic                    drop_create_r;
+  logic [   CARRIER_W-1:0] drop_create_carrier_r;
 
   always_ff @(posedge i_clk) begin
     drop_sweep_carrier_r  <= i_expire_carrier;
@@ -41,7 +44,7 @@ module nd_sched_drops
   // Add the dropped hypotheses and emit one carrier's count a cycle
   always_comb begin
     drop_evt_nxt = '0;
-    for (int c = 0; c < NUM_CARRIERS; c++) begin
+    for (int c = 0; c < CARRIERS; c++) begin
       drop_nxt[c] = drop_r[c];
       if (drop_sweep_r && (drop_sweep_carrier_r == CARRIER_W'(c))) begin
         drop_nxt[c] = drop_nxt[c] + DROP_W'(drop_sweep_amount_r);
@@ -55,7 +58,7 @@ module nd_sched_drops
     end
     if (drop_r[drop_scan_r] != '0) begin
       drop_evt_nxt.valid = 1'b1;
-      drop_evt_nxt.carrier = drop_scan_r;
+      drop_evt_nxt.carrier = CARRIER_W'(drop_scan_r);
       drop_evt_nxt.amount = (drop_r[drop_scan_r] > DROP_W'(255)) ? 8'd255 : 8'(drop_r[drop_scan_r]);
       drop_nxt[drop_scan_r] = drop_nxt[drop_scan_r] - DROP_W'(drop_evt_nxt.amount);
     end
@@ -63,7 +66,7 @@ module nd_sched_drops
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      for (int c = 0; c < NUM_CARRIERS; c++) begin
+      for (int c = 0; c < CARRIERS; c++) begin
         drop_r[c] <= '0;
       end
       drop_scan_r <= '0;
@@ -71,7 +74,7 @@ module nd_sched_drops
       drop_create_r <= 1'b0;
       o_evt_drop_hyp <= '0;
     end else begin
-      for (int c = 0; c < NUM_CARRIERS; c++) begin
+      for (int c = 0; c < CARRIERS; c++) begin
         drop_r[c] <= drop_nxt[c];
       end
       drop_scan_r <= drop_scan_r + 1'b1;

@@ -3,7 +3,10 @@
 module nd_sched_search
   import nd_pkg::*;
   import nd_search_pkg::*;
-(
+#(
+    parameter  int unsigned CARRIERS     = NUM_CARRIERS,
+    localparam int unsigned CARRIER_BITS = $clog2(CARRIERS)
+) (
     input  logic         i_clk,
     input  logic         i_rst_n,
     input  carrier_cfg_t i_cfg         [NUM_CARRIERS],
@@ -27,8 +30,9 @@ module nd_sched_search
     output job_evt_t     o_job_abort
 );
 
-  localparam int unsigned ENTRIES = SCHED_ENTRIES;
-  localparam int unsigned ENTRY_W = SCHED_ENTRY_W;
+  // Drop the carrier bits that a smaller table does not index
+  localparam int unsigned ENTRY_W = SCHED_ENTRY_W - CARRIER_W + CARRIER_BITS;
+  localparam int unsigned ENTRIES = 2 ** ENTRY_W;
 
   typedef enum logic [1:0] {
     EXIT_NONE  = 2'd0,
@@ -69,15 +73,15 @@ module nd_sched_search
   logic                                          create_write;
   logic       [    ENTRY_W-1:0]                  create_index;
   logic                                          ready_write;
-  logic       [            1:0]                  newest_r         [NUM_CARRIERS];
-  logic       [            1:0]                  newest_nxt       [NUM_CARRIERS];
+  logic       [            1:0]                  newest_r         [CARRIERS];
+  logic       [            1:0]                  newest_nxt       [CARRIERS];
   logic       [    CYCLE_W-1:0]                  now_r;
 
   // Job states shared with the noise estimator and the peak manager
-  owner_t                                        active_r         [           2];
-  owner_t                                        active_nxt       [           2];
-  owner_t                                        drain_r          [           2];
-  owner_t                                        drain_nxt        [           2];
+  owner_t                                        active_r         [       2];
+  owner_t                                        active_nxt       [       2];
+  owner_t                                        drain_r          [       2];
+  owner_t                                        drain_nxt        [       2];
   logic       [            1:0]                  open_r;
   logic       [            1:0]                  idle_r;
   job_evt_t                                      end_nxt;
@@ -94,10 +98,10 @@ module nd_sched_search
   logic                                          sweep_ready;
   logic                                          sweep_expire;
   logic       [    CYCLE_W-1:0]                  sweep_deadline;
-  logic                                          job_valid        [     ENTRIES];
-  logic                                          job_epoch        [     ENTRIES];
-  logic       [ CHIP_POS_W-1:0]                  job_start        [     ENTRIES];
-  logic       [     PASS_W-1:0]                  job_done         [     ENTRIES];
+  logic                                          job_valid        [ ENTRIES];
+  logic                                          job_epoch        [ ENTRIES];
+  logic       [ CHIP_POS_W-1:0]                  job_start        [ ENTRIES];
+  logic       [     PASS_W-1:0]                  job_done         [ ENTRIES];
 
   // Earliest deadline
   logic                                          run_valid_r;
@@ -122,11 +126,11 @@ module nd_sched_search
   job_evt_t                                      job_evt_nxt;
 
   // Registered inputs
-  seg_e                                          cfg_m_r          [NUM_CARRIERS];
-  nw_e                                           cfg_nw_r         [NUM_CARRIERS];
-  logic       [ CAPACITY_W-1:0]                  cpc_r            [NUM_CARRIERS];
-  logic                                          restart_r        [NUM_CARRIERS];
-  logic                                          realign_drop_r   [NUM_CARRIERS];
+  seg_e                                          cfg_m_r          [CARRIERS];
+  nw_e                                           cfg_nw_r         [CARRIERS];
+  logic       [ CAPACITY_W-1:0]                  cpc_r            [CARRIERS];
+  logic                                          restart_r        [CARRIERS];
+  logic                                          realign_drop_r   [CARRIERS];
   logic                                          cmd_ok_r;
   logic                                          hold_r;
   logic                                          hold_nxt;
@@ -150,7 +154,7 @@ module nd_sched_search
 
   // Register the configuration and the carrier pulses, so that no input reaches the job table
   always_ff @(posedge i_clk) begin
-    for (int c = 0; c < NUM_CARRIERS; c++) begin
+    for (int c = 0; c < CARRIERS; c++) begin
       cfg_m_r[c] <= i_cfg[c].m;
       cfg_nw_r[c] <= i_cfg[c].nw;
       cpc_r[c] <= cycles_per_chip(i_glb.capacity, i_cfg[c].rate);
@@ -159,12 +163,12 @@ module nd_sched_search
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      for (int c = 0; c < NUM_CARRIERS; c++) begin
+      for (int c = 0; c < CARRIERS; c++) begin
         restart_r[c] <= 1'b0;
         realign_drop_r[c] <= 1'b0;
       end
     end else begin
-      for (int c = 0; c < NUM_CARRIERS; c++) begin
+      for (int c = 0; c < CARRIERS; c++) begin
         restart_r[c] <= i_restart[c];
         realign_drop_r[c] <= i_realign[c] && i_realign_drop[c];
       end
@@ -190,7 +194,9 @@ module nd_sched_search
     end
   end
 
-  nd_sched_sweep u_sweep (
+  nd_sched_sweep #(
+      .CARRIERS(CARRIERS)
+  ) u_sweep (
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
       .i_cfg           (i_cfg),
@@ -256,11 +262,11 @@ module nd_sched_search
 
   /* verilator lint_off UNUSEDSIGNAL */
   always_ff @(posedge i_clk) begin
-    job_t                   job;
-    logic [  CARRIER_W-1:0] carrier;
-    logic [      HYP_W-1:0] h0;
-    logic [RING_CHIP_W-1:0] ring;
-    logic [RING_CHIP_W-1:0] ring_len;
+    job_t                    job;
+    logic [CARRIER_BITS-1:0] carrier;
+    logic [       HYP_W-1:0] h0;
+    logic [ RING_CHIP_W-1:0] ring;
+    logic [ RING_CHIP_W-1:0] ring_len;
     job = job_r[best_index_r];
     carrier = best_index_r[ENTRY_W-1:2];
     h0 = (cfg_m_r[carrier] == SEG_128) ? HYP_W'({job.issued, 5'd0}) :
@@ -274,7 +280,7 @@ module nd_sched_search
           open_r[job.started?job.slot : (idle_r[0]?1'b0 : idle_r[1]?1'b1 : !open_r[0])]);
     cmd_r.valid <= 1'b1;
     cmd_r.slot <= job.started ? job.slot : (idle_r[0] ? 1'b0 : idle_r[1] ? 1'b1 : !open_r[0]);
-    cmd_r.carrier <= carrier;
+    cmd_r.carrier <= CARRIER_W'(carrier);
     cmd_r.nw <= cfg_nw_r[carrier];
     cmd_r.m <= cfg_m_r[carrier];
     cmd_r.h0 <= h0;
@@ -308,12 +314,12 @@ module nd_sched_search
 
   // Update every job
   always_comb begin
-    logic  [CARRIER_W-1:0] carrier;
-    logic  [  ENTRY_W-1:0] index;
-    logic                  placed;
-    logic                  from_drain;
-    exit_e                 leave;
-    job_t                  job;
+    logic  [CARRIER_BITS-1:0] carrier;
+    logic  [     ENTRY_W-1:0] index;
+    logic                     placed;
+    logic                     from_drain;
+    exit_e                    leave;
+    job_t                     job;
 
     carrier = '0;
     index = '0;
@@ -321,7 +327,7 @@ module nd_sched_search
     leave = EXIT_NONE;
     job = '0;
 
-    for (int c = 0; c < NUM_CARRIERS; c++) begin
+    for (int c = 0; c < CARRIERS; c++) begin
       newest_nxt[c] = newest_r[c];
     end
     active_nxt = active_r;
@@ -387,7 +393,7 @@ module nd_sched_search
         active_nxt[issue_slot_r].announce = 1'b1;
         active_nxt[issue_slot_r].info.valid = 1'b1;
         active_nxt[issue_slot_r].info.slot = issue_slot_r;
-        active_nxt[issue_slot_r].info.carrier = carrier;
+        active_nxt[issue_slot_r].info.carrier = CARRIER_W'(carrier);
         active_nxt[issue_slot_r].info.slot_num = slot_num_r[issue_index_r];
         active_nxt[issue_slot_r].info.start_chip = start_r[issue_index_r];
         active_nxt[issue_slot_r].info.nw = cfg_nw_r[carrier];
@@ -492,8 +498,8 @@ module nd_sched_search
     job_nxt = merged_job;
 
     // Create a job at a slot start
-    if (event_valid && !restart_r[event_carrier]) begin
-      carrier = event_carrier;
+    if (event_valid && !restart_r[event_carrier[CARRIER_BITS-1:0]]) begin
+      carrier = event_carrier[CARRIER_BITS-1:0];
       for (int e = 0; e < CARRIER_JOBS; e++) begin
         index = {carrier, 2'(e)};
         if (!placed && !job_nxt[index].valid) begin
@@ -510,10 +516,10 @@ module nd_sched_search
       drop_create_nxt = !placed;
     end
 
-    for (int c = 0; c < NUM_CARRIERS; c++) begin
+    for (int c = 0; c < CARRIERS; c++) begin
       // Drop the job of the slot in progress at a realignment
       if (realign_drop_r[c]) begin
-        index = {4'(c), newest_nxt[c]};
+        index = {CARRIER_BITS'(c), newest_nxt[c]};
         if (job_nxt[index].valid && !job_nxt[index].ready) begin
           job_nxt[index].valid = 1'b0;
         end
@@ -525,7 +531,7 @@ module nd_sched_search
       if (restart_r[c]) begin
         hold_nxt = 1'b1;
         for (int e = 0; e < CARRIER_JOBS; e++) begin
-          index = {4'(c), 2'(e)};
+          index = {CARRIER_BITS'(c), 2'(e)};
           job   = merged_job[index];
           if (job.valid) begin
             if (job.issued != job.done) begin
@@ -544,16 +550,18 @@ module nd_sched_search
     end
 
     // Keep the unused fourth entry of every carrier empty
-    for (int c = 0; c < NUM_CARRIERS; c++) begin
+    for (int c = 0; c < CARRIERS; c++) begin
       job_nxt[4*c+CARRIER_JOBS] = '0;
     end
   end
 
-  nd_sched_drops u_drops (
+  nd_sched_drops #(
+      .CARRIERS(CARRIERS)
+  ) u_drops (
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
       .i_expire_valid  (drop_sweep_nxt),
-      .i_expire_carrier(sweep_index[ENTRY_W-1:2]),
+      .i_expire_carrier(CARRIER_W'(sweep_index[ENTRY_W-1:2])),
       .i_expire_amount (drop_sweep_amount_nxt),
       .i_create_valid  (drop_create_nxt),
       .i_create_carrier(event_carrier),
@@ -567,7 +575,7 @@ module nd_sched_search
       for (int i = 0; i < ENTRIES; i++) begin
         job_r[i] <= '0;
       end
-      for (int c = 0; c < NUM_CARRIERS; c++) begin
+      for (int c = 0; c < CARRIERS; c++) begin
         newest_r[c] <= '0;
       end
       active_r[0] <= '0;
@@ -581,7 +589,7 @@ module nd_sched_search
       for (int i = 0; i < ENTRIES; i++) begin
         job_r[i] <= job_nxt[i];
       end
-      for (int c = 0; c < NUM_CARRIERS; c++) begin
+      for (int c = 0; c < CARRIERS; c++) begin
         newest_r[c] <= newest_nxt[c];
       end
       active_r <= active_nxt;
@@ -607,7 +615,7 @@ module nd_sched_search
     if (ready_write) begin
       deadline_r[sweep_index] <= sweep_deadline;
     end
-    for (int c = 0; c < NUM_CARRIERS; c++) begin
+    for (int c = 0; c < CARRIERS; c++) begin
       start_r[4*c+CARRIER_JOBS] <= '0;
       slot_num_r[4*c+CARRIER_JOBS] <= '0;
       ring_start_r[4*c+CARRIER_JOBS] <= '0;

@@ -3,7 +3,12 @@
 module nd_sched_sweep
   import nd_pkg::*;
   import nd_search_pkg::*;
-(
+#(
+    parameter  int unsigned CARRIERS     = NUM_CARRIERS,
+    localparam int unsigned CARRIER_BITS = $clog2(CARRIERS),
+    localparam int unsigned ENTRY_W      = SCHED_ENTRY_W - CARRIER_W + CARRIER_BITS,
+    localparam int unsigned ENTRIES      = 2 ** ENTRY_W
+) (
     input logic i_clk,
     input logic i_rst_n,
 
@@ -11,17 +16,17 @@ module nd_sched_sweep
     input carrier_cfg_t                  i_cfg         [NUM_CARRIERS],
     input wr_pos_t                       i_wr_pos      [NUM_CARRIERS],
     input logic                          i_restart     [NUM_CARRIERS],
-    input logic                          i_restart_prev[NUM_CARRIERS],
-    input seg_e                          i_m           [NUM_CARRIERS],
-    input nw_e                           i_nw          [NUM_CARRIERS],
-    input logic         [CAPACITY_W-1:0] i_cpc         [NUM_CARRIERS],
+    input logic                          i_restart_prev[    CARRIERS],
+    input seg_e                          i_m           [    CARRIERS],
+    input nw_e                           i_nw          [    CARRIERS],
+    input logic         [CAPACITY_W-1:0] i_cpc         [    CARRIERS],
     input logic         [   CYCLE_W-1:0] i_now,
 
     // Job table fields
-    input logic                  i_job_valid[SCHED_ENTRIES],
-    input logic                  i_job_epoch[SCHED_ENTRIES],
-    input logic [CHIP_POS_W-1:0] i_job_start[SCHED_ENTRIES],
-    input logic [    PASS_W-1:0] i_job_done [SCHED_ENTRIES],
+    input logic                  i_job_valid[ENTRIES],
+    input logic                  i_job_epoch[ENTRIES],
+    input logic [CHIP_POS_W-1:0] i_job_start[ENTRIES],
+    input logic [    PASS_W-1:0] i_job_done [ENTRIES],
 
     // Slot start placed in the ring
     input  slot_evt_t                   i_slot_evt,
@@ -32,64 +37,60 @@ module nd_sched_sweep
     output logic      [RING_CHIP_W-1:0] o_event_ring,
 
     // Sweep result of one job a cycle
-    output logic [SCHED_ENTRY_W-1:0] o_sweep_index,
-    output logic                     o_sweep_epoch,
-    output logic                     o_sweep_ready,
-    output logic                     o_sweep_expire,
-    output logic [      CYCLE_W-1:0] o_sweep_deadline,
+    output logic [ENTRY_W-1:0] o_sweep_index,
+    output logic               o_sweep_epoch,
+    output logic               o_sweep_ready,
+    output logic               o_sweep_expire,
+    output logic [CYCLE_W-1:0] o_sweep_deadline,
 
     output pin_t o_search_pin[NUM_CARRIERS]
 );
 
   // Slot event pipeline
-  logic                     event_valid_r;
-  logic [    CARRIER_W-1:0] event_carrier_r;
-  logic [   SLOT_NUM_W-1:0] event_slot_r;
-  logic [   CHIP_POS_W-1:0] event_start_r;
-  logic [   CHIP_POS_W-1:0] event_wr_r;
-  logic [  RING_CHIP_W-1:0] event_ring_r;
-  logic [  RING_CHIP_W-1:0] event_age_r;
-  logic [  RING_CHIP_W-1:0] event2_ring_r;
-  logic [  RING_CHIP_W-1:0] event_ring_len;
-  logic                     event2_valid_r;
-  logic [    CARRIER_W-1:0] event2_carrier_r;
-  logic [   SLOT_NUM_W-1:0] event2_slot_r;
-  logic [   CHIP_POS_W-1:0] event2_start_r;
-  logic [  RING_CHIP_W-1:0] event_ring_start;
+  logic                   event_valid_r;
+  logic [  CARRIER_W-1:0] event_carrier_r;
+  logic [ SLOT_NUM_W-1:0] event_slot_r;
+  logic [ CHIP_POS_W-1:0] event_start_r;
+  logic [ CHIP_POS_W-1:0] event_wr_r;
+  logic [RING_CHIP_W-1:0] event_ring_r;
+  logic [RING_CHIP_W-1:0] event_age_r;
+  logic [RING_CHIP_W-1:0] event2_ring_r;
+  logic [RING_CHIP_W-1:0] event_ring_len;
+  logic                   event2_valid_r;
+  logic [  CARRIER_W-1:0] event2_carrier_r;
+  logic [ SLOT_NUM_W-1:0] event2_slot_r;
+  logic [ CHIP_POS_W-1:0] event2_start_r;
 
   // Sweep pipeline
-  logic [SCHED_ENTRY_W-1:0] sweep_r;
-  logic [SCHED_ENTRY_W-1:0] s1_index_r;
-  logic                     s1_valid_r;
-  logic                     s1_epoch_r;
-  logic [   CHIP_POS_W-1:0] s1_start_r;
-  logic [   CHIP_POS_W-1:0] s1_wr_r;
-  logic [   CAPACITY_W-1:0] s1_cpc_r;
-  nw_e                      s1_nw_r;
-  logic [SCHED_ENTRY_W-1:0] s2_index_r;
-  logic                     s2_valid_r;
-  logic                     s2_epoch_r;
-  logic [   CHIP_POS_W-1:0] s2_age_r;
-  logic [      CYCLE_W-1:0] s2_period_r;
-  nw_e                      s2_nw_r;
-  logic [SCHED_ENTRY_W-1:0] s3_index_r;
-  logic                     s3_epoch_r;
-  logic                     s3_ready_r;
-  logic                     s3_expire_r;
-  logic [      CYCLE_W-1:0] s3_deadline_r;
-
-  // Pins of every job
-  logic                     pin_valid_r      [SCHED_ENTRIES];
-  logic [   CHIP_POS_W-1:0] pin_chip_r       [SCHED_ENTRIES];
+  logic [    ENTRY_W-1:0] sweep_r;
+  logic [    ENTRY_W-1:0] s1_index_r;
+  logic                   s1_valid_r;
+  logic                   s1_epoch_r;
+  logic [ CHIP_POS_W-1:0] s1_start_r;
+  logic [ CHIP_POS_W-1:0] s1_wr_r;
+  logic [ CAPACITY_W-1:0] s1_cpc_r;
+  nw_e                    s1_nw_r;
+  logic [    ENTRY_W-1:0] s2_index_r;
+  logic                   s2_valid_r;
+  logic                   s2_epoch_r;
+  logic [ CHIP_POS_W-1:0] s2_age_r;
+  logic [    CYCLE_W-1:0] s2_period_r;
+  nw_e                    s2_nw_r;
+  logic [    ENTRY_W-1:0] s3_index_r;
+  logic                   s3_epoch_r;
+  logic                   s3_ready_r;
+  logic                   s3_expire_r;
+  logic [    CYCLE_W-1:0] s3_deadline_r;
 
   // Capture a slot start and place it in the ring
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       event_valid_r <= 1'b0;
     end else begin
-      event_valid_r <= i_slot_evt.valid && i_cfg[i_slot_evt.carrier].enable &&
-          i_wr_pos[i_slot_evt.carrier].active && !i_restart[i_slot_evt.carrier] &&
-          !i_restart_prev[i_slot_evt.carrier];
+      event_valid_r <= i_slot_evt.valid &&
+          ((CARRIER_W + 1)'(i_slot_evt.carrier) < (CARRIER_W + 1)'(CARRIERS)) &&
+          i_cfg[i_slot_evt.carrier].enable && i_wr_pos[i_slot_evt.carrier].active &&
+          !i_restart[i_slot_evt.carrier] && !i_restart_prev[i_slot_evt.carrier[CARRIER_BITS-1:0]];
     end
   end
 
@@ -106,7 +107,7 @@ module nd_sched_sweep
     if (!i_rst_n) begin
       event2_valid_r <= 1'b0;
     end else begin
-      event2_valid_r <= event_valid_r && !i_restart_prev[event_carrier_r];
+      event2_valid_r <= event_valid_r && !i_restart_prev[event_carrier_r[CARRIER_BITS-1:0]];
     end
   end
 
@@ -118,7 +119,9 @@ module nd_sched_sweep
     event2_ring_r <= event_ring_r;
   end
 
-  assign event_ring_len = ring_chips(i_nw[event2_carrier_r]);
+  logic [RING_CHIP_W-1:0] event_ring_start;
+
+  assign event_ring_len = ring_chips(i_nw[event2_carrier_r[CARRIER_BITS-1:0]]);
   assign event_ring_start = (event2_ring_r >= event_age_r) ? event2_ring_r - event_age_r :
       event2_ring_r + event_ring_len - event_age_r;
 
@@ -138,13 +141,13 @@ module nd_sched_sweep
   end
 
   always_ff @(posedge i_clk) begin
-    logic [CARRIER_W-1:0] carrier;
-    carrier = sweep_r[SCHED_ENTRY_W-1:2];
+    logic [CARRIER_BITS-1:0] carrier;
+    carrier = sweep_r[ENTRY_W-1:2];
     s1_index_r <= sweep_r;
     s1_valid_r <= i_job_valid[sweep_r];
     s1_epoch_r <= i_job_epoch[sweep_r];
     s1_start_r <= i_job_start[sweep_r];
-    s1_wr_r <= i_wr_pos[carrier].chip;
+    s1_wr_r <= i_wr_pos[CARRIER_W'(carrier)].chip;
     s1_cpc_r <= i_cpc[carrier];
     s1_nw_r <= i_nw[carrier];
   end
@@ -179,8 +182,11 @@ module nd_sched_sweep
   assign o_sweep_deadline = s3_deadline_r;
 
   // Pin the first chip of the oldest pass still reading
+  logic                  pin_valid_r[ENTRIES];
+  logic [CHIP_POS_W-1:0] pin_chip_r [ENTRIES];
+
   always_ff @(posedge i_clk) begin
-    for (int i = 0; i < SCHED_ENTRIES; i++) begin
+    for (int i = 0; i < ENTRIES; i++) begin
       logic [PASS_W-1:0] done;
       done = i_job_done[i];
       pin_valid_r[i] <= i_job_valid[i];
@@ -189,7 +195,7 @@ module nd_sched_sweep
     end
   end
 
-  for (genvar c = 0; c < NUM_CARRIERS; c++) begin : g_pin
+  for (genvar c = 0; c < CARRIERS; c++) begin : g_pin
     logic                    valid  [CARRIER_JOBS];
     logic [  CHIP_POS_W-1:0] chip   [CARRIER_JOBS];
     logic [CARRIER_JOBS-1:0] earlier[CARRIER_JOBS];
@@ -220,6 +226,13 @@ module nd_sched_sweep
           end
         end
       end
+    end
+  end
+
+  // Leave the pins of carriers past the table invalid
+  for (genvar c = CARRIERS; c < NUM_CARRIERS; c++) begin : g_pin_unused
+    always_ff @(posedge i_clk) begin
+      o_search_pin[c] <= '0;
     end
   end
 

@@ -3,7 +3,9 @@
 module nd_scheduler
   import nd_pkg::*;
   import nd_search_pkg::*;
-(
+#(
+    parameter int unsigned CARRIERS = NUM_CARRIERS
+) (
     input  logic         i_clk,
     input  logic         i_rst_n,
     input  carrier_cfg_t i_cfg         [NUM_CARRIERS],
@@ -24,7 +26,9 @@ module nd_scheduler
     output job_evt_t     o_job_abort
 );
 
-  nd_sched_search u_search (
+  nd_sched_search #(
+      .CARRIERS(CARRIERS)
+  ) u_search (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
       .i_cfg         (i_cfg),
@@ -44,5 +48,11 @@ module nd_scheduler
       .o_job_end     (o_job_end),
       .o_job_abort   (o_job_abort)
   );
+
+  // Check the table size, because entries are indexed by the low bits of a carrier
+  if ((CARRIERS < 2) || (CARRIERS > NUM_CARRIERS) || ((CARRIERS & (CARRIERS - 1)) != 0))
+  begin : g_carriers_check
+    $error("nd_scheduler: CARRIERS must be a power of two from 2 to %0d", NUM_CARRIERS);
+  end
 
 endmodule
