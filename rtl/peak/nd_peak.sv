@@ -3,7 +3,12 @@
 module nd_peak
   import nd_pkg::*;
   import nd_peak_pkg::*;
-(
+#(
+    parameter  int unsigned CONTEXTS   = NUM_CTX,
+    parameter  int unsigned TOMBSTONES = NUM_TOMBS,
+    parameter  int unsigned CANDIDATES = LIST_DEPTH,
+    localparam int unsigned TOMB_BITS  = $clog2(TOMBSTONES)
+) (
     input logic i_clk,
     input logic i_rst_n,
 
@@ -21,7 +26,7 @@ module nd_peak
     input job_mark_t i_job_quiet,
 
     input thr_t i_thr[NUM_CARRIERS],
-    input own_t i_own[ OWN_ENTRIES],
+    input own_t i_own[CONTEXTS + TOMBSTONES],
 
     output cand_t    o_cand,
     input  logic     i_cand_ready,
@@ -33,7 +38,6 @@ module nd_peak
   // Drain past the noise estimator's quiet flag, which follows the job end by 8 cycles
   localparam int unsigned DRAIN_CYCLES = 12;
   localparam int unsigned DRAIN_W = $clog2(DRAIN_CYCLES + 1);
-  localparam int unsigned TOMB_BITS = $clog2(NUM_TOMBS);
 
   typedef enum logic [2:0] {
     JOB_IDLE,
@@ -275,7 +279,9 @@ module nd_peak
   logic      [LANES-1:0]                own;
   logic      [LANES-1:0][OWN_IDX_W-1:0] own_idx;
 
-  nd_peak_own u_own (
+  nd_peak_own #(
+      .ENTRIES(CONTEXTS + TOMBSTONES)
+  ) u_own (
       .i_clk    (i_clk),
       .i_rst_n  (i_rst_n),
       .i_valid  (beat.valid),
@@ -302,7 +308,9 @@ module nd_peak
       .o_dec      (dec)
   );
 
-  nd_peak_rank u_rank (
+  nd_peak_rank #(
+      .CANDIDATES(CANDIDATES)
+  ) u_rank (
       .i_clk              (i_clk),
       .i_rst_n            (i_rst_n),
       .i_dec              (dec),
@@ -327,21 +335,21 @@ module nd_peak
 
   // Mark the tombstones that a job hits, and renew them only once the job is released and not
   // quiet. A mark is dropped when its entry goes invalid, so that a reused entry is not renewed.
-  logic [NUM_TOMBS-1:0] renew_r    [NUM_JOB_STATES];
-  logic [NUM_TOMBS-1:0] renew_hit;
-  logic [NUM_TOMBS-1:0] tomb_valid;
-  logic                 dec_own;
+  logic [TOMBSTONES-1:0] renew_r    [NUM_JOB_STATES];
+  logic [TOMBSTONES-1:0] renew_hit;
+  logic [TOMBSTONES-1:0] tomb_valid;
+  logic                  dec_own;
 
   assign dec_own = dec.valid && dec.epoch == epoch_r[dec.slot];
 
   always_comb begin
     renew_hit = '0;
     for (int i = 0; i < LANES; i++) begin
-      if (dec_own && dec.hit[i] && 32'(dec.hit_idx[i]) >= NUM_CTX) begin
-        renew_hit[TOMB_BITS'(32'(dec.hit_idx[i])-NUM_CTX)] = 1'b1;
+      if (dec_own && dec.hit[i] && 32'(dec.hit_idx[i]) >= CONTEXTS) begin
+        renew_hit[TOMB_BITS'(32'(dec.hit_idx[i])-CONTEXTS)] = 1'b1;
       end
     end
-    for (int t = 0; t < NUM_TOMBS; t++) tomb_valid[t] = i_own[NUM_CTX+t].valid;
+    for (int t = 0; t < TOMBSTONES; t++) tomb_valid[t] = i_own[CONTEXTS+t].valid;
   end
 
   always_ff @(posedge i_clk) begin
@@ -361,14 +369,14 @@ module nd_peak
   end
 
   // Send the marks of a released job one a cycle
-  logic [NUM_TOMBS-1:0] send_r;
-  logic [NUM_TOMBS-1:0] send_first;
-  logic [TOMB_BITS-1:0] send_idx;
+  logic [TOMBSTONES-1:0] send_r;
+  logic [TOMBSTONES-1:0] send_first;
+  logic [ TOMB_BITS-1:0] send_idx;
 
   always_comb begin
     send_idx   = '0;
     send_first = '0;
-    for (int t = NUM_TOMBS - 1; t >= 0; t--) begin
+    for (int t = TOMBSTONES - 1; t >= 0; t--) begin
       if (send_r[t]) send_idx = TOMB_BITS'(t);
     end
     if (send_r != '0) send_first[send_idx] = 1'b1;
@@ -380,13 +388,19 @@ module nd_peak
       o_own_hit <= '0;
     end else begin
       o_own_hit.valid <= send_r != '0;
-      o_own_hit.idx   <= OWN_IDX_W'(NUM_CTX) + OWN_IDX_W'(send_idx);
+      o_own_hit.idx   <= OWN_IDX_W'(CONTEXTS) + OWN_IDX_W'(send_idx);
       if (release_valid && !quiet_r[release_slot]) begin
         send_r <= ((send_r & ~send_first) | renew_r[release_slot]) & tomb_valid;
       end else begin
         send_r <= send_r & ~send_first & tomb_valid;
       end
     end
+  end
+
+  // Reject sizes that the lists and the ownership index cannot hold
+  if (CANDIDATES < 2 || TOMBSTONES < 2 || (CONTEXTS + TOMBSTONES) % GROUPS != 0 ||
+      CONTEXTS + TOMBSTONES > 2 ** OWN_IDX_W) begin : g_size_check
+    $error("nd_peak: unsupported size %0d, %0d, %0d", CONTEXTS, TOMBSTONES, CANDIDATES);
   end
 
 `ifndef SYNTHESIS
@@ -460,7 +474,7 @@ module nd_peak
   // Only tombstones are renewed
   a_hit_tomb :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_own_hit.valid |-> 32'(o_own_hit.idx) >= NUM_CTX);
+      o_own_hit.valid |-> 32'(o_own_hit.idx) >= CONTEXTS);
 
   // The quiet flag arrives before the release
   a_quiet_in_time :

@@ -3,7 +3,10 @@
 module nd_peak_own
   import nd_pkg::*;
   import nd_peak_pkg::*;
-(
+#(
+    parameter  int unsigned ENTRIES = OWN_ENTRIES,
+    localparam int unsigned SCAN    = ENTRIES / GROUPS
+) (
     input logic i_clk,
     input logic i_rst_n,
 
@@ -15,7 +18,7 @@ module nd_peak_own
     input logic [HALF_POS_W-1:0] i_mask,
     input logic [ CARRIER_W-1:0] i_carrier,
 
-    input own_t i_own[OWN_ENTRIES],
+    input own_t i_own[ENTRIES],
 
     output logic [LANES-1:0]                o_own,
     output logic [LANES-1:0][OWN_IDX_W-1:0] o_own_idx
@@ -53,24 +56,24 @@ module nd_peak_own
   end
 
   // Match one quarter of the table by circular distance
-  logic [  OWN_SCAN-1:0] match;
-  logic [HALF_POS_W-1:0] distance[OWN_SCAN];
+  logic [SCAN-1:0] match;
+  logic [HALF_POS_W-1:0] distance[SCAN];
 
   always_comb begin
-    for (int e = 0; e < OWN_SCAN; e++) begin
-      distance[e] = (i_own[OWN_SCAN*p_group_r+e].pos - p_pos_r) & p_mask_r;
-      match[e] = i_own[OWN_SCAN*p_group_r+e].valid &&
-          i_own[OWN_SCAN*p_group_r+e].carrier == p_carrier_r &&
+    for (int e = 0; e < SCAN; e++) begin
+      distance[e] = (i_own[SCAN*p_group_r+e].pos - p_pos_r) & p_mask_r;
+      match[e] = i_own[SCAN*p_group_r+e].valid &&
+          i_own[SCAN*p_group_r+e].carrier == p_carrier_r &&
           (distance[e] <= HALF_POS_W'(OWN_DIST) || distance[e] >= p_mask_r - HALF_POS_W'(OWN_DIST - 1));
     end
   end
 
-  logic                m_valid_r;
-  logic                m_slot_r;
-  logic [   HYP_W-1:0] m_h_r;
-  logic [         1:0] m_group_r;
-  logic [OWN_SCAN-1:0] m_match_r;
-  logic [   SIG_W-1:0] m_sig_r   [OWN_SCAN];
+  logic             m_valid_r;
+  logic             m_slot_r;
+  logic [HYP_W-1:0] m_h_r;
+  logic [      1:0] m_group_r;
+  logic [ SCAN-1:0] m_match_r;
+  logic [SIG_W-1:0] m_sig_r   [SCAN];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) m_valid_r <= 1'b0;
@@ -82,7 +85,7 @@ module nd_peak_own
     m_h_r     <= p_h_r;
     m_group_r <= p_group_r;
     m_match_r <= match;
-    for (int e = 0; e < OWN_SCAN; e++) m_sig_r[e] <= i_own[OWN_SCAN*p_group_r+e].sig;
+    for (int e = 0; e < SCAN; e++) m_sig_r[e] <= i_own[SCAN*p_group_r+e].sig;
   end
 
   // Find the lowest matching entry of each signature
@@ -91,10 +94,10 @@ module nd_peak_own
   always_comb begin
     for (int s = 0; s < NUM_SIGS; s++) begin
       found[s] = '0;
-      for (int e = OWN_SCAN - 1; e >= 0; e--) begin
+      for (int e = SCAN - 1; e >= 0; e--) begin
         if (m_match_r[e] && m_sig_r[e] == SIG_W'(s)) begin
           found[s].hit = 1'b1;
-          found[s].idx = OWN_IDX_W'(OWN_SCAN * m_group_r + e);
+          found[s].idx = OWN_IDX_W'(SCAN * m_group_r + e);
         end
       end
     end

@@ -6,7 +6,6 @@ package nd_peak_pkg;
 
   // Ownership table
   localparam int unsigned OWN_ENTRIES = NUM_CTX + NUM_TOMBS;
-  localparam int unsigned OWN_SCAN = OWN_ENTRIES / 4;
 
   // Statistic stream
   localparam int unsigned LANES = 4;

@@ -1,9 +1,12 @@
-// Best eight candidates of each job
+// Best candidates of each job
 
 module nd_peak_rank
   import nd_pkg::*;
   import nd_peak_pkg::*;
-(
+#(
+    parameter  int unsigned CANDIDATES = LIST_DEPTH,
+    localparam int unsigned LIST_BITS  = $clog2(CANDIDATES)
+) (
     input logic i_clk,
     input logic i_rst_n,
 
@@ -34,7 +37,7 @@ module nd_peak_rank
     output evt_t  o_evt_drop_cand
 );
 
-  localparam int unsigned PTR_W = $clog2(LIST_DEPTH + 1);
+  localparam int unsigned PTR_W = $clog2(CANDIDATES + 1);
   localparam int unsigned KEY_W = STAT_W + HYP_W + SIG_W;
   localparam int unsigned AMOUNT_MAX = 255;
 
@@ -52,12 +55,12 @@ module nd_peak_rank
   } head_t;
 
   // Sorted lists, one per lane and job state
-  entry_t                    list_r   [NUM_JOB_STATES] [LANES][LIST_DEPTH];
+  entry_t                    list_r   [NUM_JOB_STATES] [LANES][CANDIDATES];
   logic   [STAT_COUNT_W-1:0] count_r  [NUM_JOB_STATES];
 
   // Insert each lane's candidate behind every entry it does not beat
   logic                      dec_take;
-  logic   [  LIST_DEPTH-1:0] beats    [         LANES];
+  logic   [  CANDIDATES-1:0] beats    [         LANES];
   entry_t                    fresh    [         LANES];
 
   assign dec_take = i_dec.valid && i_dec.epoch == i_epoch[i_dec.slot];
@@ -68,7 +71,7 @@ module nd_peak_rank
       fresh[i].t     = i_dec.t[i];
       fresh[i].h     = i_dec.h;
       fresh[i].group = i_dec.group;
-      for (int k = 0; k < LIST_DEPTH; k++) begin
+      for (int k = 0; k < CANDIDATES; k++) begin
         beats[i][k] = !list_r[i_dec.slot][i][k].valid || i_dec.t[i] > list_r[i_dec.slot][i][k].t;
       end
     end
@@ -79,7 +82,7 @@ module nd_peak_rank
       for (int j = 0; j < NUM_JOB_STATES; j++) begin
         count_r[j] <= '0;
         for (int i = 0; i < LANES; i++) begin
-          for (int k = 0; k < LIST_DEPTH; k++) list_r[j][i][k].valid <= 1'b0;
+          for (int k = 0; k < CANDIDATES; k++) list_r[j][i][k].valid <= 1'b0;
         end
       end
     end else begin
@@ -87,13 +90,13 @@ module nd_peak_rank
         if (i_clear[j]) begin
           count_r[j] <= '0;
           for (int i = 0; i < LANES; i++) begin
-            for (int k = 0; k < LIST_DEPTH; k++) list_r[j][i][k].valid <= 1'b0;
+            for (int k = 0; k < CANDIDATES; k++) list_r[j][i][k].valid <= 1'b0;
           end
         end else if (dec_take && i_dec.slot == 1'(j)) begin
           count_r[j] <= count_r[j] + STAT_COUNT_W'($countones(i_dec.cand));
           for (int i = 0; i < LANES; i++) begin
             if (i_dec.cand[i]) begin
-              for (int k = 0; k < LIST_DEPTH; k++) begin
+              for (int k = 0; k < CANDIDATES; k++) begin
                 if (beats[i][k]) begin
                   if (k == 0 || !beats[i][k-1]) list_r[j][i][k] <= fresh[i];
                   else list_r[j][i][k] <= list_r[j][i][k-1];
@@ -146,7 +149,7 @@ module nd_peak_rank
     for (int i = 0; i < LANES; i++) begin
       automatic entry_t entry;
       entry = '0;
-      if (ptr_r[i] < PTR_W'(LIST_DEPTH)) entry = list_r[rel_slot_r][i][ptr_r[i][PTR_W-2:0]];
+      if (ptr_r[i] < PTR_W'(CANDIDATES)) entry = list_r[rel_slot_r][i][ptr_r[i][LIST_BITS-1:0]];
       head_now[i].valid = entry.valid;
       head_now[i].lane  = 2'(i);
       head_now[i].key   = {entry.t, ~entry.h, ~{entry.group, 2'(i)}};
@@ -168,7 +171,7 @@ module nd_peak_rank
 
   logic [SIG_W-1:0] best_sig;
 
-  assign best_entry = list_r[rel_slot_r][best_r.lane][ptr_r[best_r.lane][PTR_W-2:0]];
+  assign best_entry = list_r[rel_slot_r][best_r.lane][ptr_r[best_r.lane][LIST_BITS-1:0]];
   assign best_sig   = {best_entry.group, best_r.lane};
 
   always_ff @(posedge i_clk) begin
@@ -228,7 +231,7 @@ module nd_peak_rank
           state_r <= REL_OUT;
         end
         REL_OUT: begin
-          if (!best_r.valid || released_r == PTR_W'(MAX_CAND)) begin
+          if (!best_r.valid || released_r == PTR_W'(CANDIDATES)) begin
             drop_r  <= count_r[rel_slot_r] - STAT_COUNT_W'(released_r);
             state_r <= REL_DROP;
           end else if (cand_free) begin
@@ -293,7 +296,7 @@ module nd_peak_rank
   // Lists stay sorted
   for (genvar j = 0; j < NUM_JOB_STATES; j++) begin : g_sorted_slot
     for (genvar i = 0; i < LANES; i++) begin : g_sorted_lane
-      for (genvar k = 1; k < LIST_DEPTH; k++) begin : g_sorted_entry
+      for (genvar k = 1; k < CANDIDATES; k++) begin : g_sorted_entry
         a_sorted :
         assert property (@(posedge i_clk) disable iff (!i_rst_n)
             list_r[j][i][k].valid |-> list_r[j][i][k-1].valid &&
@@ -304,7 +307,7 @@ module nd_peak_rank
 
   // Released candidates never exceed the limit
   a_release_limit :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) released_r <= PTR_W'(MAX_CAND));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) released_r <= PTR_W'(CANDIDATES));
 
   // A job is not inserted into while it is released
   a_no_insert_in_release :
