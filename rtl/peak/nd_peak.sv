@@ -7,6 +7,7 @@ module nd_peak
     parameter  int unsigned CONTEXTS   = NUM_CTX,
     parameter  int unsigned TOMBSTONES = NUM_TOMBS,
     parameter  int unsigned CANDIDATES = LIST_DEPTH,
+    parameter  int unsigned STAT_LANES = LANES,
     localparam int unsigned TOMB_BITS  = $clog2(TOMBSTONES)
 ) (
     input logic i_clk,
@@ -148,7 +149,7 @@ module nd_peak
       beat.epoch = cur_epoch[stat_r.slot];
       beat.h     = stat_r.h;
       beat.group = stat_r.group;
-      beat.t     = stat_r.t;
+      for (int i = 0; i < STAT_LANES; i++) beat.t[i] = stat_r.t[i];
     end else if (flush_take) begin
       beat.valid = 1'b1;
       beat.slot  = flush_slot;
@@ -296,7 +297,9 @@ module nd_peak
       .o_own_idx(own_idx)
   );
 
-  nd_peak_rules u_rules (
+  nd_peak_rules #(
+      .STAT_LANES(STAT_LANES)
+  ) u_rules (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
       .i_beat     (beat),
@@ -309,7 +312,8 @@ module nd_peak
   );
 
   nd_peak_rank #(
-      .CANDIDATES(CANDIDATES)
+      .CANDIDATES(CANDIDATES),
+      .STAT_LANES(STAT_LANES)
   ) u_rank (
       .i_clk              (i_clk),
       .i_rst_n            (i_rst_n),
@@ -344,7 +348,7 @@ module nd_peak
 
   always_comb begin
     renew_hit = '0;
-    for (int i = 0; i < LANES; i++) begin
+    for (int i = 0; i < STAT_LANES; i++) begin
       if (dec_own && dec.hit[i] && 32'(dec.hit_idx[i]) >= CONTEXTS) begin
         renew_hit[TOMB_BITS'(32'(dec.hit_idx[i])-CONTEXTS)] = 1'b1;
       end
@@ -397,10 +401,13 @@ module nd_peak
     end
   end
 
-  // Reject sizes that the lists and the ownership index cannot hold
+  // Reject sizes that the lists, the lane index and the ownership index cannot hold
   if (CANDIDATES < 2 || TOMBSTONES < 2 || (CONTEXTS + TOMBSTONES) % GROUPS != 0 ||
-      CONTEXTS + TOMBSTONES > 2 ** OWN_IDX_W) begin : g_size_check
-    $error("nd_peak: unsupported size %0d, %0d, %0d", CONTEXTS, TOMBSTONES, CANDIDATES);
+      CONTEXTS + TOMBSTONES > 2 ** OWN_IDX_W || STAT_LANES < 2 || STAT_LANES > LANES ||
+      (STAT_LANES & (STAT_LANES - 1)) != 0) begin : g_size_check
+    $error(
+        "nd_peak: unsupported size %0d %0d %0d %0d", CONTEXTS, TOMBSTONES, CANDIDATES, STAT_LANES
+    );
   end
 
 `ifndef SYNTHESIS

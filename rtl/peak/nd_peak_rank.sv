@@ -5,7 +5,9 @@ module nd_peak_rank
   import nd_peak_pkg::*;
 #(
     parameter  int unsigned CANDIDATES = LIST_DEPTH,
-    localparam int unsigned LIST_BITS  = $clog2(CANDIDATES)
+    parameter  int unsigned STAT_LANES = LANES,
+    localparam int unsigned LIST_BITS  = $clog2(CANDIDATES),
+    localparam int unsigned LANE_BITS  = $clog2(STAT_LANES)
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -55,18 +57,18 @@ module nd_peak_rank
   } head_t;
 
   // Sorted lists, one per lane and job state
-  entry_t                    list_r   [NUM_JOB_STATES] [LANES][CANDIDATES];
+  entry_t                    list_r   [NUM_JOB_STATES] [STAT_LANES][CANDIDATES];
   logic   [STAT_COUNT_W-1:0] count_r  [NUM_JOB_STATES];
 
   // Insert each lane's candidate behind every entry it does not beat
   logic                      dec_take;
-  logic   [  CANDIDATES-1:0] beats    [         LANES];
-  entry_t                    fresh    [         LANES];
+  logic   [  CANDIDATES-1:0] beats    [    STAT_LANES];
+  entry_t                    fresh    [    STAT_LANES];
 
   assign dec_take = i_dec.valid && i_dec.epoch == i_epoch[i_dec.slot];
 
   always_comb begin
-    for (int i = 0; i < LANES; i++) begin
+    for (int i = 0; i < STAT_LANES; i++) begin
       fresh[i].valid = 1'b1;
       fresh[i].t     = i_dec.t[i];
       fresh[i].h     = i_dec.h;
@@ -81,7 +83,7 @@ module nd_peak_rank
     if (!i_rst_n) begin
       for (int j = 0; j < NUM_JOB_STATES; j++) begin
         count_r[j] <= '0;
-        for (int i = 0; i < LANES; i++) begin
+        for (int i = 0; i < STAT_LANES; i++) begin
           for (int k = 0; k < CANDIDATES; k++) list_r[j][i][k].valid <= 1'b0;
         end
       end
@@ -89,12 +91,12 @@ module nd_peak_rank
       for (int j = 0; j < NUM_JOB_STATES; j++) begin
         if (i_clear[j]) begin
           count_r[j] <= '0;
-          for (int i = 0; i < LANES; i++) begin
+          for (int i = 0; i < STAT_LANES; i++) begin
             for (int k = 0; k < CANDIDATES; k++) list_r[j][i][k].valid <= 1'b0;
           end
         end else if (dec_take && i_dec.slot == 1'(j)) begin
-          count_r[j] <= count_r[j] + STAT_COUNT_W'($countones(i_dec.cand));
-          for (int i = 0; i < LANES; i++) begin
+          count_r[j] <= count_r[j] + STAT_COUNT_W'($countones(i_dec.cand[STAT_LANES-1:0]));
+          for (int i = 0; i < STAT_LANES; i++) begin
             if (i_dec.cand[i]) begin
               for (int k = 0; k < CANDIDATES; k++) begin
                 if (beats[i][k]) begin
@@ -146,7 +148,8 @@ module nd_peak_rank
   head_t head_now[LANES];
 
   always_comb begin
-    for (int i = 0; i < LANES; i++) begin
+    for (int i = 0; i < LANES; i++) head_now[i] = '0;
+    for (int i = 0; i < STAT_LANES; i++) begin
       automatic entry_t entry;
       entry = '0;
       if (ptr_r[i] < PTR_W'(CANDIDATES)) entry = list_r[rel_slot_r][i][ptr_r[i][LIST_BITS-1:0]];
@@ -169,9 +172,11 @@ module nd_peak_rank
 
   assign cand_free = !o_cand.valid || i_cand_ready;
 
-  logic [SIG_W-1:0] best_sig;
+  logic [    SIG_W-1:0] best_sig;
+  logic [LANE_BITS-1:0] best_lane;
 
-  assign best_entry = list_r[rel_slot_r][best_r.lane][ptr_r[best_r.lane][LIST_BITS-1:0]];
+  assign best_lane  = best_r.lane[LANE_BITS-1:0];
+  assign best_entry = list_r[rel_slot_r][best_lane][ptr_r[best_r.lane][LIST_BITS-1:0]];
   assign best_sig   = {best_entry.group, best_r.lane};
 
   always_ff @(posedge i_clk) begin
@@ -295,7 +300,7 @@ module nd_peak_rank
 
   // Lists stay sorted
   for (genvar j = 0; j < NUM_JOB_STATES; j++) begin : g_sorted_slot
-    for (genvar i = 0; i < LANES; i++) begin : g_sorted_lane
+    for (genvar i = 0; i < STAT_LANES; i++) begin : g_sorted_lane
       for (genvar k = 1; k < CANDIDATES; k++) begin : g_sorted_entry
         a_sorted :
         assert property (@(posedge i_clk) disable iff (!i_rst_n)

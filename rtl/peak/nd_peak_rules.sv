@@ -3,7 +3,9 @@
 module nd_peak_rules
   import nd_pkg::*;
   import nd_peak_pkg::*;
-(
+#(
+    parameter int unsigned STAT_LANES = LANES
+) (
     input logic i_clk,
     input logic i_rst_n,
 
@@ -27,9 +29,9 @@ module nd_peak_rules
   typedef logic [LANES-1:0][STAT_W-1:0] group_t;
 
   // Per job state history of each group, packed so that synthesis keeps it in flops
-  logic [NUM_JOB_STATES-1:0][GROUPS-1:0][T_AGES-1:0][LANES-1:0][STAT_W-1:0] t_hist_r;
-  logic [NUM_JOB_STATES-1:0][GROUPS-1:0][LM_AGES-1:0][LANES-1:0] lm_hist_r;
-  logic [NUM_JOB_STATES-1:0][GROUPS-1:0][LO_AGES-1:0][LANES-1:0] lo_hist_r;
+  logic [NUM_JOB_STATES-1:0][GROUPS-1:0][T_AGES-1:0][STAT_LANES-1:0][STAT_W-1:0] t_hist_r;
+  logic [NUM_JOB_STATES-1:0][GROUPS-1:0][LM_AGES-1:0][STAT_LANES-1:0] lm_hist_r;
+  logic [NUM_JOB_STATES-1:0][GROUPS-1:0][LO_AGES-1:0][STAT_LANES-1:0] lo_hist_r;
 
   // Per job state group maxima
   logic [STAT_W-1:0] m_acc_r[NUM_JOB_STATES];
@@ -50,21 +52,36 @@ module nd_peak_rules
   group_t             t_x;
   logic   [LANES-1:0] lm_x;
   logic   [LANES-1:0] lm_lo;
+  logic   [LANES-1:0] lo_x;
   logic   [HYP_W-1:0] h;
 
-  assign h       = beat_r.h;
-  assign t_now   = beat_r.t;
-  assign t_prev  = t_hist_r[beat_r.slot][beat_r.group][0];
-  assign t_prev2 = t_hist_r[beat_r.slot][beat_r.group][1];
-  assign t_x     = t_hist_r[beat_r.slot][beat_r.group][2];
-  assign lm_x    = (h >= 8'd3) ? lm_hist_r[beat_r.slot][beat_r.group][1] : '0;
-  assign lm_lo   = (h >= 8'd5) ? lm_hist_r[beat_r.slot][beat_r.group][3] : '0;
+  assign h = beat_r.h;
+
+  // Read zeros in the lanes that a reduced build drops
+  always_comb begin
+    t_now   = '0;
+    t_prev  = '0;
+    t_prev2 = '0;
+    t_x     = '0;
+    lm_x    = '0;
+    lm_lo   = '0;
+    lo_x    = '0;
+    for (int i = 0; i < STAT_LANES; i++) begin
+      t_now[i]   = beat_r.t[i];
+      t_prev[i]  = t_hist_r[beat_r.slot][beat_r.group][0][i];
+      t_prev2[i] = t_hist_r[beat_r.slot][beat_r.group][1][i];
+      t_x[i]     = t_hist_r[beat_r.slot][beat_r.group][2][i];
+      if (h >= 8'd3) lm_x[i] = lm_hist_r[beat_r.slot][beat_r.group][1][i];
+      if (h >= 8'd5) lm_lo[i] = lm_hist_r[beat_r.slot][beat_r.group][3][i];
+      lo_x[i] = lo_hist_r[beat_r.slot][beat_r.group][2][i];
+    end
+  end
 
   // Compare with two half-chips earlier now, so that only three ages of T are kept
-  logic [LANES-1:0] lo_now;
+  logic [STAT_LANES-1:0] lo_now;
 
   always_comb begin
-    for (int i = 0; i < LANES; i++) lo_now[i] = t_prev2[i] >= t_now[i];
+    for (int i = 0; i < STAT_LANES; i++) lo_now[i] = t_prev2[i] >= t_now[i];
   end
 
   // Test the previous hypothesis for a local maximum
@@ -86,9 +103,9 @@ module nd_peak_rules
     for (int j = 0; j < NUM_JOB_STATES; j++) begin
       for (int g = 0; g < GROUPS; g++) begin
         if (beat_r.valid && beat_r.slot == 1'(j) && beat_r.group == 2'(g)) begin
-          t_hist_r[j][g][0] <= t_now;
+          t_hist_r[j][g][0] <= t_now[STAT_LANES-1:0];
           for (int k = 1; k < T_AGES; k++) t_hist_r[j][g][k] <= t_hist_r[j][g][k-1];
-          lm_hist_r[j][g][0] <= lm_new;
+          lm_hist_r[j][g][0] <= lm_new[STAT_LANES-1:0];
           for (int k = 1; k < LM_AGES; k++) lm_hist_r[j][g][k] <= lm_hist_r[j][g][k-1];
           lo_hist_r[j][g][0] <= lo_now;
           for (int k = 1; k < LO_AGES; k++) lo_hist_r[j][g][k] <= lo_hist_r[j][g][k-1];
@@ -131,7 +148,7 @@ module nd_peak_rules
     s2_lm_x_r    <= lm_x;
     s2_lm_lo_r   <= lm_lo;
     s2_lm_hi_r   <= lm_new;
-    s2_lo_wins_r <= lo_hist_r[beat_r.slot][beat_r.group][2];
+    s2_lo_wins_r <= lo_x;
     for (int i = 0; i < LANES; i++) begin
       s2_hi_wins_r[i] <= t_prev[i] > t_x[i];
       s2_thr_ok_r[i]  <= t_x[i] > i_thr_cpre[beat_r.slot];
