@@ -60,6 +60,7 @@ if [ "$step" = pnr ] && [ -z "${VERILOG_TOP_PARAMS+set}" ]; then
     nd_controller) export VERILOG_TOP_PARAMS="CONTEXTS 16 TOMBSTONES 16" ;;
     nd_search) export VERILOG_TOP_PARAMS="LANES 12" ;;
     nd_scheduler) export VERILOG_TOP_PARAMS="CARRIERS 8" ;;
+    nd_peak) export VERILOG_TOP_PARAMS="CANDIDATES 8 CONTEXTS 16 TOMBSTONES 16 STAT_LANES 2" ;;
   esac
 fi
 [ -n "${VERILOG_TOP_PARAMS:-}" ] && echo "orfs: $top with parameters $VERILOG_TOP_PARAMS"
