@@ -15,11 +15,11 @@ TESTS :=
 -include $(sort $(wildcard dv/*/tests.mk))
 include mk/checks.mk
 
-.PHONY: lint lint-verilator lint-slang lint-format format test elab synth pnr list-tests
+.PHONY: lint lint-verilator lint-slang lint-layout lint-format format test elab synth pnr list-tests
 
 # ci, coverage, formal and mutants are scheduled in mk/checks.mk
 
-lint: lint-verilator lint-slang lint-format
+lint: lint-verilator lint-slang lint-layout lint-format
 	@echo "lint: passed"
 
 # Lint both shipped builds, simulation and synthesis
@@ -34,6 +34,19 @@ lint-slang:
 	$(SLANG) --top $(TOP) -f $(FILELIST) --error-limit 50
 	@echo "lint: slang (synthesis build)"
 	$(SLANG) --top $(TOP) -DSYNTHESIS -f $(FILELIST) --error-limit 50
+
+# Lint every unit at the reduced size it is laid out at. Signals and constants left
+# unused by the smaller counts are expected there, so only those warnings are off.
+LAYOUT_SIZES := syn/layout_sizes.txt
+
+lint-layout:
+	@set -e; grep -v '^#' $(LAYOUT_SIZES) | while read -r unit params; do \
+	  flags=$$(echo $$params | awk '{for (i = 1; i < NF; i += 2) printf "-G%s=%s ", $$i, $$(i + 1)}'); \
+	  echo "lint: $$unit at $$params (verilator and slang, synthesis build)"; \
+	  $(VERILATOR) --lint-only -Wall -Wno-UNUSED -DSYNTHESIS --top-module $$unit $$flags \
+	    -f $(FILELIST) rtl/lint_waivers.vlt; \
+	  $(SLANG) --top $$unit -DSYNTHESIS $$flags -f $(FILELIST) --error-limit 50 -q; \
+	done
 
 lint-format:
 	@echo "lint: verible format check on $(words $(SV_SOURCES)) files"

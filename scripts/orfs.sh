@@ -56,12 +56,9 @@ reports=$work/reports/asap7/$top/base
 
 # Lay out the largest units at a reduced size unless told otherwise
 if [ "$step" = pnr ] && [ -z "${VERILOG_TOP_PARAMS+set}" ]; then
-  case "$top" in
-    nd_controller) export VERILOG_TOP_PARAMS="CONTEXTS 16 TOMBSTONES 16" ;;
-    nd_search) export VERILOG_TOP_PARAMS="LANES 12" ;;
-    nd_scheduler) export VERILOG_TOP_PARAMS="CARRIERS 8" ;;
-    nd_peak) export VERILOG_TOP_PARAMS="CANDIDATES 8 CONTEXTS 16 TOMBSTONES 16 STAT_LANES 2" ;;
-  esac
+  sizes=$root/syn/layout_sizes.txt
+  params=$(awk -v unit="$top" '$1 == unit {$1 = ""; sub(/^ +/, ""); print}' "$sizes")
+  [ -z "$params" ] || export VERILOG_TOP_PARAMS="$params"
 fi
 [ -n "${VERILOG_TOP_PARAMS:-}" ] && echo "orfs: $top with parameters $VERILOG_TOP_PARAMS"
 
