@@ -1,9 +1,12 @@
 // Verification engine testbench
 
-module tb_verify;
-
+module tb_verify
   import nd_pkg::*;
   import nd_verify_pkg::*;
+#(
+    parameter int LANES    = NUM_VLANES,
+    parameter int CONTEXTS = NUM_CTX
+);
 
   import "DPI-C" function void tbv_setup(
     input int test,
@@ -96,7 +99,10 @@ module tb_verify;
   pin_t pin[NUM_CARRIERS];
   evt_t drop_evt;
 
-  nd_verify dut (
+  nd_verify #(
+      .LANES   (LANES),
+      .CONTEXTS(CONTEXTS)
+  ) dut (
       .i_clk           (clk),
       .i_rst_n         (rst_n),
       .i_cfg           (cfg),
@@ -155,7 +161,7 @@ module tb_verify;
   int retire_count[MAX_CASES];
   longint start_cycle[MAX_CASES];
   longint kill_at[MAX_CASES];
-  int lane_hold[NUM_VLANES];
+  int lane_hold[LANES];
 
   // Ring model
   logic [RING_WORD_W-1:0] mem[NUM_CARRIERS][REGION_WORDS];
@@ -185,7 +191,7 @@ module tb_verify;
   longint block_cycles_sum;
   int block_count;
   int block_max;
-  int lane_run[NUM_VLANES];
+  int lane_run[LANES];
   longint latency_max[2];
   longint latency_sum[2];
   int latency_count[2];
@@ -281,6 +287,12 @@ module tb_verify;
     for (int i = 0; i < num_ctx; i++) begin
       tbv_ctx(i, ctx_id[i], ctx_carrier[i], ctx_sig[i], ctx_h[i], ctx_base[i], ctx_nw[i], ctx_m[i],
               ctx_r[i], ctx_init_chip[i], ctx_kill_mode[i], ctx_group[i]);
+
+      // Refuse a scenario whose context numbers a reduced engine does not have
+      if (ctx_id[i] >= CONTEXTS) begin
+        $fatal(1, "tb_verify: test %0d uses context %0d of an engine with %0d", test_id, ctx_id[i],
+               CONTEXTS);
+      end
     end
     for (int c = 0; c < NUM_CARRIERS; c++) begin
       cfg[c] = '0;
@@ -290,8 +302,8 @@ module tb_verify;
       restart[c] = 1'b0;
     end
     glb = '0;
-    $display("tb_verify: test %0d seed %0d running on the %s", test_id, seed,
-             use_smem ? "design's sample memory" : "ring model");
+    $display("tb_verify: test %0d seed %0d running on the %s, %0d lanes and %0d contexts", test_id,
+             seed, use_smem ? "design's sample memory" : "ring model", LANES, CONTEXTS);
   end
 
   // Count progress every cycle, and reset once in mid-traffic in test 7
@@ -499,7 +511,7 @@ module tb_verify;
       end
 
       // Kill in mid-block once the second word is running
-      for (int k = 0; k < NUM_VLANES; k++) begin
+      for (int k = 0; k < LANES; k++) begin
         if (dut.lane_active[k]) begin
           lane_hold[k] = lane_hold[k] + 1;
         end else begin
@@ -549,9 +561,9 @@ module tb_verify;
   // Measure lane cycles per block and catch-up time
   always @(posedge clk) begin
     if (!rst_n) begin
-      for (int k = 0; k < NUM_VLANES; k++) lane_run[k] = 0;
+      for (int k = 0; k < LANES; k++) lane_run[k] = 0;
     end else begin
-      for (int k = 0; k < NUM_VLANES; k++) begin
+      for (int k = 0; k < LANES; k++) begin
         if (dut.lane_active[k]) begin
           lane_run[k]++;
         end else if (lane_run[k] != 0) begin
@@ -607,7 +619,7 @@ module tb_verify;
   endfunction
 
   function automatic int rr_distance(int ctx);
-    return (ctx - rr_model + NUM_CTX) % NUM_CTX;
+    return (ctx - rr_model + CONTEXTS) % CONTEXTS;
   endfunction
 
   // Check the round-robin order and the wait of caught-up blocks in the round-robin test
@@ -657,7 +669,7 @@ module tb_verify;
             end
             rr_checked++;
           end
-          rr_model = (p + 1) % NUM_CTX;
+          rr_model = (p + 1) % CONTEXTS;
           if (cycle - ready > wait_max) wait_max = cycle - ready;
           if (cycle - ready > WAIT_BOUND) begin
             $display("ERROR: cycle %0d, caught-up block of context %0d waited %0d cycles", cycle,

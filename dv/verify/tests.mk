@@ -36,3 +36,33 @@ run-verify_$(1): $$(VERIFY_SIM)
 endef
 
 $(foreach case,$(VERIFY_CASES),$(eval $(call VERIFY_RUN_RULE,$(word 1,$(subst :, ,$(case))),$(word 2,$(subst :, ,$(case))),$(word 3,$(subst :, ,$(case))),$(word 4,$(subst :, ,$(case))))))
+
+# Reduced engine at the layout size, built apart from the full one
+VERIFY_SMALL_BUILD := $(VERIFY_BUILD)/small
+VERIFY_SMALL_SIM := $(VERIFY_SMALL_BUILD)/obj/Vtb_verify
+VERIFY_SMALL_SIZE := -GLANES=2 -GCONTEXTS=16
+VERIFY_SMALL_CASES := small_backlog:3 small_kill:4 small_drop:6 small_kill_smem:4:1:s
+VERIFY_SMALL_TESTS := $(foreach case,$(VERIFY_SMALL_CASES),$(word 1,$(subst :, ,$(case))))
+
+TESTS += $(addprefix verify_,$(VERIFY_SMALL_TESTS))
+
+.PHONY: $(addprefix run-verify_,$(VERIFY_SMALL_TESTS))
+
+$(VERIFY_SMALL_SIM): $(VERIFY_RTL) $(VERIFY_TB) $(VERIFY_CPP) dv/model/nd_model.h rtl/common.f rtl/verify.f dv/verify/tests.mk
+	@echo "verify: building $(VERIFY_SMALL_SIM) with $(VERIFY_SMALL_SIZE)"
+	@mkdir -p $(VERIFY_SMALL_BUILD)
+	$(VERILATOR) --binary --timing --assert -O2 --timescale 1ns/1ps -Wno-fatal -Wno-lint -Wno-style \
+	    --x-assign unique --x-initial unique $(VERIFY_SMALL_SIZE) \
+	    --top-module tb_verify -Mdir $(VERIFY_SMALL_BUILD)/obj -o Vtb_verify -j $(UNIT_BUILD_JOBS) \
+	    -CFLAGS "-O2 -I$(CURDIR)/dv/model" \
+	    -f rtl/common.f rtl/front/nd_code_block.sv rtl/front/nd_sample_mem.sv -f rtl/verify.f $(VERIFY_TB) $(VERIFY_CPP) > $(VERIFY_SMALL_BUILD)/build.log 2>&1 \
+	    || { tail -40 $(VERIFY_SMALL_BUILD)/build.log; exit 1; }
+
+define VERIFY_SMALL_RUN_RULE
+run-verify_$(1): $$(VERIFY_SMALL_SIM)
+	@echo "verify_$(1): running on the reduced engine"
+	set -o pipefail; $$(VERIFY_SMALL_SIM) +test=$(2) +seed=$(or $(3),1) +verilator+seed+$(or $(3),1) \
+	    +verilator+rand+reset+2 $(if $(4),+smem) | tee $$(VERIFY_SMALL_BUILD)/verify_$(1).log
+endef
+
+$(foreach case,$(VERIFY_SMALL_CASES),$(eval $(call VERIFY_SMALL_RUN_RULE,$(word 1,$(subst :, ,$(case))),$(word 2,$(subst :, ,$(case))),$(word 3,$(subst :, ,$(case))),$(word 4,$(subst :, ,$(case))))))

@@ -4,7 +4,12 @@ module nd_vdispatch
   import nd_pkg::*;
   import nd_vlane_pkg::*;
   import nd_verify_pkg::*;
-(
+#(
+    parameter  int unsigned LANES     = NUM_VLANES,
+    parameter  int unsigned CONTEXTS  = NUM_CTX,
+    localparam int unsigned LANE_BITS = $clog2(LANES),
+    localparam int unsigned CTX_BITS  = $clog2(CONTEXTS)
+) (
     input logic i_clk,
     input logic i_rst_n,
 
@@ -14,36 +19,36 @@ module nd_vdispatch
     input logic         i_table_ready,
 
     // Context start and end
-    input  logic                    i_ctx_init_valid,
+    input  logic                     i_ctx_init_valid,
     // The signature and segment length go to the run RAM, not to dispatch
     /* verilator lint_off UNUSEDSIGNAL */
-    input  ctx_init_t               i_ctx_init,
+    input  ctx_init_t                i_ctx_init,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic                    i_ctx_kill_valid,
-    input  logic      [  CTX_W-1:0] i_ctx_kill,
-    output logic                    o_retired_valid,
-    output logic      [  CTX_W-1:0] o_retired,
-    output logic      [NUM_CTX-1:0] o_killed,
+    input  logic                     i_ctx_kill_valid,
+    input  logic      [CTX_BITS-1:0] i_ctx_kill,
+    output logic                     o_retired_valid,
+    output logic      [CTX_BITS-1:0] o_retired,
+    output logic      [CONTEXTS-1:0] o_killed,
 
     // Lanes
-    output vcmd_t                  o_cmd           [NUM_VLANES],
-    input  logic  [NUM_VLANES-1:0] i_lane_done,
-    input  logic  [NUM_VLANES-1:0] i_lane_release,
-    input  logic  [NUM_VLANES-1:0] i_lane_late_drop,
+    output vcmd_t             o_cmd           [LANES],
+    input  logic  [LANES-1:0] i_lane_done,
+    input  logic  [LANES-1:0] i_lane_release,
+    input  logic  [LANES-1:0] i_lane_late_drop,
 
     // Block completion after the lanes
-    input logic             i_seg_done,
-    input logic             i_seg_release,
-    input logic [CTX_W-1:0] i_seg_ctx,
-    input logic             i_word_release,
-    input logic [CTX_W-1:0] i_word_ctx,
+    input logic                i_seg_done,
+    input logic                i_seg_release,
+    input logic [CTX_BITS-1:0] i_seg_ctx,
+    input logic                i_word_release,
+    input logic [CTX_BITS-1:0] i_word_ctx,
 
     // Ring pins and dropped blocks
     output pin_t o_verify_pin  [NUM_CARRIERS],
     output evt_t o_evt_drop_hyp
 );
 
-  localparam int unsigned SCAN_W = CTX_W;
+  localparam int unsigned SCAN_W = CTX_BITS;
   localparam int unsigned DIST_W = CHIP_POS_W + 1;
   localparam int unsigned SCALED_W = DIST_W + 2;
   localparam int unsigned LEAD_W = 6;
@@ -52,51 +57,51 @@ module nd_vdispatch
   localparam int unsigned AGE_STAGES = AGE_KEY_W / 2;
 
   // Per-context state
-  logic [NUM_CTX-1:0] live_r;
-  logic [NUM_CTX-1:0] killed_r;
-  logic [NUM_CTX-1:0] busy_r;
-  logic [CARRIER_W-1:0] carrier_r[NUM_CTX];
-  logic [HYP_W-1:0] h_r[NUM_CTX];
-  nw_e nw_r[NUM_CTX];
-  logic [CHIP_POS_W-1:0] next_chip_r[NUM_CTX];
-  logic [BLOCKS_LEFT_W-1:0] left_r[NUM_CTX];
-  logic [PEND_W-1:0] pend_r[NUM_CTX];
-  logic [AGE_KEY_W-1:0] key_r[NUM_CTX];
+  logic [CONTEXTS-1:0] live_r;
+  logic [CONTEXTS-1:0] killed_r;
+  logic [CONTEXTS-1:0] busy_r;
+  logic [CARRIER_W-1:0] carrier_r[CONTEXTS];
+  logic [HYP_W-1:0] h_r[CONTEXTS];
+  nw_e nw_r[CONTEXTS];
+  logic [CHIP_POS_W-1:0] next_chip_r[CONTEXTS];
+  logic [BLOCKS_LEFT_W-1:0] left_r[CONTEXTS];
+  logic [PEND_W-1:0] pend_r[CONTEXTS];
+  logic [AGE_KEY_W-1:0] key_r[CONTEXTS];
 
   // Per-lane state
-  logic [NUM_VLANES-1:0] lane_busy_r;
-  logic [CTX_W-1:0] lane_ctx_r[NUM_VLANES];
-  logic [NUM_VLANES-1:0] late_pend_r;
-  logic [CARRIER_W-1:0] late_carrier_r[NUM_VLANES];
+  logic [LANES-1:0] lane_busy_r;
+  logic [CTX_BITS-1:0] lane_ctx_r[LANES];
+  logic [LANES-1:0] late_pend_r;
+  logic [CARRIER_W-1:0] late_carrier_r[LANES];
 
   // Selection
-  logic [NUM_CTX-1:0] eligible;
-  logic [NUM_CTX-1:0] caught_up;
-  logic [NUM_CTX-1:0] backlog;
-  logic [NUM_CTX-1:0] oldest;
-  logic [NUM_CTX-1:0] narrow_r[AGE_STAGES];
-  logic [NUM_CTX-1:0] narrow_nxt[AGE_STAGES];
-  logic [NUM_CTX-1:0] rr_mask;
-  logic [CTX_W-1:0] rr_r;
-  logic [CTX_W-1:0] pick;
+  logic [CONTEXTS-1:0] eligible;
+  logic [CONTEXTS-1:0] caught_up;
+  logic [CONTEXTS-1:0] backlog;
+  logic [CONTEXTS-1:0] oldest;
+  logic [CONTEXTS-1:0] narrow_r[AGE_STAGES];
+  logic [CONTEXTS-1:0] narrow_nxt[AGE_STAGES];
+  logic [CONTEXTS-1:0] rr_mask;
+  logic [CTX_BITS-1:0] rr_r;
+  logic [CTX_BITS-1:0] pick;
   logic pick_caught_up;
   logic pick_any;
-  logic [NUM_CTX-1:0] in_flight;
-  logic [NUM_CTX-1:0] caught_up_r;
-  logic [NUM_CTX-1:0] backlog_r;
+  logic [CONTEXTS-1:0] in_flight;
+  logic [CONTEXTS-1:0] caught_up_r;
+  logic [CONTEXTS-1:0] backlog_r;
 
   // Pick register
   logic pick_valid_r;
-  logic [CTX_W-1:0] pick_r;
+  logic [CTX_BITS-1:0] pick_r;
   logic pick_caught_up_r;
-  logic [VLANE_W-1:0] pick_lane_r;
-  logic [VLANE_W-1:0] free_lane;
+  logic [LANE_BITS-1:0] pick_lane_r;
+  logic [LANE_BITS-1:0] free_lane;
   logic free_any;
   logic fire;
 
   // Release of finished blocks
-  logic [NUM_CTX-1:0] release_mask;
-  logic [CTX_W-1:0] retire_pick;
+  logic [CONTEXTS-1:0] release_mask;
+  logic [CTX_BITS-1:0] retire_pick;
   logic retire_any;
 
   // Scan pipeline
@@ -107,13 +112,13 @@ module nd_vdispatch
   logic s2_pin_valid_r;
   logic signed [HYP_W:0] s0_early;
   logic s1_valid_r;
-  logic [CTX_W-1:0] s1_ctx_r;
+  logic [CTX_BITS-1:0] s1_ctx_r;
   logic [CARRIER_W-1:0] s1_carrier_r;
   logic [CHIP_POS_W-1:0] s1_first_r;
   logic [CHIP_POS_W-1:0] s1_wr_r;
   rate_e s1_rate_r;
   logic s2_valid_r;
-  logic [CTX_W-1:0] s2_ctx_r;
+  logic [CTX_BITS-1:0] s2_ctx_r;
   logic [CARRIER_W-1:0] s2_carrier_r;
   logic signed [DIST_W-1:0] s2_dist_r;
   logic [CHIP_POS_W-1:0] s2_pin_r;
@@ -125,6 +130,7 @@ module nd_vdispatch
   logic round_end;
 
   // Pins
+  logic [CTX_BITS-1:0] init_ctx;
   logic [CHIP_POS_W-1:0] init_pin;
   logic init_valid_r;
   logic [CARRIER_W-1:0] init_carrier_r;
@@ -132,16 +138,16 @@ module nd_vdispatch
 
   // Command pipeline
   logic d1_valid_r;
-  logic [VLANE_W-1:0] d1_lane_r;
-  logic [CTX_W-1:0] d1_ctx_r;
+  logic [LANE_BITS-1:0] d1_lane_r;
+  logic [CTX_BITS-1:0] d1_ctx_r;
   logic [CARRIER_W-1:0] d1_carrier_r;
   logic [CHIP_POS_W-1:0] d1_chip_r;
   logic [HYP_W-1:0] d1_h_r;
   nw_e d1_nw_r;
   logic signed [HYP_W:0] d1_early;
   logic d2_valid_r;
-  logic [VLANE_W-1:0] d2_lane_r;
-  logic [CTX_W-1:0] d2_ctx_r;
+  logic [LANE_BITS-1:0] d2_lane_r;
+  logic [CTX_BITS-1:0] d2_ctx_r;
   logic [CARRIER_W-1:0] d2_carrier_r;
   logic d2_phase_r;
   nw_e d2_nw_r;
@@ -149,8 +155,8 @@ module nd_vdispatch
   logic [CHIP_POS_W-1:0] d2_wr_chip_r;
   logic [RING_CHIP_W-1:0] d2_wr_ring_r;
   logic d3_valid_r;
-  logic [VLANE_W-1:0] d3_lane_r;
-  logic [CTX_W-1:0] d3_ctx_r;
+  logic [LANE_BITS-1:0] d3_lane_r;
+  logic [CTX_BITS-1:0] d3_ctx_r;
   logic [CARRIER_W-1:0] d3_carrier_r;
   logic d3_phase_r;
   nw_e d3_nw_r;
@@ -160,8 +166,8 @@ module nd_vdispatch
   logic [CHIP_POS_W-1:0] d3_drop_limit_r;
   logic [RING_CHIP_W-1:0] d3_wr_ring_r;
   logic d4_valid_r;
-  logic [VLANE_W-1:0] d4_lane_r;
-  logic [CTX_W-1:0] d4_ctx_r;
+  logic [LANE_BITS-1:0] d4_lane_r;
+  logic [CTX_BITS-1:0] d4_ctx_r;
   logic [CARRIER_W-1:0] d4_carrier_r;
   logic d4_phase_r;
   nw_e d4_nw_r;
@@ -170,8 +176,8 @@ module nd_vdispatch
   logic [CHIP_POS_W-1:0] d4_limit_r;
   logic [RING_CHIP_W-1:0] d4_ring;
   vcmd_t cmd_r;
-  logic [VLANE_W-1:0] cmd_lane_r;
-  logic [VLANE_W-1:0] late_pick;
+  logic [LANE_BITS-1:0] cmd_lane_r;
+  logic [LANE_BITS-1:0] late_pick;
   logic late_any;
 
   // First chip of a block relative to its start, floor((h - 1) / 2)
@@ -188,13 +194,16 @@ module nd_vdispatch
     endcase
   endfunction
 
+  // Take the context number of a start
+  assign init_ctx = CTX_BITS'(i_ctx_init.ctx);
+
   // Leave out the context picked last cycle
   always_comb begin
-    for (int i = 0; i < NUM_CTX; i++) begin
-      in_flight[i] = pick_valid_r && pick_r == CTX_W'(i);
+    for (int i = 0; i < CONTEXTS; i++) begin
+      in_flight[i] = pick_valid_r && pick_r == CTX_BITS'(i);
       caught_up[i] = caught_up_r[i] && !in_flight[i];
       backlog[i]   = backlog_r[i] && !in_flight[i];
-      rr_mask[i]   = CTX_W'(i) >= rr_r;
+      rr_mask[i]   = CTX_BITS'(i) >= rr_r;
     end
   end
 
@@ -202,7 +211,7 @@ module nd_vdispatch
   for (genvar stage = 0; stage < AGE_STAGES; stage++) begin : g_age
     localparam int unsigned HIGH_BIT = AGE_KEY_W - 1 - 2 * stage;
 
-    logic [NUM_CTX-1:0] source;
+    logic [CONTEXTS-1:0] source;
 
     if (stage == 0) begin : g_first
       assign source = backlog;
@@ -211,16 +220,16 @@ module nd_vdispatch
     end
 
     always_comb begin
-      logic [NUM_CTX-1:0] high;
-      logic [NUM_CTX-1:0] low;
+      logic [CONTEXTS-1:0] high;
+      logic [CONTEXTS-1:0] low;
       narrow_nxt[stage] = source;
-      for (int i = 0; i < NUM_CTX; i++) begin
+      for (int i = 0; i < CONTEXTS; i++) begin
         high[i] = narrow_nxt[stage][i] && key_r[i][HIGH_BIT];
       end
       if (high != '0) begin
         narrow_nxt[stage] = high;
       end
-      for (int i = 0; i < NUM_CTX; i++) begin
+      for (int i = 0; i < CONTEXTS; i++) begin
         low[i] = narrow_nxt[stage][i] && key_r[i][HIGH_BIT-1];
       end
       if (low != '0) begin
@@ -250,21 +259,21 @@ module nd_vdispatch
     pick_caught_up = caught_up != '0;
     pick_any = (caught_up != '0) || (oldest != '0);
     if ((caught_up & rr_mask) != '0) begin
-      for (int i = NUM_CTX - 1; i >= 0; i--) begin
+      for (int i = CONTEXTS - 1; i >= 0; i--) begin
         if (caught_up[i] && rr_mask[i]) begin
-          pick = CTX_W'(i);
+          pick = CTX_BITS'(i);
         end
       end
     end else if (caught_up != '0) begin
-      for (int i = NUM_CTX - 1; i >= 0; i--) begin
+      for (int i = CONTEXTS - 1; i >= 0; i--) begin
         if (caught_up[i]) begin
-          pick = CTX_W'(i);
+          pick = CTX_BITS'(i);
         end
       end
     end else begin
-      for (int i = NUM_CTX - 1; i >= 0; i--) begin
+      for (int i = CONTEXTS - 1; i >= 0; i--) begin
         if (oldest[i]) begin
-          pick = CTX_W'(i);
+          pick = CTX_BITS'(i);
         end
       end
     end
@@ -275,7 +284,7 @@ module nd_vdispatch
   // Collect finished blocks
   always_comb begin
     release_mask = '0;
-    for (int k = 0; k < NUM_VLANES; k++) begin
+    for (int k = 0; k < LANES; k++) begin
       if (i_lane_done[k] && i_lane_release[k]) begin
         release_mask[lane_ctx_r[k]] = 1'b1;
       end
@@ -297,7 +306,7 @@ module nd_vdispatch
       rr_r <= '0;
       o_retired_valid <= 1'b0;
       o_retired <= '0;
-      for (int i = 0; i < NUM_CTX; i++) begin
+      for (int i = 0; i < CONTEXTS; i++) begin
         pend_r[i] <= '0;
         left_r[i] <= '0;
       end
@@ -334,11 +343,11 @@ module nd_vdispatch
 
       // Start
       if (i_ctx_init_valid) begin
-        live_r[i_ctx_init.ctx]   <= 1'b1;
-        killed_r[i_ctx_init.ctx] <= 1'b0;
-        busy_r[i_ctx_init.ctx]   <= 1'b0;
-        pend_r[i_ctx_init.ctx]   <= '0;
-        left_r[i_ctx_init.ctx]   <= word_blocks(i_ctx_init.nw, i_ctx_init.r);
+        live_r[init_ctx]   <= 1'b1;
+        killed_r[init_ctx] <= 1'b0;
+        busy_r[init_ctx]   <= 1'b0;
+        pend_r[init_ctx]   <= '0;
+        left_r[init_ctx]   <= word_blocks(i_ctx_init.nw, i_ctx_init.r);
       end
     end
   end
@@ -347,9 +356,9 @@ module nd_vdispatch
   always_comb begin
     retire_pick = '0;
     retire_any  = 1'b0;
-    for (int i = NUM_CTX - 1; i >= 0; i--) begin
+    for (int i = CONTEXTS - 1; i >= 0; i--) begin
       if (killed_r[i] && !busy_r[i]) begin
-        retire_pick = CTX_W'(i);
+        retire_pick = CTX_BITS'(i);
         retire_any  = 1'b1;
       end
     end
@@ -364,10 +373,10 @@ module nd_vdispatch
       next_chip_r[pick_r] <= next_chip_r[pick_r] + CHIP_POS_W'(BLOCK_CHIPS);
     end
     if (i_ctx_init_valid) begin
-      carrier_r[i_ctx_init.ctx] <= i_ctx_init.carrier;
-      h_r[i_ctx_init.ctx] <= i_ctx_init.h;
-      nw_r[i_ctx_init.ctx] <= i_ctx_init.nw;
-      next_chip_r[i_ctx_init.ctx] <= i_ctx_init.base_chip;
+      carrier_r[init_ctx] <= i_ctx_init.carrier;
+      h_r[init_ctx] <= i_ctx_init.h;
+      nw_r[init_ctx] <= i_ctx_init.nw;
+      next_chip_r[init_ctx] <= i_ctx_init.base_chip;
     end
   end
 
@@ -377,9 +386,9 @@ module nd_vdispatch
   always_comb begin
     free_lane = '0;
     free_any  = 1'b0;
-    for (int k = NUM_VLANES - 1; k >= 0; k--) begin
-      if (!lane_busy_r[k] && !(pick_valid_r && pick_lane_r == VLANE_W'(k))) begin
-        free_lane = VLANE_W'(k);
+    for (int k = LANES - 1; k >= 0; k--) begin
+      if (!lane_busy_r[k] && !(pick_valid_r && pick_lane_r == LANE_BITS'(k))) begin
+        free_lane = LANE_BITS'(k);
         free_any  = 1'b1;
       end
     end
@@ -387,7 +396,7 @@ module nd_vdispatch
 
   // Classify contexts with work, one cycle ahead of the pick
   always_comb begin
-    for (int i = 0; i < NUM_CTX; i++) begin
+    for (int i = 0; i < CONTEXTS; i++) begin
       eligible[i] = live_r[i] && !killed_r[i] && !busy_r[i] && pend_r[i] != '0
           && left_r[i] != '0 && i_table_ready && !in_flight[i];
     end
@@ -398,7 +407,7 @@ module nd_vdispatch
       caught_up_r <= '0;
       backlog_r   <= '0;
     end else begin
-      for (int i = 0; i < NUM_CTX; i++) begin
+      for (int i = 0; i < CONTEXTS; i++) begin
         caught_up_r[i] <= eligible[i] && pend_r[i] == PEND_W'(1);
         backlog_r[i]   <= eligible[i] && pend_r[i] > PEND_W'(1);
       end
@@ -425,9 +434,9 @@ module nd_vdispatch
   always_comb begin
     late_pick = '0;
     late_any  = 1'b0;
-    for (int k = NUM_VLANES - 1; k >= 0; k--) begin
+    for (int k = LANES - 1; k >= 0; k--) begin
       if (late_pend_r[k]) begin
-        late_pick = VLANE_W'(k);
+        late_pick = LANE_BITS'(k);
         late_any  = 1'b1;
       end
     end
@@ -447,7 +456,7 @@ module nd_vdispatch
           late_pend_r[late_pick] <= 1'b0;
         end
       end
-      for (int k = 0; k < NUM_VLANES; k++) begin
+      for (int k = 0; k < LANES; k++) begin
         if (i_lane_late_drop[k]) begin
           late_pend_r[k] <= 1'b1;
         end
@@ -459,7 +468,7 @@ module nd_vdispatch
     if (fire) begin
       lane_ctx_r[pick_lane_r] <= pick_r;
     end
-    for (int k = 0; k < NUM_VLANES; k++) begin
+    for (int k = 0; k < LANES; k++) begin
       if (i_lane_late_drop[k]) begin
         late_carrier_r[k] <= carrier_r[lane_ctx_r[k]];
       end
@@ -485,9 +494,9 @@ module nd_vdispatch
       s2_pin_valid_r <= s1_pin_valid_r;
       scan_r <= scan_r + 1'b1;
       s1_valid_r <= s0_valid && !(fire && pick_r == scan_r)
-          && !(i_ctx_init_valid && i_ctx_init.ctx == scan_r);
+          && !(i_ctx_init_valid && init_ctx == scan_r);
       s2_valid_r <= s1_valid_r && !(fire && pick_r == s1_ctx_r)
-          && !(i_ctx_init_valid && i_ctx_init.ctx == s1_ctx_r);
+          && !(i_ctx_init_valid && init_ctx == s1_ctx_r);
     end
   end
 
@@ -527,8 +536,8 @@ module nd_vdispatch
   end
 
   assign s2_write = s2_valid_r && !(fire && pick_r == s2_ctx_r)
-      && !(i_ctx_init_valid && i_ctx_init.ctx == s2_ctx_r);
-  assign round_end = s2_ctx_r == CTX_W'(NUM_CTX - 1);
+      && !(i_ctx_init_valid && init_ctx == s2_ctx_r);
+  assign round_end = s2_ctx_r == CTX_BITS'(CONTEXTS - 1);
 
   // Publish the oldest chip each carrier still needs
   assign init_pin = (i_ctx_init.base_chip[CHIP_POS_W-1:5] == '0) ? '0
@@ -640,7 +649,7 @@ module nd_vdispatch
 
   always_ff @(posedge i_clk) begin
     cmd_lane_r <= d4_lane_r;
-    cmd_r.ctx <= d4_ctx_r;
+    cmd_r.ctx <= CTX_W'(d4_ctx_r);
     cmd_r.carrier <= d4_carrier_r;
     cmd_r.drop <= d4_drop_r;
     cmd_r.phase <= d4_phase_r;
@@ -650,9 +659,9 @@ module nd_vdispatch
   end
 
   always_comb begin
-    for (int k = 0; k < NUM_VLANES; k++) begin
+    for (int k = 0; k < LANES; k++) begin
       o_cmd[k] = cmd_r;
-      o_cmd[k].valid = cmd_r.valid && cmd_lane_r == VLANE_W'(k);
+      o_cmd[k].valid = cmd_r.valid && cmd_lane_r == LANE_BITS'(k);
     end
   end
 
@@ -670,8 +679,8 @@ module nd_vdispatch
 
 `ifndef SYNTHESIS
   // Never one context on two lanes
-  for (genvar a = 0; a < NUM_VLANES; a++) begin : g_own_a
-    for (genvar b = a + 1; b < NUM_VLANES; b++) begin : g_own_b
+  for (genvar a = 0; a < LANES; a++) begin : g_own_a
+    for (genvar b = a + 1; b < LANES; b++) begin : g_own_b
       a_one_lane :
       assert property (@(posedge i_clk) disable iff (!i_rst_n)
           !(lane_busy_r[a] && lane_busy_r[b] && lane_ctx_r[a] == lane_ctx_r[b]));
@@ -685,8 +694,7 @@ module nd_vdispatch
 
   // Start only free context numbers
   a_init_free :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_ctx_init_valid |-> !live_r[i_ctx_init.ctx]);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_ctx_init_valid |-> !live_r[init_ctx]);
 
   // Kill only live contexts, once
   a_kill_live :

@@ -4,7 +4,12 @@ module nd_verify
   import nd_pkg::*;
   import nd_vlane_pkg::*;
   import nd_verify_pkg::*;
-(
+#(
+    parameter  int unsigned LANES     = NUM_VLANES,
+    parameter  int unsigned CONTEXTS  = NUM_CTX,
+    localparam int unsigned LANE_BITS = $clog2(LANES),
+    localparam int unsigned CTX_BITS  = $clog2(CONTEXTS)
+) (
     input logic i_clk,
     input logic i_rst_n,
 
@@ -47,50 +52,53 @@ module nd_verify
 
   // Context start row
   logic init_valid_r;
-  logic [CTX_W-1:0] init_ctx_r;
+  logic [CTX_BITS-1:0] init_ctx_r;
   ctx_run_t init_row_r;
 
   // Run RAM arbitration
-  logic [NUM_VLANES-1:0] ram_req;
-  logic [NUM_VLANES-1:0] ram_gnt;
-  logic ram_we[NUM_VLANES];
-  logic [CTX_W-1:0] ram_addr[NUM_VLANES];
-  ctx_run_t ram_wdata[NUM_VLANES];
-  logic [VLANE_W-1:0] ram_rr_r;
-  logic [VLANE_W-1:0] ram_pick;
+  logic [LANES-1:0] ram_req;
+  logic [LANES-1:0] ram_gnt;
+  logic ram_we[LANES];
+  logic [CTX_W-1:0] ram_addr[LANES];
+  ctx_run_t ram_wdata[LANES];
+  logic [LANE_BITS-1:0] ram_rr_r;
+  logic [LANE_BITS-1:0] ram_pick;
   logic ram_pick_valid;
   logic ram_en;
   logic ram_write;
-  logic [CTX_W-1:0] ram_index;
+  logic [CTX_BITS-1:0] ram_index;
   ctx_run_t ram_row;
   ctx_run_t ram_rdata;
   logic ram_rvalid_r;
-  logic [VLANE_W-1:0] ram_rlane_r;
+  logic [LANE_BITS-1:0] ram_rlane_r;
 
   // Lanes
-  vcmd_t cmd[NUM_VLANES];
-  logic [NUM_VLANES-1:0] lane_done;
-  logic [NUM_VLANES-1:0] lane_release;
-  logic [NUM_VLANES-1:0] lane_late_drop;
-  vfetch_t fetch[NUM_VLANES];
-  logic [3:0] fetch_offset[NUM_VLANES];
-  logic [CHIP_POS_W-1:0] fetch_limit[NUM_VLANES];
-  logic [NUM_VLANES-1:0] fetch_gnt;
+  vcmd_t cmd[LANES];
+  logic [LANES-1:0] lane_done;
+  logic [LANES-1:0] lane_release;
+  logic [LANES-1:0] lane_late_drop;
+  vfetch_t fetch[LANES];
+  logic [3:0] fetch_offset[LANES];
+  logic [CHIP_POS_W-1:0] fetch_limit[LANES];
+  logic [LANES-1:0] fetch_gnt;
   logic fetch_late;
   vfill_t fill;
-  logic seg_valid[NUM_VLANES];
-  vseg_t seg[NUM_VLANES];
-  logic [NUM_VLANES-1:0] seg_ready;
+  logic seg_valid[LANES];
+  vseg_t seg[LANES];
+  logic [LANES-1:0] seg_ready;
   // Lane activity feeds the assertions only
   /* verilator lint_off UNUSEDSIGNAL */
-  logic [NUM_VLANES-1:0] lane_active;
-  logic [CTX_W-1:0] lane_ctx[NUM_VLANES];
+  logic [LANES-1:0] lane_active;
+  logic [CTX_W-1:0] lane_ctx[LANES];
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Segment ends and word statistics
   logic seg_done;
   logic seg_release;
+  // A reduced build reads only the low bits of the context number
+  /* verilator lint_off UNUSEDSIGNAL */
   logic [CTX_W-1:0] seg_done_ctx;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic word_push;
   word_stat_t word_in;
   word_stat_t word_head;
@@ -102,7 +110,8 @@ module nd_verify
   /* verilator lint_on UNUSEDSIGNAL */
   logic word_pop;
   logic head_killed;
-  logic [NUM_CTX-1:0] killed;
+  logic [CONTEXTS-1:0] killed;
+  logic [CTX_BITS-1:0] retired;
 
   // Latch a context start for the run RAM
   always_ff @(posedge i_clk) begin
@@ -114,7 +123,7 @@ module nd_verify
   end
 
   always_ff @(posedge i_clk) begin
-    init_ctx_r <= i_ctx_init.ctx;
+    init_ctx_r <= CTX_BITS'(i_ctx_init.ctx);
     init_row_r.sig <= i_ctx_init.sig;
     init_row_r.nw <= i_ctx_init.nw;
     init_row_r.m <= i_ctx_init.m;
@@ -128,9 +137,9 @@ module nd_verify
   always_comb begin
     ram_pick = ram_rr_r;
     ram_pick_valid = 1'b0;
-    for (int k = NUM_VLANES - 1; k >= 0; k--) begin
-      if (ram_req[(32'(ram_rr_r)+k)%NUM_VLANES]) begin
-        ram_pick = VLANE_W'((32'(ram_rr_r) + k) % NUM_VLANES);
+    for (int k = LANES - 1; k >= 0; k--) begin
+      if (ram_req[(32'(ram_rr_r)+k)%LANES]) begin
+        ram_pick = LANE_BITS'((32'(ram_rr_r) + k) % LANES);
         ram_pick_valid = 1'b1;
       end
     end
@@ -140,7 +149,7 @@ module nd_verify
     end
     ram_en = init_valid_r || ram_pick_valid;
     ram_write = init_valid_r || ram_we[ram_pick];
-    ram_index = init_valid_r ? init_ctx_r : ram_addr[ram_pick];
+    ram_index = init_valid_r ? init_ctx_r : CTX_BITS'(ram_addr[ram_pick]);
     ram_row = init_valid_r ? init_row_r : ram_wdata[ram_pick];
   end
 
@@ -159,7 +168,7 @@ module nd_verify
   end
 
   nd_ram_sp #(
-      .DEPTH(NUM_CTX),
+      .DEPTH(CONTEXTS),
       .WIDTH($bits(ctx_run_t))
   ) u_run_ram (
       .i_clk  (i_clk),
@@ -171,7 +180,10 @@ module nd_verify
   );
 
   // Dispatch
-  nd_vdispatch u_dispatch (
+  nd_vdispatch #(
+      .LANES   (LANES),
+      .CONTEXTS(CONTEXTS)
+  ) u_dispatch (
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
       .i_cfg           (i_cfg),
@@ -180,9 +192,9 @@ module nd_verify
       .i_ctx_init_valid(i_ctx_init_valid),
       .i_ctx_init      (i_ctx_init),
       .i_ctx_kill_valid(i_ctx_kill_valid),
-      .i_ctx_kill      (i_ctx_kill),
+      .i_ctx_kill      (CTX_BITS'(i_ctx_kill)),
       .o_retired_valid (o_retired_valid),
-      .o_retired       (o_retired),
+      .o_retired       (retired),
       .o_killed        (killed),
       .o_cmd           (cmd),
       .i_lane_done     (lane_done),
@@ -190,15 +202,15 @@ module nd_verify
       .i_lane_late_drop(lane_late_drop),
       .i_seg_done      (seg_done),
       .i_seg_release   (seg_release),
-      .i_seg_ctx       (seg_done_ctx),
+      .i_seg_ctx       (CTX_BITS'(seg_done_ctx)),
       .i_word_release  (word_pop),
-      .i_word_ctx      (word_head.ctx),
+      .i_word_ctx      (CTX_BITS'(word_head.ctx)),
       .o_verify_pin    (o_verify_pin),
       .o_evt_drop_hyp  (o_evt_drop_hyp)
   );
 
   // Correlator lanes
-  for (genvar k = 0; k < NUM_VLANES; k++) begin : g_lane
+  for (genvar k = 0; k < LANES; k++) begin : g_lane
     nd_vlane #(
         .LANE(k)
     ) u_lane (
@@ -213,7 +225,7 @@ module nd_verify
         .o_ram_addr    (ram_addr[k]),
         .o_ram_wdata   (ram_wdata[k]),
         .i_ram_gnt     (ram_gnt[k]),
-        .i_ram_rvalid  (ram_rvalid_r && ram_rlane_r == VLANE_W'(k)),
+        .i_ram_rvalid  (ram_rvalid_r && ram_rlane_r == LANE_BITS'(k)),
         .i_ram_rdata   (ram_rdata),
         .i_table       (i_table),
         .o_fetch       (fetch[k]),
@@ -231,7 +243,9 @@ module nd_verify
   end
 
   // Ring word fetch
-  nd_vfetch u_fetch (
+  nd_vfetch #(
+      .LANES(LANES)
+  ) u_fetch (
       .i_clk   (i_clk),
       .i_rst_n (i_rst_n),
       .i_fetch (fetch),
@@ -247,7 +261,10 @@ module nd_verify
   );
 
   // Segment-end DPDI
-  nd_vsegend u_segend (
+  nd_vsegend #(
+      .LANES   (LANES),
+      .CONTEXTS(CONTEXTS)
+  ) u_segend (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
       .i_seg_valid   (seg_valid),
@@ -278,13 +295,20 @@ module nd_verify
   );
 
   // Discard statistics of killed contexts
-  assign head_killed = killed[word_head.ctx];
+  assign head_killed = killed[CTX_BITS'(word_head.ctx)];
   assign o_word_valid = !word_empty && !head_killed;
   assign o_word = word_head;
   assign word_pop = !word_empty && (head_killed || i_word_ready);
+  assign o_retired = CTX_W'(retired);
+
+  // Check the counts
+  if (LANES < 2 || (LANES & (LANES - 1)) != 0 || CONTEXTS < 2 || (CONTEXTS & (CONTEXTS - 1)) != 0)
+  begin : g_count_check
+    $error("nd_verify: LANES and CONTEXTS must be powers of two from 2");
+  end
 
 `ifndef SYNTHESIS
-  logic [NUM_CTX-1:0] kill_open_r;
+  logic [CONTEXTS-1:0] kill_open_r;
 
   // Track kills waiting for their retire
   always_ff @(posedge i_clk) begin
@@ -292,10 +316,10 @@ module nd_verify
       kill_open_r <= '0;
     end else begin
       if (o_retired_valid) begin
-        kill_open_r[o_retired] <= 1'b0;
+        kill_open_r[retired] <= 1'b0;
       end
       if (i_ctx_kill_valid) begin
-        kill_open_r[i_ctx_kill] <= 1'b1;
+        kill_open_r[CTX_BITS'(i_ctx_kill)] <= 1'b1;
       end
     end
   end
@@ -303,23 +327,23 @@ module nd_verify
   // One retire per kill
   a_retire_per_kill :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_retired_valid |-> kill_open_r[o_retired]);
+      o_retired_valid |-> kill_open_r[retired]);
   a_kill_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_ctx_kill_valid |-> !kill_open_r[i_ctx_kill]);
+      i_ctx_kill_valid |-> !kill_open_r[CTX_BITS'(i_ctx_kill)]);
 
   // Proof form of one retire per kill
   a_retire_per_kill_flat :
-  assert property (@(posedge i_clk) !i_rst_n || !o_retired_valid || kill_open_r[o_retired]);
+  assert property (@(posedge i_clk) !i_rst_n || !o_retired_valid || kill_open_r[retired]);
 
   // No statistic of a killed context
   a_word_not_killed :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_word_valid |-> !kill_open_r[o_word.ctx]);
+      o_word_valid |-> !kill_open_r[CTX_BITS'(o_word.ctx)]);
 
   // Never one context on two lanes
-  for (genvar a = 0; a < NUM_VLANES; a++) begin : g_lane_a
-    for (genvar b = a + 1; b < NUM_VLANES; b++) begin : g_lane_b
+  for (genvar a = 0; a < LANES; a++) begin : g_lane_a
+    for (genvar b = a + 1; b < LANES; b++) begin : g_lane_b
       a_ctx_one_lane :
       assert property (@(posedge i_clk) disable iff (!i_rst_n)
           !(lane_active[a] && lane_active[b] && lane_ctx[a] == lane_ctx[b]));
@@ -329,6 +353,14 @@ module nd_verify
   // The run RAM takes one access a cycle
   a_ram_one :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(ram_gnt));
+
+  // Context numbers stay below the count
+  a_init_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_ctx_init_valid |-> 32'(i_ctx_init.ctx) < CONTEXTS);
+  a_kill_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_ctx_kill_valid |-> 32'(i_ctx_kill) < CONTEXTS);
 `endif
 
 endmodule

@@ -3,15 +3,18 @@
 module nd_vfetch
   import nd_pkg::*;
   import nd_vlane_pkg::*;
-(
+#(
+    parameter  int unsigned LANES     = NUM_VLANES,
+    localparam int unsigned LANE_BITS = $clog2(LANES)
+) (
     input logic i_clk,
     input logic i_rst_n,
 
     // Lane requests
-    input  vfetch_t                  i_fetch [NUM_VLANES],
-    input  logic    [           3:0] i_offset[NUM_VLANES],
-    input  logic    [CHIP_POS_W-1:0] i_limit [NUM_VLANES],
-    output logic    [NUM_VLANES-1:0] o_gnt,
+    input  vfetch_t                  i_fetch [LANES],
+    input  logic    [           3:0] i_offset[LANES],
+    input  logic    [CHIP_POS_W-1:0] i_limit [LANES],
+    output logic    [     LANES-1:0] o_gnt,
     output logic                     o_late,
     output vfill_t                   o_fill,
 
@@ -27,14 +30,14 @@ module nd_vfetch
   localparam int unsigned TAG_LANE_LSB = 0;
   localparam int unsigned TAG_INDEX_BIT = VLANE_W;
 
-  logic [VLANE_W-1:0] rr_r;
-  logic [VLANE_W-1:0] rr_start;
-  logic [VLANE_W-1:0] pick_r;
+  logic [LANE_BITS-1:0] rr_r;
+  logic [LANE_BITS-1:0] rr_start;
+  logic [LANE_BITS-1:0] pick_r;
   logic pick_valid_r;
-  logic [VLANE_W-1:0] pick_nxt;
+  logic [LANE_BITS-1:0] pick_nxt;
   logic pick_valid_nxt;
   logic granted;
-  logic [VLANE_W-1:0] fill_lane;
+  logic [LANE_BITS-1:0] fill_lane;
   logic fill_index;
   logic [RING_WORD_W-1:0] rotated;
 
@@ -45,7 +48,7 @@ module nd_vfetch
     o_vreq.carrier = i_fetch[pick_r].carrier;
     o_vreq.word = i_fetch[pick_r].word;
     o_vreq.tag = '0;
-    o_vreq.tag[TAG_LANE_LSB+:VLANE_W] = pick_r;
+    o_vreq.tag[TAG_LANE_LSB+:VLANE_W] = VLANE_W'(pick_r);
     o_vreq.tag[TAG_INDEX_BIT] = i_fetch[pick_r].index;
   end
 
@@ -67,9 +70,9 @@ module nd_vfetch
   always_comb begin
     pick_nxt = rr_start;
     pick_valid_nxt = 1'b0;
-    for (int k = NUM_VLANES - 1; k >= 0; k--) begin
-      if (i_fetch[(32'(rr_start)+k)%NUM_VLANES].valid) begin
-        pick_nxt = VLANE_W'((32'(rr_start) + k) % NUM_VLANES);
+    for (int k = LANES - 1; k >= 0; k--) begin
+      if (i_fetch[(32'(rr_start)+k)%LANES].valid) begin
+        pick_nxt = LANE_BITS'((32'(rr_start) + k) % LANES);
         pick_valid_nxt = 1'b1;
       end
     end
@@ -94,7 +97,7 @@ module nd_vfetch
   end
 
   // Rotate returned words to the lane's first chip
-  assign fill_lane = i_rd.tag[TAG_LANE_LSB+:VLANE_W];
+  assign fill_lane = i_rd.tag[TAG_LANE_LSB+:LANE_BITS];
   assign fill_index = i_rd.tag[TAG_INDEX_BIT];
   assign rotated = RING_WORD_W'({i_rd.data, i_rd.data} >> (32'(i_offset[fill_lane]) * CHIP_BITS));
 
@@ -107,7 +110,7 @@ module nd_vfetch
   end
 
   always_ff @(posedge i_clk) begin
-    o_fill.lane  <= fill_lane;
+    o_fill.lane  <= VLANE_W'(fill_lane);
     o_fill.index <= fill_index;
     o_fill.data  <= rotated;
   end

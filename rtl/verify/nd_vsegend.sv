@@ -4,14 +4,19 @@ module nd_vsegend
   import nd_pkg::*;
   import nd_vlane_pkg::*;
   import nd_verify_pkg::*;
-(
+#(
+    parameter  int unsigned LANES     = NUM_VLANES,
+    parameter  int unsigned CONTEXTS  = NUM_CTX,
+    localparam int unsigned LANE_BITS = $clog2(LANES),
+    localparam int unsigned CTX_BITS  = $clog2(CONTEXTS)
+) (
     input logic i_clk,
     input logic i_rst_n,
 
     // Segment ends from the lanes
-    input  logic                   i_seg_valid[NUM_VLANES],
-    input  vseg_t                  i_seg      [NUM_VLANES],
-    output logic  [NUM_VLANES-1:0] o_seg_ready,
+    input  logic              i_seg_valid[LANES],
+    input  vseg_t             i_seg      [LANES],
+    output logic  [LANES-1:0] o_seg_ready,
 
     // Word statistics
     input  logic       i_out_space,
@@ -46,8 +51,8 @@ module nd_vsegend
 
   // Accepted segment end
   vseg_t seg_r;
-  logic [VLANE_W-1:0] rr_r;
-  logic [VLANE_W-1:0] pick;
+  logic [LANE_BITS-1:0] rr_r;
+  logic [LANE_BITS-1:0] pick;
   logic pick_valid;
   logic accept;
   logic queue_push;
@@ -155,9 +160,9 @@ module nd_vsegend
   always_comb begin
     pick = rr_r;
     pick_valid = 1'b0;
-    for (int k = NUM_VLANES - 1; k >= 0; k--) begin
-      if (i_seg_valid[(32'(rr_r)+k)%NUM_VLANES]) begin
-        pick = VLANE_W'((32'(rr_r) + k) % NUM_VLANES);
+    for (int k = LANES - 1; k >= 0; k--) begin
+      if (i_seg_valid[(32'(rr_r)+k)%LANES]) begin
+        pick = LANE_BITS'((32'(rr_r) + k) % LANES);
         pick_valid = 1'b1;
       end
     end
@@ -234,13 +239,13 @@ module nd_vsegend
   assign ram_we = state_r == ST_ITEMS;
 
   nd_ram_sp #(
-      .DEPTH(NUM_CTX),
+      .DEPTH(CONTEXTS),
       .WIDTH($bits(ctx_dpdi_t))
   ) u_dpdi_ram (
       .i_clk  (i_clk),
       .i_en   (ram_en),
       .i_we   (ram_we),
-      .i_addr (accept ? queue_head.ctx : seg_r.ctx),
+      .i_addr (CTX_BITS'(accept ? queue_head.ctx : seg_r.ctx)),
       .i_wdata(dpdi_r),
       .o_rdata(ram_rdata)
   );
