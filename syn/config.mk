@@ -40,6 +40,9 @@ endif
 export PRE_CTS_TCL = $(ND_ROOT)/syn/grt_hold.tcl
 export PRE_GLOBAL_ROUTE_TCL = $(ND_ROOT)/syn/grt_hold.tcl
 
-export CORE_UTILIZATION ?= 40
+# Leave nd_controller more room, because hold repair on its registered inputs adds about
+# 18,000 buffers at clock tree synthesis and detailed placement cannot fit them at 40 %
+ND_UTILIZATION_nd_controller = 25
+export CORE_UTILIZATION ?= $(or $(ND_UTILIZATION_$(DESIGN_NAME)),40)
 export PLACE_DENSITY ?= 0.55
 export SKIP_LAST_GASP ?= 1
