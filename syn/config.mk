@@ -19,7 +19,10 @@ ND_MACROS = fakeram7_256x256 fakeram7_64x256 fakeregfile_128x64 fakeregfile_64x6
 export ADDITIONAL_LEFS = $(foreach macro,$(ND_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
 export ADDITIONAL_LIBS = $(foreach macro,$(ND_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 export GDS_ALLOW_EMPTY = fake.*
-export MACRO_PLACE_HALO = 2 2
+# Keep the platform's 10 um halo around the 33 ring macros of nd_sample_mem, because with
+# 2 um the power grid cannot repair the narrow channels between them
+ND_MACRO_HALO_nd_sample_mem = 10 10
+export MACRO_PLACE_HALO = $(or $(ND_MACRO_HALO_$(DESIGN_NAME)),2 2)
 export ADDER_MAP_FILE :=
 
 # Slow and fast corners
