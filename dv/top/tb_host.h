@@ -109,12 +109,12 @@ class RingReader {
 
   uint64_t addr(uint32_t slot) const { return base + uint64_t{kReportBytes} * slot; }
 
-  // Read every slot up to RING_WR, check it, and hand the slots back
-  int service() {
+  // Read the slots up to RING_WR, or the first limit of them, check them, and hand them back
+  int service(int limit = -1) {
     uint32_t wr = bench_.read(reg::kRingWr) & 0xffff;
     if (!expect(wr < size, "RING_WR %u outside a ring of %u", wr, size)) return 0;
     int count = 0;
-    while (rd != wr) {
+    while (rd != wr && count != limit) {
       SeenReport r;
       r.slot = rd;
       r.words = slot_words(bench_.axi.read_slot(addr(rd)));

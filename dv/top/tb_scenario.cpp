@@ -91,7 +91,8 @@ void start_lanes(Env& env, std::vector<Lane>& lanes, uint32_t slots, uint64_t se
     }
     uint64_t chips = slot_start(cfg, slots) + extra_chips;
     std::vector<nd::Iq> samples = channel.next(2 * chips);
-    env.stream(lane.carrier, samples, start + 3 * static_cast<uint64_t>(lane.carrier));
+    env.stream(lane.carrier, samples,
+               start + 3 * static_cast<uint64_t>(lane.carrier) + lane.delay);
     info("carrier %d: %zu terminals, %u slots, %llu chips", lane.carrier, lane.terminals.size(),
          slots, static_cast<unsigned long long>(chips));
   }

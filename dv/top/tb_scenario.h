@@ -21,6 +21,7 @@ struct Lane {
   nd::CarrierConfig cfg;
   std::vector<nd::Terminal> terminals;
   bool noise = true;
+  uint64_t delay = 0;  // cycles before the first beat, so that the chip count starts later
 };
 
 // What a terminal is expected to produce
