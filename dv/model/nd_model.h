@@ -10,6 +10,7 @@
 #include <deque>
 #include <map>
 #include <string>
+#include <utility>
 #include <vector>
 
 namespace nd {
@@ -624,6 +625,9 @@ class Model {
   uint64_t beat_index_ = 0;
   uint64_t last_end_beat_ = 0;
   bool any_end_ = false;
+
+  // Unexpired tombstones replaced by a new one, with the beat of the replacement
+  std::vector<std::pair<Tombstone, uint64_t>> evicted_;
 };
 
 // Monte Carlo helpers

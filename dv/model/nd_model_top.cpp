@@ -296,6 +296,13 @@ void Model::run_job(int c) {
         job.race |= kRaceOwnership;
       }
     }
+    for (const auto& ev : evicted_) {
+      const Tombstone& tb = ev.first;
+      if (tb.carrier == c && tb.sig == cand.sig && pos_distance(tb.pos, cand.pos, nw) <= 2 &&
+          ev.second + race_margin_ >= beat_index_) {
+        job.race |= kRaceOwnership;
+      }
+    }
   }
 
   release(c, job);
@@ -533,7 +540,23 @@ void Model::end_context(int i, Ending e, Reason reason, uint32_t race) {
   // Leave a tombstone in a free entry, or in the earliest placed when none is free
   uint64_t chips[kNumCarriers];
   for (int n = 0; n < kNumCarriers; ++n) chips[n] = carrier_[n].ingress.chips();
-  Tombstone& tb = tomb_[tomb_entry(tomb_, chips)];
+  const int entry = tomb_entry(tomb_, chips);
+  Tombstone& tb = tomb_[entry];
+
+  // A replaced tombstone may be hit or missed by a search job of its carrier near now
+  if (tb.live(chips[tb.carrier])) {
+    evicted_.erase(std::remove_if(evicted_.begin(), evicted_.end(),
+                                  [&](const std::pair<Tombstone, uint64_t>& ev) {
+                                    return ev.second + race_margin_ < beat_index_;
+                                  }),
+                   evicted_.end());
+    evicted_.push_back({tb, beat_index_});
+    for (auto j = jobs.rbegin(); j != jobs.rend() && j->beat + race_margin_ >= beat_index_; ++j) {
+      if (j->carrier != tb.carrier) continue;
+      for (int hit : j->peaks.owner_hits)
+        if (hit == kNumCtx + entry) j->race |= kRaceOwnership;
+    }
+  }
   tb.valid = true;
   tb.carrier = c;
   tb.sig = x.sig;
