@@ -16,11 +16,14 @@ TOP_BUILD_JOBS ?= 8
 TOP_TESTS := regs reset discards single timings noise_only endings nmd0 quarter_mdp ring_full \
     axi_error coalesce frame_tick latency late_find collision reconfig reset_traffic burst64 \
     false_alarm envelope long_words nmd3_cuw rates freq_edge stop_in_job code_in_job \
-    random_1 random_2 random_3 random_4
+    random_1 random_2 random_3 random_4 ring_resize renew_evict
+
+# Tests past three minutes, run only by make run-top_<name>
+TOP_ALONE_TESTS := churn
 
 TESTS += $(addprefix top_,$(TOP_TESTS)) top_harness top_levels
 
-.PHONY: $(addprefix run-top_,$(TOP_TESTS)) run-top_harness run-top_levels
+.PHONY: $(addprefix run-top_,$(TOP_TESTS) $(TOP_ALONE_TESTS)) run-top_harness run-top_levels
 .PHONY: top-sim
 
 # Checkers and drivers against a behavioural stand-in of the ports
@@ -61,4 +64,4 @@ run-top_$(1): $$(TOP_SIM)
 	    +verilator+seed+$$(TOP_SEED) | tee $$(TOP_BUILD)/top_$(1).log
 endef
 
-$(foreach test,$(TOP_TESTS),$(eval $(call TOP_RUN_RULE,$(test))))
+$(foreach test,$(TOP_TESTS) $(TOP_ALONE_TESTS),$(eval $(call TOP_RUN_RULE,$(test))))
