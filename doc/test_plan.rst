@@ -31,6 +31,9 @@ which registers its tests and builds its model into ``build/<area>/``.
      - Runs a top-level test on another seed. ``TOP_SEED`` (1 by default) seeds the bench, and
        the random scenarios ``top_random_1`` to ``top_random_4`` also draw their scenario from
        it.
+   * - ``make run-top_churn``, ``make run-top_renew_evict_long``
+     - Runs one of the two top-level tests that take longer than three minutes and are left out
+       of ``make test``.
    * - ``make mc``
      - Runs the reference model's Monte Carlo study of fixed point against floating point.
    * - ``make coverage``
@@ -145,6 +148,12 @@ exists in its area's ``tests.mk``.
        chips come 3.5 times faster in clock cycles than at 425 MHz)
    * - Chip rates of 1.28 and 2.56 Mcps
      - ``top_rates``, ``top_freq_edge``, ``top_random_2``, ``top_random_4``
+   * - RING_SIZE written with RING_WR behind RING_RD, and the COUNT interrupt in every cycle
+     - ``top_ring_resize``
+   * - The earliest of 64 live tombstones replaced while a search job that met it is in progress
+     - ``top_renew_evict``, ``top_renew_evict_long`` (run alone)
+   * - Displacement under churn, noise on the 16 envelope carriers at XI_CPRE 3.5
+     - ``top_churn`` (run alone)
 
 Targets and invariants
 ----------------------
@@ -310,6 +319,41 @@ is disabled for one to three words and enabled again, where the drawn carrier's 
 room, seeds 2 and 3 write a new gateway code, and counters are read at random times and must
 never decrease. Each action is taken with the sample source held for a few cycles, so that no
 beat is taken in the cycle of the register write.
+
+Ring resize, tombstone replacement and churn
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``top_ring_resize`` reads and leaves reports in a ring of four slots until RING_WR (2) is behind
+RING_RD (3) with three reports unread, then stops the carriers and the DMA. It writes RING_SIZE,
+RING_RD and COAL_COUNT in turn, with legal and refused values, and checks PSLVERR, the pointers
+read back, INT_STATUS.COUNT and o_irq in every cycle. An accepted write changes the unread count
+``(RING_WR - RING_RD) mod RING_SIZE`` from the edge that ends its access phase, and o_irq must
+follow in the second cycle after the access cycle. RING_SIZE leaves both pointers as they are, so
+growing the wrapped ring from 4 to 16 slots raises the unread count from 3 to 15. The test then
+reads the three reports, grows the empty ring to six slots and checks that the next four reports
+take slots 2 to 5.
+
+``top_renew_evict`` ends 64 preambles within one word, so that all 64 tombstones are live. The
+earliest is left by the MDP ending of a six-word preamble, and the search of slot 6 meets it on
+the sixth word. While that search runs, a late carrier (its chip count starts later) ends a
+one-word preamble in PTI, and the new tombstone replaces the earliest. Whether the search met the
+old tombstone before the replacement is free, and the test prints which. No search meets the new
+tombstone, so it must expire 2·N_W chips after its ending, and a word at its position after the
+expiry must be given a context, which is seen as one more REJECTS of the late carrier.
+``+evict_shift=<chips>`` moves the replacement. ``top_renew_evict`` uses N_W 1024 on 16
+carriers at 5.12 Mcps, where the later word is searched about 66 chips after the expiry.
+``top_renew_evict_long`` uses N_W 4096 on eight carriers and a late carrier at 2.56 Mcps,
+where the later word is searched about 30 chips after the expiry, well inside the time from the
+old tombstone's hit to the release of the long search job.
+
+``top_churn`` runs the envelope carriers (16 at 5.12 Mcps, N_W 4096, M 256, R 8, N_MD 1) for 14
+word periods of noise at XI_CPRE 0x38, with four preambles at -12 dB in slot 5. The false
+candidates fill the 64 contexts from the fourth word period on, and most of them are displaced.
+The test prints the counters every word period, compares every report and counter with the
+model, and checks that DROPPED_HYPS, OVERFLOWS and REPORT_DROPS stay zero, that the endings and
+dropped candidates add up to the model's candidates, that every report comes within 4,250
+cycles, and that a preamble sent after the carriers stop is reported, so that no context is left
+held. REJECTS counts every reason together, so the displacements are counted in the model.
 
 Resets
 ------

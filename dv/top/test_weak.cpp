@@ -238,7 +238,7 @@ TB_TEST(churn, 9000000) {
   setup_block(env, 128, 1);
   const uint8_t xi_cpre = 0x38;
 
-  // Envelope carriers on noise alone, at a Cpre threshold that fills the contexts
+  // Envelope carriers on noise, at a Cpre threshold that fills the contexts
   std::vector<Lane> lanes(kCarriers);
   for (int c = 0; c < kCarriers; ++c) {
     lanes[c].carrier = c;
@@ -247,7 +247,12 @@ TB_TEST(churn, 9000000) {
     lanes[c].cfg.window_offset = static_cast<uint16_t>(37 * c);
     lanes[c].cfg.xi_cpre = xi_cpre;
   }
-  start_lanes(env, lanes, 11, 22);
+
+  // Four preambles in slot 5, once the contexts are full, time the reports under churn
+  for (int c = 0; c < kCarriers; c += 5)
+    lanes[c].terminals.push_back(
+        terminal_at(lanes[c].cfg, 5, 30 + 40 * (c / 5), c, -12.0, 500.0, 8, true));
+  start_lanes(env, lanes, 14, 22);
 
   // Sample the counters once a word period while the noise runs
   const uint64_t word = word_cycles(env, lanes[0].cfg);
@@ -302,8 +307,8 @@ TB_TEST(churn, 9000000) {
     if (e.reason == nd::Reason::kDisabled) ++stopped;
     if (e.reason == nd::Reason::kTimeout) ++timeout;
   }
-  info("block: %u endings (REJECTS %u), DROPPED_CANDS %u, endings + drops %u", endings, rejects,
-       dropped_cands, endings + dropped_cands);
+  info("block: %u endings (REJECTS %u), DROPPED_CANDS %u, endings + drops %u, %zu reports",
+       endings, rejects, dropped_cands, endings + dropped_cands, env.ring.seen.size());
   info("model: %u candidates, %u rejects, %u dropped candidates; rejects by reason: displaced %u, "
        "missed %u, duplicate %u, timeout %u, disabled at the stop %u; at most %d live contexts",
        model_cands, model_rejects, model_dropped, displaced, missed, duplicate, timeout, stopped,
@@ -317,6 +322,9 @@ TB_TEST(churn, 9000000) {
     expect_eq(env.read_carrier(c, reg::kOverflows), 0, "OVERFLOWS under churn");
   }
   expect_eq(env.bench.read(reg::kReportDrops), 0, "REPORT_DROPS under churn");
+  Latency l = measure_latency(env, lanes, 4250);
+  info("report latency under churn: worst %llu cycles (%.2f us), mean %.0f cycles, %zu reports",
+       static_cast<unsigned long long>(l.worst), l.worst / 425.0, l.mean, l.count);
 
   // Every candidate ended a context or was dropped, as many as the model has unless ownership
   // raced, because then the block can suppress a different number of candidates
@@ -347,49 +355,79 @@ TB_TEST(churn, 9000000) {
   check_truth(env, {{6, 11, 1, 90, 500.0, 1}});
 }
 
-TB_TEST(renew_evict, 2500000) {
-  setup_block(env, 128, 1);
+namespace {
 
-  // Carrier 15 starts its chip count this many chips after the others
-  int64_t lag = 4188;
+// Carriers and timing of a tombstone replaced during a search job that met it
+struct EvictShape {
+  int carriers = 15;      // carriers that fill the tombstones, the late carrier after them
+  int per_carrier = 4;    // preambles of each, the first four carriers one more
+  int nw_code = 0;        // word length of the carriers that fill the tombstones
+  int spacing = 55;       // window offset step between them, chips
+  double level = -8.0;
+  int late_rate = 2;      // chip rate of the late carrier, N_W 1024 and R 16
+  double late_h = 20;     // hypothesis of the late carrier's preamble and of its later word
+  int lead = 26;          // chips of carrier 0 from the search job's start to the replacement
+};
+
+void renew_evict(Env& env, const EvictShape& shape) {
+  setup_block(env, 128, 1);
+  int shift = 0;
   const char* arg = Verilated::commandArgsPlusMatch("evict_shift=");
-  if (arg && *arg) lag += strtoll(arg + strlen("+evict_shift="), nullptr, 0);
-  const int late = kCarriers - 1;
+  if (arg && *arg) shift = static_cast<int>(strtol(arg + strlen("+evict_shift="), nullptr, 0));
+  const int late = shape.carriers;
   const int x_sig = 5;
   const double x_h = 4;
   const int e_sig = 12;
-  const double e_h = 20;
 
-  // Sixty-four preambles on carriers 0 to 14 end within a word and fill the tombstones
-  std::vector<Lane> lanes(kCarriers);
-  for (int c = 0; c < late; ++c) {
-    lanes[c].carrier = c;
-    lanes[c].cfg = fast_config(4, 1);
-    lanes[c].cfg.window_offset = static_cast<uint16_t>(55 * c);
-    int count = c < 4 ? 5 : 4;
-    for (int k = 0; k < count; ++k) {
+  // Sixty-four preambles end within a word and fill the tombstones
+  std::vector<Lane> lanes(static_cast<size_t>(shape.carriers + 1));
+  int placed = 0;
+  for (int c = 0; c < shape.carriers; ++c) {
+    Lane& lane = lanes[static_cast<size_t>(c)];
+    lane.carrier = c;
+    lane.cfg = fast_config(4, 1);
+    lane.cfg.nw_code = shape.nw_code;
+    lane.cfg.window_offset = static_cast<uint16_t>(shape.spacing * c);
+    int count = shape.per_carrier + (c < nd::kNumTombs - shape.carriers * shape.per_carrier);
+    int step = 184 / count;
+    for (int k = 0; k < count; ++k, ++placed) {
       if (c == 0 && k == 0) continue;
       int sig = (c + 3 * k + 1) % 16;
       if (c == 0 && sig == x_sig) sig = 15;
-      lanes[c].terminals.push_back(
-          terminal_at(lanes[c].cfg, 1, 20 + 36 * k + (c % 5), sig, -8.0, 300.0 * k, 4, true));
+      lane.terminals.push_back(terminal_at(lane.cfg, 1, x_h + step * k + (c % 5), sig,
+                                           shape.level, 300.0 * (k % 5), 4, true));
     }
   }
+  expect_eq(placed, nd::kNumTombs, "preambles that fill the tombstones");
 
   // The earliest ending leaves the tombstone of a six-word preamble, whose last word is found
   // by the search of slot 6 after the tombstone is placed
-  lanes[0].terminals.push_back(terminal_at(lanes[0].cfg, 1, x_h, x_sig, -8.0, -400.0, 6, false));
+  lanes[0].terminals.push_back(
+      terminal_at(lanes[0].cfg, 1, x_h, x_sig, shape.level, -400.0, 6, false));
 
-  // The late carrier ends a preamble at its first word, near the end of that search
-  Lane& b = lanes[late];
+  // The late carrier ends a preamble at its first word while that search runs
+  Lane& b = lanes[static_cast<size_t>(late)];
   b.carrier = late;
-  b.cfg = fast_config(16, 0);
-  b.delay = static_cast<uint64_t>(lag) * (env.capacity >> b.cfg.rate);
-  b.terminals.push_back(terminal_at(b.cfg, 1, e_h, e_sig, -8.0, 200.0, 1, true));
+  b.cfg = carrier_config(shape.late_rate, 0, 1, 16, 0);
+  const uint64_t chip_a = env.capacity >> lanes[0].cfg.rate;
+  const uint64_t chip_b = env.capacity >> b.cfg.rate;
+  const uint64_t nw_a = static_cast<uint64_t>(lanes[0].cfg.nw());
+  const uint64_t job_start = 7 * nw_a + nd::kWindowChips;
+  const uint64_t late_end = 3 * 1024 + static_cast<uint64_t>(shape.late_h + 1) / 2;
+  const int64_t delay = static_cast<int64_t>((job_start + shape.lead) * chip_a) -
+                        static_cast<int64_t>(late_end * chip_b) + shift * static_cast<int64_t>(chip_a);
+  if (!expect(delay > 0, "late carrier delay %lld cycles", static_cast<long long>(delay))) return;
+  b.delay = static_cast<uint64_t>(delay);
+  b.terminals.push_back(
+      terminal_at(b.cfg, 1, shape.late_h, e_sig, shape.level + 2.0, 200.0, 1, true));
 
-  // A word at the same place in slot 4, after that tombstone has expired
-  b.terminals.push_back(terminal_at(b.cfg, 4, e_h, e_sig, -8.0, 200.0, 1, false));
-  info("carrier %d lags the others by %lld chips", late, static_cast<long long>(lag));
+  // A word at the same place in slot 4, soon after that tombstone expires
+  b.terminals.push_back(
+      terminal_at(b.cfg, 4, shape.late_h, e_sig, shape.level + 2.0, 200.0, 1, false));
+  info("search of carrier 0 slot 6 starts near its chip %llu; carrier %d starts %lld cycles late, "
+       "so its ending falls near carrier 0 chip %llu",
+       static_cast<unsigned long long>(job_start), late, static_cast<long long>(delay),
+       static_cast<unsigned long long>(job_start + shape.lead + shift));
   start_lanes(env, lanes, 8, 54);
 
   // Watch the model's tombstones for the placement that replaces the six-word preamble's
@@ -405,20 +443,19 @@ TB_TEST(renew_evict, 2500000) {
     return false;
   };
   int live_before = 0;
-  bool placed = false;
+  bool seen = false;
   bool replaced = false;
   while (!env.bench.axis.idle()) {
     int live = live_tombs();
     bool had_x = holds(0, x_sig);
-    env.run(kServeEvery, kServeEvery);
-    if (!placed && holds(late, e_sig)) {
-      placed = true;
+    env.run(500, kServeEvery);
+    if (!seen && holds(late, e_sig)) {
+      seen = true;
       live_before = live;
       replaced = had_x && !holds(0, x_sig);
-      info("model: carrier %d tombstone placed at its chip %llu (carrier 0 chip %llu), %d live "
-           "before it, six-word preamble's tombstone %s",
-           late, static_cast<unsigned long long>(env.model.chips(late)),
-           static_cast<unsigned long long>(env.model.chips(0)), live,
+      info("model: carrier %d tombstone placed near carrier 0 chip %llu, %d live before it, "
+           "six-word preamble's tombstone %s",
+           late, static_cast<unsigned long long>(env.model.chips(0)), live,
            replaced ? "replaced" : "kept");
     }
   }
@@ -427,9 +464,13 @@ TB_TEST(renew_evict, 2500000) {
   env.check_counters();
 
   // The scenario needs all 64 tombstones live and the earliest one replaced
-  expect(placed, "model: the late carrier's preamble left no tombstone");
+  expect(seen, "model: the late carrier's preamble left no tombstone");
   expect_eq(live_before, nd::kNumTombs, "model: live tombstones before the replacement");
   expect(replaced, "model: the six-word preamble's tombstone was not the one replaced");
+  for (const nd::JobRecord& j : env.model.jobs)
+    if (j.carrier == 0 && j.slot == 6)
+      info("model: carrier 0 slot 6 search at chip %llu, %zu tombstone hits",
+           static_cast<unsigned long long>(j.ready_chip), j.peaks.owner_hits.size());
 
   // Whether the search of slot 6 met the old tombstone is free; show which way it went
   uint32_t rejects_x = env.read_carrier(0, reg::kRejects);
@@ -439,8 +480,27 @@ TB_TEST(renew_evict, 2500000) {
                  : "suppressed by the old tombstone");
 
   // The new tombstone was never hit, so it expires on time and the later word gets a context
-  uint32_t rejects_probe = env.read_carrier(late, reg::kRejects);
   expect_eq(env.model.counters(late).rejects, 1, "model: REJECTS of the late carrier");
-  expect_eq(rejects_probe, 1, "carrier 15 REJECTS: the word after the new tombstone expired");
-  expect_eq(env.read_carrier(late, reg::kDetects), 1, "carrier 15 DETECTS");
+  expect_eq(env.read_carrier(late, reg::kRejects), 1,
+            "late carrier REJECTS: the word after the new tombstone expired");
+  expect_eq(env.read_carrier(late, reg::kDetects), 1, "late carrier DETECTS");
+}
+
+}  // namespace
+
+TB_TEST(renew_evict, 2500000) {
+  renew_evict(env, EvictShape());
+}
+
+TB_TEST(renew_evict_long, 5000000) {
+  EvictShape shape;
+  shape.carriers = 8;
+  shape.per_carrier = 8;
+  shape.nw_code = 2;
+  shape.spacing = 250;
+  shape.level = -11.0;
+  shape.late_rate = 1;
+  shape.late_h = 144;
+  shape.lead = 60;
+  renew_evict(env, shape);
 }
