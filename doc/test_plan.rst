@@ -340,7 +340,7 @@ one-word preamble in PTI, and the new tombstone replaces the earliest. Whether t
 old tombstone before the replacement is free, and the test prints which. No search meets the new
 tombstone, so it must expire 2·N_W chips after its ending, and a word at its position after the
 expiry must be given a context, which is seen as one more REJECTS of the late carrier.
-``+evict_shift=<chips>`` moves the replacement. ``top_renew_evict`` uses N_W 1024 on 16
+``TOP_ARGS=+evict_shift=<chips>`` moves the replacement. ``top_renew_evict`` uses N_W 1024 on 16
 carriers at 5.12 Mcps, where the later word is searched about 66 chips after the expiry.
 ``top_renew_evict_long`` uses N_W 4096 on eight carriers and a late carrier at 2.56 Mcps,
 where the later word is searched about 30 chips after the expiry, well inside the time from the
@@ -625,6 +625,40 @@ of ``nd_dpdi`` and one branch of the job start in ``nd_sched_search``.
    * - ``bound_prove``
      - PASS
      - Unbounded, induction length 12
+
+``top_renew_evict_long`` was run with four shifts of the replacement. The search of carrier 0
+slot 6 starts at chip 28,768 of carrier 0 and ends, in the model, at chip 28,966. The later word
+of the late carrier must be given a context in every run.
+
+.. list-table:: Tombstone replaced during a search job (make run-top_renew_evict_long)
+   :header-rows: 1
+   :widths: 22 26 30 22
+
+   * - TOP_ARGS
+     - Replacement, carrier 0 chip
+     - Old tombstone met by the search
+     - Later word given a context
+   * - ``+evict_shift=-60``
+     - 28,771
+     - no (carrier 0 REJECTS 1)
+     - yes
+   * - ``+evict_shift=0``
+     - 28,831
+     - yes
+     - no, REJECTS 0 against 1 (fails)
+   * - ``+evict_shift=40``
+     - 28,873
+     - yes
+     - no, REJECTS 0 against 1 (fails)
+   * - ``+evict_shift=250``
+     - 29,084
+     - yes
+     - yes
+
+The new tombstone outlives its expiry only when it replaces the old one between the search's hit
+and its release, which is the weakness that the known issues describe. ``top_renew_evict_long``
+is listed in ``dv/known_failures.txt``. In ``top_renew_evict`` the later word comes too long after
+the expiry for the extra renewal to reach it, and the test passes.
 
 Not yet covered
 ---------------

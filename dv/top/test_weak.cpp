@@ -1,9 +1,9 @@
 // Ring resize, tombstone eviction and displacement churn
 
 #include <algorithm>
+#include <cstdint>
 #include <cstdlib>
 #include <cstring>
-#include <cstdint>
 #include <utility>
 #include <vector>
 
@@ -252,7 +252,7 @@ TB_TEST(churn, 9000000) {
   for (int c = 0; c < kCarriers; c += 5)
     lanes[c].terminals.push_back(
         terminal_at(lanes[c].cfg, 5, 30 + 40 * (c / 5), c, -12.0, 500.0, 8, true));
-  start_lanes(env, lanes, 14, 22);
+  start_lanes(env, lanes, 14, 22, 200);
 
   // Sample the counters once a word period while the noise runs
   const uint64_t word = word_cycles(env, lanes[0].cfg);

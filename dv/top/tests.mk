@@ -10,6 +10,7 @@ TOP_TB_HDR := $(sort $(wildcard dv/top/*.h))
 TOP_MODEL_SRC := $(filter-out %_test.cpp %_mc.cpp %main.cpp,$(sort $(wildcard dv/model/nd_*.cpp)))
 TOP_MODEL_HDR := $(sort $(wildcard dv/model/*.h))
 TOP_SEED ?= 1
+TOP_ARGS ?=
 TOP_BUILD_JOBS ?= 8
 
 # Tests run by make test
@@ -61,7 +62,7 @@ define TOP_RUN_RULE
 run-top_$(1): $$(TOP_SIM)
 	@echo "top_$(1): running"
 	set -o pipefail; $$(TOP_SIM) +test=$(1) +seed=$$(TOP_SEED) +verilator+rand+reset+2 \
-	    +verilator+seed+$$(TOP_SEED) | tee $$(TOP_BUILD)/top_$(1).log
+	    +verilator+seed+$$(TOP_SEED) $$(TOP_ARGS) | tee $$(TOP_BUILD)/top_$(1).log
 endef
 
 $(foreach test,$(TOP_TESTS) $(TOP_ALONE_TESTS),$(eval $(call TOP_RUN_RULE,$(test))))
