@@ -349,11 +349,14 @@ old tombstone's hit to the release of the long search job.
 ``top_churn`` runs the envelope carriers (16 at 5.12 Mcps, N_W 4096, M 256, R 8, N_MD 1) for 14
 word periods of noise at XI_CPRE 0x38, with four preambles at -12 dB in slot 5. The false
 candidates fill the 64 contexts from the fourth word period on, and most of them are displaced.
-The test prints the counters every word period, compares every report and counter with the
-model, and checks that DROPPED_HYPS, OVERFLOWS and REPORT_DROPS stay zero, that the endings and
-dropped candidates add up to the model's candidates, that every report comes within 4,250
-cycles, and that a preamble sent after the carriers stop is reported, so that no context is left
-held. REJECTS counts every reason together, so the displacements are counted in the model.
+The 16 search jobs of a word queue for about 263,000 of its 340,000 cycles, so the test gives the
+model each carrier's search latency in that queue (``set_search_latency``) and streams past the
+last job. It prints the counters and the model's every word period, compares every report and
+counter with the model, and checks that DROPPED_HYPS, OVERFLOWS and REPORT_DROPS stay zero, that
+the endings and dropped candidates add up to the model's candidates (unless the model flags an
+ownership race), that every report comes within 4,250 cycles, and that a preamble sent after the
+carriers stop is reported, so that no context is left held. REJECTS counts every reason
+together, so the displacements are counted in the model.
 
 Resets
 ------

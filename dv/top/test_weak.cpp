@@ -248,11 +248,21 @@ TB_TEST(churn, 9000000) {
     lanes[c].cfg.xi_cpre = xi_cpre;
   }
 
+  // Place each model search job where the block can finish it. The 16 jobs of a word queue in
+  // window offset order and take four passes each, which the model's default latency ignores.
+  const uint64_t chip_cycles = env.capacity >> lanes[0].cfg.rate;
+  const uint64_t job_cycles = 4 * static_cast<uint64_t>(lanes[0].cfg.nw() + 24);
+  for (int c = 0; c < kCarriers; ++c) {
+    uint64_t done = (c + 1) * job_cycles - 37 * c * chip_cycles;
+    env.model.set_search_latency(c, static_cast<uint32_t>((done + chip_cycles - 1) / chip_cycles));
+  }
+
   // Four preambles in slot 5, once the contexts are full, time the reports under churn
   for (int c = 0; c < kCarriers; c += 5)
     lanes[c].terminals.push_back(
         terminal_at(lanes[c].cfg, 5, 30 + 40 * (c / 5), c, -12.0, 500.0, 8, true));
-  start_lanes(env, lanes, 14, 22, 200);
+  // Stream past the model's last job, so that the block and the model run the same jobs
+  start_lanes(env, lanes, 14, 22, 2800);
 
   // Sample the counters once a word period while the noise runs
   const uint64_t word = word_cycles(env, lanes[0].cfg);
@@ -273,10 +283,15 @@ TB_TEST(churn, 9000000) {
       env.run(kServeEvery, kServeEvery);
       most_live = std::max(most_live, live_in_model());
     }
-    info("word period %d: REJECTS %u, DROPPED_CANDS %u, DROPPED_HYPS %u, OVERFLOWS %u, "
-         "model live contexts %d",
-         period, totals(reg::kRejects), totals(reg::kDroppedCands), totals(reg::kDroppedHyps),
-         totals(reg::kOverflows), live_in_model());
+    uint32_t model_rejects = 0, model_dropped = 0;
+    for (int c = 0; c < kCarriers; ++c) {
+      model_rejects += env.model.counters(c).rejects;
+      model_dropped += env.model.counters(c).dropped_cands;
+    }
+    info("word period %d: REJECTS %u (model %u), DROPPED_CANDS %u (model %u), DROPPED_HYPS %u, "
+         "OVERFLOWS %u, model live contexts %d",
+         period, totals(reg::kRejects), model_rejects, totals(reg::kDroppedCands), model_dropped,
+         totals(reg::kDroppedHyps), totals(reg::kOverflows), live_in_model());
   }
 
   // Let the last jobs finish, then stop, which ends every live context
@@ -327,11 +342,12 @@ TB_TEST(churn, 9000000) {
        static_cast<unsigned long long>(l.worst), l.worst / 425.0, l.mean, l.count);
 
   // Every candidate ended a context or was dropped, as many as the model has unless ownership
-  // raced, because then the block can suppress a different number of candidates
-  uint32_t ownership = 0;
-  for (int c = 0; c < kCarriers; ++c) ownership |= env.carrier_race(c) & nd::kRaceOwnership;
-  if (ownership)
-    info("ownership races in the model, candidates not compared");
+  // raced, because then the block can suppress other candidates
+  uint32_t races = 0;
+  for (int c = 0; c < kCarriers; ++c) races |= env.carrier_race(c) & nd::kRaceOwnership;
+  if (races)
+    info("ownership races in the model, candidates compared loosely: %u against %u",
+         endings + dropped_cands, model_cands);
   else
     expect(endings + dropped_cands == model_cands,
            "endings %u and dropped candidates %u do not add up to the model's %u candidates",
@@ -347,6 +363,8 @@ TB_TEST(churn, 9000000) {
   std::vector<Lane> after(1);
   after[0].carrier = 6;
   after[0].cfg = fast_config(4, 1);
+  env.model.set_search_latency(
+      6, static_cast<uint32_t>((4 * (after[0].cfg.nw() + 24) + chip_cycles - 1) / chip_cycles));
   after[0].terminals.push_back(terminal_at(after[0].cfg, 1, 90, 11, -8.0, 500.0, 4, true));
   start_lanes(env, after, 7, 53);
   run_lanes(env, after);
