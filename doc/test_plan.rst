@@ -629,6 +629,34 @@ of ``nd_dpdi`` and one branch of the job start in ``nd_sched_search``.
      - PASS
      - Unbounded, induction length 12
 
+``make run-top_churn`` gave the figures below (seed 1, 5,805,918 cycles, 4 minutes of CPU). Every
+word period the block's REJECTS and DROPPED_CANDS equalled the model's, and so did every carrier's
+DETECTS, MDPS, REJECTS and DROPPED_CANDS at the end.
+
+.. list-table:: Displacement under churn (make run-top_churn)
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Figure
+     - Result
+   * - Word periods with all 64 contexts live in the model, of 14
+     - 11 (word periods 4 to 14)
+   * - Candidates, block and model
+     - 875
+   * - REJECTS, sum over the carriers, block and model
+     - 774
+   * - Displaced, missed, duplicate and timed-out contexts, and contexts ended by the stop
+       (model)
+     - 693, 16, 1, 0 and 64
+   * - DROPPED_CANDS, block and model
+     - 97
+   * - DROPPED_HYPS, OVERFLOWS and REPORT_DROPS
+     - 0
+   * - Reports of the four preambles, worst and mean latency
+     - 4, 628 cycles (1.48 µs) and 576 cycles
+   * - Preamble after the stop
+     - reported
+
 ``top_renew_evict_long`` was run with four shifts of the replacement. The search of carrier 0
 slot 6 starts at chip 28,768 of carrier 0 and ends, in the model, at chip 28,966. The later word
 of the late carrier must be given a context in every run.
