@@ -639,8 +639,8 @@ DETECTS, MDPS, REJECTS and DROPPED_CANDS at the end.
 
    * - Figure
      - Result
-   * - Word periods with all 64 contexts live in the model, of 14
-     - 11 (word periods 4 to 14)
+   * - Live contexts in the model at the end of word periods 4 to 14
+     - 62 to 64 (64 in nine of them)
    * - Candidates, block and model
      - 875
    * - REJECTS, sum over the carriers, block and model
