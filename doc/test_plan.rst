@@ -341,10 +341,11 @@ old tombstone before the replacement is free, and the test prints which. No sear
 tombstone, so it must expire 2·N_W chips after its ending, and a word at its position after the
 expiry must be given a context, which is seen as one more REJECTS of the late carrier.
 ``TOP_ARGS=+evict_shift=<chips>`` moves the replacement. ``top_renew_evict`` uses N_W 1024 on 16
-carriers at 5.12 Mcps, where the later word is searched about 66 chips after the expiry.
-``top_renew_evict_long`` uses N_W 4096 on eight carriers and a late carrier at 2.56 Mcps,
-where the later word is searched about 30 chips after the expiry, well inside the time from the
-old tombstone's hit to the release of the long search job.
+carriers at 5.12 Mcps, where the later word is searched about 2,900 cycles after the expiry and
+the search job that met the old tombstone is short. ``top_renew_evict_long`` uses N_W 4096 on
+eight carriers and a late carrier at 2.56 Mcps, where the later word is searched about 4,800
+cycles after the expiry, well inside the 11,000 cycles from the replacement to the end of the
+long search job.
 
 ``top_churn`` runs the envelope carriers (16 at 5.12 Mcps, N_W 4096, M 256, R 8, N_MD 1) for 14
 word periods of noise at XI_CPRE 0x38, with four preambles at -12 dB in slot 5. The false
@@ -666,7 +667,7 @@ of the late carrier must be given a context in every run.
    :widths: 22 26 30 22
 
    * - TOP_ARGS
-     - Replacement, carrier 0 chip
+     - Replacement, near carrier 0 chip
      - Old tombstone met by the search
      - Later word given a context
    * - ``+evict_shift=-60``
@@ -688,8 +689,8 @@ of the late carrier must be given a context in every run.
 
 The new tombstone outlives its expiry only when it replaces the old one between the search's hit
 and its release, which is the weakness that the known issues describe. ``top_renew_evict_long``
-is listed in ``dv/known_failures.txt``. In ``top_renew_evict`` the later word comes too long after
-the expiry for the extra renewal to reach it, and the test passes.
+is listed in ``dv/known_failures.txt``. In ``top_renew_evict`` the search job ends too soon after
+the replacement for an extra renewal to reach the later word, and the test passes.
 
 Not yet covered
 ---------------
