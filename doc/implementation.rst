@@ -122,11 +122,13 @@ area), so it contains 61 macros. It has no mocked memory.
 Synthesis
 ---------
 
-The whole block was synthesized with ``make synth`` (``NUM_CORES=4``) at commit
-e6b3565, whose RTL is the same as that of 3cf0fdc. Every memory is mapped to
-the macros and nothing is mocked. Yosys took 36 minutes and 4.1 GB. Timing is
-for the slow corner on the synthesized netlist, with ideal clocks and without
-the buffering that placement adds.
+The whole block was last synthesized with ``make synth`` (``NUM_CORES=1``) on a
+clone at commit 13632e4. Every memory is mapped to the macros and nothing is
+mocked. Yosys took about two hours on a machine shared with the unit layouts.
+Timing is for the slow corner on the synthesized netlist, with ideal clocks and
+without the buffering that placement adds. The size parameters added later
+(see Layout) leave the default build unchanged, and the later changes of the
+controller and the peak manager were synthesized with the unit alone.
 
 .. list-table::
    :header-rows: 1
@@ -134,25 +136,23 @@ the buffering that placement adds.
    * - Figure
      - Result
    * - Cells
-     - 718,554, of which 100,055 are flops
+     - 722,270, of which 102,420 are flops
    * - Area
-     - 194,934 um2, of which 100,754 um2 are macros
+     - 194,160 um2
    * - Macros
-     - 61 (33 fakeram7_256x256, 3 fakeram7_64x256, 12 fakeregfile_128x64,
-       7 fakeregfile_64x64, 6 fakeregfile_32x46)
+     - 70 (33 fakeram7_256x256, 12 fakeregfile_128x64, 19 fakeregfile_64x64,
+       6 fakeregfile_32x46)
    * - Worst slack at WC
-     - -80.7 ps
-   * - Total negative slack at WC
-     - -9,461.3 ps
+     - +205.1 ps (nd_regs)
    * - Failing endpoints
-     - 165, all at macro address pins of nd_sample_mem
+     - None
 
 The netlist is flat, so the figures of each unit below were taken from it by
-name. The worst slack and failing endpoints come from timing.txt. For the cells
-and area, every cell was given the unit of the nearest named register or macro
-in its fanout (or, for the few cells that only drive ports, in its fanin). Two
-tie cells were left over. This split was made on the netlist outside the flow
-and is not repeated by ``make synth``.
+name. The worst slack comes from timing.txt. For the cells and area, every cell
+was given the unit of the nearest named register or macro in its fanout (or,
+for the few cells that only drive ports, in its fanin). Two tie cells were left
+over. This split was made on the netlist outside the flow and is not repeated
+by ``make synth``.
 
 .. list-table::
    :header-rows: 1
@@ -162,108 +162,101 @@ and is not repeated by ``make synth``.
      - Flops
      - Area (um2)
      - Worst slack (ps)
-     - Worst path
+     - Endpoint of the worst path
    * - nd_sample_mem
-     - 19,431
+     - 19,223
      - 282
-     - 92,514
-     - -80.7
-     - ``u_verify.u_fetch.rr_r`` to ``addr_in`` of every bank macro
-   * - nd_verify
-     - 132,783
-     - 15,490
-     - 21,096
-     - +380.2
-     - ``u_dispatch.init_carrier_r`` to ``u_dispatch.u_pin.o_pin``
+     - 92,495
+     - +259.4
+     - Address of a ring bank macro
    * - nd_controller
-     - 131,811
-     - 19,084
-     - 19,022
-     - +450.8
-     - ``word4_dynamic_r`` to ``dynamic_wdata``
+     - 141,522
+     - 21,308
+     - 20,583
+     - +480.5
+     - ``u_word.o_dynamic``
+   * - nd_verify
+     - 133,959
+     - 15,494
+     - 19,415
+     - +475.7
+     - ``u_dispatch.s1_first_r``
    * - nd_search
-     - 130,699
+     - 130,698
      - 20,757
-     - 17,455
-     - +1,211.2
-     - to ``g_lane[3].u_lane.acc_r``
+     - 17,452
+     - +1,228.5
+     - ``g_lane[30].u_lane.acc_r``
    * - nd_peak
-     - 71,169
-     - 10,725
-     - 9,490
-     - +371.2
-     - ``u_rules.beat_r`` to ``u_rules.s2_thr_ok_r``
+     - 73,080
+     - 10,786
+     - 9,656
+     - +416.8
+     - ``u_rules.s2_hi_wins_r``
    * - nd_scheduler
-     - 71,630
-     - 8,416
-     - 9,098
-     - +373.5
-     - ``u_search.issue_index_r`` to ``u_search.job_r``
+     - 61,293
+     - 8,396
+     - 8,185
+     - +396.0
+     - ``u_search.job_r``
    * - nd_fht_dpdi
-     - 27,022
+     - 27,278
      - 3,530
-     - 7,038
-     - +388.2
-     - ``u_dpdi.add_shift_r`` to ``u_dpdi.acc_sum_im_r``
+     - 7,045
+     - +505.8
+     - ``u_dpdi.acc_sum_im_r``
    * - nd_ingress
-     - 48,935
+     - 48,967
      - 8,141
-     - 6,700
-     - +518.2
-     - ``product_stage_r`` to ``level_stage_r``
+     - 6,708
+     - +439.0
+     - ``level_stage_r``
    * - nd_regs
-     - 43,044
-     - 6,437
-     - 5,918
-     - +368.5
-     - ``i_apb_pwdata`` to ``pready_r``
+     - 42,944
+     - 6,448
+     - 5,855
+     - +205.1
+     - ``pready_r``
    * - nd_noise
-     - 25,448
-     - 4,359
-     - 3,772
-     - +391.6
-     - ``job_carrier_r`` to ``lim_prod_r``
+     - 25,698
+     - 4,355
+     - 3,803
+     - +461.3
+     - ``lim_prod_r``
    * - nd_estimator
-     - 9,102
-     - 1,296
-     - 1,258
-     - +375.3
-     - ``u_cordic_first.iter_r`` to ``u_cordic_first.o_x``
-   * - nd_codegen
-     - 5,471
-     - 1,301
-     - 821
-     - +1,731.6
-     - ``step_r`` to ``o_table``
+     - 10,098
+     - 1,304
+     - 1,353
+     - +435.9
+     - ``u_cordic_second.o_y``
    * - nd_report_dma
-     - 2,007
-     - 237
-     - 754
-     - +826.5
-     - ``ring_wr_r`` to ``ring_wr_r``
+     - 2,303
+     - 318
+     - 807
+     - +478.9
+     - ``unread_r``
+   * - nd_codegen
+     - 5,205
+     - 1,301
+     - 802
+     - +1,742.8
+     - ``o_table``
 
-The failing endpoints are address bits 1, 3, 4, 5 and 7 of all 33 ring banks
-(-15.9 to -80.7 ps). Each path starts at the round-robin pointer of the
-verification fetch (``u_verify.u_fetch.rr_r``), goes through the fetch request
-select, the arbiter of nd_sample_mem and the add that forms the global ring
-word from carrier and word, and reaches the 33 macros through one gate. The
-logic arrives at that gate after 1,272 ps, and the unbuffered fanout of 33 macro
-pins adds 1,058 ps. Placement will buffer the fanout, but the address must still
-cross the whole macro array in less than 1 ns after a request select, an
-arbiter and a wide add, so the access should be registered before the macros.
+The ports of the block have +1,086.8 ps or more. Earlier whole-block runs are
+summarized under Timing fixes.
 
 Of the five largest units, the rings of nd_sample_mem are at the envelope
 (2,162,688 bits for the 2,121,728 that sixteen carriers of 2·4096 + 96 chips
 need), and so are the search accumulators (48 lanes × 16 phases × two 10-bit
-sums, the width that 32 chips at level 15 need at M = 512). nd_controller keeps
+sums, the width that 32 chips at level 15 need at M = 512). nd_controller kept
 each context's last Cpre statistic and the same value times the sidelobe
-fraction in flops (2 × 64 × 32 bits), so one of the two arrays is duplicated
-state, and its timeout deadlines are 34-bit cycle stamps, where a wrap-safe compare
-over (R+1)·N_W chips at 1.28 Mcps needs 26 bits. nd_verify keeps about 4,900 flops of per-context dispatch
-state (next chip, blocks left, hypothesis, key and the two minimum positions)
-beside the context-state RAM. nd_peak holds the statistics of two jobs at 32
-bits (3,072 flops of history and 2,752 of candidate lists), which is what the
-one-deep pre-emption of a search job needs.
+fraction in flops (2 × 64 × 32 bits), so one of the two arrays was duplicated
+state, and its timeout deadlines were 34-bit cycle stamps. Both are cut in the
+RTL after this run (see Area cuts). nd_verify keeps about 4,900 flops of
+per-context dispatch state (next chip, blocks left, hypothesis, key and the two
+minimum positions) beside the context-state RAM. nd_peak holds the statistics
+of two jobs at 32 bits (3,072 flops of history and 2,752 of candidate lists),
+which is what the one-deep pre-emption of a search job needs.
 
 Every stage must hold one multiply, or one add or compare wider than 16 bits.
 The coarse netlist of an earlier snapshot (Yosys after ``proc``, ``opt`` and
