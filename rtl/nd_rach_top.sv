@@ -100,6 +100,7 @@ module nd_rach_top
   logic                                     cand_ready;
   own_hit_t                                 own_hit;
   own_t                                     own             [NUM_CTX + NUM_TOMBS];
+  logic                                     tomb_placed     [          NUM_TOMBS];
 
   // Verification path
   nd_verify_pkg::ctx_init_t                 ctx_init;
@@ -303,6 +304,7 @@ module nd_rach_top
       .i_job_quiet    (job_quiet),
       .i_thr          (thr),
       .i_own          (own),
+      .i_tomb_placed  (tomb_placed),
       .o_cand         (cand),
       .i_cand_ready   (cand_ready),
       .o_own_hit      (own_hit),
@@ -322,6 +324,7 @@ module nd_rach_top
       .i_wr_pos        (wr_pos),
       .i_own_hit       (own_hit),
       .o_own           (own),
+      .o_tomb_placed   (tomb_placed),
       .o_ctx_init      (ctx_init),
       .o_ctx_init_valid(ctx_init_valid),
       .o_ctx_kill_valid(ctx_kill_valid),

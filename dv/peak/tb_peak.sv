@@ -76,6 +76,7 @@ module tb_peak;
   job_mark_t    job_quiet;
   thr_t         thr        [NUM_CARRIERS];
   own_t         own        [ OWN_ENTRIES];
+  logic         tomb_placed[   NUM_TOMBS];
   cand_t        cand;
   logic         cand_ready;
   own_hit_t     own_hit;
@@ -108,6 +109,7 @@ module tb_peak;
       .i_job_quiet    (job_quiet),
       .i_thr          (thr),
       .i_own          (own),
+      .i_tomb_placed  (tomb_placed),
       .o_cand         (cand),
       .i_cand_ready   (cand_ready),
       .o_own_hit      (own_hit),
@@ -235,6 +237,7 @@ module tb_peak;
       own[i] = '0;
       pm_owner_set(i, 0, 0, 0, 0);
     end
+    for (int t = 0; t < NUM_TOMBS; t++) tomb_placed[t] = 1'b0;
     job_evt    = '0;
     stat       = '0;
     job_end    = '0;
@@ -763,6 +766,85 @@ module tb_peak;
     end
   endtask
 
+  // Place a new tombstone as the controller does, visible from the cycle after the pulse
+  task automatic place_tomb(int t, int carrier, int sig, int pos);
+    tomb_placed[t] = 1'b1;
+    @(negedge clk);
+    tomb_placed[t] = 1'b0;
+    set_owner(NUM_CTX + t, carrier, sig, pos);
+  endtask
+
+  // Wait for the cycle in which the unit sends the mark of one tombstone, then replace it
+  task automatic place_at_send(int t);
+    int waited = 0;
+    while (!u_peak.send_first[t] && waited < 50_000) begin
+      @(negedge clk);
+      waited++;
+    end
+    if (!u_peak.send_first[t]) begin
+      errors++;
+      $display("ERROR the mark of tombstone %0d was never sent", t);
+    end else begin
+      $display("  tombstone %0d placed in the cycle its mark is sent", NUM_CTX + t);
+      place_tomb(t, 3, 2, 700);
+    end
+  endtask
+
+  // A tombstone replaced after its hit is not renewed, whether it is replaced before the release
+  // or in the cycle its mark is sent
+  task automatic test_renew_replace();
+    job_t job;
+    int   base;
+    int   first[$];
+    warm_up(12, 0);
+    new_job(job, 12, 1, 32'd5000);
+    base = (2 * int'(job.start_chip)) % 2048;
+    for (int k = 0; k < 3; k++) begin
+      add_peak(job, 30 + 50 * k, 7, PEAK);
+      set_owner(NUM_CTX + 20 + k, 12, 7, (base + 30 + 50 * k) % 2048);
+    end
+
+    // Replace the first tombstone once all three are hit
+    $display("  job with tombstone %0d replaced before the release", NUM_CTX + 20);
+    predict(job);
+    send_evt(job);
+    settle(pass_delay);
+    send_hyps(job, 0, 150);
+    cycle_idle();
+    place_tomb(20, 3, 2, 500);
+    send_hyps(job, 150, NUM_HYPS - 150);
+    send_end(job);
+    settle(SETTLE_CYCLES);
+    check_thr();
+    first = seen_hits;
+    if (first.size() != 2 || first[0] != NUM_CTX + 21 || first[1] != NUM_CTX + 22) begin
+      errors++;
+      $display("ERROR renewals %p, the case needs %0d and %0d", first, NUM_CTX + 21, NUM_CTX + 22);
+    end
+
+    // Replace the last one in the cycle its mark is sent
+    $display("  job with tombstone %0d replaced as its mark is sent", NUM_CTX + 22);
+    seen_hits.delete();
+    new_job(job, 12, 0, 32'd6024);
+    base = (2 * int'(job.start_chip)) % 2048;
+    for (int k = 1; k < 3; k++) add_peak(job, 30 + 50 * k, 7, PEAK);
+    fork
+      run_job(job);
+      place_at_send(22);
+    join
+    if (seen_hits.size() != 1 || seen_hits[0] != NUM_CTX + 21) begin
+      errors++;
+      $display("ERROR renewals %p, the case needs %0d alone", seen_hits, NUM_CTX + 21);
+    end
+
+    // Compare candidates with the model, which renews every hit entry
+    exp_hits.delete();
+    exp_hits.push_back(NUM_CTX + 21);
+    exp_hits.push_back(NUM_CTX + 22);
+    seen_hits = {first, seen_hits};
+    check_all();
+  endtask
+
   // Edge hypotheses and a plateau
   task automatic test_edges();
     job_t job;
@@ -895,6 +977,7 @@ module tb_peak;
       "owned":          test_owned();
       "quiet_renew":    test_quiet_renew();
       "renew_burst":    test_renew_burst();
+      "renew_replace":  test_renew_replace();
       "edges":          test_edges();
       "plateau":        test_plateau();
       "interleave":     test_interleave();

@@ -24,6 +24,7 @@ module nd_controller
     input  wr_pos_t                  i_wr_pos        [         NUM_CARRIERS],
     input  own_hit_t                 i_own_hit,
     output own_t                     o_own           [CONTEXTS + TOMBSTONES],
+    output logic                     o_tomb_placed   [           TOMBSTONES],
     output ctx_init_t                o_ctx_init,
     output logic                     o_ctx_init_valid,
     output logic                     o_ctx_kill_valid,
@@ -564,7 +565,8 @@ module nd_controller
       .i_insert_cap   (word_static.cap),
       .i_renew_valid  (tomb_renew),
       .i_renew_idx    (tomb_renew_idx),
-      .o_tomb         (tomb_own)
+      .o_tomb         (tomb_own),
+      .o_placed       (o_tomb_placed)
   );
 
   // Publish live contexts and tombstones

@@ -17,7 +17,8 @@ module nd_ctrl_tombs
     input  logic    [CHIP_POS_W-1:0] i_insert_cap,
     input  logic                     i_renew_valid,
     input  logic    [ TOMB_BITS-1:0] i_renew_idx,
-    output own_t                     o_tomb         [  TOMBSTONES]
+    output own_t                     o_tomb         [  TOMBSTONES],
+    output logic                     o_placed       [  TOMBSTONES]
 );
 
   // Table entries
@@ -292,6 +293,7 @@ module nd_ctrl_tombs
       o_tomb[i].carrier = carrier_r[i];
       o_tomb[i].sig     = sig_r[i];
       o_tomb[i].pos     = pos_r[i];
+      o_placed[i]       = placed(TOMB_BITS'(i));
     end
   end
 

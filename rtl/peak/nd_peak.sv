@@ -26,8 +26,9 @@ module nd_peak
     input job_mark_t i_job_abort,
     input job_mark_t i_job_quiet,
 
-    input thr_t i_thr[NUM_CARRIERS],
-    input own_t i_own[CONTEXTS + TOMBSTONES],
+    input thr_t i_thr        [         NUM_CARRIERS],
+    input own_t i_own        [CONTEXTS + TOMBSTONES],
+    input logic i_tomb_placed[           TOMBSTONES],
 
     output cand_t    o_cand,
     input  logic     i_cand_ready,
@@ -338,10 +339,12 @@ module nd_peak
   );
 
   // Mark the tombstones that a job hits, and renew them only once the job is released and not
-  // quiet. A mark is dropped when its entry goes invalid, so that a reused entry is not renewed.
+  // quiet. A mark is dropped when its entry goes invalid or a new tombstone is placed in it, so
+  // that a reused or replaced entry is not renewed.
   logic [TOMBSTONES-1:0] renew_r    [NUM_JOB_STATES];
   logic [TOMBSTONES-1:0] renew_hit;
   logic [TOMBSTONES-1:0] tomb_valid;
+  logic [TOMBSTONES-1:0] tomb_keep;
   logic                  dec_own;
 
   assign dec_own = dec.valid && dec.epoch == epoch_r[dec.slot];
@@ -354,6 +357,7 @@ module nd_peak
       end
     end
     for (int t = 0; t < TOMBSTONES; t++) tomb_valid[t] = i_own[CONTEXTS+t].valid;
+    for (int t = 0; t < TOMBSTONES; t++) tomb_keep[t] = tomb_valid[t] && !i_tomb_placed[t];
   end
 
   always_ff @(posedge i_clk) begin
@@ -364,9 +368,9 @@ module nd_peak
         if (clear[j] || kill[j] || (release_valid && release_slot == 1'(j))) begin
           renew_r[j] <= '0;
         end else if (dec_own && dec.slot == 1'(j)) begin
-          renew_r[j] <= (renew_r[j] | renew_hit) & tomb_valid;
+          renew_r[j] <= (renew_r[j] | renew_hit) & tomb_keep;
         end else begin
-          renew_r[j] <= renew_r[j] & tomb_valid;
+          renew_r[j] <= renew_r[j] & tomb_keep;
         end
       end
     end
@@ -386,17 +390,19 @@ module nd_peak
     if (send_r != '0) send_first[send_idx] = 1'b1;
   end
 
+  // Drop a mark sent in the cycle of its entry's placement, because the controller would
+  // apply it to the new tombstone
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       send_r    <= '0;
       o_own_hit <= '0;
     end else begin
-      o_own_hit.valid <= send_r != '0;
+      o_own_hit.valid <= (send_first & tomb_keep) != '0;
       o_own_hit.idx   <= OWN_IDX_W'(CONTEXTS) + OWN_IDX_W'(send_idx);
       if (release_valid && !quiet_r[release_slot]) begin
-        send_r <= ((send_r & ~send_first) | renew_r[release_slot]) & tomb_valid;
+        send_r <= ((send_r & ~send_first) | renew_r[release_slot]) & tomb_keep;
       end else begin
-        send_r <= send_r & ~send_first & tomb_valid;
+        send_r <= send_r & ~send_first & tomb_keep;
       end
     end
   end
@@ -482,6 +488,42 @@ module nd_peak
   a_hit_tomb :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_own_hit.valid |-> 32'(o_own_hit.idx) >= CONTEXTS);
+
+  // Stamp each mark with the cycle it was taken and each entry with its last placement
+  longint unsigned cycle_r;
+  longint unsigned placed_at_r[TOMBSTONES];
+  longint unsigned mark_at_r[NUM_JOB_STATES][TOMBSTONES];
+  longint unsigned send_at_r[TOMBSTONES];
+  longint unsigned hit_at_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cycle_r <= 1;
+      for (int t = 0; t < TOMBSTONES; t++) placed_at_r[t] <= 0;
+    end else begin
+      cycle_r <= cycle_r + 1;
+      for (int t = 0; t < TOMBSTONES; t++) begin
+        if (i_tomb_placed[t]) placed_at_r[t] <= cycle_r;
+        for (int j = 0; j < NUM_JOB_STATES; j++) begin
+          if (dec_own && dec.slot == 1'(j) && renew_hit[t] && !renew_r[j][t]) begin
+            mark_at_r[j][t] <= cycle_r;
+          end
+        end
+        if (release_valid && !quiet_r[release_slot] && renew_r[release_slot][t]) begin
+          if (!send_r[t] || send_first[t] || mark_at_r[release_slot][t] < send_at_r[t]) begin
+            send_at_r[t] <= mark_at_r[release_slot][t];
+          end
+        end
+      end
+      hit_at_r <= send_at_r[send_idx];
+    end
+  end
+
+  // A renewal is never sent for an entry placed anew after its mark was taken. A placement in
+  // the cycle the renewal arrives is dropped by the tombstone table.
+  a_renew_not_replaced :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_own_hit.valid |-> placed_at_r[TOMB_BITS'(32'(o_own_hit.idx) - CONTEXTS)] < hit_at_r);
 
   // The quiet flag arrives before the release
   a_quiet_in_time :
