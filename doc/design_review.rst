@@ -240,9 +240,12 @@ in the specification now.
        anew in the same entry.
      - Low
      - Renews and scans of an entry placed anew are dropped, and a pending
-       mark is dropped when its entry goes invalid. The replacement of a
-       full table between hit and release is still open (known_issues.rst).
-     - controller_tomb_free, peak_renew_burst, model_renewal
+       mark is dropped when its entry goes invalid or a new tombstone is
+       placed in it (the controller's placed pulse to the peak manager). A hit
+       still in the ownership scan when its entry is replaced is not dropped
+       (known_issues.rst).
+     - controller_tomb_free, peak_renew_burst, peak_renew_replace,
+       model_renewal, top_renew_evict_long
    * - 7
      - A candidate waiting for an ended context survived its carrier's
        restart and took the context with the old slot and position.

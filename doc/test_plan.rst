@@ -109,7 +109,8 @@ exists in its area's ``tests.mk``.
    * - Peak manager, merging, eight candidates, ownership
      - ``peak_segment``, ``peak_collision``, ``peak_sidelobe``, ``peak_overflow``,
        ``peak_owned``, ``peak_edges``, ``peak_plateau``, ``peak_interleave``,
-       ``peak_quiet_renew``, ``peak_renew_burst``
+       ``peak_quiet_renew``, ``peak_renew_burst``, ``peak_renew_replace`` (a tombstone placed
+       anew between a job's hit and its release, and in the cycle its mark is sent)
    * - Verification engine, 64 contexts and 8 lanes
      - ``verify_basic``, ``verify_modes``, ``verify_full64``, ``verify_backlog``,
        ``verify_basic_smem``, ``verify_full64_smem``, ``verify_rr`` (round-robin order of
