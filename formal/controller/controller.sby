@@ -2,7 +2,7 @@
 #
 # Ownership and displacement, 4 contexts and 4 tombstones: k-induction at depth 8 and a bounded
 # check at depth 20.
-# Bound, the timeout unit at 4 contexts with bounds of 10 to 34 cycles: k-induction at depth 12
+# Bound, the timeout unit at 4 contexts with bounds of 20 to 68 cycles: k-induction at depth 12
 # and a bounded check at depth 40.
 [tasks]
 own_bmc own

@@ -17,7 +17,10 @@ module fm_timeout
     input logic [  CONTEXTS-1:0] i_end
 );
 
-  localparam int unsigned CHIP_SHIFT_MIN = 1;
+  // The shortest word must cover the scan index bits that the deadline rounding drops
+  localparam int unsigned CHIP_SHIFT_MIN = 2;
+  localparam int unsigned SCAN_BITS = CTX_BITS;
+  localparam int unsigned STAMP_W = TIMER_W - SCAN_BITS;
 
   logic started_r = 1'b0;
   logic [CONTEXTS-1:0] live_r;
@@ -93,7 +96,10 @@ module fm_timeout
   logic scan_ok;
   logic [1:0] settled_r;
   logic stage_ok;
-  logic [TIMER_W-1:0] stage_diff;
+  logic [STAMP_W-1:0] stage_diff;
+  logic [TIMER_W-1:0] stage_cycle;
+  logic [SCAN_BITS-1:0] round[CONTEXTS];
+  logic [TIMER_W-1:0] deadline[CONTEXTS];
 
   // Count the cycles since reset, the scan stages are not reset
   always_ff @(posedge i_clk) begin
@@ -104,21 +110,31 @@ module fm_timeout
     end
   end
 
+  // Form each deadline in cycles, rounded up to the cycles that compare the context
+  always_comb begin
+    for (int i = 0; i < CONTEXTS; i++) begin
+      round[i] = SCAN_BITS'(i + 1);
+      round[i] = ~round[i];
+      deadline[i] = u_timeout.cycle_r - age_r[i] + TIMER_W'(2) - TIMER_W'(LEAD) + bound_r[i] +
+          TIMER_W'(round[i]);
+    end
+  end
+
   always_comb begin
     lead_ok = u_timeout.cycle_lead_r == u_timeout.cycle_r - TIMER_W'(LEAD);
-    scan_ok = u_timeout.scan1_ctx_r == u_timeout.scan_r - 1'b1 &&
-        u_timeout.scan2_ctx_r == u_timeout.scan_r - 2'd2;
-    stage_diff = u_timeout.cycle_r - 1'b1 - u_timeout.deadline_r[u_timeout.scan2_ctx_r];
+    scan_ok = u_timeout.scan1_ctx_r == u_timeout.scan - 1'b1 &&
+        u_timeout.scan2_ctx_r == u_timeout.scan - 2'd2;
+    stage_cycle = u_timeout.cycle_r - 1'b1;
+    stage_diff = stage_cycle[TIMER_W-1:SCAN_BITS] - u_timeout.deadline_r[u_timeout.scan2_ctx_r];
     stage_ok = (!(u_timeout.scan1_armed_r && u_timeout.armed_r[u_timeout.scan1_ctx_r]) ||
         u_timeout.scan1_deadline_r == u_timeout.deadline_r[u_timeout.scan1_ctx_r]) &&
         (!(u_timeout.scan2_expired_r && u_timeout.armed_r[u_timeout.scan2_ctx_r]) ||
-        !stage_diff[TIMER_W-1]);
+        !stage_diff[STAMP_W-1]);
     for (int i = 0; i < CONTEXTS; i++) begin
       inv_ok[i] = !live_r[i] ||
-          (bound_r[i] >= TIMER_W'(10) && bound_r[i] <= TIMER_W'(34) && age_r[i] >= TIMER_W'(1));
+          (bound_r[i] >= TIMER_W'(20) && bound_r[i] <= TIMER_W'(68) && age_r[i] >= TIMER_W'(1));
       if (live_r[i] && u_timeout.armed_r[i]) begin
-        inv_ok[i] &= u_timeout.deadline_r[i] ==
-            u_timeout.cycle_r - age_r[i] + TIMER_W'(2) - TIMER_W'(LEAD) + bound_r[i];
+        inv_ok[i] &= u_timeout.deadline_r[i] == STAMP_W'(deadline[i] >> SCAN_BITS);
       end else if (live_r[i]) begin
         inv_ok[i] &= (u_timeout.arm1_valid_r && u_timeout.arm1_ctx_r == CTX_BITS'(i) &&
             age_r[i] == TIMER_W'(1) &&

@@ -4,7 +4,11 @@ package nd_controller_pkg;
 
   import nd_pkg::*;
 
-  localparam int unsigned TIME_W = 34;
+  // Longest timeout, 17 words x 4096 chips x 65535 cycles a chip (CAPACITY 0xFFFF at 1.28 Mcps)
+  localparam longint unsigned TIMEOUT_MAX = 64'(17) * 64'(4096) * 64'(2 ** CAPACITY_W - 1);
+
+  // Timer stamps compare by the sign of their difference, so the range is twice the timeout
+  localparam int unsigned TIME_W = $clog2(TIMEOUT_MAX) + 1;
 
   // Context fields fixed at allocation
   typedef struct packed {

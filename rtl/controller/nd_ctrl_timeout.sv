@@ -23,6 +23,11 @@ module nd_ctrl_timeout
   localparam int unsigned LEN_W = R_W + CHIP_SHIFT_MIN + 2;
   localparam int unsigned CYCLES_W = LEN_W + CAPACITY_W;
 
+  // Each context is compared once a scan round, in the cycles whose low bits match its slot, so
+  // a deadline rounded up to that slot keeps only the bits above the scan index
+  localparam int unsigned SCAN_BITS = CTX_BITS;
+  localparam int unsigned STAMP_W = TIMER_W - SCAN_BITS;
+
   // The deadline leads the bound by one scan round and the three pipeline cycles, so a context
   // ends between 64 cycles before its bound and the bound itself.
   localparam int unsigned LEAD = CONTEXTS + 3;
@@ -38,16 +43,18 @@ module nd_ctrl_timeout
   logic [CTX_BITS-1:0] arm2_ctx_r;
   logic [CYCLES_W-1:0] arm2_cycles_r;
 
-  logic [TIMER_W-1:0] deadline_r[CONTEXTS];
+  logic [SCAN_BITS-1:0] arm2_round;
+  logic [TIMER_W-1:0] arm2_rounded;
+  logic [STAMP_W-1:0] deadline_r[CONTEXTS];
   logic [CONTEXTS-1:0] armed_r;
 
-  logic [CTX_BITS-1:0] scan_r;
+  logic [CTX_BITS-1:0] scan;
   logic scan1_armed_r;
   logic [CTX_BITS-1:0] scan1_ctx_r;
-  logic [TIMER_W-1:0] scan1_deadline_r;
+  logic [STAMP_W-1:0] scan1_deadline_r;
   logic scan2_expired_r;
   logic [CTX_BITS-1:0] scan2_ctx_r;
-  logic [TIMER_W-1:0] scan_diff;
+  logic [STAMP_W-1:0] scan_diff;
 
   // Count cycles
   always_ff @(posedge i_clk) begin
@@ -79,10 +86,16 @@ module nd_ctrl_timeout
     arm2_cycles_r <= CYCLES_W'(arm1_len_r) * CYCLES_W'(arm1_cpc_r);
   end
 
+  // Round the deadline up to the next compare of the context, which falls in the cycles whose
+  // low bits are one past its number. The cycle count is a multiple of 2**CHIP_SHIFT_MIN, so the
+  // rounding fills its low bits without an add.
+  assign arm2_round   = ~SCAN_BITS'(arm2_ctx_r + 1'b1);
+  assign arm2_rounded = TIMER_W'(arm2_cycles_r) | TIMER_W'(arm2_round);
+
   // Store the deadline
   always_ff @(posedge i_clk) begin
     if (arm2_valid_r) begin
-      deadline_r[arm2_ctx_r] <= cycle_lead_r + TIMER_W'(arm2_cycles_r);
+      deadline_r[arm2_ctx_r] <= STAMP_W'((cycle_lead_r + arm2_rounded) >> SCAN_BITS);
     end
   end
 
@@ -103,25 +116,25 @@ module nd_ctrl_timeout
     end
   end
 
-  // Step the scan pointer
+  // Scan the contexts in the order of the low cycle bits
+  assign scan = cycle_r[SCAN_BITS-1:0];
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      scan_r          <= '0;
       scan1_armed_r   <= 1'b0;
       scan2_expired_r <= 1'b0;
     end else begin
-      scan_r          <= (32'(scan_r) == CONTEXTS - 1) ? '0 : scan_r + 1'b1;
-      scan1_armed_r   <= armed_r[scan_r];
-      scan2_expired_r <= scan1_armed_r && !scan_diff[TIMER_W-1];
+      scan1_armed_r   <= armed_r[scan];
+      scan2_expired_r <= scan1_armed_r && !scan_diff[STAMP_W-1];
     end
   end
 
   // Read and compare one deadline a cycle
-  assign scan_diff = cycle_r - scan1_deadline_r;
+  assign scan_diff = cycle_r[TIMER_W-1:SCAN_BITS] - scan1_deadline_r;
 
   always_ff @(posedge i_clk) begin
-    scan1_ctx_r      <= scan_r;
-    scan1_deadline_r <= deadline_r[scan_r];
+    scan1_ctx_r      <= scan;
+    scan1_deadline_r <= deadline_r[scan];
     scan2_ctx_r      <= scan1_ctx_r;
   end
 
@@ -131,10 +144,13 @@ module nd_ctrl_timeout
 
 `ifndef SYNTHESIS
 `ifndef FORMAL
-  // Check parameters
+  // Check parameters, and that the longest timeout stays below half the timer range
   initial begin
-    assert (CONTEXTS >= 2)
+    assert (CONTEXTS >= 2 && CONTEXTS == 2 ** SCAN_BITS && CHIP_SHIFT_MIN >= SCAN_BITS &&
+            TIMER_W > SCAN_BITS + 1)
     else $fatal(1, "nd_ctrl_timeout: bad parameters");
+    assert ((64'(1) << (TIMER_W - 1)) > nd_controller_pkg::TIMEOUT_MAX)
+    else $fatal(1, "nd_ctrl_timeout: timer too narrow for the longest timeout");
   end
 `endif
 
