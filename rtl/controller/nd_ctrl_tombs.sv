@@ -30,10 +30,16 @@ module nd_ctrl_tombs
   logic [CHIP_POS_W-1:0] expiry_r[TOMBSTONES];
   logic [CHIP_POS_W-1:0] cap_r[TOMBSTONES];
 
-  // Placement order, entry i before entry j for i < j. Only pairs of valid entries are read,
-  // and both of them were placed after reset, so the order needs no reset.
-  logic [TOMBSTONES-1:0] before_r[TOMBSTONES];
-  logic [TOMBSTONES-1:0] oldest;
+  // Placement order, a queue of entry numbers from the earliest placed. Each valid entry has one
+  // valid slot, so when every entry is valid the queue has no gap and its head is the earliest.
+  logic [TOMBSTONES-1:0] order_valid_r;
+  logic [TOMB_BITS-1:0] order_idx_r[TOMBSTONES];
+  logic [CARRIER_W-1:0] order_carrier_r[TOMBSTONES];
+  logic [NUM_CARRIERS-1:0] restarting;
+  logic [TOMBSTONES-1:0] order_clear;
+  logic [TOMBSTONES-1:0] order_shift;
+  logic order_gap;
+  logic full;
   logic [TOMB_BITS-1:0] place;
 
   // Renew pipeline
@@ -63,6 +69,9 @@ module nd_ctrl_tombs
   logic [CHIP_POS_W-1:0] renew_ahead_diff;
   logic renew_write;
   logic renew_store;
+
+  // Restart of the last cycle
+  logic restart_r[NUM_CARRIERS];
 
   // Scan pipeline
   logic [TOMB_BITS-1:0] scan_r;
@@ -198,47 +207,70 @@ module nd_ctrl_tombs
   assign expire = scan3_valid_r && (gen_r[scan3_idx_r] == scan3_gen_r) && scan3_late_r &&
       !(renew_write && renew4_idx_r == scan3_idx_r);
 
-  // Take the lowest free entry, else the valid entry placed before every other
-  for (genvar i = 0; i < TOMBSTONES; i++) begin : g_oldest
-    logic [TOMBSTONES-1:0] earlier;
-
-    for (genvar j = 0; j < TOMBSTONES; j++) begin : g_pair
-      if (j < i) begin : g_below
-        assign earlier[j] = valid_r[j] && before_r[j][i];
-      end else if (j > i) begin : g_above
-        assign earlier[j] = valid_r[j] && !before_r[i][j];
-      end else begin : g_self
-        assign earlier[j] = 1'b0;
-      end
-    end
-
-    assign oldest[i] = valid_r[i] && earlier == '0;
-  end
+  // Take the lowest free entry, else the earliest placed
+  assign full = &valid_r;
 
   always_comb begin
-    place = '0;
-    for (int i = TOMBSTONES - 1; i >= 0; i--) begin
-      if (oldest[i]) place = TOMB_BITS'(i);
-    end
+    place = order_idx_r[0];
     for (int i = TOMBSTONES - 1; i >= 0; i--) begin
       if (!valid_r[i]) place = TOMB_BITS'(i);
     end
   end
 
-  // Order the placed entry after every other
+  // Free a slot whenever its entry is cleared, as the valid bits below do
+  always_comb begin
+    for (int c = 0; c < NUM_CARRIERS; c++) begin
+      restarting[c] = i_restart[c] || restart_r[c];
+    end
+    for (int k = 0; k < TOMBSTONES; k++) begin
+      order_clear[k] = restarting[order_carrier_r[k]] || (expire && scan3_idx_r == order_idx_r[k]);
+    end
+  end
+
+  // Close the first gap each cycle, and move the whole queue up to replace its head
+  always_comb begin
+    order_gap = i_insert_valid && full;
+    for (int k = 0; k < TOMBSTONES; k++) begin
+      order_gap = order_gap || !order_valid_r[k];
+      order_shift[k] = order_gap;
+    end
+  end
+
+  // Append each placed entry at the tail
   always_ff @(posedge i_clk) begin
-    if (i_insert_valid) begin
-      for (int j = 0; j < TOMBSTONES; j++) begin
-        if (32'(place) < j) before_r[place][j] <= 1'b0;
-        if (j < 32'(place)) before_r[j][place] <= 1'b1;
+    if (!i_rst_n) begin
+      order_valid_r <= '0;
+    end else begin
+      for (int k = 0; k < TOMBSTONES - 1; k++) begin
+        if (order_shift[k]) begin
+          order_valid_r[k] <= order_valid_r[k+1] && !order_clear[k+1];
+        end else begin
+          order_valid_r[k] <= order_valid_r[k] && !order_clear[k];
+        end
       end
+      if (order_shift[TOMBSTONES-1]) begin
+        order_valid_r[TOMBSTONES-1] <= i_insert_valid;
+      end else begin
+        order_valid_r[TOMBSTONES-1] <= order_valid_r[TOMBSTONES-1] && !order_clear[TOMBSTONES-1];
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int k = 0; k < TOMBSTONES - 1; k++) begin
+      if (order_shift[k]) begin
+        order_idx_r[k]     <= order_idx_r[k+1];
+        order_carrier_r[k] <= order_carrier_r[k+1];
+      end
+    end
+    if (order_shift[TOMBSTONES-1]) begin
+      order_idx_r[TOMBSTONES-1]     <= place;
+      order_carrier_r[TOMBSTONES-1] <= i_insert_own.carrier;
     end
   end
 
   // A tombstone left in the cycle of its carrier's restart is cleared in the next cycle, because
   // the insert does not wait for the restart input.
-  logic restart_r[NUM_CARRIERS];
-
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       for (int c = 0; c < NUM_CARRIERS; c++) restart_r[c] <= 1'b0;
@@ -327,13 +359,29 @@ module nd_ctrl_tombs
   a_insert_valid :
   assert property (@(posedge i_clk) !i_rst_n || !i_insert_valid || i_insert_own.valid);
 
-  // Check a valid entry is replaced only when every entry is valid, and then the oldest. Keep
-  // this one out of the proofs, because the placement order is a total order only when
-  // reached from reset.
+  // Check a valid entry is replaced only when every entry is valid, and then the head of the
+  // queue, and that the queue holds the valid entries and has room for an insert. Keep these
+  // out of the proofs, because the queue matches the table only when reached from reset.
 `ifndef FORMAL
+  logic order_match;
+
+  always_comb begin
+    order_match = $countones(order_valid_r) == $countones(valid_r);
+    for (int k = 0; k < TOMBSTONES; k++) begin
+      if (order_valid_r[k] && !(valid_r[order_idx_r[k]] &&
+                                order_carrier_r[k] == carrier_r[order_idx_r[k]])) begin
+        order_match = 1'b0;
+      end
+    end
+  end
+
   a_place_free :
   assert property (@(posedge i_clk) !i_rst_n || !i_insert_valid || !valid_r[place] ||
-      (valid_r == '1 && oldest[place]));
+      (full && order_valid_r[0] && place == order_idx_r[0]));
+  a_order_match :
+  assert property (@(posedge i_clk) !i_rst_n || order_match);
+  a_order_room :
+  assert property (@(posedge i_clk) !i_rst_n || !i_insert_valid || order_shift[TOMBSTONES-1]);
 `endif
 `endif
 
