@@ -248,15 +248,38 @@ summarized under Timing fixes.
 Of the five largest units, the rings of nd_sample_mem are at the envelope
 (2,162,688 bits for the 2,121,728 that sixteen carriers of 2·4096 + 96 chips
 need), and so are the search accumulators (48 lanes × 16 phases × two 10-bit
-sums, the width that 32 chips at level 15 need at M = 512). nd_controller kept
-each context's last Cpre statistic and the same value times the sidelobe
-fraction in flops (2 × 64 × 32 bits), so one of the two arrays was duplicated
-state, and its timeout deadlines were 34-bit cycle stamps. Both are cut in the
-RTL after this run (see Area cuts). nd_verify keeps about 4,900 flops of
+sums, the width that 32 chips at level 15 need at M = 512). The controller
+items are under Area cuts below. nd_verify keeps about 4,900 flops of
 per-context dispatch state (next chip, blocks left, hypothesis, key and the two
 minimum positions) beside the context-state RAM. nd_peak holds the statistics
 of two jobs at 32 bits (3,072 flops of history and 2,752 of candidate lists),
 which is what the one-deep pre-emption of a search job needs.
+
+Area cuts
+~~~~~~~~~
+
+Two structures of nd_controller were cut after the run above, with no change
+at its ports. Synthesized alone with ``scripts/orfs.sh synth nd_controller``,
+the unit went from 142,701 cells, 21,307 flops and 20,716 um2 to 137,062
+cells, 19,599 flops and 19,753 um2, with no negative slack at WC (worst
++370.7 ps).
+
+* The timeout deadlines are stored in 28 bits instead of 34. The longest
+  timeout is 17 × 4096 chips at 65,535 cycles a chip (CAPACITY has no refused
+  range), about 4.6·10⁹ cycles, so the timer itself must stay 34 bits for a
+  wrap-safe compare. The scan compares context i only in cycles whose low six
+  bits are i + 1, so each deadline is rounded up to such a cycle and stored
+  without those six bits.
+* The tombstone placement order is a 64-slot queue of entry numbers (704
+  flops) that closes one gap a cycle, in place of a 2,016-flop age matrix.
+  When every entry is valid the queue has no gap, so its head is the
+  earliest-placed entry, as before.
+
+The controller still keeps each context's last Cpre statistic both as read
+and scaled by SIDELOBE (2 × 64 × 32 flops). The convergence check compares a
+word with every live neighbour in one cycle, so forming the scaled value there
+would take 64 multipliers of 32 × 8 bits, about eight times the area of the
+flops it saves.
 
 Every stage must hold one multiply, or one add or compare wider than 16 bits.
 The coarse netlist of an earlier snapshot (Yosys after ``proc``, ``opt`` and

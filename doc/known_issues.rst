@@ -159,13 +159,12 @@ Weaknesses
        output delay asks for about 144 ps of data arrival at BC. nd_codegen
        doubles in cells.
    * - Area left on the table
-     - Not cut: the controller keeps its latest Cpre statistics twice (as
-       read and scaled by the sidelobe fraction, 2,048 flops each) and 34-bit
-       timeout stamps where 26 bits suffice, the dispatcher of nd_verify keeps
-       about 4,900 flops of per-context position state beside the context
-       RAM, the tombstone placement order takes about 2,016 flops, and the
-       112 counters of nd_regs (about 56 % of the unit) are flops rather than
-       a register file.
+     - Not cut: the dispatcher of nd_verify keeps about 4,900 flops of
+       per-context position state beside the context RAM, and the 112
+       counters of nd_regs (about 56 % of the unit) are flops rather than a
+       register file. The controller keeps its latest Cpre statistics twice
+       (as read and scaled by SIDELOBE, 2,048 flops each), because forming the
+       scaled value at the convergence check would take 64 multipliers.
    * - Module size
      - nd_controller.sv (669 lines, about 90 of them assertions),
        nd_vdispatch.sv (714) and nd_ingress.sv (698) are past 600 lines in

@@ -580,7 +580,7 @@ time-out (``FORMAL_TIMEOUT``, 1,800 s by default).
    * - ``bound_bmc``
      - BMC, depth 40
      - The timeout ends every context within its bound and never early. The harness has 4
-       contexts with bounds of 10 to 34 cycles.
+       contexts with bounds of 20 to 68 cycles.
    * - ``bound_prove``
      - k-induction, depth 12
      - The same bound, unbounded.
