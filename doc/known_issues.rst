@@ -91,18 +91,28 @@ Weaknesses
        and bias the angle (about 695 LSB after 16 words at M 512, worked by
        hand, not simulated).
    * - Renewal after an eviction
-     - A pending renewal mark of the peak manager is dropped only when its
-       tombstone entry goes invalid. If, with all 64 entries taken, the
-       earliest tombstone is replaced between a job's hit and its release,
-       the new tombstone is renewed instead.
-   * - Ring size write and the interrupt
-     - The unread count behind the COUNT interrupt is kept from the ring
-       pointers. A RING_SIZE write with wrapped pointers has not been tested
-       against the one-cycle interrupt rule.
+     - A renewal mark of the peak manager is dropped when its tombstone entry
+       goes invalid or a new tombstone is placed in it (``top_renew_evict_long``,
+       ``peak_renew_replace``). A hit that is still in the ownership scan when
+       its tombstone is replaced is not dropped. The scan decides a
+       hypothesis three hypotheses after it reads the table, so for the last
+       three hypotheses of a pass the window can be a whole gap between
+       passes. The new tombstone is then renewed at the release. No test
+       places a tombstone in that window.
+   * - SIDELOBE written while contexts are live
+     - The model scales both sides of the convergence check by the current
+       SIDELOBE. The controller scales a neighbour's side by the SIDELOBE of
+       that neighbour's last word end. The specification does not say which
+       applies, and no test writes SIDELOBE between the word ends of two
+       converging contexts.
    * - Displacement under churn
-     - The verification budget was not recomputed for contexts created by
-       displacement, and no noise-only envelope run at a low XI_CPRE has
-       measured displacements and backlog against it.
+     - ``make run-top_churn`` (16 envelope carriers on noise at XI_CPRE 0x38
+       for 14 word periods, four preambles at -12 dB) gave 693 displacements
+       and 97 dropped candidates in the model, counters equal to the model's,
+       no dropped hypothesis, overflow or dropped report, and a worst report
+       latency of 628 cycles. Displacements are counted only by the model,
+       because REJECTS counts every reason together. The verification budget
+       has not been recomputed on paper for contexts created by displacement.
    * - Tombstone expiry scan
      - Expiry is found by a scan, up to 67 cycles after the chip count passes
        it.
