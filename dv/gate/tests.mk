@@ -148,24 +148,35 @@ gate-search: $(GATE_SEARCH_BIN)
 	  grep -E ": (PASS|FAIL)|ERROR|watchdog" $$log | tail -n 3 || echo "gate-search: no result in $$log"; \
 	done; echo "gate-search: $$failed tests failed"; [ $$failed -eq 0 ]
 
-# Top-level test with the units of packed ports as netlists and the rest in RTL
-GATE_MIXED_BUILD := build/gate/mixed
+# Top-level test with some units as netlists behind adapters and the rest in RTL
+GATE_MIXED_UNITS ?= nd_sample_mem nd_fht_dpdi nd_estimator nd_report_dma
+GATE_MIXED_BUILD ?= build/gate/mixed
 GATE_MIXED_BIN := $(GATE_MIXED_BUILD)/obj/Vnd_rach_top
-GATE_MIXED_UNITS := nd_sample_mem nd_fht_dpdi nd_estimator nd_report_dma
 GATE_MIXED_RTL := $(filter-out $(addprefix %/,$(addsuffix .sv,$(GATE_MIXED_UNITS))),$(GATE_RTL))
 GATE_MIXED_NETLISTS := $(foreach unit,$(GATE_MIXED_UNITS),$(call GATE_NETLIST,$(unit)))
+GATE_ADAPTERS := $(GATE_MIXED_BUILD)/adapters
+GATE_MIXED_ADAPTED := $(foreach unit,$(GATE_MIXED_UNITS),$(GATE_ADAPTERS)/$(unit)_adapter.sv \
+    $(GATE_ADAPTERS)/$(unit)_netlist.v)
 
-.PHONY: gate-top-mixed
+.PHONY: gate-top-mixed gate-top-units gate-force
+
+# Rewrite the unit list only when it changes, so that another list rebuilds the bench
+$(GATE_MIXED_BUILD)/units.txt: gate-force
+	@mkdir -p $(@D)
+	@echo "$(GATE_MIXED_UNITS)" | cmp -s - $@ || echo "$(GATE_MIXED_UNITS)" > $@
 
 $(GATE_MIXED_BIN): $(GATE_MIXED_NETLISTS) $(GATE_MIXED_RTL) $(GATE_MACRO_MODELS) $(GATE_TOP_SRC) \
-    $(GATE_TOP_HDR) dv/gate/asap7_flops.sv dv/gate/tests.mk
-	@echo "gate-top-mixed: building $(GATE_MIXED_BIN)"
-	@mkdir -p $(GATE_MIXED_BUILD)
+    $(GATE_TOP_HDR) dv/gate/asap7_flops.sv dv/gate/gate_adapter.py dv/gate/gate_bench.py \
+    dv/gate/tests.mk $(GATE_MIXED_BUILD)/units.txt
+	@echo "gate-top-mixed: building $(GATE_MIXED_BIN) with $(GATE_MIXED_UNITS) as netlists"
+	@mkdir -p $(GATE_ADAPTERS)
+	$(foreach unit,$(GATE_MIXED_UNITS),python3 dv/gate/gate_adapter.py $(unit) \
+	    $(filter %/$(unit).sv,$(GATE_RTL)) $(call GATE_NETLIST,$(unit)) $(GATE_ADAPTERS) &&) true
 	/usr/bin/time -v $(VERILATOR) --cc --exe --build -O1 -Wno-fatal -Wno-lint -Wno-style \
-	    -Wno-SPECIFYIGN --x-assign unique --x-initial unique --top-module nd_rach_top \
-	    -Mdir $(GATE_MIXED_BUILD)/obj -o Vnd_rach_top -j $(GATE_TOP_JOBS) \
+	    -Wno-SPECIFYIGN -Werror-USERFATAL --x-assign unique --x-initial unique \
+	    --top-module nd_rach_top -Mdir $(GATE_MIXED_BUILD)/obj -o Vnd_rach_top -j $(GATE_TOP_JOBS) \
 	    -CFLAGS "-O1 -std=c++17 -I$(abspath dv/top) -I$(abspath dv/model)" \
-	    $(GATE_MIXED_RTL) $(GATE_MIXED_NETLISTS) $(GATE_CELL_MODELS) $(GATE_MACRO_MODELS) \
+	    $(GATE_MIXED_RTL) $(GATE_MIXED_ADAPTED) $(GATE_CELL_MODELS) $(GATE_MACRO_MODELS) \
 	    $(abspath $(GATE_TOP_SRC)) \
 	    > $(GATE_MIXED_BUILD)/build.log 2>&1 || { tail -40 $(GATE_MIXED_BUILD)/build.log; exit 1; }
 	@grep -E "Elapsed|Maximum resident" $(GATE_MIXED_BUILD)/build.log
@@ -175,3 +186,41 @@ gate-top-mixed: $(GATE_MIXED_BIN)
 	set -o pipefail; /usr/bin/time -f "gate-top-mixed: %e s, %M kB" $(GATE_MIXED_BIN) \
 	    +test=$(GATE_TOP_TEST) +seed=1 +verilator+rand+reset+2 +verilator+seed+1 \
 	    | tee $(GATE_MIXED_BUILD)/top_$(GATE_TOP_TEST).log
+
+# Top-level test with one unit netlist at a time
+GATE_TOP_UNITS ?= $(GATE_UNITS)
+GATE_UNIT_TIMEOUT ?= 2400
+
+gate-top-units:
+	@mkdir -p build/gate/unit
+	@failed=0; for unit in $(GATE_TOP_UNITS); do \
+	  build=build/gate/unit/$$unit; \
+	  netlist=$(GATE_SYNTH)/$$unit/results/asap7/$$unit/base/1_2_yosys.v; \
+	  stat=$(GATE_SYNTH)/$$unit/reports/asap7/$$unit/base/synth_stat.txt; \
+	  echo "gate-top-units: $$unit"; \
+	  result=PASS; build_time=-; run_time=-; cells=-; \
+	  $(MAKE) --no-print-directory $$netlist || result="FAIL, no netlist"; \
+	  [ -s $$stat ] && cells=$$(awk '$$NF == "cells" {print $$1; exit}' $$stat); \
+	  if [ "$$result" = PASS ]; then \
+	    start=$$(date +%s); \
+	    timeout $(GATE_UNIT_TIMEOUT) $(MAKE) --no-print-directory GATE_MIXED_UNITS=$$unit \
+	      GATE_MIXED_BUILD=$$build $$build/obj/Vnd_rach_top; status=$$?; \
+	    build_time=$$(( $$(date +%s) - start )); \
+	    [ $$status -eq 124 ] && result="FAIL, build past $(GATE_UNIT_TIMEOUT) s"; \
+	    [ $$status -ne 0 ] && [ $$status -ne 124 ] && result="FAIL, build stopped"; \
+	  fi; \
+	  if [ "$$result" = PASS ]; then \
+	    echo "gate-top-units: running top_$(GATE_TOP_TEST) with the $$unit netlist"; \
+	    start=$$(date +%s); \
+	    timeout $(GATE_UNIT_TIMEOUT) $$build/obj/Vnd_rach_top +test=$(GATE_TOP_TEST) +seed=1 \
+	      +verilator+rand+reset+2 +verilator+seed+1 > $$build/top_$(GATE_TOP_TEST).log 2>&1; \
+	    status=$$?; run_time=$$(( $$(date +%s) - start )); \
+	    tail -n 3 $$build/top_$(GATE_TOP_TEST).log; \
+	    [ $$status -eq 124 ] && result="FAIL, run past $(GATE_UNIT_TIMEOUT) s"; \
+	    [ $$status -ne 0 ] && [ $$status -ne 124 ] && result=FAIL; \
+	    grep -q "^top_$(GATE_TOP_TEST): PASSED" $$build/top_$(GATE_TOP_TEST).log || result=FAIL; \
+	  fi; \
+	  [ "$$result" = PASS ] || failed=$$((failed + 1)); \
+	  echo "gate-top-units: $$unit $$result, $$cells cells, build $$build_time s, run $$run_time s" \
+	    | tee -a build/gate/unit/summary.txt; \
+	done; echo "gate-top-units: $$failed units failed"; [ $$failed -eq 0 ]
