@@ -198,7 +198,7 @@ gate-top-units:
 	  netlist=$(GATE_SYNTH)/$$unit/results/asap7/$$unit/base/1_2_yosys.v; \
 	  stat=$(GATE_SYNTH)/$$unit/reports/asap7/$$unit/base/synth_stat.txt; \
 	  echo "gate-top-units: $$unit"; \
-	  result=PASS; build_time=-; run_time=-; cells=-; \
+	  result=PASS; build_time=-; run_time=-; build_cpu=-; run_cpu=-; cells=-; \
 	  $(MAKE) --no-print-directory $$netlist || result="FAIL, no netlist"; \
 	  [ -s $$stat ] && cells=$$(awk '$$NF == "cells" {print $$1; exit}' $$stat); \
 	  if [ "$$result" = PASS ]; then \
@@ -206,21 +206,26 @@ gate-top-units:
 	    timeout $(GATE_UNIT_TIMEOUT) $(MAKE) --no-print-directory GATE_MIXED_UNITS=$$unit \
 	      GATE_MIXED_BUILD=$$build $$build/obj/Vnd_rach_top; status=$$?; \
 	    build_time=$$(( $$(date +%s) - start )); \
+	    build_cpu=$$(awk -F': ' '/(User|System) time/ {sum += $$2} END {if (sum) printf "%d", sum}' \
+	      $$build/build.log 2> /dev/null); \
 	    [ $$status -eq 124 ] && result="FAIL, build past $(GATE_UNIT_TIMEOUT) s"; \
 	    [ $$status -ne 0 ] && [ $$status -ne 124 ] && result="FAIL, build stopped"; \
 	  fi; \
 	  if [ "$$result" = PASS ]; then \
 	    echo "gate-top-units: running top_$(GATE_TOP_TEST) with the $$unit netlist"; \
 	    start=$$(date +%s); \
-	    timeout $(GATE_UNIT_TIMEOUT) $$build/obj/Vnd_rach_top +test=$(GATE_TOP_TEST) +seed=1 \
-	      +verilator+rand+reset+2 +verilator+seed+1 > $$build/top_$(GATE_TOP_TEST).log 2>&1; \
+	    timeout $(GATE_UNIT_TIMEOUT) /usr/bin/time -f "%U %S" -o $$build/run_cpu.txt \
+	      $$build/obj/Vnd_rach_top +test=$(GATE_TOP_TEST) +seed=1 +verilator+rand+reset+2 \
+	      +verilator+seed+1 > $$build/top_$(GATE_TOP_TEST).log 2>&1; \
 	    status=$$?; run_time=$$(( $$(date +%s) - start )); \
+	    run_cpu=$$(awk 'NF == 2 {printf "%d", $$1 + $$2}' $$build/run_cpu.txt 2> /dev/null); \
 	    tail -n 3 $$build/top_$(GATE_TOP_TEST).log; \
 	    [ $$status -eq 124 ] && result="FAIL, run past $(GATE_UNIT_TIMEOUT) s"; \
 	    [ $$status -ne 0 ] && [ $$status -ne 124 ] && result=FAIL; \
 	    grep -q "^top_$(GATE_TOP_TEST): PASSED" $$build/top_$(GATE_TOP_TEST).log || result=FAIL; \
 	  fi; \
 	  [ "$$result" = PASS ] || failed=$$((failed + 1)); \
-	  echo "gate-top-units: $$unit $$result, $$cells cells, build $$build_time s, run $$run_time s" \
+	  echo "gate-top-units: $$unit $$result, $$cells cells, build $$build_time s ($${build_cpu:--} s CPU)," \
+	    "run $$run_time s ($${run_cpu:--} s CPU)" \
 	    | tee -a build/gate/unit/summary.txt; \
 	done; echo "gate-top-units: $$failed units failed"; [ $$failed -eq 0 ]
