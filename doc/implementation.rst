@@ -409,11 +409,49 @@ corner, 2,350 ps). These fixes are in the commit of the synthesis section.
 Layout
 ------
 
-The whole block is far past 40,000 cells, so ``make pnr`` lays it out unit by
-unit, each unit as its own top with the shared configuration and constraints.
-Every layout below was run with ``NUM_CORES=3 scripts/orfs.sh pnr <unit>`` on a
-clone of the repository. The RTL of every layout is that of commit 3cf0fdc,
-and the commit in the table is that of the configuration and scripts.
+The whole block is far past the cell limit, so ``make pnr`` lays it out unit
+by unit, each unit as its own top with the shared configuration and
+constraints. A unit of more than 60,000 cells after synthesis
+(``ND_MAX_CELLS``) is refused before floorplanning. The four largest units are
+laid out at a reduced size, set by their count parameters from
+syn/layout_sizes.txt, which scripts/orfs.sh passes to Yosys as
+``VERILOG_TOP_PARAMS``. ``make lint`` checks every unit at that size. A reduced
+unit keeps the full width of the carrier, context and lane numbers on its
+ports and uses only their low bits, and it is meant for layout only.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Parameters of the layout
+     - Cells after synthesis, full size and reduced
+   * - nd_controller
+     - ``CONTEXTS 16 TOMBSTONES 16``
+     - 142,701 and 56,370
+   * - nd_search
+     - ``LANES 12``
+     - 133,656 and 38,106
+   * - nd_scheduler
+     - ``CARRIERS 8``
+     - 67,031 and 35,793
+   * - nd_peak
+     - ``CANDIDATES 8 CONTEXTS 16 TOMBSTONES 16 STAT_LANES 2``
+     - 74,788 and 39,199
+   * - nd_verify
+     - ``LANES 2 CONTEXTS 2``
+     - 136,852 and 60,212
+
+The cells were counted with ``scripts/orfs.sh synth <unit>``. nd_verify
+cannot be brought under 60,000 cells by its counts, because its ring pins for
+16 carriers, its segment-end DPDI unit and its ring word fetch do not scale
+with them (60,212 cells at the smallest size, 81,444 at ``LANES 2 CONTEXTS
+16``). Its layout was started with ``ND_MAX_CELLS=65000``. nd_regs (49,721
+cells) and nd_ingress (49,567) are laid out at full size.
+
+Every layout below was run with ``NUM_CORES=2 scripts/orfs.sh pnr <unit>`` on
+a clone of the repository at the commit given, on a machine shared with the
+other layouts and with simulation. Layouts of the same session ran side by
+side, up to eleven at once.
 
 .. list-table::
    :header-rows: 1
@@ -422,7 +460,6 @@ and the commit in the table is that of the configuration and scripts.
      - Commit
      - Cells after synthesis
      - Cells after layout
-     - Routed
      - DRC
      - Setup WC (ps)
      - Hold WC (ps)
@@ -430,64 +467,121 @@ and the commit in the table is that of the configuration and scripts.
      - Hold BC (ps)
      - Result
    * - nd_codegen
-     - 8cda9f5
+     - 8cda9f5 (RTL 3cf0fdc)
      - 4,545
      - 10,294
-     - Yes
      - 0
      - +825.2
      - +42.8
      - +1,142.4
      - +15.2
      - Passed
-   * - nd_estimator
-     - 5736780
-     - 10,375
-     - 12,574
-     - Yes
-     - 0
-     - +263.2
-     - +26.0
-     - +345.7
-     - -4.0 (TNS -214.8)
-     - Failed, hold margin 10 ps
-   * - nd_estimator
-     - 8cda9f5
-     - 10,375
-     - 14,774
-     - Yes
-     - 0
-     - +231.3
-     - +40.4
-     - +331.6
-     - +11.9
-     - Passed
-   * - nd_report_dma
-     - 26ee086
-     - 2,799
-     - Not recorded
-     - Stopped at clock tree synthesis
-     - Not run
-     - Not run
-     - Not run
-     - Not run
-     - Not run
-     - Failed, hold buffer cap
    * - nd_report_dma
      - a4d5bb5
      - 2,799
      - Not recorded (1,217 um2)
-     - Yes
      - 0
      - +166.9
      - +35.8
      - +353.9
      - +15.5
+     - Passed, second attempt
+   * - nd_estimator
+     - 13632e4
+     - 11,526
+     - 15,709 (1,814 um2)
+     - 0
+     - +275.3
+     - +41.2
+     - +353.1
+     - +11.9
      - Passed
+   * - nd_noise
+     - 13632e4
+     - 26,406
+     - NOISE_CELLS
+     - NOISE_DRC
+     - NOISE_SWC
+     - NOISE_HWC
+     - NOISE_SBC
+     - NOISE_HBC
+     - NOISE_RESULT
 
-Routed means that the routed database has no signal net without wires. The
-cells after layout leave out fill cells and include the tap cells, the port
-buffers and every buffer that timing repair inserted.
+nd_codegen and nd_report_dma have not changed in the RTL since their layouts.
+The nd_estimator layout is that of the current RTL, with the DPDI sum
+normalized before the CORDIC.
+
+The other units were started and did not finish a layout in the time of the
+session. Their state when they were stopped is below. The global-route step
+repairs hold to a margin of 30 ps (``ND_GRT_HOLD_MARGIN``, see below), and the
+repair takes about 1.4 passes for every endpoint below the margin, one
+endpoint a pass. The units of 35,000 to 60,000 cells had 4,000 to 7,200 such
+endpoints, and on the shared machine the repair went through 2,000 to 3,000
+passes an hour. Detailed routing of nd_noise and nd_fht_dpdi took 7 to 9 GB
+each, so no more than two routes fit beside the simulations.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Commit
+     - Where it stopped
+   * - nd_sample_mem
+     - c0e72d8
+     - First attempt: the power grid could not repair the channels between
+       the ring macros at a 2 um halo (PDN-0179). Second attempt, at the
+       platform's 10 um halo: global placement did not converge, with the
+       overflow still between 0.6 and 0.8 after 2,740 iterations and 19.5 %
+       of the routing tiles overflowed, and it was stopped. The 33 macros
+       have 256-bit data buses each.
+   * - nd_fht_dpdi
+     - 13632e4
+     - Global route passed (5,562 hold buffers, hold margin reached). The
+       detailed route was killed by the kernel at 6.8 GB when the machine ran
+       out of memory, started again from the global route, and stopped at
+       10 % of its first pass with no violation.
+   * - nd_scheduler
+     - 184e652
+     - Global route passed (8,077 hold buffers, hold margin reached). Stopped
+       at the start of the detailed route.
+   * - nd_search
+     - c019733
+     - First attempt stopped in the global-route hold repair at 4,600 passes
+       of about 8,000 (5,761 endpoints). Second attempt, with
+       ``ND_GRT_HOLD_MARGIN=0``: 20 endpoints to repair, stopped at the end of
+       the global route.
+   * - nd_regs
+     - 13632e4
+     - First attempt stopped in the global-route hold repair at 3,780 passes
+       (5,475 endpoints). Second attempt with ``ND_GRT_HOLD_MARGIN=0``
+       stopped in the global route.
+   * - nd_peak
+     - 599a7fc
+     - First attempt stopped in the global-route hold repair at 2,820 passes
+       (5,556 endpoints). Second attempt with ``ND_GRT_HOLD_MARGIN=0``
+       stopped in the global route. This is the RTL before the placed-pulse
+       change of the renewal marks.
+   * - nd_ingress
+     - 13632e4
+     - Stopped in the global-route hold repair at 3,020 passes (7,124
+       endpoints).
+   * - nd_verify
+     - c0e72d8
+     - Stopped in the global-route hold repair at 1,090 passes (7,158
+       endpoints).
+   * - nd_controller
+     - 13632e4
+     - First attempt: clock tree synthesis inserted 18,187 hold buffers for
+       3,749 endpoints (worst -312 ps, mostly inputs registered directly),
+       and detailed placement could not fit them at 40 % utilization
+       (DPL-0036). Second attempt at 25 % utilization
+       (``ND_UTILIZATION_nd_controller``): clock tree synthesis passed, stopped
+       in the global route. This is the RTL before the area cuts.
+
+Every unit that passed has every signal net routed (none without wires in the
+routed database) and no router violation. The cells after layout leave out
+fill cells and include the tap cells, the port buffers and every buffer that
+timing repair inserted.
 
 The last hold repair of the flow runs after global routing, on global-route
 parasitics. These put the fast-corner clock insertion of nd_estimator at
@@ -527,8 +621,10 @@ The synthesized netlists are simulated outside ``make test``. ``make gate``
 resets every unit and the whole block from unknown state in Icarus. ``make
 gate-back``, ``make gate-front`` and ``make gate-search`` run the netlists of
 four units against their own unit testbenches. ``make gate-top`` runs one
-top-level test on the netlist of the whole block in Verilator, and ``make
-gate-top-mixed`` runs it with the four unit netlists in an RTL top level. A
+top-level test on the netlist of the whole block in Verilator, ``make
+gate-top-mixed`` runs it with the unit netlists named in ``GATE_MIXED_UNITS``
+in an RTL top level, and ``make gate-top-units`` runs it once for each unit
+with that unit's netlist alone in the RTL top level. A
 target synthesizes a missing or out-of-date netlist in build/synth with
 scripts/orfs.sh first. Set ``GATE_SYNTH`` to take the netlists from another build folder, for
 example one synthesized from a copy with ``ND_SRC``, and ``GATE_TOP_NETLIST``
@@ -690,8 +786,9 @@ left to the reset check above.
      - 2 of 2 passed
 
 The testbenches of the other units were not run on netlists. Their ports carry
-unpacked arrays, which the netlist flattens into vectors, so they do not
-connect without an adapter module.
+unpacked arrays, which the netlist flattens into vectors. The adapter that the
+top-level runs below use would connect them too, but the unit testbenches were
+not built with it.
 
 Top-level test on the netlist
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -715,12 +812,19 @@ in the time left, so top_single has not run on the whole-block netlist. A
 build without inlining (``-fno-inline``) was tried on nd_regs and did not get
 through its precompiled header in 15 minutes.
 
-``make gate-top-mixed`` runs the same test on the RTL top level with the unit
-netlists of nd_sample_mem, nd_fht_dpdi, nd_estimator and nd_report_dma in place
-of their RTL. These are the units whose ports connect to a netlist as they are.
-The preamble passes through the sample memory and DPDI netlists, and its
-report through the estimator and DMA netlists to the AXI port. The envelope
-test was not run on the netlists.
+``make gate-top-mixed`` runs the same test on the RTL top level with unit
+netlists in place of their RTL, by default those of nd_sample_mem, nd_fht_dpdi,
+nd_estimator and nd_report_dma. The preamble passes through the sample memory
+and DPDI netlists, and its report through the estimator and DMA netlists to the
+AXI port. The envelope test was not run on the netlists.
+
+A netlist replaces its unit through an adapter. At build time
+dv/gate/gate_adapter.py renames the netlist module with the suffix _netlist and
+writes a module with the unit's own name and RTL port list that connects each
+port to the netlist. Yosys flattens an unpacked array port into one vector with
+element 0 at the most significant end, and the adapter packs it the same way.
+The script stops on a port whose name or direction differs, and the adapter
+stops the build on a width that differs.
 
 .. list-table::
    :header-rows: 1

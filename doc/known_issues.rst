@@ -42,22 +42,27 @@ Missed targets and checks not yet met
        chip-matched correlation of the summed sample pair (-20.80 dB, and
        -21.47 dB with both). This is listed after two attempts.
    * - Layout
-     - ``make pnr`` lays the block out unit by unit. nd_codegen and
-       nd_estimator pass with no router violation, no unrouted net and no
-       negative setup or hold slack at WC and BC, and so does nd_report_dma
-       after a second attempt that raised the hold-buffer cap at clock tree
-       synthesis (router violations 0, hold at BC +15.5 ps). nd_sample_mem,
-       nd_noise and nd_fht_dpdi fit the 40,000-cell limit but were not laid
-       out for lack of time. The units
-       nd_regs, nd_ingress, nd_peak, nd_scheduler, nd_controller, nd_verify
-       and nd_search are past 40,000 cells and have no size parameter that
-       brings them under it (nd_controller at 8 contexts is still 49,484
-       cells), so none of them is laid out, whole or reduced.
+     - ``make pnr`` lays the block out unit by unit. nd_codegen, nd_estimator
+       and nd_report_dma pass with no router violation, no unrouted net and no
+       negative setup or hold slack at WC and BC. LAYOUT_NOISE The other
+       units did not finish a layout. nd_sample_mem failed twice, once in the
+       power grid at a 2 um macro halo and once in global placement at 10 um,
+       which did not converge around its 33 ring macros. nd_controller failed
+       once in detailed placement after 18,187 hold buffers at clock tree
+       synthesis, and its second attempt, at 25 % utilization, was stopped in
+       the global route. nd_fht_dpdi and nd_scheduler reached detailed
+       routing, and nd_fht_dpdi was killed there once by the kernel for want
+       of memory. nd_regs, nd_search, nd_peak, nd_ingress and nd_verify were
+       stopped in the global-route hold repair, whose 30 ps margin gives them
+       4,000 to 7,200 endpoints to repair one by one. nd_verify has 60,212
+       cells at its smallest size, past the 60,000-cell limit. Where each
+       layout stopped is in doc/implementation.rst.
    * - Whole-block timing at the final commit
      - The whole block met 2,350 ps at WC with no negative slack at commit
-       26ee086 (``make synth``, worst +180.6 ps in nd_sample_mem). The final
-       displacement rule of the controller was synthesized with the unit
-       alone, and the restart fix in nd_noise and nd_peak not at all. Timing
+       13632e4 (``make synth``, worst +205.1 ps in nd_regs). The later area
+       cuts of the controller and the placed pulse between the controller and
+       the peak manager were not synthesized in the whole block. The
+       controller with its area cuts, alone, has no negative slack. Timing
        after placement is known only for the units laid out.
    * - Gate-level check
      - Every unit and the whole-block netlist leave reset from unknown state

@@ -80,18 +80,21 @@ Every feature below runs end to end through the ports in the top-level tests
 | False reports on noise alone at that operating point | none in 12,000 word periods (below 4.4e-4 a word at 99 %) | | `make mc` |
 | Live false contexts, 16 carriers of N_W 4096, R 8 | mean 16.3, 99.9th percentile 30 of 64 | | `make mc` |
 | SRAM in macros | 2,347,648 bits | 2.5 Mbit | `make run-front_ram_macros`, doc/implementation.rst |
-| Whole-block synthesis at WC, 2,350 ps | no negative slack, worst +180.6 ps, 735,957 cells, 195,346 um2 with 70 macros | no negative slack | `make synth` (commit 26ee086) |
-| Unit layouts at WC and BC | nd_codegen, nd_estimator and nd_report_dma pass with no DRC and no negative slack, the other ten units are not laid out | every unit | `make pnr` |
+| Whole-block synthesis at WC, 2,350 ps | no negative slack, worst +205.1 ps, 722,270 cells, 194,160 um2 with 70 macros | no negative slack | `make synth` (commit 13632e4) |
+| Unit layouts at WC and BC | LAYOUT_RESULT | every unit | `make pnr` |
+| Top-level test top_single with one unit netlist in the RTL top | GATE_RESULT | every unit | `make gate-top-units` |
 | Line and branch coverage of the RTL | 99.0 % and 97.6 %, 28 of 28 cover points | 90 % | `make coverage` |
 | Mutants | 27 killed, 1 proved equivalent by eqy, 2 waived, none survived | every one caught or proved, at most two waived | `make mutants` |
 | Proofs of ownership, displacement and the controller bound (4 contexts) | 4 of 4 tasks pass, two of them unbounded | pass | `make formal` |
 
-The layout covers only the units named above. nd_regs, nd_ingress, nd_peak,
-nd_scheduler, nd_controller, nd_verify and nd_search are past the 40,000-cell
-limit of unit layout and have no size parameter that brings them under it,
-so none of them is laid out, whole or at a reduced size. The missed
-acquisition target, the layout and the other open points are listed in
-doc/known_issues.rst.
+The layout covers only the units named above. The other units were started
+and did not finish in the time available, and doc/implementation.rst gives
+where each one stopped. `make pnr` lays five units out at a reduced size, set by the
+parameters in syn/layout_sizes.txt: nd_controller (`CONTEXTS`,
+`TOMBSTONES`), nd_search (`LANES`), nd_scheduler (`CARRIERS`), nd_peak
+(`CANDIDATES`, `CONTEXTS`, `TOMBSTONES`, `STAT_LANES`) and nd_verify
+(`LANES`, `CONTEXTS`). The missed acquisition target, the layout and the
+other open points are listed in doc/known_issues.rst.
 
 ## Documents
 
