@@ -115,6 +115,9 @@ exists in its area's ``tests.mk``.
      - ``verify_basic``, ``verify_modes``, ``verify_full64``, ``verify_backlog``,
        ``verify_basic_smem``, ``verify_full64_smem``, ``verify_rr`` (round-robin order of
        caught-up contexts across the wrap to context 0, and the 960-cycle wait bound)
+   * - Verification engine at its reduced layout counts
+     - ``verify_small_backlog``, ``verify_small_kill``, ``verify_small_drop``,
+       ``verify_small_kill_smem`` (nd_verify built with ``LANES`` 2 and ``CONTEXTS`` 16)
    * - Multi-dwell controller, PTI, MDP, reject, timeout
      - ``controller_pti``, ``controller_mdp``, ``controller_reject``, ``controller_nmd0``,
        ``controller_timeout``, ``controller_random``, ``top_endings``
@@ -678,20 +681,21 @@ of the late carrier must be given a context in every run.
    * - ``+evict_shift=0``
      - 28,831
      - yes
-     - no, REJECTS 0 against 1 (fails)
+     - yes
    * - ``+evict_shift=40``
      - 28,873
      - yes
-     - no, REJECTS 0 against 1 (fails)
+     - yes
    * - ``+evict_shift=250``
      - 29,084
      - yes
      - yes
 
-The new tombstone outlives its expiry only when it replaces the old one between the search's hit
-and its release, which is the weakness that the known issues describe. ``top_renew_evict_long``
-is listed in ``dv/known_failures.txt``. In ``top_renew_evict`` the search job ends too soon after
-the replacement for an extra renewal to reach the later word, and the test passes.
+Before the peak manager dropped a mark at the placement of a new tombstone in its entry, the runs
+at shifts 0 and 40 failed (REJECTS 0 against 1), because the new tombstone was renewed at the
+release. Every shift passes with the change. In ``top_renew_evict`` the search job ends too soon
+after the replacement for an extra renewal to reach the later word, so it passed before the change
+too.
 
 Not yet covered
 ---------------
