@@ -446,12 +446,12 @@ cannot be brought under 60,000 cells by its counts, because its ring pins for
 16 carriers, its segment-end DPDI unit and its ring word fetch do not scale
 with them (60,212 cells at the smallest size, 81,444 at ``LANES 2 CONTEXTS
 16``). Its layout was started with ``ND_MAX_CELLS=65000``. nd_regs (49,721
-cells) and nd_ingress (49,567) are laid out at full size.
+cells) and nd_ingress (49,567) are under the limit at full size.
 
-Every layout below was run with ``NUM_CORES=2 scripts/orfs.sh pnr <unit>`` on
-a clone of the repository at the commit given, on a machine shared with the
-other layouts and with simulation. Layouts of the same session ran side by
-side, up to eleven at once.
+Every layout below was run with ``NUM_CORES=2 scripts/orfs.sh pnr <unit>``
+(``NUM_CORES=3`` for nd_codegen) on a clone of the repository at the commit
+given, on a machine shared with the
+other layouts and with simulation. Up to eleven layouts ran side by side.
 
 .. list-table::
    :header-rows: 1
@@ -511,8 +511,8 @@ nd_codegen and nd_report_dma have not changed in the RTL since their layouts.
 The nd_estimator layout is that of the current RTL, with the DPDI sum
 normalized before the CORDIC.
 
-The other units were started and did not finish a layout in the time of the
-session. Their state when they were stopped is below. The global-route step
+The other units were started and did not finish a layout in the time
+available. Their state when they were stopped is below. The global-route step
 repairs hold to a margin of 30 ps (``ND_GRT_HOLD_MARGIN``, see below), and the
 repair takes about 1.4 passes for every endpoint below the margin, one
 endpoint a pass. The units of 35,000 to 60,000 cells had 4,000 to 7,200 such
@@ -850,26 +850,106 @@ stops the build on a width that differs.
      - Not run
      - Not run
 
+``make gate-top-units`` runs top_single once for each unit of ``GATE_TOP_UNITS``
+(every unit by default), with that unit's netlist alone in the RTL top level,
+and counts a unit whose build or run does not finish within
+``GATE_UNIT_TIMEOUT`` (2,400 s) as failed. The netlists were synthesized with
+``scripts/orfs.sh synth <unit>`` from commit 13632e4 at full size. The builds
+used -O1 and two jobs, on a machine shared with the layouts, so the times are
+long. Every run that finished passed with one report seen and one predicted,
+and no unit gave a wrong output.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Build
+     - Run
+     - Result
+   * - nd_report_dma
+     - 2,799
+     - 7.6 min
+     - 120 s
+     - Passed
+   * - nd_codegen
+     - 4,545
+     - 9.5 min
+     - 207 s
+     - Passed
+   * - nd_estimator
+     - 11,526
+     - 7.4 min
+     - 179 s
+     - Passed
+   * - nd_sample_mem
+     - 19,007
+     - 38.9 min
+     - 141 s
+     - Passed
+   * - nd_noise
+     - 26,406
+     - 16.1 min
+     - 325 s
+     - Passed
+   * - nd_fht_dpdi
+     - 29,518
+     - 13.9 min
+     - 136 s
+     - Passed
+   * - nd_ingress
+     - 49,567
+     - 18.9 min
+     - 301 s
+     - Passed (a first build was stopped at 40 min in the C++ compile)
+   * - nd_regs
+     - 49,721
+     - 13.4 min
+     - 72 s
+     - Passed
+   * - nd_scheduler
+     - 65,529
+     - 7.4 min
+     - 531 s
+     - Passed
+   * - nd_peak
+     - 74,920
+     - 10.5 min
+     - 106 s
+     - Passed
+   * - nd_search
+     - 133,656
+     - Stopped at 40 min in conversion, before any C++
+     - Not run
+     - Failed (time limit)
+   * - nd_verify
+     - 135,401
+     - Stopped at 40 min in conversion, before any C++
+     - Not run
+     - Failed (time limit)
+   * - nd_controller
+     - 142,701
+     - Stopped at 5 min to give the machine to other builds
+     - Not run
+     - Not run
+
+The three units of over 130,000 cells did not get through Verilator's
+conversion in 40 minutes on the shared machine, so top_single has not run on
+their netlists.
+
 Not run
 -------
 
 * Layout of the whole block.
-* Layout of nd_report_dma, nd_noise, nd_fht_dpdi and nd_sample_mem. Each is
-  under the cell limit (about 2,000, 25,000, 27,000 and 19,000 cells in the
-  whole-block netlist) but was not run for lack of time.
-* Layout of nd_regs, nd_ingress, nd_peak, nd_scheduler, nd_controller,
-  nd_verify and nd_search, which are past 40,000 cells (43,000 to 133,000 in
-  the whole-block netlist). Only nd_controller has a size parameter
-  (``CONTEXTS`` and ``TOMBSTONES``), which the flow sets from
-  ``VERILOG_TOP_PARAMS``. Synthesized alone with
-  ``VERILOG_TOP_PARAMS="CONTEXTS 16 TOMBSTONES 16" scripts/orfs.sh synth
-  nd_controller`` it has 55,664 cells (worst slack +316.7 ps at WC), and with
-  8 and 8 it has 49,484 cells (+368.8 ps), because its state memories then
-  fall below the macro size and become flops. Neither fits under the limit, so no reduced
-  nd_controller was laid out. The other six units have no parameter that sets
-  their size, so they cannot be laid out smaller without an RTL change.
+* A finished layout of every unit except LAYOUT_PASSED_LIST. Where each of the
+  others stopped is under Layout.
+* The layout of the controller with its area cuts and of the peak manager with
+  the placed pulse. Synthesized alone with ``scripts/orfs.sh synth`` at commit
+  14b4fc0, nd_controller has 138,810 cells and 19,868 um2 (worst +162.3 ps at
+  WC, at the new ``o_tomb_placed`` output) and nd_peak 74,900 cells and 9,870
+  um2 (+429.1 ps).
 * Setup and hold at the fast and slow corners with the parasitics of a layout
   of the whole block, and timing of the ports between units, which are only
   modelled by the port delays.
-* A top-level test on the synthesized netlist. The gate-level check covers
-  nd_regs only.
+* top_single on the netlists of nd_search, nd_verify and nd_controller, and on
+  the whole-block netlist.

@@ -66,15 +66,14 @@ Missed targets and checks not yet met
        after placement is known only for the units laid out.
    * - Gate-level check
      - Every unit and the whole-block netlist leave reset from unknown state
-       with every control output known (``make gate``). The 19 quick
-       top-level tests pass with the nd_sample_mem, nd_fht_dpdi,
-       nd_estimator and nd_report_dma netlists in the RTL top level (``make
-       gate-top-mixed``). ``make gate-top`` did not finish: Verilator's
-       conversion of the 718,554-cell whole-block netlist was stopped after
-       37 minutes at 6.6 GB, before any C++ was written, so no test has run
-       on the whole-block netlist. The unit testbenches run on the netlists of
-       those four units only, because the ports of the others are unpacked
-       arrays that the netlist flattens and no adapter exists.
+       with every control output known (``make gate``). top_single, which
+       carries a preamble from the sample port to a report on the AXI port,
+       passes with the netlist of each of 10 of the 13 units alone in the
+       RTL top level (``make gate-top-units``). It has not run on the
+       netlists of nd_search, nd_verify and nd_controller (over 130,000 cells
+       each), whose Verilator builds did not get through conversion in 40
+       minutes on a shared machine, nor on the whole-block netlist, which
+       was stopped after 37 minutes of conversion at 6.6 GB.
 
 Weaknesses
 ----------

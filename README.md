@@ -82,8 +82,8 @@ Every feature below runs end to end through the ports in the top-level tests
 | SRAM in macros | 2,347,648 bits | 2.5 Mbit | `make run-front_ram_macros`, doc/implementation.rst |
 | Whole-block synthesis at WC, 2,350 ps | no negative slack, worst +205.1 ps, 722,270 cells, 194,160 um2 with 70 macros | no negative slack | `make synth` (commit 13632e4) |
 | Unit layouts at WC and BC | LAYOUT_RESULT | every unit | `make pnr` |
-| Top-level test top_single with one unit netlist in the RTL top | GATE_RESULT | every unit | `make gate-top-units` |
-| Line and branch coverage of the RTL | 99.0 % and 97.6 %, 28 of 28 cover points | 90 % | `make coverage` |
+| Top-level test top_single with one unit netlist in the RTL top | passes for 10 of the 13 units, not built for nd_search, nd_verify and nd_controller (over 130,000 cells, past 40 min in Verilator) | every unit | `make gate-top-units` |
+| Line and branch coverage of the RTL | 99.0 % and 97.5 %, 28 of 28 cover points | 90 % | `make coverage` |
 | Mutants | 27 killed, 1 proved equivalent by eqy, 2 waived, none survived | every one caught or proved, at most two waived | `make mutants` |
 | Proofs of ownership, displacement and the controller bound (4 contexts) | 4 of 4 tasks pass, two of them unbounded | pass | `make formal` |
 
@@ -135,7 +135,8 @@ once for its coverage runs. The top-level builds and the longest tests start
 first, and the mutants run at a lower priority on the cores that the other
 checks leave idle. A check that fails, does not finish, or cannot find its
 tool fails `make ci`. In a clean clone with an empty HOME on 8 cores, `.ci/run`
-took 1,170 s, of which `make ci` is nearly all.
+took 1,849 s, of which `make ci` is nearly all, on a machine that was also
+running a unit layout and gate-level builds.
 
 Run alone, `make test`, `make coverage`, `make formal` and `make mutants` take
 `TEST_JOBS`, `COV_JOBS`, `FORMAL_JOBS` and `MUTANT_JOBS` jobs. A test that runs
