@@ -121,7 +121,7 @@ which runs these six checks side by side and ends with one line for each:
 
 | Target | What it does |
 |---|---|
-| `make lint` | Verilator -Wall and slang on the simulation and synthesis builds, and the Verible format check |
+| `make lint` | Verilator -Wall and slang on the simulation and synthesis builds and on each unit at its reduced layout size, and the Verible format check |
 | `make test` | Every unit, model and top-level test, the envelope and the random top-level tests included, ending with an 'N passed, N failed' line |
 | `make elab` | Yosys reads the whole design and fails on a latch, a combinational loop, or an undriven or multiply driven net |
 | `make formal` | SymbiYosys proofs of context ownership and the controller's bound, one task per job |
@@ -146,5 +146,6 @@ keeps the output of each check of the last `make ci`.
 
 `.ci/run` installs what these need, checks that every tool is on the path, and
 runs `make ci`. Outside CI, `make mc` runs the Monte Carlo study, `make synth`
-the synthesis of the whole block, `make pnr` the layout of each unit and `make
-gate` the gate-level reset check of every unit netlist.
+the synthesis of the whole block, `make pnr` the layout of each unit, `make
+gate` the gate-level reset check of every unit netlist and `make gate-top-units`
+the top-level test with each unit netlist in turn.
