@@ -499,17 +499,19 @@ other layouts and with simulation. Up to eleven layouts ran side by side.
    * - nd_noise
      - 13632e4
      - 26,406
-     - NOISE_CELLS
-     - NOISE_DRC
-     - NOISE_SWC
-     - NOISE_HWC
-     - NOISE_SBC
-     - NOISE_HBC
-     - NOISE_RESULT
+     - 39,086 (4,868 um2)
+     - 0
+     - +107.2
+     - +54.6
+     - +813.5
+     - +19.9
+     - Passed
 
 nd_codegen and nd_report_dma have not changed in the RTL since their layouts.
 The nd_estimator layout is that of the current RTL, with the DPDI sum
-normalized before the CORDIC.
+normalized before the CORDIC, and so is the nd_noise layout. Hold repair added
+11,219 buffers to nd_noise (2,991 at clock tree synthesis and 8,228 in the
+global-route pass), most of the 12,680 cells that the layout added.
 
 The other units were started and did not finish a layout in the time
 available. Their state when they were stopped is below. The global-route step
@@ -941,8 +943,8 @@ Not run
 -------
 
 * Layout of the whole block.
-* A finished layout of every unit except LAYOUT_PASSED_LIST. Where each of the
-  others stopped is under Layout.
+* A finished layout of every unit except nd_codegen, nd_report_dma,
+  nd_estimator and nd_noise. Where each of the others stopped is under Layout.
 * The layout of the controller with its area cuts and of the peak manager with
   the placed pulse. Synthesized alone with ``scripts/orfs.sh synth`` at commit
   14b4fc0, nd_controller has 138,810 cells and 19,868 um2 (worst +162.3 ps at

@@ -42,9 +42,9 @@ Missed targets and checks not yet met
        chip-matched correlation of the summed sample pair (-20.80 dB, and
        -21.47 dB with both). This is listed after two attempts.
    * - Layout
-     - ``make pnr`` lays the block out unit by unit. nd_codegen, nd_estimator
-       and nd_report_dma pass with no router violation, no unrouted net and no
-       negative setup or hold slack at WC and BC. LAYOUT_NOISE The other
+     - ``make pnr`` lays the block out unit by unit. nd_codegen, nd_estimator,
+       nd_noise and nd_report_dma pass with no router violation, no unrouted
+       net and no negative setup or hold slack at WC and BC. The other nine
        units did not finish a layout. nd_sample_mem failed twice, once in the
        power grid at a 2 um macro halo and once in global placement at 10 um,
        which did not converge around its 33 ring macros. nd_controller failed
