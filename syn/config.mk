@@ -34,8 +34,9 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # Repair hold past zero in the global-route pass only. The last repair runs on
 # global-route parasitics, which put the fast-corner clock insertion about 17 ps later
 # than the routed tree does, so a register that drives an output port loses that much
-# hold after routing. The same margin at clock tree synthesis adds far more buffers.
-ND_GRT_HOLD_MARGIN ?= 30
+# hold after routing. 20 ps covers that shift. The same margin at clock tree synthesis
+# adds far more buffers, so the flow's default of 0 stays there.
+ND_GRT_HOLD_MARGIN ?= 20
 export ND_GRT_HOLD_BUFFERS ?= 50
 ifneq ($(filter do-5_1_grt,$(MAKECMDGOALS)),)
 export HOLD_SLACK_MARGIN = $(ND_GRT_HOLD_MARGIN)
@@ -43,9 +44,6 @@ endif
 export PRE_CTS_TCL = $(ND_ROOT)/syn/grt_hold.tcl
 export PRE_GLOBAL_ROUTE_TCL = $(ND_ROOT)/syn/grt_hold.tcl
 
-# Leave nd_controller more room, because hold repair on its registered inputs adds about
-# 18,000 buffers at clock tree synthesis and detailed placement cannot fit them at 40 %
-ND_UTILIZATION_nd_controller = 25
-export CORE_UTILIZATION ?= $(or $(ND_UTILIZATION_$(DESIGN_NAME)),40)
+export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY ?= 0.55
 export SKIP_LAST_GASP ?= 1

@@ -2,7 +2,11 @@
 set clk_period 2350
 set clk_port [get_ports i_clk]
 create_clock -name core_clock -period $clk_period $clk_port
-set_clock_uncertainty 50 [get_clocks core_clock]
+# Cycle jitter and skew estimate for setup. A hold check compares launch and capture on
+# the same edge, so jitter does not apply, and after clock tree synthesis the real skew is
+# propagated. Hold keeps only a small margin for the estimate of the tree before routing.
+set_clock_uncertainty -setup 50 [get_clocks core_clock]
+set_clock_uncertainty -hold 20 [get_clocks core_clock]
 
 # Ports take 40 percent of the period outside
 set inputs [delete_from_list [all_inputs] $clk_port]
