@@ -94,8 +94,8 @@ fraction bits).
    u = clamp(t, -8, 7)
    v = 2*u + 1
 
-The stored 4-bit level is u, and the value that enters every correlation is v,
-an odd integer from -15 to 15. A zero input gives v = +1.
+The stored 4-bit level is u, and its value v is an odd integer from -15 to 15.
+A zero input gives v = +1.
 
 The AGC measures ``acc = sum(|v_I| + |v_Q|)`` over blocks of 256 samples,
 counted from the carrier's restart. With the target T (AGC_TARGET, unsigned
@@ -131,6 +131,22 @@ carrier's WINDOW_OFFSET. The anchor is the chip count at the carrier's restart
 half-chip offsets h = 0 to 191 from the slot start, so the search of slot k
 reads the samples at half-chip positions ``2*S_k + 2n + h``.
 
+Pair value
+----------
+
+Every correlation, in the search and in verification, is chip-matched: chip n
+at hypothesis x is correlated with the mean of the two samples that the chip
+spans at that hypothesis.
+
+.. code-block:: text
+
+   v_x[n] = (r[2n+x] + r[2n+x+1]) / 2
+
+Each part of a sample value is odd, so the sum of two is even and the halving
+is exact. Each part of v_x[n] is an integer from -15 to 15, zero and even
+values included, and needs five signed bits. The rings keep the 4-bit levels,
+and the pair value is formed where it is used.
+
 Search statistic
 ----------------
 
@@ -139,11 +155,13 @@ segments), with r[i] the sample value v at half-chip position ``2*S_k + i``:
 
 .. code-block:: text
 
-   A_l(h,p) = sum over n in segment l with n mod 16 = p of r[2n+h] * g[n]
+   A_l(h,p) = sum over n in segment l with n mod 16 = p of v_h[n] * g[n]
    z_l(h,s) = sum over p of w_s[p] * A_l(h,p)
 
-A is a complex integer of at most 10 bits a component, and z of at most 14
-bits. The result is exact, whatever order the hardware adds in.
+A is a complex integer of at most 10 bits a component (32 chips of at most 15
+at M = 512), and z of at most 14 bits. The result is exact, whatever order the
+hardware adds in. The search of slot k reads the samples up to half-chip
+``2*N_W + 190`` of the slot, which is chip ``S_k + N_W + 95``.
 
 Block floating point
 ~~~~~~~~~~~~~~~~~~~~
@@ -192,9 +210,11 @@ c in {word, CUW}:
 
 .. code-block:: text
 
-   z_l = sum over n in segment l of r'[2n + h + d] * g[n] * w_s[n mod 16] * cov(n)
+   z_l = sum over n in segment l of v'_(h+d)[n] * g[n] * w_s[n mod 16] * cov(n)
 
-where r'[i] is the sample at half-chip position ``2*B_w + i`` and cov(n) is 1
+where v' is the pair value of the samples r'[i] at half-chip positions
+``2*B_w + i``, so the three offsets read the four samples ``r'[2n+h-1]`` to
+``r'[2n+h+2]`` of chip n, and cov(n) is 1
 for the word code and conj(q[n]) for the CUW code. Each z_l is normalized on
 its own (the exponent rule above, over its two parts), and the DPDI and the
 magnitude rules are those of the search. This gives six statistics a word:
@@ -229,9 +249,11 @@ then updated as follows, in order.
    NOISE_SHIFT and the difference is signed.
 
 A job in case 1 or 2 releases no candidates. The thresholds are
-``Th_Cpre = min((N * XI_CPRE) >> 4, 2^32-1)`` and
-``Th_CUW = min((N * XI_CUW) >> 4, 2^32-1)``, with XI_CPRE and XI_CUW in
-unsigned 4.4. A search job is compared with the thresholds in force when it
+``Th_Cpre = min((N * XI_CPRE) >> 4, 2^32-1)``,
+``Th_ver = min((N * XI_VER) >> 4, 2^32-1)`` and
+``Th_CUW = min((N * XI_CUW) >> 4, 2^32-1)``, with XI_CPRE, XI_VER and XI_CUW in
+unsigned 4.4. The search compares with Th_Cpre, and verification compares its
+Cpre statistic with Th_ver and its CUW statistic with Th_CUW. A search job is compared with the thresholds in force when it
 starts. A verification word is compared with those in force when its
 statistics reach the controller. A dropped search job leaves the estimate
 unchanged.
@@ -271,7 +293,9 @@ several entries own a candidate, live contexts are checked before
 tombstones, and only one entry is renewed. The renewals of a job are applied
 when its candidates are released, once for each tombstone however many of the
 job's candidates it owned. A tombstone that expires or is cleared before then
-is not renewed.
+is not renewed. Neither is an entry in which a new tombstone has been placed
+after the ownership check read the entry for the candidate: the hit belonged
+to the tombstone that was replaced, and the new one keeps its own expiry.
 
 Controller rules
 ----------------
@@ -282,14 +306,16 @@ end of each verification word w it applies these rules in order.
 
 1. If the CUW statistic > Th_CUW, the context ends in PTI.
 2. Otherwise, if w = R, it ends in MDP.
-3. Otherwise, if the Cpre statistic > Th_Cpre, PW is incremented.
+3. Otherwise, if the Cpre statistic > Th_ver, PW is incremented.
 4. Otherwise MD is incremented, and if MD > N_MD the context ends as a reject
    (missed).
 
 When the Cpre statistic passes under rule 3, and on the final word of a PTI
 ending, the context adds the word's early, on-time and late statistics and its
 on-time DPDI sum to its accumulators (unsigned 32-bit saturating for the
-magnitudes, signed sat32 for the sum). On the PTI word these are the CUW-code
+magnitudes, signed 36-bit for the sum). Each word's sum is at most 2^31 in
+each part and a context completes at most 17 words, so the 36-bit sum never
+overflows. On the PTI word these are the CUW-code
 values U_E, U_O, U_L and the CUW on-time sum. The report's Cpre level is the
 Cpre statistic of the last word that passed rule 3 (zero if none), and its
 CUW level is the CUW statistic of the final word.
@@ -299,7 +325,11 @@ positions are within 2 half-chips (circular, modulo 2*N_W), their signatures
 differ, and one's latest Cpre statistic is below ``(SIDELOBE * c) >> 8`` of
 the other's latest Cpre statistic c. The weaker ends as a reject (duplicate).
 The check runs at every word end of either context, and only contexts with at
-least one completed word take part.
+least one completed word take part. The scaled value ``(SIDELOBE * c) >> 8``
+of a context is formed at that context's own latest word end, with the
+SIDELOBE in force then. A write to SIDELOBE therefore applies to each context
+from its next word end, and until then the check scales that context's
+statistic by the value it had before.
 
 A context is displaceable once it has completed a verification word and has
 PW = 1 and MD >= 1, that is, it has missed a word and has never passed one.
@@ -334,9 +364,12 @@ free entry (never used, expired or cleared) when there is one, and replaces the 
 earliest only when all 64 hold unexpired tombstones. A restart of a carrier
 clears its tombstones, because its chip count starts again from zero.
 
-Verification runs in blocks of 16 chips. With c0 the block's first chip
-plus ``floor((h-1)/2)``, a block is ready when ``c0 + 16 < W``, where W is the
-carrier's chip count. It is dropped, without being processed, when its ring
+Verification runs in blocks of 16 chips. With n0 the block's first chip,
+c0 = ``n0 + floor((h-1)/2)`` is the first chip that the block reads and
+c1 = ``n0 + 16 + floor(h/2)`` the last, which holds the second sample of the
+late pair of the block's last chip. A block is ready when ``c1 < W``, where W
+is the carrier's chip count. c1 is c0 + 16 for an odd h and c0 + 17 for an
+even h, so a block reads at most three ring words. It is dropped, without being processed, when its ring
 word has been reopened by a later lap: at dispatch when
 ``W - (c0 & ~15) > ring - 16``, and at the fetch when
 ``W > (c0 & ~15) + ring``, with ring the carrier's ring length in chips. A
@@ -363,20 +396,22 @@ Estimator
 Frequency
 ~~~~~~~~~
 
-The accumulated on-time DPDI sum (x, y) is first normalized, so that the
-angle is equally accurate at every magnitude the accumulator can hold. Both
-parts are shifted left by the same count k, which places the leading one of
-the larger magnitude at bit 30.
+The accumulated on-time DPDI sum (x, y), 36 bits signed, is first
+normalized, so that the angle is equally accurate at every magnitude the
+accumulator can hold. Both parts are shifted by the same count, which places
+the leading one of the larger magnitude at bit 30.
 
 .. code-block:: text
 
-   m = max(|x|, |y|)                 (32-bit unsigned)
-   k = (m == 0) ? 0 : max(0, 30 - msb(m))
-   x, y = x << k, y << k
+   m = max(|x|, |y|)                 (36-bit unsigned)
+   if m == 0:            freq = 0, and the CORDIC is not used
+   elif msb(m) <= 30:    x, y = x << (30 - msb(m)), y << (30 - msb(m))
+   else:                 x, y = x >>> (msb(m) - 30), y >>> (msb(m) - 30)
 
 msb(m) is the index of the highest set bit of m, so after the shift
-``2^30 <= max(|x|, |y|) <= 2^31`` unless both parts are zero. The shift is
-exact and does not change the angle.
+``2^30 <= max(|x|, |y|) <= 2^31``. A left shift is exact. A right shift drops
+at most five low bits of parts that are at least 2^31, which moves the angle
+by less than 2^-25 rad.
 
 The normalized (x, y) enters a vectoring CORDIC in 36-bit signed arithmetic
 with a 17-bit angle φ in units of π/32768.
@@ -406,15 +441,22 @@ With the accumulated magnitudes E, O and L (unsigned 32-bit):
 .. code-block:: text
 
    num = L - E                       (signed)
-   den = 2*O - E - L                 (signed)
+   den = 2*O + max(E, L) - 3*min(E, L)   (signed)
    if den <= 0: delta = 0
-   else:        delta = sign(num) * min(32, floor(32*|num| / den))
+   else:        delta = sign(num) * min(32, floor(32 * 3*|num| / den))
    timing = h*64 + delta             (signed 16-bit)
 
-timing is in units of 1/64 half-chip from the start of slot k. With
-rectangular chips at two samples a chip, a preamble whose first chip starts at
-half-chip position p gives equal statistics at h = p and h = p + 1, so its
-timing reads about ``p*64 + 32``.
+timing is in units of 1/64 half-chip from the start of slot k, and it names
+the leading edge of the preamble's first chip. The rule follows from the peak
+shape of chip-matched correlation. Let a preamble's first chip start at
+half-chip p + f, with 0 <= f <= 1/2, and let the samples interpolate linearly
+between half-chip instants. The pair amplitudes at h = p - 1, p and p + 1 are
+then (1-f)/2, 1 - f/2 and (1+f)/2, so the statistics, which scale with the
+square of the amplitude, give ``L - E = f`` and
+``2*O + L - 3*E = 3/2`` in units of the full-chip statistic, and
+``96*(L - E) / den = 64*f``. At f = 0 the preamble gives its largest statistic
+at h = p and a quarter of it at p - 1 and p + 1. For f past 1/2 the largest
+statistic moves to p + 1, E and L change roles, and delta is negative.
 
 Report
 ~~~~~~

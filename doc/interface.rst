@@ -212,7 +212,7 @@ Configuration and commit
 ------------------------
 
 Software writes a carrier's configuration into the shadow registers CFG0 to
-CFG2 and then writes 1 to COMMIT. The commit is checked, and the APB write of
+CFG3 and then writes 1 to COMMIT. The commit is checked, and the APB write of
 COMMIT completes (PREADY) only when the check is done, within 64 cycles. A
 commit is refused, and the old configuration stays in force, when a field is
 illegal (ERROR.CONFIG) or when the admission check fails (ERROR.ADMISSION).
@@ -230,7 +230,7 @@ illegal (ERROR.CONFIG) or when the admission check fails (ERROR.ADMISSION).
      - below N_W
    * - AGC_GAIN_INIT
      - 16 or more
-   * - XI_CPRE, XI_CUW
+   * - XI_CPRE, XI_CUW, XI_VER
      - 1 or more
 
 An admitted commit is pending until it takes effect. For an enabled carrier
@@ -240,7 +240,7 @@ carrier restarts: its pending search job and verification blocks are
 discarded, its live contexts end as rejects (reconfigured, or disabled when
 the new configuration disables it), its ring, chip count, AGC and noise
 estimate restart, and slot 0 starts WINDOW_OFFSET chips after the restart.
-While a commit is pending, a write to CFG0 to CFG2 of that carrier is refused
+While a commit is pending, a write to CFG0 to CFG3 of that carrier is refused
 with PSLVERR, and a second COMMIT is ignored.
 
 Writing GOLD_CODE rebuilds the segment-start table (about 4,000 cycles, shown
@@ -255,7 +255,7 @@ Admission check
 For each carrier j in the configuration that would result from the commit
 (the carrier's new configuration, every other carrier's pending or else
 active one, enabled carriers only), with P_j = 6 passes when M = 128 and 4
-otherwise, ``Q_j = N_W + 24`` cycles a pass (plus 64 when the enabled set
+otherwise, ``Q_j = N_W + 25`` cycles a pass (plus 64 when the enabled set
 mixes M = 128 with another M), and ``s_j = rate_j + 16 - log2(N_W_j)``:
 
 .. code-block:: text
@@ -535,6 +535,12 @@ Carrier c has a block of registers at ``0x100 + 0x40*c``.
      - RW
      - 0
      - Ring writes over a chip still needed
+   * - 0x3C
+     - CFG3
+     - RW
+     - 0x00000030
+     - [7:0] XI_VER (4.4), the threshold factor of a verification word's Cpre
+       statistic
 
 Counters are 32 bits and wrap. Any write clears a counter. When a write and an
 increment meet in one cycle, the counter takes the increment's amount.

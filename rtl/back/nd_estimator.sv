@@ -148,8 +148,8 @@ module nd_estimator
 
   always_ff @(posedge i_clk) begin
     if (i_ending_valid && o_ending_ready) begin
-      cap_re_r <= i_ending.acc_dp_re;
-      cap_im_r <= i_ending.acc_dp_im;
+      cap_re_r <= DPDI_W'(i_ending.acc_dp_re);
+      cap_im_r <= DPDI_W'(i_ending.acc_dp_im);
     end else if (cap_state_r == CAP_SCALE) begin
       cap_re_r <= cap_re_r <<< cap_shift_r;
       cap_im_r <= cap_im_r <<< cap_shift_r;

@@ -300,6 +300,7 @@ module nd_regs
     cfg.nmd = cfg0[CFG0_NMD_LSB+:NMD_W];
     cfg.xi_cpre = cfg1[CFG1_XI_CPRE_LSB+:XI_W];
     cfg.xi_cuw = cfg1[CFG1_XI_CUW_LSB+:XI_W];
+    cfg.xi_ver = cfg1[CFG1_XI_CPRE_LSB+:XI_W];
     cfg.agc_target = cfg1[CFG1_AGC_TARGET_LSB+:AGC_TARGET_W];
     cfg.agc_freeze = cfg1[CFG1_AGC_FREEZE];
     cfg.agc_gain_init = cfg2[CFG2_GAIN_INIT_LSB+:GAIN_W];

@@ -497,6 +497,7 @@ module nd_noise
             o_thr[c].noise <= u7_est_r;
             o_thr[c].cpre <= (u7_cpre_r[LIMIT_W-1:STAT_W] != '0) ? STAT_MAX : u7_cpre_r[STAT_W-1:0];
             o_thr[c].cuw <= (u7_cuw_r[LIMIT_W-1:STAT_W] != '0) ? STAT_MAX : u7_cuw_r[STAT_W-1:0];
+            o_thr[c].ver <= (u7_cpre_r[LIMIT_W-1:STAT_W] != '0) ? STAT_MAX : u7_cpre_r[STAT_W-1:0];
           end
         end
       end

@@ -61,6 +61,7 @@ package nd_pkg;
   localparam int unsigned EXP_W = 3;
   localparam int unsigned PROD_W = 17;
   localparam int unsigned DPDI_W = 32;
+  localparam int unsigned ACC_DP_W = 36;
   localparam int unsigned STAT_W = 32;
   localparam int unsigned NOISE_SUM_W = 44;
   localparam int unsigned NOISE_RECIP = 43691;
@@ -139,6 +140,7 @@ package nd_pkg;
     logic [NMD_W-1:0]        nmd;
     logic [XI_W-1:0]         xi_cpre;
     logic [XI_W-1:0]         xi_cuw;
+    logic [XI_W-1:0]         xi_ver;
     logic [AGC_TARGET_W-1:0] agc_target;
     logic                    agc_freeze;
     logic [GAIN_W-1:0]       agc_gain_init;
@@ -244,6 +246,7 @@ package nd_pkg;
     logic [STAT_W-1:0] noise;
     logic [STAT_W-1:0] cpre;
     logic [STAT_W-1:0] cuw;
+    logic [STAT_W-1:0] ver;
   } thr_t;
 
   // Candidate from the peak manager
@@ -291,8 +294,8 @@ package nd_pkg;
     logic [STAT_W-1:0]        acc_early;
     logic [STAT_W-1:0]        acc_ontime;
     logic [STAT_W-1:0]        acc_late;
-    logic signed [DPDI_W-1:0] acc_dp_re;
-    logic signed [DPDI_W-1:0] acc_dp_im;
+    logic signed [ACC_DP_W-1:0] acc_dp_re;
+    logic signed [ACC_DP_W-1:0] acc_dp_im;
   } ending_t;
 
   // Counter increment for one carrier

@@ -44,6 +44,7 @@ package nd_regs_pkg;
   localparam logic [5:0] REG_C_DROPPED_CANDS = 6'h30;
   localparam logic [5:0] REG_C_DISCARDS = 6'h34;
   localparam logic [5:0] REG_C_OVERFLOWS = 6'h38;
+  localparam logic [5:0] REG_C_CFG3 = 6'h3c;
 
   // Fixed values
   localparam logic [31:0] ID_VALUE = 32'h4e44_5241;
@@ -63,6 +64,7 @@ package nd_regs_pkg;
   localparam logic [7:0] AGC_TARGET_RESET = 8'h50;
   localparam logic [7:0] XI_CPRE_RESET = 8'h30;
   localparam logic [7:0] XI_CUW_RESET = 8'h30;
+  localparam logic [7:0] XI_VER_RESET = 8'h30;
   localparam logic [4:0] R_RESET = 5'd8;
   localparam logic [3:0] NMD_RESET = 4'd1;
 
@@ -110,6 +112,9 @@ package nd_regs_pkg;
   localparam int unsigned CFG2_GAIN_INIT_LSB = 0;
   localparam int unsigned CFG2_OFFSET_LSB = 16;
 
+  // Carrier CFG3 fields
+  localparam int unsigned CFG3_XI_VER_LSB = 0;
+
   // Carrier STATUS fields
   localparam int unsigned CSTATUS_ACTIVE = 0;
   localparam int unsigned CSTATUS_PENDING = 1;
@@ -118,7 +123,7 @@ package nd_regs_pkg;
   // Admission arithmetic
   localparam int unsigned ADMIT_FRAC = 16;
   localparam int unsigned ADMIT_CEILING = 62259;
-  localparam int unsigned ADMIT_PASS_EXTRA = 24;
+  localparam int unsigned ADMIT_PASS_EXTRA = 25;
   localparam int unsigned ADMIT_GAP = 64;
   localparam int unsigned ADMIT_ACC_W = 40;
 

@@ -53,6 +53,7 @@
 #define ND_RACH_C_DROPPED_CANDS   0x30u
 #define ND_RACH_C_DISCARDS        0x34u
 #define ND_RACH_C_OVERFLOWS       0x38u
+#define ND_RACH_C_CFG3            0x3Cu
 
 /* Fixed and reset values */
 #define ND_RACH_ID_VALUE          0x4E445241u
@@ -66,6 +67,7 @@
 #define ND_RACH_CFG0_RESET        0x00001400u
 #define ND_RACH_CFG1_RESET        0x00503030u
 #define ND_RACH_CFG2_RESET        0x00001000u
+#define ND_RACH_CFG3_RESET        0x00000030u
 
 /* CTRL */
 #define ND_RACH_CTRL_ENABLE       (1u << 0)
@@ -137,6 +139,10 @@
 #define ND_RACH_CFG2_GAIN_INIT_MASK   (0xFFFFu << 0)
 #define ND_RACH_CFG2_OFFSET_SHIFT     16u
 #define ND_RACH_CFG2_OFFSET_MASK      (0xFFFu << 16)
+
+/* CFG3 */
+#define ND_RACH_CFG3_XI_VER_SHIFT     0u
+#define ND_RACH_CFG3_XI_VER_MASK      (0xFFu << 0)
 
 /* COMMIT */
 #define ND_RACH_COMMIT_GO         (1u << 0)
