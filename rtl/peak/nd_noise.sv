@@ -378,12 +378,14 @@ module nd_noise
   logic        [     STAT_W-1:0] u6_est_r;
   logic        [       XI_W-1:0] u6_xi_cpre_r;
   logic        [       XI_W-1:0] u6_xi_cuw_r;
+  logic        [       XI_W-1:0] u6_xi_ver_r;
 
   logic                          u7_valid_r;
   logic        [  CARRIER_W-1:0] u7_carrier_r;
   logic        [     STAT_W-1:0] u7_est_r;
   logic        [    LIMIT_W-1:0] u7_cpre_r;
   logic        [    LIMIT_W-1:0] u7_cuw_r;
+  logic        [    LIMIT_W-1:0] u7_ver_r;
 
   logic        [     STAT_W-1:0] cens_mean;
   logic        [     STAT_W-1:0] unc_mean;
@@ -464,6 +466,7 @@ module nd_noise
     u6_carrier_r <= u5_carrier_r;
     u6_xi_cpre_r <= i_cfg[u5_carrier_r].xi_cpre;
     u6_xi_cuw_r  <= i_cfg[u5_carrier_r].xi_cuw;
+    u6_xi_ver_r  <= i_cfg[u5_carrier_r].xi_ver;
     u6_est_r     <= (u5_value_r < floor_value) ? floor_value : u5_value_r;
 
     // Multiply by the detection factors
@@ -471,6 +474,7 @@ module nd_noise
     u7_est_r     <= u6_est_r;
     u7_cpre_r    <= LIMIT_W'((LIMIT_PROD_W'(u6_est_r) * LIMIT_PROD_W'(u6_xi_cpre_r)) >> 4);
     u7_cuw_r     <= LIMIT_W'((LIMIT_PROD_W'(u6_est_r) * LIMIT_PROD_W'(u6_xi_cuw_r)) >> 4);
+    u7_ver_r     <= LIMIT_W'((LIMIT_PROD_W'(u6_est_r) * LIMIT_PROD_W'(u6_xi_ver_r)) >> 4);
   end
 
   // Store the estimates and thresholds
@@ -497,7 +501,7 @@ module nd_noise
             o_thr[c].noise <= u7_est_r;
             o_thr[c].cpre <= (u7_cpre_r[LIMIT_W-1:STAT_W] != '0) ? STAT_MAX : u7_cpre_r[STAT_W-1:0];
             o_thr[c].cuw <= (u7_cuw_r[LIMIT_W-1:STAT_W] != '0) ? STAT_MAX : u7_cuw_r[STAT_W-1:0];
-            o_thr[c].ver <= (u7_cpre_r[LIMIT_W-1:STAT_W] != '0) ? STAT_MAX : u7_cpre_r[STAT_W-1:0];
+            o_thr[c].ver <= (u7_ver_r[LIMIT_W-1:STAT_W] != '0) ? STAT_MAX : u7_ver_r[STAT_W-1:0];
           end
         end
       end
