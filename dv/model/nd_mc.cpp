@@ -249,7 +249,7 @@ class Acquisition {
       if (!e.ctx.live) continue;
       const int w = slot - e.first_slot;
       const WordStats& ws = stats(e.ctx.h, e.ctx.sig);
-      const WordDecision d = apply_word_rules(e.ctx, w, ws, th_ver_, th_cuw_);
+      const WordDecision d = apply_word_rules(e.ctx, w, ws, th_ver_, th_cuw_, kSidelobe);
       ++context_words;
       if (d.ended) {
         e.ctx.live = false;
@@ -269,7 +269,7 @@ class Acquisition {
       // Resolve convergence with the other live contexts
       for (size_t j = 0; j < live_.size(); ++j) {
         if (j == i || !live_[j].ctx.live) continue;
-        const int weaker = converge(e.ctx, 0, live_[j].ctx, 1, kSidelobe);
+        const int weaker = converge(e.ctx, 0, live_[j].ctx, 1);
         if (weaker == 1) live_[j].ctx.live = false;
         if (weaker == 0) {
           e.ctx.live = false;

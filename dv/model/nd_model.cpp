@@ -282,7 +282,8 @@ std::array<uint32_t, kNumSigs> search_stats_hyp(const std::vector<Cint>& r, size
     int64_t a_re[16] = {0};
     int64_t a_im[16] = {0};
     for (int n = l * m; n < (l + 1) * m; ++n) {
-      const Cint& x = r[first + size_t(2 * n + h)];
+      const size_t i = first + size_t(2 * n + h);
+      const Cint x = pair_value(r[i], r[i + 1]);
       const int g = codes.gold[n];
       a_re[n & 15] += g * x.re;
       a_im[n & 15] += g * x.im;
@@ -328,7 +329,8 @@ std::array<double, kNumSigs> search_stats_hyp_float(const std::vector<Cdouble>& 
   for (int l = 0; l < segments; ++l) {
     Cdouble a[16];
     for (int n = l * m; n < (l + 1) * m; ++n) {
-      a[n & 15] += double(codes.gold[n]) * r[first + size_t(2 * n + h)];
+      const size_t i = first + size_t(2 * n + h);
+      a[n & 15] += double(codes.gold[n]) * pair_value(r[i], r[i + 1]);
     }
     std::array<Cdouble, kNumSigs> z{};
     for (int s = 0; s < kNumSigs; ++s) {
@@ -374,7 +376,8 @@ WordStats word_stats(const std::vector<Cint>& r, size_t first, int h, int sig, i
       Cint z_word;
       Cint z_cuw;
       for (int n = l * m; n < (l + 1) * m; ++n) {
-        const Cint& x = r[size_t(int64_t(first) + 2 * n + h + d)];
+        const size_t i = size_t(int64_t(first) + 2 * n + h + d);
+        const Cint x = pair_value(r[i], r[i + 1]);
         const int c = codes.gold[n] * wt.sign[sig][n & 15];
         z_word.re += c * x.re;
         z_word.im += c * x.im;
@@ -431,7 +434,8 @@ WordStatsFloat word_stats_float(const std::vector<Cdouble>& r, size_t first, int
       Cdouble z_word;
       Cdouble z_cuw;
       for (int n = l * m; n < (l + 1) * m; ++n) {
-        const Cdouble& x = r[size_t(int64_t(first) + 2 * n + h + d)];
+        const size_t i = size_t(int64_t(first) + 2 * n + h + d);
+        const Cdouble x = pair_value(r[i], r[i + 1]);
         const double c = double(codes.gold[n] * wt.sign[sig][n & 15]);
         z_word += c * x;
         z_cuw += c * derotate(x, codes.cover[n]);
@@ -514,6 +518,8 @@ uint32_t NoiseEstimator::th_cpre(const NoiseParams& p) const {
 
 uint32_t NoiseEstimator::th_cuw(const NoiseParams& p) const { return scale_4p4(noise_, p.xi_cuw); }
 
+uint32_t NoiseEstimator::th_ver(const NoiseParams& p) const { return scale_4p4(noise_, p.xi_ver); }
+
 // Peak manager
 
 uint32_t pos_distance(uint32_t a, uint32_t b, int nw) {
@@ -565,6 +571,7 @@ PeakResult find_peaks(const StatGrid& t, uint32_t th_cpre, bool estimate_valid, 
       }
       if (hit >= 0) {
         out.owner_hits.push_back(hit);
+        out.owner_orders.push_back(owners[size_t(hit)].order);
         continue;
       }
 
@@ -599,12 +606,20 @@ PeakResult find_peaks(const StatGrid& t, uint32_t th_cpre, bool estimate_valid, 
 // Estimator
 
 int16_t cordic_freq(int64_t x, int64_t y) {
-  // Normalize so that the larger magnitude has its leading one at bit 30
-  const uint64_t mag = std::max(uint64_t(std::llabs(x)), uint64_t(std::llabs(y))) & kU32Max;
-  int shift = 0;
-  if (mag != 0) shift = std::max(0, 30 - (63 - __builtin_clzll(mag)));
-  x = wrap36(x * (int64_t(1) << shift));
-  y = wrap36(y * (int64_t(1) << shift));
+  x = wrap36(x);
+  y = wrap36(y);
+  const uint64_t mag = std::max(uint64_t(std::llabs(x)), uint64_t(std::llabs(y)));
+  if (mag == 0) return 0;
+
+  // Shift the leading one of the larger magnitude to bit 30
+  const int msb = 63 - __builtin_clzll(mag);
+  if (msb <= 30) {
+    x = wrap36(x * (int64_t(1) << (30 - msb)));
+    y = wrap36(y * (int64_t(1) << (30 - msb)));
+  } else {
+    x >>= msb - 30;
+    y >>= msb - 30;
+  }
 
   int64_t phi = 0;
   if (x < 0) {
@@ -630,10 +645,12 @@ int16_t cordic_freq(int64_t x, int64_t y) {
 
 int16_t timing_value(int h, uint32_t early, uint32_t ontime, uint32_t late) {
   const int64_t num = int64_t(late) - int64_t(early);
-  const int64_t den = 2 * int64_t(ontime) - int64_t(early) - int64_t(late);
+  const int64_t hi = std::max<int64_t>(early, late);
+  const int64_t lo = std::min<int64_t>(early, late);
+  const int64_t den = 2 * int64_t(ontime) + hi - 3 * lo;
   int64_t delta = 0;
   if (den > 0) {
-    const int64_t mag = std::min<int64_t>(32, (32 * std::llabs(num)) / den);
+    const int64_t mag = std::min<int64_t>(32, (32 * 3 * std::llabs(num)) / den);
     delta = num > 0 ? mag : (num < 0 ? -mag : 0);
   }
   return int16_t(uint16_t((int64_t(h) * 64 + delta) & 0xffff));
@@ -675,21 +692,22 @@ ReportFields unpack_report(const std::array<uint32_t, 8>& w) {
 
 // Controller rules
 
-WordDecision apply_word_rules(Context& c, int w, const WordStats& s, uint32_t th_cpre,
-                              uint32_t th_cuw) {
+WordDecision apply_word_rules(Context& c, int w, const WordStats& s, uint32_t th_ver,
+                              uint32_t th_cuw, uint8_t sidelobe) {
   WordDecision d;
   const uint32_t cpre = s.cpre();
   const uint32_t cuw = s.cuw();
   c.words_done = w;
   c.last_cpre = cpre;
+  c.side_cpre = uint32_t((uint64_t(sidelobe) * cpre) >> 8);
   c.cuw_level = cuw;
 
   auto add = [&](uint32_t e, uint32_t o, uint32_t l, const Cint& sum) {
     c.acc_early = sat_u32(uint64_t(c.acc_early) + e);
     c.acc_ontime = sat_u32(uint64_t(c.acc_ontime) + o);
     c.acc_late = sat_u32(uint64_t(c.acc_late) + l);
-    c.acc_re = sat32(c.acc_re + sum.re);
-    c.acc_im = sat32(c.acc_im + sum.im);
+    c.acc_re = wrap36(c.acc_re + sum.re);
+    c.acc_im = wrap36(c.acc_im + sum.im);
   };
 
   if (cuw > th_cuw) {
@@ -699,7 +717,7 @@ WordDecision apply_word_rules(Context& c, int w, const WordStats& s, uint32_t th
   } else if (w >= c.r) {
     d.ended = true;
     d.ending = Ending::kMdp;
-  } else if (cpre > th_cpre) {
+  } else if (cpre > th_ver) {
     ++c.pw;
     c.cpre_level = cpre;
     add(s.t_early, s.t_ontime, s.t_late, s.s_ontime);
@@ -715,12 +733,12 @@ WordDecision apply_word_rules(Context& c, int w, const WordStats& s, uint32_t th
   return d;
 }
 
-int converge(const Context& a, int ia, const Context& b, int ib, uint8_t sidelobe) {
+int converge(const Context& a, int ia, const Context& b, int ib) {
   if (!a.live || !b.live || a.carrier != b.carrier || a.sig == b.sig) return -1;
   if (a.words_done < 1 || b.words_done < 1) return -1;
   if (pos_distance(a.pos, b.pos, a.nw) > 2) return -1;
-  if (uint64_t(a.last_cpre) < ((uint64_t(sidelobe) * b.last_cpre) >> 8)) return ia;
-  if (uint64_t(b.last_cpre) < ((uint64_t(sidelobe) * a.last_cpre) >> 8)) return ib;
+  if (a.last_cpre < b.side_cpre) return ia;
+  if (b.last_cpre < a.side_cpre) return ib;
   return -1;
 }
 
@@ -759,14 +777,23 @@ int tomb_entry(const TombTable& tombs, const uint64_t* chips) {
 }
 
 void renew_tombs(TombTable& tombs, const std::vector<int>& entries, uint64_t now) {
+  std::vector<uint64_t> orders;
+  for (int e : entries) orders.push_back(tombs[e].order);
+  renew_tombs(tombs, entries, orders, now);
+}
+
+void renew_tombs(TombTable& tombs, const std::vector<int>& entries,
+                 const std::vector<uint64_t>& orders, uint64_t now) {
   std::vector<bool> done(kNumTombs, false);
-  for (int e : entries) {
+  for (size_t i = 0; i < entries.size(); ++i) {
+    const int e = entries[i];
     if (done[e]) continue;
     done[e] = true;
     Tombstone& t = tombs[e];
 
-    // Skip an entry that expired or was cleared before the release
+    // Skip an entry that expired, was cleared or was placed anew before the release
     if (!t.live(now)) continue;
+    if (i < orders.size() && orders[i] != t.order) continue;
     const uint64_t renewed =
         std::min(now + 2 * uint64_t(t.nw), t.created + uint64_t(t.r + 1) * uint64_t(t.nw));
     if (renewed > t.expiry) t.expiry = renewed;
@@ -794,7 +821,8 @@ ReportFields ending_report(const Context& c, Ending e, uint32_t noise, uint16_t 
 
 // Register fields
 
-CarrierConfig CarrierConfig::from_regs(uint32_t cfg0, uint32_t cfg1, uint32_t cfg2) {
+CarrierConfig CarrierConfig::from_regs(uint32_t cfg0, uint32_t cfg1, uint32_t cfg2,
+                                       uint32_t cfg3) {
   CarrierConfig c;
   c.enable = cfg0 & 1;
   c.rate = int((cfg0 >> 1) & 3);
@@ -808,6 +836,7 @@ CarrierConfig CarrierConfig::from_regs(uint32_t cfg0, uint32_t cfg1, uint32_t cf
   c.agc_freeze = (cfg1 >> 24) & 1;
   c.agc_gain_init = uint16_t(cfg2 & 0xffff);
   c.window_offset = uint16_t((cfg2 >> 16) & 0xfff);
+  c.xi_ver = uint8_t(cfg3 & 0xff);
   return c;
 }
 
@@ -825,6 +854,8 @@ uint32_t CarrierConfig::cfg2() const {
   return uint32_t(agc_gain_init) | (uint32_t(window_offset & 0xfff) << 16);
 }
 
+uint32_t CarrierConfig::cfg3() const { return uint32_t(xi_ver); }
+
 // Commit checks
 
 bool config_legal(const CarrierConfig& c) {
@@ -833,7 +864,7 @@ bool config_legal(const CarrierConfig& c) {
   if (c.r < 4 || c.r > 16) return false;
   if (c.window_offset >= c.nw()) return false;
   if (c.agc_gain_init < 16) return false;
-  return c.xi_cpre >= 1 && c.xi_cuw >= 1;
+  return c.xi_cpre >= 1 && c.xi_cuw >= 1 && c.xi_ver >= 1;
 }
 
 uint64_t admission_load(const std::vector<CarrierConfig>& cfgs, uint64_t* block_out) {
@@ -858,7 +889,7 @@ uint64_t admission_load(const std::vector<CarrierConfig>& cfgs, uint64_t* block_
   uint64_t load = 0;
   for (size_t j = 0; j < n; ++j) {
     const int log2_nw = 10 + on[j]->nw_code;
-    pass[j] = uint64_t(on[j]->nw()) + 24 + gap;
+    pass[j] = uint64_t(on[j]->nw()) + 25 + gap;
     job[j] = uint64_t(on[j]->m() == 128 ? 6 : 4) * pass[j];
     shift[j] = on[j]->rate + 16 - log2_nw;
     period[j] = log2_nw - on[j]->rate;

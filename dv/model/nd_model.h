@@ -96,6 +96,12 @@ Cdouble derotate(const Cdouble& x, int k);
 int requantize(int x, uint16_t gain);
 inline int level_value(int u) { return 2 * u + 1; }
 
+// Pair value, the mean of two sample values, exact for odd parts
+inline Cint pair_value(const Cint& a, const Cint& b) {
+  return Cint{(a.re + b.re) >> 1, (a.im + b.im) >> 1};
+}
+inline Cdouble pair_value(const Cdouble& a, const Cdouble& b) { return 0.5 * (a + b); }
+
 // Per-carrier AGC fed one sample at a time
 class Agc {
  public:
@@ -171,7 +177,8 @@ void dpdi_accumulate(Cint& sum, const Cint& cur, int e_cur, const Cint& prev, in
 // Magnitude approximation, T = hi + lo/4 + lo/8
 uint32_t magnitude(const Cint& s);
 
-// Search statistics of one slot, r[first + i] at half-chip 2 S_k + i
+// Search statistics of one slot, r[first + i] at half-chip 2 S_k + i, read up to
+// r[first + 2 N_W + 190]
 StatGrid search_stats(const std::vector<Cint>& r, size_t first, int nw, int m,
                       const Codes& codes);
 
@@ -193,7 +200,8 @@ struct WordStats {
   uint32_t cuw() const;
 };
 
-// r[first + i] at half-chip 2 B_w + i, first must be at least 1
+// r[first + i] at half-chip 2 B_w + i, first must be at least 1, read up to
+// r[first + 2 N_W + h]
 WordStats word_stats(const std::vector<Cint>& r, size_t first, int h, int sig, int nw, int m,
                      const Codes& codes);
 
@@ -225,6 +233,7 @@ struct NoiseParams {
   int shift = 4;              // NOISE_SHIFT
   uint8_t xi_cpre = 0x30;     // 4.4
   uint8_t xi_cuw = 0x30;      // 4.4
+  uint8_t xi_ver = 0x30;      // 4.4
 };
 
 class NoiseEstimator {
@@ -241,6 +250,7 @@ class NoiseEstimator {
   uint32_t noise() const { return noise_; }
   uint32_t th_cpre(const NoiseParams& p) const;
   uint32_t th_cuw(const NoiseParams& p) const;
+  uint32_t th_ver(const NoiseParams& p) const;
 
   // Sums of the last update
   uint64_t last_censored = 0;
@@ -261,6 +271,7 @@ struct Owner {
   int carrier = 0;
   int sig = 0;
   uint32_t pos = 0;
+  uint64_t order = 0;         // placement count of a tombstone
 };
 
 struct Candidate {
@@ -277,6 +288,7 @@ struct PeakResult {
   std::vector<Candidate> released;  // in release order
   uint32_t dropped = 0;             // beyond eight
   std::vector<int> owner_hits;      // index into the owner list, one per suppression
+  std::vector<uint64_t> owner_orders;  // the owner's placement count, one per suppression
 };
 
 // Circular distance of two half-chip positions modulo 2 N_W
@@ -287,7 +299,7 @@ PeakResult find_peaks(const StatGrid& t, uint32_t th_cpre, bool estimate_valid, 
                       int carrier, uint32_t slot, uint64_t start_chip, int nw,
                       const std::vector<Owner>& owners);
 
-// Estimator
+// Estimator, x and y the 36-bit on-time sum
 int16_t cordic_freq(int64_t x, int64_t y);
 int16_t timing_value(int h, uint32_t early, uint32_t ontime, uint32_t late);
 
@@ -345,8 +357,9 @@ struct Context {
   uint32_t acc_early = 0;
   uint32_t acc_ontime = 0;
   uint32_t acc_late = 0;
-  int64_t acc_re = 0;
+  int64_t acc_re = 0;         // 36-bit signed
   int64_t acc_im = 0;
+  uint32_t side_cpre = 0;     // (SIDELOBE * last_cpre) >> 8 at the latest word end
   uint32_t race = 0;          // race flags its report inherits
 };
 
@@ -357,12 +370,14 @@ struct WordDecision {
   bool passed = false;        // rule 3
 };
 
-// Apply rules 1 to 4 for verification word w and update the accumulators
-WordDecision apply_word_rules(Context& c, int w, const WordStats& s, uint32_t th_cpre,
-                              uint32_t th_cuw);
+// Apply rules 1 to 4 for verification word w, update the accumulators and scale the word's
+// Cpre statistic by the SIDELOBE in force at the word end
+WordDecision apply_word_rules(Context& c, int w, const WordStats& s, uint32_t th_ver,
+                              uint32_t th_cuw, uint8_t sidelobe);
 
-// Convergence of two live contexts after a word end; returns the weaker index or -1
-int converge(const Context& a, int ia, const Context& b, int ib, uint8_t sidelobe);
+// Convergence of two live contexts after a word end, each scaled at its own latest word end;
+// returns the weaker index or -1
+int converge(const Context& a, int ia, const Context& b, int ib);
 
 // A context that has missed a word and never passed one
 bool displaceable(const Context& c);
@@ -393,6 +408,11 @@ int tomb_entry(const TombTable& tombs, const uint64_t* chips);
 // Renew each tombstone of a job once, entries given as indices into the table
 void renew_tombs(TombTable& tombs, const std::vector<int>& entries, uint64_t now);
 
+// The same, skipping an entry whose placement count is no longer the one that the ownership
+// check read (a new tombstone has been placed there since)
+void renew_tombs(TombTable& tombs, const std::vector<int>& entries,
+                 const std::vector<uint64_t>& orders, uint64_t now);
+
 // Report fields of a PTI or MDP ending
 ReportFields ending_report(const Context& c, Ending e, uint32_t noise, uint16_t seq);
 
@@ -406,6 +426,7 @@ struct CarrierConfig {
   int nmd = 1;
   uint8_t xi_cpre = 0x30;
   uint8_t xi_cuw = 0x30;
+  uint8_t xi_ver = 0x30;
   uint8_t agc_target = 0x50;
   bool agc_freeze = false;
   uint16_t agc_gain_init = 0x1000;
@@ -413,10 +434,12 @@ struct CarrierConfig {
 
   int nw() const { return 1024 << nw_code; }
   int m() const { return 128 << m_code; }
-  static CarrierConfig from_regs(uint32_t cfg0, uint32_t cfg1, uint32_t cfg2);
+  static CarrierConfig from_regs(uint32_t cfg0, uint32_t cfg1, uint32_t cfg2,
+                                 uint32_t cfg3 = 0x30);
   uint32_t cfg0() const;
   uint32_t cfg1() const;
   uint32_t cfg2() const;
+  uint32_t cfg3() const;
 };
 
 // Field legality of a commit
@@ -473,6 +496,7 @@ struct WordRecord {
   WordStats stats;
   uint32_t th_cpre = 0;
   uint32_t th_cuw = 0;
+  uint32_t th_ver = 0;        // rule 3
   WordDecision decision;
   uint32_t race = 0;
 };

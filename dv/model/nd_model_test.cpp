@@ -183,6 +183,71 @@ void test_arith() {
   check(w.word == 0 && w.data[0] == 0x7777 && w.data[1] == 0, "ring wraps at 2 N_W + 96");
 }
 
+void test_pair() {
+  std::printf("pair: mean of two samples\n");
+  check(pair_value(Cint{3, -5}, Cint{1, 7}).re == 2 && pair_value(Cint{3, -5}, Cint{1, 7}).im == 1,
+        "(3 + 1)/2 = 2, (-5 + 7)/2 = 1");
+  check(pair_value(Cint{-15, 15}, Cint{-13, 13}).re == -14 &&
+            pair_value(Cint{-15, 1}, Cint{-1, -1}).im == 0,
+        "even values and zero");
+  const Cdouble fp = pair_value(Cdouble(1.0, 2.0), Cdouble(2.0, -3.0));
+  check(fp.real() == 1.5 && fp.imag() == -0.5, "float mean of the unquantized samples");
+
+  // r[2n] = 3 g[n] + j and r[2n+1] = g[n] - j give the pair value 2 g[n] at h = 0. A segment
+  // of 128 chips gives z = 256 at s = 0, exponent 2, mantissa 64, and seven products of
+  // 64*64 << 4.
+  std::printf("pair: search and verification statistics at h = 0, N_W 1024, M 128\n");
+  const Codes codes = make_codes(0x0155);
+  const int nw = 1024;
+  std::vector<Cint> r(size_t(2 * nw + 200), Cint{1, 1});
+  const size_t first = 2;
+  for (int n = 0; n < nw; ++n) {
+    r[first + size_t(2 * n)] = Cint{3 * codes.gold[n], 1};
+    r[first + size_t(2 * n + 1)] = Cint{codes.gold[n], -1};
+  }
+  const auto t0 = search_stats_hyp(r, first, 0, nw, 128, codes);
+  std::printf("  T(0,0) %u, T(0,1) %u\n", t0[0], t0[1]);
+  check(t0[0] == 7 * 64 * 64 * 16, "T(0,0) = 458,752 from the pair value 2 g[n]");
+  bool others = true;
+  for (int s = 1; s < kNumSigs; ++s) others = others && t0[s] == 0;
+  check(others, "other signatures zero");
+  std::vector<Cdouble> rf(r.size());
+  for (size_t i = 0; i < r.size(); ++i) rf[i] = Cdouble(double(r[i].re), double(r[i].im));
+  const auto f0 = search_stats_hyp_float(rf, first, 0, nw, 128, codes);
+  check(std::fabs(f0[0] - 7.0 * 256 * 256) < 1e-6, "float T(0,0) = 7 * 256^2");
+  const WordStats ws = word_stats(r, first, 0, 0, nw, 128, codes);
+  check(ws.t_ontime == 7 * 64 * 64 * 16 && ws.s_ontime.re == 7 * 64 * 64 * 16 &&
+            ws.s_ontime.im == 0,
+        "verification on-time statistic and sum equal the search");
+  const WordStatsFloat wf = word_stats_float(rf, first, 0, 0, nw, 128, codes);
+  check(std::fabs(wf.t_ontime - 7.0 * 256 * 256) < 1e-6, "float verification on-time");
+
+  // The search at h = 191 reads r[2 N_W + 190] last, and the late statistic at h reads
+  // r'[2 N_W + h] last
+  std::printf("pair: samples read at the window ends\n");
+  std::vector<Cint> noise = quantize(Channel(ChannelConfig()).next(r.size()), 0x198);
+  const StatGrid base = search_stats(noise, first, nw, 128, codes);
+  std::vector<Cint> edit = noise;
+  edit[first + size_t(2 * nw + 191)] = Cint{15, -15};
+  check(search_stats(edit, first, nw, 128, codes) == base, "r[2 N_W + 191] is not read");
+  edit[first + size_t(2 * nw + 190)] = Cint{15, -15};
+  const StatGrid moved = search_stats(edit, first, nw, 128, codes);
+  check(moved[191] != base[191] && moved[190] == base[190], "r[2 N_W + 190] is read at h = 191");
+  const WordStats wb = word_stats(noise, first, 6, 3, nw, 128, codes);
+  edit = noise;
+  edit[first + size_t(2 * nw + 7)] = Cint{15, -15};
+  const WordStats we = word_stats(edit, first, 6, 3, nw, 128, codes);
+  check(we.t_late == wb.t_late && we.u_late == wb.u_late, "r'[2 N_W + h + 1] is not read");
+  edit[first + size_t(2 * nw + 6)] = Cint{15, -15};
+  const WordStats wl = word_stats(edit, first, 6, 3, nw, 128, codes);
+  check(wl.t_late != wb.t_late && wl.t_ontime == wb.t_ontime && wl.t_early == wb.t_early,
+        "r'[2 N_W + h] is read by the late statistic alone");
+  edit = noise;
+  edit[first + 5] = Cint{15, -15};
+  const WordStats wz = word_stats(edit, first, 6, 3, nw, 128, codes);
+  check(wz.t_early != wb.t_early && wz.t_ontime == wb.t_ontime, "r'[h - 1] is read by early alone");
+}
+
 void test_cordic() {
   std::printf("cordic: angle against atan2 over 4,096 angles\n");
   int worst = 0;
@@ -202,12 +267,31 @@ void test_cordic() {
   check(std::abs(cordic_freq(1000000, 0)) <= 4, "zero angle");
   check(std::abs(cordic_freq(-1000000, 0)) >= 32764, "angle pi");
 
-  std::printf("cordic: timing interpolation\n");
-  check(timing_value(10, 100, 200, 100) == 640, "symmetric peak");
-  check(timing_value(10, 0, 100, 100) == 640 + 32, "late side clamps at 32");
-  check(timing_value(10, 100, 100, 0) == 640 - 32, "early side clamps at -32");
-  check(timing_value(10, 50, 200, 100) == 640 + 6, "32*50/250 = 6");
-  check(timing_value(10, 100, 50, 100) == 640, "no peak gives zero");
+  std::printf("cordic: frequency of a zero sum and of sums past 32 bits\n");
+  check(cordic_freq(0, 0) == 0, "zero sum gives frequency 0");
+  const int64_t big = (int64_t(1) << 34) + 12345;
+  check(std::abs(cordic_freq(big, big) - 8192) <= 4, "2^34 on the diagonal keeps 45 degrees");
+  check(std::abs(cordic_freq(-big, 0) - 32767) <= 4 || std::abs(cordic_freq(-big, 0) + 32768) <= 4,
+        "-2^34 on the real axis keeps pi");
+  const int64_t most = -(int64_t(1) << 35);
+  check(std::abs(cordic_freq(0, most) + 16384) <= 4, "most negative 36-bit y");
+  check(std::abs(cordic_freq(3, -1) - cordic_freq(3 << 20, -(1 << 20))) <= 1 &&
+            std::abs(cordic_freq(int64_t(3) << 33, -(int64_t(1) << 33)) -
+                     cordic_freq(3 << 20, -(1 << 20))) <= 1,
+        "left and right shifts give the same angle");
+
+  // Peak shape at a first chip starting at p + f: statistics (1-f)^2/4, (1-f/2)^2, (1+f)^2/4
+  std::printf("cordic: timing from early, on-time and late\n");
+  check(timing_value(10, 1000, 4000, 1000) == 640, "f = 0, E = L = O/4 gives delta 0");
+  check(timing_value(10, 1000, 9000, 9000) == 640 + 32, "f = 1/2 gives delta 32");
+  check(timing_value(10, 900, 4900, 2500) == 640 + 16, "f = 1/4 gives delta 16");
+  check(timing_value(10, 2500, 4900, 900) == 640 - 16, "mirrored f = 1/4 gives delta -16");
+  check(timing_value(10, 10, 100, 20) == 640 + 5, "96*10/190 = 5.05 rounds down");
+  check(timing_value(10, 20, 100, 10) == 640 - 5, "negative delta rounds toward zero");
+  check(timing_value(10, 0, 10, 100) == 640 + 32, "late side clamps at 32");
+  check(timing_value(10, 100, 10, 0) == 640 - 32, "early side clamps at -32");
+  check(timing_value(10, 100, 50, 100) == 640, "den = -100 gives zero");
+  check(timing_value(0, 300, 100, 100) == -32, "den = 200 + 300 - 300, delta -32 at h = 0");
 
   std::printf("cordic: report packing\n");
   ReportFields f;
@@ -487,12 +571,12 @@ void test_controller() {
   c.live = true;
   c.r = 4;
   c.nmd = 1;
-  WordDecision d = apply_word_rules(c, 1, hit, 300, 300);
+  WordDecision d = apply_word_rules(c, 1, hit, 300, 300, 0x40);
   check(!d.ended && d.passed && c.pw == 2 && c.cpre_level == 900, "pass increments PW");
   check(c.acc_ontime == 900 && c.acc_re == 800, "pass accumulates");
-  d = apply_word_rules(c, 2, miss, 300, 300);
+  d = apply_word_rules(c, 2, miss, 300, 300, 0x40);
   check(!d.ended && c.md == 1, "miss increments MD");
-  d = apply_word_rules(c, 3, cuw, 300, 300);
+  d = apply_word_rules(c, 3, cuw, 300, 300, 0x40);
   check(d.ended && d.ending == Ending::kPti, "CUW with MD = N_MD ends in PTI");
   check(c.acc_ontime == 1700 && c.acc_early == 120 && c.acc_re == 1500 && c.cuw_level == 800,
         "PTI word adds the CUW values");
@@ -504,17 +588,17 @@ void test_controller() {
   m.live = true;
   m.r = 4;
   m.nmd = 0;
-  apply_word_rules(m, 1, hit, 300, 300);
-  apply_word_rules(m, 2, hit, 300, 300);
-  apply_word_rules(m, 3, hit, 300, 300);
-  d = apply_word_rules(m, 4, hit, 300, 300);
+  apply_word_rules(m, 1, hit, 300, 300, 0x40);
+  apply_word_rules(m, 2, hit, 300, 300, 0x40);
+  apply_word_rules(m, 3, hit, 300, 300, 0x40);
+  d = apply_word_rules(m, 4, hit, 300, 300, 0x40);
   check(d.ended && d.ending == Ending::kMdp && m.pw == 4 && m.md == 0, "word R miss ends in MDP");
 
   Context z;
   z.live = true;
   z.r = 4;
   z.nmd = 0;
-  d = apply_word_rules(z, 1, miss, 300, 300);
+  d = apply_word_rules(z, 1, miss, 300, 300, 0x40);
   check(d.ended && d.ending == Ending::kReject && d.reason == Reason::kMissed,
         "N_MD = 0 rejects at the first miss");
 
@@ -522,10 +606,62 @@ void test_controller() {
   y.live = true;
   y.r = 8;
   y.nmd = 2;
-  apply_word_rules(y, 1, miss, 300, 300);
-  apply_word_rules(y, 2, miss, 300, 300);
-  d = apply_word_rules(y, 3, miss, 300, 300);
+  apply_word_rules(y, 1, miss, 300, 300, 0x40);
+  apply_word_rules(y, 2, miss, 300, 300, 0x40);
+  d = apply_word_rules(y, 3, miss, 300, 300, 0x40);
   check(d.ended && y.md == 3, "reject once MD exceeds N_MD");
+
+  std::printf("controller: rule 3 compares with Th_ver\n");
+  NoiseEstimator est;
+  StatGrid flat(kNumHyps);
+  for (auto& row : flat) row.fill(1000);
+  NoiseParams np;
+  np.xi_cpre = 0x48;
+  np.xi_cuw = 0x60;
+  np.xi_ver = 0x28;
+  est.update(flat, np);
+  check(est.noise() == 1000, "estimate 1000");
+  check(est.th_cpre(np) == 4500 && est.th_ver(np) == 2500 && est.th_cuw(np) == 6000,
+        "Th_Cpre 4500, Th_ver 2500, Th_CUW 6000");
+  WordStats mid;
+  mid.t_ontime = 3000;
+  Context v;
+  v.live = true;
+  v.r = 8;
+  v.nmd = 0;
+  d = apply_word_rules(v, 1, mid, est.th_ver(np), est.th_cuw(np), 0x40);
+  check(d.passed && !d.ended && v.pw == 2, "3000 passes Th_ver 2500 although below Th_Cpre");
+  mid.t_ontime = 2500;
+  d = apply_word_rules(v, 2, mid, est.th_ver(np), est.th_cuw(np), 0x40);
+  check(!d.passed && d.ended && d.reason == Reason::kMissed, "equal to Th_ver misses");
+  NoiseEstimator top;
+  for (auto& row : flat) row.fill(0xffffffffu);
+  top.update(flat, np);
+  np.xi_ver = 0xff;
+  check(top.th_ver(np) == 0xffffffffu, "Th_ver saturates at 2^32-1");
+
+  std::printf("controller: on-time sum in 36 bits\n");
+  WordStats strong;
+  strong.t_ontime = 5000;
+  strong.s_ontime = Cint{(int64_t(1) << 31) - 1, -(int64_t(1) << 30)};
+  WordStats strong_cuw;
+  strong_cuw.u_ontime = 9000;
+  strong_cuw.su_ontime = Cint{(int64_t(1) << 31) - 1, -(int64_t(1) << 30)};
+  Context wide;
+  wide.live = true;
+  wide.r = 16;
+  wide.nmd = 0;
+  for (int w = 1; w <= 15; ++w) apply_word_rules(wide, w, strong, 300, 8000, 0x40);
+  d = apply_word_rules(wide, 16, strong_cuw, 300, 8000, 0x40);
+  const int64_t most_re = 16 * ((int64_t(1) << 31) - 1);
+  check(d.ending == Ending::kPti && wide.acc_re == most_re &&
+            wide.acc_im == -16 * (int64_t(1) << 30),
+        "16 words of 2^31-1 accumulate to 2^35-16 without saturation");
+  const ReportFields wf = ending_report(wide, Ending::kPti, 1, 0);
+  const double angle = std::atan2(-0.5 * (int64_t(1) << 31), double((int64_t(1) << 31) - 1));
+  std::printf("  frequency %d against %.1f\n", wf.freq, angle / kPi * 32768.0);
+  check(std::fabs(wf.freq - angle / kPi * 32768.0) <= 4,
+        "angle kept where sat32 would have clamped the real part");
 
   std::printf("controller: convergence\n");
   Context a;
@@ -534,26 +670,46 @@ void test_controller() {
   a.sig = 2;
   a.pos = 100;
   a.nw = 1024;
-  a.words_done = 1;
-  a.last_cpre = 1000;
+  a.r = 8;
+  a.nmd = 7;
+  WordStats word_a;
+  word_a.t_ontime = 1000;
+  apply_word_rules(a, 1, word_a, 300, 300, 0x40);
+  check(a.last_cpre == 1000 && a.side_cpre == 250, "scaled value 250 at the word end");
   Context b = a;
   b.sig = 3;
   b.pos = 102;
-  b.last_cpre = 249;
-  check(converge(a, 0, b, 1, 0x40) == 1, "weaker ends as duplicate");
+  WordStats word_b;
+  word_b.t_ontime = 249;
+  apply_word_rules(b, 1, word_b, 300, 300, 0x40);
+  check(converge(a, 0, b, 1) == 1, "weaker ends as duplicate");
   b.last_cpre = 250;
-  check(converge(a, 0, b, 1, 0x40) == -1, "at the fraction both stay");
+  check(converge(a, 0, b, 1) == -1, "at the fraction both stay");
   b.last_cpre = 100;
   b.pos = 103;
-  check(converge(a, 0, b, 1, 0x40) == -1, "3 half-chips apart do not converge");
+  check(converge(a, 0, b, 1) == -1, "3 half-chips apart do not converge");
   b.pos = 2047;
   a.pos = 0;
-  check(converge(a, 0, b, 1, 0x40) == 1, "distance wraps modulo 2 N_W");
+  check(converge(a, 0, b, 1) == 1, "distance wraps modulo 2 N_W");
   b.sig = 2;
-  check(converge(a, 0, b, 1, 0x40) == -1, "same signature never converges");
+  check(converge(a, 0, b, 1) == -1, "same signature never converges");
   b.sig = 3;
   b.words_done = 0;
-  check(converge(a, 0, b, 1, 0x40) == -1, "no completed word yet");
+  check(converge(a, 0, b, 1) == -1, "no completed word yet");
+
+  // A written SIDELOBE applies to each context from its own next word end
+  std::printf("controller: SIDELOBE written between two word ends\n");
+  a.pos = 100;
+  b.pos = 101;
+  b.words_done = 1;
+  word_b.t_ontime = 400;
+  apply_word_rules(b, 2, word_b, 300, 300, 0x80);
+  check(b.side_cpre == 200, "b scaled with the new SIDELOBE 0x80");
+  check(converge(a, 0, b, 1) == -1, "400 is not below a's 250 from SIDELOBE 0x40");
+  word_a.t_ontime = 1000;
+  apply_word_rules(a, 2, word_a, 300, 300, 0x80);
+  check(a.side_cpre == 500 && converge(a, 0, b, 1) == 1,
+        "a's next word end scales with 0x80, and 400 is below 500");
 }
 
 // Drive the block model with a channel, one carrier
@@ -590,6 +746,7 @@ void test_model_pti() {
   cfg.nmd = 1;
   cfg.xi_cpre = 0x80;
   cfg.xi_cuw = 0x80;
+  cfg.xi_ver = 0x60;
   cfg.agc_gain_init = settle_gain(64.0, 0x50, 5);
   cfg.window_offset = 100;
   run.model.commit(3, cfg);
@@ -613,18 +770,22 @@ void test_model_pti() {
     std::printf("  job slot %u: th %u quiet %d released %zu\n", j.slot, j.th_cpre, j.quiet,
                 j.peaks.released.size());
   }
+  bool rule3 = !m.words.empty();
   for (const WordRecord& w : m.words) {
-    std::printf("  ctx %d word %d: Cpre %u CUW %u th %u/%u ended %d\n", w.ctx, w.word,
-                w.stats.cpre(), w.stats.cuw(), w.th_cpre, w.th_cuw, w.decision.ended);
+    std::printf("  ctx %d word %d: Cpre %u CUW %u th %u/%u/%u ended %d\n", w.ctx, w.word,
+                w.stats.cpre(), w.stats.cuw(), w.th_cpre, w.th_ver, w.th_cuw, w.decision.ended);
+    rule3 = rule3 && w.th_ver == (uint64_t(w.th_cpre) * 0x60) / 0x80 &&
+            (w.decision.ended || w.decision.passed == (w.stats.cpre() > w.th_ver));
   }
+  check(rule3, "rule 3 against Th_ver from XI_VER 0x60");
   check(m.reports.size() == 1, "exactly one report");
   if (m.reports.empty()) return;
   const ReportFields& f = m.reports[0].fields;
   std::printf("  report: sig %d slot %u timing %d freq %d PW %d MD %d pos %u ending %d\n", f.sig,
               f.slot, f.timing, f.freq, f.pw, f.md, f.pos, int(f.ending));
   check(f.sig == 9 && f.carrier == 3 && f.ending == Ending::kPti, "PTI of signature 9");
-  // Both samples of a chip match at h and h+1, so the fraction sits near +32
-  check(f.slot == 3 && f.timing >= h * 64 && f.timing <= h * 64 + 40, "slot 3, timing near h");
+  // A preamble on the half-chip grid gives E and L near a quarter of O, so delta is near 0
+  check(f.slot == 3 && std::abs(f.timing - h * 64) <= 12, "slot 3, timing near h");
   check(f.pos == uint32_t((2 * (100 + 3 * 1024) + h) % 2048), "position");
 
   // Expect 300 Hz as a fraction of 1/(2 M Tc) = 5 kHz
@@ -678,7 +839,7 @@ void test_admission() {
 
   CarrierConfig m128 = env;
   m128.m_code = 0;
-  // Six passes of 4,120 cycles at shift 6 give 1,582,080 a carrier against 20,669,988
+  // Six passes of 4,121 cycles at shift 6 give 1,582,464 a carrier against 20,669,988
   std::vector<CarrierConfig> thirteen(13, m128);
   thirteen.resize(16);
   check(admission_check(thirteen, 332), "13 carriers at M 128 admitted");
@@ -712,6 +873,12 @@ void test_admission() {
   bad = env;
   bad.xi_cuw = 0;
   check(!config_legal(bad), "XI_CUW 0 refused");
+  bad = env;
+  bad.xi_ver = 0;
+  check(!config_legal(bad), "XI_VER 0 refused");
+  check(CarrierConfig().xi_ver == 0x30 && CarrierConfig().cfg3() == 0x30, "CFG3 reset 0x30");
+  check(CarrierConfig::from_regs(env.cfg0(), env.cfg1(), env.cfg2(), 0x1234a7).xi_ver == 0xa7,
+        "XI_VER from CFG3 [7:0]");
   check(config_legal(env), "envelope legal");
 
   Model model;
@@ -793,7 +960,7 @@ void test_model_mdp() {
   const ReportFields& f = b.model.reports[0].fields;
   check(f.ending == Ending::kMdp && f.pw == 4 && f.md == 0 && f.sig == 4 && f.slot == 2,
         "MDP with PW 4, MD 0");
-  check(f.cpre > 0 && f.timing >= 120 * 64 && f.timing <= 120 * 64 + 40, "levels and timing");
+  check(f.cpre > 0 && std::abs(f.timing - 120 * 64) <= 12, "levels and timing");
   check(b.model.reports[0].race == 0, "no race");
 }
 
@@ -1213,6 +1380,20 @@ void test_renewal() {
   check(b.expiry(15) == 6170, "entry 15 expired before the release, not renewed");
   check(b.live_at(170) == 1 && b.bench.model.endings.size() == before, "candidate allocated");
 
+  std::printf("renewal: a tombstone placed anew after the ownership check\n");
+  RenewalBench n(false);
+  Tombstone fresh = n.bench.model.tombstones()[3];
+  fresh.order = 200;
+  fresh.created = 6100;
+  fresh.expiry = 6400;
+  n.bench.model.load_tombstone(3, fresh);
+  Tombstone same = n.bench.model.tombstones()[7];
+  same.expiry = 6250;
+  n.bench.model.load_tombstone(7, same);
+  n.bench.model.release(9, n.job);
+  check(n.expiry(3) == 6400, "entry 3 placed anew keeps its own expiry");
+  check(n.expiry(7) == 7120, "entry 7, the same placement, is still renewed");
+
   std::printf("renewal: quiet job\n");
   RenewalBench q(true);
   const uint32_t dropped = q.bench.model.counters(9).dropped_cands;
@@ -1229,6 +1410,7 @@ int main(int argc, char** argv) {
       {"gold", test_gold},
       {"walsh", test_walsh},
       {"arith", test_arith},
+      {"pair", test_pair},
       {"cordic", test_cordic},
       {"cordic_norm", test_cordic_magnitude},
       {"preamble", test_clean_preamble},

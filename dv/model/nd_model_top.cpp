@@ -34,6 +34,7 @@ NoiseParams Model::noise_params(int c) const {
   p.shift = glb_.noise_shift;
   p.xi_cpre = carrier_[c].cfg.xi_cpre;
   p.xi_cuw = carrier_[c].cfg.xi_cuw;
+  p.xi_ver = carrier_[c].cfg.xi_ver;
   return p;
 }
 
@@ -43,12 +44,12 @@ uint64_t Model::slot_start(const Carrier& k, uint32_t slot) const {
 
 uint64_t Model::job_due(int c, const PendingJob& job) const {
   const Carrier& k = carrier_[c];
-  return job.start_chip + uint64_t(k.cfg.nw()) + kWindowChips - 1 + k.search_latency;
+  return job.start_chip + uint64_t(k.cfg.nw()) + kWindowChips + k.search_latency;
 }
 
 uint64_t Model::word_due(const Context& x) const {
   const uint64_t base = x.start_chip + uint64_t(x.words_done + 1) * uint64_t(x.nw);
-  return base + uint64_t(x.nw) + uint64_t((x.h + 1) / 2);
+  return base + uint64_t(x.nw) + uint64_t(x.h / 2) + 1;
 }
 
 uint32_t Model::margin_chips(int c) const {
@@ -74,6 +75,7 @@ std::vector<Owner> Model::owners() const {
     o.carrier = tomb_[i].carrier;
     o.sig = tomb_[i].sig;
     o.pos = tomb_[i].pos;
+    o.order = tomb_[i].order;
   }
   return list;
 }
@@ -163,7 +165,7 @@ void Model::restart_carrier(int c) {
   k.last_noise_chip = 0;
   k.ingress.restart(k.cfg.agc_gain_init, k.cfg.agc_target, k.cfg.agc_freeze, k.cfg.nw());
   if (!k.latency_set) {
-    const uint64_t cycles = uint64_t(search_passes(k.cfg.m())) * uint64_t(k.cfg.nw() + 24);
+    const uint64_t cycles = uint64_t(search_passes(k.cfg.m())) * uint64_t(k.cfg.nw() + 25);
     const uint32_t cpc = cycles_per_chip(glb_.capacity, k.cfg.rate);
     k.search_latency = uint32_t((cycles + cpc - 1) / cpc);
   }
@@ -315,10 +317,15 @@ void Model::release(int c, JobRecord& job) {
 
   // Renew each owning tombstone once, with the chip count at the release
   std::vector<int> entries;
-  for (int hit : job.peaks.owner_hits) {
-    if (hit >= kNumCtx) entries.push_back(hit - kNumCtx);
+  std::vector<uint64_t> orders;
+  for (size_t i = 0; i < job.peaks.owner_hits.size(); ++i) {
+    const int hit = job.peaks.owner_hits[i];
+    if (hit < kNumCtx) continue;
+    entries.push_back(hit - kNumCtx);
+    orders.push_back(i < job.peaks.owner_orders.size() ? job.peaks.owner_orders[i]
+                                                       : tomb_[hit - kNumCtx].order);
   }
-  renew_tombs(tomb_, entries, carrier_[c].ingress.chips());
+  renew_tombs(tomb_, entries, orders, carrier_[c].ingress.chips());
 
   for (const Candidate& cand : job.peaks.released) allocate(c, cand, job);
   if (job.race & kRaceContext) flag_job_contexts(job);
@@ -441,15 +448,17 @@ void Model::run_word(int i) {
   rec.stats = word_stats(k.v, size_t(2 * base), x.h, x.sig, x.nw, x.m, codes_);
   rec.th_cpre = k.noise.th_cpre(params);
   rec.th_cuw = k.noise.th_cuw(params);
+  rec.th_ver = k.noise.th_ver(params);
 
   // Decide with the thresholds before the latest update when it is close
   if (k.noise_updated && now <= k.last_noise_chip + margin) {
     Context alt = x;
-    const WordDecision other = apply_word_rules(alt, w, rec.stats, k.prev_noise.th_cpre(params),
-                                                k.prev_noise.th_cuw(params));
+    const WordDecision other = apply_word_rules(alt, w, rec.stats, k.prev_noise.th_ver(params),
+                                                k.prev_noise.th_cuw(params), glb_.sidelobe);
     rec.race |= kRaceThreshold;
     Context probe = x;
-    const WordDecision mine = apply_word_rules(probe, w, rec.stats, rec.th_cpre, rec.th_cuw);
+    const WordDecision mine =
+        apply_word_rules(probe, w, rec.stats, rec.th_ver, rec.th_cuw, glb_.sidelobe);
     if (mine.ended == other.ended && mine.ending == other.ending &&
         mine.passed == other.passed) {
       rec.race &= ~uint32_t(kRaceThreshold);
@@ -471,12 +480,12 @@ void Model::run_word(int i) {
     const uint64_t last = next - uint64_t(y.nw);
     if (next > now + margin && (y.words_done == 0 || last + margin < now)) continue;
     const uint64_t theirs = y.last_cpre;
-    const bool apart = y.words_done == 0 ? mine <= rec.th_cpre
+    const bool apart = y.words_done == 0 ? mine <= rec.th_ver
                                          : 2 * std::min(mine, theirs) < std::max(mine, theirs);
     if (apart) rec.race |= kRaceConverge;
   }
 
-  rec.decision = apply_word_rules(x, w, rec.stats, rec.th_cpre, rec.th_cuw);
+  rec.decision = apply_word_rules(x, w, rec.stats, rec.th_ver, rec.th_cuw, glb_.sidelobe);
   words.push_back(rec);
   if (rec.decision.ended) {
     end_context(i, rec.decision.ending, rec.decision.reason, rec.race);
@@ -486,7 +495,7 @@ void Model::run_word(int i) {
   // Resolve convergence with the other live contexts of the carrier
   for (int j = 0; j < kNumCtx; ++j) {
     if (j == i || !ctx_[j].live || ctx_[j].carrier != c) continue;
-    const int weaker = converge(ctx_[i], i, ctx_[j], j, glb_.sidelobe);
+    const int weaker = converge(ctx_[i], i, ctx_[j], j);
     if (weaker < 0) continue;
     end_context(weaker, Ending::kReject, Reason::kDuplicate, rec.race);
     if (weaker == i) return;
