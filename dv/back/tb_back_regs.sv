@@ -325,7 +325,7 @@ module tb_back_regs;
 
   // Reset values, read-write registers and every PSLVERR case
   task automatic run_apb();
-    logic [11:0] unmapped[7] = '{12'h02c, 12'h054, 12'h0fc, 12'h13c, 12'h4fc, 12'h500, 12'hffc};
+    logic [11:0] unmapped[7] = '{12'h02c, 12'h054, 12'h0fc, 12'h080, 12'h7fc, 12'h500, 12'hffc};
     logic [11:0] read_only[5] = '{12'h000, 12'h004, 12'h01c, 12'h03c, 12'h04c};
     logic [5:0] carrier_read_only[4] = '{6'h10, 6'h14, 6'h18, 6'h1c};
     logic [3:0] strobes[4] = '{4'h0, 4'h1, 4'h7, 4'he};
@@ -391,6 +391,8 @@ module tb_back_regs;
       expect_reg(carrier_addr(c, 6'h0c), 32'h0);
       expect_reg(carrier_addr(c, 6'h10), 32'h0);
       expect_reg(carrier_addr(c, 6'h1c), make_cfg0(0, 0, 0, 0, 8, 1));
+      expect_reg(carrier_addr(c, 6'h3c), 32'h0000_0030);
+      check_eq(cfg[c].xi_ver, 8'h30, "XI_VER reset value in force");
       for (int k = 0; k < 7; k++) expect_reg(carrier_addr(c, 6'(6'h20 + 4 * k)), 32'h0);
     end
 
@@ -431,6 +433,9 @@ module tb_back_regs;
     expect_reg(carrier_addr(7, 6'h04), 32'h01ff_ffff);
     write_reg(carrier_addr(7, 6'h08), 32'hffff_ffff);
     expect_reg(carrier_addr(7, 6'h08), 32'h0fff_ffff);
+    write_reg(carrier_addr(7, 6'h3c), 32'hffff_ffff);
+    expect_reg(carrier_addr(7, 6'h3c), 32'h0000_00ff);
+    check_eq(cfg[7].xi_ver, 8'h30, "CFG3 write stays in the shadow until a commit");
 
     $display("tb_back_regs: unmapped addresses");
     foreach (unmapped[i]) begin
@@ -590,7 +595,7 @@ module tb_back_regs;
     dma_status.halted = 1'b1;
     dma_status.wr_index = 16'd11;
     dma_status.reports = 32'h1234_5678;
-    thr[4] = '{valid: 1'b1, noise: 32'h0bad_cafe, cpre: 32'd0, cuw: 32'd0};
+    thr[4] = '{valid: 1'b1, noise: 32'h0bad_cafe, cpre: 32'd0, cuw: 32'd0, ver: 32'd0};
     gain[4] = 16'h4321;
     carrier_active[4] = 1'b1;
     expect_reg(REG_STATUS, 32'h3);
@@ -709,6 +714,7 @@ module tb_back_regs;
     write_reg(carrier_addr(2, 6'h00), new_cfg0);
     write_reg(carrier_addr(2, 6'h04), 32'h0150_4020);
     write_reg(carrier_addr(2, 6'h08), 32'h0064_2000);
+    write_reg(carrier_addr(2, 6'h3c), 32'h0000_005a);
     commit(2, waits);
     check(waits > 1 && waits <= 65, $sformatf("COMMIT completes after the check (%0d)", waits));
     $display("tb_back_regs: COMMIT took %0d wait states", waits);
@@ -720,11 +726,14 @@ module tb_back_regs;
     write_reg(carrier_addr(2, 6'h00), 32'h0, 1'b1);
     write_reg(carrier_addr(2, 6'h04), 32'h0, 1'b1);
     write_reg(carrier_addr(2, 6'h08), 32'h0, 1'b1);
+    write_reg(carrier_addr(2, 6'h3c), 32'h0000_0011, 1'b1);
     expect_reg(carrier_addr(2, 6'h00), new_cfg0);
+    expect_reg(carrier_addr(2, 6'h3c), 32'h0000_005a);
     commit(2, waits);
     check_eq(waits, 1, "ignored COMMIT takes one wait state");
     write_reg(carrier_addr(3, 6'h04), 32'h0050_3031);
     check(cfg[2].r == 5'd8 && !cfg[2].enable, "active configuration unchanged while pending");
+    check_eq(cfg[2].xi_ver, 8'h30, "active XI_VER unchanged while pending");
 
     $display("tb_back_regs: apply at the ingress edge");
     @(negedge clk);
@@ -740,6 +749,7 @@ module tb_back_regs;
         "new CFG1 in the restart cycle");
     check(cfg[2].agc_gain_init == 16'h2000 && cfg[2].window_offset == 12'd100,
           "new CFG2 in the restart cycle");
+    check_eq(cfg[2].xi_ver, 8'h5a, "new CFG3 in the restart cycle");
     check(!restart[3] && !commit_pending[2], "only carrier 2 restarts, pending cleared");
     @(negedge clk);
     check(!restart[2], "restart is one cycle");
@@ -747,13 +757,15 @@ module tb_back_regs;
     expect_reg(carrier_addr(2, 6'h10), 32'h0);
 
     $display("tb_back_regs: illegal fields set ERROR.CONFIG");
-    for (int i = 0; i < 9; i++) begin
+    for (int i = 0; i < 10; i++) begin
       logic [31:0] cfg0;
       logic [31:0] cfg1;
       logic [31:0] cfg2;
+      logic [31:0] cfg3;
       cfg0 = make_cfg0(1, 2, 0, 1, 8, 1);
       cfg1 = 32'h0050_3030;
       cfg2 = 32'h0000_1000;
+      cfg3 = 32'h0000_0030;
       unique case (i)
         0: cfg0 = make_cfg0(1, 3, 0, 1, 8, 1);
         1: cfg0 = make_cfg0(1, 2, 3, 1, 8, 1);
@@ -763,11 +775,13 @@ module tb_back_regs;
         5: cfg2 = 32'h0400_1000;
         6: cfg2 = 32'h0000_000f;
         7: cfg1 = 32'h0050_3000;
-        default: cfg1 = 32'h0050_0030;
+        8: cfg1 = 32'h0050_0030;
+        default: cfg3 = 32'hffff_ff00;
       endcase
       write_reg(carrier_addr(6, 6'h00), cfg0);
       write_reg(carrier_addr(6, 6'h04), cfg1);
       write_reg(carrier_addr(6, 6'h08), cfg2);
+      write_reg(carrier_addr(6, 6'h3c), cfg3);
       commit(6, waits);
       expect_reg(REG_ERROR, 32'h4);
       expect_reg(carrier_addr(6, 6'h10), 32'h0);
@@ -777,6 +791,7 @@ module tb_back_regs;
     write_reg(carrier_addr(6, 6'h08), 32'h03ff_0010);
     write_reg(carrier_addr(6, 6'h04), 32'h0000_0101);
     write_reg(carrier_addr(6, 6'h00), make_cfg0(1, 0, 0, 2, 4, 0));
+    write_reg(carrier_addr(6, 6'h3c), 32'h0000_0001);
     commit(6, waits);
     expect_reg(REG_ERROR, 32'h0);
     expect_reg(carrier_addr(6, 6'h10), 32'h2);
@@ -784,6 +799,7 @@ module tb_back_regs;
     apply_nxt[6] = 1'b1;
     @(negedge clk);
     apply_nxt[6] = 1'b0;
+    check_eq(cfg[6].xi_ver, 8'h01, "smallest legal XI_VER admitted and applied");
     repeat (2) @(negedge clk);
 
     $display("tb_back_regs: GOLD_CODE restarts every carrier and builds the table");
@@ -951,6 +967,7 @@ module tb_back_regs;
     `HEADER_CHECK("REG_C_DROPPED_CANDS", REG_C_DROPPED_CANDS)
     `HEADER_CHECK("REG_C_DISCARDS", REG_C_DISCARDS)
     `HEADER_CHECK("REG_C_OVERFLOWS", REG_C_OVERFLOWS)
+    `HEADER_CHECK("REG_C_CFG3", REG_C_CFG3)
     `HEADER_CHECK("ID_VALUE", ID_VALUE)
     `HEADER_CHECK("VERSION_VALUE", VERSION_VALUE)
     `HEADER_CHECK("GOLD_CODE_RESET", GOLD_CODE_RESET)
@@ -962,6 +979,7 @@ module tb_back_regs;
     `HEADER_CHECK("CFG0_RESET", (NMD_RESET << CFG0_NMD_LSB) | (R_RESET << CFG0_R_LSB))
     `HEADER_CHECK("CFG1_RESET", {AGC_TARGET_RESET, XI_CUW_RESET, XI_CPRE_RESET})
     `HEADER_CHECK("CFG2_RESET", GAIN_INIT_RESET)
+    `HEADER_CHECK("CFG3_RESET", XI_VER_RESET << CFG3_XI_VER_LSB)
     `HEADER_CHECK("EXCLUSION_MIN", EXCLUSION_MIN)
     `HEADER_CHECK("CTRL_ENABLE", 1 << CTRL_ENABLE)
     `HEADER_CHECK("CTRL_DMA_ENABLE", 1 << CTRL_DMA_ENABLE)
@@ -991,6 +1009,8 @@ module tb_back_regs;
     `HEADER_CHECK("CFG1_AGC_FREEZE", 1 << CFG1_AGC_FREEZE)
     `HEADER_CHECK("CFG2_GAIN_INIT_LSB", CFG2_GAIN_INIT_LSB)
     `HEADER_CHECK("CFG2_OFFSET_LSB", CFG2_OFFSET_LSB)
+    `HEADER_CHECK("CFG3_XI_VER_LSB", CFG3_XI_VER_LSB)
+    `HEADER_CHECK("CFG3_XI_VER_MASK", ((1 << XI_W) - 1) << CFG3_XI_VER_LSB)
     `HEADER_CHECK("CSTATUS_ACTIVE", 1 << CSTATUS_ACTIVE)
     `HEADER_CHECK("CSTATUS_PENDING", 1 << CSTATUS_PENDING)
     `HEADER_CHECK("CSTATUS_NOISE_VALID", 1 << CSTATUS_NOISE_VALID)

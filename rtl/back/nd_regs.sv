@@ -51,6 +51,7 @@ module nd_regs
   localparam int unsigned CFG0_W = 16;
   localparam int unsigned CFG1_W = 25;
   localparam int unsigned CFG2_W = 28;
+  localparam int unsigned CFG3_W = 8;
   localparam int unsigned NUM_COUNTERS = 7;
   localparam int unsigned COUNT_W = 32;
   localparam int unsigned ERROR_W = 3;
@@ -101,6 +102,7 @@ module nd_regs
     REG_CFG0,
     REG_CFG1,
     REG_CFG2,
+    REG_CFG3,
     REG_COMMIT,
     REG_CSTATUS,
     REG_NOISE,
@@ -153,9 +155,11 @@ module nd_regs
   logic [CFG0_W-1:0] shadow0_r[NUM_CARRIERS];
   logic [CFG1_W-1:0] shadow1_r[NUM_CARRIERS];
   logic [CFG2_W-1:0] shadow2_r[NUM_CARRIERS];
+  logic [CFG3_W-1:0] shadow3_r[NUM_CARRIERS];
   logic [CFG0_W-1:0] active0_r[NUM_CARRIERS];
   logic [CFG1_W-1:0] active1_r[NUM_CARRIERS];
   logic [CFG2_W-1:0] active2_r[NUM_CARRIERS];
+  logic [CFG3_W-1:0] active3_r[NUM_CARRIERS];
   logic pending_r[NUM_CARRIERS];
   logic [COUNT_W-1:0] counter_r[NUM_CARRIERS][NUM_COUNTERS];
 
@@ -177,6 +181,7 @@ module nd_regs
   logic [CFG0_W-1:0] wdata0;
   logic [CFG1_W-1:0] wdata1;
   logic [CFG2_W-1:0] wdata2;
+  logic [CFG3_W-1:0] wdata3;
 
   // Commit check
   logic admission_start;
@@ -214,6 +219,7 @@ module nd_regs
         REG_C_CFG0: result.kind = REG_CFG0;
         REG_C_CFG1: result.kind = REG_CFG1;
         REG_C_CFG2: result.kind = REG_CFG2;
+        REG_C_CFG3: result.kind = REG_CFG3;
         REG_C_COMMIT: result.kind = REG_COMMIT;
         REG_C_STATUS: result.kind = REG_CSTATUS;
         REG_C_NOISE: result.kind = REG_NOISE;
@@ -269,7 +275,7 @@ module nd_regs
   // verilator lint_off UNUSEDSIGNAL
   // Whole register words are passed for clarity, ENABLE, N_MD and the AGC fields need no check.
   function automatic logic fields_legal(logic [CFG0_W-1:0] cfg0, logic [CFG1_W-1:0] cfg1,
-                                        logic [CFG2_W-1:0] cfg2);
+                                        logic [CFG2_W-1:0] cfg2, logic [CFG3_W-1:0] cfg3);
     logic [1:0] rate;
     logic [1:0] nw;
     logic [1:0] m;
@@ -284,13 +290,14 @@ module nd_regs
         (13'(offset) < nw_chips(
         nw_e'(nw)
     )) && (cfg2[CFG2_GAIN_INIT_LSB+:GAIN_W] >= GAIN_INIT_MIN) &&
-        (cfg1[CFG1_XI_CPRE_LSB+:XI_W] != '0) && (cfg1[CFG1_XI_CUW_LSB+:XI_W] != '0);
+        (cfg1[CFG1_XI_CPRE_LSB+:XI_W] != '0) && (cfg1[CFG1_XI_CUW_LSB+:XI_W] != '0) &&
+        (cfg3[CFG3_XI_VER_LSB+:XI_W] != '0);
   endfunction
   // verilator lint_on UNUSEDSIGNAL
 
   // Unpack raw configuration words
   function automatic carrier_cfg_t unpack_cfg(logic [CFG0_W-1:0] cfg0, logic [CFG1_W-1:0] cfg1,
-                                              logic [CFG2_W-1:0] cfg2);
+                                              logic [CFG2_W-1:0] cfg2, logic [CFG3_W-1:0] cfg3);
     carrier_cfg_t cfg;
     cfg.enable = cfg0[CFG0_ENABLE];
     cfg.rate = rate_e'(cfg0[CFG0_RATE_LSB+:2]);
@@ -300,7 +307,7 @@ module nd_regs
     cfg.nmd = cfg0[CFG0_NMD_LSB+:NMD_W];
     cfg.xi_cpre = cfg1[CFG1_XI_CPRE_LSB+:XI_W];
     cfg.xi_cuw = cfg1[CFG1_XI_CUW_LSB+:XI_W];
-    cfg.xi_ver = cfg1[CFG1_XI_CPRE_LSB+:XI_W];
+    cfg.xi_ver = cfg3[CFG3_XI_VER_LSB+:XI_W];
     cfg.agc_target = cfg1[CFG1_AGC_TARGET_LSB+:AGC_TARGET_W];
     cfg.agc_freeze = cfg1[CFG1_AGC_FREEZE];
     cfg.agc_gain_init = cfg2[CFG2_GAIN_INIT_LSB+:GAIN_W];
@@ -312,6 +319,7 @@ module nd_regs
   localparam logic [CFG0_W-1:0] CFG0_RESET = CFG0_W'({NMD_RESET, R_RESET, 7'd0});
   localparam logic [CFG1_W-1:0] CFG1_RESET = {1'b0, AGC_TARGET_RESET, XI_CUW_RESET, XI_CPRE_RESET};
   localparam logic [CFG2_W-1:0] CFG2_RESET = {12'd0, GAIN_INIT_RESET};
+  localparam logic [CFG3_W-1:0] CFG3_RESET = XI_VER_RESET;
 
   // Decode the transfer on the bus
   assign access = decode(i_apb_paddr[APB_ADDR_W-1:2]);
@@ -322,6 +330,7 @@ module nd_regs
   assign wdata0 = i_apb_pwdata[CFG0_W-1:0];
   assign wdata1 = i_apb_pwdata[CFG1_W-1:0];
   assign wdata2 = i_apb_pwdata[CFG2_W-1:0];
+  assign wdata3 = i_apb_pwdata[CFG3_W-1:0];
 
   // Refuse unmapped, read-only, partial and illegal writes
   always_comb begin
@@ -338,7 +347,7 @@ module nd_regs
         refuse = refuse || (i_apb_pwdata[15:0] < RING_SIZE_MIN) || ctrl_dma_enable_r ||
             (i_apb_pwdata[15:0] <= i_dma_status.wr_index) || (i_apb_pwdata[15:0] <= ring_rd_r);
         REG_G_RING_RD: refuse = refuse || (i_apb_pwdata[15:0] >= ring_size_r);
-        REG_CFG0, REG_CFG1, REG_CFG2: refuse = refuse || pending_r[access.carrier];
+        REG_CFG0, REG_CFG1, REG_CFG2, REG_CFG3: refuse = refuse || pending_r[access.carrier];
         default: ;
       endcase
     end
@@ -371,6 +380,7 @@ module nd_regs
       REG_CFG0: read_value = 32'(shadow0_r[access.carrier]);
       REG_CFG1: read_value = 32'(shadow1_r[access.carrier]);
       REG_CFG2: read_value = 32'(shadow2_r[access.carrier]);
+      REG_CFG3: read_value = 32'(shadow3_r[access.carrier]);
       REG_CSTATUS:
       read_value = 32'({
         i_thr[access.carrier].valid, pending_r[access.carrier], i_active[access.carrier]
@@ -402,7 +412,10 @@ module nd_regs
             apb_state_r <= APB_COMMIT;
             commit_carrier_r <= access.carrier;
             commit_bad_fields_r <= !fields_legal(
-                shadow0_r[access.carrier], shadow1_r[access.carrier], shadow2_r[access.carrier]
+                shadow0_r[access.carrier],
+                shadow1_r[access.carrier],
+                shadow2_r[access.carrier],
+                shadow3_r[access.carrier]
             );
           end else if (access_first) begin
             apb_state_r <= APB_DONE;
@@ -592,9 +605,11 @@ module nd_regs
         shadow0_r[c] <= CFG0_RESET;
         shadow1_r[c] <= CFG1_RESET;
         shadow2_r[c] <= CFG2_RESET;
+        shadow3_r[c] <= CFG3_RESET;
         active0_r[c] <= CFG0_RESET;
         active1_r[c] <= CFG1_RESET;
         active2_r[c] <= CFG2_RESET;
+        active3_r[c] <= CFG3_RESET;
         pending_r[c] <= 1'b0;
         restart_r[c] <= 1'b0;
       end
@@ -605,6 +620,7 @@ module nd_regs
             REG_CFG0: shadow0_r[c] <= wdata0;
             REG_CFG1: shadow1_r[c] <= wdata1;
             REG_CFG2: shadow2_r[c] <= wdata2;
+            REG_CFG3: shadow3_r[c] <= wdata3;
             default:  ;
           endcase
         end
@@ -612,6 +628,7 @@ module nd_regs
           active0_r[c] <= shadow0_r[c];
           active1_r[c] <= shadow1_r[c];
           active2_r[c] <= shadow2_r[c];
+          active3_r[c] <= shadow3_r[c];
         end
         if (apply[c]) begin
           pending_r[c] <= 1'b0;
@@ -666,7 +683,7 @@ module nd_regs
   // Drive the outputs
   always_comb begin
     for (int c = 0; c < NUM_CARRIERS; c++) begin
-      o_cfg[c] = unpack_cfg(active0_r[c], active1_r[c], active2_r[c]);
+      o_cfg[c] = unpack_cfg(active0_r[c], active1_r[c], active2_r[c], active3_r[c]);
       o_cfg[c].enable = active0_r[c][CFG0_ENABLE] && ctrl_enable_r;
       o_commit_pending[c] = pending_r[c];
       o_restart[c] = restart_r[c];
