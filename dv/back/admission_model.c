@@ -36,7 +36,7 @@ int nd_admission_model(int enable_mask, int rate_bits, int nw_bits, int m_bits, 
   for (int j = 0; j < 16; j++) {
     int log2_nw = 10 + nw[j];
     p[j] = (m[j] == 0) ? 6 : 4;
-    q[j] = (1 << log2_nw) + 24 + ((has_128 && has_other) ? 64 : 0);
+    q[j] = (1 << log2_nw) + 25 + ((has_128 && has_other) ? 64 : 0);
     s[j] = rate[j] + 16 - log2_nw;
     w[j] = log2_nw - rate[j];
     if (enable[j]) {

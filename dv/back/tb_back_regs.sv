@@ -910,8 +910,10 @@ module tb_back_regs;
         configure(c, 1, 2, 2, 0, admitted);
         check(admitted, $sformatf("carrier %0d admitted", c));
       end
-      $display("tb_back_regs: the formula gives 14 x 24720 << 6 = %0d against %0d",
-               14 * (24720 << 6), LIMIT);
+      $display(
+          "tb_back_regs: the formula gives 13 x %0d << 6 = %0d and 14 x %0d << 6 = %0d against %0d",
+          6 * (4096 + ADMIT_PASS_EXTRA), 13 * (6 * (4096 + ADMIT_PASS_EXTRA) << 6),
+          6 * (4096 + ADMIT_PASS_EXTRA), 14 * (6 * (4096 + ADMIT_PASS_EXTRA) << 6), LIMIT);
       configure(13, 1, 2, 2, 0, admitted);
       check(!admitted, "the 14th carrier at 5.12 Mcps N_W 4096 M 128 refused");
       check(!cfg[13].enable, "refused carrier keeps its old configuration");
