@@ -11,6 +11,7 @@ module tb_controller;
   localparam int WATCHDOG_CYCLES = 400000;
   localparam logic [STAT_W-1:0] TH_CPRE = 32'd1000;
   localparam logic [STAT_W-1:0] TH_CUW = 32'd2000;
+  localparam logic [STAT_W-1:0] TH_VER = 32'd700;
   localparam logic [STAT_W-1:0] NOISE = 32'd123;
   localparam logic [FRAC_W-1:0] SIDELOBE = 8'h80;
 
@@ -65,6 +66,7 @@ module tb_controller;
     int md;
     bit has_word;
     longint last_cpre;
+    longint last_scaled;
     longint cpre_level;
     longint cuw_level;
     longint acc_e;
@@ -202,6 +204,8 @@ module tb_controller;
   int ready_percent = 100;
   int ready_seed = 7;
   int rand_seed = 1;
+  int sig_latency[int];
+  ending_t last_ending;
 
   // Helpers
   function automatic int nw_of(int carrier);
@@ -227,10 +231,15 @@ module tb_controller;
     return (x > 64'hFFFF_FFFF) ? 64'hFFFF_FFFF : x;
   endfunction
 
-  function automatic longint sat_s(longint x);
-    if (x > 64'sd2147483647) return 64'sd2147483647;
-    if (x < -64'sd2147483648) return -64'sd2147483648;
-    return x;
+  // Add to the 36-bit on-time sum, which the specification bounds so that it never wraps
+  function automatic longint add_dp(longint acc, longint x);
+    longint sum;
+    sum = acc + x;
+    if (sum >= 64'sd34359738368 || sum < -64'sd34359738368) begin
+      $display("[%0d] ERROR the on-time sum %0d leaves 36 bits", cycle, sum);
+      errors++;
+    end
+    return sum;
   endfunction
 
   function automatic longint max3(longint a, longint b, longint c);
@@ -269,9 +278,11 @@ module tb_controller;
       s.u_early  = STAT_W'(2500 + rnd(100));
       s.u_ontime = STAT_W'(5000 + rnd(100));
       s.u_late   = STAT_W'(1900 + rnd(100));
-    end else if (code == "S") begin
+    end else if (code == "S" || code == "F") begin
       s.t_ontime = 32'hF000_0000;
       s.t_early  = 32'hF000_0000;
+    end else if (code == "X") begin
+      s.u_ontime = 32'hF000_0000;
     end
     s.s_re  = DPDI_W'(rnd(1 << 28) - (1 << 27));
     s.s_im  = DPDI_W'(rnd(1 << 28) - (1 << 27));
@@ -280,6 +291,12 @@ module tb_controller;
     if (code == "S") begin
       s.s_re = 32'sh7000_0000;
       s.s_im = -32'sh7000_0000;
+    end else if (code == "F") begin
+      s.s_re = 32'sh8000_0000;
+      s.s_im = 32'sh7fff_ffff;
+    end else if (code == "X") begin
+      s.su_re = 32'sh8000_0000;
+      s.su_im = 32'sh7fff_ffff;
     end
     return s;
   endfunction
@@ -451,37 +468,38 @@ module tb_controller;
     cuw = max3(s.u_early, s.u_ontime, s.u_late);
     m[c].cuw_level = cuw;
     m[c].last_cpre = cpre;
+    scaled_x = (longint'(glb.sidelobe) * cpre) >> 8;
+    m[c].last_scaled = scaled_x;
     m[c].has_word = 1'b1;
     if (cuw > TH_CUW) begin
       m[c].acc_e  = sat_u(m[c].acc_e + s.u_early);
       m[c].acc_o  = sat_u(m[c].acc_o + s.u_ontime);
       m[c].acc_l  = sat_u(m[c].acc_l + s.u_late);
-      m[c].acc_re = sat_s(m[c].acc_re + longint'(s.su_re));
-      m[c].acc_im = sat_s(m[c].acc_im + longint'(s.su_im));
+      m[c].acc_re = add_dp(m[c].acc_re, longint'(s.su_re));
+      m[c].acc_im = add_dp(m[c].acc_im, longint'(s.su_im));
       model_end(c, END_PTI, REASON_NONE);
     end else if (w == m[c].r) begin
       model_end(c, END_MDP, REASON_NONE);
-    end else if (cpre > TH_CPRE) begin
+    end else if (cpre > longint'(thr[m[c].carrier].ver)) begin
       m[c].pw++;
       m[c].cpre_level = cpre;
       m[c].acc_e = sat_u(m[c].acc_e + s.t_early);
       m[c].acc_o = sat_u(m[c].acc_o + s.t_ontime);
       m[c].acc_l = sat_u(m[c].acc_l + s.t_late);
-      m[c].acc_re = sat_s(m[c].acc_re + longint'(s.s_re));
-      m[c].acc_im = sat_s(m[c].acc_im + longint'(s.s_im));
+      m[c].acc_re = add_dp(m[c].acc_re, longint'(s.s_re));
+      m[c].acc_im = add_dp(m[c].acc_im, longint'(s.s_im));
     end else begin
       m[c].md++;
       if (m[c].md > m[c].nmd) model_end(c, END_REJECT, REASON_MISSED);
     end
     if (!m[c].live) return;
 
-    // Resolve converging contexts
-    scaled_x = (longint'(SIDELOBE) * cpre) >> 8;
+    // Resolve converging contexts, each scaled at its own latest word end
     for (int j = 0; j < NCTX; j++) begin
       if (j != c && m[j].live && m[j].has_word && m[j].carrier == m[c].carrier &&
           m[j].sig != m[c].sig && near(
               m[j].pos, m[c].pos, m[c].nw
-          ) && cpre < ((longint'(SIDELOBE) * m[j].last_cpre) >> 8)) begin
+          ) && cpre < m[j].last_scaled) begin
         model_end(c, END_REJECT, REASON_DUPLICATE);
         return;
       end
@@ -509,6 +527,7 @@ module tb_controller;
     int c;
     c = int'(x.ctx);
     reports++;
+    last_ending = x;
     $display("[%0d] estimator: context %0d %s pw %0d md %0d cpre %0d cuw %0d", cycle, c,
              x.ending.name(), x.pw, x.md, x.cpre, x.cuw);
     if (!m[c].report_wait || m[c].live) begin
@@ -704,6 +723,7 @@ module tb_controller;
         e[c].base_chip = longint'(ctx_init.base_chip);
         e[c].next_word = 1;
         e[c].latency = 20 + rnd(150);
+        if (sig_latency.exists(e[c].sig)) e[c].latency = sig_latency[e[c].sig];
         e[c].script = scripts[key_of(e[c].carrier, e[c].sig, e[c].h, e[c].base_chip)];
       end
     end
@@ -1033,7 +1053,7 @@ module tb_controller;
       cfg[c].xi_cpre = 8'h30;
       cfg[c].xi_cuw = 8'h30;
       restart[c] = 1'b0;
-      thr[c] = '{valid: 1'b1, noise: NOISE, cpre: TH_CPRE, cuw: TH_CUW};
+      thr[c] = '{valid: 1'b1, noise: NOISE, cpre: TH_CPRE, cuw: TH_CUW, ver: TH_VER};
       chip[c] = 0;
       stopped[c] = 1'b0;
       wr_pos[c] = '0;

@@ -12,7 +12,16 @@ task automatic configure_test();
     end
     "all_busy": ready_percent = 30;
     "displace_race": cfg[0].nmd = NMD_W'(3);
-    "random": ready_percent = 50;
+    "random": begin
+      ready_percent = 50;
+      for (int c = 1; c < NUM_CARRIERS; c += 2) thr[c].ver = 32'd1600;
+    end
+    "ver_rule": thr[6].ver = 32'd1500;
+    "dp_full": cfg[7].r = R_W'(16);
+    "sidelobe_write": begin
+      sig_latency[5] = 160;
+      sig_latency[6] = 30;
+    end
     default: ;
   endcase
 endtask
@@ -74,6 +83,48 @@ task automatic run_test();
       drain();
       expect_counts(1, 0, 1, 0);
       expect_reason(REASON_DUPLICATE, 1);
+    end
+    "ver_rule": begin
+      // Cpre statistics between Th_ver 700 and Th_Cpre 1000 pass rule 3
+      push_cand(0, 3, 40, 1, "PPPPPPPC", 850);
+
+      // Above Th_Cpre 1000 but not above Th_ver 1500 they are misses
+      push_cand(6, 3, 40, 1, "PPPC", 1200);
+      drain();
+      expect_counts(1, 0, 1, 0);
+      expect_reason(REASON_MISSED, 1);
+      if (last_ending.carrier != 0 || last_ending.pw != PW_W'(8) || last_ending.cpre < 850 ||
+          last_ending.cpre >= 950) begin
+        fail($sformatf("PTI ending of carrier %0d with pw %0d and Cpre level %0d",
+                       last_ending.carrier, last_ending.pw, last_ending.cpre));
+      end
+    end
+    "dp_full": begin
+      // Sixteen full-scale on-time sums, 15 passing words and the PTI word
+      push_cand(7, 2, 60, 1, "FFFFFFFFFFFFFFFX");
+      drain();
+      expect_counts(1, 0, 0, 0);
+      if (last_ending.acc_dp_re != -36'sh8_0000_0000 || last_ending.acc_dp_im != 36'sh7_ffff_fff0)
+      begin
+        fail($sformatf("on-time sum %0d %0d, expected -2^35 and 16 x (2^31 - 1)",
+                       last_ending.acc_dp_re, last_ending.acc_dp_im));
+      end
+    end
+    "sidelobe_write": begin
+      // Raise SIDELOBE between the first and second word ends and restore it between the two
+      // second word ends. Context 6 ends its words first and is checked against the value
+      // context 5 scaled at its own first word end, so neither ends as a duplicate.
+      push_cand(2, 5, 80, 1, "PPPPPPPC");
+      push_cand(2, 6, 81, 1, "PPPPPPPC", 1700);
+      wait_chip(2, 3 * 1024 + 500);
+      glb.sidelobe = 8'hc0;
+      $display("[%0d] tb: SIDELOBE 0xc0", cycle);
+      wait_chip(2, 4 * 1024 + 95);
+      glb.sidelobe = SIDELOBE;
+      $display("[%0d] tb: SIDELOBE 0x%02h", cycle, SIDELOBE);
+      drain();
+      expect_counts(2, 0, 0, 0);
+      expect_reason(REASON_DUPLICATE, 0);
     end
     "timeout": begin
       push_cand(3, 1, 10, 1, "PPPPPPPC");

@@ -12,6 +12,7 @@ module fm_controller
     input wr_pos_t                       i_wr_pos0,
     input logic       [      STAT_W-1:0] i_thr_cpre,
     input logic       [      STAT_W-1:0] i_thr_cuw,
+    input logic       [      STAT_W-1:0] i_thr_ver,
     input own_hit_t                      i_own_hit,
     input word_stat_t                    i_word,
     input logic                          i_word_valid,
@@ -55,7 +56,7 @@ module fm_controller
     for (int c = 0; c < NUM_CARRIERS; c++) begin
       cfg[c]     = cfg_r;
       restart[c] = i_restart_bits[c];
-      thr[c]     = '{valid: 1'b1, noise: '0, cpre: i_thr_cpre, cuw: i_thr_cuw};
+      thr[c]     = '{valid: 1'b1, noise: '0, cpre: i_thr_cpre, cuw: i_thr_cuw, ver: i_thr_ver};
       wr_pos[c]  = i_wr_pos0;
     end
   end

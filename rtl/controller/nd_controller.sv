@@ -529,8 +529,8 @@ module nd_controller
       ending_r.acc_early  <= pres_dynamic.acc_early;
       ending_r.acc_ontime <= pres_dynamic.acc_ontime;
       ending_r.acc_late   <= pres_dynamic.acc_late;
-      ending_r.acc_dp_re  <= ACC_DP_W'(pres_dynamic.acc_dp_re);
-      ending_r.acc_dp_im  <= ACC_DP_W'(pres_dynamic.acc_dp_im);
+      ending_r.acc_dp_re  <= pres_dynamic.acc_dp_re;
+      ending_r.acc_dp_im  <= pres_dynamic.acc_dp_im;
     end
   end
 

@@ -23,16 +23,16 @@ package nd_controller_pkg;
 
   // Context fields updated at each word end
   typedef struct packed {
-    logic [PW_W-1:0]          pw;
-    logic [PW_W-1:0]          md;
-    logic [STAT_W-1:0]        cpre;
-    logic [STAT_W-1:0]        cuw;
-    logic [STAT_W-1:0]        noise;
-    logic [STAT_W-1:0]        acc_early;
-    logic [STAT_W-1:0]        acc_ontime;
-    logic [STAT_W-1:0]        acc_late;
-    logic signed [DPDI_W-1:0] acc_dp_re;
-    logic signed [DPDI_W-1:0] acc_dp_im;
+    logic [PW_W-1:0]            pw;
+    logic [PW_W-1:0]            md;
+    logic [STAT_W-1:0]          cpre;
+    logic [STAT_W-1:0]          cuw;
+    logic [STAT_W-1:0]          noise;
+    logic [STAT_W-1:0]          acc_early;
+    logic [STAT_W-1:0]          acc_ontime;
+    logic [STAT_W-1:0]          acc_late;
+    logic signed [ACC_DP_W-1:0] acc_dp_re;
+    logic signed [ACC_DP_W-1:0] acc_dp_im;
   } ctx_dynamic_t;
 
   // Candidate allocation
@@ -61,15 +61,11 @@ package nd_controller_pkg;
     return sum[STAT_W] ? '1 : sum[STAT_W-1:0];
   endfunction
 
-  // Signed saturating add
-  function automatic logic signed [DPDI_W-1:0] add_sat_s(logic signed [DPDI_W-1:0] a,
-                                                         logic signed [DPDI_W-1:0] b);
-    logic signed [DPDI_W:0] sum;
-    sum = {a[DPDI_W-1], a} + {b[DPDI_W-1], b};
-    if (sum[DPDI_W] != sum[DPDI_W-1]) begin
-      return sum[DPDI_W] ? {1'b1, {(DPDI_W - 1) {1'b0}}} : {1'b0, {(DPDI_W - 1) {1'b1}}};
-    end
-    return sum[DPDI_W-1:0];
+  // Add one word's DPDI sum to the accumulator. At most R = 16 words add their sums of at most
+  // 2^31 a part, so the 36-bit sum cannot overflow and needs no saturation.
+  function automatic logic signed [ACC_DP_W-1:0] add_dp(logic signed [ACC_DP_W-1:0] acc,
+                                                        logic signed [DPDI_W-1:0] word);
+    return acc + ACC_DP_W'(word);
   endfunction
 
   // Circular distance of two half-chip positions within 2

@@ -192,7 +192,7 @@ module nd_ctrl_word
     word4_cuw_r       <= word3_cuw_r;
     word4_scaled_r    <= STAT_W'((40'(sidelobe_r) * 40'(word3_cpre_r)) >> 8);
     word4_cuw_pass_r  <= word3_cuw_r > word3_thr_r.cuw;
-    word4_cpre_pass_r <= word3_cpre_r > word3_thr_r.cpre;
+    word4_cpre_pass_r <= word3_cpre_r > word3_thr_r.ver;
     word4_last_r      <= word3_r.word == word3_static_r.r;
     word4_md_over_r   <= (word3_dynamic_r.md + 1'b1) > PW_W'(word3_static_r.nmd);
     word4_sig_r       <= i_sig[CTX_BITS'(word3_r.ctx)];
@@ -222,16 +222,16 @@ module nd_ctrl_word
       word4_dynamic.acc_early  = add_sat_u(word4_dynamic_r.acc_early, word4_r.u_early);
       word4_dynamic.acc_ontime = add_sat_u(word4_dynamic_r.acc_ontime, word4_r.u_ontime);
       word4_dynamic.acc_late   = add_sat_u(word4_dynamic_r.acc_late, word4_r.u_late);
-      word4_dynamic.acc_dp_re  = add_sat_s(word4_dynamic_r.acc_dp_re, word4_r.su_re);
-      word4_dynamic.acc_dp_im  = add_sat_s(word4_dynamic_r.acc_dp_im, word4_r.su_im);
+      word4_dynamic.acc_dp_re  = add_dp(word4_dynamic_r.acc_dp_re, word4_r.su_re);
+      word4_dynamic.acc_dp_im  = add_dp(word4_dynamic_r.acc_dp_im, word4_r.su_im);
     end else if (word4_dwell == DWELL_PASS) begin
       word4_dynamic.pw         = word4_dynamic_r.pw + 1'b1;
       word4_dynamic.cpre       = word4_cpre_r;
       word4_dynamic.acc_early  = add_sat_u(word4_dynamic_r.acc_early, word4_r.t_early);
       word4_dynamic.acc_ontime = add_sat_u(word4_dynamic_r.acc_ontime, word4_r.t_ontime);
       word4_dynamic.acc_late   = add_sat_u(word4_dynamic_r.acc_late, word4_r.t_late);
-      word4_dynamic.acc_dp_re  = add_sat_s(word4_dynamic_r.acc_dp_re, word4_r.s_re);
-      word4_dynamic.acc_dp_im  = add_sat_s(word4_dynamic_r.acc_dp_im, word4_r.s_im);
+      word4_dynamic.acc_dp_re  = add_dp(word4_dynamic_r.acc_dp_re, word4_r.s_re);
+      word4_dynamic.acc_dp_im  = add_dp(word4_dynamic_r.acc_dp_im, word4_r.s_im);
     end else if (word4_dwell == DWELL_MISS || word4_dwell == DWELL_REJECT) begin
       word4_dynamic.md = word4_dynamic_r.md + 1'b1;
     end
@@ -318,5 +318,27 @@ module nd_ctrl_word
   assign o_sig     = word5_sig_r;
   assign o_pos     = word5_pos_r;
   assign o_expiry  = word5_expiry_r;
+
+`ifndef SYNTHESIS
+`ifndef FORMAL
+  // Check that the on-time sum never wraps. The bound holds because the verification unit sends
+  // each word of a context once, which the proof harness's free word input does not, so the
+  // check stays out of the proof.
+  logic signed [ACC_DP_W:0] word4_exact_re;
+  logic signed [ACC_DP_W:0] word4_exact_im;
+  always_comb begin
+    word4_exact_re = (ACC_DP_W + 1)'(word4_dynamic_r.acc_dp_re) +
+        (ACC_DP_W + 1)'(word4_dwell == DWELL_PTI ? word4_r.su_re : word4_r.s_re);
+    word4_exact_im = (ACC_DP_W + 1)'(word4_dynamic_r.acc_dp_im) +
+        (ACC_DP_W + 1)'(word4_dwell == DWELL_PTI ? word4_r.su_im : word4_r.s_im);
+  end
+
+  a_dp_no_wrap :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      word_valid_r[3] && (word4_dwell == DWELL_PTI || word4_dwell == DWELL_PASS) |->
+      word4_exact_re == (ACC_DP_W + 1)'(word4_dynamic.acc_dp_re) &&
+      word4_exact_im == (ACC_DP_W + 1)'(word4_dynamic.acc_dp_im));
+`endif
+`endif
 
 endmodule

@@ -278,22 +278,22 @@ package nd_pkg;
 
   // Context ending handed to the estimator
   typedef struct packed {
-    logic [CTX_W-1:0]         ctx;
-    logic [CARRIER_W-1:0]     carrier;
-    logic [SIG_W-1:0]         sig;
-    ending_e                  ending;
-    seg_e                     m;
-    logic [SLOT_NUM_W-1:0]    slot_num;
-    logic [HYP_W-1:0]         h;
-    logic [HALF_POS_W-1:0]    pos;
-    logic [PW_W-1:0]          pw;
-    logic [PW_W-1:0]          md;
-    logic [STAT_W-1:0]        cpre;
-    logic [STAT_W-1:0]        cuw;
-    logic [STAT_W-1:0]        noise;
-    logic [STAT_W-1:0]        acc_early;
-    logic [STAT_W-1:0]        acc_ontime;
-    logic [STAT_W-1:0]        acc_late;
+    logic [CTX_W-1:0]           ctx;
+    logic [CARRIER_W-1:0]       carrier;
+    logic [SIG_W-1:0]           sig;
+    ending_e                    ending;
+    seg_e                       m;
+    logic [SLOT_NUM_W-1:0]      slot_num;
+    logic [HYP_W-1:0]           h;
+    logic [HALF_POS_W-1:0]      pos;
+    logic [PW_W-1:0]            pw;
+    logic [PW_W-1:0]            md;
+    logic [STAT_W-1:0]          cpre;
+    logic [STAT_W-1:0]          cuw;
+    logic [STAT_W-1:0]          noise;
+    logic [STAT_W-1:0]          acc_early;
+    logic [STAT_W-1:0]          acc_ontime;
+    logic [STAT_W-1:0]          acc_late;
     logic signed [ACC_DP_W-1:0] acc_dp_re;
     logic signed [ACC_DP_W-1:0] acc_dp_im;
   } ending_t;
