@@ -3,13 +3,25 @@
 module tb_back_est;
   import nd_pkg::*;
 
+  // Reference model
+  import "DPI-C" function int est_model_freq(
+    input longint x,
+    input longint y
+  );
+  import "DPI-C" function int est_model_timing(
+    input int h,
+    input int unsigned early,
+    input int unsigned ontime,
+    input int unsigned late
+  );
+
   localparam int unsigned WATCHDOG_CYCLES = 200000;
   localparam int unsigned NORM_MSB = 30;
   localparam real HALF_TURN_LSB = 32768.0;
   // Allow 4 LSB of angle error. The rounded ATAN entries can add up to 3.36 LSB, and the last
   // rotation leaves up to 0.32 LSB.
   localparam real ANGLE_ERROR_LIMIT = 4.0;
-  localparam int NUM_OCTAVES = 32;
+  localparam int NUM_OCTAVES = 36;
 
   logic clk = 1'b0;
   logic rst_n;
@@ -17,6 +29,23 @@ module tb_back_est;
   bit test_cordic;
   bit test_throughput;
   bit test_reset;
+  bit test_wide;
+  real wide_phi[14] = '{
+      0.01,
+      -0.01,
+      0.05,
+      -0.05,
+      0.1,
+      -0.1,
+      0.14,
+      -0.14,
+      1.5,
+      -1.5,
+      1.65,
+      -1.65,
+      3.05,
+      -3.05
+  };
   int errors;
   int cycle;
 
@@ -42,7 +71,8 @@ module tb_back_est;
     test_cordic = $test$plusargs("back_est_cordic");
     test_throughput = $test$plusargs("back_est_throughput");
     test_reset = $test$plusargs("back_est_reset");
-    active = test_cordic || test_throughput || test_reset;
+    test_wide = $test$plusargs("back_est_wide_sum");
+    active = test_cordic || test_throughput || test_reset || test_wide;
     if (active) begin
       forever #5 clk = ~clk;
     end
@@ -67,12 +97,14 @@ module tb_back_est;
     return msb;
   endfunction
 
-  // Normalization shift as the algorithm specification gives it
-  function automatic int reference_shift(longint x, longint y);
+  // Normalization as the algorithm specification gives it, a left shift up to bit 30 or an
+  // arithmetic right shift down to it
+  function automatic longint reference_scale(longint value, longint x, longint y);
     int msb;
     msb = octave(x, y);
-    if (msb < 0 || msb >= NORM_MSB) return 0;
-    return NORM_MSB - msb;
+    if (msb < 0) return value;
+    if (msb <= NORM_MSB) return value <<< (NORM_MSB - msb);
+    return value >>> (msb - NORM_MSB);
   endfunction
 
   // Vectoring CORDIC on the normalized sum as the algorithm specification gives it
@@ -81,8 +113,9 @@ module tb_back_est;
     longint x;
     longint y;
     longint phi;
-    x = x_in <<< reference_shift(x_in, y_in);
-    y = y_in <<< reference_shift(x_in, y_in);
+    if (x_in == 0 && y_in == 0) return 0;
+    x = reference_scale(x_in, x_in, y_in);
+    y = reference_scale(y_in, x_in, y_in);
     if (x < 0) begin
       phi = (y >= 0) ? 32768 : -32768;
       x   = -x;
@@ -115,10 +148,10 @@ module tb_back_est;
     longint magnitude;
     longint quotient;
     num = late - early;
-    den = 2 * ontime - early - late;
+    den = 2 * ontime + ((early > late) ? early : late) - 3 * ((early < late) ? early : late);
     if (den <= 0) return 0;
     magnitude = (num < 0) ? -num : num;
-    quotient  = (32 * magnitude) / den;
+    quotient  = (32 * 3 * magnitude) / den;
     if (quotient > 32) quotient = 32;
     return (num < 0) ? -int'(quotient) : int'(quotient);
   endfunction
@@ -161,8 +194,8 @@ module tb_back_est;
     e.acc_early = 32'(early);
     e.acc_ontime = 32'(ontime);
     e.acc_late = 32'(late);
-    e.acc_dp_re = 32'(x);
-    e.acc_dp_im = 32'(y);
+    e.acc_dp_re = ACC_DP_W'(x);
+    e.acc_dp_im = ACC_DP_W'(y);
     return e;
   endfunction
 
@@ -178,6 +211,8 @@ module tb_back_est;
   int ready_percent;
   int accepted;
   int received;
+  int hand_freq[int];
+  int hand_delta[int];
   int accept_cycles[$];
 
   // Compare the frequency of a report with the true angle of its sum, modulo a full turn
@@ -193,6 +228,28 @@ module tb_back_est;
     if (error > worst_error[band]) worst_error[band] = error;
     measured[band]++;
     check(error <= ANGLE_ERROR_LIMIT, $sformatf("report %0d angle off by %0.2f LSB", index, error));
+  endfunction
+
+  // Compare the frequency and timing of a report with the reference model
+  function automatic void check_model(int index, logic [REPORT_W-1:0] seen);
+    ending_t e;
+    int freq;
+    int timing;
+    e = stimulus[index];
+    freq = est_model_freq(longint'(e.acc_dp_re), longint'(e.acc_dp_im));
+    timing = est_model_timing(int'(e.h), e.acc_early, e.acc_ontime, e.acc_late);
+    check(seen[64+:16] == 16'(freq) && seen[48+:16] == 16'(timing), $sformatf(
+          "report %0d frequency %0d timing %0d, model %0d and %0d",
+          index,
+          $signed(
+              seen[64+:16]
+          ),
+          $signed(
+              seen[48+:16]
+          ),
+          16'(freq),
+          16'(timing)
+          ));
   endfunction
 
   // Check the normalized sum at the CORDIC input
@@ -235,6 +292,29 @@ module tb_back_est;
       if (report_valid && report_ready) begin
         if (received < expected.size()) begin
           measure(received, report[64+:16]);
+          check_model(received, report);
+          if (hand_freq.exists(received)) begin
+            check(report[64+:16] == 16'(hand_freq[received]), $sformatf(
+                  "report %0d frequency %0d, worked out %0d",
+                  received,
+                  $signed(
+                      report[64+:16]
+                  ),
+                  hand_freq[received]
+                  ));
+          end
+          if (hand_delta.exists(received)) begin
+            check(report[48+:16] == 16'(int'(stimulus[received].h) * 64 + hand_delta[received]),
+                  $sformatf(
+                  "report %0d timing %0d for h %0d, worked out delta %0d",
+                  received,
+                  $signed(
+                      report[48+:16]
+                  ),
+                  stimulus[received].h,
+                  hand_delta[received]
+                  ));
+          end
           if (report != expected[received]) begin
             errors++;
             $display("tb_back_est: FAIL report %0d\n  seen     %h\n  expected %h", received,
@@ -256,25 +336,41 @@ module tb_back_est;
     e = random_ending(x, y, early, ontime, late);
     expected.push_back(reference_report(e, stimulus.size()));
     stimulus.push_back(e);
-    scaled_x.push_back(x <<< reference_shift(x, y));
-    scaled_y.push_back(y <<< reference_shift(x, y));
+    scaled_x.push_back(reference_scale(x, x, y));
+    scaled_y.push_back(reference_scale(y, x, y));
     stimulus_octave.push_back(octave(x, y));
     true_angle.push_back($atan2(real'(y), real'(x)) / $acos(-1.0) * HALF_TURN_LSB);
   endtask
 
-  // Sum of a given magnitude and angle, rounded and clipped to 32 bits
+  // Clip to the 36-bit range of the on-time sum
+  function automatic longint clip36(longint value);
+    if (value > 64'sd34359738367) return 64'sd34359738367;
+    if (value < -64'sd34359738368) return -64'sd34359738368;
+    return value;
+  endfunction
+
+  // Sum of a given magnitude and angle, rounded and clipped to 36 bits
   task automatic add_polar(real magnitude, real angle);
     real pi;
     longint x;
     longint y;
     pi = $acos(-1.0);
-    x  = longint'($floor(magnitude * $cos(angle * pi) + 0.5));
-    y  = longint'($floor(magnitude * $sin(angle * pi) + 0.5));
-    if (x > 64'sd2147483647) x = 64'sd2147483647;
-    if (y > 64'sd2147483647) y = 64'sd2147483647;
-    if (x < -64'sd2147483648) x = -64'sd2147483648;
-    if (y < -64'sd2147483648) y = -64'sd2147483648;
+    x  = clip36(longint'($floor(magnitude * $cos(angle * pi) + 0.5)));
+    y  = clip36(longint'($floor(magnitude * $sin(angle * pi) + 0.5)));
     add(x, y, 100, 200, 100);
+  endtask
+
+  // Random 36-bit part, spread over every magnitude
+  function automatic longint random_part();
+    longint value;
+    value = longint'({$urandom, $urandom}) >>> 28;
+    return value >>> $urandom_range(0, 35);
+  endfunction
+
+  // Ending with a worked-out timing delta
+  task automatic add_timing(longint early, longint ontime, longint late, int delta);
+    hand_delta[stimulus.size()] = delta;
+    add(64'sd2000000000, 64'sd2000000000, early, ontime, late);
   endtask
 
   function automatic real random_unit();
@@ -315,7 +411,6 @@ module tb_back_est;
     add(big, 1, 100, 200, 100);
     add(big, -1, 100, 200, 100);
     add(1, 0, 0, 0, 0);
-    add(0, 0, 0, 0, 0);
     add(big, 12345, 0, 1, 0);
     $display("tb_back_est: angles near +-pi/2");
     add(0, big, 5, 10, 7);
@@ -336,6 +431,42 @@ module tb_back_est;
     add(-64'sd2147483648, 64'sd2147483647, 1, 2, 3);
     add(-1, 0, 0, 0, 0);
     add(-1, -1, 0, 0, 0);
+    $display("tb_back_est: a zero on-time sum reports frequency 0");
+    hand_freq[stimulus.size()] = 0;
+    add(0, 0, 0, 0, 0);
+    hand_freq[stimulus.size()] = 0;
+    add(0, 0, 1000, 5000, 2000);
+    hand_freq[stimulus.size()] = 0;
+    add(0, 0, 64'd4294967295, 64'd4294967295, 64'd4294967295);
+
+    $display("tb_back_est: timing rule on worked-out E, O and L");
+    // Peak shape at f = 0, 1/4 and 1/2 of a half-chip, statistics in units of 2^-20
+    add_timing(1, 4, 1, 0);
+    add_timing(147456, 802816, 409600, 16);
+    add_timing(409600, 802816, 147456, -16);
+    add_timing(65536, 589824, 589824, 32);
+    add_timing(589824, 589824, 65536, -32);
+    // num 1000, den 9000, 96000 / 9000 = 10.67
+    add_timing(1000, 5000, 2000, 10);
+    add_timing(2000, 5000, 1000, -10);
+    // den 10000 + 1001 - 3000 = 8001, 96 / 8001
+    add_timing(1000, 5000, 1001, 0);
+    // den -2000 and 0
+    add_timing(1000, 0, 1000, 0);
+    add_timing(0, 0, 0, 0);
+    // 3 |num| = 300 above den 102
+    add_timing(0, 1, 100, 32);
+    // Full-scale statistics, 3 |num| = den = 3 (2^32 - 1)
+    add_timing(0, 64'd4294967295, 64'd4294967295, 32);
+    add_timing(64'd4294967295, 64'd4294967295, 0, -32);
+    // den 3 (2^32 - 1) - 3 (2^32 - 2) = 3 = 3 |num|
+    add_timing(64'd4294967295, 64'd4294967295, 64'd4294967294, -32);
+    // den 2^33 - 1, 96 / den
+    add_timing(1, 64'd4294967295, 0, 0);
+    // den 2^33 - 2 + 2^31, 96 x 2^31 / den = 19.2
+    add_timing(0, 64'd4294967295, 64'd2147483648, 19);
+    add_timing(64'd2147483648, 64'd4294967295, 0, -19);
+
     $display("tb_back_est: timing cases");
     add(big, big, 64'd4294967295, 64'd4294967295, 0);
     add(big, big, 0, 64'd4294967295, 64'd4294967295);
@@ -359,8 +490,8 @@ module tb_back_est;
       longint ontime;
       int shift;
       shift = $urandom_range(0, 31);
-      x = longint'($signed($urandom)) >>> shift;
-      y = longint'($signed($urandom)) >>> $urandom_range(0, 31);
+      x = random_part();
+      y = random_part();
       ontime = longint'($urandom);
       if ($urandom_range(0, 1) == 0) begin
         longint early;
@@ -388,7 +519,16 @@ module tb_back_est;
     add(2, -2, 1, 2, 1);
     add(-64'sd2147483648, 1, 1, 2, 1);
     add(1, -64'sd2147483648, 1, 2, 1);
-    for (int b = 0; b < 32; b++) begin
+    add(64'sd2147483648, 0, 1, 2, 1);
+    add(64'sd2147483649, -64'sd2147483649, 1, 2, 1);
+    add(-64'sd4294967295, 64'sd3, 1, 2, 1);
+    add(-64'sd4294967296, -64'sd4294967295, 1, 2, 1);
+    add(64'sd34359738367, 64'sd34359738367, 1, 2, 1);
+    add(-64'sd34359738368, 64'sd34359738367, 1, 2, 1);
+    add(-64'sd34359738368, -64'sd34359738368, 1, 2, 1);
+    add(64'sd34359738367, -64'sd31, 1, 2, 1);
+    add(-64'sd17179869184, 64'sd1, 1, 2, 1);
+    for (int b = 0; b < 36; b++) begin
       add(-(64'sd1 <<< b), 0, 1, 2, 1);
       add(0, -(64'sd1 <<< b), 1, 2, 1);
       add((64'sd1 <<< b) - 1, 64'sd1 <<< (b / 2), 1, 2, 1);
@@ -396,30 +536,98 @@ module tb_back_est;
     ready_percent = 80;
     run_until_done(20000);
 
-    $display("tb_back_est: angle error at magnitudes from 1 to 2^31, 125 sums an octave");
-    for (int band = 0; band < 31; band++) begin
+    $display("tb_back_est: angle error at magnitudes from 1 to 2^35, 125 sums an octave");
+    for (int band = 0; band < 35; band++) begin
       for (int n = 0; n < 125; n++) begin
         add_polar(2.0 ** (real'(band) + random_unit()), 2.0 * random_unit() - 1.0);
       end
     end
     for (int n = 0; n < 125; n++) begin
-      add_polar(2147483648.0, 2.0 * random_unit() - 1.0);
+      add_polar(34359738367.0, 2.0 * random_unit() - 1.0);
     end
     ready_percent = 90;
     run_until_done(100000);
 
     $display("tb_back_est: angles within 64 LSB of +-pi at every magnitude");
-    for (int band = 0; band < 32; band++) begin
+    for (int band = 0; band < 36; band++) begin
       for (int n = 0; n < 16; n++) begin
         real away;
         away = 64.0 * random_unit() / HALF_TURN_LSB;
-        add_polar(2.0 ** (real'(band) + ((band < 31) ? random_unit() : 0.0)),
+        add_polar(2.0 ** (real'(band) + ((band < 35) ? random_unit() : 0.0)),
                   (n % 2 == 0) ? 1.0 - away : away - 1.0);
       end
       add(-(64'sd1 <<< band), (band % 2 == 0) ? 64'sd1 : -64'sd1, 1, 2, 1);
     end
     run_until_done(40000);
     report_accuracy();
+  endtask
+
+  // On-time sum of a full-scale terminal at R 16, M 512 and N_W 4096. Every segment mantissa is
+  // 127 e^(j l phi) at exponent 6, so each of the 7 DPDI terms of a word is near 2^26 and the
+  // 16 words add to about 2^32.8. A 32-bit accumulator would clip a part at 2^31.
+  task automatic add_full_scale(real phi);
+    longint x;
+    longint y;
+    longint old_x;
+    longint old_y;
+    real old_error;
+    x = 0;
+    y = 0;
+    old_x = 0;
+    old_y = 0;
+    for (int w = 1; w <= 16; w++) begin
+      longint word_x;
+      longint word_y;
+      word_x = 0;
+      word_y = 0;
+      for (int l = 1; l < 8; l++) begin
+        longint a;
+        longint b;
+        longint c;
+        longint d;
+        a = longint'($floor(127.0 * $cos(phi * real'(8 * w + l)) + 0.5));
+        b = longint'($floor(127.0 * $sin(phi * real'(8 * w + l)) + 0.5));
+        c = longint'($floor(127.0 * $cos(phi * real'(8 * w + l - 1)) + 0.5));
+        d = longint'($floor(127.0 * $sin(phi * real'(8 * w + l - 1)) + 0.5));
+        word_x += (a * c + b * d) <<< 12;
+        word_y += (b * c - a * d) <<< 12;
+      end
+      x += word_x;
+      y += word_y;
+      old_x = clip32(old_x + word_x);
+      old_y = clip32(old_y + word_y);
+    end
+    old_error = ($atan2(real'(old_y), real'(old_x)) - $atan2(real'(y), real'(x))) / $acos(-1.0) *
+        HALF_TURN_LSB;
+    $display("tb_back_est: phi %0.4f rad, sum (%0d, %0d), a 32-bit sum would be %0.1f LSB off",
+             phi, x, y, old_error);
+    add(x, y, 100, 200, 100);
+  endtask
+
+  function automatic longint clip32(longint value);
+    if (value > 64'sd2147483647) return 64'sd2147483647;
+    if (value < -64'sd2147483648) return -64'sd2147483648;
+    return value;
+  endfunction
+
+  task automatic run_wide();
+    real pi;
+    pi = $acos(-1.0);
+    $display("tb_back_est: full-scale terminal, one part past 2^31 and the other below");
+    foreach (wide_phi[i]) add_full_scale(wide_phi[i]);
+    $display("tb_back_est: both parts past 2^31, and the 36-bit extremes");
+    for (int n = 0; n < 24; n++) add_full_scale(pi * (real'(n) + 0.5) / 12.0 - pi);
+    add(-64'sd34359738368, -64'sd34359738368, 1, 2, 1);
+    add(-64'sd34359738368, 64'sd34359738352, 1, 2, 1);
+    add(64'sd34359738352, -64'sd2147483648, 1, 2, 1);
+    ready_percent = 60;
+    run_until_done(5000);
+    for (int band = 0; band < NUM_OCTAVES; band++) begin
+      if (measured[band] != 0) begin
+        $display("tb_back_est: magnitude 2^%0d, %0d sums, worst angle error %0.2f LSB", band,
+                 measured[band], worst_error[band]);
+      end
+    end
   endtask
 
   // One ending every 8 cycles with no backpressure
@@ -429,8 +637,7 @@ module tb_back_est;
     $display("tb_back_est: 64 endings offered back to back");
     ready_percent = 100;
     for (int n = 0; n < 64; n++) begin
-      add(longint'($signed($urandom)), longint'($signed($urandom)), longint'($urandom),
-          longint'($urandom), longint'($urandom));
+      add(random_part(), random_part(), longint'($urandom), longint'($urandom), longint'($urandom));
     end
     first_report = cycle;
     run_until_done(5000);
@@ -452,8 +659,7 @@ module tb_back_est;
     $display("tb_back_est: reset with endings in flight");
     ready_percent = 0;
     for (int n = 0; n < 10; n++) begin
-      add(longint'($signed($urandom)), longint'($signed($urandom)), longint'($urandom),
-          longint'($urandom), longint'($urandom));
+      add(random_part(), random_part(), longint'($urandom), longint'($urandom), longint'($urandom));
     end
     repeat (40) @(negedge clk);
     check(accepted >= 3 && received == 0, "endings held in the pipeline");
@@ -477,8 +683,7 @@ module tb_back_est;
     $display("tb_back_est: eight endings after reset, sequence numbers from zero");
     ready_percent = 60;
     for (int n = 0; n < 8; n++) begin
-      add(longint'($signed($urandom)), longint'($signed($urandom)), longint'($urandom),
-          longint'($urandom), longint'($urandom));
+      add(random_part(), random_part(), longint'($urandom), longint'($urandom), longint'($urandom));
     end
     run_until_done(2000);
   endtask
@@ -501,6 +706,7 @@ module tb_back_est;
       if (test_cordic) run_cordic();
       if (test_throughput) run_throughput();
       if (test_reset) run_reset();
+      if (test_wide) run_wide();
       repeat (4) @(negedge clk);
       if (errors != 0) begin
         $fatal(1, "tb_back_est: %0d checks failed", errors);

@@ -3,11 +3,11 @@
 BACK_BUILD := build/back
 BACK_SIM := $(BACK_BUILD)/obj/Vtb_back
 BACK_TB := $(sort $(wildcard dv/back/*.sv))
-BACK_C := dv/back/header_check.c dv/back/admission_model.c
+BACK_C := dv/back/header_check.c dv/back/admission_model.c dv/back/est_model_dpi.cpp dv/model/nd_model.cpp
 BACK_RTL := $(shell cat rtl/common.f rtl/back.f 2>/dev/null)
 BACK_BUILD_JOBS ?= 2
 BACK_TESTS := regs_apb regs_events regs_commit regs_admission_model regs_admission_limit header \
-    dma_burst dma_backpressure dma_drop dma_error dma_coalesce dma_disable est_cordic est_throughput est_reset
+    dma_burst dma_backpressure dma_drop dma_error dma_coalesce dma_disable est_cordic est_throughput est_reset est_wide_sum
 
 TESTS += $(addprefix back_,$(BACK_TESTS))
 
@@ -16,13 +16,13 @@ TESTS += $(addprefix back_,$(BACK_TESTS))
 # Compile the bench without optimization. Verilator inlines the estimator bench's loops into one
 # coroutine of about 12 MB of C++, which takes over ten minutes at -Os, and every back test runs
 # in under a second at -O0.
-$(BACK_SIM): $(BACK_RTL) $(BACK_TB) $(BACK_C) sw/include/nd_rach_regs.h rtl/common.f rtl/back.f \
+$(BACK_SIM): $(BACK_RTL) $(BACK_TB) $(BACK_C) dv/model/nd_model.h sw/include/nd_rach_regs.h rtl/common.f rtl/back.f \
     dv/back/tests.mk
 	@echo "back: building $(BACK_SIM)"
 	@mkdir -p $(BACK_BUILD)
 	$(VERILATOR) --binary --timing --assert -O2 --timescale 1ns/1ps -Wno-fatal -Wno-lint -Wno-style \
 	    --top-module tb_back -Mdir $(BACK_BUILD)/obj -o Vtb_back -j $(BACK_BUILD_JOBS) \
-	    -CFLAGS -I$(CURDIR)/sw/include -MAKEFLAGS "OPT_FAST=-O0" \
+	    -CFLAGS "-I$(CURDIR)/sw/include -I$(CURDIR)/dv/model" -MAKEFLAGS "OPT_FAST=-O0" \
 	    -f rtl/common.f -f rtl/back.f $(BACK_TB) $(addprefix $(CURDIR)/,$(BACK_C)) > $(BACK_BUILD)/build.log 2>&1 \
 	    || { tail -40 $(BACK_BUILD)/build.log; exit 1; }
 

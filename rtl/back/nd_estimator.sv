@@ -17,8 +17,9 @@ module nd_estimator
   localparam int unsigned PHI_W = ANGLE_W + 1;
   localparam int unsigned SEQ_W = 16;
   localparam int unsigned DELTA_W = 7;
-  localparam int unsigned SHIFT_W = $clog2(DPDI_W);
-  localparam int unsigned NORM_MSB = DPDI_W - 2;
+  localparam int unsigned NORM_MSB = 30;
+  localparam int unsigned SHIFT_W = $clog2(NORM_MSB + 1);
+  localparam int unsigned MSB_W = $clog2(ACC_DP_W);
 
   typedef enum logic [1:0] {
     CAP_EMPTY,
@@ -43,12 +44,19 @@ module nd_estimator
     logic [STAT_W-1:0]     noise;
   } meta_t;
 
+  // Shift that normalizes the on-time sum
+  typedef struct packed {
+    logic               zero;
+    logic               left;
+    logic [SHIFT_W-1:0] count;
+  } norm_t;
+
   // Capture and normalization stage
   cap_state_e cap_state_r;
   meta_t cap_meta_r;
-  logic signed [DPDI_W-1:0] cap_re_r;
-  logic signed [DPDI_W-1:0] cap_im_r;
-  logic [SHIFT_W-1:0] cap_shift_r;
+  logic signed [ACC_DP_W-1:0] cap_re_r;
+  logic signed [ACC_DP_W-1:0] cap_im_r;
+  norm_t cap_norm_r;
   logic [STAT_W-1:0] cap_early_r;
   logic [STAT_W-1:0] cap_ontime_r;
   logic [STAT_W-1:0] cap_late_r;
@@ -57,6 +65,7 @@ module nd_estimator
   // First CORDIC half and the divider
   logic s1_valid_r;
   meta_t s1_meta_r;
+  logic s1_zero_r;
   logic s1_free;
   logic s1_move;
   logic first_done;
@@ -69,6 +78,7 @@ module nd_estimator
   // Second CORDIC half
   logic s2_valid_r;
   meta_t s2_meta_r;
+  logic s2_zero_r;
   logic signed [DELTA_W-1:0] s2_delta_r;
   logic s2_free;
   logic s2_move;
@@ -95,26 +105,34 @@ module nd_estimator
   // CORDIC half still sets the rate.
   assign o_ending_ready = i_rst_n && (cap_state_r == CAP_EMPTY);
 
-  // Left shift that puts the leading one of max(|x|, |y|) at bit NORM_MSB
-  function automatic logic [SHIFT_W-1:0] norm_shift(logic signed [DPDI_W-1:0] x,
-                                                    logic signed [DPDI_W-1:0] y);
-    logic [ DPDI_W-1:0] magnitude_x;
-    logic [ DPDI_W-1:0] magnitude_y;
-    logic [ DPDI_W-1:0] leading;
-    logic [SHIFT_W-1:0] shift;
-    magnitude_x = x[DPDI_W-1] ? DPDI_W'(-x) : DPDI_W'(x);
-    magnitude_y = y[DPDI_W-1] ? DPDI_W'(-y) : DPDI_W'(y);
-    leading = magnitude_x | magnitude_y;
-    shift = '0;
-    for (int b = 0; b < NORM_MSB; b++) begin
+  // Join the magnitudes, unsigned so that -2^35 gives 2^35
+  function automatic logic [ACC_DP_W-1:0] leading_bits(logic signed [ACC_DP_W-1:0] x,
+                                                       logic signed [ACC_DP_W-1:0] y);
+    logic [ACC_DP_W-1:0] magnitude_x;
+    logic [ACC_DP_W-1:0] magnitude_y;
+    magnitude_x = x[ACC_DP_W-1] ? ACC_DP_W'(-x) : ACC_DP_W'(x);
+    magnitude_y = y[ACC_DP_W-1] ? ACC_DP_W'(-y) : ACC_DP_W'(y);
+    return magnitude_x | magnitude_y;
+  endfunction
+
+  // Find the shift that puts the leading one of max(|x|, |y|) at bit NORM_MSB
+  function automatic norm_t norm_shift(logic signed [ACC_DP_W-1:0] x,
+                                       logic signed [ACC_DP_W-1:0] y);
+    logic [ACC_DP_W-1:0] leading;
+    logic [MSB_W-1:0] msb;
+    norm_t result;
+    leading = leading_bits(x, y);
+    msb = '0;
+    for (int b = 1; b < ACC_DP_W; b++) begin
       if (leading[b]) begin
-        shift = SHIFT_W'(NORM_MSB - b);
+        msb = MSB_W'(b);
       end
     end
-    if (leading[DPDI_W-1:NORM_MSB] != '0) begin
-      shift = '0;
-    end
-    return shift;
+    result.zero = (leading == '0);
+    result.left = (msb <= MSB_W'(NORM_MSB));
+    result.count = result.left ? SHIFT_W'(MSB_W'(NORM_MSB) - msb) :
+        SHIFT_W'(msb - MSB_W'(NORM_MSB));
+    return result;
   endfunction
 
   // Capture an ending, measure its shift, then scale it in place
@@ -142,17 +160,17 @@ module nd_estimator
 
   always_ff @(posedge i_clk) begin
     if (cap_state_r == CAP_MEASURE) begin
-      cap_shift_r <= norm_shift(cap_re_r, cap_im_r);
+      cap_norm_r <= norm_shift(cap_re_r, cap_im_r);
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (i_ending_valid && o_ending_ready) begin
-      cap_re_r <= DPDI_W'(i_ending.acc_dp_re);
-      cap_im_r <= DPDI_W'(i_ending.acc_dp_im);
+      cap_re_r <= i_ending.acc_dp_re;
+      cap_im_r <= i_ending.acc_dp_im;
     end else if (cap_state_r == CAP_SCALE) begin
-      cap_re_r <= cap_re_r <<< cap_shift_r;
-      cap_im_r <= cap_im_r <<< cap_shift_r;
+      cap_re_r <= cap_norm_r.left ? cap_re_r <<< cap_norm_r.count : cap_re_r >>> cap_norm_r.count;
+      cap_im_r <= cap_norm_r.left ? cap_im_r <<< cap_norm_r.count : cap_im_r >>> cap_norm_r.count;
     end
   end
 
@@ -220,6 +238,7 @@ module nd_estimator
   always_ff @(posedge i_clk) begin
     if (cap_move) begin
       s1_meta_r <= cap_meta_r;
+      s1_zero_r <= cap_norm_r.zero;
     end
   end
 
@@ -256,6 +275,7 @@ module nd_estimator
   always_ff @(posedge i_clk) begin
     if (s1_move) begin
       s2_meta_r  <= s1_meta_r;
+      s2_zero_r  <= s1_zero_r;
       s2_delta_r <= delta;
     end
   end
@@ -292,7 +312,8 @@ module nd_estimator
 
   always_ff @(posedge i_clk) begin
     if (s2_move) begin
-      report_r <= assemble(s2_meta_r, seq_r, second_phi[ANGLE_W-1:0], s2_delta_r);
+      // A zero sum reports frequency 0 in place of the CORDIC angle
+      report_r <= assemble(s2_meta_r, seq_r, s2_zero_r ? '0 : second_phi[ANGLE_W-1:0], s2_delta_r);
     end
   end
 
@@ -315,10 +336,10 @@ module nd_estimator
       i_ending_valid |-> i_ending.ending inside {END_PTI, END_MDP});
   a_scaled_in_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      cap_state_r == CAP_FULL && (cap_re_r != '0 || cap_im_r != '0) |->
-      norm_shift(
+      cap_state_r == CAP_FULL && !cap_norm_r.zero |->
+      leading_bits(
       cap_re_r, cap_im_r
-  ) == '0);
+  ) >> NORM_MSB inside {ACC_DP_W'(1), ACC_DP_W'(2), ACC_DP_W'(3)});
   a_halves_in_step :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       s1_valid_r |-> first_done == divider_done);

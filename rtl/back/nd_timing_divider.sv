@@ -13,6 +13,8 @@ module nd_timing_divider
     output logic signed [       6:0] o_delta
 );
 
+  // den lies within 3 x 2^32 either side of zero and a doubled remainder stays below twice den,
+  // so 36 signed bits hold every value
   localparam int unsigned DATA_W = 36;
   localparam int unsigned QUOTIENT_W = 5;
   localparam int unsigned STEP_W = 3;
@@ -25,8 +27,10 @@ module nd_timing_divider
   logic done_r;
   logic signed [DATA_W-1:0] late_minus_early_r;
   logic signed [DATA_W-1:0] early_minus_late_r;
-  logic signed [DATA_W-1:0] twice_ontime_minus_early_r;
-  logic signed [DATA_W-1:0] late_r;
+  logic signed [DATA_W-1:0] twice_ontime_plus_late_r;
+  logic signed [DATA_W-1:0] twice_ontime_plus_early_r;
+  logic signed [DATA_W-1:0] three_early_r;
+  logic signed [DATA_W-1:0] three_late_r;
   logic signed [DATA_W-1:0] den_r;
   logic signed [DATA_W-1:0] magnitude_r;
   logic signed [DATA_W-1:0] rem_r;
@@ -49,21 +53,29 @@ module nd_timing_divider
     end
   end
 
-  // Form num, den and the magnitude of num, one wide add a step
+  // Form num, den and 3 |num|, one wide add a step. The terms of den are formed for both
+  // orders of E and L, and the sign of num picks one, so that max and min need no compare.
   always_ff @(posedge i_clk) begin
     if (i_load) begin
       late_minus_early_r <= DATA_W'(i_late) - DATA_W'(i_early);
       early_minus_late_r <= DATA_W'(i_early) - DATA_W'(i_late);
-      twice_ontime_minus_early_r <= (DATA_W'(i_ontime) << 1) - DATA_W'(i_early);
-      late_r <= DATA_W'(i_late);
+      twice_ontime_plus_late_r <= (DATA_W'(i_ontime) << 1) + DATA_W'(i_late);
+      twice_ontime_plus_early_r <= (DATA_W'(i_ontime) << 1) + DATA_W'(i_early);
+      three_early_r <= (DATA_W'(i_early) << 1) + DATA_W'(i_early);
+      three_late_r <= (DATA_W'(i_late) << 1) + DATA_W'(i_late);
     end else if (!done_r && step_r == STEP_PREPARE) begin
-      den_r <= twice_ontime_minus_early_r - late_r;
-      negative_r <= late_minus_early_r < 0;
-      magnitude_r <= (late_minus_early_r < 0) ? early_minus_late_r : late_minus_early_r;
+      negative_r <= late_minus_early_r[DATA_W-1];
+      if (late_minus_early_r[DATA_W-1]) begin
+        den_r <= twice_ontime_plus_early_r - three_late_r;
+        magnitude_r <= (early_minus_late_r <<< 1) + early_minus_late_r;
+      end else begin
+        den_r <= twice_ontime_plus_late_r - three_early_r;
+        magnitude_r <= (late_minus_early_r <<< 1) + late_minus_early_r;
+      end
     end
   end
 
-  // Saturate at 32 when |num| >= den, else restore five quotient bits
+  // Saturate at 32 when 3 |num| >= den, else restore five quotient bits
   always_ff @(posedge i_clk) begin
     if (!done_r && step_r == STEP_LIMIT) begin
       saturate_r <= (magnitude_r - den_r) >= 0;
