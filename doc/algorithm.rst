@@ -313,9 +313,9 @@ end of each verification word w it applies these rules in order.
 When the Cpre statistic passes under rule 3, and on the final word of a PTI
 ending, the context adds the word's early, on-time and late statistics and its
 on-time DPDI sum to its accumulators (unsigned 32-bit saturating for the
-magnitudes, signed 36-bit for the sum). Each word's sum is at most 2^31 in
-each part and a context completes at most 17 words, so the 36-bit sum never
-overflows. On the PTI word these are the CUW-code
+magnitudes, signed 36-bit for the sum). Each word's sum lies in [-2^31,
+2^31 - 1] in each part, and only verification words 1 to R (R at most 16) add
+to it, so the 36-bit sum never overflows. On the PTI word these are the CUW-code
 values U_E, U_O, U_L and the CUW on-time sum. The report's Cpre level is the
 Cpre statistic of the last word that passed rule 3 (zero if none), and its
 CUW level is the CUW statistic of the final word.
