@@ -109,6 +109,13 @@ uint32_t magnitude(const Cx& s) {
   return t > 0xffffffffULL ? 0xffffffffu : static_cast<uint32_t>(t);
 }
 
+// Pair value of chip n at hypothesis h, exact because both samples are odd
+Cx pair(const std::vector<Cx>& r, int n, int h) {
+  const Cx& a = r[2 * n + h];
+  const Cx& b = r[2 * n + h + 1];
+  return Cx{(a.re + b.re) / 2, (a.im + b.im) / 2};
+}
+
 // r[i] is the sample value at half-chip 2 S_k + i
 std::vector<std::array<uint32_t, kSigs>> stats(const std::vector<Cx>& r, int nw, int m,
                                                const std::vector<int>& g) {
@@ -121,7 +128,7 @@ std::vector<std::array<uint32_t, kSigs>> stats(const std::vector<Cx>& r, int nw,
     for (int l = 0; l < segments; ++l) {
       std::array<Cx, 16> phase{};
       for (int n = l * m; n < (l + 1) * m; ++n) {
-        const Cx& x = r[2 * n + h];
+        const Cx x = pair(r, n, h);
         phase[n % 16].re += x.re * g[n];
         phase[n % 16].im += x.im * g[n];
       }
@@ -220,6 +227,7 @@ struct Options {
   int min_jobs = 1;
   bool expect_drops = false;
   bool measure = false;
+  bool check_lanes = false;
   int restart_carrier = -1;
   int restart_after_job = 2;
   uint64_t table_low_from = 0;
@@ -269,6 +277,8 @@ class Bench {
   void check_outputs();
   void tick();
   void check_pins();
+  void check_terminals(const Job& job);
+  int check_lane_coverage();
 
   Options opt_;
   Rng rng_;
@@ -296,6 +306,7 @@ class Bench {
   int last_issue_h0_ = 0;
   int set_asides_ = 0;
   int max_interval_seen_ = 0;
+  std::array<std::vector<bool>, kCarriers> lanes_hit_;
 };
 
 void Bench::build_stream(Carrier& car, int index) {
@@ -502,8 +513,9 @@ void Bench::check_outputs() {
         std::printf("ERROR carrier %d slot %d: reference model and golden differ in %d values\n",
                     job.carrier, job.slot_num, differ);
         errors_++;
+      } else {
+        models_checked_++;
       }
-      models_checked_++;
     }
   }
   if (d.o_stat_valid) {
@@ -565,6 +577,7 @@ void Bench::check_outputs() {
         std::printf("cycle %8lu: carrier %2d slot %3d checked, peak T %u at h %d s %d\n",
                     static_cast<unsigned long>(cycle_), job.carrier, job.slot_num, best, best_h,
                     best_s);
+        if (opt_.check_lanes && !job.stale) check_terminals(job);
       } else if (jobs_checked_ % 50 == 0) {
         std::printf("cycle %8lu: %d jobs ended\n", static_cast<unsigned long>(cycle_),
                     jobs_checked_);
@@ -606,6 +619,45 @@ void Bench::check_pins() {
       errors_++;
     }
   }
+}
+
+// Every terminal of the slot gives the largest statistic of its signature at its own hypothesis
+void Bench::check_terminals(const Job& job) {
+  const Carrier& car = carriers_[job.carrier];
+  int lanes = car.m == 128 ? 32 : 48;
+  if (lanes_hit_[job.carrier].empty()) lanes_hit_[job.carrier].assign(lanes, false);
+  for (const Preamble& p : car.setup.preambles) {
+    if (p.slot != job.slot_num || p.amplitude <= 0.0) continue;
+    int best_h = 0;
+    for (int h = 1; h < kHyps; ++h) {
+      if (job.expect[h][p.sig] > job.expect[best_h][p.sig]) best_h = h;
+    }
+    if (best_h != p.h) {
+      std::printf("ERROR carrier %d slot %d: terminal at h %d s %d peaks at h %d\n", job.carrier,
+                  job.slot_num, p.h, p.sig, best_h);
+      errors_++;
+      continue;
+    }
+    lanes_hit_[job.carrier][p.h % lanes] = true;
+    std::printf("  terminal at h %3d s %2d: pass %d lane %2d, T %u\n", p.h, p.sig, p.h / lanes,
+                p.h % lanes, job.expect[p.h][p.sig]);
+  }
+}
+
+// Count the lane positions of each checked carrier that no terminal reached
+int Bench::check_lane_coverage() {
+  int missing = 0;
+  for (int c = 0; c < kCarriers; ++c) {
+    const Carrier& car = carriers_[c];
+    if (!car.setup.enable) continue;
+    int lanes = car.m == 128 ? 32 : 48;
+    int hit = 0;
+    for (bool b : lanes_hit_[c]) hit += b ? 1 : 0;
+    std::printf("%s: carrier %d at M %d, terminals seen on %d of %d lanes\n", opt_.name.c_str(), c,
+                car.m, hit, lanes);
+    missing += lanes - hit;
+  }
+  return missing;
 }
 
 void Bench::tick() {
@@ -664,11 +716,11 @@ int Bench::run() {
       int passes = prev_m == 128 ? 6 : 4;
       double mean = static_cast<double>(kv.second.first) / kv.second.second;
       std::printf("measure: N_W %d, %d busy passes at M %d followed by M %d, mean %.1f cycles a "
-                  "pass (N_W + %.1f), carrier-slot %.0f against 4 x (N_W + 24) = %d\n",
+                  "pass (N_W + %.1f), carrier-slot %.0f against 4 x (N_W + 25) = %d\n",
                   nw, kv.second.second, prev_m, this_m, mean, mean - nw, passes * mean,
-                  4 * (nw + 24));
-      if (opt_.grant_rate >= 1.0 && prev_m == this_m && prev_m != 128 && mean > nw + 24) {
-        std::printf("ERROR pass cost above N_W + 24\n");
+                  4 * (nw + 25));
+      if (opt_.grant_rate >= 1.0 && prev_m == this_m && prev_m != 128 && mean > nw + 25) {
+        std::printf("ERROR pass cost above N_W + 25\n");
         errors_++;
       }
     }
@@ -709,6 +761,10 @@ int Bench::run() {
     std::printf("ERROR %d jobs aborted, expected at least %d\n", jobs_aborted_, opt_.min_aborts);
     errors_++;
   }
+  if (opt_.check_lanes && check_lane_coverage() != 0) {
+    std::printf("ERROR some lane positions saw no terminal\n");
+    errors_++;
+  }
   if (opt_.expect_drops && drops_ == 0) {
     std::printf("ERROR no hypothesis was dropped\n");
     errors_++;
@@ -739,6 +795,24 @@ std::vector<Preamble> preambles(Rng& rng, int slots, int nw, bool edges) {
     p.freq = (rng.uniform() - 0.5) * 0.8 / (2.0 * 128) * (k % 2 ? 1.0 : 0.3);
     (void)nw;
     list.push_back(p);
+  }
+  return list;
+}
+
+// Terminals of slots 0 to 3 placed so that every lane position of a pass gets one. Slot k holds
+// the lanes k, k + 4, ... with a signature each, spread over the passes.
+std::vector<Preamble> lane_terminals(int lanes, int passes) {
+  std::vector<Preamble> list;
+  for (int k = 0; k < 4; ++k) {
+    for (int i = 0; i < lanes / 4; ++i) {
+      Preamble p;
+      p.slot = k;
+      p.h = lanes * ((i + k) % passes) + k + 4 * i;
+      p.sig = (i + 5 * k) % kSigs;
+      p.amplitude = 2.0;
+      p.freq = 0.0;
+      list.push_back(p);
+    }
   }
   return list;
 }
@@ -796,6 +870,16 @@ int main(int argc, char** argv) {
     opt.cycles = 6 * 1024 * 32 + 20000;
     opt.min_jobs = 10;
     opt.measure = true;
+  } else if (opt.name == "lanes_all") {
+    // A terminal on every lane position, 48 lanes at M = 256 and 32 at M = 128
+    CarrierSetup a = carrier(0, 1, 29, 16);
+    CarrierSetup b = carrier(0, 0, 410, 16);
+    a.preambles = lane_terminals(48, 4);
+    b.preambles = lane_terminals(32, 6);
+    setups = {a, b};
+    opt.cycles = (410 + 6 * 1024) * 16 + 10000;
+    opt.min_jobs = 8;
+    opt.check_lanes = true;
   } else if (opt.name == "cycles") {
     // Four carriers in phase keep the correlator busy
     for (int c = 0; c < 4; ++c) setups.push_back(carrier(0, 1, 0, 18));

@@ -6,7 +6,7 @@ SEARCH_SIM := $(SEARCH_BUILD)/obj/Vtb_search
 SEARCH_RTL := $(shell cat rtl/common.f rtl/search.f 2>/dev/null)
 SEARCH_TB := dv/search/tb_search.sv dv/search/tb_search.cpp
 SEARCH_MODEL := dv/model/nd_model.cpp dv/model/nd_model.h
-SEARCH_TESTS := m256 m128 m512 sizes mixed cycles restart realign overload review review_aligned
+SEARCH_TESTS := m256 m128 m512 sizes mixed cycles restart realign overload review review_aligned lanes_all
 
 TESTS += $(addprefix search_,$(SEARCH_TESTS))
 

@@ -161,12 +161,12 @@ module nd_sched_sweep
     s2_nw_r <= s1_nw_r;
   end
 
-  // Mark a job ready once chip S_k + N_W + 94 is written, and expire it at S_k + 2 N_W + 81.
+  // Mark a job ready once chip S_k + N_W + 95 is written, and expire it at S_k + 2 N_W + 81.
   // The ring is written in whole 16-chip words, so the word holding S_k can reopen 15 chips early.
   always_ff @(posedge i_clk) begin
     logic [CHIP_POS_W-1:0] ready_age;
     logic [CHIP_POS_W-1:0] expire_age;
-    ready_age  = CHIP_POS_W'(16'(nw_chips(s2_nw_r)) + 16'(WINDOW_CHIPS - 1));
+    ready_age  = CHIP_POS_W'(16'(nw_chips(s2_nw_r)) + 16'(WINDOW_CHIPS));
     expire_age = CHIP_POS_W'(16'({nw_chips(s2_nw_r), 1'b0}) + 16'(WINDOW_CHIPS - 15));
     s3_index_r <= s2_index_r;
     s3_epoch_r <= s2_epoch_r;

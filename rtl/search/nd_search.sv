@@ -96,7 +96,8 @@ module nd_search
     end
   end
 
-  // Lane j works on chip n at step n + 4j, tapping sample 2n + h0 + j
+  // Lane j works on chip n at step n + 4j and pairs samples 2n + h0 + j and 2n + h0 + j + 1,
+  // which sit 7j + 1 and 7j taps down the sample line
   for (genvar j = 0; j < LANES; j++) begin : g_lane
     logic lane_valid;
 
@@ -115,7 +116,8 @@ module nd_search
         .i_load  (ctrl_r[LANE_STAGGER*j].load),
         .i_last  (ctrl_r[LANE_STAGGER*j].last),
         .i_gold  (ctrl_r[LANE_STAGGER*j].gold),
-        .i_sample(sample_r[1+7*j]),
+        .i_sample_first (sample_r[1+7*j]),
+        .i_sample_second(sample_r[7*j]),
         .o_offer (lane_offer[j]),
         .o_group (lane_group[j]),
         .o_sum   (lane_sum[j])

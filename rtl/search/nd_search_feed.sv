@@ -179,7 +179,7 @@ module nd_search_feed
   always_comb begin
     logic [GAP_W:0] need;
     need = (GAP_W + 1)'(prev_lanes_r) << 2;
-    need = need - (GAP_W + 1)'(prev_lanes_r >> 1) + (GAP_W + 1)'(1);
+    need = need - (GAP_W + 1)'(prev_lanes_r >> 1);
     need = need - (GAP_W + 1)'(seg_chips(next_r.m));
     gap_need = need[GAP_W] ? '0 : need[GAP_W-1:0];
   end

@@ -11,7 +11,8 @@ module nd_search_lane
     input  logic                      i_load,
     input  logic                      i_last,
     input  logic                      i_gold,
-    input  logic       [SAMPLE_W-1:0] i_sample,
+    input  logic       [SAMPLE_W-1:0] i_sample_first,
+    input  logic       [SAMPLE_W-1:0] i_sample_second,
     output logic                      o_offer,
     output logic       [         1:0] o_group,
     output phase_sum_t [  GROUPS-1:0] o_sum
@@ -19,19 +20,28 @@ module nd_search_lane
 
   localparam int unsigned PHASES = CHIPS_PER_WORD;
 
-  phase_sum_t                acc_r    [PHASES];
+  phase_sum_t                acc_r   [PHASES];
   logic        [        3:0] phase_r;
   logic        [ GROUPS-1:0] read_r;
-  logic signed [VALUE_W-1:0] value_re;
-  logic signed [VALUE_W-1:0] value_im;
+  logic signed [VALUE_W-1:0] level_re[     2];
+  logic signed [VALUE_W-1:0] level_im[     2];
+  logic signed [VALUE_W-1:0] pair_re;
+  logic signed [VALUE_W-1:0] pair_im;
   phase_sum_t                product;
   phase_sum_t                acc_in;
 
-  // Expand levels to odd values and despread by the Gold chip
-  assign value_re   = $signed({i_sample[LEVEL_W-1:0], 1'b1});
-  assign value_im   = $signed({i_sample[SAMPLE_W-1:LEVEL_W], 1'b1});
-  assign product.re = i_gold ? -PHASE_W'(value_re) : PHASE_W'(value_re);
-  assign product.im = i_gold ? -PHASE_W'(value_im) : PHASE_W'(value_im);
+  // Take both levels, inverted on a negative Gold chip
+  assign level_re[0] = VALUE_W'($signed(i_sample_first[LEVEL_W-1:0])) ^ {VALUE_W{i_gold}};
+  assign level_im[0] = VALUE_W'($signed(i_sample_first[SAMPLE_W-1:LEVEL_W])) ^ {VALUE_W{i_gold}};
+  assign level_re[1] = VALUE_W'($signed(i_sample_second[LEVEL_W-1:0])) ^ {VALUE_W{i_gold}};
+  assign level_im[1] = VALUE_W'($signed(i_sample_second[SAMPLE_W-1:LEVEL_W])) ^ {VALUE_W{i_gold}};
+
+  // Form the despread pair value. The mean of the values 2a + 1 and 2b + 1 is a + b + 1, and
+  // ~a + ~b + 1 is its negation, so one five-bit add serves both Gold signs.
+  assign pair_re = level_re[0] + level_re[1] + VALUE_W'(1);
+  assign pair_im = level_im[0] + level_im[1] + VALUE_W'(1);
+  assign product.re = PHASE_W'(pair_re);
+  assign product.im = PHASE_W'(pair_im);
 
   // Load on the first 16 chips of a segment, add otherwise
   always_comb begin

@@ -80,9 +80,9 @@ package nd_search_pkg;
     return (m == SEG_128) ? PASS_W'(6) : PASS_W'(4);
   endfunction
 
-  // Chips pushed beyond N_W so that the last lane sees its last sample
+  // Chips pushed beyond N_W so that the last lane sees the second sample of its last pair
   function automatic logic [5:0] pass_tail(seg_e m);
-    return 6'(pass_lanes(m) >> 1) - 6'd1;
+    return 6'(pass_lanes(m) >> 1);
   endfunction
 
   // Last segment index, L - 1
