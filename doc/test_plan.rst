@@ -100,7 +100,9 @@ exists in its area's ``tests.mk``.
    * - Code generator and segment-start table
      - ``front_codegen``, ``front_gold``, ``model_gold``, ``model_walsh``
    * - Search correlator, 48 lanes and four passes
-     - ``search_m256``, ``search_m128``, ``search_m512``, ``search_sizes``, ``search_cycles``
+     - ``search_m256``, ``search_m128``, ``search_m512``, ``search_sizes``, ``search_cycles``,
+       ``search_lanes_all`` (a terminal on each of the 48 lane positions at M = 256 and the 32
+       at M = 128, every statistic compared with the model)
    * - FHT, block scaling and DPDI
      - ``search_m256``, ``search_m128``, ``search_m512``, ``search_mixed``
    * - Noise estimator and thresholds

@@ -947,7 +947,7 @@ int main(int argc, char** argv) {
     opt.cycles = 2 * 4096 * 60 + 40000;
     opt.min_jobs = 9 + 6 + 3;
   } else if (opt.name == "review_aligned") {
-    // The slow carrier's job becomes ready 581 cycles before all fast jobs of one slot
+    // The slow carrier's job becomes ready 536 to 578 cycles before the fast jobs of one slot
     for (int c = 0; c < 15; ++c) setups.push_back(carrier(0, 1, 0, 83, 2));
     CarrierSetup slow = carrier(2, 0, 183, 332, 0);
     setups.push_back(slow);

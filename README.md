@@ -67,7 +67,7 @@ Every feature below runs end to end through the ports in the top-level tests
 
 | Figure | Result | Target | Make target |
 |---|---|---|---|
-| Search cycles per carrier-slot (N_W 1024, M 256) | 4,192 | 4 x (N_W + 24) = 4,192 | `make run-search_cycles` |
+| Search cycles per carrier-slot (N_W 1024, M 256) | 4,196 | 4 x (N_W + 25) = 4,196 | `make run-search_cycles` |
 | Verification lane cycles per block, mean and maximum with 64 contexts | 58.6 and 69 | 72 | `make run-verify_full64` |
 | Worst report latency, 4 carriers, PTI and MDP (1 us write response) | 596 cycles (1.40 us) | 10 us | `make run-top_latency` |
 | Worst report latency, preambles first found in words R-2 to R | 597 cycles (1.40 us) | 10 us | `make run-top_late_find` |
