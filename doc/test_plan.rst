@@ -114,10 +114,14 @@ exists in its area's ``tests.mk``.
    * - Verification engine, 64 contexts and 8 lanes
      - ``verify_basic``, ``verify_modes``, ``verify_full64``, ``verify_backlog``,
        ``verify_basic_smem``, ``verify_full64_smem``, ``verify_rr`` (round-robin order of
-       caught-up contexts across the wrap to context 0, and the 960-cycle wait bound)
+       caught-up contexts across the wrap to context 0, and the 960-cycle wait bound),
+       ``verify_chipmatch`` (even and odd h at 1.28 Mcps on idle lanes, every block
+       dispatched within 100 cycles of its last chip being written, blocks that read three
+       ring words)
    * - Verification engine at its reduced layout counts
      - ``verify_small_backlog``, ``verify_small_kill``, ``verify_small_drop``,
-       ``verify_small_kill_smem`` (nd_verify built with ``LANES`` 2 and ``CONTEXTS`` 16)
+       ``verify_small_chipmatch``, ``verify_small_kill_smem`` (nd_verify built with
+       ``LANES`` 2 and ``CONTEXTS`` 16)
    * - Multi-dwell controller, PTI, MDP, reject, timeout
      - ``controller_pti``, ``controller_mdp``, ``controller_reject``, ``controller_nmd0``,
        ``controller_timeout``, ``controller_random``, ``top_endings``

@@ -67,6 +67,8 @@ module tb_verify
   localparam int MAX_CASES = 128;
   localparam longint RESET_AT = 30000;
   localparam int RR_TEST = 10;
+  localparam int IDLE_TEST = 11;
+  localparam longint IDLE_BOUND = 100;
   localparam longint WAIT_BOUND = 960;
   localparam longint SCAN_LAG = 80;
   localparam longint BUSY_LAG = 300;
@@ -206,22 +208,25 @@ module tb_verify
   longint settled_at;
   longint wait_max;
   int rr_checked;
+  int idle_checked;
+  longint idle_wait_max;
 
   function automatic int ring_len(int nw_code);
     return 2 * (1024 << nw_code) + 96;
   endfunction
 
-  function automatic int early_offset(int h);
-    return (h >> 1) - ((h & 1) == 0 ? 1 : 0);
+  // Last chip of a block less one block, floor(h / 2) past its start
+  function automatic int late_offset(int h);
+    return h >> 1;
   endfunction
 
   function automatic longint word_start(int i, int w);
     return ctx_base[i] + longint'(w - 1) * longint'(1024 << ctx_nw[i]);
   endfunction
 
-  // Last chip a word needs, including the late hypothesis
+  // Last chip a word needs, the second sample of the late pair of its last chip
   function automatic longint word_last_chip(int i, int w);
-    return word_start(i, w) + longint'(1024 << ctx_nw[i]) + longint'(early_offset(ctx_h[i]));
+    return word_start(i, w) + longint'(1024 << ctx_nw[i]) + longint'(late_offset(ctx_h[i]));
   endfunction
 
   // Words the context must deliver
@@ -335,6 +340,8 @@ module tb_verify
     unfinished = 0;
     wait_max = 0;
     rr_checked = 0;
+    idle_checked = 0;
+    idle_wait_max = 0;
     late_drops = 0;
     table_ready = 1'b0;
     for (int g = 0; g < 2; g++) begin
@@ -580,7 +587,7 @@ module tb_verify
           longint
           lag = chips_done[ctx_carrier[i]]
               - (longint'(dut.u_dispatch.next_chip_r[dut.u_dispatch.pick]) + 16
-              + early_offset(
+              + late_offset(
               ctx_h[i]
           ));
           if (lag <= 32) begin
@@ -597,13 +604,13 @@ module tb_verify
     end
   end
 
-  // First chip of a context's next block, and the cycle it became ready or -1
-  function automatic longint block_first(int i);
-    return ctx_base[i] + 16 * longint'(dispatched[i]) + longint'(early_offset(ctx_h[i]));
+  // Last chip of a context's next block, and the cycle it became ready or -1
+  function automatic longint block_last(int i);
+    return ctx_base[i] + 16 * longint'(dispatched[i]) + 16 + longint'(late_offset(ctx_h[i]));
   endfunction
 
   function automatic longint ready_cycle(int i, int ahead);
-    automatic longint last = block_first(i) + 16 * longint'(ahead) + 16;
+    automatic longint last = block_last(i) + 16 * longint'(ahead);
     automatic int blocks = ctx_r[i] * ((1024 << ctx_nw[i]) / 16);
     if (dispatched[i] + ahead >= blocks || last >= chips_done[ctx_carrier[i]] || last >= MAX_CHIPS) begin
       return -1;
@@ -645,7 +652,7 @@ module tb_verify
         $display("tb_verify: cycle %0d, every context caught up, order checked from cycle %0d",
                  cycle, settled_at);
       end
-      if (ip >= 0 && ready < 0 && block_first(ip) + 16 < MAX_CHIPS) begin
+      if (ip >= 0 && ready < 0 && block_last(ip) < MAX_CHIPS) begin
         $display("ERROR: context %0d dispatched before its block %0d was ready", p, dispatched[ip]);
         errors++;
       end
@@ -676,6 +683,16 @@ module tb_verify
                      p, cycle - ready);
             errors++;
           end
+        end
+      end
+      // On idle lanes a block that became ready after its context started goes out at once
+      if (test_id == IDLE_TEST && ip >= 0 && ready > start_cycle[ip]) begin
+        idle_checked++;
+        if (cycle - ready > idle_wait_max) idle_wait_max = cycle - ready;
+        if (cycle - ready > IDLE_BOUND) begin
+          $display("ERROR: cycle %0d, block of context %0d waited %0d cycles on idle lanes", cycle,
+                   p, cycle - ready);
+          errors++;
         end
       end
       if (ip >= 0) begin
@@ -779,6 +796,15 @@ module tb_verify
       end
     end
     if (catch_up_max != 0) $display("tb_verify: longest catch-up %0d cycles", catch_up_max);
+    if (test_id == IDLE_TEST) begin
+      $display(
+          "tb_verify: %0d blocks dispatched from idle lanes, longest wait %0d cycles (bound %0d)",
+          idle_checked, idle_wait_max, IDLE_BOUND);
+      if (idle_checked < 1000) begin
+        $display("ERROR: only %0d blocks dispatched from idle lanes", idle_checked);
+        errors++;
+      end
+    end
     if (test_id == RR_TEST) begin
       $display(
           "tb_verify: %0d caught-up dispatches checked for order, longest wait %0d cycles (bound %0d)",

@@ -301,6 +301,19 @@ void build(int test) {
       g_scn.preambles.push_back(p);
       break;
     }
+    case 11: {
+      // Even and odd hypotheses at 1.28 Mcps on idle lanes, so that every block is dispatched
+      // within a chip of its last chip being written. Hypotheses 0 and 32 start their blocks
+      // on the last chip of a ring word and read three words.
+      Carrier car = make_carrier(0, 1, 332, 9, 1200 + 5 * 1024 + 300);
+      car.rate = 0;
+      g_scn.carriers.push_back(car);
+      const int hyps[] = {0, 1, 32, 33, 100, 191};
+      for (int k = 0; k < 6; ++k) {
+        add_context(k, 0, (3 * k + 1) & 15, hyps[k], 1200, 4, (k - 2) / 16384.0, 40 + 3 * k, 0);
+      }
+      break;
+    }
     default:
       break;
   }

@@ -11,7 +11,7 @@ VERIFY_RTL := $(shell cat rtl/common.f rtl/verify.f 2>/dev/null) rtl/front/nd_co
 
 # Test name, scenario, seed and s to read through the design's sample memory
 VERIFY_CASES := basic:0 modes:1 full64:2 backlog:3 kill:4 lastword:5 drop:6 reset:7 reuse:8 kill_random:9 rr:10 full64_seed2:2:2 kill_random_seed3:9:3 \
-    basic_smem:0:1:s full64_smem:2:1:s lastword_smem:5:1:s
+    chipmatch:11 basic_smem:0:1:s full64_smem:2:1:s lastword_smem:5:1:s
 VERIFY_TESTS := $(foreach case,$(VERIFY_CASES),$(word 1,$(subst :, ,$(case))))
 
 TESTS += $(addprefix verify_,$(VERIFY_TESTS))
@@ -41,7 +41,7 @@ $(foreach case,$(VERIFY_CASES),$(eval $(call VERIFY_RUN_RULE,$(word 1,$(subst :,
 VERIFY_SMALL_BUILD := $(VERIFY_BUILD)/small
 VERIFY_SMALL_SIM := $(VERIFY_SMALL_BUILD)/obj/Vtb_verify
 VERIFY_SMALL_SIZE := -GLANES=2 -GCONTEXTS=16
-VERIFY_SMALL_CASES := small_backlog:3 small_kill:4 small_drop:6 small_kill_smem:4:1:s
+VERIFY_SMALL_CASES := small_backlog:3 small_kill:4 small_drop:6 small_chipmatch:11 small_kill_smem:4:1:s
 VERIFY_SMALL_TESTS := $(foreach case,$(VERIFY_SMALL_CASES),$(word 1,$(subst :, ,$(case))))
 
 TESTS += $(addprefix verify_,$(VERIFY_SMALL_TESTS))

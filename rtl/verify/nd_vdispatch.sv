@@ -111,10 +111,12 @@ module nd_vdispatch
   logic s1_pin_valid_r;
   logic s2_pin_valid_r;
   logic signed [HYP_W:0] s0_early;
+  logic [HYP_W-1:0] s0_late;
   logic s1_valid_r;
   logic [CTX_BITS-1:0] s1_ctx_r;
   logic [CARRIER_W-1:0] s1_carrier_r;
   logic [CHIP_POS_W-1:0] s1_first_r;
+  logic [CHIP_POS_W-1:0] s1_reach_r;
   logic [CHIP_POS_W-1:0] s1_wr_r;
   rate_e s1_rate_r;
   logic s2_valid_r;
@@ -478,6 +480,7 @@ module nd_vdispatch
   // Scan one context a cycle
   assign s0_valid = live_r[scan_r] && !killed_r[scan_r] && left_r[scan_r] != '0;
   assign s0_early = early_offset(h_r[scan_r]);
+  assign s0_late = h_r[scan_r] >> 1;
 
   // A context dispatched during its scan still holds the pin it had
   assign s0_pin_valid = live_r[scan_r] && !killed_r[scan_r];
@@ -500,16 +503,19 @@ module nd_vdispatch
     end
   end
 
+  // Readiness counts from the chip one block before the block's last chip, because the late pair
+  // of an even hypothesis reads one chip past c0 + 16. The pin and the drop checks keep c0.
   always_ff @(posedge i_clk) begin
     s1_ctx_r <= scan_r;
     s1_carrier_r <= carrier_r[scan_r];
     s1_first_r <= next_chip_r[scan_r] + CHIP_POS_W'(s0_early);
+    s1_reach_r <= next_chip_r[scan_r] + CHIP_POS_W'(s0_late);
     s1_wr_r <= i_wr_pos[carrier_r[scan_r]].chip;
     s1_rate_r <= i_cfg[carrier_r[scan_r]].rate;
     s2_ctx_r <= s1_ctx_r;
     s2_carrier_r <= s1_carrier_r;
     s2_rate_r <= s1_rate_r;
-    s2_dist_r <= $signed({1'b0, s1_wr_r}) + $signed({1'b1, ~s1_first_r});
+    s2_dist_r <= $signed({1'b0, s1_wr_r}) + $signed({1'b1, ~s1_reach_r});
     s2_pin_r <= (s1_first_r[CHIP_POS_W-1:4] == '0) ? '0 : s1_first_r - CHIP_POS_W'(BLOCK_CHIPS);
   end
 

@@ -350,6 +350,35 @@ module nd_verify
     end
   end
 
+  // Follow the last chip each lane reads, c0 + 16 for an odd h and c0 + 17 for an even h. The
+  // command gives c0 as its ring word's chip (limit less the ring) and the chip in that word.
+  logic [CHIP_POS_W-1:0] read_last_r[LANES];
+  logic [LANES-1:0] read_restart_r;
+
+  for (genvar k = 0; k < LANES; k++) begin : g_read
+    always_ff @(posedge i_clk) begin
+      if (cmd[k].valid) begin
+        read_last_r[k] <= cmd[k].limit - CHIP_POS_W'(ring_chips(cmd[k].nw)) +
+            CHIP_POS_W'(cmd[k].ring[3:0]) + CHIP_POS_W'(BLOCK_CHIPS) + CHIP_POS_W'(cmd[k].phase);
+      end
+    end
+
+    // Leave out a lane whose carrier restarted, because its chip count starts again
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n || cmd[k].valid) begin
+        read_restart_r[k] <= 1'b0;
+      end else if (i_restart[fetch[k].carrier]) begin
+        read_restart_r[k] <= 1'b1;
+      end
+    end
+
+    // No lane reads a chip at or past its carrier's write position
+    a_read_written :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        fetch_gnt[k] && !read_restart_r[k]
+        |-> signed'(i_wr_pos[fetch[k].carrier].chip - read_last_r[k]) > 0);
+  end
+
   // The run RAM takes one access a cycle
   a_ram_one :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(ram_gnt));

@@ -28,7 +28,7 @@ module nd_vfetch
 );
 
   localparam int unsigned TAG_LANE_LSB = 0;
-  localparam int unsigned TAG_INDEX_BIT = VLANE_W;
+  localparam int unsigned TAG_INDEX_LSB = VLANE_W;
 
   logic [LANE_BITS-1:0] rr_r;
   logic [LANE_BITS-1:0] rr_start;
@@ -38,7 +38,7 @@ module nd_vfetch
   logic pick_valid_nxt;
   logic granted;
   logic [LANE_BITS-1:0] fill_lane;
-  logic fill_index;
+  logic [FETCH_INDEX_W-1:0] fill_index;
   logic [RING_WORD_W-1:0] rotated;
 
   // Present the lane picked last cycle, so that the memory address does not wait for the
@@ -49,7 +49,7 @@ module nd_vfetch
     o_vreq.word = i_fetch[pick_r].word;
     o_vreq.tag = '0;
     o_vreq.tag[TAG_LANE_LSB+:VLANE_W] = VLANE_W'(pick_r);
-    o_vreq.tag[TAG_INDEX_BIT] = i_fetch[pick_r].index;
+    o_vreq.tag[TAG_INDEX_LSB+:FETCH_INDEX_W] = i_fetch[pick_r].index;
   end
 
   assign granted = o_vreq.valid && i_vgnt;
@@ -98,7 +98,7 @@ module nd_vfetch
 
   // Rotate returned words to the lane's first chip
   assign fill_lane = i_rd.tag[TAG_LANE_LSB+:LANE_BITS];
-  assign fill_index = i_rd.tag[TAG_INDEX_BIT];
+  assign fill_index = i_rd.tag[TAG_INDEX_LSB+:FETCH_INDEX_W];
   assign rotated = RING_WORD_W'({i_rd.data, i_rd.data} >> (32'(i_offset[fill_lane]) * CHIP_BITS));
 
   always_ff @(posedge i_clk) begin

@@ -48,7 +48,8 @@ module nd_vlane
   localparam int unsigned RUN_CYCLES = NUM_OFFSETS * BLOCK_CHIPS;
   localparam int unsigned RUN_W = 6;
   localparam int unsigned SAMPLE_W = 8;
-  localparam int unsigned PROD_PART_W = 5;
+  localparam int unsigned BUF_SAMPLES = 2 * BUF_CHIPS;
+  localparam int unsigned PROD_PART_W = VALUE_W;
 
   typedef enum logic [2:0] {
     ST_IDLE,
@@ -79,14 +80,18 @@ module nd_vlane
   logic [CARRIER_W-1:0] carrier_r;
   logic [REGION_W-1:0] word0_r;
   logic [REGION_W-1:0] word1_r;
+  logic [REGION_W-1:0] word2_r;
   logic [REGION_W-1:0] word0_nxt;
   logic [REGION_W-1:0] word1_nxt;
+  logic [REGION_W-1:0] word2_nxt;
+  logic third_nxt;
 
   // Fetch and fill progress
   logic [FETCH_WORDS-1:0] asked_r;
   logic [FETCH_WORDS-1:0] filled_r;
   logic late_r;
   logic [BUF_CHIPS-1:0][CHIP_BITS-1:0] buf_r;
+  logic [BUF_SAMPLES-1:0][SAMPLE_W-1:0] samples;
 
   // Context row
   ctx_run_t run_r;
@@ -110,9 +115,9 @@ module nd_vlane
   logic [1:0] run_offset;
   logic [3:0] run_chip;
   logic [RUN_W-1:0] sample_index;
-  logic [SAMPLE_W-1:0] sample;
-  logic signed [PROD_PART_W-1:0] value_i;
-  logic signed [PROD_PART_W-1:0] value_q;
+  logic [SAMPLE_W-1:0] sample_first;
+  logic [SAMPLE_W-1:0] sample_second;
+  logic [LEVEL_W-1:0] flip;
   logic signed [PROD_PART_W-1:0] word_re;
   logic signed [PROD_PART_W-1:0] word_im;
   logic prod_valid_r;
@@ -154,7 +159,14 @@ module nd_vlane
     if (word1_nxt == ring_words(i_cmd.nw)) begin
       word1_nxt = '0;
     end
+    word2_nxt = word1_nxt + 1'b1;
+    if (word2_nxt == ring_words(i_cmd.nw)) begin
+      word2_nxt = '0;
+    end
   end
+
+  // The late pair of an even hypothesis reaches into a third word from the last chip of a word
+  assign third_nxt = i_cmd.ring[3:0] == 4'd15 && i_cmd.phase;
 
   // Sequence the block
   always_comb begin
@@ -218,6 +230,7 @@ module nd_vlane
       carrier_r <= i_cmd.carrier;
       word0_r <= word0_nxt;
       word1_r <= word1_nxt;
+      word2_r <= word2_nxt;
     end
   end
 
@@ -229,13 +242,13 @@ module nd_vlane
       late_r   <= 1'b0;
       drop_r   <= 1'b0;
     end else if (state_r == ST_IDLE && i_cmd.valid) begin
-      asked_r  <= i_cmd.drop ? '1 : '0;
-      filled_r <= i_cmd.drop ? '1 : '0;
+      asked_r  <= i_cmd.drop ? '1 : {!third_nxt, 2'b00};
+      filled_r <= i_cmd.drop ? '1 : {!third_nxt, 2'b00};
       late_r   <= 1'b0;
       drop_r   <= i_cmd.drop;
     end else begin
       if (i_fetch_gnt) begin
-        asked_r <= {asked_r[0], 1'b1};
+        asked_r <= asked_r | {asked_r[FETCH_WORDS-2:0], 1'b1};
         late_r  <= late_r | i_fetch_late;
       end
       if (i_fill.valid && i_fill.lane == VLANE_W'(LANE)) begin
@@ -246,8 +259,8 @@ module nd_vlane
 
   assign o_fetch.valid = asked_r != '1;
   assign o_fetch.carrier = carrier_r;
-  assign o_fetch.word = asked_r[0] ? word1_r : word0_r;
-  assign o_fetch.index = asked_r[0];
+  assign o_fetch.word = !asked_r[0] ? word0_r : !asked_r[1] ? word1_r : word2_r;
+  assign o_fetch.index = !asked_r[0] ? 2'd0 : !asked_r[1] ? 2'd1 : 2'd2;
   assign o_fetch_offset = offset_r;
   assign o_fetch_limit = limit_r;
 
@@ -255,7 +268,7 @@ module nd_vlane
   always_ff @(posedge i_clk) begin
     if (i_fill.valid && i_fill.lane == VLANE_W'(LANE)) begin
       for (int k = 0; k < BUF_CHIPS; k++) begin
-        if (((5'(offset_r) + 5'(k)) >> 4) == 5'(i_fill.index)) begin
+        if (((6'(offset_r) + 6'(k)) >> 4) == 6'(i_fill.index)) begin
           buf_r[k] <= i_fill.data[(k%BLOCK_CHIPS)*CHIP_BITS+:CHIP_BITS];
         end
       end
@@ -286,12 +299,13 @@ module nd_vlane
     end
   end
 
-  // Select one sample and its code chip
+  // Select the two samples of one chip at one offset
   assign run_offset = run_count_r[5:4];
   assign run_chip = run_count_r[3:0];
   assign sample_index = RUN_W'({run_chip, 1'b0}) + RUN_W'(phase_r) + RUN_W'(run_offset);
-  assign sample = sample_index[0] ? buf_r[sample_index[RUN_W-1:1]][15:8]
-                                  : buf_r[sample_index[RUN_W-1:1]][7:0];
+  assign samples = buf_r;
+  assign sample_first = samples[sample_index];
+  assign sample_second = samples[sample_index+1'b1];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -303,12 +317,15 @@ module nd_vlane
     end
   end
 
-  // Despread by the word code and the cover
+  // Form the despread pair value. With levels u1 and u2 the pair value is u1 + u2 + 1, and its
+  // negative is ~u1 + ~u2 + 1, so the code chip only inverts the levels before the one add.
+  assign flip = {LEVEL_W{code_r.walsh_gold[run_chip]}};
+
   always_comb begin
-    value_i = {sample[3:0], 1'b1};
-    value_q = {sample[7:4], 1'b1};
-    word_re = code_r.walsh_gold[run_chip] ? -value_i : value_i;
-    word_im = code_r.walsh_gold[run_chip] ? -value_q : value_q;
+    word_re = PROD_PART_W'(signed'(sample_first[3:0] ^ flip))
+        + PROD_PART_W'(signed'(sample_second[3:0] ^ flip)) + PROD_PART_W'(1);
+    word_im = PROD_PART_W'(signed'(sample_first[7:4] ^ flip))
+        + PROD_PART_W'(signed'(sample_second[7:4] ^ flip)) + PROD_PART_W'(1);
   end
 
   always_ff @(posedge i_clk) begin

@@ -8,8 +8,9 @@ package nd_vlane_pkg;
   localparam int unsigned BLOCK_CHIPS = 16;
   localparam int unsigned BLOCK_W = 8;
   localparam int unsigned BLOCKS_LEFT_W = 13;
-  localparam int unsigned BUF_CHIPS = 17;
-  localparam int unsigned FETCH_WORDS = 2;
+  localparam int unsigned BUF_CHIPS = 18;
+  localparam int unsigned FETCH_WORDS = 3;
+  localparam int unsigned FETCH_INDEX_W = 2;
 
   // Correlations of a lane, index = code * 3 + offset
   localparam int unsigned NUM_OFFSETS = 3;
@@ -80,18 +81,18 @@ package nd_vlane_pkg;
 
   // Ring word fetch request of a lane
   typedef struct packed {
-    logic                 valid;
-    logic [CARRIER_W-1:0] carrier;
-    logic [REGION_W-1:0]  word;
-    logic                 index;
+    logic                     valid;
+    logic [CARRIER_W-1:0]     carrier;
+    logic [REGION_W-1:0]      word;
+    logic [FETCH_INDEX_W-1:0] index;
   } vfetch_t;
 
   // Rotated ring word returned to a lane
   typedef struct packed {
-    logic                   valid;
-    logic [VLANE_W-1:0]     lane;
-    logic                   index;
-    logic [RING_WORD_W-1:0] data;
+    logic                     valid;
+    logic [VLANE_W-1:0]       lane;
+    logic [FETCH_INDEX_W-1:0] index;
+    logic [RING_WORD_W-1:0]   data;
   } vfill_t;
 
 endpackage
