@@ -4,8 +4,10 @@ module tb_verify
   import nd_pkg::*;
   import nd_verify_pkg::*;
 #(
-    parameter int LANES    = NUM_VLANES,
-    parameter int CONTEXTS = NUM_CTX
+    parameter int LANES      = NUM_VLANES,
+    parameter int CONTEXTS   = NUM_CTX,
+    parameter int CARRIERS   = NUM_CARRIERS,
+    parameter int STATE_ROWS = CONTEXTS
 );
 
   import "DPI-C" function void tbv_setup(
@@ -102,8 +104,10 @@ module tb_verify
   evt_t drop_evt;
 
   nd_verify #(
-      .LANES   (LANES),
-      .CONTEXTS(CONTEXTS)
+      .LANES     (LANES),
+      .CONTEXTS  (CONTEXTS),
+      .CARRIERS  (CARRIERS),
+      .STATE_ROWS(STATE_ROWS)
   ) dut (
       .i_clk           (clk),
       .i_rst_n         (rst_n),
@@ -293,10 +297,11 @@ module tb_verify
       tbv_ctx(i, ctx_id[i], ctx_carrier[i], ctx_sig[i], ctx_h[i], ctx_base[i], ctx_nw[i], ctx_m[i],
               ctx_r[i], ctx_init_chip[i], ctx_kill_mode[i], ctx_group[i]);
 
-      // Refuse a scenario whose context numbers a reduced engine does not have
-      if (ctx_id[i] >= CONTEXTS) begin
-        $fatal(1, "tb_verify: test %0d uses context %0d of an engine with %0d", test_id, ctx_id[i],
-               CONTEXTS);
+      // Refuse a scenario whose context or carrier numbers a reduced engine does not have
+      if (ctx_id[i] >= CONTEXTS || ctx_carrier[i] >= CARRIERS) begin
+        $fatal(1,
+               "tb_verify: test %0d uses context %0d on carrier %0d of an engine with %0d and %0d",
+               test_id, ctx_id[i], ctx_carrier[i], CONTEXTS, CARRIERS);
       end
     end
     for (int c = 0; c < NUM_CARRIERS; c++) begin
@@ -307,8 +312,10 @@ module tb_verify
       restart[c] = 1'b0;
     end
     glb = '0;
-    $display("tb_verify: test %0d seed %0d running on the %s, %0d lanes and %0d contexts", test_id,
-             seed, use_smem ? "design's sample memory" : "ring model", LANES, CONTEXTS);
+    $display(
+        "tb_verify: test %0d seed %0d running on the %s, %0d lanes, %0d contexts and %0d carriers",
+        test_id, seed, use_smem ? "design's sample memory" : "ring model", LANES, CONTEXTS,
+        CARRIERS);
   end
 
   // Count progress every cycle, and reset once in mid-traffic in test 7

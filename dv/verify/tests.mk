@@ -40,7 +40,7 @@ $(foreach case,$(VERIFY_CASES),$(eval $(call VERIFY_RUN_RULE,$(word 1,$(subst :,
 # Reduced engine at the layout size, built apart from the full one
 VERIFY_SMALL_BUILD := $(VERIFY_BUILD)/small
 VERIFY_SMALL_SIM := $(VERIFY_SMALL_BUILD)/obj/Vtb_verify
-VERIFY_SMALL_SIZE := -GLANES=2 -GCONTEXTS=16
+VERIFY_SMALL_SIZE := -GLANES=2 -GCONTEXTS=16 -GCARRIERS=4 -GSTATE_ROWS=64
 VERIFY_SMALL_CASES := small_backlog:3 small_kill:4 small_drop:6 small_chipmatch:11 small_kill_smem:4:1:s
 VERIFY_SMALL_TESTS := $(foreach case,$(VERIFY_SMALL_CASES),$(word 1,$(subst :, ,$(case))))
 

@@ -5,10 +5,12 @@ module nd_vdispatch
   import nd_vlane_pkg::*;
   import nd_verify_pkg::*;
 #(
-    parameter  int unsigned LANES     = NUM_VLANES,
-    parameter  int unsigned CONTEXTS  = NUM_CTX,
-    localparam int unsigned LANE_BITS = $clog2(LANES),
-    localparam int unsigned CTX_BITS  = $clog2(CONTEXTS)
+    parameter  int unsigned LANES        = NUM_VLANES,
+    parameter  int unsigned CONTEXTS     = NUM_CTX,
+    parameter  int unsigned CARRIERS     = NUM_CARRIERS,
+    localparam int unsigned LANE_BITS    = $clog2(LANES),
+    localparam int unsigned CTX_BITS     = $clog2(CONTEXTS),
+    localparam int unsigned CARRIER_BITS = $clog2(CARRIERS)
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -60,7 +62,7 @@ module nd_vdispatch
   logic [CONTEXTS-1:0] live_r;
   logic [CONTEXTS-1:0] killed_r;
   logic [CONTEXTS-1:0] busy_r;
-  logic [CARRIER_W-1:0] carrier_r[CONTEXTS];
+  logic [CARRIER_BITS-1:0] carrier_r[CONTEXTS];
   logic [HYP_W-1:0] h_r[CONTEXTS];
   nw_e nw_r[CONTEXTS];
   logic [CHIP_POS_W-1:0] next_chip_r[CONTEXTS];
@@ -72,7 +74,7 @@ module nd_vdispatch
   logic [LANES-1:0] lane_busy_r;
   logic [CTX_BITS-1:0] lane_ctx_r[LANES];
   logic [LANES-1:0] late_pend_r;
-  logic [CARRIER_W-1:0] late_carrier_r[LANES];
+  logic [CARRIER_BITS-1:0] late_carrier_r[LANES];
 
   // Selection
   logic [CONTEXTS-1:0] eligible;
@@ -114,14 +116,14 @@ module nd_vdispatch
   logic [HYP_W-1:0] s0_late;
   logic s1_valid_r;
   logic [CTX_BITS-1:0] s1_ctx_r;
-  logic [CARRIER_W-1:0] s1_carrier_r;
+  logic [CARRIER_BITS-1:0] s1_carrier_r;
   logic [CHIP_POS_W-1:0] s1_first_r;
   logic [CHIP_POS_W-1:0] s1_reach_r;
   logic [CHIP_POS_W-1:0] s1_wr_r;
   rate_e s1_rate_r;
   logic s2_valid_r;
   logic [CTX_BITS-1:0] s2_ctx_r;
-  logic [CARRIER_W-1:0] s2_carrier_r;
+  logic [CARRIER_BITS-1:0] s2_carrier_r;
   logic signed [DIST_W-1:0] s2_dist_r;
   logic [CHIP_POS_W-1:0] s2_pin_r;
   rate_e s2_rate_r;
@@ -135,14 +137,14 @@ module nd_vdispatch
   logic [CTX_BITS-1:0] init_ctx;
   logic [CHIP_POS_W-1:0] init_pin;
   logic init_valid_r;
-  logic [CARRIER_W-1:0] init_carrier_r;
+  logic [CARRIER_BITS-1:0] init_carrier_r;
   logic [CHIP_POS_W-1:0] init_pin_r;
 
   // Command pipeline
   logic d1_valid_r;
   logic [LANE_BITS-1:0] d1_lane_r;
   logic [CTX_BITS-1:0] d1_ctx_r;
-  logic [CARRIER_W-1:0] d1_carrier_r;
+  logic [CARRIER_BITS-1:0] d1_carrier_r;
   logic [CHIP_POS_W-1:0] d1_chip_r;
   logic [HYP_W-1:0] d1_h_r;
   nw_e d1_nw_r;
@@ -150,7 +152,7 @@ module nd_vdispatch
   logic d2_valid_r;
   logic [LANE_BITS-1:0] d2_lane_r;
   logic [CTX_BITS-1:0] d2_ctx_r;
-  logic [CARRIER_W-1:0] d2_carrier_r;
+  logic [CARRIER_BITS-1:0] d2_carrier_r;
   logic d2_phase_r;
   nw_e d2_nw_r;
   logic [CHIP_POS_W-1:0] d2_first_r;
@@ -159,7 +161,7 @@ module nd_vdispatch
   logic d3_valid_r;
   logic [LANE_BITS-1:0] d3_lane_r;
   logic [CTX_BITS-1:0] d3_ctx_r;
-  logic [CARRIER_W-1:0] d3_carrier_r;
+  logic [CARRIER_BITS-1:0] d3_carrier_r;
   logic d3_phase_r;
   nw_e d3_nw_r;
   logic [RING_CHIP_W-1:0] d3_dist_r;
@@ -170,7 +172,7 @@ module nd_vdispatch
   logic d4_valid_r;
   logic [LANE_BITS-1:0] d4_lane_r;
   logic [CTX_BITS-1:0] d4_ctx_r;
-  logic [CARRIER_W-1:0] d4_carrier_r;
+  logic [CARRIER_BITS-1:0] d4_carrier_r;
   logic d4_phase_r;
   nw_e d4_nw_r;
   logic d4_drop_r;
@@ -375,7 +377,7 @@ module nd_vdispatch
       next_chip_r[pick_r] <= next_chip_r[pick_r] + CHIP_POS_W'(BLOCK_CHIPS);
     end
     if (i_ctx_init_valid) begin
-      carrier_r[init_ctx] <= i_ctx_init.carrier;
+      carrier_r[init_ctx] <= CARRIER_BITS'(i_ctx_init.carrier);
       h_r[init_ctx] <= i_ctx_init.h;
       nw_r[init_ctx] <= i_ctx_init.nw;
       next_chip_r[init_ctx] <= i_ctx_init.base_chip;
@@ -510,8 +512,8 @@ module nd_vdispatch
     s1_carrier_r <= carrier_r[scan_r];
     s1_first_r <= next_chip_r[scan_r] + CHIP_POS_W'(s0_early);
     s1_reach_r <= next_chip_r[scan_r] + CHIP_POS_W'(s0_late);
-    s1_wr_r <= i_wr_pos[carrier_r[scan_r]].chip;
-    s1_rate_r <= i_cfg[carrier_r[scan_r]].rate;
+    s1_wr_r <= i_wr_pos[CARRIER_W'(carrier_r[scan_r])].chip;
+    s1_rate_r <= i_cfg[CARRIER_W'(carrier_r[scan_r])].rate;
     s2_ctx_r <= s1_ctx_r;
     s2_carrier_r <= s1_carrier_r;
     s2_rate_r <= s1_rate_r;
@@ -559,11 +561,13 @@ module nd_vdispatch
   end
 
   always_ff @(posedge i_clk) begin
-    init_carrier_r <= i_ctx_init.carrier;
+    init_carrier_r <= CARRIER_BITS'(i_ctx_init.carrier);
     init_pin_r <= init_pin;
   end
 
-  nd_vpin u_pin (
+  nd_vpin #(
+      .CARRIERS(CARRIERS)
+  ) u_pin (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
       .i_scan_valid  (s2_pin_valid_r),
@@ -611,8 +615,8 @@ module nd_vdispatch
     d2_phase_r <= !d1_h_r[0];
     d2_nw_r <= d1_nw_r;
     d2_first_r <= d1_chip_r + CHIP_POS_W'(d1_early);
-    d2_wr_chip_r <= i_wr_pos[d1_carrier_r].chip;
-    d2_wr_ring_r <= i_wr_pos[d1_carrier_r].ring;
+    d2_wr_chip_r <= i_wr_pos[CARRIER_W'(d1_carrier_r)].chip;
+    d2_wr_ring_r <= i_wr_pos[CARRIER_W'(d1_carrier_r)].ring;
   end
 
   // Measure the distance behind the write position
@@ -656,7 +660,7 @@ module nd_vdispatch
   always_ff @(posedge i_clk) begin
     cmd_lane_r <= d4_lane_r;
     cmd_r.ctx <= CTX_W'(d4_ctx_r);
-    cmd_r.carrier <= d4_carrier_r;
+    cmd_r.carrier <= CARRIER_W'(d4_carrier_r);
     cmd_r.drop <= d4_drop_r;
     cmd_r.phase <= d4_phase_r;
     cmd_r.nw <= d4_nw_r;
@@ -677,8 +681,8 @@ module nd_vdispatch
       o_evt_drop_hyp <= '0;
     end else begin
       o_evt_drop_hyp.valid <= (d4_valid_r && d4_drop_r) || late_any;
-      o_evt_drop_hyp.carrier <= (d4_valid_r && d4_drop_r) ? d4_carrier_r
-          : late_carrier_r[late_pick];
+      o_evt_drop_hyp.carrier <= CARRIER_W'((d4_valid_r && d4_drop_r) ? d4_carrier_r
+          : late_carrier_r[late_pick]);
       o_evt_drop_hyp.amount <= 8'd1;
     end
   end

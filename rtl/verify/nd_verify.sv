@@ -5,10 +5,13 @@ module nd_verify
   import nd_vlane_pkg::*;
   import nd_verify_pkg::*;
 #(
-    parameter  int unsigned LANES     = NUM_VLANES,
-    parameter  int unsigned CONTEXTS  = NUM_CTX,
-    localparam int unsigned LANE_BITS = $clog2(LANES),
-    localparam int unsigned CTX_BITS  = $clog2(CONTEXTS)
+    parameter  int unsigned LANES      = NUM_VLANES,
+    parameter  int unsigned CONTEXTS   = NUM_CTX,
+    parameter  int unsigned CARRIERS   = NUM_CARRIERS,
+    parameter  int unsigned STATE_ROWS = CONTEXTS,
+    localparam int unsigned LANE_BITS  = $clog2(LANES),
+    localparam int unsigned CTX_BITS   = $clog2(CONTEXTS),
+    localparam int unsigned ROW_BITS   = $clog2(STATE_ROWS)
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -69,6 +72,7 @@ module nd_verify
   logic [CTX_BITS-1:0] ram_index;
   ctx_run_t ram_row;
   ctx_run_t ram_rdata;
+  ctx_run_t ram_load;
   logic ram_rvalid_r;
   logic [LANE_BITS-1:0] ram_rlane_r;
 
@@ -167,22 +171,33 @@ module nd_verify
     end
   end
 
+  // The state RAMs may keep more rows than the contexts use, so that a reduced build maps them to
+  // the same macros as the full one
   nd_ram_sp #(
-      .DEPTH(CONTEXTS),
+      .DEPTH(STATE_ROWS),
       .WIDTH($bits(ctx_run_t))
   ) u_run_ram (
       .i_clk  (i_clk),
       .i_en   (ram_en),
       .i_we   (ram_write),
-      .i_addr (ram_index),
+      .i_addr (ROW_BITS'(ram_index)),
       .i_wdata(ram_row),
       .o_rdata(ram_rdata)
   );
 
+  // Start a segment from the table, once for every lane
+  always_comb begin
+    ram_load = ram_rdata;
+    if ((ram_rdata.block & seg_block_mask(ram_rdata.m)) == '0) begin
+      ram_load.code = i_table[ram_rdata.block[BLOCK_W-1:3]];
+    end
+  end
+
   // Dispatch
   nd_vdispatch #(
       .LANES   (LANES),
-      .CONTEXTS(CONTEXTS)
+      .CONTEXTS(CONTEXTS),
+      .CARRIERS(CARRIERS)
   ) u_dispatch (
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
@@ -226,8 +241,7 @@ module nd_verify
         .o_ram_wdata   (ram_wdata[k]),
         .i_ram_gnt     (ram_gnt[k]),
         .i_ram_rvalid  (ram_rvalid_r && ram_rlane_r == LANE_BITS'(k)),
-        .i_ram_rdata   (ram_rdata),
-        .i_table       (i_table),
+        .i_ram_rdata   (ram_load),
         .o_fetch       (fetch[k]),
         .o_fetch_offset(fetch_offset[k]),
         .o_fetch_limit (fetch_limit[k]),
@@ -244,7 +258,8 @@ module nd_verify
 
   // Ring word fetch
   nd_vfetch #(
-      .LANES(LANES)
+      .LANES   (LANES),
+      .CARRIERS(CARRIERS)
   ) u_fetch (
       .i_clk   (i_clk),
       .i_rst_n (i_rst_n),
@@ -262,8 +277,8 @@ module nd_verify
 
   // Segment-end DPDI
   nd_vsegend #(
-      .LANES   (LANES),
-      .CONTEXTS(CONTEXTS)
+      .LANES     (LANES),
+      .STATE_ROWS(STATE_ROWS)
   ) u_segend (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
@@ -301,10 +316,12 @@ module nd_verify
   assign word_pop = !word_empty && (head_killed || i_word_ready);
   assign o_retired = CTX_W'(retired);
 
-  // Check the counts
-  if (LANES < 2 || (LANES & (LANES - 1)) != 0 || CONTEXTS < 2 || (CONTEXTS & (CONTEXTS - 1)) != 0)
+  // Check the counts, because contexts and carriers are indexed by their low bits
+  if (LANES < 2 || (LANES & (LANES - 1)) != 0 || CONTEXTS < 2 || (CONTEXTS & (CONTEXTS - 1)) != 0
+      || CARRIERS < 2 || CARRIERS > NUM_CARRIERS || (CARRIERS & (CARRIERS - 1)) != 0
+      || STATE_ROWS < CONTEXTS || STATE_ROWS > NUM_CTX)
   begin : g_count_check
-    $error("nd_verify: LANES and CONTEXTS must be powers of two from 2");
+    $error("nd_verify: counts must be powers of two from 2, STATE_ROWS from CONTEXTS to NUM_CTX");
   end
 
 `ifndef SYNTHESIS

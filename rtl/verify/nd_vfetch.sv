@@ -4,8 +4,10 @@ module nd_vfetch
   import nd_pkg::*;
   import nd_vlane_pkg::*;
 #(
-    parameter  int unsigned LANES     = NUM_VLANES,
-    localparam int unsigned LANE_BITS = $clog2(LANES)
+    parameter  int unsigned LANES        = NUM_VLANES,
+    parameter  int unsigned CARRIERS     = NUM_CARRIERS,
+    localparam int unsigned LANE_BITS    = $clog2(LANES),
+    localparam int unsigned CARRIER_BITS = $clog2(CARRIERS)
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -40,6 +42,7 @@ module nd_vfetch
   logic [LANE_BITS-1:0] fill_lane;
   logic [FETCH_INDEX_W-1:0] fill_index;
   logic [RING_WORD_W-1:0] rotated;
+  logic [CARRIER_W-1:0] late_carrier;
 
   // Present the lane picked last cycle, so that the memory address does not wait for the
   // round-robin search. A lane keeps its request until it is granted, so the pick stays valid.
@@ -62,7 +65,8 @@ module nd_vfetch
   end
 
   // Flag a word already overwritten when granted
-  assign o_late   = i_wr_pos[i_fetch[pick_r].carrier].chip > i_limit[pick_r];
+  assign late_carrier = CARRIER_W'(CARRIER_BITS'(i_fetch[pick_r].carrier));
+  assign o_late = i_wr_pos[late_carrier].chip > i_limit[pick_r];
 
   // Hold a refused pick, otherwise pick the next requesting lane round robin
   assign rr_start = granted ? pick_r + 1'b1 : rr_r;

@@ -24,9 +24,6 @@ module nd_vlane
     input  logic                 i_ram_rvalid,
     input  ctx_run_t             i_ram_rdata,
 
-    // Segment-start table
-    input code_state_t i_table[SEG_TABLE_DEPTH],
-
     // Ring word fetch
     output vfetch_t                  o_fetch,
     output logic    [           3:0] o_fetch_offset,
@@ -101,7 +98,6 @@ module nd_vlane
   logic seg_end;
   logic seg_first;
   logic word_end;
-  code_state_t code_start;
   block_code_t code_nxt;
   block_code_t code_r;
   // The plain Gold chips are not needed by the lanes
@@ -135,21 +131,16 @@ module nd_vlane
 
   // Segment and word position of the block
   always_comb begin
-    case (run_r.m)
-      SEG_128: seg_mask = BLOCK_W'(7);
-      SEG_256: seg_mask = BLOCK_W'(15);
-      default: seg_mask = BLOCK_W'(31);
-    endcase
+    seg_mask = seg_block_mask(run_r.m);
     case (run_r.nw)
       NW_1024: last_block = BLOCK_W'(63);
       NW_2048: last_block = BLOCK_W'(127);
       default: last_block = BLOCK_W'(255);
     endcase
     seg_start = (run_r.block & seg_mask) == '0;
-    seg_end = (run_r.block & seg_mask) == seg_mask;
+    seg_end   = (run_r.block & seg_mask) == seg_mask;
     seg_first = (run_r.block & ~seg_mask) == '0;
-    word_end = run_r.block == last_block;
-    code_start = seg_start ? i_table[run_r.block[BLOCK_W-1:3]] : run_r.code;
+    word_end  = run_r.block == last_block;
   end
 
   // Ring words of the block
@@ -275,7 +266,7 @@ module nd_vlane
     end
   end
 
-  // Load the context row
+  // Load the context row, which carries the table's code state when the block starts a segment
   always_ff @(posedge i_clk) begin
     if (state_r == ST_LOAD_WAIT && i_ram_rvalid) begin
       run_r <= i_ram_rdata;
@@ -284,7 +275,7 @@ module nd_vlane
 
   // Generate the block's code chips
   nd_code_block u_code (
-      .i_state     (code_start),
+      .i_state     (run_r.code),
       .i_sig       (run_r.sig),
       .i_phase0    (4'd0),
       .o_gold      (gold),

@@ -22,6 +22,15 @@ package nd_vlane_pkg;
   localparam int unsigned AGE_KEY_W = 8;
   localparam int unsigned DROP_MARGIN = 16;
 
+  // Blocks of a segment less one
+  function automatic logic [BLOCK_W-1:0] seg_block_mask(seg_e m);
+    case (m)
+      SEG_128: return BLOCK_W'(7);
+      SEG_256: return BLOCK_W'(15);
+      default: return BLOCK_W'(31);
+    endcase
+  endfunction
+
   // Coherent segment sum
   typedef struct packed {
     logic signed [SEGSUM_W-1:0] re;

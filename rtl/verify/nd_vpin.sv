@@ -2,37 +2,40 @@
 
 module nd_vpin
   import nd_pkg::*;
-(
+#(
+    parameter  int unsigned CARRIERS     = NUM_CARRIERS,
+    localparam int unsigned CARRIER_BITS = $clog2(CARRIERS)
+) (
     input logic i_clk,
     input logic i_rst_n,
 
     // Scanned contexts
-    input logic                  i_scan_valid,
-    input logic [ CARRIER_W-1:0] i_scan_carrier,
-    input logic [CHIP_POS_W-1:0] i_scan_chip,
-    input logic                  i_round_end,
+    input logic                    i_scan_valid,
+    input logic [CARRIER_BITS-1:0] i_scan_carrier,
+    input logic [  CHIP_POS_W-1:0] i_scan_chip,
+    input logic                    i_round_end,
 
     // New contexts
-    input logic                  i_init_valid,
-    input logic [ CARRIER_W-1:0] i_init_carrier,
-    input logic [CHIP_POS_W-1:0] i_init_chip,
+    input logic                    i_init_valid,
+    input logic [CARRIER_BITS-1:0] i_init_carrier,
+    input logic [  CHIP_POS_W-1:0] i_init_chip,
 
     output pin_t o_pin[NUM_CARRIERS]
 );
 
-  logic [NUM_CARRIERS-1:0] run_valid_r;
-  logic [CHIP_POS_W-1:0] run_min_r[NUM_CARRIERS];
-  logic [NUM_CARRIERS-1:0] run_valid_nxt;
-  logic [CHIP_POS_W-1:0] run_min_nxt[NUM_CARRIERS];
-  logic [NUM_CARRIERS-1:0] carry_valid_r;
-  logic [CHIP_POS_W-1:0] carry_min_r[NUM_CARRIERS];
-  logic [NUM_CARRIERS-1:0] carry_valid_nxt;
-  logic [CHIP_POS_W-1:0] carry_min_nxt[NUM_CARRIERS];
-  pin_t pin_r[NUM_CARRIERS];
+  logic [CARRIERS-1:0] run_valid_r;
+  logic [CHIP_POS_W-1:0] run_min_r[CARRIERS];
+  logic [CARRIERS-1:0] run_valid_nxt;
+  logic [CHIP_POS_W-1:0] run_min_nxt[CARRIERS];
+  logic [CARRIERS-1:0] carry_valid_r;
+  logic [CHIP_POS_W-1:0] carry_min_r[CARRIERS];
+  logic [CARRIERS-1:0] carry_valid_nxt;
+  logic [CHIP_POS_W-1:0] carry_min_nxt[CARRIERS];
+  pin_t pin_r[CARRIERS];
 
   // Fold the scan into the running pin of each carrier
   always_comb begin
-    for (int c = 0; c < NUM_CARRIERS; c++) begin
+    for (int c = 0; c < CARRIERS; c++) begin
       run_valid_nxt[c] = run_valid_r[c];
       run_min_nxt[c]   = run_min_r[c];
     end
@@ -50,7 +53,7 @@ module nd_vpin
 
   // Carry new contexts into the next round, which may have scanned them too early
   always_comb begin
-    for (int c = 0; c < NUM_CARRIERS; c++) begin
+    for (int c = 0; c < CARRIERS; c++) begin
       carry_valid_nxt[c] = carry_valid_r[c];
       carry_min_nxt[c]   = carry_min_r[c];
     end
@@ -65,11 +68,11 @@ module nd_vpin
     if (!i_rst_n) begin
       run_valid_r   <= '0;
       carry_valid_r <= '0;
-      for (int c = 0; c < NUM_CARRIERS; c++) begin
+      for (int c = 0; c < CARRIERS; c++) begin
         pin_r[c] <= '0;
       end
     end else begin
-      for (int c = 0; c < NUM_CARRIERS; c++) begin
+      for (int c = 0; c < CARRIERS; c++) begin
         if (i_round_end) begin
           run_valid_r[c] <= carry_valid_nxt[c];
           carry_valid_r[c] <= 1'b0;
@@ -89,13 +92,20 @@ module nd_vpin
   end
 
   always_ff @(posedge i_clk) begin
-    for (int c = 0; c < NUM_CARRIERS; c++) begin
+    for (int c = 0; c < CARRIERS; c++) begin
       run_min_r[c]   <= i_round_end ? carry_min_nxt[c] : run_min_nxt[c];
       carry_min_r[c] <= carry_min_nxt[c];
     end
   end
 
-  assign o_pin = pin_r;
+  // Pin no carrier past the count
+  for (genvar c = 0; c < NUM_CARRIERS; c++) begin : g_pin
+    if (c < CARRIERS) begin : g_kept
+      assign o_pin[c] = pin_r[c];
+    end else begin : g_none
+      assign o_pin[c] = '0;
+    end
+  end
 
 `ifndef SYNTHESIS
   // A new context never starts past its carrier's pin

@@ -5,10 +5,10 @@ module nd_vsegend
   import nd_vlane_pkg::*;
   import nd_verify_pkg::*;
 #(
-    parameter  int unsigned LANES     = NUM_VLANES,
-    parameter  int unsigned CONTEXTS  = NUM_CTX,
-    localparam int unsigned LANE_BITS = $clog2(LANES),
-    localparam int unsigned CTX_BITS  = $clog2(CONTEXTS)
+    parameter  int unsigned LANES      = NUM_VLANES,
+    parameter  int unsigned STATE_ROWS = NUM_CTX,
+    localparam int unsigned LANE_BITS  = $clog2(LANES),
+    localparam int unsigned ROW_BITS   = $clog2(STATE_ROWS)
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -239,13 +239,13 @@ module nd_vsegend
   assign ram_we = state_r == ST_ITEMS;
 
   nd_ram_sp #(
-      .DEPTH(CONTEXTS),
+      .DEPTH(STATE_ROWS),
       .WIDTH($bits(ctx_dpdi_t))
   ) u_dpdi_ram (
       .i_clk  (i_clk),
       .i_en   (ram_en),
       .i_we   (ram_we),
-      .i_addr (CTX_BITS'(accept ? queue_head.ctx : seg_r.ctx)),
+      .i_addr (ROW_BITS'(accept ? queue_head.ctx : seg_r.ctx)),
       .i_wdata(dpdi_r),
       .o_rdata(ram_rdata)
   );

@@ -93,7 +93,7 @@ where each one stopped. `make pnr` lays five units out at a reduced size, set by
 parameters in syn/layout_sizes.txt: nd_controller (`CONTEXTS`,
 `TOMBSTONES`), nd_search (`LANES`), nd_scheduler (`CARRIERS`), nd_peak
 (`CANDIDATES`, `CONTEXTS`, `TOMBSTONES`, `STAT_LANES`) and nd_verify
-(`LANES`, `CONTEXTS`). The missed acquisition target, the layout and the
+(`LANES`, `CONTEXTS`, `CARRIERS`, `STATE_ROWS`). The missed acquisition target, the layout and the
 other open points are listed in doc/known_issues.rst.
 
 ## Documents
