@@ -281,6 +281,13 @@ word with every live neighbour in one cycle, so forming the scaled value there
 would take 64 multipliers of 32 × 8 bits, about eight times the area of the
 flops it saves.
 
+nd_verify reads the segment-start table once, at the output of its run RAM,
+and gives every lane a row that already holds the code state of the block's
+first chip. Each of the eight lanes had its own 32-entry select of 39 bits
+before. Synthesized alone with ``scripts/orfs.sh synth nd_verify`` at commit
+9046a12, which also holds the chip-matched lanes, the unit has 124,956 cells
+and 18,707 um2, with no negative slack at WC (worst +573.6 ps).
+
 Every stage must hold one multiply, or one add or compare wider than 16 bits.
 The coarse netlist of an earlier snapshot (Yosys after ``proc``, ``opt`` and
 ``wreduce``) was searched for register-to-register paths through two such
@@ -438,15 +445,19 @@ ports and uses only their low bits, and it is meant for layout only.
      - ``CANDIDATES 8 CONTEXTS 16 TOMBSTONES 16 STAT_LANES 2``
      - 74,788 and 39,199
    * - nd_verify
-     - ``LANES 2 CONTEXTS 2``
-     - 136,852 and 60,212
+     - ``LANES 2 CONTEXTS 2 CARRIERS 2 STATE_ROWS 64``
+     - 124,956 and 35,687
 
 The cells were counted with ``scripts/orfs.sh synth <unit>``. nd_verify
-cannot be brought under 60,000 cells by its counts, because its ring pins for
-16 carriers, its segment-end DPDI unit and its ring word fetch do not scale
-with them (60,212 cells at the smallest size, 81,444 at ``LANES 2 CONTEXTS
-16``). Its layout was started with ``ND_MAX_CELLS=65000``. nd_regs (49,721
-cells) and nd_ingress (49,567) are under the limit at full size.
+needs two counts beside its lanes and contexts. Its ring pins and the carrier
+selects of its dispatcher and fetch serve ``CARRIERS`` carriers, 16 at full
+size. Its run and DPDI RAMs keep ``STATE_ROWS`` rows, so that at two contexts
+they still map to the twelve fakeregfile_64x64 of the full size instead of
+becoming about 2,200 flops. Both figures of nd_verify are from commit 9046a12,
+and the reduced one has no negative slack at WC (worst +726.7 ps). With
+``LANES 2 CONTEXTS 2`` alone it had 60,061 cells at commit 65d158a, and the
+layout at commit c0e72d8 below was started with ``ND_MAX_CELLS=65000``. nd_regs
+(49,721 cells) and nd_ingress (49,567) are under the limit at full size.
 
 Every layout below was run with ``NUM_CORES=2 scripts/orfs.sh pnr <unit>``
 (``NUM_CORES=3`` for nd_codegen) on a clone of the repository at the commit
