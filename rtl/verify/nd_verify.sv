@@ -369,8 +369,22 @@ module nd_verify
 
   // Follow the last chip each lane reads, c0 + 16 for an odd h and c0 + 17 for an even h. The
   // command gives c0 as its ring word's chip (limit less the ring) and the chip in that word.
+  localparam int unsigned RESTART_HISTORY = 8;
   logic [CHIP_POS_W-1:0] read_last_r[LANES];
   logic [LANES-1:0] read_restart_r;
+  logic [RESTART_HISTORY-1:0] restart_history_r[NUM_CARRIERS];
+
+  // Remember recent restarts, because a command leaves the dispatcher a few cycles after it
+  // sampled the write position
+  always_ff @(posedge i_clk) begin
+    for (int c = 0; c < NUM_CARRIERS; c++) begin
+      if (!i_rst_n) begin
+        restart_history_r[c] <= '0;
+      end else begin
+        restart_history_r[c] <= {restart_history_r[c][RESTART_HISTORY-2:0], i_restart[c]};
+      end
+    end
+  end
 
   for (genvar k = 0; k < LANES; k++) begin : g_read
     always_ff @(posedge i_clk) begin
@@ -382,8 +396,10 @@ module nd_verify
 
     // Leave out a lane whose carrier restarted, because its chip count starts again
     always_ff @(posedge i_clk) begin
-      if (!i_rst_n || cmd[k].valid) begin
+      if (!i_rst_n) begin
         read_restart_r[k] <= 1'b0;
+      end else if (cmd[k].valid) begin
+        read_restart_r[k] <= i_restart[cmd[k].carrier] || restart_history_r[cmd[k].carrier] != '0;
       end else if (i_restart[fetch[k].carrier]) begin
         read_restart_r[k] <= 1'b1;
       end
