@@ -4,8 +4,10 @@ module nd_vfetch
   import nd_pkg::*;
   import nd_vlane_pkg::*;
 #(
-    parameter  int unsigned LANES     = NUM_VLANES,
-    localparam int unsigned LANE_BITS = $clog2(LANES)
+    parameter  int unsigned LANES        = NUM_VLANES,
+    parameter  int unsigned CARRIERS     = NUM_CARRIERS,
+    localparam int unsigned LANE_BITS    = $clog2(LANES),
+    localparam int unsigned CARRIER_BITS = $clog2(CARRIERS)
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -28,7 +30,7 @@ module nd_vfetch
 );
 
   localparam int unsigned TAG_LANE_LSB = 0;
-  localparam int unsigned TAG_INDEX_BIT = VLANE_W;
+  localparam int unsigned TAG_INDEX_LSB = VLANE_W;
 
   logic [LANE_BITS-1:0] rr_r;
   logic [LANE_BITS-1:0] rr_start;
@@ -38,8 +40,9 @@ module nd_vfetch
   logic pick_valid_nxt;
   logic granted;
   logic [LANE_BITS-1:0] fill_lane;
-  logic fill_index;
+  logic [FETCH_INDEX_W-1:0] fill_index;
   logic [RING_WORD_W-1:0] rotated;
+  logic [CARRIER_W-1:0] late_carrier;
 
   // Present the lane picked last cycle, so that the memory address does not wait for the
   // round-robin search. A lane keeps its request until it is granted, so the pick stays valid.
@@ -49,7 +52,7 @@ module nd_vfetch
     o_vreq.word = i_fetch[pick_r].word;
     o_vreq.tag = '0;
     o_vreq.tag[TAG_LANE_LSB+:VLANE_W] = VLANE_W'(pick_r);
-    o_vreq.tag[TAG_INDEX_BIT] = i_fetch[pick_r].index;
+    o_vreq.tag[TAG_INDEX_LSB+:FETCH_INDEX_W] = i_fetch[pick_r].index;
   end
 
   assign granted = o_vreq.valid && i_vgnt;
@@ -62,7 +65,8 @@ module nd_vfetch
   end
 
   // Flag a word already overwritten when granted
-  assign o_late   = i_wr_pos[i_fetch[pick_r].carrier].chip > i_limit[pick_r];
+  assign late_carrier = CARRIER_W'(CARRIER_BITS'(i_fetch[pick_r].carrier));
+  assign o_late = i_wr_pos[late_carrier].chip > i_limit[pick_r];
 
   // Hold a refused pick, otherwise pick the next requesting lane round robin
   assign rr_start = granted ? pick_r + 1'b1 : rr_r;
@@ -98,7 +102,7 @@ module nd_vfetch
 
   // Rotate returned words to the lane's first chip
   assign fill_lane = i_rd.tag[TAG_LANE_LSB+:LANE_BITS];
-  assign fill_index = i_rd.tag[TAG_INDEX_BIT];
+  assign fill_index = i_rd.tag[TAG_INDEX_LSB+:FETCH_INDEX_W];
   assign rotated = RING_WORD_W'({i_rd.data, i_rd.data} >> (32'(i_offset[fill_lane]) * CHIP_BITS));
 
   always_ff @(posedge i_clk) begin
