@@ -267,3 +267,58 @@ in the specification now.
      - Low
      - None. Model and RTL follow the same rule. Listed in known_issues.rst.
      - None
+
+Review of chip-matched correlation and the verification threshold
+------------------------------------------------------------------
+
+The change to correlate each chip with the mean of its two samples, and to
+give controller rule 3 a threshold of its own (XI_VER), was reviewed in the
+same way, from the requirements, the plan of the change and the specification.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 27 25
+
+   * - Case
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - 1
+     - A context at an even h = 100 with a block at n0 = 0. The old readiness
+       rule let the block start one chip early, but the late pair of its
+       last chip takes the first sample of a chip that is not yet written.
+       The lane read zero, or the previous lap where that chip opens a ring
+       word, and the result depended on dispatch timing.
+     - High
+     - A block is ready when its last needed chip,
+       ``n0 + 16 + floor(h/2)``, is below the write position. An assertion
+       checks every fetch against the write position.
+     - verify_chipmatch, verify_small_chipmatch (h = 0, 1, 32, 33, 100 and
+       191 at 1.28 Mcps with idle lanes), assertion ``a_read_written``
+   * - 2
+     - Pair values taken from consecutive taps of the delay line gave lane
+       j samples 3j chips away from its Gold chip under the four-cycle lane
+       stagger, so lanes 1 to 47 lost the signal.
+     - Medium
+     - Lane j pairs its own taps at delays 7j and 7j+1. The line was already
+       long enough, and each pass pushes one more chip.
+     - search_lanes_all (a terminal at every lane position, 48 lanes at
+       M = 256 and 32 at M = 128, bit for bit with the model)
+   * - 3
+     - A verification threshold low enough that a false context passes a
+       word with probability 0.1 keeps the false contexts near 18, but
+       about 7e-4 false MDP reports a word and carrier reach word R, and
+       at 0.2 it is 8.5e-3.
+     - Medium
+     - The operating point is chosen under a limit of 1e-3 false reports
+       per word period and carrier as well as the context budget.
+     - ``make mc`` (Pfa with its confidence bound at the operating point of
+       algorithm.rst), top_false_alarm
+   * - 4
+     - The plan stated 12 carriers at 5.12 Mcps with M = 128, where the
+       admission formula admits 13 (94.5 %).
+     - Low
+     - One figure, 13 admitted and the 14th refused, from the pass cost
+       N_W + 25, in the test and the test plan.
+     - back_regs_admission_limit

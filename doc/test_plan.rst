@@ -426,8 +426,8 @@ each fix has a test.
      - ``search_review``, ``search_review_aligned``, ``back_regs_admission_model``
    * - Contexts with a backlog reported far too late. Caught-up contexts are served first.
      - ``verify_backlog``, ``verify_lastword``, ``top_late_find``, ``top_latency``
-   * - At M = 128 the FHT cannot take six points a cycle. Admission accepts at most 12
-       carriers at 5.12 Mcps with M = 128.
+   * - At M = 128 the FHT cannot take six points a cycle. Admission accepts at most 13
+       carriers at 5.12 Mcps with M = 128 and N_W 4096, and refuses the 14th.
      - ``back_regs_admission_limit``
    * - 64 endings in one window overran the estimator and the DMA. The estimator takes one
        ending every 8 cycles and the DMA keeps 16 bursts outstanding.
