@@ -221,6 +221,7 @@ module tb_peak;
       cfg[c].r       = 5'd8;
       cfg[c].xi_cpre = 8'h30;
       cfg[c].xi_cuw  = 8'h50;
+      cfg[c].xi_ver  = 8'h30;
       restart[c]     = 1'b0;
       exp_thr[c]     = '0;
       exp_drops[c]   = 0;
@@ -332,6 +333,7 @@ module tb_peak;
     exp_thr[c].noise = pm_noise(c);
     exp_thr[c].cpre  = pm_scale(pm_noise(c), int'(cfg[c].xi_cpre));
     exp_thr[c].cuw   = pm_scale(pm_noise(c), int'(cfg[c].xi_cuw));
+    exp_thr[c].ver   = pm_scale(pm_noise(c), int'(cfg[c].xi_ver));
     $display("  job %0d carrier %0d: threshold in %0d, quiet %0d, noise %0d, %0d released",
              job.slot_num, c, th, quiet, exp_thr[c].noise, exp_cands[job.slot_num].size());
   endfunction
@@ -435,9 +437,9 @@ module tb_peak;
       if (thr[c] !== exp_thr[c]) begin
         errors++;
         $display(
-            "ERROR carrier %0d threshold: seen valid %0d noise %0d cpre %0d cuw %0d, expected valid %0d noise %0d cpre %0d cuw %0d",
-            c, thr[c].valid, thr[c].noise, thr[c].cpre, thr[c].cuw, exp_thr[c].valid,
-            exp_thr[c].noise, exp_thr[c].cpre, exp_thr[c].cuw);
+            "ERROR carrier %0d threshold: seen valid %0d noise %0d cpre %0d cuw %0d ver %0d, expected valid %0d noise %0d cpre %0d cuw %0d ver %0d",
+            c, thr[c].valid, thr[c].noise, thr[c].cpre, thr[c].cuw, thr[c].ver, exp_thr[c].valid,
+            exp_thr[c].noise, exp_thr[c].cpre, exp_thr[c].cuw, exp_thr[c].ver);
       end
     end
   endtask
