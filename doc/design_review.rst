@@ -242,10 +242,11 @@ in the specification now.
      - Renews and scans of an entry placed anew are dropped, and a pending
        mark is dropped when its entry goes invalid or a new tombstone is
        placed in it (the controller's placed pulse to the peak manager). A hit
-       still in the ownership scan when its entry is replaced is not dropped
-       (known_issues.rst).
+       still in the ownership scan is dropped when its entry was placed anew
+       after the scan read it, which for the last three hypotheses of a pass
+       covers the gap between passes.
      - controller_tomb_free, peak_renew_burst, peak_renew_replace,
-       model_renewal, top_renew_evict_long
+       peak_renew_window, model_renewal, top_renew_evict_long
    * - 7
      - A candidate waiting for an ended context survived its carrier's
        restart and took the context with the old slot and position.

@@ -110,7 +110,10 @@ exists in its area's ``tests.mk``.
      - ``peak_segment``, ``peak_collision``, ``peak_sidelobe``, ``peak_overflow``,
        ``peak_owned``, ``peak_edges``, ``peak_plateau``, ``peak_interleave``,
        ``peak_quiet_renew``, ``peak_renew_burst``, ``peak_renew_replace`` (a tombstone placed
-       anew between a job's hit and its release, and in the cycle its mark is sent)
+       anew between a job's hit and its release, and in the cycle its mark is sent),
+       ``peak_renew_window`` (a tombstone placed anew between the ownership scan's read and the
+       decision of its hit, from the cycle before the read to the cycle of the decision, and
+       for the last three hypotheses of a pass and of a job)
    * - Verification engine, 64 contexts and 8 lanes
      - ``verify_basic``, ``verify_modes``, ``verify_full64``, ``verify_backlog``,
        ``verify_basic_smem``, ``verify_full64_smem``, ``verify_rr`` (round-robin order of

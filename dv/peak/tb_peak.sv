@@ -847,6 +847,160 @@ module tb_peak;
     check_all();
   endtask
 
+  // Send the beats of a job from one hypothesis and group to another, both included
+  task automatic send_span(ref job_t job, input int first_h, input int first_g, input int last_h,
+                           input int last_g);
+    for (int b = GROUPS * first_h + first_g; b <= GROUPS * last_h + last_g; b++) begin
+      send_beat(job, b / GROUPS, b % GROUPS);
+    end
+  endtask
+
+  // Replace a tombstone after a number of idle cycles. After a beat, 1 idle cycle places it
+  // before the scan reads the beat's quarter, and 2 place it after the read.
+  task automatic place_after(int idle, int t, int carrier, int sig, int pos, string where);
+    settle(idle);
+    $display("  tombstone %0d placed %s, cycle %0d", NUM_CTX + t, where, cycle);
+    tomb_placed[t] = 1'b1;
+    cycle_idle();
+    tomb_placed[t] = 1'b0;
+    set_owner(NUM_CTX + t, carrier, sig, pos);
+  endtask
+
+  // Own a peak with a tombstone, in the unit and the model
+  task automatic own_peak(ref job_t job, input int t, input int h, input int sig);
+    add_peak(job, h, sig, PEAK);
+    set_owner(NUM_CTX + t, job.carrier, sig, (2 * int'(job.start_chip) + h) % 2048);
+  endtask
+
+  // Predict a job and check that the model renews exactly the owning tombstones
+  task automatic predict_owned(ref job_t job, input int owned[$]);
+    int first;
+    int hits  [$];
+    first = exp_hits.size();
+    predict(job);
+    hits = exp_hits[first:$];
+    hits.sort();
+    foreach (owned[i]) owned[i] += NUM_CTX;
+    owned.sort();
+    if (hits != owned) begin
+      errors++;
+      $display("ERROR model renewals %p, the case owns %p", hits, owned);
+    end
+  endtask
+
+  function automatic string entry_list(int entries[$]);
+    string text = "";
+    foreach (entries[i]) text = {text, (i == 0) ? "" : " ", $sformatf("%0d", entries[i])};
+    return (entries.size() == 0) ? "none" : text;
+  endfunction
+
+  // Take the entries replaced after the read out of the model's renewals, because the model
+  // reads the table once per job, and compare with the renewals the unit sent
+  task automatic check_window(string name, int seen_first, int replaced[$], int kept[$]);
+    int seen[$];
+    foreach (replaced[i]) begin
+      int found[$];
+      found = exp_hits.find_index() with (item == NUM_CTX + replaced[i]);
+      foreach (found[k]) exp_hits.delete(found[k] - k);
+    end
+    foreach (kept[i]) kept[i] += NUM_CTX;
+    kept.sort();
+    seen = seen_hits[seen_first:$];
+    seen.sort();
+    if (seen != kept) begin
+      errors++;
+      $display("ERROR %s: renewals seen %s, expected %s", name, entry_list(seen), entry_list(kept));
+    end else begin
+      $display("  %s: renewals %s as expected", name, entry_list(seen));
+    end
+  endtask
+
+  // Tombstones replaced between the ownership scan's read and the decision of a hit are not
+  // renewed, at points through the window and at the last three hypotheses of a pass
+  task automatic test_renew_window();
+    job_t job;
+    int   base;
+    int   first;
+    warm_up(5, 0);
+
+    // Points in one job. The scan reads tombstones 0 to 31 with group 2 and 32 to 63 with
+    // group 3, and a signature's hits are decided 9 cycles after the beat of its group three
+    // hypotheses on.
+    $display("  job with replacements through the window");
+    new_job(job, 5, 1, 32'd5000);
+    base = (2 * int'(job.start_chip)) % 2048;
+    own_peak(job, 2, 20, 1);
+    own_peak(job, 40, 50, 5);
+    own_peak(job, 3, 80, 9);
+    own_peak(job, 41, 110, 14);
+    own_peak(job, 4, 140, 3);
+    own_peak(job, 42, 170, 7);
+    predict_owned(job, '{2, 40, 3, 41, 4, 42});
+    first = seen_hits.size();
+    send_evt(job);
+    settle(pass_delay);
+    send_span(job, 0, 0, 20, 2);
+    place_after(1, 2, 5, 1, (base + 20) % 2048, "one cycle before the read, owning the peak");
+    send_span(job, 20, 3, 50, 3);
+    place_after(2, 40, 3, 2, 700, "in the first cycle after the read");
+    send_span(job, 51, 0, 82, 3);
+    place_after(0, 3, 3, 2, 710, "between the read and the decision");
+    send_span(job, 83, 0, 113, 3);
+    place_after(9, 41, 3, 2, 720, "in the cycle before the decision");
+    send_span(job, 114, 0, 143, 0);
+    place_after(10, 4, 3, 2, 730, "in the cycle of the decision");
+    send_span(job, 143, 1, LAST_HYP, 3);
+    send_end(job);
+    settle(SETTLE_CYCLES);
+    check_thr();
+    settle(DRAIN_CYCLES);
+    check_window("window points", first, '{40, 3, 41, 4}, '{2, 42});
+
+    // The last three hypotheses of a pass wait for the next pass to be decided
+    $display("  job with replacements between passes");
+    new_job(job, 5, 0, 32'd6024);
+    own_peak(job, 10, 45, 1);
+    own_peak(job, 43, 46, 6);
+    own_peak(job, 11, 47, 11);
+    own_peak(job, 44, 100, 3);
+    predict_owned(job, '{10, 43, 11, 44});
+    first = seen_hits.size();
+    send_evt(job);
+    settle(pass_delay);
+    send_span(job, 0, 0, 47, 3);
+    place_after(2, 10, 3, 2, 740, "after the last read of the pass");
+    place_after(300, 43, 3, 2, 750, "in the gap between passes");
+    place_after(300, 11, 3, 2, 760, "before the next pass");
+    send_span(job, 48, 0, LAST_HYP, 3);
+    send_end(job);
+    settle(SETTLE_CYCLES);
+    check_thr();
+    settle(DRAIN_CYCLES);
+    check_window("between passes", first, '{10, 43, 11}, '{44});
+
+    // The last pass of a job is decided by the flush after its end
+    $display("  job with replacements at the job end");
+    new_job(job, 5, 1, 32'd7048);
+    own_peak(job, 12, 189, 2);
+    own_peak(job, 45, 190, 7);
+    own_peak(job, 13, 191, 12);
+    own_peak(job, 46, 120, 4);
+    predict_owned(job, '{12, 45, 13, 46});
+    first = seen_hits.size();
+    send_evt(job);
+    settle(pass_delay);
+    send_span(job, 0, 0, LAST_HYP, 3);
+    place_after(2, 12, 3, 2, 770, "after the last read of the job");
+    place_after(200, 45, 3, 2, 780, "before the job end");
+    send_end(job);
+    place_after(0, 13, 3, 2, 790, "with the job end");
+    settle(SETTLE_CYCLES);
+    check_thr();
+    settle(DRAIN_CYCLES);
+    check_window("job end", first, '{12, 45, 13}, '{46});
+    check_all();
+  endtask
+
   // Edge hypotheses and a plateau
   task automatic test_edges();
     job_t job;
@@ -980,6 +1134,7 @@ module tb_peak;
       "quiet_renew":    test_quiet_renew();
       "renew_burst":    test_renew_burst();
       "renew_replace":  test_renew_replace();
+      "renew_window":   test_renew_window();
       "edges":          test_edges();
       "plateau":        test_plateau();
       "interleave":     test_interleave();

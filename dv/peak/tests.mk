@@ -6,7 +6,7 @@ PEAK_TB := dv/peak/tb_peak.sv
 PEAK_CPP := $(CURDIR)/dv/peak/peak_model_dpi.cpp $(CURDIR)/dv/model/nd_model.cpp
 PEAK_RTL := $(shell cat rtl/common.f rtl/peak.f 2>/dev/null)
 PEAK_TESTS := noise_xi10 noise_xi15 level_rise exclusion_edge segment collision sidelobe overflow owned \
-    quiet_renew renew_burst renew_replace edges plateau interleave restart
+    quiet_renew renew_burst renew_replace renew_window edges plateau interleave restart
 
 TESTS += $(addprefix peak_,$(PEAK_TESTS))
 

@@ -338,6 +338,53 @@ module nd_peak
       .o_evt_drop_cand    (o_evt_drop_cand)
   );
 
+  // Note, for each hypothesis in flight, the tombstones placed since the scan read them. A hit
+  // is decided 9 cycles after the beat three hypotheses on, which for the last three hypotheses
+  // of a pass can be a whole gap between passes, and a placement meanwhile has replaced the
+  // tombstone it hit. Eight hypotheses cover the window, because the next read of the same
+  // hypothesis number comes at least 17 beats after that beat.
+  localparam int unsigned FLIGHT = 8;
+  localparam int unsigned FLIGHT_W = $clog2(FLIGHT);
+  localparam int unsigned SCAN = (CONTEXTS + TOMBSTONES) / GROUPS;
+
+  logic                                                  read_valid_r;
+  logic                                                  read_slot_r;
+  logic [      FLIGHT_W-1:0]                             read_hyp_r;
+  logic [               1:0]                             read_group_r;
+  logic [NUM_JOB_STATES-1:0][FLIGHT-1:0][TOMBSTONES-1:0] stale_r;
+  logic [    TOMBSTONES-1:0]                             stale;
+
+  // Follow the scan, which reads the table a cycle after the beat
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) read_valid_r <= 1'b0;
+    else read_valid_r <= beat.valid;
+  end
+
+  always_ff @(posedge i_clk) begin
+    read_slot_r  <= beat.slot;
+    read_hyp_r   <= beat.h[FLIGHT_W-1:0];
+    read_group_r <= beat.group;
+  end
+
+  // Clear an entry when its quarter is read and set it at a placement. A placement in the cycle
+  // of the read wins, because the read still sees the old tombstone.
+  always_ff @(posedge i_clk) begin
+    for (int j = 0; j < NUM_JOB_STATES; j++) begin
+      for (int w = 0; w < FLIGHT; w++) begin
+        for (int t = 0; t < TOMBSTONES; t++) begin
+          if (i_tomb_placed[t]) begin
+            stale_r[j][w][t] <= 1'b1;
+          end else if (read_valid_r && read_slot_r == 1'(j) && read_hyp_r == FLIGHT_W'(w) &&
+                       read_group_r == 2'((CONTEXTS + t) / SCAN)) begin
+            stale_r[j][w][t] <= 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  assign stale = stale_r[dec.slot][dec.h[FLIGHT_W-1:0]];
+
   // Mark the tombstones that a job hits, and renew them only once the job is released and not
   // quiet. A mark is dropped when its entry goes invalid or a new tombstone is placed in it, so
   // that a reused or replaced entry is not renewed.
@@ -368,7 +415,7 @@ module nd_peak
         if (clear[j] || kill[j] || (release_valid && release_slot == 1'(j))) begin
           renew_r[j] <= '0;
         end else if (dec_own && dec.slot == 1'(j)) begin
-          renew_r[j] <= (renew_r[j] | renew_hit) & tomb_keep;
+          renew_r[j] <= (renew_r[j] | (renew_hit & ~stale)) & tomb_keep;
         end else begin
           renew_r[j] <= renew_r[j] & tomb_keep;
         end
@@ -489,12 +536,30 @@ module nd_peak
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_own_hit.valid |-> 32'(o_own_hit.idx) >= CONTEXTS);
 
-  // Stamp each mark with the cycle it was taken and each entry with its last placement
+  // Stamp each read of the scan, each mark with the read of its latest hit and each entry with
+  // its last placement
   longint unsigned cycle_r;
   longint unsigned placed_at_r[TOMBSTONES];
+  longint unsigned read_at_r[NUM_JOB_STATES][NUM_HYPS + FLUSH_HYPS][GROUPS];
+  int unsigned flight_h_r[NUM_JOB_STATES][FLIGHT][GROUPS];
   longint unsigned mark_at_r[NUM_JOB_STATES][TOMBSTONES];
   longint unsigned send_at_r[TOMBSTONES];
   longint unsigned hit_at_r;
+
+  function automatic logic [1:0] quarter(logic [OWN_IDX_W-1:0] idx);
+    return 2'(32'(idx) / SCAN);
+  endfunction
+
+  logic [HYP_W-1:0] read_h_r;
+
+  always_ff @(posedge i_clk) read_h_r <= beat.h;
+
+  always_ff @(posedge i_clk) begin
+    if (read_valid_r) begin
+      read_at_r[read_slot_r][read_h_r][read_group_r] <= cycle_r;
+      flight_h_r[read_slot_r][read_hyp_r][read_group_r] <= 32'(read_h_r);
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -505,8 +570,12 @@ module nd_peak
       for (int t = 0; t < TOMBSTONES; t++) begin
         if (i_tomb_placed[t]) placed_at_r[t] <= cycle_r;
         for (int j = 0; j < NUM_JOB_STATES; j++) begin
-          if (dec_own && dec.slot == 1'(j) && renew_hit[t] && !renew_r[j][t]) begin
-            mark_at_r[j][t] <= cycle_r;
+          if (dec_own && dec.slot == 1'(j) && renew_hit[t] && !stale[t]) begin
+            for (int i = 0; i < STAT_LANES; i++) begin
+              if (dec.hit[i] && 32'(dec.hit_idx[i]) == CONTEXTS + t) begin
+                mark_at_r[j][t] <= read_at_r[j][dec.h][quarter(dec.hit_idx[i])];
+              end
+            end
           end
         end
         if (release_valid && !quiet_r[release_slot] && renew_r[release_slot][t]) begin
@@ -519,11 +588,32 @@ module nd_peak
     end
   end
 
-  // A renewal is never sent for an entry placed anew after its mark was taken. A placement in
-  // the cycle the renewal arrives is dropped by the tombstone table.
+  // A renewal is never sent for an entry placed anew since the scan read it for the latest hit
+  // of the mark. A placement in the cycle the renewal arrives is dropped by the tombstone table.
   a_renew_not_replaced :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_own_hit.valid |-> placed_at_r[TOMB_BITS'(32'(o_own_hit.idx) - CONTEXTS)] < hit_at_r);
+
+  // A hit is marked only when its entry was not placed anew after the scan read it
+  for (genvar i = 0; i < STAT_LANES; i++) begin : g_hit_check
+    logic [TOMB_BITS-1:0] hit_tomb;
+    logic [          1:0] hit_quarter;
+    assign hit_tomb    = TOMB_BITS'(32'(dec.hit_idx[i]) - CONTEXTS);
+    assign hit_quarter = quarter(dec.hit_idx[i]);
+
+    a_hit_read_current :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        dec_own && dec.hit[i] && 32'(dec.hit_idx[i]) >= CONTEXTS && !stale[hit_tomb] |->
+        placed_at_r[hit_tomb] < read_at_r[dec.slot][dec.h][hit_quarter]);
+  end
+
+  // No later hypothesis has reused the in-flight entry of a decided one
+  a_flight_window :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      dec_own |-> flight_h_r[dec.slot][dec.h[FLIGHT_W-1:0]][0] == 32'(dec.h) &&
+      flight_h_r[dec.slot][dec.h[FLIGHT_W-1:0]][1] == 32'(dec.h) &&
+      flight_h_r[dec.slot][dec.h[FLIGHT_W-1:0]][2] == 32'(dec.h) &&
+      flight_h_r[dec.slot][dec.h[FLIGHT_W-1:0]][3] == 32'(dec.h));
 
   // The quiet flag arrives before the release
   a_quiet_in_time :
