@@ -412,12 +412,14 @@ Layout
 The whole block is far past the cell limit, so ``make pnr`` lays it out unit
 by unit, each unit as its own top with the shared configuration and
 constraints. A unit of more than 60,000 cells after synthesis
-(``ND_MAX_CELLS``) is refused before floorplanning. The four largest units are
+(``ND_MAX_CELLS``) is refused before floorplanning. Six units are
 laid out at a reduced size, set by their count parameters from
 syn/layout_sizes.txt, which scripts/orfs.sh passes to Yosys as
 ``VERILOG_TOP_PARAMS``. ``make lint`` checks every unit at that size. A reduced
 unit keeps the full width of the carrier, context and lane numbers on its
-ports and uses only their low bits, and it is meant for layout only.
+ports and uses only their low bits, and it is meant for layout only. nd_ingress
+folds the carrier numbers above its size onto the lower ones, so its size need
+not be a power of two.
 
 .. list-table::
    :header-rows: 1
@@ -440,13 +442,20 @@ ports and uses only their low bits, and it is meant for layout only.
    * - nd_verify
      - ``LANES 2 CONTEXTS 2``
      - 136,852 and 60,212
+   * - nd_ingress
+     - ``CARRIERS 9``
+     - 49,235 and 31,719
 
-The cells were counted with ``scripts/orfs.sh synth <unit>``. nd_verify
+The cells were counted with ``scripts/orfs.sh synth <unit>``, the reduced size
+with its parameters in ``VERILOG_TOP_PARAMS``. nd_verify
 cannot be brought under 60,000 cells by its counts, because its ring pins for
 16 carriers, its segment-end DPDI unit and its ring word fetch do not scale
 with them (60,212 cells at the smallest size, 81,444 at ``LANES 2 CONTEXTS
 16``). Its layout was started with ``ND_MAX_CELLS=65000``. nd_regs (49,721
-cells) and nd_ingress (49,567) are under the limit at full size.
+cells) is under the limit at full size. nd_ingress is too, but past the
+40,000 cells or so that route in an hour, so its open ring words, AGC, slot
+timing and write positions are laid out for nine carriers (27,139 cells at
+``CARRIERS 8``, 36,611 at ``CARRIERS 10``).
 
 Every layout below was run with ``NUM_CORES=2 scripts/orfs.sh pnr <unit>``
 (``NUM_CORES=3`` for nd_codegen) on a clone of the repository at the commit

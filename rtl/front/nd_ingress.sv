@@ -2,7 +2,10 @@
 
 module nd_ingress
   import nd_pkg::*;
-(
+#(
+    parameter  int unsigned CARRIERS     = NUM_CARRIERS,
+    localparam int unsigned CARRIER_BITS = $clog2(CARRIERS)
+) (
     input  logic                           i_clk,
     input  logic                           i_rst_n,
     input  logic                           i_s_axis_tvalid,
@@ -117,29 +120,30 @@ module nd_ingress
 
   // Control state at the port side
   port_stage_t                        port_r;
-  logic                               running_r        [NUM_CARRIERS];
-  logic                               phase_r          [NUM_CARRIERS];
-  logic           [   CHIP_POS_W-1:0] chip_r           [NUM_CARRIERS];
-  logic           [  RING_CHIP_W-1:0] ring_r           [NUM_CARRIERS];
-  logic           [  SLOT_LEFT_W-1:0] slot_left_r      [NUM_CARRIERS];
-  logic           [   SLOT_NUM_W-1:0] slot_num_r       [NUM_CARRIERS];
-  logic                               slot_started_r   [NUM_CARRIERS];
-  logic           [       GAIN_W-1:0] gain_r           [NUM_CARRIERS];
+  logic                               running_r        [CARRIERS];
+  logic                               phase_r          [CARRIERS];
+  logic           [   CHIP_POS_W-1:0] chip_r           [CARRIERS];
+  logic           [  RING_CHIP_W-1:0] ring_r           [CARRIERS];
+  logic           [  SLOT_LEFT_W-1:0] slot_left_r      [CARRIERS];
+  logic           [   SLOT_NUM_W-1:0] slot_num_r       [CARRIERS];
+  logic                               slot_started_r   [CARRIERS];
+  logic           [       GAIN_W-1:0] gain_r           [CARRIERS];
 
   // State with restart and frame tick applied
-  logic                               eff_running      [NUM_CARRIERS];
-  logic                               eff_phase        [NUM_CARRIERS];
-  logic           [   CHIP_POS_W-1:0] eff_chip         [NUM_CARRIERS];
-  logic           [  RING_CHIP_W-1:0] eff_ring         [NUM_CARRIERS];
-  logic           [  SLOT_LEFT_W-1:0] eff_left         [NUM_CARRIERS];
-  logic           [   SLOT_NUM_W-1:0] eff_num          [NUM_CARRIERS];
-  logic                               eff_started      [NUM_CARRIERS];
-  logic           [       GAIN_W-1:0] eff_gain         [NUM_CARRIERS];
-  logic           [ NUM_CARRIERS-1:0] tick_hit;
-  logic           [ NUM_CARRIERS-1:0] tick_drop;
+  logic                               eff_running      [CARRIERS];
+  logic                               eff_phase        [CARRIERS];
+  logic           [   CHIP_POS_W-1:0] eff_chip         [CARRIERS];
+  logic           [  RING_CHIP_W-1:0] eff_ring         [CARRIERS];
+  logic           [  SLOT_LEFT_W-1:0] eff_left         [CARRIERS];
+  logic           [   SLOT_NUM_W-1:0] eff_num          [CARRIERS];
+  logic                               eff_started      [CARRIERS];
+  logic           [       GAIN_W-1:0] eff_gain         [CARRIERS];
+  logic           [     CARRIERS-1:0] tick_hit;
+  logic           [     CARRIERS-1:0] tick_drop;
 
   // Beat in the counting stage
   logic           [    CARRIER_W-1:0] sel;
+  logic           [ CARRIER_BITS-1:0] sel_index;
   logic                               beat_live;
   logic                               beat_discard;
   logic                               completes;
@@ -158,32 +162,32 @@ module nd_ingress
   level_stage_t                       level_stage_r;
   level_stage_t                       chip_stage_r;
   write_stage_t                       write_stage_r;
-  logic           [ NUM_CARRIERS-1:0] realign_pipe_r   [           5];
-  logic           [ NUM_CARRIERS-1:0] drop_pipe_r      [           5];
+  logic           [     CARRIERS-1:0] realign_pipe_r   [       5];
+  logic           [     CARRIERS-1:0] drop_pipe_r      [       5];
 
   // AGC decision from the accumulate stage
   logic                               decision_valid;
   logic           [    CARRIER_W-1:0] decision_carrier;
   adjust_e                            decision_dir;
   logic           [       GAIN_W-1:0] decision_gain;
-  logic           [        ACC_W-1:0] agc_acc_r        [NUM_CARRIERS];
-  logic           [BLOCK_COUNT_W-1:0] agc_count_r      [NUM_CARRIERS];
+  logic           [        ACC_W-1:0] agc_acc_r        [CARRIERS];
+  logic           [BLOCK_COUNT_W-1:0] agc_count_r      [CARRIERS];
   logic           [        ACC_W-1:0] agc_acc_nxt;
   logic                               agc_live;
 
   // Open ring words
-  logic           [  RING_WORD_W-1:0] open_word_r      [NUM_CARRIERS];
-  logic           [  SAMPLE_BITS-1:0] even_r           [NUM_CARRIERS];
+  logic           [  RING_WORD_W-1:0] open_word_r      [CARRIERS];
+  logic           [  SAMPLE_BITS-1:0] even_r           [CARRIERS];
   smem_wr_t                           smem_wr_r;
 
   // Write positions and events
-  logic                               wr_active_r      [NUM_CARRIERS];
-  logic           [   CHIP_POS_W-1:0] wr_chip_r        [NUM_CARRIERS];
-  logic           [  RING_CHIP_W-1:0] wr_ring_r        [NUM_CARRIERS];
+  logic                               wr_active_r      [CARRIERS];
+  logic           [   CHIP_POS_W-1:0] wr_chip_r        [CARRIERS];
+  logic           [  RING_CHIP_W-1:0] wr_ring_r        [CARRIERS];
   slot_evt_t                          slot_evt_r;
   evt_t                               overflow_r;
-  logic           [ NUM_CARRIERS-1:0] realign_r;
-  logic           [ NUM_CARRIERS-1:0] realign_drop_r;
+  logic           [     CARRIERS-1:0] realign_r;
+  logic           [     CARRIERS-1:0] realign_drop_r;
 
   // Requantize one product to a 4-bit level
   function automatic logic [LEVEL_W-1:0] requant(logic signed [PROD_BITS-REQUANT_SHIFT-1:0] scaled);
@@ -198,6 +202,12 @@ module nd_ingress
   // Magnitude code of a level, |v| = 2m + 1
   function automatic logic [LEVEL_W-2:0] level_magnitude(logic [LEVEL_W-1:0] level);
     return level[LEVEL_W-1] ? ~level[LEVEL_W-2:0] : level[LEVEL_W-2:0];
+  endfunction
+
+  // Index of a carrier's own state. A reduced build folds the carriers above its size onto the
+  // lower ones.
+  function automatic logic [CARRIER_BITS-1:0] state_index(logic [CARRIER_W-1:0] carrier);
+    return CARRIER_BITS'(32'(carrier) % CARRIERS);
   endfunction
 
   // Gain after one AGC step down
@@ -234,7 +244,7 @@ module nd_ingress
 
   // Apply restart and frame tick. A tick takes effect ahead of the beat of its own cycle.
   always_comb begin
-    for (int c = 0; c < NUM_CARRIERS; c++) begin
+    for (int c = 0; c < CARRIERS; c++) begin
       tick_hit[c] = port_r.tick && running_r[c] && !i_restart[c];
       tick_drop[c] = tick_hit[c] && slot_started_r[c] &&
           (SLOT_LEFT_W'(i_cfg[c].window_offset) != slot_left_r[c]);
@@ -252,29 +262,30 @@ module nd_ingress
 
   // Count samples, chips and slots of the beat's carrier
   always_comb begin
-    sel = port_r.carrier;
-    beat_live = port_r.valid && eff_running[sel];
-    beat_discard = port_r.valid && !eff_running[sel];
-    completes = eff_phase[sel];
+    sel_index = state_index(port_r.carrier);
+    sel = CARRIER_W'(sel_index);
+    beat_live = port_r.valid && eff_running[sel_index];
+    beat_discard = port_r.valid && !eff_running[sel_index];
+    completes = eff_phase[sel_index];
     ring_last = ring_chips(i_cfg[sel].nw) - 1'b1;
-    chip_next = completes ? eff_chip[sel] + 1'b1 : eff_chip[sel];
-    ring_next = eff_ring[sel];
+    chip_next = completes ? eff_chip[sel_index] + 1'b1 : eff_chip[sel_index];
+    ring_next = eff_ring[sel_index];
     if (completes) begin
-      ring_next = (eff_ring[sel] == ring_last) ? '0 : eff_ring[sel] + 1'b1;
+      ring_next = (eff_ring[sel_index] == ring_last) ? '0 : eff_ring[sel_index] + 1'b1;
     end
-    left_next = eff_left[sel];
-    num_next  = eff_num[sel];
+    left_next = eff_left[sel_index];
+    num_next  = eff_num[sel_index];
     if (completes) begin
-      if (eff_left[sel] == '0) begin
+      if (eff_left[sel_index] == '0) begin
         left_next = SLOT_LEFT_W'(nw_chips(i_cfg[sel].nw) - 1'b1);
-        num_next  = eff_num[sel] + 1'b1;
+        num_next  = eff_num[sel_index] + 1'b1;
       end else begin
-        left_next = eff_left[sel] - 1'b1;
+        left_next = eff_left[sel_index] - 1'b1;
       end
     end
 
     // Forward an AGC decision made this cycle
-    gain_now = eff_gain[sel];
+    gain_now = eff_gain[sel_index];
     gain_nxt.valid = beat_live;
     gain_nxt.carrier = sel;
     gain_nxt.x_i = port_r.x_i;
@@ -285,19 +296,20 @@ module nd_ingress
     gain_nxt.adjust = (decision_valid && decision_carrier == sel && !i_restart[sel]) ?
         decision_dir : ADJ_KEEP;
     gain_nxt.position.odd = completes;
-    gain_nxt.position.chip = eff_chip[sel];
+    gain_nxt.position.chip = eff_chip[sel_index];
     gain_nxt.position.chip_next = chip_next;
-    gain_nxt.position.ring = eff_ring[sel];
+    gain_nxt.position.ring = eff_ring[sel_index];
     gain_nxt.position.ring_next = ring_next;
-    gain_nxt.position.slot_start = completes && (eff_left[sel] == '0);
-    gain_nxt.position.slot_num = eff_num[sel];
+    gain_nxt.position.slot_start = completes && (eff_left[sel_index] == '0);
+    gain_nxt.position.slot_num = eff_num[sel_index];
   end
 
   // Decide commit application from registered state only, to keep the input-to-output path short
   always_comb begin
-    for (int c = 0; c < NUM_CARRIERS; c++) begin
+    for (int c = 0; c < NUM_CARRIERS; c++) o_apply_nxt[c] = 1'b0;
+    for (int c = 0; c < CARRIERS; c++) begin
       o_apply_nxt[c] = i_commit_pending[c] && !i_restart[c] &&
-          (!running_r[c] || (port_r.valid && port_r.carrier == CARRIER_W'(c) && phase_r[c] &&
+          (!running_r[c] || (port_r.valid && sel == CARRIER_W'(c) && phase_r[c] &&
           slot_left_r[c] == SLOT_LEFT_W'(1)));
     end
   end
@@ -305,7 +317,7 @@ module nd_ingress
   // Update the counting state
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      for (int c = 0; c < NUM_CARRIERS; c++) begin
+      for (int c = 0; c < CARRIERS; c++) begin
         running_r[c] <= 1'b0;
         phase_r[c] <= 1'b0;
         chip_r[c] <= '0;
@@ -315,7 +327,7 @@ module nd_ingress
         slot_started_r[c] <= 1'b0;
       end
     end else begin
-      for (int c = 0; c < NUM_CARRIERS; c++) begin
+      for (int c = 0; c < CARRIERS; c++) begin
         running_r[c] <= eff_running[c];
         if (beat_live && sel == CARRIER_W'(c)) begin
           phase_r[c] <= !eff_phase[c];
@@ -339,11 +351,11 @@ module nd_ingress
   // Load the gain at restart and step it at a block end
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      for (int c = 0; c < NUM_CARRIERS; c++) begin
+      for (int c = 0; c < CARRIERS; c++) begin
         gain_r[c] <= '0;
       end
     end else begin
-      for (int c = 0; c < NUM_CARRIERS; c++) begin
+      for (int c = 0; c < CARRIERS; c++) begin
         if (i_restart[c]) begin
           gain_r[c] <= i_cfg[c].agc_gain_init;
         end else if (decision_valid && decision_carrier == CARRIER_W'(c)) begin
@@ -375,7 +387,7 @@ module nd_ingress
       realign_pipe_r[0] <= tick_hit;
       drop_pipe_r[0] <= tick_drop;
       for (int stage = 1; stage < 5; stage++) begin
-        for (int c = 0; c < NUM_CARRIERS; c++) begin
+        for (int c = 0; c < CARRIERS; c++) begin
           realign_pipe_r[stage][c] <= realign_pipe_r[stage-1][c] && !i_restart[c];
           drop_pipe_r[stage][c] <= drop_pipe_r[stage-1][c] && !i_restart[c];
         end
@@ -489,7 +501,7 @@ module nd_ingress
     logic [THRESH_W-1:0] lower;
     logic                live;
     live = level_stage_r.valid && !i_restart[level_stage_r.carrier];
-    acc_new = agc_acc_r[level_stage_r.carrier] +
+    acc_new = agc_acc_r[state_index(level_stage_r.carrier)] +
         ((ACC_W'(level_magnitude(level_stage_r.u_i)) + ACC_W'(level_magnitude(level_stage_r.u_q)) +
           1'b1) << 1);
     target = {i_cfg[level_stage_r.carrier].agc_target, 5'b0};
@@ -503,21 +515,23 @@ module nd_ingress
       decision_dir = ADJ_UP;
     end
     decision_valid = live && !i_cfg[level_stage_r.carrier].agc_freeze &&
-        (agc_count_r[level_stage_r.carrier] == {BLOCK_COUNT_W{1'b1}}) && decision_dir != ADJ_KEEP;
-    decision_gain = (decision_dir == ADJ_DOWN) ? gain_step_down(gain_r[level_stage_r.carrier]) :
-        gain_step_up(gain_r[level_stage_r.carrier]);
+        (agc_count_r[state_index(level_stage_r.carrier)] == {BLOCK_COUNT_W{1'b1}}) &&
+        decision_dir != ADJ_KEEP;
+    decision_gain = (decision_dir == ADJ_DOWN) ?
+        gain_step_down(gain_r[state_index(level_stage_r.carrier)]) :
+        gain_step_up(gain_r[state_index(level_stage_r.carrier)]);
     agc_acc_nxt = acc_new;
     agc_live = live;
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      for (int c = 0; c < NUM_CARRIERS; c++) begin
+      for (int c = 0; c < CARRIERS; c++) begin
         agc_acc_r[c]   <= '0;
         agc_count_r[c] <= '0;
       end
     end else begin
-      for (int c = 0; c < NUM_CARRIERS; c++) begin
+      for (int c = 0; c < CARRIERS; c++) begin
         if (i_restart[c]) begin
           agc_acc_r[c]   <= '0;
           agc_count_r[c] <= '0;
@@ -554,18 +568,18 @@ module nd_ingress
 
   always_comb begin
     chip_live = chip_stage_r.valid && !i_restart[chip_stage_r.carrier];
-    chip_value = {chip_stage_r.u_q, chip_stage_r.u_i, even_r[chip_stage_r.carrier]};
+    chip_value = {chip_stage_r.u_q, chip_stage_r.u_i, even_r[state_index(chip_stage_r.carrier)]};
     chip_slot = chip_stage_r.position.ring[CHIP_IN_WORD_W-1:0];
-    word_value = (chip_slot == '0) ? '0 : open_word_r[chip_stage_r.carrier];
+    word_value = (chip_slot == '0) ? '0 : open_word_r[state_index(chip_stage_r.carrier)];
     word_value[chip_slot*CHIP_BITS+:CHIP_BITS] = chip_value;
   end
 
   always_ff @(posedge i_clk) begin
     if (chip_live) begin
       if (chip_stage_r.position.odd) begin
-        open_word_r[chip_stage_r.carrier] <= word_value;
+        open_word_r[state_index(chip_stage_r.carrier)] <= word_value;
       end else begin
-        even_r[chip_stage_r.carrier] <= {chip_stage_r.u_q, chip_stage_r.u_i};
+        even_r[state_index(chip_stage_r.carrier)] <= {chip_stage_r.u_q, chip_stage_r.u_i};
       end
     end
   end
@@ -597,13 +611,13 @@ module nd_ingress
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      for (int c = 0; c < NUM_CARRIERS; c++) begin
+      for (int c = 0; c < CARRIERS; c++) begin
         wr_active_r[c] <= 1'b0;
         wr_chip_r[c]   <= '0;
         wr_ring_r[c]   <= '0;
       end
     end else begin
-      for (int c = 0; c < NUM_CARRIERS; c++) begin
+      for (int c = 0; c < CARRIERS; c++) begin
         if (i_restart[c]) begin
           wr_active_r[c] <= i_cfg[c].enable && i_glb.enable;
           wr_chip_r[c]   <= '0;
@@ -631,7 +645,7 @@ module nd_ingress
       overflow_r.valid <= write_live && write_stage_r.overflow;
       overflow_r.carrier <= write_stage_r.carrier;
       overflow_r.amount <= 8'd1;
-      for (int c = 0; c < NUM_CARRIERS; c++) begin
+      for (int c = 0; c < CARRIERS; c++) begin
         realign_r[c] <= realign_pipe_r[4][c] && !i_restart[c];
         realign_drop_r[c] <= drop_pipe_r[4][c] && !i_restart[c];
       end
@@ -641,6 +655,12 @@ module nd_ingress
   // Drive the outputs
   always_comb begin
     for (int c = 0; c < NUM_CARRIERS; c++) begin
+      o_wr_pos[c]       = '0;
+      o_realign[c]      = 1'b0;
+      o_realign_drop[c] = 1'b0;
+      o_gain[c]         = '0;
+    end
+    for (int c = 0; c < CARRIERS; c++) begin
       o_wr_pos[c].active = wr_active_r[c];
       o_wr_pos[c].chip = wr_chip_r[c];
       o_wr_pos[c].ring = wr_ring_r[c];
@@ -653,6 +673,11 @@ module nd_ingress
   assign o_slot_evt = slot_evt_r;
   assign o_evt_discard = discard_r;
   assign o_evt_overflow = overflow_r;
+
+  // Reject a size outside the carrier numbers
+  if (CARRIERS < 2 || CARRIERS > NUM_CARRIERS) begin : g_carriers_check
+    $error("nd_ingress: CARRIERS must be from 2 to %0d", NUM_CARRIERS);
+  end
 
 `ifndef SYNTHESIS
   // Check a chip only follows a live level stage
@@ -673,7 +698,7 @@ module nd_ingress
   ));
 
   // Check an apply only for a pending commit
-  for (genvar c = 0; c < NUM_CARRIERS; c++) begin : g_carrier_checks
+  for (genvar c = 0; c < CARRIERS; c++) begin : g_carrier_checks
     a_apply_pending :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         o_apply_nxt[c] |-> i_commit_pending[c]);
