@@ -888,6 +888,7 @@ module tb_peak;
     end
   endtask
 
+  // List entry numbers for a message
   function automatic string entry_list(int entries[$]);
     string text = "";
     foreach (entries[i]) text = {text, (i == 0) ? "" : " ", $sformatf("%0d", entries[i])};
