@@ -457,6 +457,10 @@ cells) is under the limit at full size. nd_ingress is too, but past the
 timing and write positions are laid out for nine carriers (27,139 cells at
 ``CARRIERS 8``, 36,611 at ``CARRIERS 10``).
 
+The mask that drops a tombstone hit placed anew after the ownership scan read
+it brings nd_peak at its layout size from 39,485 to 40,041 cells, with no
+negative slack at WC.
+
 Every layout below was run with ``NUM_CORES=2 scripts/orfs.sh pnr <unit>``
 (``NUM_CORES=3`` for nd_codegen) on a clone of the repository at the commit
 given, on a machine shared with the
