@@ -419,12 +419,14 @@ Layout
 The whole block is far past the cell limit, so ``make pnr`` lays it out unit
 by unit, each unit as its own top with the shared configuration and
 constraints. A unit of more than 60,000 cells after synthesis
-(``ND_MAX_CELLS``) is refused before floorplanning. The four largest units are
+(``ND_MAX_CELLS``) is refused before floorplanning. Six units are
 laid out at a reduced size, set by their count parameters from
 syn/layout_sizes.txt, which scripts/orfs.sh passes to Yosys as
 ``VERILOG_TOP_PARAMS``. ``make lint`` checks every unit at that size. A reduced
 unit keeps the full width of the carrier, context and lane numbers on its
-ports and uses only their low bits, and it is meant for layout only.
+ports and uses only their low bits, and it is meant for layout only. nd_ingress
+folds the carrier numbers above its size onto the lower ones, so its size need
+not be a power of two.
 
 .. list-table::
    :header-rows: 1
@@ -447,17 +449,28 @@ ports and uses only their low bits, and it is meant for layout only.
    * - nd_verify
      - ``LANES 2 CONTEXTS 2 CARRIERS 2 STATE_ROWS 64``
      - 124,956 and 35,687
+   * - nd_ingress
+     - ``CARRIERS 9``
+     - 49,235 and 31,719
 
-The cells were counted with ``scripts/orfs.sh synth <unit>``. nd_verify
-needs two counts beside its lanes and contexts. Its ring pins and the carrier
-selects of its dispatcher and fetch serve ``CARRIERS`` carriers, 16 at full
-size. Its run and DPDI RAMs keep ``STATE_ROWS`` rows, so that at two contexts
-they still map to the twelve fakeregfile_64x64 of the full size instead of
-becoming about 2,200 flops. Both figures of nd_verify are from commit 9046a12,
-and the reduced one has no negative slack at WC (worst +726.7 ps). With
-``LANES 2 CONTEXTS 2`` alone it had 60,061 cells at commit 65d158a, and the
-layout at commit c0e72d8 below was started with ``ND_MAX_CELLS=65000``. nd_regs
-(49,721 cells) and nd_ingress (49,567) are under the limit at full size.
+The cells were counted with ``scripts/orfs.sh synth <unit>``, the reduced size
+with its parameters in ``VERILOG_TOP_PARAMS``. nd_verify needs two counts
+beside its lanes and contexts. Its ring pins and the carrier selects of its
+dispatcher and fetch serve ``CARRIERS`` carriers, 16 at full size. Its run and
+DPDI RAMs keep ``STATE_ROWS`` rows, so that at two contexts they still map to
+the twelve fakeregfile_64x64 of the full size instead of becoming about 2,200
+flops. Both figures of nd_verify are from commit 9046a12, and the reduced one
+has no negative slack at WC (worst +726.7 ps). With ``LANES 2 CONTEXTS 2``
+alone it had 60,061 cells at commit 65d158a. nd_regs (49,721 cells) is laid
+out at full size. nd_ingress is past the 40,000 cells or so that route in an
+hour, so its open ring words, AGC, slot timing and write positions are laid
+out for nine carriers (27,139 cells at ``CARRIERS 8``, 36,611 at ``CARRIERS
+10``). nd_controller is laid out at 4 contexts and 4 tombstones (35,849 cells;
+49,865 at 8 and 8).
+
+The mask that drops a tombstone hit placed anew after the ownership scan read
+it brings nd_peak at its layout size from 39,485 to 40,041 cells, with no
+negative slack at WC.
 
 Every layout below was run with ``NUM_CORES=2 scripts/orfs.sh pnr <unit>``
 (``NUM_CORES=3`` for nd_codegen) on a clone of the repository at the commit
