@@ -435,8 +435,8 @@ not be a power of two.
      - Parameters of the layout
      - Cells after synthesis, full size and reduced
    * - nd_controller
-     - ``CONTEXTS 16 TOMBSTONES 16``
-     - 142,701 and 56,370
+     - ``CONTEXTS 4 TOMBSTONES 4``
+     - 137,062 and 35,849
    * - nd_search
      - ``LANES 12``
      - 133,656 and 38,106
