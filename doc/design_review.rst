@@ -260,14 +260,16 @@ in the specification now.
      - Low
      - The registers pass RING_SIZE and the other DMA fields to the DMA a
        cycle before PREADY, and the count is formed from the next pointers.
-       No test writes RING_SIZE with wrapped pointers (known_issues.rst).
-     - back_dma_coalesce (COUNT across a ring wrap), not this case
+     - back_dma_coalesce (COUNT across a ring wrap), top_ring_resize
    * - 9
      - With both parts of the frequency sum zero the CORDIC reads 18,182, and
        a sum saturated in one part biases the angle.
      - Low
-     - None. Model and RTL follow the same rule. Listed in known_issues.rst.
-     - None
+     - The context keeps the on-time sum in 36 bits, which words 1 to R
+       cannot overflow, and the estimator normalizes it by a left or right
+       shift. A zero sum reports frequency 0.
+     - back_est_wide_sum (R 16, M 512, N_W 4096, full scale), back_est_cordic
+       (zero sums), controller_dp_full
 
 Review of chip-matched correlation and the verification threshold
 ------------------------------------------------------------------

@@ -84,31 +84,6 @@ Weaknesses
 
    * - Item
      - Description
-   * - Zero frequency sum
-     - When both parts of the accumulated on-time sum are zero (an MDP ending
-       in which no word passed), the CORDIC turns on every step and the
-       report's frequency reads 18,182, about +0.55 of the range. The rule
-       is the same in the model and the RTL, so the tests agree on it.
-   * - Saturated frequency sum
-     - The on-time sum saturates per part at sat32. With long words, large
-       M, R 16 and a strong terminal, one part can saturate before the other
-       and bias the angle (about 695 LSB after 16 words at M 512, worked by
-       hand, not simulated).
-   * - Renewal after an eviction
-     - A renewal mark of the peak manager is dropped when its tombstone entry
-       goes invalid or a new tombstone is placed in it (``top_renew_evict_long``,
-       ``peak_renew_replace``). A hit that is still in the ownership scan when
-       its tombstone is replaced is not dropped. The scan decides a
-       hypothesis three hypotheses after it reads the table, so for the last
-       three hypotheses of a pass the window can be a whole gap between
-       passes. The new tombstone is then renewed at the release. No test
-       places a tombstone in that window.
-   * - SIDELOBE written while contexts are live
-     - The model scales both sides of the convergence check by the current
-       SIDELOBE. The controller scales a neighbour's side by the SIDELOBE of
-       that neighbour's last word end. The specification does not say which
-       applies, and no test writes SIDELOBE between the word ends of two
-       converging contexts.
    * - Displacement under churn
      - ``make run-top_churn`` (16 envelope carriers on noise at XI_CPRE 0x38
        for 14 word periods, four preambles at -12 dB) gave 693 displacements
