@@ -519,9 +519,11 @@ Operating point
 ---------------
 
 The block is operated at M = 256, L = 16 (N_W 4096), R = 8 and 5.12 Mcps with
-the settings below. They hold the false contexts of 16 carriers at or below 30
-of the 64 contexts at the 99.9th percentile, so that real preambles always
-find one, and among the settings that do so they give the lowest Ec/N0 for
+the settings below. Two limits hold at these settings. The false reports stay
+at or below 1e-3 a word period and carrier at the 99 % upper confidence
+limit, and the false contexts of 16 carriers stay at or below 30 of the 64
+contexts at the 99.9th percentile, so that real preambles always find one.
+Among the settings that meet both limits, these give the lowest Ec/N0 for
 Pmd = 1e-2.
 
 .. list-table::
@@ -530,9 +532,11 @@ Pmd = 1e-2.
    * - Field
      - Value
    * - XI_CPRE
-     - 0x48 (4.5)
+     - 0x50 (5.0)
+   * - XI_VER
+     - 0x28 (2.5)
    * - XI_CUW
-     - 0x60 (6.0)
+     - 0x50 (5.0)
    * - N_MD
      - 3
    * - EXCLUSION
@@ -560,27 +564,21 @@ that is white over the two-sample-a-chip bandwidth.
    * - Figure
      - Result
    * - Ec/N0 for Pmd = 1e-2, fixed point
-     - -19.41 dB
+     - -21.75 dB
    * - Ec/N0 for Pmd = 1e-2, floating point
-     - -19.56 dB
+     - -21.80 dB
    * - Fixed-point loss at Pmd = 1e-2
-     - 0.15 dB
+     - 0.05 dB
    * - Pmd at Ec/N0 = -21 dB, fixed point
-     - 0.44
+     - 5e-4 (1 miss in 2,000 trials)
    * - Pfa (false reports per word period and carrier)
      - none in 12,000 word periods, below 4.4e-4 at 99 % confidence
    * - False candidates per word period and carrier
-     - 0.254
+     - 0.058
    * - Live false contexts at 16 carriers, mean and 99.9th percentile
-     - 16.3 and 30 of 64
-   * - Context word periods held by one preamble
-     - 8.2
+     - 3.9 and 11 of 64
+   * - Context word periods held by one preamble at Ec/N0 = -20 dB
+     - 8.0 (make mc-deep)
 
-The 34 contexts that remain at the 99.9th percentile carry about four new
+The 53 contexts that remain at the 99.9th percentile carry about six new
 preambles a word period across the 16 carriers.
-
-Note that Pmd = 1e-2 is reached near −19.4 dB and not near −21 dB. A lower
-XI_CPRE with the same N_MD gains up to about 1 dB, but the false contexts grow
-fourfold for each 0.5 of XI_CPRE, and at XI_CPRE 3.5 with N_MD 3 they alone
-average 270. The shortfall and the changes that would recover it are listed
-among the known issues.

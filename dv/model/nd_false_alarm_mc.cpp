@@ -22,6 +22,7 @@ constexpr int kRunCarriers = 6;
 constexpr int kRunSlots = 12;
 constexpr uint8_t kRunXi[3] = {0x44, 0x4c, 0x58};
 constexpr uint8_t kRunXiCuw = 0xf0;
+constexpr uint8_t kRunXiVer = 0xf0;
 constexpr int kRunR = 4;
 constexpr int kRunNmd = 0;
 constexpr uint16_t kRunGain = 0x190;
@@ -38,6 +39,7 @@ CarrierConfig run_config(int carrier) {
   c.nmd = kRunNmd;
   c.xi_cpre = kRunXi[carrier / 2];
   c.xi_cuw = kRunXiCuw;
+  c.xi_ver = kRunXiVer;
   c.agc_gain_init = kRunGain;
   return c;
 }
@@ -49,8 +51,15 @@ uint64_t run_seed(uint64_t seed, int run, int carrier) {
   return x | (uint64_t(1) << 62);
 }
 
-// Candidates of one run through the block model, per threshold
-std::array<uint32_t, 3> one_run(uint64_t seed, int run) {
+// Candidates and reports of one run through the block model, per threshold
+struct RunCount {
+  std::array<uint32_t, 3> candidates{};
+  std::array<uint32_t, 3> reports{};
+  std::array<uint32_t, 3> passed{};   // verification words that passed rule 3
+  std::array<uint32_t, 3> words{};
+};
+
+RunCount one_run(uint64_t seed, int run) {
   Model model;
   model.keep_job_stats = false;
   GlobalConfig g;
@@ -75,9 +84,14 @@ std::array<uint32_t, 3> one_run(uint64_t seed, int run) {
     for (int c = 0; c < kRunCarriers; ++c) model.beat(c, samples[c][i]);
   }
 
-  std::array<uint32_t, 3> count{};
+  RunCount count;
   for (const JobRecord& job : model.jobs) {
-    count[job.carrier / 2] += uint32_t(job.peaks.released.size()) + job.peaks.dropped;
+    count.candidates[job.carrier / 2] += uint32_t(job.peaks.released.size()) + job.peaks.dropped;
+  }
+  for (const ReportRecord& r : model.reports) ++count.reports[r.fields.carrier / 2];
+  for (const WordRecord& w : model.words) {
+    ++count.words[w.carrier / 2];
+    if (w.decision.passed) ++count.passed[w.carrier / 2];
   }
   return count;
 }
@@ -151,7 +165,7 @@ void clopper_pearson(uint64_t hits, uint64_t trials, double confidence, double& 
 int write_false_alarm_case(const std::string& path, unsigned threads, int runs, uint64_t seed) {
   std::printf("fa: %d noise-only runs of %d carriers, %d slots, N_W 1024, M 256, R %d, N_MD %d\n",
               runs, kRunCarriers, kRunSlots, kRunR, kRunNmd);
-  std::vector<std::array<uint32_t, 3>> counts(static_cast<size_t>(runs));
+  std::vector<RunCount> counts(static_cast<size_t>(runs));
   std::atomic<int> next{0};
   std::atomic<int> done{0};
   std::vector<std::thread> pool;
@@ -177,23 +191,31 @@ int write_false_alarm_case(const std::string& path, unsigned threads, int runs, 
   const int jobs = kRunSlots - 2;
   std::fprintf(out, "# False-alarm limits of top_false_alarm, written by make fa-case\n");
   std::fprintf(out, "# Noise only, %d runs of the block model, N_W 1024, M 256, 5.12 Mcps, R %d, "
-                    "N_MD %d, XI_CUW 0x%02x, AGC_GAIN_INIT 0x%03x, noise %.0f LSB rms\n",
-               runs, kRunR, kRunNmd, kRunXiCuw, kRunGain, kRunNoiseRms);
+                    "N_MD %d, XI_CUW 0x%02x, XI_VER 0x%02x, AGC_GAIN_INIT 0x%03x, noise %.0f LSB "
+                    "rms\n",
+               runs, kRunR, kRunNmd, kRunXiCuw, kRunXiVer, kRunGain, kRunNoiseRms);
   std::fprintf(out, "# count is the candidates of jobs 1 to %d of two carriers (DETECTS + MDPS + "
                     "REJECTS + DROPPED_CANDS)\n",
                jobs);
   std::fprintf(out, "# rate is per job and carrier with its 99%% interval, count_low and "
                     "count_high hold %.1f%% of the runs\n",
                100 * kPrediction);
-  std::fprintf(out, "run carriers %d slots %d r %d nmd %d xi_cuw %d gain %d\n", kRunCarriers,
-               kRunSlots, kRunR, kRunNmd, kRunXiCuw, kRunGain);
+  std::fprintf(out, "# xi_ver, the last field of the run line, applies to every carrier\n");
+  std::fprintf(out, "run carriers %d slots %d r %d nmd %d xi_cuw %d gain %d xi_ver %d\n",
+               kRunCarriers, kRunSlots, kRunR, kRunNmd, kRunXiCuw, kRunGain, kRunXiVer);
   int status = 0;
   for (int x = 0; x < 3; ++x) {
     std::vector<uint32_t> c(static_cast<size_t>(runs));
     double sum = 0;
     double sum_sq = 0;
+    uint64_t reports = 0;
+    uint64_t passed = 0;
+    uint64_t words = 0;
     for (int r = 0; r < runs; ++r) {
-      c[size_t(r)] = counts[size_t(r)][size_t(x)];
+      c[size_t(r)] = counts[size_t(r)].candidates[size_t(x)];
+      reports += counts[size_t(r)].reports[size_t(x)];
+      passed += counts[size_t(r)].passed[size_t(x)];
+      words += counts[size_t(r)].words[size_t(x)];
       sum += c[size_t(r)];
       sum_sq += double(c[size_t(r)]) * c[size_t(r)];
     }
@@ -212,6 +234,10 @@ int write_false_alarm_case(const std::string& path, unsigned threads, int runs, 
     std::printf("fa: XI_CPRE 0x%02x, %.4f candidates per job and carrier [%.4f, %.4f], run count "
                 "%u to %u (mean %.1f)\n",
                 kRunXi[x], mean / per, (mean - half) / per, (mean + half) / per, low, high, mean);
+    std::printf("fa: XI_CPRE 0x%02x, %llu reports in %d runs, %llu of %llu verification words "
+                "passed rule 3\n",
+                kRunXi[x], (unsigned long long)reports, runs, (unsigned long long)passed,
+                (unsigned long long)words);
     if (high == 0 || low == high) status = 1;
   }
   std::fclose(out);

@@ -40,59 +40,59 @@ constexpr double kFloatUnit = 4096.0;
 constexpr int kCarriers = 16;
 constexpr int kLiveBins = 256;
 constexpr int kTailBins = 1024;
+constexpr int kNoiseStreams = 12;
 constexpr double kPi = 3.14159265358979323846;
 
 // Search latency of the block model, passes at one carrier's share of the clock
-constexpr uint64_t kSearchLatency = (4 * (kNw + 24) + 82) / 83;
+constexpr uint64_t kSearchLatency = (4 * (kNw + 25) + 82) / 83;
 
-// Thresholds and miss tolerance of one operating setting. A non-zero xi_ver gives rule 3 a
-// threshold of its own, which the specification does not have, to size that change.
+// Limits of an admissible setting: false reports per word and carrier at the 99 % upper
+// limit, and live false contexts of 16 carriers at the 99.9th percentile
+constexpr double kPfaLimit = 1e-3;
+constexpr int kLiveLimit = 30;
+
+// Thresholds and miss tolerance of one operating setting
 struct Setting {
-  uint8_t xi_cpre = 0x40;
+  uint8_t xi_cpre = 0x48;
+  uint8_t xi_ver = 0x28;
   uint8_t xi_cuw = 0x60;
-  int nmd = 1;
-  uint8_t xi_ver = 0;
+  int nmd = 2;
 };
 
-const uint8_t kXiCpre[] = {0x38, 0x3c, 0x40, 0x44, 0x48, 0x50};
-const uint8_t kXiCuw[] = {0x48, 0x50, 0x60, 0x80};
-const uint8_t kXiVer[] = {0x28, 0x30};
-const uint8_t kXiCpreVer[] = {0x40, 0x48};
+const uint8_t kXiCpre[] = {0x40, 0x44, 0x48, 0x50};
+const uint8_t kXiVer[] = {0x20, 0x28, 0x30};
+const uint8_t kXiCuw[] = {0x50, 0x60, 0x70};
 constexpr int kNumXiCpre = sizeof(kXiCpre);
-constexpr int kNumXiCuw = sizeof(kXiCuw);
 constexpr int kNumNmd = 4;
 
 // Operating point recorded in the algorithm specification
-const Setting kOperating = {0x48, 0x60, 3, 0};
+const Setting kOperating = {0x50, 0x28, 0x50, 3};
 
-std::vector<Setting> make_settings() {
+bool same_setting(const Setting& a, const Setting& b) {
+  return a.xi_cpre == b.xi_cpre && a.xi_ver == b.xi_ver && a.xi_cuw == b.xi_cuw && a.nmd == b.nmd;
+}
+
+std::vector<Setting> make_settings(bool operating_only) {
+  if (operating_only) return {kOperating};
   std::vector<Setting> list;
   for (uint8_t xc : kXiCpre) {
-    for (uint8_t xu : kXiCuw) {
-      for (int nmd = 0; nmd < kNumNmd; ++nmd) list.push_back(Setting{xc, xu, nmd, 0});
-    }
-  }
-  for (uint8_t xc : kXiCpreVer) {
     for (uint8_t xv : kXiVer) {
-      for (uint8_t xu : {uint8_t(0x50), uint8_t(0x60)}) {
-        for (int nmd = 0; nmd < kNumNmd; ++nmd) list.push_back(Setting{xc, xu, nmd, xv});
+      for (uint8_t xu : kXiCuw) {
+        for (int nmd = 0; nmd < kNumNmd; ++nmd) list.push_back(Setting{xc, xv, xu, nmd});
       }
     }
   }
   return list;
 }
 
-const std::vector<Setting> kSettings = make_settings();
-const int kNumSettings = int(kSettings.size());
+std::vector<Setting> kSettings;
+int kNumSettings = 0;
 
 Setting setting_at(int index) { return kSettings[size_t(index)]; }
 
 int setting_index(const Setting& s) {
   for (int i = 0; i < kNumSettings; ++i) {
-    const Setting& t = kSettings[size_t(i)];
-    if (t.xi_cpre == s.xi_cpre && t.xi_cuw == s.xi_cuw && t.nmd == s.nmd && t.xi_ver == s.xi_ver) {
-      return i;
-    }
+    if (same_setting(kSettings[size_t(i)], s)) return i;
   }
   return -1;
 }
@@ -101,13 +101,15 @@ struct Options {
   int trials = 2000;
   int noise_slots = 12000;
   int float_slots = 160;
-  double ec_low = -23.0;
-  double ec_high = -17.0;
+  double ec_low = -23.5;
+  double ec_high = -18.5;
   double ec_step = 0.5;
   uint64_t seed = 2027;
-  unsigned threads = 8;
+  unsigned threads = 3;
   bool quick = false;
   bool losses = false;
+  bool operating_only = false;
+  bool fixed_only = false;
   std::string case_path;
   int case_runs = 4000;
 };
@@ -152,24 +154,6 @@ std::vector<Cint> quantize(const std::vector<Cdouble>& raw, size_t from, uint16_
     v[i].im = level_value(requantize(x[i].q, gain));
   }
   return v;
-}
-
-// Sum of the two samples of every chip at each half-chip, the chip-matched alternative to the
-// one sample per chip of the specification. It is used only to size that change.
-bool pair_mode = false;
-
-std::vector<Cint> pair_sum(const std::vector<Cint>& x) {
-  std::vector<Cint> out(x.size());
-  for (size_t i = 0; i + 1 < x.size(); ++i) {
-    out[i] = Cint{x[i].re + x[i + 1].re, x[i].im + x[i + 1].im};
-  }
-  return out;
-}
-
-std::vector<Cdouble> pair_sum(const std::vector<Cdouble>& x) {
-  std::vector<Cdouble> out(x.size());
-  for (size_t i = 0; i + 1 < x.size(); ++i) out[i] = x[i] + x[i + 1];
-  return out;
 }
 
 // Candidate of peak rules 2 to 4, before the threshold and ownership
@@ -229,12 +213,9 @@ class Acquisition {
   Acquisition(const Setting& s, uint32_t noise) : setting_(s) { set_noise(noise); }
 
   void set_noise(uint32_t noise) {
-    NoiseParams p;
-    p.xi_cpre = setting_.xi_cpre;
-    p.xi_cuw = setting_.xi_cuw;
-    th_cpre_ = scale_4p4(noise, p.xi_cpre);
-    th_cuw_ = scale_4p4(noise, p.xi_cuw);
-    th_ver_ = setting_.xi_ver ? scale_4p4(noise, setting_.xi_ver) : th_cpre_;
+    th_cpre_ = scale_4p4(noise, setting_.xi_cpre);
+    th_ver_ = scale_4p4(noise, setting_.xi_ver);
+    th_cuw_ = scale_4p4(noise, setting_.xi_cuw);
   }
 
   // Word ends of the contexts whose current word is data slot j
@@ -284,7 +265,7 @@ class Acquisition {
 
   // Threshold, ownership and the eight best of one search job, then allocation
   void search(int slot, const std::vector<Peak>& peaks) {
-    const uint64_t now = slot_chip(slot) + kNw + 95 + kSearchLatency;
+    const uint64_t now = slot_chip(slot) + kNw + 96 + kSearchLatency;
     tombs_.erase(std::remove_if(tombs_.begin(), tombs_.end(),
                                 [&](const Tomb& t) { return t.expiry <= now; }),
                  tombs_.end());
@@ -442,7 +423,6 @@ class NoiseStream {
     channel_ = std::make_unique<Channel>(cc);
     raw_ = channel_->next_float(size_t(2 * slot_chip(1) + 256));
     v_ = quantize(raw_, 0, gain_);
-    pair();
   }
 
   // Move the window on by one slot
@@ -453,25 +433,16 @@ class NoiseStream {
     const std::vector<Cint> q = quantize(more, 0, gain_);
     v_.erase(v_.begin(), v_.begin() + 2 * kNw);
     v_.insert(v_.end(), q.begin(), q.end());
-    pair();
     ++slot_;
   }
 
   // Index of half-chip 2 S_j in the window
   size_t first() const { return size_t(2 * kBaseChip); }
   int slot() const { return slot_; }
-  const std::vector<Cint>& v() const { return pair_mode ? v_pair_ : v_; }
-  const std::vector<Cdouble>& raw() const { return pair_mode ? raw_pair_ : raw_; }
+  const std::vector<Cint>& v() const { return v_; }
+  const std::vector<Cdouble>& raw() const { return raw_; }
 
  private:
-  void pair() {
-    if (!pair_mode) return;
-    v_pair_ = pair_sum(v_);
-    raw_pair_ = pair_sum(raw_);
-  }
-
-  std::vector<Cint> v_pair_;
-  std::vector<Cdouble> raw_pair_;
   uint16_t gain_;
   std::unique_ptr<Channel> channel_;
   std::vector<Cdouble> raw_;
@@ -657,9 +628,9 @@ class PreambleTrial {
     return cache.emplace(key, w).first->second;
   }
 
-  // A report at the terminal's signature within two half-chips of its start
+  // A report at the terminal's signature within two half-chips of its first chip
   bool correct(const Ended& e) const {
-    return e.sig == sig_ && std::fabs(double(e.h) - (p_ + frac_ + 0.5)) <= 2.0 && e.slot < kR;
+    return e.sig == sig_ && std::fabs(double(e.h) - (p_ + frac_)) <= 2.0 && e.slot < kR;
   }
 
  private:
@@ -672,17 +643,11 @@ class PreambleTrial {
     raw_.insert(raw_.end(), more.begin(), more.end());
     const std::vector<Cint> q = quantize(more, 0, gain_);
     v_.insert(v_.end(), q.begin(), q.end());
-    if (pair_mode) {
-      v_pair_ = pair_sum(v_);
-      raw_pair_ = pair_sum(raw_);
-    }
   }
 
-  const std::vector<Cint>& v() const { return pair_mode ? v_pair_ : v_; }
-  const std::vector<Cdouble>& raw() const { return pair_mode ? raw_pair_ : raw_; }
+  const std::vector<Cint>& v() const { return v_; }
+  const std::vector<Cdouble>& raw() const { return raw_; }
 
-  std::vector<Cint> v_pair_;
-  std::vector<Cdouble> raw_pair_;
   uint16_t gain_;
   const Codes& codes_;
   std::unique_ptr<Channel> channel_;
@@ -792,40 +757,33 @@ uint16_t settled_gain(uint8_t target, uint64_t seed) {
 
 // Statistic variants of the loss breakdown, each on the samples of one word
 enum Variant {
-  kFloat,       // float, one sample a chip
+  kFloat,       // float
   kFloatLevels, // float arithmetic on the 4-bit values
   kFixed,       // the specification at AGC target 5.0
   kFixedLow,    // AGC target 4.0
   kFixedHigh,   // AGC target 6.0
-  kFloatPair,   // float, both samples of a chip summed
-  kFixedPair,   // fixed point on summed 4-bit values
   kCoherent,    // float, coherent over the word
   kNumVariants
 };
 
 const char* const kVariantNames[kNumVariants] = {
-    "float, one sample a chip", "float on 4-bit values",     "fixed, AGC target 5.0",
-    "fixed, AGC target 4.0",    "fixed, AGC target 6.0",     "float, two samples a chip",
-    "fixed, two samples a chip", "float, coherent over a word"};
+    "float",                 "float on 4-bit values", "fixed, AGC target 5.0",
+    "fixed, AGC target 4.0", "fixed, AGC target 6.0", "float, coherent over a word"};
 
 struct LossSamples {
   std::vector<Cdouble> raw;
-  std::vector<Cdouble> raw_pair;
   std::vector<Cint> v[3];
   std::vector<Cdouble> levels;
-  std::vector<Cint> v_pair;
 };
 
 LossSamples loss_samples(const std::vector<Cdouble>& raw, const uint16_t gains[3]) {
   LossSamples out;
   out.raw = raw;
-  out.raw_pair = pair_sum(raw);
   for (int g = 0; g < 3; ++g) out.v[g] = quantize(raw, 0, gains[g]);
   out.levels.resize(raw.size());
   for (size_t i = 0; i < raw.size(); ++i) {
     out.levels[i] = Cdouble(double(out.v[0][i].re), double(out.v[0][i].im));
   }
-  out.v_pair = pair_sum(out.v[0]);
   return out;
 }
 
@@ -833,7 +791,10 @@ LossSamples loss_samples(const std::vector<Cdouble>& raw, const uint16_t gains[3
 std::array<double, kNumSigs> coherent_hyp(const std::vector<Cdouble>& r, int h,
                                           const Codes& codes) {
   Cdouble a[16];
-  for (int n = 0; n < kNw; ++n) a[n & 15] += double(codes.gold[n]) * r[size_t(2 * n + h)];
+  for (int n = 0; n < kNw; ++n) {
+    const size_t i = size_t(2 * n + h);
+    a[n & 15] += double(codes.gold[n]) * pair_value(r[i], r[i + 1]);
+  }
   std::array<double, kNumSigs> t{};
   for (int s = 0; s < kNumSigs; ++s) {
     Cdouble z;
@@ -855,8 +816,6 @@ std::array<double, kNumSigs> variant_hyp(const LossSamples& x, int variant, int 
     case kFixed: from_fixed(search_stats_hyp(x.v[0], 0, h, kNw, kM, codes)); break;
     case kFixedLow: from_fixed(search_stats_hyp(x.v[1], 0, h, kNw, kM, codes)); break;
     case kFixedHigh: from_fixed(search_stats_hyp(x.v[2], 0, h, kNw, kM, codes)); break;
-    case kFloatPair: return search_stats_hyp_float(x.raw_pair, 0, h, kNw, kM, codes);
-    case kFixedPair: from_fixed(search_stats_hyp(x.v_pair, 0, h, kNw, kM, codes)); break;
     default: return coherent_hyp(x.raw, h, codes);
   }
   return out;
@@ -994,8 +953,6 @@ int run_losses(const Options& opt, const Codes& codes,
   item("AGC target 6.0 instead of 5.0 (fixed)", at10[3][kFixedHigh] - at10[3][kFixed]);
   item("block floating point and magnitude rule", at10[3][kFixed] - at10[3][kFloatLevels]);
   item("fixed point in all (fixed against float)", at10[3][kFixed] - at10[3][kFloat]);
-  item("one sample a chip against both summed (float)", at10[3][kFloat] - at10[3][kFloatPair]);
-  item("one sample a chip against both summed (fixed)", at10[3][kFixed] - at10[3][kFixedPair]);
   item("DPDI against coherent over the word (grid, no offset)",
        at10[0][kFloat] - at10[0][kCoherent]);
   return 0;
@@ -1005,7 +962,7 @@ int run_losses(const Options& opt, const Codes& codes,
 
 int main(int argc, char** argv) {
   Options opt;
-  opt.threads = std::max(1u, std::min(8u, std::thread::hardware_concurrency()));
+  opt.threads = std::max(1u, std::min(3u, std::thread::hardware_concurrency()));
   for (int i = 1; i < argc; ++i) {
     const std::string a = argv[i];
     if (a == "--quick") {
@@ -1029,8 +986,10 @@ int main(int argc, char** argv) {
       opt.ec_low = std::atof(argv[++i]);
       opt.ec_high = std::atof(argv[++i]);
       opt.ec_step = std::atof(argv[++i]);
-    } else if (a == "--pair") {
-      pair_mode = true;
+    } else if (a == "--operating") {
+      opt.operating_only = true;
+    } else if (a == "--fixed") {
+      opt.fixed_only = true;
     } else if (a == "--losses") {
       opt.losses = true;
     } else if (a == "--case" && i + 1 < argc) {
@@ -1040,7 +999,8 @@ int main(int argc, char** argv) {
     } else {
       std::printf(
           "usage: nd_mc [--quick] [--trials N] [--noise-slots N] [--threads N] [--seed S]\n"
-          "             [--ec LOW HIGH STEP] [--pair] [--losses] [--case FILE [--case-runs N]]\n");
+          "             [--ec LOW HIGH STEP] [--operating] [--fixed] [--losses]\n"
+          "             [--case FILE [--case-runs N]]\n");
       return 2;
     }
   }
@@ -1051,14 +1011,12 @@ int main(int argc, char** argv) {
   const auto t0 = std::chrono::steady_clock::now();
   const Codes codes = make_codes(1);
   if (opt.losses) return run_losses(opt, codes, t0);
+  kSettings = make_settings(opt.operating_only);
+  kNumSettings = int(kSettings.size());
   std::printf("mc: N_W %d, M %d, L %d, R %d, %.2f Mcps, offsets within %.0f Hz, noise %.0f LSB\n",
               kNw, kM, kNw / kM, kR, kChipRate / 1e6, kMaxOffsetHz, kNoiseRms);
   std::printf("mc: EXCLUSION %s, SIDELOBE 0x%02x, NOISE_SHIFT %d, %d settings, %u threads\n",
               xi_text(kExclusion).c_str(), kSidelobe, kNoiseShift, kNumSettings, opt.threads);
-  if (pair_mode) {
-    std::printf("mc: both samples of every chip summed before the correlation, which the "
-                "specification does not do\n");
-  }
 
   // Settle the AGC on noise, then freeze it
   uint16_t gain = 0;
@@ -1078,33 +1036,39 @@ int main(int argc, char** argv) {
   std::printf("mc: AGC gain settled at 0x%04x on noise (target %s)\n", gain,
               xi_text(kAgcTarget).c_str());
 
-  // Run the noise-only streams, one per thread
+  // Run the noise-only streams on the worker threads, the same streams for any thread count
   NoiseTotals noise;
   FloatNoise fnoise;
   {
-    std::vector<NoiseTotals> parts(opt.threads);
+    std::vector<NoiseTotals> parts(kNoiseStreams);
     std::atomic<int> done{0};
-    const int per = (opt.noise_slots + int(opt.threads) - 1) / int(opt.threads);
+    std::atomic<int> next{0};
+    const int per = (opt.noise_slots + kNoiseStreams - 1) / kNoiseStreams;
     std::vector<std::thread> pool;
+    const int tasks = kNoiseStreams + (opt.fixed_only ? 0 : 1);
     for (unsigned w = 0; w < opt.threads; ++w) {
-      pool.emplace_back([&, w]() {
-        run_noise_stream(mix(opt.seed, 11, w), gain, per, codes, parts[w], done);
+      pool.emplace_back([&]() {
+        for (int k = next++; k < tasks; k = next++) {
+          if (k == kNoiseStreams) {
+            fnoise = float_noise(mix(opt.seed, 12, 0), opt.float_slots, codes);
+            continue;
+          }
+          run_noise_stream(mix(opt.seed, 11, uint64_t(k)), gain, per, codes, parts[size_t(k)],
+                           done);
+        }
       });
     }
-    std::thread floater(
-        [&]() { fnoise = float_noise(mix(opt.seed, 12, 0), opt.float_slots, codes); });
-    const int total = int(opt.threads) * (per + kWarmSlots);
-    for (int next = total / 10; done < total;) {
+    const int total = kNoiseStreams * (per + kWarmSlots);
+    for (int mark = total / 10; done < total;) {
       std::this_thread::sleep_for(std::chrono::milliseconds(200));
-      if (done >= next) {
+      if (done >= mark) {
         std::printf("mc: noise slots %d of %d, %.0f s\n", done.load(), total, seconds_since(t0));
         std::fflush(stdout);
-        next += total / 10;
+        mark += total / 10;
       }
     }
     for (std::thread& th : pool) th.join();
-    floater.join();
-    for (const NoiseTotals& p : parts) noise.add(p);
+    for (const NoiseTotals& part : parts) noise.add(part);
   }
   const double mean_noise = noise.noise_sum / double(noise.noise_count);
   std::printf("mc: %llu noise slots, fixed estimate %.1f, float scale %.4g, %.0f s\n",
@@ -1126,13 +1090,20 @@ int main(int argc, char** argv) {
   for (int x = 0; x < kNumXiCpre; ++x) {
     uint64_t above = 0;
     for (int b = kXiCpre[x] * 4; b < kTailBins; ++b) above += noise.tail[b];
-    const int i = setting_index(Setting{kXiCpre[x], kXiCuw[0], 0, 0});
+    Setting near = kOperating;
+    near.xi_cpre = kXiCpre[x];
+    const int i = setting_index(near);
+    if (i < 0) {
+      std::printf("%-8s %12.3e\n", xi_text(kXiCpre[x]).c_str(),
+                  double(above) / double(noise.stats));
+      continue;
+    }
     std::printf("%-8s %12.3e %12.3f %12.4f\n", xi_text(kXiCpre[x]).c_str(),
                 double(above) / double(noise.stats), double(noise.candidates[i]) / noise.slots,
                 double(noise.dropped[i]) / noise.slots);
   }
   std::printf("Upper tail of one statistic over the estimate\n");
-  for (double xi : {4.0, 5.0, 6.0, 8.0}) {
+  for (double xi : {2.0, 2.5, 3.0, 4.0, 5.0, 6.0, 8.0}) {
     uint64_t above = 0;
     for (int b = int(xi * 64); b < kTailBins; ++b) above += noise.tail[b];
     std::printf("  T > %.1f N: %.3e (%llu of %llu)\n", xi, double(above) / double(noise.stats),
@@ -1147,8 +1118,8 @@ int main(int argc, char** argv) {
   std::vector<std::vector<uint64_t>> miss_float(points, std::vector<uint64_t>(kNumSettings, 0));
   std::vector<std::vector<uint64_t>> words_fixed(points, std::vector<uint64_t>(kNumSettings, 0));
   {
-    std::printf("\nmc: %d preamble trials at each of %zu points from %.1f to %.1f dB\n",
-                opt.trials, points, ec.front(), ec.back());
+    std::printf("\nmc: %d preamble trials at each of %zu points from %.1f to %.1f dB%s\n",
+                opt.trials, points, ec.front(), ec.back(), opt.fixed_only ? ", fixed point" : "");
     std::fflush(stdout);
     const uint64_t total = uint64_t(points) * uint64_t(opt.trials);
     std::atomic<uint64_t> next{0};
@@ -1167,14 +1138,16 @@ int main(int argc, char** argv) {
           const uint64_t trial = k % uint64_t(opt.trials);
           PreambleTrial t(mix(opt.seed, 13 + p, trial), ec[p], gain, codes);
           const uint32_t nf = noise.estimates[trial % noise.estimates.size()];
-          const uint32_t nl = fnoise.estimates[trial % fnoise.estimates.size()];
           run_trial_mode(t, true, 0, nf, miss, words);
           for (int i = 0; i < kNumSettings; ++i) {
             mf[p][i] += miss[i];
             wf[p][i] += words[i];
           }
-          run_trial_mode(t, false, fnoise.scale, nl, miss, words);
-          for (int i = 0; i < kNumSettings; ++i) ml[p][i] += miss[i];
+          if (!opt.fixed_only) {
+            const uint32_t nl = fnoise.estimates[trial % fnoise.estimates.size()];
+            run_trial_mode(t, false, fnoise.scale, nl, miss, words);
+            for (int i = 0; i < kNumSettings; ++i) ml[p][i] += miss[i];
+          }
           const uint64_t d = ++done;
           if (d % (total / 20 + 1) == 0) {
             std::lock_guard<std::mutex> g(lock);
@@ -1203,11 +1176,14 @@ int main(int argc, char** argv) {
   }
   std::printf("\nSettings: Pmd at %.1f dB fixed and float, Ec/N0 for Pmd 1e-2, Pfa fixed in false "
               "reports per word and carrier with its 99%% Clopper-Pearson upper limit, false "
-              "candidates per word and carrier, live false contexts at %d carriers\n",
-              ec[p21], kCarriers);
+              "candidates per word and carrier, live false contexts at %d carriers (mean and "
+              "99.9%%), * within Pfa %.0e and %d live contexts\n",
+              ec[p21], kCarriers, kPfaLimit, kLiveLimit);
   std::printf("%-4s %-7s %-6s %-6s %8s %8s %8s %8s %10s %10s %9s %6s %6s\n", "N_MD", "xi_Cpre",
               "xi_ver", "xi_CUW", "Pmd fix", "Pmd flt", "Ec fix", "Ec flt", "Pfa", "Pfa upper",
               "cand/word", "live", "99.9%");
+  int best = -1;
+  double best_ec = 0;
   for (int i = 0; i < kNumSettings; ++i) {
     const Setting& st = kSettings[size_t(i)];
     double low = 0;
@@ -1220,27 +1196,49 @@ int main(int argc, char** argv) {
       pf[p] = double(miss_fixed[p][i]) / opt.trials;
       pl[p] = double(miss_float[p][i]) / opt.trials;
     }
-    std::printf("%-4d %-7s %-6s %-6s %8.4f %8.4f %8.2f %8.2f %10.2e %10.2e %9.3f %6.1f %6d\n",
-                st.nmd, xi_text(st.xi_cpre).c_str(), st.xi_ver ? xi_text(st.xi_ver).c_str() : "-",
-                xi_text(st.xi_cuw).c_str(), pf[p21], pl[p21],
-                required_ec(ec, pf, opt.trials, 1e-2), required_ec(ec, pl, opt.trials, 1e-2),
-                double(noise.reports[i]) / noise.slots, high,
-                double(noise.candidates[i]) / noise.slots, dist_mean(live),
-                dist_quantile(live, 0.999));
+    const double e_fix = required_ec(ec, pf, opt.trials, 1e-2);
+    const bool admissible = high <= kPfaLimit && dist_quantile(live, 0.999) <= kLiveLimit;
+    if (admissible && !std::isnan(e_fix) && (best < 0 || e_fix < best_ec)) {
+      best = i;
+      best_ec = e_fix;
+    }
+    std::printf("%-4d %-7s %-6s %-6s %8.4f %8.4f %8.2f %8.2f %10.2e %10.2e %9.3f %6.1f %6d%s\n",
+                st.nmd, xi_text(st.xi_cpre).c_str(), xi_text(st.xi_ver).c_str(),
+                xi_text(st.xi_cuw).c_str(), pf[p21], pl[p21], e_fix,
+                required_ec(ec, pl, opt.trials, 1e-2), double(noise.reports[i]) / noise.slots,
+                high, double(noise.candidates[i]) / noise.slots, dist_mean(live),
+                dist_quantile(live, 0.999), admissible ? " *" : "");
+  }
+  if (best >= 0) {
+    const Setting& st = kSettings[size_t(best)];
+    std::printf("Lowest Ec/N0 for Pmd 1e-2 within the limits: %.2f dB at xi_Cpre %s, xi_ver %s, "
+                "xi_CUW %s, N_MD %d\n",
+                best_ec, xi_text(st.xi_cpre).c_str(), xi_text(st.xi_ver).c_str(),
+                xi_text(st.xi_cuw).c_str(), st.nmd);
+  } else {
+    std::printf("No setting reaches Pmd 1e-2 on the grid within the limits\n");
   }
 
   // Operating point in detail
   const int op = setting_index(kOperating);
-  std::printf("\nOperating point: xi_Cpre %s, xi_CUW %s, N_MD %d, EXCLUSION %s, SIDELOBE 0x%02x\n",
-              xi_text(kOperating.xi_cpre).c_str(), xi_text(kOperating.xi_cuw).c_str(),
-              kOperating.nmd, xi_text(kExclusion).c_str(), kSidelobe);
+  std::printf("\nOperating point: xi_Cpre %s, xi_ver %s, xi_CUW %s, N_MD %d, EXCLUSION %s, "
+              "SIDELOBE 0x%02x\n",
+              xi_text(kOperating.xi_cpre).c_str(), xi_text(kOperating.xi_ver).c_str(),
+              xi_text(kOperating.xi_cuw).c_str(), kOperating.nmd, xi_text(kExclusion).c_str(),
+              kSidelobe);
   std::vector<double> pmd_fixed(points);
   std::vector<double> pmd_float(points);
-  std::printf("%-10s %10s %10s %12s\n", "Ec/N0 dB", "Pmd fixed", "Pmd float", "ctx words");
+  std::printf("%-10s %8s %10s %12s %10s %12s\n", "Ec/N0 dB", "misses", "Pmd fixed",
+              "95% upper", "Pmd float", "ctx words");
   for (size_t p = 0; p < points; ++p) {
+    double low = 0;
+    double high = 0;
+    clopper_pearson(miss_fixed[p][op], uint64_t(opt.trials), 0.90, low, high);
     pmd_fixed[p] = double(miss_fixed[p][op]) / opt.trials;
     pmd_float[p] = double(miss_float[p][op]) / opt.trials;
-    std::printf("%-10.1f %10.4f %10.4f %12.2f\n", ec[p], pmd_fixed[p], pmd_float[p],
+    std::printf("%-10.1f %8llu %10.2e %12.2e %10.2e %12.2f\n", ec[p],
+                (unsigned long long)miss_fixed[p][op], pmd_fixed[p], high,
+                opt.fixed_only ? std::nan("") : pmd_float[p],
                 double(words_fixed[p][op]) / opt.trials);
   }
   const double e_fixed = required_ec(ec, pmd_fixed, opt.trials, 1e-2);
@@ -1250,8 +1248,13 @@ int main(int argc, char** argv) {
   double high = 0;
   clopper_pearson(noise.report_slots[op], noise.slots, 0.99, low, high);
   const std::vector<double> live = carriers_live(noise.live[op]);
-  std::printf("Pmd 1e-2 at %.2f dB fixed, %.2f dB float, fixed-point loss %.2f dB (target 0.30)\n",
-              e_fixed, e_float, loss);
+  if (opt.fixed_only) {
+    std::printf("Pmd 1e-2 at %.2f dB fixed, float not run\n", e_fixed);
+  } else {
+    std::printf("Pmd 1e-2 at %.2f dB fixed, %.2f dB float, fixed-point loss %.2f dB (target "
+                "0.30)\n",
+                e_fixed, e_float, loss);
+  }
   std::printf("Pfa %.3e false reports per word and carrier, 99%% interval [%.3e, %.3e]\n",
               double(noise.reports[op]) / noise.slots, low, high);
   uint64_t cuw_tail = 0;
@@ -1270,7 +1273,7 @@ int main(int argc, char** argv) {
   std::printf("Contexts per preamble at %.1f dB: %.2f word periods\n", ec[p21],
               double(words_fixed[p21][op]) / opt.trials);
 
-  if (!opt.quick) {
+  if (!opt.quick && !opt.fixed_only) {
     if (std::isnan(loss)) {
       std::printf("mc: FAIL, Pmd 1e-2 not bracketed by the grid\n");
       status = 1;

@@ -29,12 +29,21 @@ run-model_mc_quick: $(MODEL_BUILD)/nd_mc
 	$(MODEL_BUILD)/nd_mc --quick
 
 # Full Monte Carlo study, outside CI
+MC_THREADS ?= 3
 .PHONY: mc fa-case
 mc: $(MODEL_BUILD)/nd_mc
-	$(MODEL_BUILD)/nd_mc
-	$(MODEL_BUILD)/nd_mc --losses
+	$(MODEL_BUILD)/nd_mc --threads $(MC_THREADS)
+	$(MODEL_BUILD)/nd_mc --threads $(MC_THREADS) --losses
+
+# Miss rate of the operating point at high Ec/N0, outside CI
+.PHONY: mc-deep
+mc-deep: $(MODEL_BUILD)/nd_mc
+	$(MODEL_BUILD)/nd_mc --threads $(MC_THREADS) --operating --fixed --trials 30000 \
+	    --noise-slots 1200 --ec -20 -20 1
+	$(MODEL_BUILD)/nd_mc --threads $(MC_THREADS) --operating --fixed --trials 30000 \
+	    --noise-slots 1200 --ec -19.5 -19.5 1
 
 # Limits of top_false_alarm, committed in dv/tests/cases
 fa-case: $(MODEL_BUILD)/nd_mc
 	@mkdir -p dv/tests/cases
-	$(MODEL_BUILD)/nd_mc --case dv/tests/cases/false_alarm_limits.txt
+	$(MODEL_BUILD)/nd_mc --threads $(MC_THREADS) --case dv/tests/cases/false_alarm_limits.txt
