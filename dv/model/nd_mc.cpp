@@ -835,6 +835,7 @@ int run_losses(const Options& opt, const Codes& codes,
               pfa, noise_windows, trials);
   std::printf("loss: AGC gains 0x%04x (target 5.0), 0x%04x (4.0), 0x%04x (6.0)\n", gains[0],
               gains[1], gains[2]);
+  std::fflush(stdout);
 
   // Thresholds of every variant from noise-only words
   std::vector<std::vector<double>> noise_stats(kNumVariants);
@@ -872,6 +873,7 @@ int run_losses(const Options& opt, const Codes& codes,
   std::vector<double> th(kNumVariants);
   for (int v = 0; v < kNumVariants; ++v) th[size_t(v)] = q_quantile(noise_stats[size_t(v)], pfa);
   std::printf("loss: thresholds set, %.0f s\n", seconds_since(t0));
+  std::fflush(stdout);
 
   // Miss counts over the Ec/N0 grid and four channel conditions
   std::vector<double> ec;
