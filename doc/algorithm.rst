@@ -577,8 +577,8 @@ that is white over the two-sample-a-chip bandwidth.
      - 0.058
    * - Live false contexts at 16 carriers, mean and 99.9th percentile
      - 3.9 and 11 of 64
-   * - Context word periods held by one preamble at Ec/N0 = -20 dB
-     - 8.0 (make mc-deep)
+   * - Context word periods held by one preamble at Ec/N0 = -21 dB
+     - 7.9
 
-The 53 contexts that remain at the 99.9th percentile carry about six new
+The 53 contexts that remain at the 99.9th percentile carry almost seven new
 preambles a word period across the 16 carriers.
