@@ -325,7 +325,8 @@ the cause.
 Register map
 ------------
 
-Registers are 32 bits wide. A read of a write-only register returns zero.
+Registers are 32 bits wide. A read of a write-only register returns zero, and so
+do bits that no field of a register names. Writes to those bits are ignored.
 
 APB transfers take one wait state: PREADY is high in the second cycle of the
 access phase. A COMMIT write can take up to 64 wait states. PSLVERR is
