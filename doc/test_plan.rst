@@ -169,7 +169,8 @@ Targets and invariants
    * - Target or invariant
      - Tests or runs
    * - Full envelope for three word periods, no dropped hypothesis, no overflow
-     - ``top_envelope``
+     - ``top_envelope`` (16 carriers at the operating point, 64 terminals in slot 1, half of
+       them at the level of a sure report and half at -12 dB with their truth checked)
    * - Report within 10 µs of the last chip
      - ``top_latency``, ``top_late_find``, ``top_burst64``, ``top_envelope``, ``top_rates``. The
        limit is checked as 4,250 cycles at 425 MHz.
@@ -266,8 +267,14 @@ within 4,000 cycles of each other, and the comparison is loose in exactly these 
        report was dropped for a full ring.
    * - DETECTS, MDPS, REJECTS and DROPPED_CANDS against the model, and their sum against the
        contexts the model created
-     - Exact on a carrier with no flag. On a flagged carrier the values are printed with the
-       model's.
+     - Exact on a carrier with no flag. On a flagged carrier ``top_envelope``, ``top_burst64``
+       and ``top_random_1`` to ``top_random_4`` compare each counter with a range around the
+       model's value (``dv/top/tb_counts.h``). Each word flagged ``kRaceThreshold`` or
+       ``kRaceTimeout`` and each ending flagged ``kRaceTimeout`` or ``kRaceContext`` can change
+       one context's ending, and each word flagged ``kRaceConverge`` those of two. A job flagged
+       ``kRaceOwnership`` or ``kRaceContext`` can give or take a context or a drop for each
+       candidate it released or had owned. DETECTS, MDPS and REJECTS may differ by the sum of
+       these, and DROPPED_CANDS by the candidates of the flagged jobs alone.
 
 Exactly once
 ~~~~~~~~~~~~
@@ -287,7 +294,8 @@ MDP without it) and M code, when all of the following hold:
 * no terminal of the same signature starts within 3 chips of it, no terminal of another
   signature more than 4 dB stronger starts within 1.5 chips, and at most five others start in
   its slot,
-* its Ec/N0 is at least 7.5 dB above the mean crossing E\ :sub:`0`.
+* its Ec/N0 is at least 7.5 dB above the mean crossing E\ :sub:`0`, or at least the level
+  of a sure report (below).
 
 E\ :sub:`0` approximates the level at which the mean word statistic meets the higher of the two
 thresholds, with ξ the larger of XI_CPRE and XI_CUW and f the offset.
@@ -300,7 +308,20 @@ thresholds, with ξ the larger of XI_CPRE and XI_CUW and f the offset.
 for every N_W and M, at ξ of 5 and 10, and at no offset and 0.96 of the range. Every one lies
 at least 4.5 standard deviations above its threshold (4.83 at the least, N_W 2048, M 512, ξ 5
 at 0.96 of the range). If REPORT_DROPS is not zero, that many expected terminals may go
-without a report. An expected terminal at least 11 dB above E\ :sub:`0` also has its timing
+without a report.
+
+The level of a sure report is the Ec/N0 at which the preamble Monte Carlo study of ``make mc``
+gives a miss rate below 10\ :sup:`-4` at the operating point of doc/algorithm.rst (N_W 4096,
+M 256, R 8, N_MD 3 and its thresholds). It is one constant, ``kSureEcN0Db`` in
+``dv/top/tb_levels.h``, which cites its source. On another carrier it moves by the difference
+of E\ :sub:`0` from the study's, computed with the operating point's thresholds. A carrier has
+no such level unless its words hold at least 16 segments (L >= 16), R is at least 8, N_MD at
+least 3 and no threshold above the operating point's, because with fewer segments the statistic
+spreads wider at the same mean and with fewer words the search has fewer chances.
+``make run-top_levels`` also checks this mapping: at the sure level of N_W 2048 and 4096 with M
+128 and 256, at no offset and 0.96 of the range, the model's Cpre and CUW statistics lie no
+fewer standard deviations above their thresholds than the study's carrier at its level, within
+0.3 for the 120 trials. An expected terminal at least 11 dB above E\ :sub:`0` also has its timing
 checked against the truth within 24/64 half-chip and its frequency within 2,000/32,768 of
 1/(2·M·Tc), unless the test sends a frame tick.
 
@@ -311,11 +332,13 @@ Random scenarios
 for 2,000,000 cycles. The odd seeds run at CAPACITY 332, and the even seeds at 166 so that
 carriers at 1.28 Mcps and words of 4,096 chips fit. Four to eight carriers get a random
 configuration that admission accepts (chip rate, N_W, M, R from 4 to 16 and as long as the
-stream allows, N_MD from 0 to 3, window offset, XI_CPRE and XI_CUW from 5 to 10), and some
-carry only noise. Each stretch of a carrier between restarts gets two to five complete
+stream allows, window offset), with XI_CPRE, XI_CUW and N_MD of the operating point, and some
+carry only noise. Half the draws take words of at least 16 segments and R of at least 8 where
+the stream allows. Each stretch of a carrier between restarts gets two to five complete
 preambles with a random signature, slot and hypothesis (a fifth of them at the window edges),
 an offset within 0.97 of the range (a quarter near its ends), a level from 3 dB below to
-17 dB above E\ :sub:`0`, the CUW on most, and now and then a second terminal of the same
+17 dB above E\ :sub:`0` or, for 40 % of those on a carrier that has one, the level of a sure
+report, the CUW on most, and now and then a second terminal of the same
 signature 4 to 95 chips later or of another signature at the same timing. The AXI slave draws
 AW and W ready rates from 30 to 100 %, a response latency from 40 to 1,500 cycles and gaps in
 BVALID. During the run one carrier is reconfigured (R, N_MD, window offset and XI_CPRE) and one

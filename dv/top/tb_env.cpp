@@ -361,7 +361,7 @@ void Env::check_once() {
     else if (static_cast<double>(ep.end) <= end) why = "carrier restarted before its end";
     else if (static_cast<double>(bench.axis.streams[p.carrier].taken.size()) <= end)
       why = "stream ends before it";
-    else if (margin < kExpectedMarginDb) why = "level";
+    else if (t.ec_n0_db < expected_level(k, t.freq_hz)) why = "level";
 
     // A merging neighbour of the same signature, or a much stronger one at the same timing
     int same_slot = 0;

@@ -6,6 +6,7 @@
 #include <random>
 #include <vector>
 
+#include "tb_counts.h"
 #include "tb_scenario.h"
 #include "tb_tests.h"
 
@@ -61,18 +62,24 @@ double cycles_per_beat(uint32_t capacity, int rate) {
   return static_cast<double>(capacity) / (2 << rate);
 }
 
-// Random legal configuration whose preamble of R words fits the stream
+// Random legal configuration at the operating point's thresholds whose preamble fits the
+// stream, half of them with words of 16 segments or more and R 8 or more where that fits
 nd::CarrierConfig draw_config(Random& rnd, uint32_t capacity, double cycles) {
+  const nd::CarrierConfig op = operating_point();
+  int wide_tries = rnd.chance(0.5) ? 40 : 0;
   for (;;) {
-    nd::CarrierConfig c = carrier_config(rnd.range(0, 2), rnd.range(0, 2), rnd.range(0, 2), 4,
-                                         rnd.range(0, 3));
+    bool wide = wide_tries > 0;
+    int nw_code = wide ? rnd.range(1, 2) : rnd.range(0, 2);
+    int m_code = wide ? rnd.range(0, nw_code - 1) : rnd.range(0, 2);
+    nd::CarrierConfig c = carrier_config(rnd.range(0, 2), nw_code, m_code, 4, op.nmd);
     c.window_offset = static_cast<uint16_t>(rnd.below(c.nw()));
-    c.xi_cpre = static_cast<uint8_t>(rnd.range(0x50, 0xa0));
-    c.xi_cuw = static_cast<uint8_t>(rnd.range(0x50, 0xa0));
+    c.xi_cpre = op.xi_cpre;
+    c.xi_cuw = op.xi_cuw;
     double chip = 2 * cycles_per_beat(capacity, c.rate);
     int longest = static_cast<int>((cycles - c.window_offset * chip) / (c.nw() * chip)) - 3;
-    if (longest < 4) continue;
-    c.r = rnd.range(4, std::min(16, longest));
+    if (wide) --wide_tries;
+    if (longest < (wide ? op.r : 4)) continue;
+    c.r = rnd.range(wide ? op.r : 4, std::min(16, longest));
     return c;
   }
 }
@@ -120,15 +127,18 @@ void place_terminals(Random& rnd, Carrier& k, const Span& s) {
     t.freq_hz = rnd.chance(0.25) ? (rnd.chance(0.5) ? 1 : -1) * rnd.uniform(0.9, 0.97) * edge
                                  : rnd.uniform(-0.9, 0.9) * edge;
     double crossing = crossing_db(cfg, t.freq_hz);
+    double sure = sure_level(cfg, t.freq_hz);
     double margin = rnd.chance(0.25) ? rnd.uniform(-3.0, 7.0) : rnd.uniform(8.0, 17.0);
     t.ec_n0_db = std::min(0.0, crossing + margin);
+    if (std::isfinite(sure) && rnd.chance(0.4)) t.ec_n0_db = sure;
     t.phase = rnd.uniform(0.0, 6.28);
     t.words = cfg.r;
     t.cuw = rnd.chance(0.85);
     k.terminals.push_back(t);
-    info("carrier %d: sig %d in slot %d at h %.1f, %.1f dB (%.1f over the crossing), %.0f Hz, %s",
-         k.number, t.sig, slot, h, t.ec_n0_db, t.ec_n0_db - crossing, t.freq_hz,
-         t.cuw ? "CUW" : "no CUW");
+    info("carrier %d: sig %d in slot %d at h %.1f, %.1f dB (%.1f over the crossing, %.1f over "
+         "a sure report), %.0f Hz, %s",
+         k.number, t.sig, slot, h, t.ec_n0_db, t.ec_n0_db - crossing, t.ec_n0_db - sure,
+         t.freq_hz, t.cuw ? "CUW" : "no CUW");
 
     // Same signature less than a segment apart, or another signature at the same timing
     if (n == 0 && rnd.chance(0.4)) {
@@ -366,6 +376,7 @@ void run_random(Env& env, uint64_t seed) {
   run_lanes(env, lanes);
   env.compare_reports();
   env.check_counters();
+  check_counter_ranges(env);
 }
 
 }  // namespace
