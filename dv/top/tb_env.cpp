@@ -92,6 +92,7 @@ uint32_t Env::commit(int carrier, const nd::CarrierConfig& config) {
   bench.write(reg::carrier(carrier, reg::kCfg0), config.cfg0());
   bench.write(reg::carrier(carrier, reg::kCfg1), config.cfg1());
   bench.write(reg::carrier(carrier, reg::kCfg2), config.cfg2());
+  bench.write(reg::carrier(carrier, reg::kCfg3), config.cfg3());
   bench.write(reg::kError, 0x7);
   ApbResponse r = bench.access(true, reg::carrier(carrier, reg::kCommit), 1);
   expect(!r.slverr, "commit of carrier %d: PSLVERR", carrier);

@@ -26,7 +26,8 @@ constexpr double kSureEcN0Db = -17.0;
 constexpr double kTimingTolerance = 24.0;
 constexpr double kFreqTolerance = 2000.0;
 
-// Carrier of the Monte Carlo study at the operating point of doc/algorithm.rst
+// Carrier of the Monte Carlo study at the operating point of doc/algorithm.rst. XI_VER is
+// provisional, the 2.5 of the earlier study's separate verification threshold.
 inline nd::CarrierConfig operating_point() {
   nd::CarrierConfig c;
   c.enable = true;
@@ -36,6 +37,7 @@ inline nd::CarrierConfig operating_point() {
   c.r = 8;
   c.nmd = 3;
   c.xi_cpre = 0x48;
+  c.xi_ver = 0x28;
   c.xi_cuw = 0x60;
   return c;
 }
@@ -61,10 +63,11 @@ inline double crossing_db(const nd::CarrierConfig& cfg, double freq_hz) {
 inline double sure_level(const nd::CarrierConfig& cfg, double freq_hz) {
   const nd::CarrierConfig op = operating_point();
   if (cfg.nw() / cfg.m() < op.nw() / op.m() || cfg.r < op.r || cfg.nmd < op.nmd ||
-      cfg.xi_cpre > op.xi_cpre || cfg.xi_cuw > op.xi_cuw)
+      cfg.xi_cpre > op.xi_cpre || cfg.xi_ver > op.xi_ver || cfg.xi_cuw > op.xi_cuw)
     return std::numeric_limits<double>::infinity();
   nd::CarrierConfig scaled = cfg;
   scaled.xi_cpre = op.xi_cpre;
+  scaled.xi_ver = op.xi_ver;
   scaled.xi_cuw = op.xi_cuw;
   return kSureEcN0Db + crossing_db(scaled, freq_hz) - crossing_db(op, 0.0);
 }

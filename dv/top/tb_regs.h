@@ -34,6 +34,7 @@ constexpr uint16_t kReportDrops = 0x050;
 constexpr uint16_t kCfg0 = 0x00;
 constexpr uint16_t kCfg1 = 0x04;
 constexpr uint16_t kCfg2 = 0x08;
+constexpr uint16_t kCfg3 = 0x3c;
 constexpr uint16_t kCommit = 0x0c;
 constexpr uint16_t kCStatus = 0x10;
 constexpr uint16_t kNoise = 0x14;

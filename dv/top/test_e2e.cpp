@@ -526,6 +526,7 @@ TB_TEST(burst64, 1500000) {
     lanes[c].carrier = c;
     lanes[c].cfg = fast_config(4, operating_point().nmd);
     lanes[c].cfg.xi_cpre = operating_point().xi_cpre;
+    lanes[c].cfg.xi_ver = operating_point().xi_ver;
     lanes[c].cfg.xi_cuw = operating_point().xi_cuw;
     for (int k = 0; k < 4; ++k) {
       int sig = (c + 5 * k) % 16;

@@ -74,6 +74,7 @@ nd::CarrierConfig draw_config(Random& rnd, uint32_t capacity, double cycles) {
     nd::CarrierConfig c = carrier_config(rnd.range(0, 2), nw_code, m_code, 4, op.nmd);
     c.window_offset = static_cast<uint16_t>(rnd.below(c.nw()));
     c.xi_cpre = op.xi_cpre;
+    c.xi_ver = op.xi_ver;
     c.xi_cuw = op.xi_cuw;
     double chip = 2 * cycles_per_beat(capacity, c.rate);
     int longest = static_cast<int>((cycles - c.window_offset * chip) / (c.nw() * chip)) - 3;
@@ -208,9 +209,10 @@ void run_random(Env& env, uint64_t seed) {
   for (Carrier& k : carriers) {
     const nd::CarrierConfig& c = k.cfg;
     k.beats = static_cast<uint64_t>(kStreamCycles / cycles_per_beat(capacity, c.rate)) & ~1ull;
-    info("carrier %d: %.2f Mcps, N_W %d, M %d, R %d, N_MD %d, offset %d, xi 0x%02x 0x%02x%s",
+    info("carrier %d: %.2f Mcps, N_W %d, M %d, R %d, N_MD %d, offset %d, xi 0x%02x 0x%02x "
+         "0x%02x%s",
          k.number, 1.28 * (1 << c.rate), c.nw(), c.m(), c.r, c.nmd, c.window_offset, c.xi_cpre,
-         c.xi_cuw, k.noise_only ? ", noise only" : "");
+         c.xi_ver, c.xi_cuw, k.noise_only ? ", noise only" : "");
   }
 
   // Plan a gateway code change, a reconfiguration and a disable with its re-enable
@@ -261,11 +263,13 @@ void run_random(Env& env, uint64_t seed) {
       a.cfg.nmd = rnd.range(0, 3);
       a.cfg.window_offset = static_cast<uint16_t>(rnd.below(nw));
       a.cfg.xi_cpre = static_cast<uint8_t>(rnd.range(0x50, 0xa0));
+      a.cfg.xi_ver = static_cast<uint8_t>(rnd.range(0x20, 0x50));
       next.cfg = a.cfg;
       s.end = boundary;
       k.spans.insert(k.spans.begin() + 1, next);
-      info("carrier %d: reconfiguration at beat %llu, R %d, N_MD %d, offset %d", k.number,
-           static_cast<unsigned long long>(beat), a.cfg.r, a.cfg.nmd, a.cfg.window_offset);
+      info("carrier %d: reconfiguration at beat %llu, R %d, N_MD %d, offset %d, xi 0x%02x 0x%02x",
+           k.number, static_cast<unsigned long long>(beat), a.cfg.r, a.cfg.nmd,
+           a.cfg.window_offset, a.cfg.xi_cpre, a.cfg.xi_ver);
       actions.push_back(a);
     } else {
       a.kind = Action::kDisable;
