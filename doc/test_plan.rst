@@ -321,7 +321,8 @@ spreads wider at the same mean and with fewer words the search has fewer chances
 ``make run-top_levels`` also checks this mapping: at the sure level of N_W 2048 and 4096 with M
 128 and 256, at no offset and 0.96 of the range, the model's Cpre and CUW statistics lie no
 fewer standard deviations above their thresholds than the study's carrier at its level, within
-0.3 for the 120 trials. An expected terminal at least 11 dB above E\ :sub:`0` also has its timing
+0.3 for the 120 trials. A terminal below 7.5 dB over E\ :sub:`0` that is expected by its
+sure level may end in PTI or MDP, because the study counts either as found. An expected terminal at least 11 dB above E\ :sub:`0` also has its timing
 checked against the truth within 24/64 half-chip and its frequency within 2,000/32,768 of
 1/(2·M·Tc), unless the test sends a frame tick.
 

@@ -463,7 +463,8 @@ void Env::check_once() {
     }
     Report d = decode(ring.seen[it->second.front()].words);
     const nd::CarrierConfig& k = epochs[p.carrier][home[i]].cfg;
-    expect_eq(d.ending, t.cuw ? 1 : 2, "ending of an expected terminal");
+    if (t.ec_n0_db - crossing_db(k, t.freq_hz) >= kExpectedMarginDb)
+      expect_eq(d.ending, t.cuw ? 1 : 2, "ending of an expected terminal");
     expect_eq(d.m_code, k.m_code, "M code of an expected terminal's report");
     if (!strong[i] || bench.axis.ticks) continue;
     double rel = t.start_half - static_cast<double>(epochs[p.carrier][home[i]].begin);
