@@ -79,6 +79,9 @@ nd::CarrierConfig draw_config(Random& rnd, uint32_t capacity, double cycles) {
     double chip = 2 * cycles_per_beat(capacity, c.rate);
     int longest = static_cast<int>((cycles - c.window_offset * chip) / (c.nw() * chip)) - 3;
     if (wide) --wide_tries;
+
+    // A wide carrier leaves room for a preamble from slot 2 and two words after it
+    if (wide) longest -= 2;
     if (longest < (wide ? op.r : 4)) continue;
     c.r = rnd.range(wide ? op.r : 4, std::min(16, longest));
     return c;
