@@ -139,10 +139,13 @@ Weaknesses
        drops. It flags events within 4,000 cycles of each other whose order
        the specification leaves open, and the top-level tests then compare
        the flagged report words, reports and counters loosely, as listed in
-       the test plan. On busy random carriers the convergence flag often
-       applies, so DETECTS, MDPS, REJECTS and DROPPED_CANDS are printed next
-       to the model's values instead of compared. DETECTS and MDPS are still
-       checked against the reports read from the ring.
+       the test plan. On a flagged carrier the harness prints DETECTS, MDPS,
+       REJECTS and DROPPED_CANDS next to the model's values. Only
+       ``top_envelope``, ``top_burst64`` and ``top_random_1`` to
+       ``top_random_4`` then compare them with a range derived from the
+       flagged events, which on a busy carrier can be wider than the count
+       itself. DETECTS and MDPS are still checked against the reports read
+       from the ring.
    * - Unspecified orders
      - The specification does not give the order in which the word ends of
        two converging contexts of one carrier reach the convergence check,
@@ -150,12 +153,17 @@ Weaknesses
        commit to a disabled carrier belongs to the old or the new run.
    * - Expected terminals
      - The exactly-once check expects a report from every terminal 7.5 dB
-       above a computed crossing level. That rests on 4.5 sigma of the
-       model's word statistics (``make run-top_levels``), not on a measured
-       miss rate. In most directed tests and in the envelope test no
-       terminal meets that level (the envelope's are 6.4 dB over it), so
-       there the check finds double reports but cannot find a missing one.
-       Those tests still compare every report with the model.
+       above a computed crossing level, which rests on 4.5 sigma of the
+       model's word statistics (``make run-top_levels``), or at the level of a
+       sure report from the preamble study of ``make mc``. The second applies
+       only to carriers with at least 16 segments a word, R of at least 8,
+       N_MD of at least 3 and thresholds no higher than the operating point's,
+       and its value in ``dv/top/tb_levels.h`` is provisional until the study
+       of this specification is recorded. In most directed tests no terminal
+       meets either level, so there the check finds double reports but cannot
+       find a missing one. ``top_burst64`` (N_W 1024, R 4) is expected by the
+       first rule only, and of the random tests only the even seeds without
+       a gateway code change leave room for a carrier that has a sure level.
    * - Top-level configurations not run
      - N_W 2048 and 4096 at 1.28 Mcps are not run at the top level, and R 16
        runs only at a reduced CAPACITY.
