@@ -92,6 +92,7 @@ uint32_t Env::commit(int carrier, const nd::CarrierConfig& config) {
   bench.write(reg::carrier(carrier, reg::kCfg0), config.cfg0());
   bench.write(reg::carrier(carrier, reg::kCfg1), config.cfg1());
   bench.write(reg::carrier(carrier, reg::kCfg2), config.cfg2());
+  bench.write(reg::carrier(carrier, reg::kCfg3), config.cfg3());
   bench.write(reg::kError, 0x7);
   ApbResponse r = bench.access(true, reg::carrier(carrier, reg::kCommit), 1);
   expect(!r.slverr, "commit of carrier %d: PSLVERR", carrier);
@@ -101,7 +102,8 @@ uint32_t Env::commit(int carrier, const nd::CarrierConfig& config) {
     cfg[carrier] = config;
     model.commit(carrier, config);
   }
-  info("commit carrier %d cfg0 0x%08x: error 0x%x", carrier, config.cfg0(), errors);
+  info("commit carrier %d cfg0 0x%08x cfg3 0x%08x: error 0x%x", carrier, config.cfg0(),
+       config.cfg3(), errors);
   return errors & (reg::kErrorConfig | reg::kErrorAdmission);
 }
 
@@ -418,12 +420,19 @@ void Env::check_once() {
         if (static_cast<double>(late) > span_end(p, nw) + 2.0 * nw * (ep.cfg.r + 2) + 400.0)
           continue;
         double q =
-            std::fmod(p.terminal.start_half - static_cast<double>(ep.begin) + 0.5, ring_half);
+            std::fmod(p.terminal.start_half - static_cast<double>(ep.begin), ring_half);
         if (q < 0) q += ring_half;
         double dist = std::fabs(q - d.pos);
         dist = std::min(dist, ring_half - dist);
-        if (dist < 2.0 * ep.cfg.m() && dist < best) {
-          best = dist;
+        if (dist >= 2.0 * ep.cfg.m()) continue;
+
+        // Of terminals at one position in different slots, take the latest that starts by the
+        // report's slot
+        double rel = p.terminal.start_half - static_cast<double>(ep.begin);
+        double slot = std::floor((rel / 2.0 - ep.cfg.window_offset) / nw);
+        double score = dist * 1e6 + (slot <= d.slot ? d.slot - slot : 1e5);
+        if (score < best) {
+          best = score;
           key = {i, static_cast<int>(e)};
         }
       }
@@ -467,7 +476,7 @@ void Env::check_once() {
     if (!strong[i] || bench.axis.ticks) continue;
     double rel = t.start_half - static_cast<double>(epochs[p.carrier][home[i]].begin);
     double start = 2.0 * (k.window_offset + static_cast<double>(d.slot) * k.nw());
-    double timing = 64.0 * (rel + 0.5 - start);
+    double timing = 64.0 * (rel - start);
     expect(std::fabs(d.timing - timing) <= kTimingTolerance,
            "carrier %d sig %d: timing %d, truth %.1f", p.carrier, t.sig, d.timing, timing);
     double full = 1.28e6 * (1 << k.rate) / (2.0 * k.m());

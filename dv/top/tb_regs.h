@@ -46,6 +46,7 @@ constexpr uint16_t kDroppedHyps = 0x2c;
 constexpr uint16_t kDroppedCands = 0x30;
 constexpr uint16_t kDiscards = 0x34;
 constexpr uint16_t kOverflows = 0x38;
+constexpr uint16_t kCfg3 = 0x3c;
 
 inline uint16_t carrier(int c, uint16_t offset) {
   return static_cast<uint16_t>(0x100 + 0x40 * c + offset);

@@ -20,6 +20,7 @@ nd::CarrierConfig fast_config(int r, int nmd) {
   c.window_offset = 0;
   c.xi_cpre = 0x80;
   c.xi_cuw = 0x80;
+  c.xi_ver = 0x80;
   return c;
 }
 
@@ -89,12 +90,12 @@ void start_lanes(Env& env, std::vector<Lane>& lanes, uint32_t slots, uint64_t se
       in_stream.start_half += offset;
       env.placed.push_back({lane.carrier, in_stream});
     }
-    uint64_t chips = slot_start(cfg, slots) + extra_chips;
+    uint64_t chips = slot_start(cfg, lane.slots ? lane.slots : slots) + extra_chips;
     std::vector<nd::Iq> samples = channel.next(2 * chips);
     env.stream(lane.carrier, samples,
                start + 3 * static_cast<uint64_t>(lane.carrier) + lane.delay);
     info("carrier %d: %zu terminals, %u slots, %llu chips", lane.carrier, lane.terminals.size(),
-         slots, static_cast<unsigned long long>(chips));
+         lane.slots ? lane.slots : slots, static_cast<unsigned long long>(chips));
   }
 }
 
@@ -121,7 +122,7 @@ void check_truth(Env& env, const std::vector<Truth>& truth) {
   for (const Truth& t : truth) {
     const nd::CarrierConfig& cfg = env.cfg[t.carrier];
     int nw = cfg.nw();
-    double exact = 2.0 * static_cast<double>(slot_start(cfg, t.slot)) + t.h + 0.5;
+    double exact = 2.0 * static_cast<double>(slot_start(cfg, t.slot)) + t.h;
     uint32_t pos = static_cast<uint32_t>(std::llround(exact)) & static_cast<uint32_t>(2 * nw - 1);
     const SeenReport* found = nullptr;
     for (const SeenReport& s : env.ring.seen) {
@@ -141,8 +142,8 @@ void check_truth(Env& env, const std::vector<Truth>& truth) {
     expect_eq(d.ending, t.ending, "report ending against the terminal");
     expect_eq(d.slot, t.slot, "report slot against the terminal");
     expect_eq(d.m_code, cfg.m_code, "report M code");
-    // Two samples a chip give equal correlation at h and h + 1, so the centre is h + 1/2
-    double timing = 64.0 * (t.h + 0.5);
+    // The timing names the leading edge of the first chip
+    double timing = 64.0 * t.h;
     expect(std::fabs(d.timing - timing) <= 24.0, "carrier %d: timing %d, terminal at %.1f",
            t.carrier, d.timing, timing);
     double full = 1.28e6 * (1 << cfg.rate) / (2.0 * cfg.m());
@@ -173,7 +174,7 @@ Latency measure_latency(Env& env, const std::vector<Lane>& lanes, uint64_t limit
       for (const nd::Terminal& t : lane.terminals) {
         double end = t.start_half + 2.0 * static_cast<double>((t.words + 1) * nw);
         uint64_t cuw_end = static_cast<uint64_t>(std::ceil(end));
-        uint64_t tpos = static_cast<uint64_t>(std::llround(t.start_half + 0.5)) & (2 * nw - 1);
+        uint64_t tpos = static_cast<uint64_t>(std::llround(t.start_half)) & (2 * nw - 1);
         uint64_t dist = (d.pos - tpos) & (2 * nw - 1);
         dist = std::min(dist, 2 * nw - dist);
         if (t.sig == d.sig && t.cuw && dist <= 1) last = cuw_end;

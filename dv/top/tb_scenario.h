@@ -22,6 +22,7 @@ struct Lane {
   std::vector<nd::Terminal> terminals;
   bool noise = true;
   uint64_t delay = 0;  // cycles before the first beat, so that the chip count starts later
+  uint32_t slots = 0;  // slots to stream, when not the count given to start_lanes
 };
 
 // What a terminal is expected to produce
@@ -34,7 +35,7 @@ struct Truth {
   int ending = 1;       // 0 for no report
 };
 
-// Carrier at 5.12 Mcps, N_W 1024, M 256, both thresholds at 8 times the noise
+// Carrier at 5.12 Mcps, N_W 1024, M 256, XI_CPRE, XI_VER and XI_CUW at 8 times the noise
 nd::CarrierConfig fast_config(int r, int nmd);
 
 // Slot start in chips from the restart, anchor at the restart

@@ -57,6 +57,7 @@ const RegValue kCarrierReset[] = {
     {reg::kDroppedCands, 0, "DROPPED_CANDS"},
     {reg::kDiscards, 0, "DISCARDS"},
     {reg::kOverflows, 0, "OVERFLOWS"},
+    {reg::kCfg3, 0x00000030, "CFG3"},
 };
 
 void check_reset_values(Env& env) {
@@ -103,7 +104,7 @@ bool admitted(const std::vector<nd::CarrierConfig>& set, uint32_t capacity) {
     if (!c.enable) continue;
     int log_nw = 10 + c.nw_code;
     uint64_t passes = c.m() == 128 ? 6 : 4;
-    uint64_t q = static_cast<uint64_t>(c.nw()) + 24 + (has128 && has_other ? 64 : 0);
+    uint64_t q = static_cast<uint64_t>(c.nw()) + 25 + (has128 && has_other ? 64 : 0);
     loads.push_back({q, passes * q, c.rate + 16 - log_nw, log_nw - c.rate});
   }
   uint64_t load = 0;
@@ -177,7 +178,7 @@ TB_TEST(regs, 400000) {
   check_reset_values(env);
 
   info("unmapped addresses");
-  const uint16_t unmapped[] = {0x02c, 0x054, 0x0fc, 0x13c, 0x4fc, 0x500, 0xffc};
+  const uint16_t unmapped[] = {0x02c, 0x054, 0x0fc, 0x500, 0x53c, 0x7fc, 0xffc};
   for (uint16_t a : unmapped) {
     ApbResponse r = env.bench.access(false, a);
     expect(r.slverr, "read of unmapped 0x%03x: no PSLVERR", a);
@@ -200,6 +201,7 @@ TB_TEST(regs, 400000) {
   expect_refused(env, reg::kCapacity, 0x1234, 0xe, "CAPACITY with PSTRB 0xe");
   expect_refused(env, reg::kCapacity, 0x1234, 0x0, "CAPACITY with PSTRB 0x0");
   expect_refused(env, reg::carrier(3, reg::kCfg1), 0x1234, 0x1, "CFG1 with PSTRB 0x1");
+  expect_refused(env, reg::carrier(3, reg::kCfg3), 0x12, 0x1, "CFG3 with PSTRB 0x1");
   expect_refused(env, reg::kCoalTimer, 0x1234, 0x7, "COAL_TIMER with PSTRB 0x7");
 
   info("refused values");
@@ -228,6 +230,10 @@ TB_TEST(regs, 400000) {
   expect_readback(env, reg::carrier(5, reg::kCfg0), 0xffffffff, 0xffff, "CFG0 shadow");
   expect_readback(env, reg::carrier(5, reg::kCfg1), 0xffffffff, 0x01ffffff, "CFG1 shadow");
   expect_readback(env, reg::carrier(5, reg::kCfg2), 0xffffffff, 0x0fffffff, "CFG2 shadow");
+  expect_readback(env, reg::carrier(5, reg::kCfg3), 0xffffffff, 0xff, "CFG3 shadow");
+  expect_readback(env, reg::carrier(5, reg::kCfg3), 0, 0, "CFG3 shadow 0, refused only at commit");
+  expect_readback(env, reg::carrier(5, reg::kCfg3), 0x30, 0x30, "CFG3 shadow back at reset");
+  expect_eq(env.read_carrier(6, reg::kCfg3), 0x30, "CFG3 of the next carrier untouched");
   expect_eq(env.read_carrier(5, reg::kActiveCfg0), kCfg0Reset, "ACTIVE_CFG0 after shadow write");
   expect_readback(env, reg::carrier(9, reg::kDetects), 0x1234, 0, "DETECTS cleared by a write");
   expect_eq(env.read_carrier(9, reg::kCommit), 0, "COMMIT reads zero");
@@ -283,6 +289,15 @@ TB_TEST(regs, 400000) {
   c = base_config();
   c.xi_cuw = 0;
   expect_config_refused(env, 2, c, "XI_CUW 0");
+  c = base_config();
+  c.xi_ver = 0;
+  expect_config_refused(env, 2, c, "XI_VER 0");
+  expect_eq(env.read_carrier(2, reg::kCfg3), 0, "CFG3 shadow keeps the refused XI_VER");
+  c.xi_ver = 1;
+  expect_eq(env.commit(4, c), 0, "carrier 4 commit with XI_VER 1");
+  expect_eq(env.read_carrier(4, reg::kCfg3), 1, "carrier 4 CFG3 after the commit");
+  c.enable = false;
+  expect_eq(env.commit(4, c), 0, "commit that disables carrier 4 again");
 
   info("irq follows INT_STATUS.ERROR");
   c = base_config();
@@ -344,6 +359,8 @@ TB_TEST(regs, 400000) {
   expect(env.read_carrier(0, reg::kCStatus) & reg::kCStatusPending, "commit not pending");
   expect_refused(env, reg::carrier(0, reg::kCfg0), 0x1, 0xf, "CFG0 while pending");
   expect_refused(env, reg::carrier(0, reg::kCfg2), 0x1, 0xf, "CFG2 while pending");
+  expect_refused(env, reg::carrier(0, reg::kCfg3), 0x44, 0xf, "CFG3 while pending");
+  expect_eq(env.read_carrier(0, reg::kCfg3), next.xi_ver, "CFG3 after the refused write");
   std::vector<nd::Iq> beats(14);
   env.bench.axis.append(0, to_tdata(beats));
   env.bench.axis.burst(0, env.bench.now());
