@@ -20,7 +20,7 @@ TOP_TESTS := regs reset discards single timings noise_only endings nmd0 quarter_
     random_1 random_2 random_3 random_4 ring_resize renew_evict
 
 # Tests past three minutes, run only by make run-top_<name>
-TOP_ALONE_TESTS := churn renew_evict_long
+TOP_ALONE_TESTS := churn renew_evict_long renew_scan renew_scan_pass1 sidelobe_write slow_long
 
 TESTS += $(addprefix top_,$(TOP_TESTS)) top_harness top_levels
 
