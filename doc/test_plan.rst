@@ -315,9 +315,11 @@ thresholds, with ξ the larger of XI_CPRE and XI_CUW and f the offset.
 
 ``make run-top_levels`` measures the model's word and CUW statistics at E\ :sub:`0` + 7.5 dB
 for every N_W and M, at ξ of 5 and 10, and at no offset and 0.96 of the range. Every one lies
-at least 4.5 standard deviations above its threshold (4.83 at the least, N_W 2048, M 512, ξ 5
+at least 4.5 standard deviations above its threshold (5.90 at the least, N_W 1024, M 256, ξ 5
 at 0.96 of the range). If REPORT_DROPS is not zero, that many expected terminals may go
-without a report.
+without a report. An expected terminal at least 11 dB above E\ :sub:`0` also has its timing
+checked against the truth within 24/64 half-chip and its frequency within 2,000/32,768 of
+1/(2·M·Tc), unless the test sends a frame tick.
 
 The level of a sure report is the Ec/N0 at which the preamble Monte Carlo study of ``make mc``
 gives a miss rate below 10\ :sup:`-4` at the operating point of doc/algorithm.rst (N_W 4096,
@@ -330,10 +332,9 @@ spreads wider at the same mean and with fewer words the search has fewer chances
 ``make run-top_levels`` also checks this mapping: at the sure level of N_W 2048 and 4096 with M
 128 and 256, at no offset and 0.96 of the range, the model's Cpre and CUW statistics lie no
 fewer standard deviations above their thresholds than the study's carrier at its level, within
-0.3 for the 120 trials. A terminal below 7.5 dB over E\ :sub:`0` that is expected by its
-sure level may end in PTI or MDP, because the study counts either as found. An expected terminal at least 11 dB above E\ :sub:`0` also has its timing
-checked against the truth within 24/64 half-chip and its frequency within 2,000/32,768 of
-1/(2·M·Tc), unless the test sends a frame tick.
+0.3 for the 120 trials (at -17 dB the study's carrier gives 4.78 for Cpre and 4.32 for CUW, and
+the others 4.48 at the least). A terminal below 7.5 dB over E\ :sub:`0` that is expected by its
+sure level may end in PTI or MDP, because the study counts either as found.
 
 Random scenarios
 ~~~~~~~~~~~~~~~~
