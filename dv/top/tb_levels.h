@@ -17,17 +17,15 @@ constexpr double kExpectedMarginDb = 7.5;
 // Level over the mean crossing at which its timing and frequency are checked too
 constexpr double kStrongMarginDb = 11.0;
 
-// Ec/N0 in dB of a preamble miss rate below 1e-4 at the operating point (make mc).
-// Provisional: 2.4 dB over the Pmd = 1e-2 level of the study before chip-matched correlation,
-// until dv/model/README.rst records the study of this specification.
-constexpr double kSureEcN0Db = -17.0;
+// Ec/N0 in dB of a preamble miss rate below 1e-4 at the operating point, none missed in
+// 30,000 trials (dv/model/README.rst, "Miss rate for top-level tests", make mc-deep)
+constexpr double kSureEcN0Db = -19.5;
 
 // Truth tolerances, timing in 1/64 half-chip, frequency in 1/32768 of 1/(2 M Tc)
 constexpr double kTimingTolerance = 24.0;
 constexpr double kFreqTolerance = 2000.0;
 
-// Carrier of the Monte Carlo study at the operating point of doc/algorithm.rst. XI_VER is
-// provisional, the 2.5 of the earlier study's separate verification threshold.
+// Carrier of the Monte Carlo study at the operating point of doc/algorithm.rst
 inline nd::CarrierConfig operating_point() {
   nd::CarrierConfig c;
   c.enable = true;
@@ -36,9 +34,9 @@ inline nd::CarrierConfig operating_point() {
   c.m_code = 1;
   c.r = 8;
   c.nmd = 3;
-  c.xi_cpre = 0x48;
+  c.xi_cpre = 0x50;
   c.xi_ver = 0x28;
-  c.xi_cuw = 0x60;
+  c.xi_cuw = 0x50;
   return c;
 }
 
