@@ -157,9 +157,11 @@ Weaknesses
        model's word statistics (``make run-top_levels``), or at the level of a
        sure report from the preamble study of ``make mc``. The second applies
        only to carriers with at least 16 segments a word, R of at least 8,
-       N_MD of at least 3 and thresholds no higher than the operating point's,
-       and its value in ``dv/top/tb_levels.h`` is provisional until the study
-       of this specification is recorded. In most directed tests no terminal
+       N_MD of at least 3 and thresholds no higher than the operating point's.
+       The study measured it at the operating point only, and on other such
+       carriers it is moved by the crossing level, which ``make
+       run-top_levels`` checks in sigmas of the word statistics, not in a
+       miss rate. In most directed tests no terminal
        meets either level, so there the check finds double reports but cannot
        find a missing one. ``top_burst64`` (N_W 1024, R 4) is expected by the
        first rule only, and of the random tests only the even seeds without

@@ -278,12 +278,15 @@ within 4,000 cycles of each other, and the comparison is loose in exactly these 
        contexts the model created
      - Exact on a carrier with no flag. On a flagged carrier ``top_envelope``, ``top_burst64``
        and ``top_random_1`` to ``top_random_4`` compare each counter with a range around the
-       model's value (``dv/top/tb_counts.h``). Each word flagged ``kRaceThreshold`` or
-       ``kRaceTimeout`` and each ending flagged ``kRaceTimeout`` or ``kRaceContext`` can change
-       one context's ending, and each word flagged ``kRaceConverge`` those of two. A job flagged
-       ``kRaceOwnership`` or ``kRaceContext`` can give or take a context or a drop for each
-       candidate it released or had owned. DETECTS, MDPS and REJECTS may differ by the sum of
-       these, and DROPPED_CANDS by the candidates of the flagged jobs alone.
+       model's value (``dv/top/tb_counts.h``). Each word flagged ``kRaceThreshold``,
+       ``kRaceTimeout`` or ``kRaceConverge`` and each ending flagged ``kRaceTimeout`` or
+       ``kRaceContext`` can move one ending between PTI, MDP and reject, and a context that a
+       flagged threshold or timeout ends early can be found once more. A job flagged
+       ``kRaceContext`` can swap a context for a drop once for each context that ended within
+       4,000 beats before its release, at most once per candidate, and a job flagged
+       ``kRaceOwnership`` can add or remove a context for each candidate it released or had
+       owned. DETECTS, MDPS and REJECTS may differ by the sum of these, and DROPPED_CANDS by the
+       swaps and ownership changes alone.
 
 Exactly once
 ~~~~~~~~~~~~
@@ -323,8 +326,9 @@ checked against the truth within 24/64 half-chip and its frequency within 2,000/
 
 The level of a sure report is the Ec/N0 at which the preamble Monte Carlo study of ``make mc``
 gives a miss rate below 10\ :sup:`-4` at the operating point of doc/algorithm.rst (N_W 4096,
-M 256, R 8, N_MD 3 and its thresholds). It is one constant, ``kSureEcN0Db`` in
-``dv/top/tb_levels.h``, which cites its source. On another carrier it moves by the difference
+M 256, R 8, N_MD 3 and its thresholds), -19.5 dB with no miss in 30,000 trials (``make
+mc-deep``). It is one constant, ``kSureEcN0Db`` in ``dv/top/tb_levels.h``, which cites its
+source, and the study's Ec/N0 is the testbench's ``Terminal::ec_n0_db``. On another carrier it moves by the difference
 of E\ :sub:`0` from the study's, computed with the operating point's thresholds. A carrier has
 no such level unless its words hold at least 16 segments (L >= 16), R is at least 8, N_MD at
 least 3 and no threshold above the operating point's, because with fewer segments the statistic
@@ -332,8 +336,8 @@ spreads wider at the same mean and with fewer words the search has fewer chances
 ``make run-top_levels`` also checks this mapping: at the sure level of N_W 2048 and 4096 with M
 128 and 256, at no offset and 0.96 of the range, the model's Cpre and CUW statistics lie no
 fewer standard deviations above their thresholds than the study's carrier at its level, within
-0.3 for the 120 trials (at -17 dB the study's carrier gives 4.78 for Cpre and 4.32 for CUW, and
-the others 4.48 at the least). A terminal below 7.5 dB over E\ :sub:`0` that is expected by its
+0.3 for the 120 trials (at -19.5 dB the study's carrier gives 2.70 for Cpre and 2.66 for CUW, and
+the others 2.58 at the least). A terminal below 7.5 dB over E\ :sub:`0` that is expected by its
 sure level may end in PTI or MDP, because the study counts either as found.
 
 Random scenarios
