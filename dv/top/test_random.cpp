@@ -62,8 +62,8 @@ double cycles_per_beat(uint32_t capacity, int rate) {
   return static_cast<double>(capacity) / (2 << rate);
 }
 
-// Random legal configuration at the operating point's thresholds whose preamble fits the
-// stream, half of them with words of 16 segments or more and R 8 or more where that fits
+// Random legal configuration whose preamble fits the stream, half of them with words of 16
+// segments or more and R 8 or more where that fits
 nd::CarrierConfig draw_config(Random& rnd, uint32_t capacity, double cycles) {
   const nd::CarrierConfig op = operating_point();
   int wide_tries = rnd.chance(0.5) ? 40 : 0;
@@ -76,6 +76,15 @@ nd::CarrierConfig draw_config(Random& rnd, uint32_t capacity, double cycles) {
     c.xi_cpre = op.xi_cpre;
     c.xi_ver = op.xi_ver;
     c.xi_cuw = op.xi_cuw;
+
+    // Shorter words take thresholds of their own, because the operating point's give them
+    // many false reports
+    if (c.nw() / c.m() < op.nw() / op.m()) {
+      c.nmd = rnd.range(0, 3);
+      c.xi_cpre = static_cast<uint8_t>(rnd.range(0x50, 0xa0));
+      c.xi_ver = static_cast<uint8_t>(rnd.range(0x28, c.xi_cpre));
+      c.xi_cuw = static_cast<uint8_t>(rnd.range(0x50, 0xa0));
+    }
     double chip = 2 * cycles_per_beat(capacity, c.rate);
     int longest = static_cast<int>((cycles - c.window_offset * chip) / (c.nw() * chip)) - 3;
     if (wide) --wide_tries;
