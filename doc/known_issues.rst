@@ -14,6 +14,39 @@ Failing tests and surviving mutants
 
    * - Item
      - Reason
+   * - ``top_burst64`` at the operating point
+     - With the thresholds and N_MD of the operating point on its 16
+       carriers of N_W 1024 and M 256 (four segments a word), noise alone
+       gives so many candidates that the 64 contexts stay full: 584
+       candidates are dropped and 42 of the 64 terminals at -8 dB are
+       reported. The block's 42 reports and its counters equal the model's,
+       so the block follows the specification. The operating point was sized
+       for 16 segments a word only.
+   * - ``top_random_2`` and ``top_random_4``, second reports
+     - On carriers at the operating point's thresholds (XI_VER 2.5, N_MD 3),
+       terminals 13 to 15 dB over the crossing (0 and -1.9 dB at N_W 2048,
+       M 128 in ``top_random_4``) leave contexts on their own and other
+       signatures a few chips off their position that pass verification
+       words and end in MDP. The model predicts every one of these reports
+       and the block sends them, with equal counters. The exactly-once check
+       gives such a report to the nearest terminal of its signature within a
+       segment, even one that starts slots after the report's slot, and then
+       counts that terminal as reported twice. The study behind the operating
+       point measured false reports on noise alone, not near strong
+       preambles. In ``top_random_2`` two carriers at these thresholds have
+       R 4, so N_MD 3 lets every context reach word R and end in MDP (24 MDP
+       reports on carrier 1), which adds to such second reports.
+   * - ``top_random_3``, reports not sent
+     - Two reports that the model predicts with no race flag are not sent by
+       the block, and it counts a reject for each instead: carrier 15 (N_W
+       1024, M 512, R 5, N_MD 0) sig 8, MDP in slot 2 at position 940, whose
+       context lies one half-chip from a context of sig 10, and carrier 10
+       (N_W 1024, M 128, R 6, N_MD 3) sig 2, PTI in slot 4 at position 66,
+       at the same timing as sig 3. Both carriers carry convergence flags on
+       other words. The endings look like duplicate rejects of the
+       convergence check, whose scaling by SIDELOBE changed with this
+       specification, but the word at which the block ended them has not
+       been found.
    * - Two mutants waived
      - m23 (the reset value of a peak job's quiet flag, which is cleared at
        every job start before it is read) and m29 (a loop in nd_ingress that
