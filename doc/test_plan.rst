@@ -347,16 +347,17 @@ Random scenarios
 for 2,000,000 cycles. The odd seeds run at CAPACITY 332, and the even seeds at 166 so that
 carriers at 1.28 Mcps and words of 4,096 chips fit. Four to eight carriers get a random
 configuration that admission accepts (chip rate, N_W, M, R from 4 to 16 and as long as the
-stream allows, window offset), with XI_CPRE, XI_CUW and N_MD of the operating point, and some
-carry only noise. Half the draws take words of at least 16 segments and R of at least 8 where
-the stream allows. Each stretch of a carrier between restarts gets two to five complete
+stream allows, window offset), and some carry only noise. Half the draws take words of at
+least 16 segments and R of at least 8 where the stream allows. A carrier with at least 16
+segments a word takes XI_CPRE, XI_VER, XI_CUW and N_MD of the operating point, and any other
+draws N_MD from 0 to 3, XI_CPRE and XI_CUW from 5 to 10 and XI_VER from 2.5 to XI_CPRE. Each stretch of a carrier between restarts gets two to five complete
 preambles with a random signature, slot and hypothesis (a fifth of them at the window edges),
 an offset within 0.97 of the range (a quarter near its ends), a level from 3 dB below to
 17 dB above E\ :sub:`0` or, for 40 % of those on a carrier that has one, the level of a sure
 report, the CUW on most, and now and then a second terminal of the same
 signature 4 to 95 chips later or of another signature at the same timing. The AXI slave draws
 AW and W ready rates from 30 to 100 %, a response latency from 40 to 1,500 cycles and gaps in
-BVALID. During the run one carrier is reconfigured (R, N_MD, window offset and XI_CPRE) and one
+BVALID. During the run one carrier is reconfigured (R, N_MD, window offset, XI_CPRE and XI_VER) and one
 is disabled for one to three words and enabled again, where the drawn carrier's stream leaves
 room, seeds 2 and 3 write a new gateway code, and counters are read at random times and must
 never decrease. Each action is taken with the sample source held for a few cycles, so that no
