@@ -14,6 +14,39 @@ Failing tests and surviving mutants
 
    * - Item
      - Reason
+   * - ``top_burst64`` at the operating point
+     - With the thresholds and N_MD of the operating point on its 16
+       carriers of N_W 1024 and M 256 (four segments a word), noise alone
+       gives so many candidates that the 64 contexts stay full: 584
+       candidates are dropped and 42 of the 64 terminals at -8 dB are
+       reported. The block's 42 reports and its counters equal the model's,
+       so the block follows the specification. The operating point was sized
+       for 16 segments a word only.
+   * - ``top_random_2`` and ``top_random_4``, second reports
+     - On carriers at the operating point's thresholds (XI_VER 2.5, N_MD 3),
+       terminals 13 to 15 dB over the crossing (0 and -1.9 dB at N_W 2048,
+       M 128 in ``top_random_4``) leave contexts on their own and other
+       signatures a few chips off their position that pass verification
+       words and end in MDP. The model predicts every one of these reports
+       and the block sends them, with equal counters. The exactly-once check
+       gives such a report to the nearest terminal of its signature within a
+       segment, even one that starts slots after the report's slot, and then
+       counts that terminal as reported twice. The study behind the operating
+       point measured false reports on noise alone, not near strong
+       preambles. In ``top_random_2`` two carriers at these thresholds have
+       R 4, so N_MD 3 lets every context reach word R and end in MDP (24 MDP
+       reports on carrier 1), which adds to such second reports.
+   * - ``top_random_3``, reports not sent
+     - Two reports that the model predicts with no race flag are not sent by
+       the block, and it counts a reject for each instead: carrier 15 (N_W
+       1024, M 512, R 5, N_MD 0) sig 8, MDP in slot 2 at position 940, whose
+       context lies one half-chip from a context of sig 10, and carrier 10
+       (N_W 1024, M 128, R 6, N_MD 3) sig 2, PTI in slot 4 at position 66,
+       at the same timing as sig 3. Both carriers carry convergence flags on
+       other words. The endings look like duplicate rejects of the
+       convergence check, whose scaling by SIDELOBE changed with this
+       specification, but the word at which the block ended them has not
+       been found.
    * - Two mutants waived
      - m23 (the reset value of a peak job's quiet flag, which is cleared at
        every job start before it is read) and m29 (a loop in nd_ingress that
@@ -114,10 +147,13 @@ Weaknesses
        drops. It flags events within 4,000 cycles of each other whose order
        the specification leaves open, and the top-level tests then compare
        the flagged report words, reports and counters loosely, as listed in
-       the test plan. On busy random carriers the convergence flag often
-       applies, so DETECTS, MDPS, REJECTS and DROPPED_CANDS are printed next
-       to the model's values instead of compared. DETECTS and MDPS are still
-       checked against the reports read from the ring.
+       the test plan. On a flagged carrier the harness prints DETECTS, MDPS,
+       REJECTS and DROPPED_CANDS next to the model's values. Only
+       ``top_envelope``, ``top_burst64`` and ``top_random_1`` to
+       ``top_random_4`` then compare them with a range derived from the
+       flagged events, which on a busy carrier can be wider than the count
+       itself. DETECTS and MDPS are still checked against the reports read
+       from the ring.
    * - Unspecified orders
      - The specification does not give the order in which the word ends of
        two converging contexts of one carrier reach the convergence check,
@@ -125,12 +161,19 @@ Weaknesses
        commit to a disabled carrier belongs to the old or the new run.
    * - Expected terminals
      - The exactly-once check expects a report from every terminal 7.5 dB
-       above a computed crossing level. That rests on 4.5 sigma of the
-       model's word statistics (``make run-top_levels``), not on a measured
-       miss rate. In most directed tests and in the envelope test no
-       terminal meets that level (the envelope's are 6.4 dB over it), so
-       there the check finds double reports but cannot find a missing one.
-       Those tests still compare every report with the model.
+       above a computed crossing level, which rests on 4.5 sigma of the
+       model's word statistics (``make run-top_levels``), or at the level of a
+       sure report from the preamble study of ``make mc``. The second applies
+       only to carriers with at least 16 segments a word, R of at least 8,
+       N_MD of at least 3 and thresholds no higher than the operating point's.
+       The study measured it at the operating point only, and on other such
+       carriers it is moved by the crossing level, which ``make
+       run-top_levels`` checks in sigmas of the word statistics, not in a
+       miss rate. In most directed tests no terminal
+       meets either level, so there the check finds double reports but cannot
+       find a missing one. ``top_burst64`` (N_W 1024, R 4) is expected by the
+       first rule only, and of the random tests only the even seeds without
+       a gateway code change leave room for a carrier that has a sure level.
    * - Top-level configurations not run
      - N_W 2048 and 4096 at 1.28 Mcps are not run at the top level, and R 16
        runs only at a reduced CAPACITY.
