@@ -14,14 +14,6 @@ Failing tests and surviving mutants
 
    * - Item
      - Reason
-   * - ``top_burst64`` at the operating point
-     - With the thresholds and N_MD of the operating point on its 16
-       carriers of N_W 1024 and M 256 (four segments a word), noise alone
-       gives so many candidates that the 64 contexts stay full: 584
-       candidates are dropped and 42 of the 64 terminals at -8 dB are
-       reported. The block's 42 reports and its counters equal the model's,
-       so the block follows the specification. The operating point was sized
-       for 16 segments a word only.
    * - ``top_random_2`` and ``top_random_4``, second reports
      - On carriers at the operating point's thresholds (XI_VER 2.5, N_MD 3),
        terminals 13 to 15 dB over the crossing (0 and -1.9 dB at N_W 2048,

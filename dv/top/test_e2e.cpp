@@ -524,10 +524,9 @@ TB_TEST(burst64, 1500000) {
   std::vector<Lane> lanes(kCarriers);
   for (int c = 0; c < kCarriers; ++c) {
     lanes[c].carrier = c;
-    lanes[c].cfg = fast_config(4, operating_point().nmd);
-    lanes[c].cfg.xi_cpre = operating_point().xi_cpre;
-    lanes[c].cfg.xi_ver = operating_point().xi_ver;
-    lanes[c].cfg.xi_cuw = operating_point().xi_cuw;
+    // Words of four segments take thresholds of their own, because the operating point's
+    // fill the 64 contexts with noise there
+    lanes[c].cfg = fast_config(4, 1);
     for (int k = 0; k < 4; ++k) {
       int sig = (c + 5 * k) % 16;
       double h = 8 + 45 * k + (c % 3);
@@ -546,6 +545,7 @@ TB_TEST(burst64, 1500000) {
   uint32_t dropped = 0;
   for (int c = 0; c < kCarriers; ++c) dropped += env.read_carrier(c, reg::kDroppedCands);
   info("64 terminals: %zu reports, %u candidates without a context", env.ring.seen.size(), dropped);
+  expect(env.ring.seen.size() == 64, "only %zu reports from 64 terminals", env.ring.seen.size());
   Latency l = measure_latency(env, lanes, kLatencyLimit);
   info("64 endings: worst latency %llu cycles (%.2f us), mean %.0f cycles",
        static_cast<unsigned long long>(l.worst), l.worst / 425.0, l.mean);
