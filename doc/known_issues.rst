@@ -96,19 +96,18 @@ Weaknesses
        hand, not simulated).
    * - Renewal after an eviction
      - A renewal mark of the peak manager is dropped when its tombstone entry
-       goes invalid or a new tombstone is placed in it (``top_renew_evict_long``,
-       ``peak_renew_replace``). A hit that is still in the ownership scan when
-       its tombstone is replaced is not dropped. The scan decides a
-       hypothesis three hypotheses after it reads the table, so for the last
-       three hypotheses of a pass the window can be a whole gap between
-       passes. The new tombstone is then renewed at the release. No test
-       places a tombstone in that window.
-   * - SIDELOBE written while contexts are live
-     - The model scales both sides of the convergence check by the current
-       SIDELOBE. The controller scales a neighbour's side by the SIDELOBE of
-       that neighbour's last word end. The specification does not say which
-       applies, and no test writes SIDELOBE between the word ends of two
-       converging contexts.
+       goes invalid or a new tombstone is placed in it, and so is a hit that
+       the ownership scan read before the placement (``top_renew_evict_long``,
+       ``top_renew_scan``, ``top_renew_scan_pass1``, ``peak_renew_replace``).
+       For the last hypotheses of a pass the scan holds such a hit for a
+       whole pass. At commit 65d158a, before the hit was dropped,
+       ``top_renew_scan`` (hit at hypothesis 45) and ``top_renew_scan_pass1``
+       (93) failed: the new tombstone was renewed at the release, and a
+       preamble at its position after its expiry was not reported (late
+       carrier DETECTS 1, model 2). With the hit at hypothesis 47 the
+       replacement, 6,200 cycles after the job was ready, still came before
+       the scan read the hit, so the scan reads a hypothesis only after a
+       later one has arrived. The three tests run outside ``make test``.
    * - Displacement under churn
      - ``make run-top_churn`` (16 envelope carriers on noise at XI_CPRE 0x38
        for 14 word periods, four preambles at -12 dB) gave 693 displacements
@@ -156,9 +155,11 @@ Weaknesses
        terminal meets that level (the envelope's are 6.4 dB over it), so
        there the check finds double reports but cannot find a missing one.
        Those tests still compare every report with the model.
-   * - Top-level configurations not run
-     - N_W 2048 and 4096 at 1.28 Mcps are not run at the top level, and R 16
-       runs only at a reduced CAPACITY.
+   * - Top-level configurations outside make test
+     - N_W 2048 and 4096 at 1.28 Mcps, and R 16 at the reset CAPACITY, run
+       only in ``make run-top_slow_long`` (8.6 million cycles, 32 minutes on
+       the shared machine), which is left out of ``make test`` for its
+       length.
    * - False-alarm test range
      - ``top_false_alarm`` accepts a count of one run within the range that
        holds 99.9 % of the model's noise-only runs, about ±40 % at XI_CPRE

@@ -31,9 +31,11 @@ which registers its tests and builds its model into ``build/<area>/``.
      - Runs a top-level test on another seed. ``TOP_SEED`` (1 by default) seeds the bench, and
        the random scenarios ``top_random_1`` to ``top_random_4`` also draw their scenario from
        it.
-   * - ``make run-top_churn``, ``make run-top_renew_evict_long``
-     - Runs one of the two top-level tests that take longer than three minutes and are left out
-       of ``make test``.
+   * - ``make run-top_churn``, ``make run-top_renew_evict_long``, ``make run-top_renew_scan``,
+       ``make run-top_renew_scan_pass1``, ``make run-top_sidelobe_write``,
+       ``make run-top_slow_long``
+     - Runs one of the top-level tests that take longer than three minutes and are left out of
+       ``make test`` (``TOP_ALONE_TESTS`` in ``dv/top/tests.mk``).
    * - ``make mc``
      - Runs the reference model's Monte Carlo study of fixed point against floating point.
    * - ``make coverage``
@@ -165,6 +167,17 @@ exists in its area's ``tests.mk``.
      - ``top_ring_resize``
    * - The earliest of 64 live tombstones replaced while a search job that met it is in progress
      - ``top_renew_evict``, ``top_renew_evict_long`` (run alone)
+   * - The earliest of 64 live tombstones replaced while the ownership scan holds a hit on it
+       across a pass boundary
+     - ``top_renew_scan`` (hypothesis 45), ``top_renew_scan_pass1`` (hypothesis 93), both run
+       alone
+   * - SIDELOBE written between the word ends of two converging contexts
+     - ``top_sidelobe_write`` (run alone)
+   * - Word lengths of 2,048 and 4,096 chips at 1.28 Mcps, and R = 16 at the reset CAPACITY
+     - ``top_slow_long`` (run alone)
+   * - XI_VER (CFG3) reset, read-back, refusals and rule 3 at Th_ver
+     - ``top_regs``, and every top-level test through the model, which sets XI_VER equal to
+       XI_CPRE unless the test gives its own
    * - Displacement under churn, noise on the 16 envelope carriers at XI_CPRE 3.5
      - ``top_churn`` (run alone)
 
@@ -359,6 +372,38 @@ the search job that met the old tombstone is short. ``top_renew_evict_long`` use
 eight carriers and a late carrier at 2.56 Mcps, where the later word is searched about 4,800
 cycles after the expiry, well inside the 11,000 cycles from the replacement to the end of the
 long search job.
+
+``top_renew_scan`` places the replacement where the ownership scan still holds its hit on the
+old tombstone. The scan reads the table for a hypothesis and decides it three hypotheses later,
+so for the last hypotheses of a pass the decision waits for the next pass's statistics, a whole
+pass of N_W + 25 cycles. Eight carriers at N_W 4096 and 5.12 Mcps end 64 preambles within one
+word, and carrier 0's six-word preamble at hypothesis 45 (93 in ``top_renew_scan_pass1``) ends
+first. The search of carrier 0 slot 6 meets its sixth word in pass 0 (pass 1), and a late
+carrier (N_W 1024, 5.12 Mcps, R 4) ends a one-word preamble at hypothesis 186 in the middle of
+the following pass, so that its tombstone replaces the old one between the scan's read of the
+hit and its decision. By the specification the hit belongs to the replaced tombstone and the new
+one is not renewed, so a second one-word preamble at the same position in slot 4 of the late
+carrier, searched about 55 chips after the new tombstone expires, must be reported. A renewal at
+the release of carrier 0's search (at least 74 chips of the late carrier after the replacement)
+would hide it. The model decides a job's ownership at once, so the test gives it carrier 0's
+search latency between the read and the replacement (``set_search_latency``).
+``TOP_ARGS=+scan_h=<h>`` and ``+scan_shift=<chips>`` move the hit and the replacement.
+
+``top_sidelobe_write`` gives one carrier (N_W 1024, M 256, R 4, 5.12 Mcps at CAPACITY 2656, so
+664 cycles a chip) a preamble at hypothesis 61 and one 6.6 dB weaker on another signature at
+hypothesis 63. Their Cpre ratio, about 0.22, lies between the SIDELOBE values 0x80 and 0x18. The
+search runs at 0x80, and SIDELOBE is written to 0x18 400 cycles after the model's word end of
+the strong context and before the weak one's, one chip later. The strong context scaled its
+statistic by 0x80, so by the specification the weak context ends as a duplicate at its first
+word end (REJECTS 1), the search of slot 2 finds it again, and it is reported from slot 2 with
+PW 3. Scaling both sides by the SIDELOBE in force would keep the weak context and report it from
+slot 1. The model's race margin is set to zero in this test, because the two word ends are one
+chip apart on purpose.
+
+``top_slow_long`` runs N_W 2048 (M 256) and N_W 4096 (M 512) at 1.28 Mcps with R 4, and R 16 at
+5.12 Mcps with N_W 4096 (M 256) and N_W 1024 (M 128), all at the reset CAPACITY of 332. Each
+carrier has one preamble, two ending in PTI and two in MDP, and the run compares every report and
+counter with the model and the truth.
 
 ``top_churn`` runs the envelope carriers (16 at 5.12 Mcps, N_W 4096, M 256, R 8, N_MD 1) for 14
 word periods of noise at XI_CPRE 0x38, with four preambles at -12 dB in slot 5. The false
@@ -705,6 +750,49 @@ at shifts 0 and 40 failed (REJECTS 0 against 1), because the new tombstone was r
 release. Every shift passes with the change. In ``top_renew_evict`` the search job ends too soon
 after the replacement for an extra renewal to reach the later word, so it passed before the change
 too.
+
+The four tests below were run on seed 1 at commit 65d158a, the specification of chip-matched
+correlation on the block before it, and on the block with the model (6951211), search
+(f782e09), verification (9046a12), controller (edf4052) and peak manager (69efb50) changes
+merged. ``top_slow_long`` ran before the peak manager change, which touches only renewal. The
+run times are from the shared 8-core machine while other builds and layouts ran.
+
+.. list-table:: Tests left out of make test
+   :header-rows: 1
+   :widths: 20 12 10 34 24
+
+   * - Test
+     - Cycles
+     - Run time
+     - At 65d158a
+     - With the changes
+   * - ``top_renew_scan``
+     - 2,986,201
+     - 856 s
+     - Failed. The late carrier's preamble in slot 4 was not reported (DETECTS 1, model 2),
+       because the new tombstone was renewed.
+     - Passed
+   * - ``top_renew_scan_pass1``
+     - 2,986,201
+     - 855 s
+     - Failed, as above.
+     - Passed
+   * - ``top_sidelobe_write``
+     - 4,988,202
+     - 1,080 s
+     - Failed against the model of that commit, which kept the weak context and predicted its
+       report from slot 1 with PW 4. The block ended it as a duplicate and reported it from slot
+       2 with PW 3, as the specification now says.
+     - Block and model agree
+   * - ``top_slow_long``
+     - 8,600,328
+     - 1,893 s
+     - Not run
+     - Passed
+
+With the hit at hypothesis 47 instead of 45, the replacement in ``top_renew_scan`` came 6,200
+cycles after the job was ready and still before the scan read the hit (carrier 0 got a context),
+so hypothesis 45 is used.
 
 Not yet covered
 ---------------

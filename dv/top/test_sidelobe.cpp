@@ -11,15 +11,25 @@ namespace {
 
 constexpr uint64_t kServeEvery = 3000;
 
-// First model word record of a carrier, signature and word at or after an index, or -1
-long find_word(const Env& env, size_t from, int carrier, int sig, int word) {
-  for (size_t i = from; i < env.model.words.size(); ++i) {
-    const nd::WordRecord& w = env.model.words[i];
-    if (w.carrier == carrier && w.word == word && env.model.contexts()[w.ctx].sig == sig)
-      return static_cast<long>(i);
+// Word records of the two contexts, looked up as they are made, before a context number is reused
+struct WordWatch {
+  int carrier = 0;
+  int sig[2] = {0, 0};
+  int h[2] = {0, 0};
+  size_t next = 0;
+  long first[2] = {-1, -1};  // record of each context's word 1
+
+  void poll(const Env& env) {
+    for (; next < env.model.words.size(); ++next) {
+      const nd::WordRecord& w = env.model.words[next];
+      const nd::Context& x = env.model.contexts()[w.ctx];
+      for (int k = 0; k < 2; ++k)
+        if (w.carrier == carrier && w.word == 1 && x.sig == sig[k] && x.h == h[k] &&
+            first[k] < 0)
+          first[k] = static_cast<long>(next);
+    }
   }
-  return -1;
-}
+};
 
 // Write SEARCH_CFG with a new SIDELOBE and give the model the value at the same point
 void write_sidelobe(Env& env, uint8_t sidelobe) {
@@ -55,13 +65,19 @@ TB_TEST(sidelobe_write, 6000000) {
   lanes[0].terminals.push_back(terminal_at(lanes[0].cfg, 1, 61, strong_sig, 1.6, 300.0, 4, true));
   lanes[0].terminals.push_back(terminal_at(lanes[0].cfg, 1, 63, weak_sig, -5.0, -200.0, 4, true));
   const uint64_t chip_cycles = capacity >> lanes[0].cfg.rate;
+  WordWatch watch;
+  watch.carrier = carrier;
+  watch.sig[0] = strong_sig;
+  watch.sig[1] = weak_sig;
+  watch.h[0] = 61;
+  watch.h[1] = 63;
   info("CAPACITY %u, %llu cycles a chip, SIDELOBE 0x%02x until the strong word end, then 0x%02x",
        capacity, static_cast<unsigned long long>(chip_cycles), old_sidelobe, new_sidelobe);
   start_lanes(env, lanes, 7, 61);
 
   // Run to the model's first word end of the strong context
   uint64_t next = env.bench.now() + kServeEvery;
-  while (find_word(env, 0, carrier, strong_sig, 1) < 0) {
+  for (watch.poll(env); watch.first[0] < 0; watch.poll(env)) {
     if (env.bench.axis.idle()) fatal("the strong context never ended a word in the model");
     env.bench.step();
     if (env.bench.now() >= next) {
@@ -70,24 +86,29 @@ TB_TEST(sidelobe_write, 6000000) {
     }
   }
   const uint64_t strong_end = env.bench.now();
-  expect(find_word(env, 0, carrier, weak_sig, 1) < 0,
-         "model: weak context's word 1 ended before the strong one's");
+  expect(watch.first[1] < 0, "model: weak context's word 1 ended before the strong one's");
   info("model: strong context ended word 1 at cycle %llu",
        static_cast<unsigned long long>(strong_end));
 
   // Write the new SIDELOBE six tenths of a chip after it, before the weak word end
-  env.bench.run(chip_cycles * 6 / 10);
+  for (uint64_t i = 0; i < chip_cycles * 6 / 10; ++i) {
+    env.bench.step();
+    watch.poll(env);
+  }
   write_sidelobe(env, new_sidelobe);
+  watch.poll(env);
   info("SIDELOBE 0x%02x written %llu cycles after the strong word end", new_sidelobe,
        static_cast<unsigned long long>(env.bench.now() - strong_end));
-  expect(find_word(env, 0, carrier, weak_sig, 1) < 0,
-         "model: weak context's word 1 ended before the SIDELOBE write");
-
+  expect(watch.first[1] < 0, "model: weak context's word 1 ended before the SIDELOBE write");
+  while (watch.first[1] < 0 && !env.bench.axis.idle()) {
+    env.bench.step();
+    watch.poll(env);
+  }
+  if (expect(watch.first[1] >= 0, "model: weak context never ended word 1"))
+    info("model: word 1 ended at chip %llu (strong) and %llu (weak)",
+         static_cast<unsigned long long>(env.model.words[watch.first[0]].end_chip),
+         static_cast<unsigned long long>(env.model.words[watch.first[1]].end_chip));
   run_lanes(env, lanes);
-  long weak_word = find_word(env, 0, carrier, weak_sig, 1);
-  if (expect(weak_word >= 0, "model: weak context never ended word 1"))
-    info("model: weak context ended word 1 at chip %llu",
-         static_cast<unsigned long long>(env.model.words[static_cast<size_t>(weak_word)].end_chip));
   env.compare_reports();
   env.check_counters();
 
@@ -100,7 +121,16 @@ TB_TEST(sidelobe_write, 6000000) {
       expect_eq(e.context.words_done, 1, "model: words of the duplicate");
     }
   expect_eq(duplicates, 1, "model: duplicates on the carrier");
-  expect_eq(env.read_carrier(carrier, reg::kRejects), 1, "REJECTS: the weak duplicate");
+  int missed = 0, other = 0;
+  for (const nd::EndingRecord& e : env.model.endings) {
+    if (e.carrier != carrier || e.ending != nd::Ending::kReject) continue;
+    if (e.reason == nd::Reason::kMissed) ++missed;
+    else if (e.reason != nd::Reason::kDuplicate) ++other;
+  }
+  info("model rejects: 1 duplicate, %d missed (contexts of noise and of the strong preamble's "
+       "sidelobes), %d of other reasons", missed, other);
+  expect_eq(env.read_carrier(carrier, reg::kRejects), env.model.counters(carrier).rejects,
+            "REJECTS against the model");
 
   // The strong preamble is reported from slot 1, the weak one found again by the slot 2 search
   bool strong_seen = false, weak_seen = false;
@@ -117,6 +147,7 @@ TB_TEST(sidelobe_write, 6000000) {
       weak_seen = true;
       expect_eq(d.slot, 2, "slot of the weak report, after the duplicate");
       expect_eq(d.ending, 1, "ending of the weak report");
+      expect_eq(d.pw, 3, "PW of the weak report, found again in slot 2");
     }
   }
   expect(strong_seen, "no report of the strong preamble");
