@@ -176,8 +176,8 @@ exists in its area's ``tests.mk``.
    * - Word lengths of 2,048 and 4,096 chips at 1.28 Mcps, and R = 16 at the reset CAPACITY
      - ``top_slow_long`` (run alone)
    * - XI_VER (CFG3) reset, read-back, refusals and rule 3 at Th_ver
-     - ``top_regs``, and every top-level test through the model, which sets XI_VER equal to
-       XI_CPRE unless the test gives its own
+     - ``top_regs``, and every top-level test, whose carriers get XI_VER equal to XI_CPRE
+       unless the test sets its own
    * - Displacement under churn, noise on the 16 envelope carriers at XI_CPRE 3.5
      - ``top_churn`` (run alone)
 
