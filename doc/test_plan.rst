@@ -209,7 +209,8 @@ Targets and invariants
        ``controller_tomb_renew``, and the ``own`` tasks of the controller proof
    * - False-alarm rate within the model's interval
      - ``top_false_alarm`` (candidates per job at three thresholds against limits from
-       noise-only runs of the model, ``make fa-case``), ``top_noise_only``,
+       noise-only runs of the model, ``make fa-case``, with XI_VER from the file or else equal
+       to XI_CPRE, and any line it cannot parse failing the test), ``top_noise_only``,
        ``peak_noise_xi10``, ``peak_noise_xi15``
 
 Corner cases
