@@ -779,12 +779,12 @@ run times are from the shared 8-core machine while other builds and layouts ran.
      - Failed, as above.
      - Passed
    * - ``top_sidelobe_write``
-     - 4,988,202
-     - 1,080 s
+     - 4,988,199
+     - 522 s
      - Failed against the model of that commit, which kept the weak context and predicted its
        report from slot 1 with PW 4. The block ended it as a duplicate and reported it from slot
        2 with PW 3, as the specification now says.
-     - Block and model agree
+     - Passed
    * - ``top_slow_long``
      - 8,600,328
      - 1,893 s
