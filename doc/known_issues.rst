@@ -39,6 +39,16 @@ Failing tests and surviving mutants
        convergence check, whose scaling by SIDELOBE changed with this
        specification, but the word at which the block ended them has not
        been found.
+   * - ``top_renew_evict``
+     - The scenario no longer holds on the block with chip-matched
+       correlation. Its 64 preambles at -8 dB on 16 carriers of N_W 1024,
+       together with the false and sidelobe contexts that the new statistics
+       give, exceed the 64 contexts, so carrier 14's slot 1 candidates are
+       dropped (DROPPED_CANDS 8), three of its preambles are found again in
+       slot 2 and the one at hypothesis 146 is never reported. Only 63
+       tombstones are live before the replacement, and the test's own check
+       of that fails. The block's reports and counters equal the model's. The
+       stimulus needs fewer preambles per carrier or a wider spread.
    * - Two mutants waived
      - m23 (the reset value of a peak job's quiet flag, which is cleared at
        every job start before it is read) and m29 (a loop in nd_ingress that
@@ -109,6 +119,30 @@ Weaknesses
 
    * - Item
      - Description
+   * - Zero frequency sum
+     - When both parts of the accumulated on-time sum are zero (an MDP ending
+       in which no word passed), the CORDIC turns on every step and the
+       report's frequency reads 18,182, about +0.55 of the range. The rule
+       is the same in the model and the RTL, so the tests agree on it.
+   * - Saturated frequency sum
+     - The on-time sum saturates per part at sat32. With long words, large
+       M, R 16 and a strong terminal, one part can saturate before the other
+       and bias the angle (about 695 LSB after 16 words at M 512, worked by
+       hand, not simulated).
+   * - Renewal after an eviction
+     - A renewal mark of the peak manager is dropped when its tombstone entry
+       goes invalid or a new tombstone is placed in it, and so is a hit that
+       the ownership scan read before the placement (``top_renew_evict_long``,
+       ``top_renew_scan``, ``top_renew_scan_pass1``, ``peak_renew_replace``).
+       For the last hypotheses of a pass the scan holds such a hit for a
+       whole pass. At commit 65d158a, before the hit was dropped,
+       ``top_renew_scan`` (hit at hypothesis 45) and ``top_renew_scan_pass1``
+       (93) failed: the new tombstone was renewed at the release, and a
+       preamble at its position after its expiry was not reported (late
+       carrier DETECTS 1, model 2). With the hit at hypothesis 47 the
+       replacement, 6,200 cycles after the job was ready, still came before
+       the scan read the hit, so the scan reads a hypothesis only after a
+       later one has arrived. The three tests run outside ``make test``.
    * - Displacement under churn
      - ``make run-top_churn`` (16 envelope carriers on noise at XI_CPRE 0x38
        for 14 word periods, four preambles at -12 dB) gave 693 displacements
@@ -169,6 +203,17 @@ Weaknesses
    * - Top-level configurations not run
      - N_W 2048 and 4096 at 1.28 Mcps are not run at the top level, and R 16
        runs only at a reduced CAPACITY.
+       above a computed crossing level. That rests on 4.5 sigma of the
+       model's word statistics (``make run-top_levels``), not on a measured
+       miss rate. In most directed tests and in the envelope test no
+       terminal meets that level (the envelope's are 6.4 dB over it), so
+       there the check finds double reports but cannot find a missing one.
+       Those tests still compare every report with the model.
+   * - Top-level configurations outside make test
+     - N_W 2048 and 4096 at 1.28 Mcps, and R 16 at the reset CAPACITY, run
+       only in ``make run-top_slow_long`` (8.6 million cycles, 32 minutes on
+       the shared machine), which is left out of ``make test`` for its
+       length.
    * - False-alarm test range
      - ``top_false_alarm`` accepts a count of one run within the range that
        holds 99.9 % of the model's noise-only runs, about ±40 % at XI_CPRE
