@@ -39,16 +39,6 @@ Failing tests and surviving mutants
        convergence check, whose scaling by SIDELOBE changed with this
        specification, but the word at which the block ended them has not
        been found.
-   * - ``top_renew_evict``
-     - The scenario no longer holds on the block with chip-matched
-       correlation. Its 64 preambles at -8 dB on 16 carriers of N_W 1024,
-       together with the false and sidelobe contexts that the new statistics
-       give, exceed the 64 contexts, so carrier 14's slot 1 candidates are
-       dropped (DROPPED_CANDS 8), three of its preambles are found again in
-       slot 2 and the one at hypothesis 146 is never reported. Only 63
-       tombstones are live before the replacement, and the test's own check
-       of that fails. The block's reports and counters equal the model's. The
-       stimulus needs fewer preambles per carrier or a wider spread.
    * - Two mutants waived
      - m23 (the reset value of a peak job's quiet flag, which is cleared at
        every job start before it is read) and m29 (a loop in nd_ingress that

@@ -520,6 +520,9 @@ TB_TEST(reset_traffic, 2000000) {
 }
 
 TB_TEST(burst64, 1500000) {
+  // Chip-matched correlation gains about 1.7 dB, so the terminals sit that much below the
+  // -8 dB of the first build, which keeps their sidelobe contexts within the 64 contexts
+  const double kLevel = -9.7;
   setup_block(env, 128, 1);
   std::vector<Lane> lanes(kCarriers);
   for (int c = 0; c < kCarriers; ++c) {
@@ -530,11 +533,11 @@ TB_TEST(burst64, 1500000) {
     for (int k = 0; k < 4; ++k) {
       int sig = (c + 5 * k) % 16;
       double h = 8 + 45 * k + (c % 3);
-      lanes[c].terminals.push_back(terminal_at(lanes[c].cfg, 1, h, sig, -8.0, 0.0, 4, true));
+      lanes[c].terminals.push_back(terminal_at(lanes[c].cfg, 1, h, sig, kLevel, 0.0, 4, true));
     }
   }
-  info("terminals at -8 dB, %.2f dB over the expected level",
-       -8.0 - expected_level(lanes[0].cfg, 0.0));
+  info("terminals at %.1f dB, %.2f dB over the expected level", kLevel,
+       kLevel - expected_level(lanes[0].cfg, 0.0));
   start_lanes(env, lanes, 7, 28);
   run_lanes(env, lanes);
   env.compare_reports();

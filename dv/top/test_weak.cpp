@@ -507,8 +507,12 @@ void renew_evict(Env& env, const EvictShape& shape) {
 
 }  // namespace
 
+// Chip-matched correlation gains about 1.7 dB, so the fill preambles sit that much lower to
+// keep the sidelobe contexts beside them within the 64 contexts
 TB_TEST(renew_evict, 2500000) {
-  renew_evict(env, EvictShape());
+  EvictShape shape;
+  shape.level = -9.7;
+  renew_evict(env, shape);
 }
 
 TB_TEST(renew_evict_long, 5000000) {
