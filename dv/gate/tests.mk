@@ -33,6 +33,27 @@ GATE_TOP_TEST ?= single
 GATE_CELLS := $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 GATE_CELL_MODELS := $(filter-out %SEQ_RVT_TT_220101.v,$(wildcard $(GATE_CELLS)/*RVT*.v)) \
     $(GATE_CELLS)/dff.v $(GATE_CELLS)/empty.v dv/gate/asap7_flops.sv
+GATE_CELL_GROUPS := AO OA INVBUF SIMPLE
+GATE_LIBERTY := $(foreach group,$(GATE_CELL_GROUPS),\
+    $(wildcard $(FLOW_HOME)/platforms/asap7/lib/NLDM/asap7sc7p5t_$(group)_RVT_TT_nldm_*.lib.gz))
+
+# The Verilator builds take a copy of each netlist with its cells written as assignments and
+# flops from the Liberty functions (dv/gate/netlist_exprs.py). Verilator spent more than 20
+# minutes inlining the 133,656 cell instances of nd_search, with either cell model.
+GATE_EXPRS := dv/gate/netlist_exprs.py dv/gate/liberty_cells.py
+
+# Compare the Liberty function of every combinational cell with its vendor model in Icarus
+.PHONY: gate-cells
+gate-cells: dv/gate/liberty_cells.py
+	@mkdir -p build/gate/cells
+	python3 dv/gate/liberty_cells.py --bench build/gate/cells/check.sv \
+	    build/gate/cells/check_cells.v $(GATE_LIBERTY)
+	iverilog -g2012 -o build/gate/cells/check.vvp -s cell_check build/gate/cells/check.sv \
+	    build/gate/cells/check_cells.v \
+	    $(foreach group,$(GATE_CELL_GROUPS),$(wildcard $(GATE_CELLS)/*_$(group)_RVT_*.v)) \
+	    2>&1 | grep -v "ifnone with an edge-sensitive path" || true
+	vvp -n build/gate/cells/check.vvp | tee build/gate/cells/check.log
+	@grep -q "^cells: PASS" build/gate/cells/check.log
 GATE_MACRO_MODELS := dv/front/models/tb_macro_pkg.sv \
     $(filter-out %/tb_macro_pkg.sv,$(sort $(wildcard dv/front/models/*.sv)))
 GATE_TOP_SRC := $(sort $(wildcard dv/top/*.cpp)) \
@@ -41,14 +62,16 @@ GATE_TOP_HDR := $(sort $(wildcard dv/top/*.h dv/model/*.h))
 GATE_TOP_JOBS ?= 2
 
 $(GATE_TOP_BIN): $(GATE_TOP_NETLIST) $(GATE_MACRO_MODELS) $(GATE_TOP_SRC) $(GATE_TOP_HDR) \
-    dv/gate/asap7_flops.sv dv/gate/tests.mk
+    dv/gate/asap7_flops.sv $(GATE_EXPRS) dv/gate/tests.mk
 	@echo "gate-top: building $(GATE_TOP_BIN) from $(GATE_TOP_NETLIST)"
 	@mkdir -p $(GATE_TOP_BUILD)
+	cp $(GATE_TOP_NETLIST) $(GATE_TOP_BUILD)/netlist.v
+	python3 dv/gate/netlist_exprs.py $(GATE_TOP_BUILD)/netlist.v $(GATE_LIBERTY)
 	/usr/bin/time -v $(VERILATOR) --cc --exe --build -O1 -Wno-fatal -Wno-lint -Wno-style \
 	    -Wno-SPECIFYIGN --x-assign unique --x-initial unique --top-module nd_rach_top \
 	    -Mdir $(GATE_TOP_BUILD)/obj -o Vnd_rach_top -j $(GATE_TOP_JOBS) \
 	    -CFLAGS "-O1 -std=c++17 -I$(abspath dv/top) -I$(abspath dv/model)" \
-	    $(GATE_TOP_NETLIST) $(GATE_CELL_MODELS) $(GATE_MACRO_MODELS) $(abspath $(GATE_TOP_SRC)) \
+	    $(GATE_TOP_BUILD)/netlist.v $(GATE_CELL_MODELS) $(GATE_MACRO_MODELS) $(abspath $(GATE_TOP_SRC)) \
 	    > $(GATE_TOP_BUILD)/build.log 2>&1 || { tail -40 $(GATE_TOP_BUILD)/build.log; exit 1; }
 	@grep -E "Elapsed|Maximum resident" $(GATE_TOP_BUILD)/build.log
 
@@ -167,11 +190,12 @@ $(GATE_MIXED_BUILD)/units.txt: gate-force
 
 $(GATE_MIXED_BIN): $(GATE_MIXED_NETLISTS) $(GATE_MIXED_RTL) $(GATE_MACRO_MODELS) $(GATE_TOP_SRC) \
     $(GATE_TOP_HDR) dv/gate/asap7_flops.sv dv/gate/gate_adapter.py dv/gate/gate_bench.py \
-    dv/gate/tests.mk $(GATE_MIXED_BUILD)/units.txt
+    $(GATE_EXPRS) dv/gate/tests.mk $(GATE_MIXED_BUILD)/units.txt
 	@echo "gate-top-mixed: building $(GATE_MIXED_BIN) with $(GATE_MIXED_UNITS) as netlists"
 	@mkdir -p $(GATE_ADAPTERS)
 	$(foreach unit,$(GATE_MIXED_UNITS),python3 dv/gate/gate_adapter.py $(unit) \
-	    $(filter %/$(unit).sv,$(GATE_RTL)) $(call GATE_NETLIST,$(unit)) $(GATE_ADAPTERS) &&) true
+	    $(filter %/$(unit).sv,$(GATE_RTL)) $(call GATE_NETLIST,$(unit)) $(GATE_ADAPTERS) && \
+	    python3 dv/gate/netlist_exprs.py $(GATE_ADAPTERS)/$(unit)_netlist.v $(GATE_LIBERTY) &&) true
 	/usr/bin/time -v $(VERILATOR) --cc --exe --build -O1 -Wno-fatal -Wno-lint -Wno-style \
 	    -Wno-SPECIFYIGN -Werror-USERFATAL --x-assign unique --x-initial unique \
 	    --top-module nd_rach_top -Mdir $(GATE_MIXED_BUILD)/obj -o Vnd_rach_top -j $(GATE_TOP_JOBS) \
