@@ -21,16 +21,18 @@ list=${3:-rtl/nd_rach.f}
 src=$(cd "${ND_SRC:-$root}" && pwd)
 : "${FLOW_HOME:?FLOW_HOME must point at the OpenROAD flow}"
 case "$step" in
-  synth | pnr) ;;
+  synth | place | pnr) ;;
   *)
-    echo "orfs: unknown step $step (synth or pnr)"
+    echo "orfs: unknown step $step (synth, place or pnr)"
     exit 2
     ;;
 esac
 
-# Flatten the file list into absolute paths
-work=$root/build/$step/$top
+# Placement shares the layout folder, so that a layout can go on from it
+work=$root/build/${step/place/pnr}/$top
 mkdir -p "$work"
+
+# Flatten the file list into absolute paths
 expand() {
   while read -r entry; do
     [ -z "$entry" ] && continue
@@ -55,7 +57,7 @@ reports=$work/reports/asap7/$top/base
 : > "$work/flow.log"
 
 # Lay out the largest units at a reduced size unless told otherwise
-if [ "$step" = pnr ] && [ -z "${VERILOG_TOP_PARAMS+set}" ]; then
+if [ "$step" != synth ] && [ -z "${VERILOG_TOP_PARAMS+set}" ]; then
   sizes=$root/syn/layout_sizes.txt
   params=$(awk -v unit="$top" '$1 == unit {$1 = ""; sub(/^ +/, ""); print}' "$sizes")
   [ -z "$params" ] || export VERILOG_TOP_PARAMS="$params"
@@ -95,6 +97,24 @@ if [ "$step" = synth ]; then
     exit 1
   }
   grep -E "^(wns|tns|unit)" "$work/timing.txt"
+  exit 0
+fi
+
+# Floorplan and place globally, then report the area and the placement overflow
+if [ "$step" = place ]; then
+  flow synth "$results/3_3_place_gp.odb" || {
+    tail -n 30 "$work/flow.log"
+    echo "orfs: placement of $top stopped, see $work/flow.log"
+    exit 1
+  }
+  logs=$work/logs/asap7/$top/base
+  grep -H "^Design area" "$logs/2_1_floorplan.log" "$logs/2_4_floorplan_pdn.log"
+  grep -E "^ +[0-9]+ \| +[0-9.]+ \|" "$logs/3_3_place_gp.log" | tail -n 1
+  grep -E "^\[INFO GPL-(1001|1002|1006|1008|1014)\]" "$logs/3_3_place_gp.log" || {
+    echo "orfs: no global placement summary in $logs/3_3_place_gp.log"
+    exit 1
+  }
+  echo "orfs: placement of $top finished"
   exit 0
 fi
 

@@ -19,10 +19,7 @@ ND_MACROS = fakeram7_256x256 fakeram7_64x256 fakeregfile_128x64 fakeregfile_64x6
 export ADDITIONAL_LEFS = $(foreach macro,$(ND_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
 export ADDITIONAL_LIBS = $(foreach macro,$(ND_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 export GDS_ALLOW_EMPTY = fake.*
-# Keep the platform's 10 um halo around the 33 ring macros of nd_sample_mem, because with
-# 2 um the power grid cannot repair the narrow channels between them
-ND_MACRO_HALO_nd_sample_mem = 10 10
-export MACRO_PLACE_HALO = $(or $(ND_MACRO_HALO_$(DESIGN_NAME)),2 2)
+export MACRO_PLACE_HALO = 2 2
 export ADDER_MAP_FILE :=
 
 # Slow and fast corners
@@ -44,6 +41,16 @@ endif
 export PRE_CTS_TCL = $(ND_ROOT)/syn/grt_hold.tcl
 export PRE_GLOBAL_ROUTE_TCL = $(ND_ROOT)/syn/grt_hold.tcl
 
+# Place the 33 ring macros of nd_sample_mem as a fixed array on a die of its own. The automatic
+# placer left channels that the power grid could not reach at a 2 um halo, and global placement
+# did not converge at 10 um.
+ifeq ($(DESIGN_NAME),nd_sample_mem)
+export MACRO_PLACEMENT_TCL = $(ND_ROOT)/syn/sample_mem_macros.tcl
+export DIE_AREA = 0 0 598.32 297.54
+export CORE_AREA = 1.08 1.08 597.24 296.46
+export CORE_UTILIZATION =
+else
 export CORE_UTILIZATION ?= 40
+endif
 export PLACE_DENSITY ?= 0.55
 export SKIP_LAST_GASP ?= 1
