@@ -535,7 +535,9 @@ each, so no more than two routes fit beside the simulations.
        platform's 10 um halo: global placement did not converge, with the
        overflow still between 0.6 and 0.8 after 2,740 iterations and 19.5 %
        of the routing tiles overflowed, and it was stopped. The 33 macros
-       have 256-bit data buses each.
+       have 256-bit data buses each. With the fixed macro array described
+       under Sample memory floorplan, the floorplan, power grid and global
+       placement pass, and the rest of the layout has not been run.
    * - nd_fht_dpdi
      - 13632e4
      - Global route passed (5,562 hold buffers, hold margin reached). The
@@ -615,6 +617,62 @@ The nd_report_dma layouts were run with ``NUM_CORES=2`` from the RTL of commit
 tree synthesis when hold repair reached the same cap on the wide AXI write
 outputs, so syn/grt_hold.tcl now raises the cap at clock tree synthesis as
 well, and the second layout passed.
+
+Sample memory floorplan
+~~~~~~~~~~~~~~~~~~~~~~~
+
+nd_sample_mem has a die of its own and a fixed macro array, both set in
+syn/config.mk. syn/sample_mem_macros.tcl places the 33 ring macros
+(fakeram7_256x256, 33.25 by 84 um) and the flow reads it as
+``MACRO_PLACEMENT_TCL``, so the automatic macro placer finds every macro fixed
+and skips its own placement. The macros stand in 3 rows of 11 in bank order,
+bank 0 at the lower left, all in R0. Every signal pin of the macro (256 read
+data bits, 256 write data bits, the address and the controls) is on M4 on its
+left edge, 523 pins at a pitch of 0.144 um along its whole height, so each
+macro faces a channel of its own on its left. The other units keep the
+automatic macro placer with a 2 um halo.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Item
+     - Value
+   * - Die (``DIE_AREA``)
+     - 598.32 by 297.54 um, core inset by 1.08 um (``CORE_AREA``)
+   * - Column pitch and pin channel
+     - 53.298 um, a 20.05 um channel on the pin side of every macro
+   * - Row pitch and channel between rows
+     - 95.04 um, 11.04 um
+   * - Cell rows in a pin channel
+     - 16.05 um wide, after the 2 um row halo on each side
+   * - Power straps in a pin channel
+     - 2 or 3 VDD and VSS pairs on M5 (5.4 um pitch), with M6 straps across
+       the macros every 5.4 um
+   * - Design area and utilization after floorplan
+     - 93,837 um2 (92,169 um2 of it macros), 53 % of the core
+   * - Power grid
+     - No warning from pdngen. ``check_power_grid`` finds every VDD and VSS
+       shape connected.
+   * - Global placement
+     - Overflow 0.098 at iteration 1,742 (the flow stops at 0.10), 1,661
+       iterations of them in routability mode
+   * - Routing congestion estimate at the end of global placement
+     - 1.063 (weighted), 1.0 % of the routing tiles overflowed
+   * - Design area and cell area after global placement
+     - 95,714 um2, 54 % of the core, with 2,865 um2 of cells (1,627 um2 from
+       synthesis, the rest buffers of the timing-driven placement)
+   * - Run time and memory of global placement
+     - 48.6 min (24.5 min of CPU) and 1.56 GB with ``NUM_CORES=2``
+
+The figures were measured with ``NUM_CORES=2 scripts/orfs.sh place
+nd_sample_mem``, which runs the flow through global placement only, in the
+folder of the layout, and prints the design area and the last placement
+iteration. The RTL was that of commit 65d158a. The pin channels carry the
+multiplexer of the read data and the buffers of the write data, 19,000 cells
+in all, so their width is set by the 523 pin wires of each macro and by the
+straps, not by cell area. The routability mode did not reach its target
+congestion and kept the placement of the least congestion it saw. The full
+layout of this floorplan has not been run.
 
 Gate-level check
 ----------------
@@ -798,21 +856,44 @@ Top-level test on the netlist
 ``make gate-top`` builds the top-level harness of dv/top against the netlist
 of the whole block in Verilator and runs top_single, the shortest test that
 carries a preamble from the sample port to a report that is compared with the
-model (``GATE_TOP_TEST`` names another test). The build takes the RVT cell
-models without the sequential file, the macro models, ``--x-initial unique``
-and ``+verilator+rand+reset+2``. The platform model of DFFHQx4, the one flop
-that synthesis uses, is a UDP table, which Verilator does not take, so
-dv/gate/asap7_flops.sv models it.
+model (``GATE_TOP_TEST`` names another test). The build does not take the
+cells as module instances. dv/gate/netlist_exprs.py writes a copy of the
+netlist in which every combinational cell is an assignment of its Liberty
+function (RVT, typical corner) and every DFFHQx4 or DFFHQNx flop is an always
+block on the rising clock edge. Only the macros stay instances, with their
+models from dv/front/models. The build uses ``--x-initial unique`` and the run
+``+verilator+rand+reset+2``.
 
-The build was started on the 718,554-cell netlist and stopped after 37 minutes,
-still in Verilator's conversion before any C++ was written, with 6.6 GB
-resident and 18.5 minutes of CPU on a shared machine. The nd_regs netlist
-(49,122 cells) builds the same way in 5.4 minutes, 4.3 of them in the C++
-compile with two jobs, and then runs 17,500 cycles a second. Scaled to the
-whole block, the C++ compile alone would take about an hour, which did not fit
-in the time left, so top_single has not run on the whole-block netlist. A
-build without inlining (``-fno-inline``) was tried on nd_regs and did not get
-through its precompiled header in 15 minutes.
+Verilator inlines every cell instance into the module of the unit, and in a
+netlist of over 100,000 cells that pass alone outlasts the rest of the
+conversion. With the vendor cell models, whose functions are gate primitives
+on internal wires, the builds of nd_search, nd_verify and nd_controller did not
+get through conversion in 40 minutes. With the cells as modules of one
+assignment each, written from the Liberty functions, the conversion of the
+nd_search netlist alone was still in the inlining pass (V3Inline) after 27
+minutes, 11 minutes of them CPU. With the cells written into the netlist, the
+same conversion took 7.8 minutes (4.2 minutes of CPU) and 0.96 GB, and no pass
+took more than 34 s. These times were measured with ``--stats`` on a machine
+loaded to about 20 jobs on 8 cores.
+
+``make gate-cells`` checks the Liberty functions against the vendor models.
+Icarus applies every input value to each of the 169 combinational RVT cells in
+both forms and compares the outputs, and all 169 agree. The check was seen to
+fail with one function changed. The platform model of DFFHQx4, the one flop
+that synthesis uses, is a UDP table, which Verilator does not take, so the
+builds that keep the cells as instances (``make gate-back``, ``make
+gate-front`` and ``make gate-search``) take dv/gate/asap7_flops.sv for it and
+the vendor models for the other cells.
+
+The whole-block build was started once with the vendor cell models and stopped
+after 37 minutes, still in Verilator's conversion before any C++ was written,
+with 6.6 GB resident and 18.5 minutes of CPU on a shared machine. It has not
+been run with the cells written into the netlist, so top_single has not run on
+the whole-block netlist. The nd_regs netlist (49,122 cells) built with the
+vendor models in 5.4 minutes, 4.3 of them in the C++ compile with two jobs,
+and then ran 17,500 cycles a second. A build without inlining (``-fno-inline``)
+was tried on nd_regs and did not get through its precompiled header in 15
+minutes.
 
 ``make gate-top-mixed`` runs the same test on the RTL top level with unit
 netlists in place of their RTL, by default those of nd_sample_mem, nd_fht_dpdi,
@@ -852,14 +933,21 @@ stops the build on a width that differs.
      - Not run
      - Not run
 
+The ``make gate-top-mixed`` runs above were built with the cells as module
+instances and the vendor models, and have not been repeated with the cells
+written into the netlists.
+
 ``make gate-top-units`` runs top_single once for each unit of ``GATE_TOP_UNITS``
 (every unit by default), with that unit's netlist alone in the RTL top level,
 and counts a unit whose build or run does not finish within
 ``GATE_UNIT_TIMEOUT`` (2,400 s) as failed. The netlists were synthesized with
-``scripts/orfs.sh synth <unit>`` from commit 13632e4 at full size. The builds
-used -O1 and two jobs, on a machine shared with the layouts, so the times are
-long. Every run that finished passed with one report seen and one predicted,
-and no unit gave a wrong output.
+``scripts/orfs.sh synth <unit>`` from commit 13632e4 at full size, except
+that of nd_search, which was synthesized from commit 65d158a. The builds used
+-O1 and two jobs, on a machine shared with the layouts, so the times are long.
+Every unit except nd_search was built with the cells as module instances and
+the vendor models, and nd_search with the cells written into the netlist.
+Every run that finished passed with one report seen and one predicted, and no
+unit gave a wrong output.
 
 .. list-table::
    :header-rows: 1
@@ -921,9 +1009,10 @@ and no unit gave a wrong output.
      - Passed
    * - nd_search
      - 133,656
-     - Stopped at 40 min in conversion, before any C++
-     - Not run
-     - Failed (time limit)
+     - 19.5 min, 2.8 of them in Verilator and 16.0 in the C++ compile, 1.09
+       GB (with the vendor models: stopped at 40 min in conversion)
+     - 244 s
+     - Passed
    * - nd_verify
      - 135,401
      - Stopped at 40 min in conversion, before any C++
@@ -935,9 +1024,10 @@ and no unit gave a wrong output.
      - Not run
      - Not run
 
-The three units of over 130,000 cells did not get through Verilator's
-conversion in 40 minutes on the shared machine, so top_single has not run on
-their netlists.
+With the vendor models, the three units of over 130,000 cells did not get
+through Verilator's conversion in 40 minutes on the shared machine. With the
+cells written into the netlist, nd_search built in 19.5 minutes and passed.
+nd_verify and nd_controller have not been built that way.
 
 Not run
 -------
@@ -953,5 +1043,5 @@ Not run
 * Setup and hold at the fast and slow corners with the parasitics of a layout
   of the whole block, and timing of the ports between units, which are only
   modelled by the port delays.
-* top_single on the netlists of nd_search, nd_verify and nd_controller, and on
-  the whole-block netlist.
+* top_single on the netlists of nd_verify and nd_controller, and on the
+  whole-block netlist.

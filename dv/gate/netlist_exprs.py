@@ -29,6 +29,12 @@ def read_functions(libraries):
     return functions
 
 
+def substitute(match, pins):
+    """Put the net of a pin in place of the pin name."""
+    name = match.group(0)
+    return f"({pins[name]})" if name in pins else name
+
+
 def cell_lines(cell, pins, functions, flop_count):
     """Return the statements that replace one cell, or None to keep the instance."""
     if cell in functions:
@@ -37,10 +43,7 @@ def cell_lines(cell, pins, functions, flop_count):
             target = pins.get(output, "").strip()
             if not target:
                 continue
-            expression = NAME_RE.sub(
-                lambda match: f"({pins[match.group(0)]})" if match.group(0) in pins else match.group(0),
-                to_verilog(function),
-            )
+            expression = NAME_RE.sub(lambda match: substitute(match, pins), to_verilog(function))
             lines.append(f"  assign {target} = {expression};\n")
         return lines
     if FLOP_RE.match(cell):

@@ -71,7 +71,8 @@ $(GATE_TOP_BIN): $(GATE_TOP_NETLIST) $(GATE_MACRO_MODELS) $(GATE_TOP_SRC) $(GATE
 	    -Wno-SPECIFYIGN --x-assign unique --x-initial unique --top-module nd_rach_top \
 	    -Mdir $(GATE_TOP_BUILD)/obj -o Vnd_rach_top -j $(GATE_TOP_JOBS) \
 	    -CFLAGS "-O1 -std=c++17 -I$(abspath dv/top) -I$(abspath dv/model)" \
-	    $(GATE_TOP_BUILD)/netlist.v $(GATE_CELL_MODELS) $(GATE_MACRO_MODELS) $(abspath $(GATE_TOP_SRC)) \
+	    $(GATE_TOP_BUILD)/netlist.v $(GATE_CELL_MODELS) $(GATE_MACRO_MODELS) \
+	    $(abspath $(GATE_TOP_SRC)) \
 	    > $(GATE_TOP_BUILD)/build.log 2>&1 || { tail -40 $(GATE_TOP_BUILD)/build.log; exit 1; }
 	@grep -E "Elapsed|Maximum resident" $(GATE_TOP_BUILD)/build.log
 
