@@ -867,8 +867,8 @@ models from dv/front/models. The build uses ``--x-initial unique`` and the run
 Verilator inlines every cell instance into the module of the unit, and in a
 netlist of over 100,000 cells that pass alone outlasts the rest of the
 conversion. With the vendor cell models, whose functions are gate primitives
-on internal wires, the builds of nd_search, nd_verify and nd_controller did not
-get through conversion in 40 minutes. With the cells as modules of one
+on internal wires, the builds of nd_search and nd_verify did not get through
+conversion in 40 minutes. With the cells as modules of one
 assignment each, written from the Liberty functions, the conversion of the
 nd_search netlist alone was still in the inlining pass (V3Inline) after 27
 minutes, 11 minutes of them CPU. With the cells written into the netlist, the
@@ -942,10 +942,11 @@ written into the netlists.
 and counts a unit whose build or run does not finish within
 ``GATE_UNIT_TIMEOUT`` (2,400 s) as failed. The netlists were synthesized with
 ``scripts/orfs.sh synth <unit>`` from commit 13632e4 at full size, except
-that of nd_search, which was synthesized from commit 65d158a. The builds used
--O1 and two jobs, on a machine shared with the layouts, so the times are long.
-Every unit except nd_search was built with the cells as module instances and
-the vendor models, and nd_search with the cells written into the netlist.
+those of nd_search and nd_verify, which were synthesized from commit 65d158a.
+The builds used -O1 and two jobs, on a machine shared with the layouts, so the
+times are long. nd_search and nd_verify were built with the cells written into
+the netlist, and every other unit with the cells as module instances and the
+vendor models.
 Every run that finished passed with one report seen and one predicted, and no
 unit gave a wrong output.
 
@@ -1014,20 +1015,22 @@ unit gave a wrong output.
      - 244 s
      - Passed
    * - nd_verify
-     - 135,401
-     - Stopped at 40 min in conversion, before any C++
-     - Not run
-     - Failed (time limit)
+     - 135,887
+     - 8.7 min, 1.7 of them in Verilator and 6.5 in the C++ compile, 1.10 GB
+       (135,401 cells with the vendor models: stopped at 40 min in conversion)
+     - 188 s
+     - Passed
    * - nd_controller
      - 142,701
      - Stopped at 5 min to give the machine to other builds
      - Not run
      - Not run
 
-With the vendor models, the three units of over 130,000 cells did not get
-through Verilator's conversion in 40 minutes on the shared machine. With the
-cells written into the netlist, nd_search built in 19.5 minutes and passed.
-nd_verify and nd_controller have not been built that way.
+With the vendor models, nd_search and nd_verify did not get through
+Verilator's conversion in 40 minutes on the shared machine. With the
+cells written into the netlist, nd_search built in 19.5 minutes and nd_verify
+in 8.7 minutes, on a less loaded machine, and both passed. nd_controller has
+not been built that way.
 
 Not run
 -------
@@ -1043,5 +1046,4 @@ Not run
 * Setup and hold at the fast and slow corners with the parasitics of a layout
   of the whole block, and timing of the ports between units, which are only
   modelled by the port delays.
-* top_single on the netlists of nd_verify and nd_controller, and on the
-  whole-block netlist.
+* top_single on the netlist of nd_controller and on the whole-block netlist.
