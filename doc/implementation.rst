@@ -942,11 +942,11 @@ written into the netlists.
 and counts a unit whose build or run does not finish within
 ``GATE_UNIT_TIMEOUT`` (2,400 s) as failed. The netlists were synthesized with
 ``scripts/orfs.sh synth <unit>`` from commit 13632e4 at full size, except
-those of nd_search and nd_verify, which were synthesized from commit 65d158a.
-The builds used -O1 and two jobs, on a machine shared with the layouts, so the
-times are long. nd_search and nd_verify were built with the cells written into
-the netlist, and every other unit with the cells as module instances and the
-vendor models.
+those of nd_search, nd_verify and nd_controller, which were synthesized from
+commit 65d158a. The builds used -O1 and two jobs, on a machine shared with the
+layouts, so the times are long. These three units were built with the cells
+written into the netlist, and every other unit with the cells as module
+instances and the vendor models.
 Every run that finished passed with one report seen and one predicted, and no
 unit gave a wrong output.
 
@@ -1021,16 +1021,16 @@ unit gave a wrong output.
      - 188 s
      - Passed
    * - nd_controller
-     - 142,701
-     - Stopped at 5 min to give the machine to other builds
-     - Not run
-     - Not run
+     - 137,083
+     - 9.3 min, 1.7 of them in Verilator and 7.4 in the C++ compile, 1.14 GB
+     - 278 s
+     - Passed
 
 With the vendor models, nd_search and nd_verify did not get through
 Verilator's conversion in 40 minutes on the shared machine. With the
 cells written into the netlist, nd_search built in 19.5 minutes and nd_verify
-in 8.7 minutes, on a less loaded machine, and both passed. nd_controller has
-not been built that way.
+in 8.7 minutes, on a less loaded machine, and nd_controller in 9.3 minutes,
+and all three passed.
 
 Not run
 -------
@@ -1046,4 +1046,4 @@ Not run
 * Setup and hold at the fast and slow corners with the parasitics of a layout
   of the whole block, and timing of the ports between units, which are only
   modelled by the port delays.
-* top_single on the netlist of nd_controller and on the whole-block netlist.
+* top_single on the whole-block netlist.

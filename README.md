@@ -82,7 +82,7 @@ Every feature below runs end to end through the ports in the top-level tests
 | SRAM in macros | 2,347,648 bits | 2.5 Mbit | `make run-front_ram_macros`, doc/implementation.rst |
 | Whole-block synthesis at WC, 2,350 ps | no negative slack, worst +205.1 ps, 722,270 cells, 194,160 um2 with 70 macros | no negative slack | `make synth` (commit 13632e4) |
 | Unit layouts at WC and BC | nd_codegen, nd_estimator, nd_noise and nd_report_dma pass with no DRC and no negative slack, the other nine units did not finish | every unit | `make pnr` |
-| Top-level test top_single with one unit netlist in the RTL top | passes for 12 of the 13 units, nd_search and nd_verify among them (over 130,000 cells, built in 19.5 and 8.7 min with their cells as assignments), not yet built that way for nd_controller | every unit | `make gate-top-units` |
+| Top-level test top_single with one unit netlist in the RTL top | passes for all 13 units, nd_search, nd_verify and nd_controller among them (over 130,000 cells, built in 19.5, 8.7 and 9.3 min with their cells as assignments) | every unit | `make gate-top-units` |
 | Line and branch coverage of the RTL | 99.0 % and 97.5 %, 28 of 28 cover points | 90 % | `make coverage` |
 | Mutants | 27 killed, 1 proved equivalent by eqy, 2 waived, none survived | every one caught or proved, at most two waived | `make mutants` |
 | Proofs of ownership, displacement and the controller bound (4 contexts) | 4 of 4 tasks pass, two of them unbounded | pass | `make formal` |
