@@ -54,18 +54,6 @@ Missed targets and checks not yet met
 
    * - Item
      - Reason
-   * - Acquisition at Ec/N0 = -21 dB
-     - At the operating point of doc/algorithm.rst (XI_CPRE 4.5, XI_CUW 6,
-       N_MD 3, M 256, L 16, R 8) the preamble miss rate reaches 1e-2 at
-       -19.41 dB in fixed point and -19.56 dB in floating point (``make
-       mc``), not near -21 dB. Lower thresholds reach -20.44 dB, but noise
-       alone then holds about 270 contexts. The loss breakdown of ``make mc``
-       puts 1.74 dB in correlating one sample a chip instead of the sum of
-       both, and 1.05 dB in the half-chip timing grid. Two changes of the
-       specification were sized in the model only and are not built: a
-       separate verification threshold for controller rule 3 (-20.42 dB) and
-       chip-matched correlation of the summed sample pair (-20.80 dB, and
-       -21.47 dB with both). This is listed after two attempts.
    * - Layout
      - ``make pnr`` lays the block out unit by unit. nd_codegen, nd_estimator,
        nd_noise and nd_report_dma pass with no router violation, no unrouted
@@ -93,12 +81,13 @@ Missed targets and checks not yet met
      - Every unit and the whole-block netlist leave reset from unknown state
        with every control output known (``make gate``). top_single, which
        carries a preamble from the sample port to a report on the AXI port,
-       passes with the netlist of each of 10 of the 13 units alone in the
-       RTL top level (``make gate-top-units``). It has not run on the
-       netlists of nd_search, nd_verify and nd_controller (over 130,000 cells
-       each), whose Verilator builds did not get through conversion in 40
-       minutes on a shared machine, nor on the whole-block netlist, which
-       was stopped after 37 minutes of conversion at 6.6 GB.
+       passes with the netlist of each of the 13 units alone in the RTL top
+       level (``make gate-top-units``), but the netlists of nd_search,
+       nd_verify and nd_controller were synthesized from the RTL before
+       chip-matched correlation, and those of the ten other units from
+       earlier commits. It has not been run on the netlists of the final RTL
+       nor on the whole-block netlist with the new build method, in which
+       each cell is written as an assignment of its Liberty function.
 
 Weaknesses
 ----------
@@ -109,30 +98,6 @@ Weaknesses
 
    * - Item
      - Description
-   * - Zero frequency sum
-     - When both parts of the accumulated on-time sum are zero (an MDP ending
-       in which no word passed), the CORDIC turns on every step and the
-       report's frequency reads 18,182, about +0.55 of the range. The rule
-       is the same in the model and the RTL, so the tests agree on it.
-   * - Saturated frequency sum
-     - The on-time sum saturates per part at sat32. With long words, large
-       M, R 16 and a strong terminal, one part can saturate before the other
-       and bias the angle (about 695 LSB after 16 words at M 512, worked by
-       hand, not simulated).
-   * - Renewal after an eviction
-     - A renewal mark of the peak manager is dropped when its tombstone entry
-       goes invalid or a new tombstone is placed in it, and so is a hit that
-       the ownership scan read before the placement (``top_renew_evict_long``,
-       ``top_renew_scan``, ``top_renew_scan_pass1``, ``peak_renew_replace``).
-       For the last hypotheses of a pass the scan holds such a hit for a
-       whole pass. At commit 65d158a, before the hit was dropped,
-       ``top_renew_scan`` (hit at hypothesis 45) and ``top_renew_scan_pass1``
-       (93) failed: the new tombstone was renewed at the release, and a
-       preamble at its position after its expiry was not reported (late
-       carrier DETECTS 1, model 2). With the hit at hypothesis 47 the
-       replacement, 6,200 cycles after the job was ready, still came before
-       the scan read the hit, so the scan reads a hypothesis only after a
-       later one has arrived. The three tests run outside ``make test``.
    * - Displacement under churn
      - ``make run-top_churn`` (16 envelope carriers on noise at XI_CPRE 0x38
        for 14 word periods, four preambles at -12 dB) gave 693 displacements
@@ -154,10 +119,14 @@ Weaknesses
      - The reason of a reject (missed, timeout, reconfigured, disabled,
        duplicate, displaced) is kept inside the controller. REJECTS counts
        every reason together.
-   * - Verification block cost under memory load
-     - A block costs 58.6 lane cycles on average and at most 69 in the
-       64-context runs (``make run-verify_full64``). With ring writes every
-       other cycle (``make run-verify_modes``) the maximum was 103 cycles.
+   * - Verification block cost
+     - With chip-matched correlation a block at an even hypothesis reads a
+       third ring word more often. A block costs 58.6 lane cycles on average
+       and at most 73 in ``make run-verify_full64`` (76 with
+       ``verify_full64_seed2``), past the 72 cycles that the design was sized
+       for. The verification budget of 120 lane cycles a block still holds.
+       With ring writes every other cycle (``make run-verify_modes``) the
+       maximum was 103 cycles.
    * - Model and races
      - The model counts its timeout in chips and does not model scheduler
        drops. It flags events within 4,000 cycles of each other whose order
@@ -190,20 +159,10 @@ Weaknesses
        find a missing one. ``top_burst64`` (N_W 1024, R 4) is expected by the
        first rule only, and of the random tests only the even seeds without
        a gateway code change leave room for a carrier that has a sure level.
-   * - Top-level configurations not run
-     - N_W 2048 and 4096 at 1.28 Mcps are not run at the top level, and R 16
-       runs only at a reduced CAPACITY.
-       above a computed crossing level. That rests on 4.5 sigma of the
-       model's word statistics (``make run-top_levels``), not on a measured
-       miss rate. In most directed tests and in the envelope test no
-       terminal meets that level (the envelope's are 6.4 dB over it), so
-       there the check finds double reports but cannot find a missing one.
-       Those tests still compare every report with the model.
-   * - Top-level configurations outside make test
-     - N_W 2048 and 4096 at 1.28 Mcps, and R 16 at the reset CAPACITY, run
-       only in ``make run-top_slow_long`` (8.6 million cycles, 32 minutes on
-       the shared machine), which is left out of ``make test`` for its
-       length.
+   * - Top-level configurations outside ``make test``
+     - N_W 2048 and 4096 at 1.28 Mcps and R 16 at the full CAPACITY of 332
+       run only in ``top_slow_long`` (8.6 million cycles, about 32 minutes),
+       which ``make test`` leaves out to keep CI near its time.
    * - False-alarm test range
      - ``top_false_alarm`` accepts a count of one run within the range that
        holds 99.9 % of the model's noise-only runs, about ±40 % at XI_CPRE

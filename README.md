@@ -45,6 +45,8 @@ Every feature below runs end to end through the ports in the top-level tests
   256 x 256 SRAMs, with overflow flagged and counted.
 - Gateway Gold codes (preferred pair of degree 13), Walsh signatures and the
   QPSK cover of the unique word, with a segment-start table.
+- Chip-matched correlation in search and verification: every chip is
+  correlated with the mean of the two samples it spans at the hypothesis.
 - Search of 192 half-chip hypotheses and 16 signatures per carrier and word
   with 48 lanes, a four-point FHT, block floating point and DPDI, for N_W of
   1024, 2048 and 4096 and M of 128, 256 and 512, scheduled earliest deadline
@@ -53,7 +55,8 @@ Every feature below runs end to end through the ports in the top-level tests
   and peak selection with merging, sidelobe rejection and ownership
   suppression by absolute position.
 - 64 contexts on eight two-accumulator verification lanes, with the
-  multi-dwell controller's PTI, MDP and reject endings, tombstones, timeout,
+  multi-dwell controller's PTI, MDP and reject endings, a verification
+  threshold of its own (XI_VER) for the words after the search, tombstones, timeout,
   duplicate resolution, and displacement of a context that missed a word and
   never passed one when a new candidate finds all 64 live.
 - CORDIC frequency estimate from a normalized sum and early-late timing
@@ -65,36 +68,53 @@ Every feature below runs end to end through the ports in the top-level tests
 
 ## Measured results
 
+Acquisition figures are for the operating point of doc/algorithm.rst: XI_CPRE
+5.0, XI_VER 2.5, XI_CUW 5.0 and N_MD 3 at M 256, L 16, R 8 and 5.12 Mcps, with
+frequency offsets up to 3 kHz.
+
 | Figure | Result | Target | Make target |
 |---|---|---|---|
+| Ec/N0 at a preamble miss rate of 1e-2 | -21.75 dB fixed point, -21.80 dB floating point | near -21 dB | `make mc` |
+| Preamble miss rate at Ec/N0 = -21 dB | 5e-4 (1 miss in 2,000 trials) | | `make mc` |
+| Fixed-point loss against floating point at a miss rate of 1e-2 | 0.05 dB | 0.3 dB | `make mc` |
+| False reports on noise alone | none in 12,000 word periods (below 4.4e-4 a word and carrier at 99 %) | 1e-3 a word and carrier | `make mc` |
+| Live false contexts, 16 carriers of N_W 4096, R 8 | mean 3.9, 99.9th percentile 11 of 64 | well inside 64 | `make mc` |
+| Preamble miss rate at Ec/N0 = -19.5 dB | none in 30,000 trials (below 1e-4 at 95 %) | | `make mc-deep` |
 | Search cycles per carrier-slot (N_W 1024, M 256) | 4,196 | 4 x (N_W + 25) = 4,196 | `make run-search_cycles` |
-| Verification lane cycles per block, mean and maximum with 64 contexts | 58.6 and 69 | 72 | `make run-verify_full64` |
-| Worst report latency, 4 carriers, PTI and MDP (1 us write response) | 596 cycles (1.40 us) | 10 us | `make run-top_latency` |
-| Worst report latency, preambles first found in words R-2 to R | 597 cycles (1.40 us) | 10 us | `make run-top_late_find` |
-| 64 terminals at once on 16 carriers | 64 reports, worst latency 798 cycles (1.88 us) | 64 reports within 10 us | `make run-top_burst64` |
-| Envelope, three word periods of 16 carriers at 5.12 Mcps, N_W 4096, R 8, 64 contexts | no dropped hypothesis, no overflow, 64 reports, worst latency 653 cycles (1.54 us) | no drop, no overflow, 10 us | `make run-top_envelope` |
+| Verification lane cycles per block, mean and maximum with 64 contexts | 58.6 and 73 (76 with the second seed) | 72 (missed, see known issues) | `make run-verify_full64`, `make run-verify_full64_seed2` |
+| Worst report latency, 4 carriers, PTI and MDP (1 us write response) | 633 cycles (1.49 us) | 10 us | `make run-top_latency` |
+| Worst report latency, preambles first found in words R-2 to R | LATEFIND | 10 us | `make run-top_late_find` |
+| 64 terminals at once on 16 carriers | 64 reports, worst latency 747 cycles (1.76 us) | 64 reports within 10 us | `make run-top_burst64` |
+| Envelope, three word periods of 16 carriers at 5.12 Mcps, N_W 4096, R 8, 64 contexts, at the operating point | no dropped hypothesis, no overflow, 64 reports of 64 terminals (32 at -19.5 dB), worst latency 653 cycles (1.54 us) | no drop, no overflow, 10 us | `make run-top_envelope` |
+| Carriers at 5.12 Mcps, N_W 4096 and M 128 admitted | 13, the 14th refused | | `make run-back_regs_admission_limit` |
 | Estimator throughput | 7.94 cycles per ending | 8 | `make run-back_est_throughput` |
-| CORDIC angle error, magnitudes 1 to 2^31 | at most 4 LSB of pi/32768 (model), 3.53 LSB (RTL test) | 4 LSB | `make run-model_cordic_norm`, `make run-back_est_cordic` |
-| Ec/N0 at a preamble miss rate of 1e-2 (XI_CPRE 4.5, XI_CUW 6, N_MD 3, M 256, L 16, R 8, offsets up to 3 kHz) | -19.41 dB fixed point, -19.56 dB floating point | near -21 dB (missed, see known issues) | `make mc` |
-| Fixed-point loss against floating point at a preamble miss rate of 1e-2 | 0.15 dB | 0.3 dB | `make mc` |
-| False reports on noise alone at that operating point | none in 12,000 word periods (below 4.4e-4 a word at 99 %) | | `make mc` |
-| Live false contexts, 16 carriers of N_W 4096, R 8 | mean 16.3, 99.9th percentile 30 of 64 | | `make mc` |
+| CORDIC angle error, magnitudes 1 to 2^35 | at most 4 LSB of pi/32768 (model), 3.53 LSB (RTL test) | 4 LSB | `make run-model_cordic_norm`, `make run-back_est_cordic` |
 | SRAM in macros | 2,347,648 bits | 2.5 Mbit | `make run-front_ram_macros`, doc/implementation.rst |
-| Whole-block synthesis at WC, 2,350 ps | no negative slack, worst +205.1 ps, 722,270 cells, 194,160 um2 with 70 macros | no negative slack | `make synth` (commit 13632e4) |
-| Unit layouts at WC and BC | nd_codegen, nd_estimator, nd_noise and nd_report_dma pass with no DRC and no negative slack, the other nine units did not finish | every unit | `make pnr` |
-| Top-level test top_single with one unit netlist in the RTL top | passes for all 13 units, nd_search, nd_verify and nd_controller among them (over 130,000 cells, built in 19.5, 8.7 and 9.3 min with their cells as assignments) | every unit | `make gate-top-units` |
-| Line and branch coverage of the RTL | 99.0 % and 97.5 %, 28 of 28 cover points | 90 % | `make coverage` |
-| Mutants | 27 killed, 1 proved equivalent by eqy, 2 waived, none survived | every one caught or proved, at most two waived | `make mutants` |
-| Proofs of ownership, displacement and the controller bound (4 contexts) | 4 of 4 tasks pass, two of them unbounded | pass | `make formal` |
+| Whole-block synthesis at WC, 2,350 ps | SYNTHROW | no negative slack | `make synth` |
+| Unit layouts at WC and BC | LAYOUTROW | every unit | `make pnr` |
+| Top-level test top_single with one unit netlist in the RTL top | passes for each of the 13 units; nd_search, nd_verify and nd_controller (over 130,000 cells) built in 19.5, 8.7 and 9.3 min with their cells as assignments, on the RTL before chip-matched correlation | every unit | `make gate-top-units` |
+| Line and branch coverage of the RTL | COVROW | 90 % | `make coverage` |
+| Mutants | MUTROW | every one caught or proved, at most two waived | `make mutants` |
+| Proofs of ownership, displacement and the controller bound (4 contexts) | FORMALROW | pass | `make formal` |
 
-The layout covers only the units named above. The other units were started
-and did not finish in the time available, and doc/implementation.rst gives
-where each one stopped. `make pnr` lays five units out at a reduced size, set by the
-parameters in syn/layout_sizes.txt: nd_controller (`CONTEXTS`,
-`TOMBSTONES`), nd_search (`LANES`), nd_scheduler (`CARRIERS`), nd_peak
-(`CANDIDATES`, `CONTEXTS`, `TOMBSTONES`, `STAT_LANES`) and nd_verify
-(`LANES`, `CONTEXTS`, `CARRIERS`, `STATE_ROWS`). The missed acquisition target, the layout and the
-other open points are listed in doc/known_issues.rst.
+Release 1.0 is not claimed. Its criteria that are unmet are the layout of
+every unit at both corners, top_single on the netlists of the final RTL, and
+the failing top-level tests listed in doc/known_issues.rst.
+
+`make pnr` lays seven units out at a reduced size, set by the parameters in
+syn/layout_sizes.txt: nd_controller (`CONTEXTS`, `TOMBSTONES`), nd_search
+(`LANES`), nd_scheduler (`CARRIERS`), nd_peak (`CANDIDATES`, `CONTEXTS`,
+`TOMBSTONES`, `STAT_LANES`), nd_verify (`LANES`, `CONTEXTS`, `CARRIERS`,
+`STATE_ROWS`) and nd_ingress (`CARRIERS`). The others are laid out at full
+size. doc/implementation.rst gives the state of every layout.
+
+Six top-level tests take longer than three minutes and are left out of `make
+test`. Run them with `make run-top_<name>`: top_churn, top_renew_evict_long,
+top_renew_scan and top_renew_scan_pass1 (3.0 million cycles, about 14 minutes
+each), top_sidelobe_write (5.0 million cycles, about 9 minutes) and
+top_slow_long (N_W 2048 and 4096 at 1.28 Mcps and R 16 at the full CAPACITY,
+8.6 million cycles, about 32 minutes). The times are from a shared 8-core
+machine.
 
 ## Documents
 
