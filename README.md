@@ -83,7 +83,7 @@ frequency offsets up to 3 kHz.
 | Search cycles per carrier-slot (N_W 1024, M 256) | 4,196 | 4 x (N_W + 25) = 4,196 | `make run-search_cycles` |
 | Verification lane cycles per block, mean and maximum with 64 contexts | 58.6 and 73 (76 with the second seed) | 72 (missed, see known issues) | `make run-verify_full64`, `make run-verify_full64_seed2` |
 | Worst report latency, 4 carriers, PTI and MDP (1 us write response) | 633 cycles (1.49 us) | 10 us | `make run-top_latency` |
-| Worst report latency, preambles first found in words R-2 to R | LATEFIND | 10 us | `make run-top_late_find` |
+| Worst report latency, preambles first found in words R-2 to R | 652 cycles (1.53 us) | 10 us | `make run-top_late_find` |
 | 64 terminals at once on 16 carriers | 64 reports, worst latency 747 cycles (1.76 us) | 64 reports within 10 us | `make run-top_burst64` |
 | Envelope, three word periods of 16 carriers at 5.12 Mcps, N_W 4096, R 8, 64 contexts, at the operating point | no dropped hypothesis, no overflow, 64 reports of 64 terminals (32 at -19.5 dB), worst latency 653 cycles (1.54 us) | no drop, no overflow, 10 us | `make run-top_envelope` |
 | Carriers at 5.12 Mcps, N_W 4096 and M 128 admitted | 13, the 14th refused | | `make run-back_regs_admission_limit` |
