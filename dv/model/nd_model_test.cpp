@@ -978,6 +978,31 @@ void test_model_collision() {
   check(b.model.reports.size() == 2 && sigs == std::set<int>({2, 11}), "PTI of 2 and 11");
 }
 
+void test_model_converge_race() {
+  std::printf("model: a word end that meets a converging neighbour's flags both reports\n");
+
+  // Sig 9 starts one slot after sig 3 at the same position, so each of its word ends falls at
+  // the chip of one of sig 3's, and its Cpre statistic lies between a quarter and half of
+  // sig 3's
+  Bench b(53, 2, 4, 1);
+  b.preamble(3, 2, 60, -4.0, true, 4);
+  b.preamble(9, 3, 60, -8.5, true, 4);
+  b.feed(2 * 1024 * 10);
+  b.print();
+  for (const WordRecord& w : b.model.words) {
+    std::printf("  word ctx %d w %d chip %llu cpre %u race %u\n", w.ctx, w.word,
+                (unsigned long long)w.end_chip, w.stats.cpre(), w.race);
+  }
+  std::set<int> sigs;
+  bool flagged = true;
+  for (const ReportRecord& r : b.model.reports) {
+    sigs.insert(r.fields.sig);
+    flagged = flagged && (r.race & kRaceConverge) != 0;
+  }
+  check(sigs == std::set<int>({3, 9}), "reports of 3 and 9");
+  check(flagged, "both reports flagged as a convergence race");
+}
+
 void test_model_reconfig() {
   std::printf("model: reconfiguration with a live context rejects it\n");
   Bench b(47, 7, 8, 1);
@@ -1422,6 +1447,7 @@ int main(int argc, char** argv) {
       {"admission", test_admission},
       {"block_mdp", test_model_mdp},
       {"block_collision", test_model_collision},
+      {"block_converge_race", test_model_converge_race},
       {"block_reconfig", test_model_reconfig},
       {"block_missed", test_model_missed},
       {"block_two_carriers", test_model_two_carriers},

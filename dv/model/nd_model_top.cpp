@@ -482,7 +482,12 @@ void Model::run_word(int i) {
     const uint64_t theirs = y.last_cpre;
     const bool apart = y.words_done == 0 ? mine <= rec.th_ver
                                          : 2 * std::min(mine, theirs) < std::max(mine, theirs);
-    if (apart) rec.race |= kRaceConverge;
+    if (!apart) continue;
+
+    // Either context may survive or end by the order, so both reports inherit the flag
+    rec.race |= kRaceConverge;
+    x.race |= kRaceConverge;
+    ctx_[j].race |= kRaceConverge;
   }
 
   rec.decision = apply_word_rules(x, w, rec.stats, rec.th_ver, rec.th_cuw, glb_.sidelobe);
@@ -584,7 +589,7 @@ void Model::end_context(int i, Ending e, Reason reason, uint32_t race) {
   rep.chip = now;
   rep.beat = beat_index_;
   rep.race = race & (kRaceThreshold | kRaceTimeout | kRaceConverge);
-  rep.race |= x.race & kRaceContext;
+  rep.race |= x.race & (kRaceContext | kRaceConverge);
 
   // A preamble found again after its candidate was dropped could have had a context earlier
   for (const Candidate& d : dropped_) {
