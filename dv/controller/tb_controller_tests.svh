@@ -18,6 +18,10 @@ task automatic configure_test();
     end
     "ver_rule": thr[6].ver = 32'd1500;
     "dp_full": cfg[7].r = R_W'(16);
+    "dup_order": begin
+      sig_latency[5] = 60;
+      sig_latency[6] = 60;
+    end
     "sidelobe_write": begin
       sig_latency[5] = 160;
       sig_latency[6] = 30;
@@ -109,6 +113,15 @@ task automatic run_test();
         fail($sformatf("on-time sum %0d %0d, expected -2^35 and 16 x (2^31 - 1)",
                        last_ending.acc_dp_re, last_ending.acc_dp_im));
       end
+    end
+    "dup_order": begin
+      // Both second words end at one chip and reach the controller back to back. Context 0's
+      // ends context 1 as a duplicate, so context 1's PTI word that follows is discarded.
+      push_cand(2, 5, 80, 1, "PSPPPPPC");
+      push_cand(2, 6, 81, 1, "PC");
+      drain();
+      expect_counts(1, 0, 1, 0);
+      expect_reason(REASON_DUPLICATE, 1);
     end
     "sidelobe_write": begin
       // Raise SIDELOBE between the first and second word ends and restore it between the two

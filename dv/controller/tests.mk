@@ -6,7 +6,7 @@ CONTROLLER_SIM := $(CONTROLLER_BUILD)/obj/Vtb_controller
 CONTROLLER_TB := dv/controller/tb_controller.sv dv/controller/tb_controller_tests.svh
 CONTROLLER_RTL := $(shell cat rtl/common.f rtl/controller.f 2>/dev/null) rtl/verify/nd_verify_pkg.sv
 CONTROLLER_TESTS := pti mdp reject nmd0 cuw_md late_find same_sig collision sidelobe sidelobe_write \
-    timeout ver_rule dp_full \
+    timeout ver_rule dp_full dup_order \
     tomb_race tomb_renew tomb_free tomb_evict \
     kill_dup kill_timeout kill_reconfig all_busy displace displace_wait displace_guard \
     displace_race displace_restart reset \

@@ -267,8 +267,11 @@ module nd_ctrl_word
   end
 
   // Write back, end by rule and compare with the neighbours
+
+  // Drop a word whose context the word ahead of it ends as a duplicate in this cycle, because
+  // that word end came first
   assign word5_apply = word_valid_r[4] && i_live[word5_ctx_r] &&
-      (i_gen[word5_ctx_r] == word5_gen_r);
+      (i_gen[word5_ctx_r] == word5_gen_r) && !o_dup_hit[word5_ctx_r];
   assign word5_ending = word5_apply && (word5_dwell_r == DWELL_PTI || word5_dwell_r == DWELL_MDP);
   assign o_dynamic = word5_dynamic_r;
 
@@ -297,12 +300,13 @@ module nd_ctrl_word
     end
   end
 
+  // Leave out neighbours that have ended since the neighbours were found
   always_comb begin
     word6_self_hit = '0;
-    word6_self_hit[word6_ctx_r] = |word6_self_weak_r;
+    word6_self_hit[word6_ctx_r] = |(word6_self_weak_r & i_live);
     o_dup_hit = '0;
     if (word6_active_r) begin
-      o_dup_hit = (|word6_self_weak_r) ? word6_self_hit : word6_other_weak_r;
+      o_dup_hit = (|(word6_self_weak_r & i_live)) ? word6_self_hit : word6_other_weak_r & i_live;
     end
   end
 
