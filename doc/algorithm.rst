@@ -329,7 +329,11 @@ least one completed word take part. The scaled value ``(SIDELOBE * c) >> 8``
 of a context is formed at that context's own latest word end, with the
 SIDELOBE in force then. A write to SIDELOBE therefore applies to each context
 from its next word end, and until then the check scales that context's
-statistic by the value it had before.
+statistic by the value it had before. Word ends are taken in the order in
+which their statistics reach the controller. That order is not fixed for two
+word ends due at the same chip, so the outcome of the check between them can
+go either way. A word whose context has been ended as a duplicate by the word
+taken just before it is discarded.
 
 A context is displaceable once it has completed a verification word and has
 PW = 1 and MD >= 1, that is, it has missed a word and has never passed one.

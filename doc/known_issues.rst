@@ -28,17 +28,17 @@ Failing tests and surviving mutants
        preambles. In ``top_random_2`` two carriers at these thresholds have
        R 4, so N_MD 3 lets every context reach word R and end in MDP (24 MDP
        reports on carrier 1), which adds to such second reports.
-   * - ``top_random_3``, reports not sent
-     - Two reports that the model predicts with no race flag are not sent by
-       the block, and it counts a reject for each instead: carrier 15 (N_W
-       1024, M 512, R 5, N_MD 0) sig 8, MDP in slot 2 at position 940, whose
-       context lies one half-chip from a context of sig 10, and carrier 10
-       (N_W 1024, M 128, R 6, N_MD 3) sig 2, PTI in slot 4 at position 66,
-       at the same timing as sig 3. Both carriers carry convergence flags on
-       other words. The endings look like duplicate rejects of the
-       convergence check, whose scaling by SIDELOBE changed with this
-       specification, but the word at which the block ended them has not
-       been found.
+   * - ``top_random_3``
+     - Three checks of the test fail where the block equals the model. On
+       carrier 15 a terminal of sig 8 one slot after a terminal of sig 10 at
+       the same position, with a Cpre statistic 0.247 of the other's, ends as
+       a duplicate or not depending on which of two word ends due at the same
+       chip reaches the controller first. The model now flags both reports of
+       such a race, but the exactly-once check still expects the sig 8
+       terminal. On carrier 4 a second sig 10 terminal two slots later is
+       counted as a second report of the first, and on carrier 8 a report
+       with PW 1 is compared with a truth whose timing and frequency it does
+       not carry.
    * - Two mutants waived
      - m23 (the reset value of a peak job's quiet flag, which is cleared at
        every job start before it is read) and m29 (a loop in nd_ingress that
