@@ -109,7 +109,7 @@ exists in its area's ``tests.mk``.
      - ``search_m256``, ``search_m128``, ``search_m512``, ``search_mixed``
    * - Noise estimator and thresholds
      - ``peak_noise_xi10``, ``peak_noise_xi15``, ``peak_level_rise``, ``peak_exclusion_edge``,
-       ``top_noise_only``
+       ``peak_noise_ver`` and ``peak_noise_ver_random`` (Th_ver from XI_VER), ``top_noise_only``
    * - Peak manager, merging, eight candidates, ownership
      - ``peak_segment``, ``peak_collision``, ``peak_sidelobe``, ``peak_overflow``,
        ``peak_owned``, ``peak_edges``, ``peak_plateau``, ``peak_interleave``,
@@ -131,7 +131,9 @@ exists in its area's ``tests.mk``.
        ``LANES`` 2 and ``CONTEXTS`` 16)
    * - Multi-dwell controller, PTI, MDP, reject, timeout
      - ``controller_pti``, ``controller_mdp``, ``controller_reject``, ``controller_nmd0``,
-       ``controller_timeout``, ``controller_random``, ``top_endings``
+       ``controller_timeout``, ``controller_random``, ``controller_ver_rule`` (a Cpre statistic
+       between Th_ver and Th_Cpre), ``controller_dp_full`` (16 full-scale words in the 36-bit
+       on-time sum), ``top_endings``
    * - Displacement of a context that missed a word and never passed one
      - ``controller_displace``, ``controller_displace_wait``, ``controller_displace_guard``,
        ``controller_displace_race``, ``controller_displace_restart``, ``controller_random``,
@@ -140,10 +142,13 @@ exists in its area's ``tests.mk``.
      - ``controller_tomb_free``, ``controller_tomb_evict``, ``model_tomb_free``, ``model_renewal``
    * - Two contexts on one burst
      - ``controller_collision``, ``controller_sidelobe``, ``controller_kill_dup``,
-       ``top_collision``
+       ``controller_sidelobe_write`` (SIDELOBE written between two word ends),
+       ``controller_dup_order`` (a word whose context the word just before it ends as a
+       duplicate), ``model_block_converge_race``, ``top_collision``
    * - Estimator, CORDIC and early-late timing
-     - ``back_est_cordic``, ``back_est_throughput``, ``model_cordic_norm``, ``top_timings``,
-       ``top_quarter_mdp``, ``top_freq_edge``
+     - ``back_est_cordic`` (also zero sums), ``back_est_throughput``, ``back_est_wide_sum``
+       (R 16, M 512, N_W 4096 at full scale), ``model_cordic_norm``, ``model_pair``,
+       ``top_timings``, ``top_quarter_mdp``, ``top_freq_edge``
    * - Scheduler and admission
      - ``search_review``, ``search_review_aligned``, ``search_overload``,
        ``back_regs_admission_model``, ``back_regs_admission_limit``, ``model_admission``
