@@ -19,9 +19,12 @@ Constraints
    * - Clock period
      - 2350 ps
      - 425 MHz target
-   * - Clock uncertainty
+   * - Clock uncertainty, setup
      - 50 ps
-     - Setup and hold
+     - Cycle jitter and the skew estimate before clock tree synthesis
+   * - Clock uncertainty, hold
+     - 20 ps
+     - A margin for the clock tree estimate only
    * - Input and output delay, max
      - 940 ps (40 % of the period)
      - Logic of the neighbouring unit
@@ -31,6 +34,14 @@ Constraints
    * - Output delay, min
      - -94 ps (-4 % of the period)
      - Clock insertion delay of the capturing flop
+
+Hold has its own uncertainty because a hold check compares the launch and the
+capture on the same clock edge, so the cycle jitter that the setup figure holds
+does not apply, and after clock tree synthesis the real skew is propagated.
+With 50 ps on hold as well, every short register-to-register path at the fast
+corner had to arrive 50 ps after the skew, and hold repair padded nearly every
+path (18,187 buffers in nd_controller at clock tree synthesis). The clock, the
+setup uncertainty and the port delays are unchanged.
 
 The minimum delays model a port that faces a flop of another unit on the same
 clock tree. The unit trees measured about 100 ps of insertion delay at the fast
@@ -537,10 +548,10 @@ normalized before the CORDIC, and so is the nd_noise layout. Hold repair added
 11,219 buffers to nd_noise (2,991 at clock tree synthesis and 8,228 in the
 global-route pass), most of the 12,680 cells that the layout added.
 
-The other units were started and did not finish a layout in the time
+With the earlier constraints, which gave hold the 50 ps uncertainty of setup,
+the other units were started and did not finish a layout in the time
 available. Their state when they were stopped is below. The global-route step
-repairs hold to a margin of 30 ps (``ND_GRT_HOLD_MARGIN``, see below), and the
-repair takes about 1.4 passes for every endpoint below the margin, one
+then repaired hold to a margin of 30 ps, and the repair took about 1.4 passes for every endpoint below the margin, one
 endpoint a pass. The units of 35,000 to 60,000 cells had 4,000 to 7,200 such
 endpoints, and on the shared machine the repair went through 2,000 to 3,000
 passes an hour. Detailed routing of nd_noise and nd_fht_dpdi took 7 to 9 GB
@@ -616,8 +627,9 @@ parasitics. These put the fast-corner clock insertion of nd_estimator at
 96.2 ps, where the routed tree gives 79.1 ps, so a register that drives an
 output port directly lost 17 ps of hold after routing. The first nd_estimator
 layout, with a 10 ps margin in that pass, ended with -4.0 ps of hold at BC on
-such outputs. The configuration therefore repairs hold to a margin of 30 ps
-(``ND_GRT_HOLD_MARGIN``) in the global-route pass only. The second
+such outputs. The configuration therefore repairs hold to a margin of 20 ps
+(``ND_GRT_HOLD_MARGIN``, 30 ps before hold had its own uncertainty) in the
+global-route pass only. The second
 nd_estimator layout started again from the database of the first after clock
 tree synthesis and ended with +11.9 ps of hold at BC. Paths between two
 registers see the same change of insertion delay at both ends and do not need
