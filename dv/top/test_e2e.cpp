@@ -182,7 +182,8 @@ TB_TEST(quarter_mdp, 1500000) {
   finish(env, {{0, 11, 1, 120.5, -700.0, 2}, {1, 4, 1, 33.5, 900.0, 1}});
   for (const SeenReport& s : env.ring.seen) {
     Report d = decode(s.words);
-    double want = d.carrier == 0 ? 121.0 * 64 : 34.0 * 64;
+    // The timing names the leading edge of the first chip
+    double want = d.carrier == 0 ? 120.5 * 64 : 33.5 * 64;
     expect(std::fabs(d.timing - want) <= 16.0, "carrier %d: quarter-chip timing %d, truth %.0f",
            d.carrier, d.timing, want);
   }
