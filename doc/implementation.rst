@@ -133,6 +133,95 @@ area), so it contains 61 macros. It has no mocked memory.
 Synthesis
 ---------
 
+The whole block was last synthesized with ``make synth`` (``NUM_CORES=2``) on a
+copy at commit ca68932, which holds chip-matched correlation, XI_VER and the
+36-bit frequency sum. It took about two hours on a machine shared with the unit
+layouts and the simulations. The later changes of this round, the renewal mask
+of nd_peak, the nd_ingress size parameter and the duplicate order in the
+controller, were not synthesized in the whole block.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Result at ca68932
+   * - Cells
+     - 710,392
+   * - Area
+     - 193,149 um2
+   * - Macros
+     - 70 (33 fakeram7_256x256, 12 fakeregfile_128x64, 19 fakeregfile_64x64,
+       6 fakeregfile_32x46)
+   * - Worst slack at WC
+     - +190.7 ps (nd_regs, ``pslverr_r``)
+   * - Failing endpoints
+     - None
+
+.. list-table:: Worst slack of each unit at ca68932 (timing.txt)
+   :header-rows: 1
+
+   * - Unit
+     - Endpoints
+     - Worst slack (ps)
+     - Endpoint of the worst path
+   * - nd_regs
+     - 6,720
+     - +190.7
+     - ``pslverr_r``
+   * - nd_sample_mem
+     - 9,060
+     - +361.4
+     - Address of a ring bank macro
+   * - nd_verify
+     - 16,645
+     - +415.3
+     - ``u_dispatch.u_pin.run_min_r``
+   * - nd_estimator
+     - 1,371
+     - +418.2
+     - ``u_cordic_first.o_x``
+   * - nd_scheduler
+     - 8,392
+     - +432.9
+     - ``u_search.job_r``
+   * - nd_peak
+     - 10,776
+     - +442.7
+     - ``u_rules.s2_thr_ok_r``
+   * - nd_noise
+     - 4,916
+     - +457.2
+     - ``lim_prod_r``
+   * - nd_fht_dpdi
+     - 4,367
+     - +463.7
+     - ``u_dpdi.acc_sum_re_r``
+   * - nd_ingress
+     - 8,141
+     - +465.4
+     - ``level_stage_r``
+   * - nd_controller
+     - 19,968
+     - +469.4
+     - ``u_tombs.scan3_late_r``
+   * - nd_report_dma
+     - 585
+     - +519.7
+     - ``unread_r``
+   * - nd_search
+     - 20,587
+     - +1,157.9
+     - ``g_lane[13].u_lane.acc_r``
+   * - nd_codegen
+     - 1,301
+     - +1,727.2
+     - ``o_table``
+
+The ports of the block have +1,086.8 ps or more. The cells and area of each
+unit were not split out of this flat netlist. The split below is that of the
+run at commit 13632e4.
+
+
 The whole block was last synthesized with ``make synth`` (``NUM_CORES=1``) on a
 clone at commit 13632e4. Every memory is mapped to the macros and nothing is
 mocked. Yosys took about two hours on a machine shared with the unit layouts.
@@ -482,6 +571,56 @@ out for nine carriers (27,139 cells at ``CARRIERS 8``, 36,611 at ``CARRIERS
 The mask that drops a tombstone hit placed anew after the ownership scan read
 it brings nd_peak at its layout size from 39,485 to 40,041 cells, with no
 negative slack at WC.
+
+Layouts with the separate hold uncertainty
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The layouts below were run with the constraints of now, 20 ps of hold
+uncertainty and a 20 ps hold margin in the global-route pass, one large
+layout at a time beside one small one, on a machine that was also running the
+simulations. The hold buffers are those that repair inserted at clock tree
+synthesis and in the global-route pass.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Commit
+     - Cells after synthesis
+     - Hold buffers, CTS and GRT
+     - DRC
+     - Setup WC (ps)
+     - Hold WC (ps)
+     - Setup BC (ps)
+     - Hold BC (ps)
+     - Result
+   * - nd_codegen
+     - 39b6bdb
+     - 4,545
+     - 0 and 2
+     - 0
+     - +848.7
+     - +45.2
+     - +1,146.2
+     - +9.5
+     - Passed
+   * - nd_report_dma
+     - 39b6bdb
+     - 2,799
+     - 769 and 189
+     - 0
+     - +169.3
+     - +24.8
+     - +371.7
+     - +16.8
+     - Passed
+NEWROWS
+With 50 ps of hold uncertainty and a 30 ps margin, nd_codegen took 2,123 hold
+buffers. The other units were not laid out
+with these constraints in the time available. NEWTEXT
+
+Earlier layouts
+~~~~~~~~~~~~~~~
 
 Every layout below was run with ``NUM_CORES=2 scripts/orfs.sh pnr <unit>``
 (``NUM_CORES=3`` for nd_codegen) on a clone of the repository at the commit

@@ -72,11 +72,13 @@ Missed targets and checks not yet met
        layout stopped is in doc/implementation.rst.
    * - Whole-block timing at the final commit
      - The whole block met 2,350 ps at WC with no negative slack at commit
-       13632e4 (``make synth``, worst +205.1 ps in nd_regs). The later area
-       cuts of the controller and the placed pulse between the controller and
-       the peak manager were not synthesized in the whole block. The
-       controller with its area cuts, alone, has no negative slack. Timing
-       after placement is known only for the units laid out.
+       ca68932 (``make synth``, worst +190.7 ps in nd_regs), which holds
+       chip-matched correlation. The later renewal mask of nd_peak, the
+       nd_ingress size parameter and the duplicate-order fix of the
+       controller were not synthesized in the whole block. The search for
+       register-to-register paths through two wide operators (``make
+       wide-paths``) found none at commit cee6cee, before those changes and
+       before the controller and estimator changes of this round.
    * - Gate-level check
      - Every unit and the whole-block netlist leave reset from unknown state
        with every control output known (``make gate``). top_single, which

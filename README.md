@@ -90,7 +90,7 @@ frequency offsets up to 3 kHz.
 | Estimator throughput | 7.94 cycles per ending | 8 | `make run-back_est_throughput` |
 | CORDIC angle error, magnitudes 1 to 2^35 | at most 4 LSB of pi/32768 (model), 3.53 LSB (RTL test) | 4 LSB | `make run-model_cordic_norm`, `make run-back_est_cordic` |
 | SRAM in macros | 2,347,648 bits | 2.5 Mbit | `make run-front_ram_macros`, doc/implementation.rst |
-| Whole-block synthesis at WC, 2,350 ps | SYNTHROW | no negative slack | `make synth` |
+| Whole-block synthesis at WC, 2,350 ps | no negative slack, worst +190.7 ps, 710,392 cells, 193,149 um2 with 70 macros (commit ca68932) | no negative slack | `make synth` |
 | Unit layouts at WC and BC | LAYOUTROW | every unit | `make pnr` |
 | Top-level test top_single with one unit netlist in the RTL top | passes for each of the 13 units; nd_search, nd_verify and nd_controller (over 130,000 cells) built in 19.5, 8.7 and 9.3 min with their cells as assignments, on the RTL before chip-matched correlation | every unit | `make gate-top-units` |
 | Line and branch coverage of the RTL | COVROW | 90 % | `make coverage` |
