@@ -222,7 +222,7 @@ unit were not split out of this flat netlist. The split below is that of the
 run at commit 13632e4.
 
 
-The whole block was last synthesized with ``make synth`` (``NUM_CORES=1``) on a
+Before this round, the whole block was synthesized with ``make synth`` (``NUM_CORES=1``) on a
 clone at commit 13632e4. Every memory is mapped to the macros and nothing is
 mocked. Yosys took about two hours on a machine shared with the unit layouts.
 Timing is for the slow corner on the synthesized netlist, with ideal clocks and
