@@ -393,7 +393,9 @@ The coarse netlist of an earlier snapshot (Yosys after ``proc``, ``opt`` and
 ``wreduce``) was searched for register-to-register paths through two such
 operators. A comparison with zero is the sign bit of a subtraction and was not
 counted. The paths found are listed below. No path holds a multiply followed
-by a wide add. The search has not been repeated on the commit above.
+by a wide add. ``make wide-paths`` (scripts/wide_paths.py) repeats the search
+on the whole block: at commit ce53ec4 it found no register-to-register path
+through two such operators, so the paths listed below are gone.
 
 .. list-table::
    :header-rows: 1

@@ -77,8 +77,7 @@ Missed targets and checks not yet met
        nd_ingress size parameter and the duplicate-order fix of the
        controller were not synthesized in the whole block. The search for
        register-to-register paths through two wide operators (``make
-       wide-paths``) found none at commit cee6cee, before those changes and
-       before the controller and estimator changes of this round.
+       wide-paths``) found none at commit ce53ec4.
    * - Gate-level check
      - Every unit and the whole-block netlist leave reset from unknown state
        with every control output known (``make gate``). top_single, which
