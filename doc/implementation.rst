@@ -617,10 +617,18 @@ synthesis and in the global-route pass.
      - +371.7
      - +16.8
      - Passed
-NEWROWS
 With 50 ps of hold uncertainty and a 30 ps margin, nd_codegen took 2,123 hold
 buffers. The other units were not laid out
-with these constraints in the time available. NEWTEXT
+with these constraints in the time available.
+When this was written three more were in progress. nd_fht_dpdi (commit
+39b6bdb, 29,518 cells) had passed clock tree synthesis with 1,658 hold buffers
+for 651 endpoints, where the earlier run inserted 5,562 in the global-route
+pass alone, and the global route with 987 more, and was in detailed routing at
+11.7 GB with 508 violations left at 60 % of a later pass. nd_estimator (commit
+241a036) had 522 and 31 hold buffers and was in detailed routing.
+nd_sample_mem, placed from syn/sample_mem_macros.tcl at commit 3db772c, was in
+the global route. nd_controller, nd_search, nd_verify, nd_peak, nd_ingress,
+nd_regs, nd_scheduler and nd_noise were not started with these constraints.
 
 Earlier layouts
 ~~~~~~~~~~~~~~~

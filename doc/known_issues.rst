@@ -55,21 +55,27 @@ Missed targets and checks not yet met
    * - Item
      - Reason
    * - Layout
-     - ``make pnr`` lays the block out unit by unit. nd_codegen, nd_estimator,
-       nd_noise and nd_report_dma pass with no router violation, no unrouted
-       net and no negative setup or hold slack at WC and BC. The other nine
-       units did not finish a layout. nd_sample_mem failed twice, once in the
-       power grid at a 2 um macro halo and once in global placement at 10 um,
-       which did not converge around its 33 ring macros. nd_controller failed
-       once in detailed placement after 18,187 hold buffers at clock tree
-       synthesis, and its second attempt, at 25 % utilization, was stopped in
-       the global route. nd_fht_dpdi and nd_scheduler reached detailed
-       routing, and nd_fht_dpdi was killed there once by the kernel for want
-       of memory. nd_regs, nd_search, nd_peak, nd_ingress and nd_verify were
-       stopped in the global-route hold repair, whose 30 ps margin gives them
-       4,000 to 7,200 endpoints to repair one by one. nd_verify has 60,212
-       cells at its smallest size, past the 60,000-cell limit. Where each
-       layout stopped is in doc/implementation.rst.
+     - ``make pnr`` lays the block out unit by unit. With hold at its own
+       20 ps uncertainty, nd_codegen and nd_report_dma pass with no router
+       violation, no unrouted net and no negative setup or hold slack at WC
+       and BC. nd_fht_dpdi (in detailed routing), nd_estimator (in detailed
+       routing) and nd_sample_mem (in the global route, placed from the macro
+       array of syn/sample_mem_macros.tcl) had not finished when this was
+       written. nd_controller, nd_search, nd_verify, nd_peak, nd_ingress,
+       nd_regs, nd_scheduler and nd_noise have not been laid out with these
+       constraints. Their earlier attempts, with 50 ps of hold uncertainty,
+       stopped in hold repair and placement (doc/implementation.rst).
+       nd_ingress alone has -108 ps at WC in synthesis on a path from
+       ``i_restart`` to a combinational output, which the port delays of 940
+       ps on both sides make fail in a unit layout. In the whole block that
+       path is internal and meets timing.
+   * - CI time
+     - ``.ci/run`` took 2,878 s in a clean clone with an empty HOME on an
+       otherwise idle 8-core machine before this round, against the half hour
+       that CI aims at. This round adds tests to ``make test`` and moves the
+       longest new ones out of it. A run on this round's RTL was started on a
+       machine shared with three layouts and had passed lint, elab and formal
+       and most tests after an hour when this was written.
    * - Whole-block timing at the final commit
      - The whole block met 2,350 ps at WC with no negative slack at commit
        ca68932 (``make synth``, worst +190.7 ps in nd_regs), which holds

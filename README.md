@@ -91,11 +91,11 @@ frequency offsets up to 3 kHz.
 | CORDIC angle error, magnitudes 1 to 2^35 | at most 4 LSB of pi/32768 (model), 3.53 LSB (RTL test) | 4 LSB | `make run-model_cordic_norm`, `make run-back_est_cordic` |
 | SRAM in macros | 2,347,648 bits | 2.5 Mbit | `make run-front_ram_macros`, doc/implementation.rst |
 | Whole-block synthesis at WC, 2,350 ps | no negative slack, worst +190.7 ps, 710,392 cells, 193,149 um2 with 70 macros (commit ca68932) | no negative slack | `make synth` |
-| Unit layouts at WC and BC | LAYOUTROW | every unit | `make pnr` |
+| Unit layouts at WC and BC, with hold at its own 20 ps uncertainty | nd_codegen and nd_report_dma pass with no DRC and no negative slack; nd_fht_dpdi, nd_estimator and nd_sample_mem in progress when this was written, the other eight not started with these constraints | every unit | `make pnr` |
 | Top-level test top_single with one unit netlist in the RTL top | passes for each of the 13 units; nd_search, nd_verify and nd_controller (over 130,000 cells) built in 19.5, 8.7 and 9.3 min with their cells as assignments, on the RTL before chip-matched correlation | every unit | `make gate-top-units` |
-| Line and branch coverage of the RTL | COVROW | 90 % | `make coverage` |
-| Mutants | MUTROW | every one caught or proved, at most two waived | `make mutants` |
-| Proofs of ownership, displacement and the controller bound (4 contexts) | FORMALROW | pass | `make formal` |
+| Line and branch coverage of the RTL | 99.0 % and 97.5 %, 28 of 28 cover points, measured before this round (commit e6eb544); the run on this round's RTL had not finished when this was written | 90 % | `make coverage` |
+| Mutants | 27 killed, 1 proved equivalent by eqy, 2 waived, none survived, measured before this round (commit e6eb544); the rows whose lines moved were updated, and the run on this round's RTL had not finished when this was written | every one caught or proved, at most two waived | `make mutants` |
+| Proofs of ownership, displacement and the controller bound (4 contexts) | 4 of 4 tasks pass, two of them unbounded (this round's RTL) | pass | `make formal` |
 
 Release 1.0 is not claimed. Its criteria that are unmet are the layout of
 every unit at both corners, top_single on the netlists of the final RTL, and
@@ -154,9 +154,9 @@ built once and shared by its tests, and the coverage build of an area is built
 once for its coverage runs. The top-level builds and the longest tests start
 first, and the mutants run at a lower priority on the cores that the other
 checks leave idle. A check that fails, does not finish, or cannot find its
-tool fails `make ci`. In a clean clone with an empty HOME on 8 cores, `.ci/run`
-took 1,849 s, of which `make ci` is nearly all, on a machine that was also
-running a unit layout and gate-level builds.
+tool fails `make ci`. In a clean clone with an empty HOME on an otherwise idle
+8-core machine, `.ci/run` took 2,878 s before this round, past the half hour
+that CI aims at (listed in doc/known_issues.rst).
 
 Run alone, `make test`, `make coverage`, `make formal` and `make mutants` take
 `TEST_JOBS`, `COV_JOBS`, `FORMAL_JOBS` and `MUTANT_JOBS` jobs. A test that runs
