@@ -25,16 +25,22 @@ lines[number - 1] = indent + new
 open(dst, "w").write("\n".join(lines))
 PY
 
-# Compare the design and the mutant, module by module
+# Compare the design and the mutant, module by module. Map memories to flops on both sides,
+# because the two sides can list the read ports of an array in different orders, which eqy
+# cannot match.
 files=$(cd "$root" && for list in $(sed -n 's/^-f //p' rtl/nd_rach.f); do cat "$list"; done | grep -v "^$file\$" | sed "s|^|$root/|" | tr '\n' ' ')
 cat > "$work/$id.eqy" <<CFG
 [gold]
 read_slang -D SYNTHESIS $files $root/$file --top $top
 prep -top $top
+memory_map
+opt -fast
 
 [gate]
 read_slang -D SYNTHESIS $files $work/gate.sv --top $top
 prep -top $top
+memory_map
+opt -fast
 
 [strategy sat]
 use sat
