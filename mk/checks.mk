@@ -56,11 +56,16 @@ BUILT_AREAS := $(foreach area,$(AREA_ORDER),$(if $(strip $(call area_sims,$(area
 TEST_BUILDS := $(addprefix test-build-,$(BUILT_AREAS))
 TEST_RUNS := $(addprefix test-run-,$(TEST_ORDER))
 
-.PHONY: test-start test-check $(TEST_BUILDS) $(TEST_RUNS)
+.PHONY: test-start test-check test-area-sims $(TEST_BUILDS) $(TEST_RUNS)
 
 test-start:
 	@rm -f build/logs/*.result
+	@scripts/shared_builds.sh
 	@echo "test: $(words $(TESTS)) tests"
+
+# List each test area with the simulators its build makes
+test-area-sims:
+	@$(foreach area,$(TEST_AREAS),echo "$(area) $(strip $(call area_sims,$(area)))";)
 
 $(TEST_BUILDS): test-build-%: | test-start
 	+@scripts/run_tests.sh build $* $(call area_sims,$*)
@@ -101,6 +106,7 @@ coverage:
 	+@$(CHECK_MAKE) -j$(COV_JOBS) coverage-check
 
 coverage-start:
+	@scripts/shared_builds.sh
 	@scripts/coverage.sh start
 	@echo "coverage: $(words $(COV_TESTS)) tests in $(words $(COV_BUILDS)) areas"
 

@@ -27,9 +27,10 @@ $(addprefix run-peak_,$(PEAK_TESTS)): run-peak_%: $(PEAK_SIM)
 	set -o pipefail; $(PEAK_SIM) +test=$* +verilator+seed+1 +verilator+rand+reset+2 \
 	    | tee $(PEAK_BUILD)/peak_$*.log
 
-# Noise threshold tests, a bench of nd_noise alone
-NOISE_BUILD := build/noise
-NOISE_SIM := $(NOISE_BUILD)/obj/Vtb_noise
+# Noise threshold tests, a bench of nd_noise alone. Name and place it as a PEAK_ simulator, so
+# that the area build makes it once before its tests start and coverage instruments it.
+PEAK_NOISE_BUILD := $(PEAK_BUILD)/noise
+PEAK_NOISE_SIM := $(PEAK_NOISE_BUILD)/obj/Vtb_noise
 NOISE_TB := dv/peak/tb_noise.sv
 NOISE_TESTS := noise_ver noise_ver_random
 
@@ -37,17 +38,17 @@ TESTS += $(addprefix peak_,$(NOISE_TESTS))
 
 .PHONY: $(addprefix run-peak_,$(NOISE_TESTS))
 
-$(NOISE_SIM): $(PEAK_RTL) $(NOISE_TB) $(PEAK_CPP) dv/model/nd_model.h rtl/common.f rtl/peak.f \
+$(PEAK_NOISE_SIM): $(PEAK_RTL) $(NOISE_TB) $(PEAK_CPP) dv/model/nd_model.h rtl/common.f rtl/peak.f \
     dv/peak/tests.mk
-	@echo "noise: building $(NOISE_SIM)"
-	@mkdir -p $(NOISE_BUILD)
+	@echo "noise: building $(PEAK_NOISE_SIM)"
+	@mkdir -p $(PEAK_NOISE_BUILD)
 	$(VERILATOR) --binary --timing --assert -O2 --timescale 1ns/1ps -Wno-fatal -Wno-lint \
 	    -Wno-style --x-assign unique --x-initial unique --top-module tb_noise \
-	    -Mdir $(NOISE_BUILD)/obj -o Vtb_noise -j 2 -CFLAGS "-O2 -std=c++17 -I$(CURDIR)/dv/model" \
-	    -f rtl/common.f -f rtl/peak.f $(NOISE_TB) $(PEAK_CPP) > $(NOISE_BUILD)/build.log 2>&1 \
-	    || { tail -40 $(NOISE_BUILD)/build.log; exit 1; }
+	    -Mdir $(PEAK_NOISE_BUILD)/obj -o Vtb_noise -j 2 -CFLAGS "-O2 -std=c++17 -I$(CURDIR)/dv/model" \
+	    -f rtl/common.f -f rtl/peak.f $(NOISE_TB) $(PEAK_CPP) > $(PEAK_NOISE_BUILD)/build.log 2>&1 \
+	    || { tail -40 $(PEAK_NOISE_BUILD)/build.log; exit 1; }
 
-$(addprefix run-peak_,$(NOISE_TESTS)): run-peak_%: $(NOISE_SIM)
+$(addprefix run-peak_,$(NOISE_TESTS)): run-peak_%: $(PEAK_NOISE_SIM)
 	@echo "peak_$*: running"
-	set -o pipefail; $(NOISE_SIM) +test=$* +verilator+seed+1 +verilator+rand+reset+2 \
-	    | tee $(NOISE_BUILD)/peak_$*.log
+	set -o pipefail; $(PEAK_NOISE_SIM) +test=$* +verilator+seed+1 +verilator+rand+reset+2 \
+	    | tee $(PEAK_NOISE_BUILD)/peak_$*.log
