@@ -63,6 +63,16 @@ build_area() {
     done
   done
 
+  # Refuse a simulator outside the coverage folder, which would overwrite the plain build
+  for sim in $sims; do
+    if [[ $sim != "$out/$area/"* ]]; then
+      echo "coverage: FAIL $sim of area $area is not placed under ${upper}_BUILD" \
+        | tee "$out/logs/build_$area.log"
+      echo fail >"$out/logs/build_$area.result"
+      return
+    fi
+  done
+
   if [ -z "$sims" ]; then
     echo "coverage: FAIL area $area has no ${upper}_SIM Verilator build" | tee "$out/logs/build_$area.log"
     echo fail >"$out/logs/build_$area.result"
