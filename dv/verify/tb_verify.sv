@@ -69,6 +69,8 @@ module tb_verify
   localparam int MAX_CASES = 128;
   localparam longint RESET_AT = 30000;
   localparam int RR_TEST = 10;
+  localparam int RR_ZERO_TEST = 12;
+  localparam int RR_TOGETHER_TEST = 13;
   localparam int IDLE_TEST = 11;
   localparam longint IDLE_BOUND = 100;
   localparam longint WAIT_BOUND = 960;
@@ -212,6 +214,7 @@ module tb_verify
   longint settled_at;
   longint wait_max;
   int rr_checked;
+  bit order_checked;
   int idle_checked;
   longint idle_wait_max;
 
@@ -274,6 +277,7 @@ module tb_verify
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     use_smem = $test$plusargs("smem");
     tbv_setup(test_id, seed);
+    order_checked = test_id inside {RR_TEST, RR_ZERO_TEST, RR_TOGETHER_TEST};
     num_carriers = tbv_num_carriers();
     num_ctx = tbv_num_ctx();
     for (int c = 0; c < NUM_CARRIERS; c++) begin
@@ -654,7 +658,7 @@ module tb_verify
       for (int i = 0; i < num_ctx; i++) begin
         if (!started[i] || !caught_up[i]) all_caught = 1'b0;
       end
-      if (test_id == RR_TEST && settled_at < 0 && all_caught) begin
+      if (order_checked && settled_at < 0 && all_caught) begin
         settled_at = cycle + SETTLE;
         $display("tb_verify: cycle %0d, every context caught up, order checked from cycle %0d",
                  cycle, settled_at);
@@ -663,7 +667,7 @@ module tb_verify
         $display("ERROR: context %0d dispatched before its block %0d was ready", p, dispatched[ip]);
         errors++;
       end
-      if (test_id == RR_TEST && settled_at >= 0 && cycle >= settled_at && ip >= 0) begin
+      if (order_checked && settled_at >= 0 && cycle >= settled_at && ip >= 0) begin
         if (!caught) begin
           $display(
               "tb_verify: cycle %0d, context %0d dispatched with a backlog, order check restarts",
@@ -812,7 +816,7 @@ module tb_verify
         errors++;
       end
     end
-    if (test_id == RR_TEST) begin
+    if (order_checked) begin
       $display(
           "tb_verify: %0d caught-up dispatches checked for order, longest wait %0d cycles (bound %0d)",
           rr_checked, wait_max, WAIT_BOUND);

@@ -277,10 +277,16 @@ void build(int test) {
       }
       break;
     }
-    case 10: {
-      // Caught-up contexts around the wrap from 63 to 0. The blocks of contexts 0 and 1 are
-      // ready three chips after the others, so that they wait while the pointer passes 63.
-      g_scn.carriers.push_back(make_carrier(0, 1, 21, 6, 6600));
+    case 10:
+    case 12:
+    case 13: {
+      // Caught-up contexts around the wrap from 63 to 0. In test 10 the blocks of contexts 0
+      // and 1 are ready three chips after the others, so that they wait while the pointer
+      // passes 63. In tests 12 and 13 they are ready with the others, so that the pointer comes
+      // back to 0 while context 0 waits beside later contexts. Test 12 writes a chip every 41
+      // cycles, so that every lane is free again before the next blocks are ready, and so that
+      // the 64-cycle scan finds them from a different context each round.
+      g_scn.carriers.push_back(make_carrier(0, 1, test == 12 ? 41 : 21, 6, 6600));
       const int ids[] = {0, 1, 2, 3, 4, 5, 20, 21, 22, 23, 40, 41, 42, 43, 58, 59, 60, 61, 62, 63};
       int k = 0;
       for (int id : ids) {
@@ -288,7 +294,7 @@ void build(int test) {
         x.ctx = id;
         x.carrier = 0;
         x.sig = k & 15;
-        x.h = (id < 2 ? 46 : 40) + (k & 1);
+        x.h = (test == 10 && id < 2 ? 46 : 40) + (k & 1);
         x.base = 1000 + 1024;
         x.r = 4;
         x.init_chip = x.base + 100;
