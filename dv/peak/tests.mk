@@ -3,6 +3,7 @@
 PEAK_BUILD := build/peak
 PEAK_SIM := $(PEAK_BUILD)/obj/Vtb_peak
 PEAK_TB := dv/peak/tb_peak.sv
+PEAK_INC := dv/peak/noise_bench.svh
 PEAK_CPP := $(CURDIR)/dv/peak/peak_model_dpi.cpp $(CURDIR)/dv/model/nd_model.cpp
 PEAK_RTL := $(shell cat rtl/common.f rtl/peak.f 2>/dev/null)
 PEAK_TESTS := noise_xi10 noise_xi15 level_rise exclusion_edge segment collision sidelobe overflow owned \
@@ -12,14 +13,15 @@ TESTS += $(addprefix peak_,$(PEAK_TESTS))
 
 .PHONY: $(addprefix run-peak_,$(PEAK_TESTS))
 
-$(PEAK_SIM): $(PEAK_RTL) $(PEAK_TB) $(PEAK_CPP) dv/model/nd_model.h rtl/common.f rtl/peak.f \
-    dv/peak/tests.mk
+$(PEAK_SIM): $(PEAK_RTL) $(PEAK_TB) $(PEAK_INC) $(PEAK_CPP) dv/model/nd_model.h rtl/common.f \
+    rtl/peak.f dv/peak/tests.mk
 	@echo "peak: building $(PEAK_SIM)"
 	@mkdir -p $(PEAK_BUILD)
 	$(VERILATOR) --binary --timing --assert -O2 --timescale 1ns/1ps -Wno-fatal -Wno-lint \
 	    -Wno-style --x-assign unique --x-initial unique --top-module tb_peak \
 	    -Mdir $(PEAK_BUILD)/obj -o Vtb_peak -j 2 -CFLAGS "-O2 -std=c++17 -I$(CURDIR)/dv/model" \
-	    -f rtl/common.f -f rtl/peak.f $(PEAK_TB) $(PEAK_CPP) > $(PEAK_BUILD)/build.log 2>&1 \
+	    -Idv/peak -f rtl/common.f -f rtl/peak.f $(PEAK_TB) $(PEAK_CPP) \
+	    > $(PEAK_BUILD)/build.log 2>&1 \
 	    || { tail -40 $(PEAK_BUILD)/build.log; exit 1; }
 
 $(addprefix run-peak_,$(PEAK_TESTS)): run-peak_%: $(PEAK_SIM)
@@ -37,14 +39,15 @@ TESTS += $(addprefix peak_,$(NOISE_TESTS))
 
 .PHONY: $(addprefix run-peak_,$(NOISE_TESTS))
 
-$(NOISE_SIM): $(PEAK_RTL) $(NOISE_TB) $(PEAK_CPP) dv/model/nd_model.h rtl/common.f rtl/peak.f \
-    dv/peak/tests.mk
+$(NOISE_SIM): $(PEAK_RTL) $(NOISE_TB) $(PEAK_INC) $(PEAK_CPP) dv/model/nd_model.h rtl/common.f \
+    rtl/peak.f dv/peak/tests.mk
 	@echo "noise: building $(NOISE_SIM)"
 	@mkdir -p $(NOISE_BUILD)
 	$(VERILATOR) --binary --timing --assert -O2 --timescale 1ns/1ps -Wno-fatal -Wno-lint \
 	    -Wno-style --x-assign unique --x-initial unique --top-module tb_noise \
 	    -Mdir $(NOISE_BUILD)/obj -o Vtb_noise -j 2 -CFLAGS "-O2 -std=c++17 -I$(CURDIR)/dv/model" \
-	    -f rtl/common.f -f rtl/peak.f $(NOISE_TB) $(PEAK_CPP) > $(NOISE_BUILD)/build.log 2>&1 \
+	    -Idv/peak -f rtl/common.f -f rtl/peak.f $(NOISE_TB) $(PEAK_CPP) \
+	    > $(NOISE_BUILD)/build.log 2>&1 \
 	    || { tail -40 $(NOISE_BUILD)/build.log; exit 1; }
 
 $(addprefix run-peak_,$(NOISE_TESTS)): run-peak_%: $(NOISE_SIM)
