@@ -4,7 +4,7 @@ module tb_noise;
   import nd_pkg::*;
   import nd_peak_pkg::*;
 
-  // Reference model
+  // Noise estimator bench
   `include "noise_bench.svh"
 
   typedef int unsigned uint_t;
@@ -14,38 +14,6 @@ module tb_noise;
   localparam int SETTLE_CYCLES = 60;
   localparam int RANDOM_JOBS = 48;
   localparam longint unsigned STAT_MAX = 64'hffff_ffff;
-
-  // Clock and reset
-  logic clk;
-  logic rst_n;
-
-  initial clk = 1'b0;
-  always #1 clk = ~clk;
-
-  // Unit ports
-  carrier_cfg_t cfg       [NUM_CARRIERS];
-  global_cfg_t  glb;
-  logic         restart   [NUM_CARRIERS];
-  job_evt_t     job_evt;
-  stat_t        stat;
-  job_mark_t    job_end;
-  job_mark_t    job_abort;
-  job_mark_t    job_quiet;
-  thr_t         thr       [NUM_CARRIERS];
-
-  nd_noise u_noise (
-      .i_clk      (clk),
-      .i_rst_n    (rst_n),
-      .i_cfg      (cfg),
-      .i_glb      (glb),
-      .i_restart  (restart),
-      .i_job_evt  (job_evt),
-      .i_stat     (stat),
-      .i_job_end  (job_end),
-      .i_job_abort(job_abort),
-      .o_thr      (thr),
-      .o_job_quiet(job_quiet)
-  );
 
   // Scoreboard
   string                      test_name;

@@ -4,8 +4,10 @@ module tb_peak;
   import nd_pkg::*;
   import nd_peak_pkg::*;
 
-  // Reference model
+  // Noise estimator bench
   `include "noise_bench.svh"
+
+  // Peak manager model
   import "DPI-C" function void pm_owner_set(
     input int i,
     input int valid,
@@ -39,43 +41,13 @@ module tb_peak;
   localparam int PEAK = 200_000;
   localparam int NOISE_WORDS = 160;
 
-  // Clock and reset
-  logic clk;
-  logic rst_n;
-
-  initial clk = 1'b0;
-  always #1 clk = ~clk;
-
-  // Unit ports
-  carrier_cfg_t cfg        [NUM_CARRIERS];
-  global_cfg_t  glb;
-  logic         restart    [NUM_CARRIERS];
-  job_evt_t     job_evt;
-  stat_t        stat;
-  job_mark_t    job_end;
-  job_mark_t    job_abort;
-  job_mark_t    job_quiet;
-  thr_t         thr        [NUM_CARRIERS];
-  own_t         own        [ OWN_ENTRIES];
-  logic         tomb_placed[   NUM_TOMBS];
-  cand_t        cand;
-  logic         cand_ready;
-  own_hit_t     own_hit;
-  evt_t         drop_evt;
-
-  nd_noise u_noise (
-      .i_clk      (clk),
-      .i_rst_n    (rst_n),
-      .i_cfg      (cfg),
-      .i_glb      (glb),
-      .i_restart  (restart),
-      .i_job_evt  (job_evt),
-      .i_stat     (stat),
-      .i_job_end  (job_end),
-      .i_job_abort(job_abort),
-      .o_thr      (thr),
-      .o_job_quiet(job_quiet)
-  );
+  // Peak manager ports
+  own_t     own        [OWN_ENTRIES];
+  logic     tomb_placed[  NUM_TOMBS];
+  cand_t    cand;
+  logic     cand_ready;
+  own_hit_t own_hit;
+  evt_t     drop_evt;
 
   nd_peak u_peak (
       .i_clk          (clk),
