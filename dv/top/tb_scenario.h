@@ -76,6 +76,49 @@ struct Latency {
 };
 Latency measure_latency(Env& env, const std::vector<Lane>& lanes, uint64_t limit);
 
+// Model's tombstone placement for a late preamble and whether it evicted an older one
+struct Replacement {
+  bool seen = false;
+  bool replaced = false;
+  int live_before = 0;
+  uint64_t placed_chip = 0;  // carrier 0 chips at the placement
+};
+
+// Stream until the ports are idle, watching for the first tombstone of late_sig on late_carrier
+// and whether the tombstone of old_sig on carrier 0 is gone after it
+inline Replacement watch_replacement(Env& env, int late_carrier, int late_sig, int old_sig,
+                                     uint64_t step_cycles, uint64_t serve_every) {
+  auto live_tombs = [&] {
+    int live = 0;
+    for (const nd::Tombstone& t : env.model.tombstones())
+      live += t.live(env.model.chips(t.carrier)) ? 1 : 0;
+    return live;
+  };
+  auto holds = [&](int carrier, int sig) {
+    for (const nd::Tombstone& t : env.model.tombstones())
+      if (t.valid && t.carrier == carrier && t.sig == sig) return true;
+    return false;
+  };
+
+  Replacement result;
+  while (!env.bench.axis.idle()) {
+    int live = live_tombs();
+    bool had_old = holds(0, old_sig);
+    env.run(step_cycles, serve_every);
+    if (!result.seen && holds(late_carrier, late_sig)) {
+      result.seen = true;
+      result.live_before = live;
+      result.replaced = had_old && !holds(0, old_sig);
+      result.placed_chip = env.model.chips(0);
+      info("model: carrier %d tombstone placed near carrier 0 chip %llu, %d live before it, "
+           "six-word preamble's tombstone %s",
+           late_carrier, static_cast<unsigned long long>(result.placed_chip), live,
+           result.replaced ? "replaced" : "kept");
+    }
+  }
+  return result;
+}
+
 }  // namespace tb
 
 #endif

@@ -104,50 +104,22 @@ void renew_scan(Env& env, const ScanShape& shape) {
   start_lanes(env, lanes, 8, 55);
 
   // Watch the model's tombstones for the placement that replaces the six-word preamble's
-  auto live_tombs = [&] {
-    int live = 0;
-    for (const nd::Tombstone& t : env.model.tombstones())
-      live += t.live(env.model.chips(t.carrier)) ? 1 : 0;
-    return live;
-  };
-  auto holds = [&](int carrier, int sig) {
-    for (const nd::Tombstone& t : env.model.tombstones())
-      if (t.valid && t.carrier == carrier && t.sig == sig) return true;
-    return false;
-  };
-  int live_before = 0;
-  bool seen = false;
-  bool replaced = false;
-  uint64_t placed_chip = 0;
-  while (!env.bench.axis.idle()) {
-    int live = live_tombs();
-    bool had_x = holds(0, x_sig);
-    env.run(200, kServeEvery);
-    if (!seen && holds(late, e_sig)) {
-      seen = true;
-      live_before = live;
-      replaced = had_x && !holds(0, x_sig);
-      placed_chip = env.model.chips(0);
-      info("model: carrier %d tombstone placed near carrier 0 chip %llu, %d live before it, "
-           "six-word preamble's tombstone %s",
-           late, static_cast<unsigned long long>(placed_chip), live,
-           replaced ? "replaced" : "kept");
-    }
-  }
+  const Replacement watch = watch_replacement(env, late, e_sig, x_sig, 200, kServeEvery);
   run_lanes(env, lanes);
   env.compare_reports();
   env.check_counters();
 
   // The scenario needs all 64 tombstones live, the six-word preamble's replaced after the hit
-  expect(seen, "model: the late carrier's first preamble left no tombstone");
-  expect_eq(live_before, nd::kNumTombs, "model: live tombstones before the replacement");
-  expect(replaced, "model: the six-word preamble's tombstone was not the one replaced");
+  expect(watch.seen, "model: the late carrier's first preamble left no tombstone");
+  expect_eq(watch.live_before, nd::kNumTombs, "model: live tombstones before the replacement");
+  expect(watch.replaced, "model: the six-word preamble's tombstone was not the one replaced");
   for (const nd::JobRecord& j : env.model.jobs)
     if (j.carrier == 0 && j.slot == 6) {
       info("model: carrier 0 slot 6 search at chip %llu, %zu tombstone hits, %zu released",
            static_cast<unsigned long long>(j.ready_chip), j.peaks.owner_hits.size(),
            j.peaks.released.size());
-      expect(j.ready_chip < placed_chip, "model: carrier 0 search not before the replacement");
+      expect(j.ready_chip < watch.placed_chip,
+             "model: carrier 0 search not before the replacement");
     }
   expect_eq(env.read_carrier(0, reg::kRejects), env.model.counters(0).rejects,
             "carrier 0 REJECTS: the old tombstone owned the hit");

@@ -450,42 +450,15 @@ void renew_evict(Env& env, const EvictShape& shape) {
   start_lanes(env, lanes, 8, 54);
 
   // Watch the model's tombstones for the placement that replaces the six-word preamble's
-  auto live_tombs = [&] {
-    int live = 0;
-    for (const nd::Tombstone& t : env.model.tombstones())
-      live += t.live(env.model.chips(t.carrier)) ? 1 : 0;
-    return live;
-  };
-  auto holds = [&](int carrier, int sig) {
-    for (const nd::Tombstone& t : env.model.tombstones())
-      if (t.valid && t.carrier == carrier && t.sig == sig) return true;
-    return false;
-  };
-  int live_before = 0;
-  bool seen = false;
-  bool replaced = false;
-  while (!env.bench.axis.idle()) {
-    int live = live_tombs();
-    bool had_x = holds(0, x_sig);
-    env.run(500, kServeEvery);
-    if (!seen && holds(late, e_sig)) {
-      seen = true;
-      live_before = live;
-      replaced = had_x && !holds(0, x_sig);
-      info("model: carrier %d tombstone placed near carrier 0 chip %llu, %d live before it, "
-           "six-word preamble's tombstone %s",
-           late, static_cast<unsigned long long>(env.model.chips(0)), live,
-           replaced ? "replaced" : "kept");
-    }
-  }
+  const Replacement watch = watch_replacement(env, late, e_sig, x_sig, 500, kServeEvery);
   run_lanes(env, lanes);
   env.compare_reports();
   env.check_counters();
 
   // The scenario needs all 64 tombstones live and the earliest one replaced
-  expect(seen, "model: the late carrier's preamble left no tombstone");
-  expect_eq(live_before, nd::kNumTombs, "model: live tombstones before the replacement");
-  expect(replaced, "model: the six-word preamble's tombstone was not the one replaced");
+  expect(watch.seen, "model: the late carrier's preamble left no tombstone");
+  expect_eq(watch.live_before, nd::kNumTombs, "model: live tombstones before the replacement");
+  expect(watch.replaced, "model: the six-word preamble's tombstone was not the one replaced");
   for (const nd::JobRecord& j : env.model.jobs)
     if (j.carrier == 0 && j.slot == 6)
       info("model: carrier 0 slot 6 search at chip %llu, %zu tombstone hits",
