@@ -52,9 +52,8 @@ module nd_rach_top
   // Configuration
   carrier_cfg_t                             cfg             [       NUM_CARRIERS];
   global_cfg_t                              glb;
-  logic                                     commit_pending  [       NUM_CARRIERS];
   logic                                     restart         [       NUM_CARRIERS];
-  logic                                     apply_nxt       [       NUM_CARRIERS];
+  logic                                     commit_ready    [       NUM_CARRIERS];
   logic                                     build;
   logic                                     axi_err_clear;
   dma_status_t                              dma_status;
@@ -144,7 +143,7 @@ module nd_rach_top
       .o_apb_pready     (o_apb_pready),
       .o_apb_prdata     (o_apb_prdata),
       .o_apb_pslverr    (o_apb_pslverr),
-      .i_apply_nxt      (apply_nxt),
+      .i_commit_ready   (commit_ready),
       .i_table_building (!table_ready),
       .i_dma_status     (dma_status),
       .i_thr            (thr),
@@ -161,7 +160,6 @@ module nd_rach_top
       .i_evt_overflow   (evt_overflow),
       .o_cfg            (cfg),
       .o_glb            (glb),
-      .o_commit_pending (commit_pending),
       .o_restart        (restart),
       .o_build          (build),
       .o_axi_err_clear  (axi_err_clear),
@@ -170,28 +168,27 @@ module nd_rach_top
 
   // Sample input
   nd_ingress u_ingress (
-      .i_clk           (i_clk),
-      .i_rst_n         (i_rst_n),
-      .i_s_axis_tvalid (i_s_axis_tvalid),
-      .o_s_axis_tready (o_s_axis_tready),
-      .i_s_axis_tdata  (i_s_axis_tdata),
-      .i_s_axis_tuser  (i_s_axis_tuser),
-      .i_frame_tick    (i_frame_tick),
-      .i_cfg           (cfg),
-      .i_glb           (glb),
-      .i_restart       (restart),
-      .i_commit_pending(commit_pending),
-      .i_search_pin    (search_pin),
-      .i_verify_pin    (verify_pin),
-      .o_apply_nxt     (apply_nxt),
-      .o_smem_wr       (smem_wr),
-      .o_wr_pos        (wr_pos),
-      .o_slot_evt      (slot_evt),
-      .o_realign       (realign),
-      .o_realign_drop  (realign_drop),
-      .o_gain          (gain),
-      .o_evt_discard   (evt_discard),
-      .o_evt_overflow  (evt_overflow)
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_s_axis_tvalid(i_s_axis_tvalid),
+      .o_s_axis_tready(o_s_axis_tready),
+      .i_s_axis_tdata (i_s_axis_tdata),
+      .i_s_axis_tuser (i_s_axis_tuser),
+      .i_frame_tick   (i_frame_tick),
+      .i_cfg          (cfg),
+      .i_glb          (glb),
+      .i_restart      (restart),
+      .i_search_pin   (search_pin),
+      .i_verify_pin   (verify_pin),
+      .o_commit_ready (commit_ready),
+      .o_smem_wr      (smem_wr),
+      .o_wr_pos       (wr_pos),
+      .o_slot_evt     (slot_evt),
+      .o_realign      (realign),
+      .o_realign_drop (realign_drop),
+      .o_gain         (gain),
+      .o_evt_discard  (evt_discard),
+      .o_evt_overflow (evt_overflow)
   );
 
   // Derive carrier activity

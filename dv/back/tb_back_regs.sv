@@ -34,7 +34,7 @@ module tb_back_regs;
   logic pslverr;
 
   // Unit inputs
-  logic apply_nxt[NUM_CARRIERS];
+  logic commit_ready[NUM_CARRIERS];
   logic table_building;
   dma_status_t dma_status;
   thr_t thr[NUM_CARRIERS];
@@ -53,7 +53,6 @@ module tb_back_regs;
   // Unit outputs
   carrier_cfg_t cfg[NUM_CARRIERS];
   global_cfg_t glb;
-  logic commit_pending[NUM_CARRIERS];
   logic restart[NUM_CARRIERS];
   logic build;
   logic axi_err_clear;
@@ -72,7 +71,7 @@ module tb_back_regs;
       .o_apb_pready     (pready),
       .o_apb_prdata     (prdata),
       .o_apb_pslverr    (pslverr),
-      .i_apply_nxt      (apply_nxt),
+      .i_commit_ready   (commit_ready),
       .i_table_building (table_building),
       .i_dma_status     (dma_status),
       .i_thr            (thr),
@@ -89,7 +88,6 @@ module tb_back_regs;
       .i_evt_overflow   (evt_overflow),
       .o_cfg            (cfg),
       .o_glb            (glb),
-      .o_commit_pending (commit_pending),
       .o_restart        (restart),
       .o_build          (build),
       .o_axi_err_clear  (axi_err_clear),
@@ -158,7 +156,7 @@ module tb_back_regs;
     table_building = 1'b0;
     dma_status = '0;
     for (int c = 0; c < NUM_CARRIERS; c++) begin
-      apply_nxt[c] = 1'b0;
+      commit_ready[c] = 1'b0;
       thr[c] = '0;
       gain[c] = '0;
       carrier_active[c] = 1'b0;
@@ -316,9 +314,9 @@ module tb_back_regs;
     if (error != 0) write_reg(REG_ERROR, error);
     if (admitted) begin
       @(negedge clk);
-      apply_nxt[carrier] = 1'b1;
+      commit_ready[carrier] = 1'b1;
       @(negedge clk);
-      apply_nxt[carrier] = 1'b0;
+      commit_ready[carrier] = 1'b0;
       model_active = next;
     end
   endtask
@@ -719,7 +717,7 @@ module tb_back_regs;
     check(waits > 1 && waits <= 65, $sformatf("COMMIT completes after the check (%0d)", waits));
     $display("tb_back_regs: COMMIT took %0d wait states", waits);
     expect_reg(carrier_addr(2, 6'h10), 32'h2);
-    check(commit_pending[2], "o_commit_pending while pending");
+    check(u_dut.pending_r[2], "commit pending");
     expect_reg(REG_ERROR, 32'h0);
 
     $display("tb_back_regs: writes while pending are refused, a second COMMIT is ignored");
@@ -737,9 +735,9 @@ module tb_back_regs;
 
     $display("tb_back_regs: apply at the ingress edge");
     @(negedge clk);
-    apply_nxt[2] = 1'b1;
+    commit_ready[2] = 1'b1;
     @(negedge clk);
-    apply_nxt[2] = 1'b0;
+    commit_ready[2] = 1'b0;
     check(restart[2], "restart in the cycle after the apply");
     check(cfg[2].enable && cfg[2].rate == RATE_5M12 && cfg[2].nw == NW_4096 && cfg[2].m == SEG_256,
           "new CFG0 in the restart cycle");
@@ -750,7 +748,7 @@ module tb_back_regs;
     check(cfg[2].agc_gain_init == 16'h2000 && cfg[2].window_offset == 12'd100,
           "new CFG2 in the restart cycle");
     check_eq(cfg[2].xi_ver, 8'h5a, "new CFG3 in the restart cycle");
-    check(!restart[3] && !commit_pending[2], "only carrier 2 restarts, pending cleared");
+    check(!restart[3] && !u_dut.pending_r[2], "only carrier 2 restarts, pending cleared");
     @(negedge clk);
     check(!restart[2], "restart is one cycle");
     expect_reg(carrier_addr(2, 6'h1c), new_cfg0);
@@ -796,9 +794,9 @@ module tb_back_regs;
     expect_reg(REG_ERROR, 32'h0);
     expect_reg(carrier_addr(6, 6'h10), 32'h2);
     @(negedge clk);
-    apply_nxt[6] = 1'b1;
+    commit_ready[6] = 1'b1;
     @(negedge clk);
-    apply_nxt[6] = 1'b0;
+    commit_ready[6] = 1'b0;
     check_eq(cfg[6].xi_ver, 8'h01, "smallest legal XI_VER admitted and applied");
     repeat (2) @(negedge clk);
 
@@ -810,6 +808,25 @@ module tb_back_regs;
     for (int c = 0; c < NUM_CARRIERS; c++) check_eq(restart_pulses[c], 1, "restart on GOLD_CODE");
     check_eq(build_pulses, 1, "build pulse on GOLD_CODE");
     check_eq(glb.gold_code, 13'h0777, "gateway code");
+
+    $display("tb_back_regs: a commit ready in a restart cycle waits for the next");
+    write_reg(carrier_addr(6, 6'h3c), 32'h0000_0002);
+    commit(6, waits);
+    expect_reg(carrier_addr(6, 6'h10), 32'h2);
+    fork
+      write_reg(REG_GOLD_CODE, 32'h0777);
+      begin
+        do @(negedge clk); while (!restart[6]);
+        commit_ready[6] = 1'b1;
+        @(negedge clk);
+        check(u_dut.pending_r[6] && !restart[6], "no apply in the restart cycle");
+        check_eq(cfg[6].xi_ver, 8'h01, "old XI_VER after the restart cycle");
+        @(negedge clk);
+        commit_ready[6] = 1'b0;
+        check(!u_dut.pending_r[6] && restart[6], "apply in the cycle after the restart");
+        check_eq(cfg[6].xi_ver, 8'h02, "new XI_VER after the apply");
+      end
+    join
 
     $display("tb_back_regs: CTRL.ENABLE changes restart every carrier");
     for (int c = 0; c < NUM_CARRIERS; c++) restart_pulses[c] = 0;
@@ -847,11 +864,11 @@ module tb_back_regs;
     penable = 1'b0;
     repeat (3) begin
       @(negedge clk);
-      check(!pready && !commit_pending[8], "nothing completes in reset");
+      check(!pready && !u_dut.pending_r[8], "nothing completes in reset");
     end
     rst_n = 1'b1;
     repeat (40) @(negedge clk);
-    check(!pready && !commit_pending[8], "the interrupted commit does not complete");
+    check(!pready && !u_dut.pending_r[8], "the interrupted commit does not complete");
     expect_reg(carrier_addr(8, 6'h10), 32'h0);
     expect_reg(carrier_addr(8, 6'h00), make_cfg0(0, 0, 0, 0, 8, 1));
     expect_reg(REG_ERROR, 32'h0);

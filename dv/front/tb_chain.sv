@@ -20,9 +20,8 @@ module tb_chain
   carrier_cfg_t        cfg          [NUM_CARRIERS];
   global_cfg_t         glb;
   logic                restart      [NUM_CARRIERS];
-  logic                pending      [NUM_CARRIERS];
   pin_t                pins         [NUM_CARRIERS];
-  logic                apply_nxt    [NUM_CARRIERS];
+  logic                commit_ready [NUM_CARRIERS];
   smem_wr_t            smem_wr;
   wr_pos_t             wr_pos       [NUM_CARRIERS];
   slot_evt_t           slot_evt;
@@ -38,28 +37,27 @@ module tb_chain
   smem_rd_t            rd;
 
   nd_ingress u_ingress (
-      .i_clk           (clk),
-      .i_rst_n         (rst_n),
-      .i_s_axis_tvalid (tvalid),
-      .o_s_axis_tready (tready),
-      .i_s_axis_tdata  (tdata),
-      .i_s_axis_tuser  (tuser),
-      .i_frame_tick    (1'b0),
-      .i_cfg           (cfg),
-      .i_glb           (glb),
-      .i_restart       (restart),
-      .i_commit_pending(pending),
-      .i_search_pin    (pins),
-      .i_verify_pin    (pins),
-      .o_apply_nxt     (apply_nxt),
-      .o_smem_wr       (smem_wr),
-      .o_wr_pos        (wr_pos),
-      .o_slot_evt      (slot_evt),
-      .o_realign       (realign),
-      .o_realign_drop  (realign_drop),
-      .o_gain          (gain),
-      .o_evt_discard   (evt_discard),
-      .o_evt_overflow  (evt_overflow)
+      .i_clk          (clk),
+      .i_rst_n        (rst_n),
+      .i_s_axis_tvalid(tvalid),
+      .o_s_axis_tready(tready),
+      .i_s_axis_tdata (tdata),
+      .i_s_axis_tuser (tuser),
+      .i_frame_tick   (1'b0),
+      .i_cfg          (cfg),
+      .i_glb          (glb),
+      .i_restart      (restart),
+      .i_search_pin   (pins),
+      .i_verify_pin   (pins),
+      .o_commit_ready (commit_ready),
+      .o_smem_wr      (smem_wr),
+      .o_wr_pos       (wr_pos),
+      .o_slot_evt     (slot_evt),
+      .o_realign      (realign),
+      .o_realign_drop (realign_drop),
+      .o_gain         (gain),
+      .o_evt_discard  (evt_discard),
+      .o_evt_overflow (evt_overflow)
   );
 
   nd_sample_mem u_sample_mem (
@@ -219,7 +217,6 @@ module tb_chain
       for (int c = 0; c < NUM_CARRIERS; c++) begin
         cfg[c] = '0;
         restart[c] = 1'b0;
-        pending[c] = 1'b0;
         pins[c] = '0;
         chips[c] = 0;
         phase[c] = 1'b0;

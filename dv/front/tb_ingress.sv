@@ -43,7 +43,8 @@ module tb_ingress
   global_cfg_t                    glb;
 
   // Outputs
-  logic                           apply_nxt    [NUM_CARRIERS];
+  logic                           commit_ready [NUM_CARRIERS];
+  logic                           apply        [NUM_CARRIERS];
   smem_wr_t                       smem_wr;
   wr_pos_t                        wr_pos       [NUM_CARRIERS];
   slot_evt_t                      slot_evt;
@@ -54,28 +55,27 @@ module tb_ingress
   evt_t                           evt_overflow;
 
   nd_ingress u_ingress (
-      .i_clk           (clk),
-      .i_rst_n         (rst_n),
-      .i_s_axis_tvalid (tvalid),
-      .o_s_axis_tready (tready),
-      .i_s_axis_tdata  (tdata),
-      .i_s_axis_tuser  (tuser),
-      .i_frame_tick    (frame_tick),
-      .i_cfg           (cfg_active),
-      .i_glb           (glb),
-      .i_restart       (restart_r),
-      .i_commit_pending(pending_r),
-      .i_search_pin    (search_pin),
-      .i_verify_pin    (verify_pin),
-      .o_apply_nxt     (apply_nxt),
-      .o_smem_wr       (smem_wr),
-      .o_wr_pos        (wr_pos),
-      .o_slot_evt      (slot_evt),
-      .o_realign       (realign),
-      .o_realign_drop  (realign_drop),
-      .o_gain          (gain),
-      .o_evt_discard   (evt_discard),
-      .o_evt_overflow  (evt_overflow)
+      .i_clk          (clk),
+      .i_rst_n        (rst_n),
+      .i_s_axis_tvalid(tvalid),
+      .o_s_axis_tready(tready),
+      .i_s_axis_tdata (tdata),
+      .i_s_axis_tuser (tuser),
+      .i_frame_tick   (frame_tick),
+      .i_cfg          (cfg_active),
+      .i_glb          (glb),
+      .i_restart      (restart_r),
+      .i_search_pin   (search_pin),
+      .i_verify_pin   (verify_pin),
+      .o_commit_ready (commit_ready),
+      .o_smem_wr      (smem_wr),
+      .o_wr_pos       (wr_pos),
+      .o_slot_evt     (slot_evt),
+      .o_realign      (realign),
+      .o_realign_drop (realign_drop),
+      .o_gain         (gain),
+      .o_evt_discard  (evt_discard),
+      .o_evt_overflow (evt_overflow)
   );
 
   // Reference model state per carrier
@@ -283,9 +283,10 @@ module tb_ingress
 
   // Compare outputs, then advance the model, at every rising edge
   always @(posedge clk) begin
-    bit          expect_apply  [NUM_CARRIERS];
+    bit          expect_ready  [NUM_CARRIERS];
     int unsigned left_before   [NUM_CARRIERS];
     bit          running_before[NUM_CARRIERS];
+    bit          phase_before  [NUM_CARRIERS];
     int          c;
     write_t      w;
     slot_t       s;
@@ -378,6 +379,7 @@ module tb_ingress
         for (int c = 0; c < NUM_CARRIERS; c++) begin
           left_before[c] = m_left[c];
           running_before[c] = m_running[c];
+          phase_before[c] = m_phase[c];
           if (restart_r[c]) model_restart(c);
         end
 
@@ -392,27 +394,26 @@ module tb_ingress
           end
         end
 
-        // Work out which commits take effect at this edge
+        // Work out where a commit may take effect at this edge, from the state before it
         for (int c = 0; c < NUM_CARRIERS; c++) begin
-          expect_apply[c] = pending_r[c] && !restart_r[c] && !running_before[c];
+          expect_ready[c] = !running_before[c];
         end
         if (beat_prev) begin
           c = int'(beat_prev_carrier);
-          if (!m_running[c]) begin
-            m_discards[c]++;
-          end else begin
-            if (m_phase[c] && left_before[c] == 1 && !restart_r[c] && pending_r[c]) begin
-              expect_apply[c] = 1'b1;
+          if (running_before[c] && phase_before[c] && left_before[c] == 1) begin
+            expect_ready[c] = 1'b1;
+            if (pending_r[c] && !restart_r[c]) begin
               boundary_applies++;
               if (tick_prev) tick_applies++;
             end
-            model_sample(c, beat_prev_data);
           end
+          if (!m_running[c]) m_discards[c]++;
+          else model_sample(c, beat_prev_data);
         end
         for (int c = 0; c < NUM_CARRIERS; c++) begin
-          check(apply_nxt[c] == expect_apply[c], $sformatf(
-                "carrier %0d apply %0d expect %0d", c, apply_nxt[c], expect_apply[c]));
-          if (apply_nxt[c]) total_applies++;
+          check(commit_ready[c] == expect_ready[c], $sformatf(
+                "carrier %0d commit ready %0d expect %0d", c, commit_ready[c], expect_ready[c]));
+          if (apply[c]) total_applies++;
         end
       end
 
@@ -425,6 +426,12 @@ module tb_ingress
   end
 
   // Register block stand-in
+  always_comb begin
+    for (int c = 0; c < NUM_CARRIERS; c++) begin
+      apply[c] = commit_ready[c] && pending_r[c] && !restart_r[c];
+    end
+  end
+
   always @(posedge clk) begin
     for (int c = 0; c < NUM_CARRIERS; c++) begin
       if (!rst_n) begin
@@ -433,8 +440,8 @@ module tb_ingress
         cfg_active[c] <= '0;
         cfg_shadow[c] <= '0;
       end else begin
-        restart_r[c] <= apply_nxt[c] || force_req[c];
-        if (apply_nxt[c]) begin
+        restart_r[c] <= apply[c] || force_req[c];
+        if (apply[c]) begin
           cfg_active[c] <= cfg_shadow[c];
           pending_r[c]  <= 1'b0;
         end else if (commit_req[c] && !pending_r[c]) begin

@@ -22,7 +22,7 @@ module nd_regs_gate_tb;
   logic          pready;
   logic [  31:0] prdata;
   logic          pslverr;
-  logic [  15:0] apply_nxt;
+  logic [  15:0] commit_ready;
   logic          table_building;
   logic [  52:0] dma_status;
   logic [1551:0] thr;
@@ -39,7 +39,6 @@ module nd_regs_gate_tb;
   logic [  12:0] evt_overflow;
   logic [1103:0] cfg;
   logic [ 201:0] glb;
-  logic [  15:0] commit_pending;
   logic [  15:0] restart;
   logic          build;
   logic          axi_err_clear;
@@ -59,7 +58,7 @@ module nd_regs_gate_tb;
       .o_apb_pready     (pready),
       .o_apb_prdata     (prdata),
       .o_apb_pslverr    (pslverr),
-      .i_apply_nxt      (apply_nxt),
+      .i_commit_ready   (commit_ready),
       .i_table_building (table_building),
       .i_dma_status     (dma_status),
       .i_thr            (thr),
@@ -76,7 +75,6 @@ module nd_regs_gate_tb;
       .i_evt_overflow   (evt_overflow),
       .o_cfg            (cfg),
       .o_glb            (glb),
-      .o_commit_pending (commit_pending),
       .o_restart        (restart),
       .o_build          (build),
       .o_axi_err_clear  (axi_err_clear),
@@ -103,7 +101,6 @@ module nd_regs_gate_tb;
     check_known("o_apb_pready", 1104'(pready), 1);
     check_known("o_apb_pslverr", 1104'(pslverr), 1);
     check_known("o_apb_prdata", 1104'(prdata), 32);
-    check_known("o_commit_pending", 1104'(commit_pending), 16);
     check_known("o_restart", 1104'(restart), 16);
     check_known("o_build", 1104'(build), 1);
     check_known("o_axi_err_clear", 1104'(axi_err_clear), 1);
@@ -157,7 +154,7 @@ module nd_regs_gate_tb;
     pwdata = '0;
     pstrb = '0;
     pprot = '0;
-    apply_nxt = '0;
+    commit_ready = '0;
     table_building = 1'b0;
     dma_status = '0;
     thr = '0;

@@ -20,7 +20,7 @@ module nd_regs
     output logic                  o_apb_pslverr,
 
     // Status from the units
-    input logic                     i_apply_nxt     [NUM_CARRIERS],
+    input logic                     i_commit_ready  [NUM_CARRIERS],
     input logic                     i_table_building,
     input dma_status_t              i_dma_status,
     input thr_t                     i_thr           [NUM_CARRIERS],
@@ -39,10 +39,9 @@ module nd_regs
     input evt_t i_evt_overflow,
 
     // Configuration and control
-    output carrier_cfg_t o_cfg           [NUM_CARRIERS],
+    output carrier_cfg_t o_cfg          [NUM_CARRIERS],
     output global_cfg_t  o_glb,
-    output logic         o_commit_pending[NUM_CARRIERS],
-    output logic         o_restart       [NUM_CARRIERS],
+    output logic         o_restart      [NUM_CARRIERS],
     output logic         o_build,
     output logic         o_axi_err_clear,
     output logic         o_irq
@@ -640,9 +639,10 @@ module nd_regs
     end
   end
 
+  // Apply a pending commit where the ingress allows it, unless the carrier restarts
   always_comb begin
     for (int c = 0; c < NUM_CARRIERS; c++) begin
-      apply[c] = i_apply_nxt[c] && pending_r[c];
+      apply[c] = i_commit_ready[c] && pending_r[c] && !restart_r[c];
     end
   end
 
@@ -685,7 +685,6 @@ module nd_regs
     for (int c = 0; c < NUM_CARRIERS; c++) begin
       o_cfg[c] = unpack_cfg(active0_r[c], active1_r[c], active2_r[c], active3_r[c]);
       o_cfg[c].enable = active0_r[c][CFG0_ENABLE] && ctrl_enable_r;
-      o_commit_pending[c] = pending_r[c];
       o_restart[c] = restart_r[c];
     end
   end
@@ -748,11 +747,6 @@ module nd_regs
   a_pready_in_reset :
   assert property (@(posedge i_clk) !i_rst_n |-> !o_apb_pready);
 
-  // Check an apply only meets a pending commit
-  for (genvar c = 0; c < NUM_CARRIERS; c++) begin : g_apply_check
-    a_apply_pending :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) i_apply_nxt[c] |-> pending_r[c]);
-  end
 `endif
 
 endmodule

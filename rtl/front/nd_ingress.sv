@@ -16,22 +16,21 @@ module nd_ingress
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic         [  CARRIER_W-1:0] i_s_axis_tuser,
     input  logic                           i_frame_tick,
-    input  carrier_cfg_t                   i_cfg           [NUM_CARRIERS],
+    input  carrier_cfg_t                   i_cfg          [NUM_CARRIERS],
     // Only the global enable matters here
     /* verilator lint_off UNUSEDSIGNAL */
     input  global_cfg_t                    i_glb,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic                           i_restart       [NUM_CARRIERS],
-    input  logic                           i_commit_pending[NUM_CARRIERS],
-    input  pin_t                           i_search_pin    [NUM_CARRIERS],
-    input  pin_t                           i_verify_pin    [NUM_CARRIERS],
-    output logic                           o_apply_nxt     [NUM_CARRIERS],
+    input  logic                           i_restart      [NUM_CARRIERS],
+    input  pin_t                           i_search_pin   [NUM_CARRIERS],
+    input  pin_t                           i_verify_pin   [NUM_CARRIERS],
+    output logic                           o_commit_ready [NUM_CARRIERS],
     output smem_wr_t                       o_smem_wr,
-    output wr_pos_t                        o_wr_pos        [NUM_CARRIERS],
+    output wr_pos_t                        o_wr_pos       [NUM_CARRIERS],
     output slot_evt_t                      o_slot_evt,
-    output logic                           o_realign       [NUM_CARRIERS],
-    output logic                           o_realign_drop  [NUM_CARRIERS],
-    output logic         [     GAIN_W-1:0] o_gain          [NUM_CARRIERS],
+    output logic                           o_realign      [NUM_CARRIERS],
+    output logic                           o_realign_drop [NUM_CARRIERS],
+    output logic         [     GAIN_W-1:0] o_gain         [NUM_CARRIERS],
     output evt_t                           o_evt_discard,
     output evt_t                           o_evt_overflow
 );
@@ -304,13 +303,13 @@ module nd_ingress
     gain_nxt.position.slot_num = eff_num[sel_index];
   end
 
-  // Decide commit application from registered state only, to keep the input-to-output path short
+  // Flag where a commit may apply. The register block masks it with its own pending commit and
+  // restart, so that no input of this unit reaches the output in the same cycle.
   always_comb begin
-    for (int c = 0; c < NUM_CARRIERS; c++) o_apply_nxt[c] = 1'b0;
+    for (int c = 0; c < NUM_CARRIERS; c++) o_commit_ready[c] = 1'b0;
     for (int c = 0; c < CARRIERS; c++) begin
-      o_apply_nxt[c] = i_commit_pending[c] && !i_restart[c] &&
-          (!running_r[c] || (port_r.valid && sel == CARRIER_W'(c) && phase_r[c] &&
-          slot_left_r[c] == SLOT_LEFT_W'(1)));
+      o_commit_ready[c] = !running_r[c] || (port_r.valid && sel == CARRIER_W'(c) && phase_r[c] &&
+          slot_left_r[c] == SLOT_LEFT_W'(1));
     end
   end
 
@@ -697,11 +696,8 @@ module nd_ingress
       i_cfg[o_smem_wr.carrier].nw
   ));
 
-  // Check an apply only for a pending commit
+  // Check ring and slot ranges
   for (genvar c = 0; c < CARRIERS; c++) begin : g_carrier_checks
-    a_apply_pending :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        o_apply_nxt[c] |-> i_commit_pending[c]);
     a_ring_range :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         o_wr_pos[c].active && !i_restart[c] |-> o_wr_pos[c].ring < ring_chips(
