@@ -5,6 +5,7 @@
 #include <algorithm>
 #include <cmath>
 #include <map>
+#include <string>
 #include <tuple>
 
 namespace tb {
@@ -157,6 +158,52 @@ uint32_t Env::carrier_race(int c) const {
   return race;
 }
 
+std::vector<Epoch> Env::epochs(int c) const {
+  std::vector<Epoch> list;
+  const auto& restarts = model.restarts[c];
+  for (size_t i = 0; i < restarts.size(); ++i) {
+    Epoch e;
+    e.begin = beat_base[c] + restarts[i].beat;
+    e.end = i + 1 < restarts.size() ? beat_base[c] + restarts[i + 1].beat : ~0ull;
+    e.cfg = restarts[i].cfg;
+    e.running = restarts[i].running;
+    list.push_back(e);
+  }
+  return list;
+}
+
+double Env::report_half(const SeenReport& s, const Epoch& epoch) const {
+  if (bench.axis.ticks) return -1.0;
+  Report d = decode(s.words);
+  int64_t ring_half = 2 * epoch.cfg.nw();
+  int64_t start = 2 * (static_cast<int64_t>(epoch.cfg.window_offset) +
+                       static_cast<int64_t>(d.slot) * epoch.cfg.nw());
+  int64_t h = ((static_cast<int64_t>(d.pos) - start) % ring_half + ring_half) % ring_half;
+  if (h > 191) return -1.0;
+  return static_cast<double>(epoch.begin) + static_cast<double>(start + h);
+}
+
+int Env::report_epoch(const SeenReport& s) const {
+  Report d = decode(s.words);
+  uint64_t when = s.bresp_cycle ? s.bresp_cycle : s.read_cycle;
+  double late = static_cast<double>(beats_by(d.carrier, when));
+  std::vector<Epoch> list = epochs(d.carrier);
+  int fallback = -1;
+  for (int e = static_cast<int>(list.size()) - 1; e >= 0; --e) {
+    const Epoch& ep = list[e];
+    if (!ep.running || static_cast<double>(ep.begin) > late) continue;
+    if (bench.axis.ticks) return e;
+
+    // The final word, pw + md, ends a word period after its start
+    double at = report_half(s, ep);
+    if (at < 0) continue;
+    double ended = at + 2.0 * ep.cfg.nw() * (d.pw + d.md + 1);
+    if (ended <= late + 4.0) return e;
+    if (fallback < 0) fallback = e;
+  }
+  return fallback;
+}
+
 int Env::compare_reports() {
   int extra = 0;
   using Key = std::tuple<int, int, uint32_t, uint32_t>;
@@ -289,13 +336,20 @@ bool Env::check_counters() {
   last_report_drops = drops;
 
   // Flag a second report of one position that comes before the first one's tombstone expired
+  std::vector<int> restart(ring.seen.size());
+  for (size_t i = 0; i < ring.seen.size(); ++i) restart[i] = report_epoch(ring.seen[i]);
   for (size_t i = 0; i < ring.seen.size(); ++i) {
     Report a = decode(ring.seen[i].words);
-    int nw = cfg[a.carrier].nw();
-    int words = a.ending == 2 ? cfg[a.carrier].r : a.pw + a.md;
+    nd::CarrierConfig k = cfg[a.carrier];
+    if (restart[i] >= 0) k = epochs(a.carrier)[restart[i]].cfg;
+    int nw = k.nw();
+    int words = a.ending == 2 ? k.r : a.pw + a.md;
     for (size_t j = 0; j < ring.seen.size(); ++j) {
       Report b = decode(ring.seen[j].words);
       if (i == j || a.carrier != b.carrier || a.sig != b.sig || b.slot < a.slot) continue;
+
+      // Slots count again from a restart
+      if (restart[i] != restart[j]) continue;
       uint32_t d = (a.pos - b.pos) & static_cast<uint32_t>(2 * nw - 1);
       d = std::min<uint32_t>(d, static_cast<uint32_t>(2 * nw) - d);
       if (d <= 2 && b.slot <= a.slot + words + 1)
@@ -313,29 +367,38 @@ void Env::check_once() {
   int before = Log::get().errors;
   uint32_t drops = bench.read(reg::kReportDrops);
 
-  // Configurations in force between restarts, in stream beats
-  struct Epoch {
-    uint64_t begin;
-    uint64_t end;
-    nd::CarrierConfig cfg;
-    bool running;
-  };
-  std::vector<Epoch> epochs[kCarriers];
-  for (int c = 0; c < kCarriers; ++c) {
-    const auto& list = model.restarts[c];
-    for (size_t i = 0; i < list.size(); ++i) {
-      uint64_t end = i + 1 < list.size() ? beat_base[c] + list[i + 1].beat : ~0ull;
-      epochs[c].push_back({beat_base[c] + list[i].beat, end, list[i].cfg, list[i].running});
-    }
-  }
+  // With frame ticks the slot starts move with the anchor, so reports are placed by pos alone
+  bool ticks = bench.axis.ticks != 0;
+  std::vector<Epoch> restarts[kCarriers];
+  for (int c = 0; c < kCarriers; ++c) restarts[c] = epochs(c);
   auto epoch_of = [&](int c, double beat) -> int {
     int found = -1;
-    for (size_t e = 0; e < epochs[c].size(); ++e)
-      if (static_cast<double>(epochs[c][e].begin) <= beat) found = static_cast<int>(e);
+    for (size_t e = 0; e < restarts[c].size(); ++e)
+      if (static_cast<double>(restarts[c][e].begin) <= beat) found = static_cast<int>(e);
     return found;
   };
   auto span_end = [](const Placed& p, int nw) {
     return p.terminal.start_half + 2.0 * nw * (p.terminal.words + (p.terminal.cuw ? 1 : 0));
+  };
+  auto slot_half = [](const Epoch& ep, double slot) {
+    return static_cast<double>(ep.begin) + 2.0 * (ep.cfg.window_offset + slot * ep.cfg.nw());
+  };
+  auto slot_of = [](const Epoch& ep, double beat) {
+    double rel = beat - static_cast<double>(ep.begin);
+    return std::floor((rel / 2.0 - ep.cfg.window_offset) / ep.cfg.nw());
+  };
+  auto pos_offset = [](double a, double b, int nw) {
+    double ring_half = 2.0 * nw;
+    double d = std::fmod(a - b, ring_half);
+    if (d < 0) d += ring_half;
+    return d > nw ? d - ring_half : d;
+  };
+  auto terminal_pos = [&](const Placed& p, const Epoch& ep) {
+    double q = pos_offset(p.terminal.start_half - static_cast<double>(ep.begin), 0.0, ep.cfg.nw());
+    return q < 0 ? q + 2.0 * ep.cfg.nw() : q;
+  };
+  auto margin_of = [](const nd::Terminal& t, const nd::CarrierConfig& k) {
+    return t.ec_n0_db - crossing_db(k, t.freq_hz);
   };
 
   // Decide which terminals must be reported
@@ -348,14 +411,13 @@ void Env::check_once() {
     int e = epoch_of(p.carrier, t.start_half);
     home[i] = e;
     if (e < 0) continue;
-    const Epoch& ep = epochs[p.carrier][e];
+    const Epoch& ep = restarts[p.carrier][e];
     const nd::CarrierConfig& k = ep.cfg;
     int nw = k.nw();
-    double rel = t.start_half - static_cast<double>(ep.begin);
-    int64_t slot = static_cast<int64_t>(std::floor((rel / 2.0 - k.window_offset) / nw));
-    double h = rel - 2.0 * (k.window_offset + static_cast<double>(slot) * nw);
+    int64_t slot = static_cast<int64_t>(slot_of(ep, t.start_half));
+    double h = t.start_half - slot_half(ep, static_cast<double>(slot));
     double end = span_end(p, nw) + 400.0;
-    double margin = t.ec_n0_db - crossing_db(k, t.freq_hz);
+    double margin = margin_of(t, k);
     const char* why = nullptr;
     if (!ep.running) why = "carrier not running";
     else if (t.words != k.r) why = "not R words";
@@ -376,9 +438,7 @@ void Env::check_once() {
       if (q.terminal.sig == t.sig && d <= 6) why = "same signature within 3 chips";
       if (q.terminal.sig != t.sig && d <= 3 && q.terminal.ec_n0_db > t.ec_n0_db + 4.0)
         why = "stronger signature at its timing";
-      double qrel = q.terminal.start_half - static_cast<double>(ep.begin);
-      if (std::floor((qrel / 2.0 - k.window_offset) / nw) == static_cast<double>(slot))
-        ++same_slot;
+      if (slot_of(ep, q.terminal.start_half) == static_cast<double>(slot)) ++same_slot;
     }
     if (!why && same_slot >= 6) why = "more than five others in its slot";
     expected[i] = !why;
@@ -389,97 +449,178 @@ void Env::check_once() {
          why ? "not expected, " : "expected", why ? why : "");
   }
 
-  // Give each report to the nearest terminal of its carrier and signature within a segment
-  std::map<std::pair<size_t, int>, std::vector<size_t>> owner;
-  int unplaced = 0;
-  int noise_mdp = 0;
-  for (size_t r = 0; r < ring.seen.size(); ++r) {
+  // Find the terminals each report can belong to. A report found a preamble when it carries its
+  // signature, a pos within 2 half-chips of its first chip and a search slot inside it, so its
+  // slot and pos name the first chip of one of the preamble's words.
+  struct Claim {
+    size_t terminal;
+    int word;       // the preamble's word at the report's slot and pos, -1 with ticks
+    double offset;  // half-chips from that word's first chip
+  };
+  size_t count = ring.seen.size();
+  std::vector<int> restart(count, -1);
+  std::vector<double> at(count, -1.0);
+  std::vector<std::vector<Claim>> claims(count);
+  for (size_t r = 0; r < count; ++r) {
     const SeenReport& s = ring.seen[r];
     Report d = decode(s.words);
-    int c = d.carrier;
-
-    // An MDP ending with no passed word followed noise alone, as N_MD >= R - 1 allows
-    if (d.ending == 2 && d.pw <= 1) {
-      ++noise_mdp;
-      continue;
-    }
+    int e = report_epoch(s);
+    restart[r] = e;
+    if (e < 0) continue;
+    const Epoch& ep = restarts[d.carrier][e];
+    int nw = ep.cfg.nw();
+    at[r] = report_half(s, ep);
     uint64_t when = s.bresp_cycle ? s.bresp_cycle : s.read_cycle;
-    uint64_t late = beats_by(c, when);
-    uint64_t early = beats_by(c, when > 20000 ? when - 20000 : 0);
-    double best = 1e18;
-    std::pair<size_t, int> key{0, -1};
-    for (size_t e = 0; e < epochs[c].size(); ++e) {
-      const Epoch& ep = epochs[c][e];
-      if (!ep.running || ep.begin > late || ep.end < early) continue;
-      int nw = ep.cfg.nw();
-      double ring_half = 2.0 * nw;
-      for (size_t i = 0; i < placed.size(); ++i) {
-        const Placed& p = placed[i];
-        if (p.carrier != c || p.terminal.sig != d.sig) continue;
-        if (p.terminal.start_half >= static_cast<double>(late)) continue;
-        if (static_cast<double>(late) > span_end(p, nw) + 2.0 * nw * (ep.cfg.r + 2) + 400.0)
+    double late = static_cast<double>(beats_by(d.carrier, when));
+    for (size_t i = 0; i < placed.size(); ++i) {
+      const Placed& p = placed[i];
+      if (p.carrier != d.carrier || p.terminal.sig != d.sig || home[i] != e) continue;
+      if (ticks) {
+        double off = pos_offset(d.pos, terminal_pos(p, ep), nw);
+        if (std::fabs(off) > 2.0 || p.terminal.start_half >= late ||
+            late > span_end(p, nw) + 2.0 * nw * (ep.cfg.r + 2) + 400.0)
           continue;
-        double q =
-            std::fmod(p.terminal.start_half - static_cast<double>(ep.begin), ring_half);
-        if (q < 0) q += ring_half;
-        double dist = std::fabs(q - d.pos);
-        dist = std::min(dist, ring_half - dist);
-        if (dist >= 2.0 * ep.cfg.m()) continue;
-
-        // Of terminals at one position in different slots, take the latest that starts by the
-        // report's slot
-        double rel = p.terminal.start_half - static_cast<double>(ep.begin);
-        double slot = std::floor((rel / 2.0 - ep.cfg.window_offset) / nw);
-        double score = dist * 1e6 + (slot <= d.slot ? d.slot - slot : 1e5);
-        if (score < best) {
-          best = score;
-          key = {i, static_cast<int>(e)};
-        }
+        claims[r].push_back({i, -1, off});
+        continue;
       }
+      if (at[r] < 0) continue;
+      double rel = at[r] - p.terminal.start_half;
+      int word = static_cast<int>(std::lround(rel / (2.0 * nw)));
+      int last = p.terminal.words - (p.terminal.cuw ? 0 : 1);
+      double off = rel - 2.0 * nw * word;
+      if (word < 0 || word > last || std::fabs(off) > 2.0) continue;
+      claims[r].push_back({i, word, off});
     }
-    if (key.second < 0) {
-      ++unplaced;
-      continue;
-    }
-    owner[key].push_back(r);
   }
 
-  // At most one report for each terminal and restart
+  // Give each report to one of its terminals, those with one choice first, then the terminal
+  // with fewer reports so far, the later start and the smaller offset
+  std::map<size_t, std::vector<size_t>> owner;
+  std::vector<int> chosen(count, -1);
+  for (int pass = 0; pass < 2; ++pass) {
+    for (size_t r = 0; r < count; ++r) {
+      const std::vector<Claim>& list = claims[r];
+      if (list.empty() || (pass == 0) != (list.size() == 1)) continue;
+      int best = 0;
+      for (size_t n = 1; n < list.size(); ++n) {
+        const Claim& a = list[n];
+        const Claim& b = list[best];
+        auto rank = [&](const Claim& x) {
+          return std::make_tuple(owner[x.terminal].size(), -placed[x.terminal].terminal.start_half,
+                                 std::fabs(x.offset));
+        };
+        if (rank(a) < rank(b)) best = static_cast<int>(n);
+      }
+      chosen[r] = best;
+      owner[list[best].terminal].push_back(r);
+    }
+  }
+
+  // At most one report for each terminal
   for (const auto& entry : owner) {
     if (entry.second.size() <= 1) continue;
-    const Placed& p = placed[entry.first.first];
+    const Placed& p = placed[entry.first];
     error("carrier %d sig %d terminal at beat %.1f reported %zu times", p.carrier,
           p.terminal.sig, p.terminal.start_half, entry.second.size());
     for (size_t r : entry.second) error("  %s", describe(ring.seen[r].words).c_str());
   }
 
+  // A model context flagged for a convergence race, with a search slot in a range
+  auto converge_flagged = [&](int c, int sig, uint32_t pos, int nw, int64_t low, int64_t high) {
+    for (const nd::EndingRecord& e : model.endings)
+      if (e.carrier == c && e.sig == sig && nd::pos_distance(e.pos, pos, nw) <= 2 &&
+          static_cast<int64_t>(e.context.slot) >= low &&
+          static_cast<int64_t>(e.context.slot) <= high &&
+          ((e.race | e.context.race) & nd::kRaceConverge))
+        return true;
+    return false;
+  };
+
   // Exactly one for each expected terminal, with its ending, timing and frequency
   uint32_t missing = 0;
+  uint32_t race_pairs = 0;
   size_t expected_count = 0;
   for (size_t i = 0; i < placed.size(); ++i) {
     if (!expected[i]) continue;
     ++expected_count;
     const Placed& p = placed[i];
     const nd::Terminal& t = p.terminal;
-    auto it = owner.find({i, home[i]});
+    const Epoch& ep = restarts[p.carrier][home[i]];
+    const nd::CarrierConfig& k = ep.cfg;
+    int nw = k.nw();
+    auto it = owner.find(i);
     if (it == owner.end()) {
+      // Either context of a pair that the model flags for a convergence race can end as the
+      // duplicate, so a report of the other one stands for both
+      uint32_t pos = static_cast<uint32_t>(std::lround(terminal_pos(p, ep))) % (2 * nw);
+      int64_t low = ticks ? 0 : static_cast<int64_t>(slot_of(ep, t.start_half));
+      int64_t high = ticks ? 0xffff : low + t.words;
+      int partner = -1;
+      if (converge_flagged(p.carrier, t.sig, pos, nw, low, high)) {
+        for (size_t r = 0; r < count && partner < 0; ++r) {
+          Report d = decode(ring.seen[r].words);
+          if (d.carrier != p.carrier || d.sig == t.sig || restart[r] != home[i] ||
+              nd::pos_distance(d.pos, pos, nw) > 2)
+            continue;
+          if (converge_flagged(p.carrier, d.sig, d.pos, nw, low - k.r - 1, high))
+            partner = static_cast<int>(r);
+        }
+      }
+      if (partner >= 0) {
+        ++race_pairs;
+        info("carrier %d sig %d terminal at beat %.1f: not reported, and its context and that of "
+             "%s are a pair that the model flags for a convergence race",
+             p.carrier, t.sig, t.start_half, describe(ring.seen[partner].words).c_str());
+        continue;
+      }
       ++missing;
       if (missing > drops)
         error("carrier %d sig %d terminal at beat %.1f (%.1f dB): expected, not reported",
               p.carrier, t.sig, t.start_half, t.ec_n0_db);
+
+      // Name a report of its signature and position from a slot outside the preamble
+      for (size_t r = 0; r < count; ++r) {
+        Report d = decode(ring.seen[r].words);
+        if (d.carrier == p.carrier && d.sig == t.sig && restart[r] == home[i] &&
+            nd::pos_distance(d.pos, pos, nw) <= 2)
+          info("  its signature and position are in a report from slot %u, outside the "
+               "preamble's slots %lld to %lld: %s",
+               d.slot, static_cast<long long>(low), static_cast<long long>(high),
+               describe(ring.seen[r].words).c_str());
+      }
       continue;
     }
-    Report d = decode(ring.seen[it->second.front()].words);
-    const nd::CarrierConfig& k = epochs[p.carrier][home[i]].cfg;
-    if (t.ec_n0_db - crossing_db(k, t.freq_hz) >= kExpectedMarginDb)
+    size_t r = it->second.front();
+    Report d = decode(ring.seen[r].words);
+    const Claim& claim = claims[r][chosen[r]];
+    if (margin_of(t, k) >= kExpectedMarginDb)
       expect_eq(d.ending, t.cuw ? 1 : 2, "ending of an expected terminal");
     expect_eq(d.m_code, k.m_code, "M code of an expected terminal's report");
-    if (!strong[i] || bench.axis.ticks) continue;
-    double rel = t.start_half - static_cast<double>(epochs[p.carrier][home[i]].begin);
-    double start = 2.0 * (k.window_offset + static_cast<double>(d.slot) * k.nw());
-    double timing = 64.0 * (rel - start);
-    expect(std::fabs(d.timing - timing) <= kTimingTolerance,
-           "carrier %d sig %d: timing %d, truth %.1f", p.carrier, t.sig, d.timing, timing);
+    if (!strong[i] || ticks) continue;
+
+    // The sums hold the words that passed and the CUW-code values of a PTI word. With PW 1 they
+    // hold the final word alone, so the report carries the preamble's timing and frequency
+    // only when that word is its CUW, and otherwise the hypothesis alone.
+    int final_word = claim.word + d.pw + d.md;
+    bool carried = d.pw > 1 || (d.ending == 1 && t.cuw && final_word == t.words);
+    double start = slot_half(ep, d.slot);
+    double truth = 64.0 * (t.start_half + 2.0 * nw * claim.word - start);
+    if (!carried) {
+      double h = at[r] - start;
+      expect(std::fabs(64.0 * h - truth) <= 32.0 + kTimingTolerance,
+             "carrier %d sig %d: hypothesis %.0f, truth %.1f/64 (word %d, PW 1 %s at word %d)",
+             p.carrier, t.sig, h, truth, claim.word, d.ending == 1 ? "PTI" : "MDP", final_word);
+      if (d.ending == 2)
+        expect(d.freq == 0, "carrier %d sig %d: MDP with PW 1 has frequency %d, not 0",
+               p.carrier, t.sig, d.freq);
+      info("carrier %d sig %d: PW 1 %s on preamble word %d carries the hypothesis alone, timing "
+           "%d and frequency %d not compared",
+           p.carrier, t.sig, d.ending == 1 ? "PTI" : "MDP", final_word, d.timing, d.freq);
+      continue;
+    }
+    expect(std::fabs(d.timing - truth) <= kTimingTolerance,
+           "carrier %d sig %d: timing %d, truth %.1f (word %d)", p.carrier, t.sig, d.timing,
+           truth, claim.word);
     double full = 1.28e6 * (1 << k.rate) / (2.0 * k.m());
     double freq = t.freq_hz / full * 32768.0;
     double err = std::fmod(std::fabs(d.freq - freq), 65536.0);
@@ -487,9 +628,137 @@ void Env::check_once() {
     expect(err <= kFreqTolerance, "carrier %d sig %d: frequency %d, truth %.0f (%.0f Hz)",
            p.carrier, t.sig, d.freq, freq, t.freq_hz);
   }
-  info("exactly once: %zu terminals, %zu expected, %u of them not reported, %d reports from no "
-       "placed terminal, %d MDP reports with no passed word, %u dropped for a full ring",
-       placed.size(), expected_count, missing, unplaced, noise_mdp, drops);
+
+  // Reports of no terminal are false reports. An MDP at word R is what the controller rules give
+  // every context that is not ended otherwise when N_MD >= R - 1. Any other is counted near a
+  // preamble that its search or words overlap within one segment, or else on noise alone,
+  // where the specification limits the rate at the operating point.
+  struct FalseCount {
+    uint32_t word_r = 0;
+    uint32_t near = 0;
+    uint32_t noise = 0;
+    uint32_t noise_op = 0;
+    double periods = 0;
+    double periods_op = 0;
+  };
+  FalseCount counts[kCarriers];
+  const nd::CarrierConfig op = operating_point();
+  auto at_operating_point = [&](const nd::CarrierConfig& k) {
+    return k.rate == op.rate && k.nw_code == op.nw_code && k.m_code == op.m_code &&
+           k.r == op.r && k.nmd == op.nmd && k.xi_cpre == op.xi_cpre && k.xi_ver == op.xi_ver &&
+           k.xi_cuw == op.xi_cuw && glb.exclusion == 0x30 && glb.sidelobe == 0x40 &&
+           glb.noise_shift == 4 && glb.noise_floor == 1;
+  };
+  for (int c = 0; c < kCarriers; ++c) {
+    double taken = static_cast<double>(bench.axis.streams[c].taken.size());
+    for (const Epoch& ep : restarts[c]) {
+      if (!ep.running) continue;
+      double span = std::min(static_cast<double>(ep.end), taken) - static_cast<double>(ep.begin);
+      if (span <= 0) continue;
+      double periods = span / (2.0 * ep.cfg.nw());
+      counts[c].periods += periods;
+      if (at_operating_point(ep.cfg)) counts[c].periods_op += periods;
+    }
+  }
+  int unplaced = 0;
+  for (size_t r = 0; r < count; ++r) {
+    if (!claims[r].empty()) continue;
+    const SeenReport& s = ring.seen[r];
+    Report d = decode(s.words);
+    int c = d.carrier;
+    if (restart[r] < 0) {
+      ++unplaced;
+      error("report in no running restart of its carrier: %s", describe(s.words).c_str());
+      continue;
+    }
+    const Epoch& ep = restarts[c][restart[r]];
+    int nw = ep.cfg.nw();
+    uint64_t when = s.bresp_cycle ? s.bresp_cycle : s.read_cycle;
+    double late = static_cast<double>(beats_by(c, when));
+
+    // Strongest placed preamble within one segment that the report's search or words overlap,
+    // and the nearest of its own signature
+    int near = -1;
+    int own = -1;
+    std::vector<double> offset(placed.size(), 0.0);
+    for (size_t i = 0; i < placed.size(); ++i) {
+      const Placed& p = placed[i];
+      if (p.carrier != c || home[i] != restart[r]) continue;
+      bool overlap = ticks ? p.terminal.start_half < late &&
+                                 late <= span_end(p, nw) + 2.0 * nw * (ep.cfg.r + 2) + 400.0
+                           : p.terminal.start_half < at[r] + 2.0 * nw * (ep.cfg.r + 1) &&
+                                 at[r] < span_end(p, nw);
+      if (!overlap) continue;
+      offset[i] = ticks ? pos_offset(d.pos, terminal_pos(p, ep), nw)
+                        : pos_offset(at[r], p.terminal.start_half, nw);
+      if (std::fabs(offset[i]) > 2.0 * ep.cfg.m()) continue;
+      if (near < 0 || margin_of(p.terminal, ep.cfg) > margin_of(placed[near].terminal, ep.cfg))
+        near = static_cast<int>(i);
+      if (p.terminal.sig == d.sig && (own < 0 || std::fabs(offset[i]) < std::fabs(offset[own])))
+        own = static_cast<int>(i);
+    }
+    auto relation = [&](int i) {
+      const nd::Terminal& t = placed[i].terminal;
+      char text[160];
+      snprintf(text, sizeof text,
+               "%+.1f chips from the sig %d terminal at beat %.1f (%.1f dB, %.1f over the "
+               "crossing), %s",
+               offset[i] / 2.0, t.sig, t.start_half, t.ec_n0_db, margin_of(t, ep.cfg),
+               t.sig == d.sig ? "its signature" : "another signature");
+      return std::string(text);
+    };
+    std::string where = near < 0 ? "on noise alone" : relation(near);
+    if (own >= 0 && own != near) where += ", and " + relation(own);
+
+    const char* kind;
+    if (d.ending == 2 && ep.cfg.nmd >= ep.cfg.r - 1) {
+      ++counts[c].word_r;
+      kind = "MDP at word R with N_MD >= R - 1";
+      expect(d.pw + d.md == ep.cfg.r, "carrier %d: MDP report with PW %d and MD %d, not at word %d",
+             c, d.pw, d.md, ep.cfg.r);
+    } else if (near >= 0) {
+      ++counts[c].near;
+      kind = "near a placed preamble";
+    } else {
+      ++counts[c].noise;
+      if (at_operating_point(ep.cfg)) ++counts[c].noise_op;
+      kind = "on noise alone";
+    }
+    info("false report, %s: %s, %s", kind, describe(s.words).c_str(), where.c_str());
+  }
+
+  // Counts per carrier and word period against the specification
+  for (int c = 0; c < kCarriers; ++c) {
+    const FalseCount& n = counts[c];
+    uint32_t total = n.word_r + n.near + n.noise;
+    if (total == 0) continue;
+    info("carrier %d: %u false reports in %.1f word periods (%.2e a word period), %u MDP at word "
+         "R with N_MD >= R - 1, %u near a placed preamble, %u on noise alone",
+         c, total, n.periods, total / std::max(n.periods, 1.0), n.word_r, n.near, n.noise);
+    if (n.near)
+      error("carrier %d: %u false reports near a placed preamble, where the specification sets "
+            "no limit (its rate of 1e-3 a word period holds on noise alone at the operating "
+            "point)",
+            c, n.near);
+    if (n.noise_op) {
+      // Chance of so many at the specified rate, Poisson with its mean
+      double mean = kFalseReportRate * n.periods_op;
+      double below = 0;
+      double term = std::exp(-mean);
+      for (uint32_t m = 0; m < n.noise_op; ++m) {
+        below += term;
+        term *= mean / (m + 1);
+      }
+      double chance = std::max(0.0, 1.0 - below);
+      expect(chance >= 0.01,
+             "carrier %d: %u false reports on noise alone in %.1f word periods at the operating "
+             "point, chance %.1e at the specified rate of %.0e a word period",
+             c, n.noise_op, n.periods_op, chance, kFalseReportRate);
+    }
+  }
+  info("exactly once: %zu terminals, %zu expected, %u of them not reported, %u in a flagged "
+       "convergence pair, %d reports in no restart, %u dropped for a full ring",
+       placed.size(), expected_count, missing, race_pairs, unplaced, drops);
   if (Log::get().errors != before) info("exactly-once check failed");
 }
 

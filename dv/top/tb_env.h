@@ -31,6 +31,14 @@ struct Placed {
   nd::Terminal terminal;
 };
 
+// Configuration of a carrier between two restarts, in stream beats
+struct Epoch {
+  uint64_t begin = 0;
+  uint64_t end = ~0ull;
+  nd::CarrierConfig cfg;
+  bool running = false;
+};
+
 class Env {
  public:
   explicit Env(uint64_t seed);
@@ -87,6 +95,17 @@ class Env {
 
   // Stream beats of a carrier taken at or before a cycle
   uint64_t beats_by(int carrier, uint64_t cycle) const;
+
+  // Restarts of a carrier that the model saw
+  std::vector<Epoch> epochs(int carrier) const;
+
+  // Half-chip in the stream named by a report's slot and pos in a restart, negative when the
+  // hypothesis lies past 191 (with frame ticks the slot starts are not known)
+  double report_half(const SeenReport& s, const Epoch& epoch) const;
+
+  // Restart a report's context ran in: the latest in which its slot and pos name a hypothesis
+  // of the window and its final word ended before the report was written; -1 for none
+  int report_epoch(const SeenReport& s) const;
 
   // Model race flags of every record of a carrier
   uint32_t carrier_race(int carrier) const;

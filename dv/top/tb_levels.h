@@ -21,6 +21,10 @@ constexpr double kStrongMarginDb = 11.0;
 // 30,000 trials (dv/model/README.rst, "Miss rate for top-level tests", make mc-deep)
 constexpr double kSureEcN0Db = -19.5;
 
+// False reports per word period and carrier on noise alone at the operating point, the limit
+// of doc/algorithm.rst
+constexpr double kFalseReportRate = 1e-3;
+
 // Truth tolerances, timing in 1/64 half-chip, frequency in 1/32768 of 1/(2 M Tc)
 constexpr double kTimingTolerance = 24.0;
 constexpr double kFreqTolerance = 2000.0;
