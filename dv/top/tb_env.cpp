@@ -474,28 +474,32 @@ void Env::check_once() {
     double late = static_cast<double>(beats_by(d.carrier, when));
     for (size_t i = 0; i < placed.size(); ++i) {
       const Placed& p = placed[i];
-      if (p.carrier != d.carrier || p.terminal.sig != d.sig || home[i] != e) continue;
+      if (p.carrier != d.carrier || p.terminal.sig != d.sig || home[i] < 0) continue;
       if (ticks) {
         double off = pos_offset(d.pos, terminal_pos(p, ep), nw);
+        double end = span_end(p, restarts[d.carrier][home[i]].cfg.nw());
         if (std::fabs(off) > 2.0 || p.terminal.start_half >= late ||
-            late > span_end(p, nw) + 2.0 * nw * (ep.cfg.r + 2) + 400.0)
+            late > end + 2.0 * nw * (ep.cfg.r + 2) + 400.0)
           continue;
         claims[r].push_back({i, -1, off});
         continue;
       }
+      // The terminal's words keep the word length of the restart it started in
       if (at[r] < 0) continue;
+      int word_half = 2 * restarts[d.carrier][home[i]].cfg.nw();
       double rel = at[r] - p.terminal.start_half;
-      int word = static_cast<int>(std::lround(rel / (2.0 * nw)));
+      int word = static_cast<int>(std::lround(rel / word_half));
       int last = p.terminal.words - (p.terminal.cuw ? 0 : 1);
-      double off = rel - 2.0 * nw * word;
+      double off = rel - static_cast<double>(word_half) * word;
       if (word < 0 || word > last || std::fabs(off) > 2.0) continue;
       claims[r].push_back({i, word, off});
     }
   }
 
   // Give each report to one of its terminals, those with one choice first, then the terminal
-  // with fewer reports so far, the later start and the smaller offset
-  std::map<size_t, std::vector<size_t>> owner;
+  // with fewer reports so far, the later start and the smaller offset. A restart clears the
+  // tombstones, so a terminal can be found once in each restart.
+  std::map<std::pair<size_t, int>, std::vector<size_t>> owner;
   std::vector<int> chosen(count, -1);
   for (int pass = 0; pass < 2; ++pass) {
     for (size_t r = 0; r < count; ++r) {
@@ -506,20 +510,20 @@ void Env::check_once() {
         const Claim& a = list[n];
         const Claim& b = list[best];
         auto rank = [&](const Claim& x) {
-          return std::make_tuple(owner[x.terminal].size(), -placed[x.terminal].terminal.start_half,
-                                 std::fabs(x.offset));
+          return std::make_tuple(owner[{x.terminal, restart[r]}].size(),
+                                 -placed[x.terminal].terminal.start_half, std::fabs(x.offset));
         };
         if (rank(a) < rank(b)) best = static_cast<int>(n);
       }
       chosen[r] = best;
-      owner[list[best].terminal].push_back(r);
+      owner[{list[best].terminal, restart[r]}].push_back(r);
     }
   }
 
-  // At most one report for each terminal
+  // At most one report for each terminal and restart
   for (const auto& entry : owner) {
     if (entry.second.size() <= 1) continue;
-    const Placed& p = placed[entry.first];
+    const Placed& p = placed[entry.first.first];
     error("carrier %d sig %d terminal at beat %.1f reported %zu times", p.carrier,
           p.terminal.sig, p.terminal.start_half, entry.second.size());
     for (size_t r : entry.second) error("  %s", describe(ring.seen[r].words).c_str());
@@ -548,7 +552,7 @@ void Env::check_once() {
     const Epoch& ep = restarts[p.carrier][home[i]];
     const nd::CarrierConfig& k = ep.cfg;
     int nw = k.nw();
-    auto it = owner.find(i);
+    auto it = owner.find({i, home[i]});
     if (it == owner.end()) {
       // Either context of a pair that the model flags for a convergence race can end as the
       // duplicate, so a report of the other one stands for both
@@ -683,11 +687,12 @@ void Env::check_once() {
     std::vector<double> offset(placed.size(), 0.0);
     for (size_t i = 0; i < placed.size(); ++i) {
       const Placed& p = placed[i];
-      if (p.carrier != c || home[i] != restart[r]) continue;
+      if (p.carrier != c || home[i] < 0) continue;
+      double end = span_end(p, restarts[c][home[i]].cfg.nw());
       bool overlap = ticks ? p.terminal.start_half < late &&
-                                 late <= span_end(p, nw) + 2.0 * nw * (ep.cfg.r + 2) + 400.0
+                                 late <= end + 2.0 * nw * (ep.cfg.r + 2) + 400.0
                            : p.terminal.start_half < at[r] + 2.0 * nw * (ep.cfg.r + 1) &&
-                                 at[r] < span_end(p, nw);
+                                 at[r] < end;
       if (!overlap) continue;
       offset[i] = ticks ? pos_offset(d.pos, terminal_pos(p, ep), nw)
                         : pos_offset(at[r], p.terminal.start_half, nw);
