@@ -122,6 +122,9 @@ exists in its area's ``tests.mk``.
      - ``verify_basic``, ``verify_modes``, ``verify_full64``, ``verify_backlog``,
        ``verify_basic_smem``, ``verify_full64_smem``, ``verify_rr`` (round-robin order of
        caught-up contexts across the wrap to context 0, and the 960-cycle wait bound),
+       ``verify_rr_zero`` (contexts 0 and 1 ready with the others at 41 cycles a chip, so
+       that the pointer comes back to 0 while context 0 waits), ``verify_rr_together`` (the
+       same at 21 cycles a chip, where lanes fall free in consecutive cycles),
        ``verify_chipmatch`` (even and odd h at 1.28 Mcps on idle lanes, every block
        dispatched within 100 cycles of its last chip being written, blocks that read three
        ring words)
@@ -157,8 +160,9 @@ exists in its area's ``tests.mk``.
        ``back_dma_coalesce``, ``back_dma_disable``, ``top_ring_full``, ``top_axi_error``,
        ``top_coalesce``
    * - Registers, shadowed configuration and counters
-     - ``back_regs_apb``, ``back_regs_events``, ``back_regs_commit``, ``back_header``,
-       ``top_regs``
+     - ``back_regs_apb``, ``back_regs_events``, ``back_regs_commit`` (among its cases, a
+       commit that the ingress allows in the cycle of a restart waits for the next cycle),
+       ``back_header``, ``top_regs``
    * - One carrier end to end
      - ``top_single``
    * - Every configuration field, events at random times, AXI backpressure
@@ -310,12 +314,19 @@ within 4,000 cycles of each other, and the comparison is loose in exactly these 
 Exactly once
 ~~~~~~~~~~~~
 
-The harness knows every terminal that a test places in a sample stream, and this check does not
-use the model. Each report goes to the nearest terminal of its carrier and signature whose
-position lies within one segment (2·M half-chips) of the report's, in the carrier's restart in
-force when the report was written. A terminal that gets two reports in one restart fails. A
-report that ends in MDP with PW 1 followed noise alone (no verification word passed, which
-N_MD >= R - 1 allows), and it is given to no terminal.
+The harness knows every terminal that a test places in a sample stream. Each report is first
+placed in the restart of its carrier in which its context ran: the latest restart in which its
+slot and pos name a hypothesis of the window (0 to 191) and its final word, PW + MD, had ended
+before the report was written. A report belongs to a terminal when it carries the terminal's
+signature, a pos within 2 half-chips of the first chip of one of its words and a search slot
+inside the preamble, so that its slot and pos name the first chip of word 0 to R (the CUW
+included). This is the rule by which doc/algorithm.rst counts a preamble as found. A report
+that fits two terminals of one signature goes to the one with fewer reports so far, then to the
+one that started later. A terminal that gets two reports fails. With frame ticks the harness
+does not know the slot starts, and a report is given by its pos alone, within 2 half-chips, to
+a terminal whose preamble was on the air when the report was written. A restart clears the
+tombstones, so a terminal whose preamble runs across a restart can be found once in each
+restart, by a later word after the restart.
 
 A terminal is expected, and must get exactly one report with its own ending (PTI with the CUW,
 MDP without it) and M code, when all of the following hold:
@@ -339,9 +350,20 @@ thresholds, with ξ the larger of XI_CPRE and XI_CUW and f the offset.
 for every N_W and M, at ξ of 5 and 10, and at no offset and 0.96 of the range. Every one lies
 at least 4.5 standard deviations above its threshold (5.90 at the least, N_W 1024, M 256, ξ 5
 at 0.96 of the range). If REPORT_DROPS is not zero, that many expected terminals may go
-without a report. An expected terminal at least 11 dB above E\ :sub:`0` also has its timing
-checked against the truth within 24/64 half-chip and its frequency within 2,000/32,768 of
-1/(2·M·Tc), unless the test sends a frame tick.
+without a report. An expected terminal also passes without a report when the model flags its
+context and a context of another signature within 2 half-chips for a convergence race
+(``kRaceConverge``) and the block reported the other one, because either of the two can end as
+the duplicate. Apart from the carriers' restarts, this is the only place where the check uses
+the model. A failing terminal is printed with any report of its signature and position from a
+slot outside its preamble.
+
+An expected terminal at least 11 dB above E\ :sub:`0` also has its timing checked against the
+truth within 24/64 half-chip and its frequency within 2,000/32,768 of 1/(2·M·Tc), unless the
+test sends a frame tick. The truth of the timing is the first chip of the preamble's word that
+the report's slot found. A report with PW 1 has in its sums only the CUW-code values of its
+final word, so only a PTI on the preamble's CUW is compared in this way. Any other report with
+PW 1 carries the hypothesis alone, which must lie within 56/64 half-chip of the truth, and an
+MDP with PW 1 must give frequency 0.
 
 The level of a sure report is the Ec/N0 at which the preamble Monte Carlo study of ``make mc``
 gives a miss rate below 10\ :sup:`-4` at the operating point of doc/algorithm.rst (N_W 4096,
@@ -358,6 +380,27 @@ fewer standard deviations above their thresholds than the study's carrier at its
 0.3 for the 120 trials (at -19.5 dB the study's carrier gives 2.70 for Cpre and 2.66 for CUW, and
 the others 2.58 at the least). A terminal below 7.5 dB over E\ :sub:`0` that is expected by its
 sure level may end in PTI or MDP, because the study counts either as found.
+
+A report that belongs to no terminal is a false report. The check prints each one with its
+offset in chips from the strongest placed preamble within one segment that its search or words
+overlap, and from the nearest one of its own signature, and counts them per carrier and word
+period in three classes.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Class
+     - Check
+   * - MDP at word R (PW + MD = R) on a carrier with N_MD >= R - 1
+     - Passes. The controller rules end every context that has not ended otherwise in MDP at
+       word R when N_MD >= R - 1, so a false candidate always gives such a report.
+   * - Any other false report within one segment of a placed preamble
+     - Fails. doc/algorithm.rst sets no rate for false reports near a preamble.
+   * - False report on noise alone
+     - On a carrier at the operating point of doc/algorithm.rst, fails when the count has a
+       chance below 1 % at 10\ :sup:`-3` a word period (Poisson). Elsewhere no limit is set,
+       and the count is printed.
 
 Random scenarios
 ~~~~~~~~~~~~~~~~
