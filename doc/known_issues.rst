@@ -14,36 +14,37 @@ Failing tests and surviving mutants
 
    * - Item
      - Reason
-   * - ``top_random_2`` and ``top_random_4``, second reports
-     - On carriers at the operating point's thresholds (XI_VER 2.5, N_MD 3),
-       terminals 13 to 15 dB over the crossing (0 and -1.9 dB at N_W 2048,
-       M 128 in ``top_random_4``) leave contexts on their own and other
-       signatures a few chips off their position that pass verification
-       words and end in MDP. The model predicts every one of these reports
-       and the block sends them, with equal counters. The exactly-once check
-       gives such a report to the nearest terminal of its signature within a
-       segment, even one that starts slots after the report's slot, and then
-       counts that terminal as reported twice. The study behind the operating
-       point measured false reports on noise alone, not near strong
-       preambles. In ``top_random_2`` two carriers at these thresholds have
-       R 4, so N_MD 3 lets every context reach word R and end in MDP (24 MDP
-       reports on carrier 1), which adds to such second reports.
-   * - ``top_random_3``
-     - Three checks of the test fail where the block equals the model. On
-       carrier 15 a terminal of sig 8 one slot after a terminal of sig 10 at
-       the same position, with a Cpre statistic 0.247 of the other's, ends as
-       a duplicate or not depending on which of two word ends due at the same
-       chip reaches the controller first. The model now flags both reports of
-       such a race, but the exactly-once check still expects the sig 8
-       terminal. On carrier 4 a second sig 10 terminal two slots later is
-       counted as a second report of the first, and on carrier 8 a report
-       with PW 1 is compared with a truth whose timing and frequency it does
-       not carry.
+   * - ``top_random_1``, ``top_random_3`` and ``top_random_4``, false reports near preambles
+     - The exactly-once check fails a false report within one segment of a placed preamble,
+       because doc/algorithm.rst limits false reports only on noise alone at the operating
+       point. The model gives every one of these reports too. ``top_random_4`` has five false
+       MDP reports in 23.5 word periods on carrier 1 (N_W 2048, M 128, R 8, N_MD 3 and the
+       operating point's thresholds), 16 to 71 chips from a terminal at 0 dB (15.1 dB over the
+       crossing), two of them with the signatures of the terminals at 0 and -1.9 dB.
+       ``top_random_1`` has three false MDP reports in 11.8 word periods on carrier 13 (N_W
+       2048, M 512, R 4, N_MD 2), 47 to 77 chips before a terminal 16.1 dB over the crossing.
+       ``top_random_3`` has one false PTI with PW 1 at word 1 in 23.5 word periods on carrier
+       15 (N_W 1024, M 512, N_MD 0), 80 chips before a terminal 14.3 dB over the crossing.
+   * - ``top_random_2``
+     - On carrier 1 (N_W 2048, M 128, R 4, N_MD 3) a sig 8 context created in slot 1, 1 chip
+       from a terminal that starts in slot 3, passes that terminal's words and ends in MDP at
+       word R with slot 1 in its report. No report names a slot inside the preamble, so the
+       expected terminal is missed. With N_MD >= R - 1 a false context cannot be rejected and
+       holds its position for R words. Carrier 12 (N_W 1024, M 512, R 9, N_MD 3 after its
+       reconfiguration) also has two false MDP reports near terminals 12.6 and 14.7 dB over the
+       crossing, which fail as above.
+   * - ``verify_rr_together``
+     - A pick made in the cycle after another still uses the round-robin pointer from before
+       it. A context whose lane falls free in that cycle can therefore be served ahead of
+       contexts after the one just served. In the test, context 60 was served after 61 while
+       62, 63 and 0 to 5 had been ready for 85 cycles. Every wait stayed within the 960-cycle
+       bound.
    * - Two mutants waived
      - m23 (the reset value of a peak job's quiet flag, which is cleared at
        every job start before it is read) and m29 (a loop in nd_ingress that
        runs one pass past the last carrier). Both reasons are in
-       dv/mutants/mutants.tsv. m17 is proved equivalent by eqy.
+       dv/mutants/mutants.tsv. m17 is proved equivalent by eqy, which now maps memories to
+       flops on both sides before it partitions the design.
 
 Missed targets and checks not yet met
 -------------------------------------
@@ -113,6 +114,19 @@ Weaknesses
        latency of 628 cycles. Displacements are counted only by the model,
        because REJECTS counts every reason together. The verification budget
        has not been recomputed on paper for contexts created by displacement.
+   * - False reports near strong preambles
+     - doc/algorithm.rst limits false reports on noise alone. Near terminals 12 to 16 dB over
+       the crossing the random tests give false reports at 0.04 to 0.25 a word period and
+       carrier (listed under the failing tests), and with N_MD >= R - 1 every false candidate
+       ends in MDP at word R: 23 reports in 23.5 word periods on carrier 1 and 5 in 23.0 on
+       carrier 14 of ``top_random_2`` (R 4, N_MD 3), and one in 11.8 on the noise-only carrier
+       9 of ``top_random_4``.
+   * - CUW detection on two-segment words
+     - With N_W 1024 and M 512 an ordinary word of a strong preamble can pass Th_CUW. In
+       ``top_random_3`` carrier 8 ends the sig 4 terminal 14.0 dB over the crossing in PTI at
+       its word 1 with PW 1, so its report carries the hypothesis but no timing fraction or
+       frequency of the preamble, and carrier 15 gives the false PTI listed under the failing
+       tests.
    * - Tombstone expiry scan
      - Expiry is found by a scan, up to 67 cycles after the chip count passes
        it.
