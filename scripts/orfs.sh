@@ -97,6 +97,17 @@ if [ "$step" = synth ]; then
     exit 1
   }
   grep -E "^(wns|tns|unit)" "$work/timing.txt"
+
+  # Split the cells and area of a flat netlist by unit
+  if [ "$top" = nd_rach_top ]; then
+    # shellcheck disable=SC2086
+    python3 "$root/scripts/unit_split.py" "$results/1_2_yosys.v" $wc_libs > "$work/unit_split.txt" || {
+      cat "$work/unit_split.txt"
+      echo "orfs: unit split of $top failed"
+      exit 1
+    }
+    cat "$work/unit_split.txt"
+  fi
   exit 0
 fi
 
