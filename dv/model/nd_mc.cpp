@@ -18,6 +18,7 @@
 
 #include "nd_channel.h"
 #include "nd_mc.h"
+#include "nd_mc_acquisition.h"
 #include "nd_model.h"
 
 using namespace nd;
@@ -43,21 +44,10 @@ constexpr int kTailBins = 1024;
 constexpr int kNoiseStreams = 12;
 constexpr double kPi = 3.14159265358979323846;
 
-// Search latency of the block model, passes at one carrier's share of the clock
-constexpr uint64_t kSearchLatency = (4 * (kNw + 25) + 82) / 83;
-
 // Limits of an admissible setting: false reports per word and carrier at the 99 % upper
 // limit, and live false contexts of 16 carriers at the 99.9th percentile
 constexpr double kPfaLimit = 1e-3;
 constexpr int kLiveLimit = 30;
-
-// Thresholds and miss tolerance of one operating setting
-struct Setting {
-  uint8_t xi_cpre = 0x48;
-  uint8_t xi_ver = 0x28;
-  uint8_t xi_cuw = 0x60;
-  int nmd = 2;
-};
 
 const uint8_t kXiCpre[] = {0x40, 0x44, 0x48, 0x50};
 const uint8_t kXiVer[] = {0x20, 0x28, 0x30};
@@ -66,21 +56,27 @@ constexpr int kNumXiCpre = sizeof(kXiCpre);
 constexpr int kNumNmd = 4;
 
 // Operating point recorded in the algorithm specification
-const Setting kOperating = {0x50, 0x28, 0x50, 3};
+const Setting kOperating = {0x50, 0x28, 0x50, 3, EndingGuard()};
+const StudyCarrier kCarrier = {kNw, kM, kR, kBaseChip, kSidelobe};
 
-bool same_setting(const Setting& a, const Setting& b) {
-  return a.xi_cpre == b.xi_cpre && a.xi_ver == b.xi_ver && a.xi_cuw == b.xi_cuw && a.nmd == b.nmd;
-}
-
-std::vector<Setting> make_settings(bool operating_only) {
-  if (operating_only) return {kOperating};
+// Sweep or operating point, then the operating point under each ending guard
+std::vector<Setting> make_settings(bool operating_only, const std::vector<EndingGuard>& guards) {
   std::vector<Setting> list;
-  for (uint8_t xc : kXiCpre) {
+  if (operating_only) list.push_back(kOperating);
+  for (int x = 0; x < (operating_only ? 0 : kNumXiCpre); ++x) {
+    const uint8_t xc = kXiCpre[x];
     for (uint8_t xv : kXiVer) {
       for (uint8_t xu : kXiCuw) {
-        for (int nmd = 0; nmd < kNumNmd; ++nmd) list.push_back(Setting{xc, xv, xu, nmd});
+        for (int nmd = 0; nmd < kNumNmd; ++nmd) {
+          list.push_back(Setting{xc, xv, xu, nmd, EndingGuard()});
+        }
       }
     }
+  }
+  for (const EndingGuard& g : guards) {
+    Setting s = kOperating;
+    s.guard = g;
+    list.push_back(s);
   }
   return list;
 }
@@ -112,6 +108,7 @@ struct Options {
   bool fixed_only = false;
   std::string case_path;
   int case_runs = 4000;
+  std::vector<EndingGuard> guards;
 };
 
 double seconds_since(const std::chrono::steady_clock::time_point& t0) {
@@ -155,194 +152,6 @@ std::vector<Cint> quantize(const std::vector<Cdouble>& raw, size_t from, uint16_
   }
   return v;
 }
-
-// Candidate of peak rules 2 to 4, before the threshold and ownership
-struct Peak {
-  uint32_t t = 0;
-  int h = 0;
-  int sig = 0;
-};
-
-// Peak rules 2 to 4 at hypotheses lo to hi, in release order
-std::vector<Peak> peak_list(const StatGrid& t, int lo, int hi, uint8_t sidelobe) {
-  auto local_max = [&](int h, int s) {
-    const uint32_t v = t[h][s];
-    if (h > 0 && !(v > t[h - 1][s])) return false;
-    if (h < kNumHyps - 1 && !(v >= t[h + 1][s])) return false;
-    return true;
-  };
-  std::vector<Peak> out;
-  for (int h = lo; h <= hi; ++h) {
-    uint32_t tmax = 0;
-    for (int hh = std::max(0, h - 1); hh <= std::min(kNumHyps - 1, h + 1); ++hh) {
-      for (int s = 0; s < kNumSigs; ++s) tmax = std::max(tmax, t[hh][s]);
-    }
-    const uint64_t side = (uint64_t(sidelobe) * tmax) >> 8;
-    for (int s = 0; s < kNumSigs; ++s) {
-      const uint32_t v = t[h][s];
-      if (v == 0 || !local_max(h, s)) continue;
-      if (uint64_t(v) < side) continue;
-      if (h >= 2 && local_max(h - 2, s) && t[h - 2][s] >= v) continue;
-      if (h + 2 < kNumHyps && local_max(h + 2, s) && t[h + 2][s] > v) continue;
-      out.push_back(Peak{v, h, s});
-    }
-  }
-  std::stable_sort(out.begin(), out.end(), [](const Peak& a, const Peak& b) {
-    if (a.t != b.t) return a.t > b.t;
-    if (a.h != b.h) return a.h < b.h;
-    return a.sig < b.sig;
-  });
-  return out;
-}
-
-uint32_t position(int slot, int h) {
-  return uint32_t((2 * slot_chip(slot) + uint64_t(h)) % uint64_t(2 * kNw));
-}
-
-// A PTI or MDP ending
-struct Ended {
-  int sig = 0;
-  int h = 0;
-  int slot = 0;
-  Ending ending = Ending::kPti;
-};
-
-// Controller rules, ownership and tombstones of one carrier under one setting
-class Acquisition {
- public:
-  Acquisition(const Setting& s, uint32_t noise) : setting_(s) { set_noise(noise); }
-
-  void set_noise(uint32_t noise) {
-    th_cpre_ = scale_4p4(noise, setting_.xi_cpre);
-    th_ver_ = scale_4p4(noise, setting_.xi_ver);
-    th_cuw_ = scale_4p4(noise, setting_.xi_cuw);
-  }
-
-  // Word ends of the contexts whose current word is data slot j
-  template <class Stats>
-  void words(int slot, Stats&& stats) {
-    std::vector<size_t> order(live_.size());
-    for (size_t i = 0; i < order.size(); ++i) order[i] = i;
-    std::stable_sort(order.begin(), order.end(),
-                     [&](size_t a, size_t b) { return live_[a].ctx.h < live_[b].ctx.h; });
-    for (size_t i : order) {
-      Entry& e = live_[i];
-      if (!e.ctx.live) continue;
-      const int w = slot - e.first_slot;
-      const WordStats& ws = stats(e.ctx.h, e.ctx.sig);
-      const WordDecision d = apply_word_rules(e.ctx, w, ws, th_ver_, th_cuw_, kSidelobe);
-      ++context_words;
-      if (d.ended) {
-        e.ctx.live = false;
-        if (d.ending != Ending::kReject) {
-          ends.push_back(Ended{e.ctx.sig, e.ctx.h, e.first_slot, d.ending});
-          const uint64_t end = slot_chip(slot) + kNw + uint64_t(e.ctx.h + 2) / 2;
-          Tomb tb;
-          tb.sig = e.ctx.sig;
-          tb.pos = e.ctx.pos;
-          tb.expiry = end + 2 * kNw;
-          tb.created = e.created;
-          tombs_.push_back(tb);
-        }
-        continue;
-      }
-
-      // Resolve convergence with the other live contexts
-      for (size_t j = 0; j < live_.size(); ++j) {
-        if (j == i || !live_[j].ctx.live) continue;
-        const int weaker = converge(e.ctx, 0, live_[j].ctx, 1);
-        if (weaker == 1) live_[j].ctx.live = false;
-        if (weaker == 0) {
-          e.ctx.live = false;
-          break;
-        }
-      }
-    }
-    live_.erase(std::remove_if(live_.begin(), live_.end(),
-                               [](const Entry& e) { return !e.ctx.live; }),
-                live_.end());
-  }
-
-  // Threshold, ownership and the eight best of one search job, then allocation
-  void search(int slot, const std::vector<Peak>& peaks) {
-    const uint64_t now = slot_chip(slot) + kNw + 96 + kSearchLatency;
-    tombs_.erase(std::remove_if(tombs_.begin(), tombs_.end(),
-                                [&](const Tomb& t) { return t.expiry <= now; }),
-                 tombs_.end());
-    int released = 0;
-    std::vector<Entry> fresh;
-    for (const Peak& p : peaks) {
-      if (!(p.t > th_cpre_)) break;
-      const uint32_t pos = position(slot, p.h);
-
-      // Suppress an owned candidate, live contexts first
-      bool owned = false;
-      for (const Entry& e : live_) {
-        if (e.ctx.sig == p.sig && pos_distance(pos, e.ctx.pos, kNw) <= 2) {
-          owned = true;
-          break;
-        }
-      }
-      for (size_t k = 0; !owned && k < tombs_.size(); ++k) {
-        Tomb& tb = tombs_[k];
-        if (tb.sig != p.sig || pos_distance(pos, tb.pos, kNw) > 2) continue;
-        owned = true;
-        const uint64_t renewed = std::min(now + 2 * kNw, tb.created + uint64_t(kR + 1) * kNw);
-        tb.expiry = std::max(tb.expiry, renewed);
-      }
-      if (owned) continue;
-
-      if (released == kMaxCand) {
-        ++dropped;
-        continue;
-      }
-      ++released;
-      Entry e;
-      e.ctx.live = true;
-      e.ctx.sig = p.sig;
-      e.ctx.h = p.h;
-      e.ctx.slot = uint32_t(slot);
-      e.ctx.start_chip = slot_chip(slot);
-      e.ctx.pos = pos;
-      e.ctx.nw = kNw;
-      e.ctx.m = kM;
-      e.ctx.r = kR;
-      e.ctx.nmd = setting_.nmd;
-      e.first_slot = slot;
-      e.created = now;
-      fresh.push_back(e);
-      candidates.push_back(p);
-    }
-    for (const Entry& e : fresh) live_.push_back(e);
-  }
-
-  int live() const { return int(live_.size()); }
-
-  std::vector<Ended> ends;
-  std::vector<Peak> candidates;
-  uint64_t dropped = 0;
-  uint64_t context_words = 0;
-
- private:
-  struct Entry {
-    Context ctx;
-    int first_slot = 0;
-    uint64_t created = 0;
-  };
-  struct Tomb {
-    int sig = 0;
-    uint32_t pos = 0;
-    uint64_t expiry = 0;
-    uint64_t created = 0;
-  };
-
-  Setting setting_;
-  uint32_t th_cpre_ = 0;
-  uint32_t th_cuw_ = 0;
-  uint32_t th_ver_ = 0;
-  std::vector<Entry> live_;
-  std::vector<Tomb> tombs_;
-};
 
 // Check the candidate path against the model's own peak rules on one job
 bool matches_find_peaks(const StatGrid& grid, uint32_t th) {
@@ -459,7 +268,7 @@ void run_noise_stream(uint64_t seed, uint16_t gain, int slots, const Codes& code
   estimator.restart();
   const NoiseParams params = noise_params();
   std::vector<Acquisition> acq;
-  for (int i = 0; i < kNumSettings; ++i) acq.emplace_back(setting_at(i), 0);
+  for (int i = 0; i < kNumSettings; ++i) acq.emplace_back(kCarrier, setting_at(i), 0);
 
   for (int j = 0; j < kWarmSlots + slots; ++j) {
     const bool counted = j >= kWarmSlots;
@@ -671,7 +480,7 @@ void run_trial_mode(PreambleTrial& trial, bool fixed, double scale, uint32_t noi
   std::vector<std::vector<Peak>> peaks(kR);
   for (int j = 0; j < kR; ++j) peaks[j] = trial.peaks(j, fixed, scale);
   for (int i = 0; i < kNumSettings; ++i) {
-    Acquisition a(setting_at(i), noise);
+    Acquisition a(kCarrier, setting_at(i), noise);
     for (int j = 0; j < 2 * kR + 1; ++j) {
       a.words(j, [&](int h, int sig) -> const WordStats& {
         return trial.word(j, h, sig, fixed, scale);
@@ -963,7 +772,11 @@ int run_losses(const Options& opt, const Codes& codes,
 }  // namespace
 
 int main(int argc, char** argv) {
+  for (int i = 1; i < argc; ++i) {
+    if (std::string(argv[i]) == "--strong") return run_strong_study(argc, argv);
+  }
   Options opt;
+  EndingGuard guard;
   opt.threads = std::max(1u, std::min(3u, std::thread::hardware_concurrency()));
   for (int i = 1; i < argc; ++i) {
     const std::string a = argv[i];
@@ -998,11 +811,15 @@ int main(int argc, char** argv) {
       opt.case_path = argv[++i];
     } else if (a == "--case-runs" && i + 1 < argc) {
       opt.case_runs = std::atoi(argv[++i]);
+    } else if (a == "--guard" && i + 1 < argc && parse_guard(argv[i + 1], guard)) {
+      opt.guards.push_back(guard);
+      ++i;
     } else {
       std::printf(
           "usage: nd_mc [--quick] [--trials N] [--noise-slots N] [--threads N] [--seed S]\n"
           "             [--ec LOW HIGH STEP] [--operating] [--fixed] [--losses]\n"
-          "             [--case FILE [--case-runs N]]\n");
+          "             [--guard RATIO/WINDOW/ENDINGS]... [--case FILE [--case-runs N]]\n"
+          "       nd_mc --strong [options of the strong-terminal study]\n");
       return 2;
     }
   }
@@ -1013,7 +830,7 @@ int main(int argc, char** argv) {
   const auto t0 = std::chrono::steady_clock::now();
   const Codes codes = make_codes(1);
   if (opt.losses) return run_losses(opt, codes, t0);
-  kSettings = make_settings(opt.operating_only);
+  kSettings = make_settings(opt.operating_only, opt.guards);
   kNumSettings = int(kSettings.size());
   std::printf("mc: N_W %d, M %d, L %d, R %d, %.2f Mcps, offsets within %.0f Hz, noise %.0f LSB\n",
               kNw, kM, kNw / kM, kR, kChipRate / 1e6, kMaxOffsetHz, kNoiseRms);
@@ -1200,16 +1017,17 @@ int main(int argc, char** argv) {
     }
     const double e_fix = required_ec(ec, pf, opt.trials, 1e-2);
     const bool admissible = high <= kPfaLimit && dist_quantile(live, 0.999) <= kLiveLimit;
-    if (admissible && !std::isnan(e_fix) && (best < 0 || e_fix < best_ec)) {
+    if (admissible && !st.guard.enabled && !std::isnan(e_fix) && (best < 0 || e_fix < best_ec)) {
       best = i;
       best_ec = e_fix;
     }
-    std::printf("%-4d %-7s %-6s %-6s %8.4f %8.4f %8.2f %8.2f %10.2e %10.2e %9.3f %6.1f %6d%s\n",
+    std::printf("%-4d %-7s %-6s %-6s %8.4f %8.4f %8.2f %8.2f %10.2e %10.2e %9.3f %6.1f %6d%s%s\n",
                 st.nmd, xi_text(st.xi_cpre).c_str(), xi_text(st.xi_ver).c_str(),
                 xi_text(st.xi_cuw).c_str(), pf[p21], pl[p21], e_fix,
                 required_ec(ec, pl, opt.trials, 1e-2), double(noise.reports[i]) / noise.slots,
                 high, double(noise.candidates[i]) / noise.slots, dist_mean(live),
-                dist_quantile(live, 0.999), admissible ? " *" : "");
+                dist_quantile(live, 0.999), admissible ? " *" : "",
+                st.guard.enabled ? (", ending guard " + st.guard.name()).c_str() : "");
   }
   if (best >= 0) {
     const Setting& st = kSettings[size_t(best)];

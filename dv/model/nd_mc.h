@@ -12,6 +12,9 @@ namespace nd {
 void clopper_pearson(uint64_t hits, uint64_t trials, double confidence, double& low,
                      double& high);
 
+// Strong-terminal study, nd_mc --strong
+int run_strong_study(int argc, char** argv);
+
 // Noise-only runs of the false-alarm test through the block model, written as a case file
 int write_false_alarm_case(const std::string& path, unsigned threads, int runs, uint64_t seed);
 

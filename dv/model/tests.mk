@@ -16,9 +16,10 @@ $(MODEL_BUILD)/nd_model_test: $(MODEL_LIB_SRCS) $(MODEL_HDRS) $(MODEL_DIR)/nd_mo
 	@mkdir -p $(MODEL_BUILD)
 	$(MODEL_CXX) $(MODEL_CXXFLAGS) -o $@ $(MODEL_LIB_SRCS) $(MODEL_DIR)/nd_model_test.cpp
 
-MODEL_MC_SRCS := $(MODEL_DIR)/nd_mc.cpp $(MODEL_DIR)/nd_false_alarm_mc.cpp
+MODEL_MC_SRCS := $(MODEL_DIR)/nd_mc.cpp $(MODEL_DIR)/nd_false_alarm_mc.cpp $(MODEL_DIR)/nd_strong_mc.cpp
 
-$(MODEL_BUILD)/nd_mc: $(MODEL_LIB_SRCS) $(MODEL_HDRS) $(MODEL_MC_SRCS) $(MODEL_DIR)/nd_mc.h
+$(MODEL_BUILD)/nd_mc: $(MODEL_LIB_SRCS) $(MODEL_HDRS) $(MODEL_MC_SRCS) $(MODEL_DIR)/nd_mc.h \
+    $(MODEL_DIR)/nd_mc_acquisition.h
 	@mkdir -p $(MODEL_BUILD)
 	$(MODEL_CXX) $(MODEL_CXXFLAGS) -pthread -o $@ $(MODEL_LIB_SRCS) $(MODEL_MC_SRCS)
 
@@ -47,3 +48,20 @@ mc-deep: $(MODEL_BUILD)/nd_mc
 fa-case: $(MODEL_BUILD)/nd_mc
 	@mkdir -p dv/tests/cases
 	$(MODEL_BUILD)/nd_mc --threads $(MC_THREADS) --case dv/tests/cases/false_alarm_limits.txt
+
+# False reports near one strong terminal, outside CI. The rows of each ending guard come from
+# the same trials as the product rules.
+STRONG_GUARDS := --guard 0x40/all/mdp --guard 0x40/all/both --guard 0x10/all/both \
+    --guard 0x40/64/mdp
+.PHONY: mc-strong mc-guard
+mc-strong: $(MODEL_BUILD)/nd_mc
+	$(MODEL_BUILD)/nd_mc --strong --threads $(MC_THREADS) --nw 4096 --m 256 --r 8 \
+	    --levels none,-16,-11,-6,-1 --trials 2000 $(STRONG_GUARDS)
+	$(MODEL_BUILD)/nd_mc --strong --threads $(MC_THREADS) --nw 2048 --m 128 --r 8 \
+	    --levels none,-16,-11,-6,-1.9,-1,0 --trials 2000 $(STRONG_GUARDS)
+	$(MODEL_BUILD)/nd_mc --strong --threads $(MC_THREADS) --nw 4096 --m 256 --r 8 \
+	    --levels none,-11,-6,-1 --weak -21 --trials 2000 --examples 0 $(STRONG_GUARDS)
+
+# Cost of the ending guards at the operating point, on the trials of make mc
+mc-guard: $(MODEL_BUILD)/nd_mc
+	$(MODEL_BUILD)/nd_mc --threads $(MC_THREADS) --operating --fixed $(STRONG_GUARDS)

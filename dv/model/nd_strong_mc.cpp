@@ -1,0 +1,654 @@
+// Strong-terminal Monte Carlo study
+
+#include <algorithm>
+#include <atomic>
+#include <chrono>
+#include <cmath>
+#include <cstdio>
+#include <cstdlib>
+#include <map>
+#include <mutex>
+#include <random>
+#include <string>
+#include <thread>
+#include <utility>
+#include <vector>
+
+#include "nd_channel.h"
+#include "nd_mc.h"
+#include "nd_mc_acquisition.h"
+#include "nd_model.h"
+
+namespace nd {
+
+namespace {
+
+constexpr double kChipRate = 5.12e6;
+constexpr double kNoiseRms = 64.0;
+constexpr uint8_t kAgcTarget = 0x50;
+constexpr uint8_t kExclusion = 0x30;
+constexpr uint8_t kSidelobe = 0x40;
+constexpr int kNoiseShift = 4;
+constexpr uint64_t kBaseChip = 8;
+constexpr int kWarmSlots = 48;
+constexpr int kEstimateSlots = 64;
+constexpr double kOwnWindow = 2.0;
+constexpr double kPi = 3.14159265358979323846;
+constexpr int kOffsetBins = 5;
+const int kOffsetEdges[kOffsetBins] = {2, 4, 16, 64, 191};
+
+const Setting kOperating = {0x50, 0x28, 0x50, 3, EndingGuard()};
+
+struct StrongOptions {
+  int nw = 4096;
+  int m = 256;
+  int r = 8;
+  std::vector<double> levels = {-16.0, -11.0, -6.0, -1.0};
+  int trials = 2000;
+  unsigned threads = 2;
+  uint64_t seed = 4049;
+  double max_offset_hz = 3000.0;
+  bool weak = false;
+  double weak_db = -21.0;
+  uint16_t gold_code = 1;
+  int examples = 10;
+  bool sidelobes = false;
+  std::vector<EndingGuard> guards;
+};
+
+double seconds_since(const std::chrono::steady_clock::time_point& t0) {
+  return std::chrono::duration<double>(std::chrono::steady_clock::now() - t0).count();
+}
+
+uint64_t mix(uint64_t a, uint64_t b, uint64_t c) {
+  uint64_t x = a * 0x9e3779b97f4a7c15ull ^ (b + 0x632be59bd9b4e019ull) * 0xbf58476d1ce4e5b9ull;
+  x ^= (c + 0x94d049bb133111ebull) * 0xd6e8feb86659fd93ull;
+  x ^= x >> 31;
+  return x * 0x9e3779b97f4a7c15ull;
+}
+
+NoiseParams noise_params() {
+  NoiseParams p;
+  p.exclusion = kExclusion;
+  p.floor = 1;
+  p.shift = kNoiseShift;
+  return p;
+}
+
+// Quantized levels of one carrier with its AGC running, generated as far as they are read
+class Stream {
+ public:
+  Stream(const ChannelConfig& cc, uint16_t gain) : channel_(cc) {
+    agc_.restart(gain, kAgcTarget, false);
+  }
+
+  void add(const Terminal& t) { channel_.add(t); }
+
+  const std::vector<Cint>& upto(size_t count) {
+    if (v_.size() >= count) return v_;
+    const std::vector<Iq> x = channel_.next(count - v_.size());
+    for (const Iq& s : x) {
+      int ui = 0;
+      int uq = 0;
+      agc_.take(s, ui, uq);
+      v_.push_back(Cint{level_value(ui), level_value(uq)});
+    }
+    return v_;
+  }
+
+  uint16_t gain() const { return agc_.gain(); }
+
+ private:
+  Channel channel_;
+  Agc agc_;
+  std::vector<Cint> v_;
+};
+
+ChannelConfig channel_config(const StrongOptions& opt, uint64_t seed) {
+  ChannelConfig cc;
+  cc.noise_rms = kNoiseRms;
+  cc.nw = opt.nw;
+  cc.chip_rate = kChipRate;
+  cc.gold_code = opt.gold_code;
+  cc.seed = seed;
+  return cc;
+}
+
+// Gain that the AGC settles at on noise
+uint16_t settled_gain(uint64_t seed) {
+  ChannelConfig cc;
+  cc.noise_rms = kNoiseRms;
+  cc.seed = seed;
+  Channel ch(cc);
+  Agc agc;
+  agc.restart(0x1000, kAgcTarget, false);
+  const std::vector<Iq> x = ch.next(kAgcBlock * 600);
+  int ui = 0;
+  int uq = 0;
+  for (const Iq& s : x) agc.take(s, ui, uq);
+  return agc.gain();
+}
+
+// Estimates of a noise-only carrier after the warm-up, one per search job
+std::vector<uint32_t> noise_estimates(const StrongOptions& opt, const StudyCarrier& carrier,
+                                      const Codes& codes, uint16_t gain) {
+  Stream stream(channel_config(opt, mix(opt.seed, 7, 0)), gain);
+  NoiseEstimator est;
+  est.restart();
+  const NoiseParams params = noise_params();
+  std::vector<uint32_t> out;
+  for (int j = 0; j < kWarmSlots + kEstimateSlots; ++j) {
+    const size_t first = size_t(2 * carrier.slot_chip(j));
+    const std::vector<Cint>& v = stream.upto(first + 2 * size_t(opt.nw) + 256);
+    est.update(search_stats(v, first, opt.nw, opt.m, codes), params);
+    if (j >= kWarmSlots) out.push_back(est.noise());
+  }
+  return out;
+}
+
+// Load an estimate into the estimator through a job of equal statistics (update case 1)
+void prime(NoiseEstimator& est, uint32_t noise) {
+  est.restart();
+  StatGrid grid(kNumHyps);
+  for (auto& row : grid) row.fill(noise);
+  est.update(grid, noise_params());
+}
+
+// One placed preamble
+struct Placed {
+  bool present = false;
+  int sig = 0;
+  double at = 0;  // half-chips from the slot start, fraction included
+};
+
+// A PTI or MDP report that belongs to no terminal
+struct FalseReport {
+  Ended end;
+  int sig_xor = -1;
+  double offset = 0;
+  double ratio = std::nan("");
+};
+
+struct VariantResult {
+  int strong_own = 0;
+  int weak_own = 0;
+  std::vector<FalseReport> falses;
+  uint64_t guarded = 0;
+  uint64_t context_words = 0;
+  uint64_t candidates = 0;
+  int peak_live = 0;
+};
+
+bool owns(const Placed& t, const Ended& e, int r) {
+  return t.present && e.sig == t.sig && std::fabs(double(e.h) - t.at) <= kOwnWindow && e.slot < r;
+}
+
+// One carrier with one strong terminal, and a weak one when asked, under every variant
+std::vector<VariantResult> run_trial(const StrongOptions& opt, const StudyCarrier& carrier,
+                                     const Codes& codes, const std::vector<Setting>& variants,
+                                     uint16_t gain, uint32_t noise, double level, uint64_t seed) {
+  std::mt19937_64 pick(seed ^ 0x3c3c3c3c3c3c3c3cull);
+  std::uniform_real_distribution<double> unit(0.0, 1.0);
+  Stream stream(channel_config(opt, seed), gain);
+  Placed strong;
+  Placed weak;
+  auto place = [&](Placed& p, double db, int avoid_sig) {
+    Terminal t;
+    do {
+      t.sig = int(pick() % kNumSigs);
+    } while (t.sig == avoid_sig);
+    p.present = true;
+    p.sig = t.sig;
+    p.at = double(pick() % (kNumHyps - 1)) + unit(pick);
+    t.start_half = double(2 * kBaseChip) + p.at;
+    t.freq_hz = (2.0 * unit(pick) - 1.0) * opt.max_offset_hz;
+    t.phase = 2.0 * kPi * unit(pick);
+    t.ec_n0_db = db;
+    t.words = opt.r;
+    t.cuw = true;
+    stream.add(t);
+  };
+  if (!std::isnan(level)) place(strong, level, -1);
+  if (opt.weak) place(weak, opt.weak_db, strong.present ? strong.sig : -1);
+
+  std::vector<Acquisition> acq;
+  for (const Setting& s : variants) acq.emplace_back(carrier, s, noise);
+  std::vector<VariantResult> out(variants.size());
+  NoiseEstimator est;
+  prime(est, noise);
+  const NoiseParams params = noise_params();
+  const int last_search = opt.r + 1;
+
+  for (int j = 0; j <= last_search + opt.r + 1; ++j) {
+    const uint32_t n = est.noise();
+    for (Acquisition& a : acq) a.set_noise(n);
+    const size_t first = size_t(2 * carrier.slot_chip(j));
+    const std::vector<Cint>& v = stream.upto(first + 2 * size_t(opt.nw) + 256);
+
+    // Word ends on this slot's data, shared by every variant
+    std::map<int, WordStats> cache;
+    auto stats = [&](int h, int sig) -> const WordStats& {
+      auto it = cache.find(h * kNumSigs + sig);
+      if (it != cache.end()) return it->second;
+      const WordStats w = word_stats(v, first, h, sig, opt.nw, opt.m, codes);
+      return cache.emplace(h * kNumSigs + sig, w).first->second;
+    };
+    for (Acquisition& a : acq) a.words(j, stats);
+
+    // Search job with the thresholds in force at its start
+    if (j <= last_search) {
+      const StatGrid grid = search_stats(v, first, opt.nw, opt.m, codes);
+      const std::vector<Peak> peaks = peak_list(grid, 0, kNumHyps - 1, kSidelobe);
+      const bool quiet = est.update(grid, params);
+      for (size_t i = 0; i < acq.size(); ++i) {
+        if (!quiet) acq[i].search(j, peaks);
+        out[i].candidates += acq[i].candidates.size();
+        acq[i].candidates.clear();
+        out[i].peak_live = std::max(out[i].peak_live, acq[i].live());
+      }
+      continue;
+    }
+    bool idle = true;
+    for (const Acquisition& a : acq) idle = idle && a.live() == 0;
+    if (idle) break;
+  }
+
+  // Sort the endings into the terminals' own reports and false reports
+  for (size_t i = 0; i < acq.size(); ++i) {
+    VariantResult& res = out[i];
+    res.guarded = acq[i].guarded;
+    res.context_words = acq[i].context_words;
+    uint32_t strong_level = 0;
+    for (const Ended& e : acq[i].ends) {
+      if (owns(strong, e, opt.r) && res.strong_own++ == 0) strong_level = e.level;
+    }
+    for (const Ended& e : acq[i].ends) {
+      if (owns(strong, e, opt.r)) continue;
+      if (owns(weak, e, opt.r)) {
+        ++res.weak_own;
+        continue;
+      }
+      FalseReport f;
+      f.end = e;
+      if (strong.present) {
+        f.sig_xor = e.sig ^ strong.sig;
+        f.offset = double(e.h) - strong.at;
+        if (strong_level) f.ratio = double(e.level) / double(strong_level);
+      } else {
+        f.offset = double(e.h);
+      }
+      res.falses.push_back(f);
+    }
+  }
+  return out;
+}
+
+// Figures of one level and variant over its trials
+struct Totals {
+  uint64_t trials = 0;
+  uint64_t strong_missed = 0;
+  uint64_t strong_twice = 0;
+  uint64_t weak_missed = 0;
+  uint64_t falses = 0;
+  uint64_t false_trials = 0;
+  double false_squares = 0;
+  uint64_t same_sig = 0;
+  uint64_t pti = 0;
+  uint64_t guarded = 0;
+  uint64_t context_words = 0;
+  uint64_t candidates = 0;
+  uint64_t live_sum = 0;
+  int live_max = 0;
+  uint64_t offsets[kOffsetBins + 1] = {};
+  std::vector<double> ratios;
+  std::map<std::pair<int, int>, uint64_t> relations;
+  std::vector<std::pair<uint64_t, std::string>> examples;
+
+  void add(const VariantResult& v, bool strong, bool weak, bool keep, uint64_t trial) {
+    ++trials;
+    if (strong && v.strong_own == 0) ++strong_missed;
+    if (v.strong_own > 1) ++strong_twice;
+    if (weak && v.weak_own == 0) ++weak_missed;
+    const uint64_t n = v.falses.size();
+    falses += n;
+    false_trials += n ? 1 : 0;
+    false_squares += double(n) * double(n);
+    guarded += v.guarded;
+    context_words += v.context_words;
+    candidates += v.candidates;
+    live_sum += uint64_t(v.peak_live);
+    live_max = std::max(live_max, v.peak_live);
+    for (const FalseReport& f : v.falses) {
+      if (f.sig_xor == 0) ++same_sig;
+      if (f.end.ending == Ending::kPti) ++pti;
+      const double off = std::fabs(f.offset);
+      int bin = 0;
+      while (bin < kOffsetBins && off > kOffsetEdges[bin]) ++bin;
+      ++offsets[bin];
+      if (!std::isnan(f.ratio)) ratios.push_back(f.ratio);
+      ++relations[{f.sig_xor, int(std::lround(f.offset))}];
+      if (keep) {
+        char buf[256];
+        std::snprintf(buf, sizeof(buf),
+                      "trial %llu: sig %d (xor %d) at h %d, offset %+.1f half-chips, %s, PW %d, "
+                      "MD %d, created in slot %d, level %s of the terminal's",
+                      (unsigned long long)trial, f.end.sig, f.sig_xor, f.end.h, f.offset,
+                      f.end.ending == Ending::kPti ? "PTI" : "MDP", f.end.pw, f.end.md,
+                      f.end.slot,
+                      std::isnan(f.ratio) ? "-" : std::to_string(f.ratio).substr(0, 6).c_str());
+        examples.push_back({trial, buf});
+      }
+    }
+  }
+
+  void merge(const Totals& o) {
+    trials += o.trials;
+    strong_missed += o.strong_missed;
+    strong_twice += o.strong_twice;
+    weak_missed += o.weak_missed;
+    falses += o.falses;
+    false_trials += o.false_trials;
+    false_squares += o.false_squares;
+    same_sig += o.same_sig;
+    pti += o.pti;
+    guarded += o.guarded;
+    context_words += o.context_words;
+    candidates += o.candidates;
+    live_sum += o.live_sum;
+    live_max = std::max(live_max, o.live_max);
+    for (int b = 0; b <= kOffsetBins; ++b) offsets[b] += o.offsets[b];
+    ratios.insert(ratios.end(), o.ratios.begin(), o.ratios.end());
+    for (const auto& kv : o.relations) relations[kv.first] += kv.second;
+    examples.insert(examples.end(), o.examples.begin(), o.examples.end());
+  }
+
+  // Upper 99 % limit of the mean false reports a terminal, the larger of the normal limit of
+  // the mean count and the Clopper-Pearson limit of the share of trials with one
+  double upper() const {
+    double low = 0;
+    double high = 0;
+    clopper_pearson(false_trials, trials, 0.99, low, high);
+    const double mean = double(falses) / double(trials);
+    const double var = false_squares / double(trials) - mean * mean;
+    const double normal = mean + 2.576 * std::sqrt(std::max(0.0, var) / double(trials));
+    return std::max(high, normal);
+  }
+};
+
+std::string level_text(double level) {
+  if (std::isnan(level)) return "none";
+  char buf[32];
+  std::snprintf(buf, sizeof(buf), "%.1f", level);
+  return buf;
+}
+
+double quantile(std::vector<double> v, double q) {
+  if (v.empty()) return std::nan("");
+  std::sort(v.begin(), v.end());
+  return v[std::min(v.size() - 1, size_t(q * double(v.size())))];
+}
+
+bool parse_levels(const std::string& text, std::vector<double>& levels) {
+  levels.clear();
+  size_t from = 0;
+  while (from <= text.size()) {
+    size_t to = text.find(',', from);
+    if (to == std::string::npos) to = text.size();
+    const std::string item = text.substr(from, to - from);
+    if (item.empty()) return false;
+    levels.push_back(item == "none" ? std::nan("") : std::atof(item.c_str()));
+    from = to + 1;
+  }
+  return !levels.empty();
+}
+
+// Largest noise-free search statistics off a terminal's peak, over its own
+void print_sidelobes(const StrongOptions& opt, const Codes& codes) {
+  constexpr int kAt = 96;
+  struct Cell {
+    double ratio = 0;
+    int sig_xor = 0;
+    int offset = 0;
+  };
+  std::vector<Cell> cells;
+  for (int sig = 0; sig < kNumSigs; ++sig) {
+    ChannelConfig cc = channel_config(opt, 1);
+    cc.noise = false;
+    Channel ch(cc);
+    Terminal t;
+    t.sig = sig;
+    t.start_half = double(2 * kBaseChip + kAt);
+    t.ec_n0_db = 0;
+    t.words = 1;
+    t.cuw = false;
+    ch.add(t);
+    const std::vector<Cdouble> raw = ch.next_float(size_t(2 * opt.nw + 512));
+    const StatGridFloat grid =
+        search_stats_float(raw, size_t(2 * kBaseChip), opt.nw, opt.m, codes);
+    const double peak = grid[kAt][sig];
+    for (int h = 0; h < kNumHyps; ++h) {
+      if (std::abs(h - kAt) <= 1) continue;
+      for (int s = 0; s < kNumSigs; ++s) cells.push_back(Cell{grid[h][s] / peak, s ^ sig, h - kAt});
+    }
+  }
+  std::sort(cells.begin(), cells.end(), [](const Cell& a, const Cell& b) { return a.ratio > b.ratio; });
+  double mean = 0;
+  for (const Cell& c : cells) mean += c.ratio / double(cells.size());
+  std::printf("strong: noise-free statistics off the peak of a terminal at h %d, every signature, "
+              "over the peak: mean %.5f, largest %.5f\n", kAt, mean, cells.front().ratio);
+  std::printf("strong: largest, as ratio, signature xor and offset in half-chips:");
+  for (size_t k = 0; k < 12; ++k) {
+    std::printf(" %.4f %d/%+d", cells[k].ratio, cells[k].sig_xor, cells[k].offset);
+  }
+  std::printf("\n");
+}
+
+}  // namespace
+
+int run_strong_study(int argc, char** argv) {
+  StrongOptions opt;
+  EndingGuard guard;
+  for (int i = 1; i < argc; ++i) {
+    const std::string a = argv[i];
+    auto value = [&]() { return std::string(i + 1 < argc ? argv[++i] : ""); };
+    if (a == "--strong") {
+      continue;
+    } else if (a == "--nw" && i + 1 < argc) {
+      opt.nw = std::atoi(value().c_str());
+    } else if (a == "--m" && i + 1 < argc) {
+      opt.m = std::atoi(value().c_str());
+    } else if (a == "--r" && i + 1 < argc) {
+      opt.r = std::atoi(value().c_str());
+    } else if (a == "--levels" && i + 1 < argc && parse_levels(argv[i + 1], opt.levels)) {
+      ++i;
+    } else if (a == "--trials" && i + 1 < argc) {
+      opt.trials = std::atoi(value().c_str());
+    } else if (a == "--threads" && i + 1 < argc) {
+      opt.threads = unsigned(std::max(1, std::atoi(value().c_str())));
+    } else if (a == "--seed" && i + 1 < argc) {
+      opt.seed = std::strtoull(value().c_str(), nullptr, 0);
+    } else if (a == "--max-offset" && i + 1 < argc) {
+      opt.max_offset_hz = std::atof(value().c_str());
+    } else if (a == "--weak" && i + 1 < argc) {
+      opt.weak = true;
+      opt.weak_db = std::atof(value().c_str());
+    } else if (a == "--gold" && i + 1 < argc) {
+      opt.gold_code = uint16_t(std::strtoul(value().c_str(), nullptr, 0));
+    } else if (a == "--sidelobes") {
+      opt.sidelobes = true;
+    } else if (a == "--examples" && i + 1 < argc) {
+      opt.examples = std::atoi(value().c_str());
+    } else if (a == "--guard" && i + 1 < argc && parse_guard(argv[i + 1], guard)) {
+      opt.guards.push_back(guard);
+      ++i;
+    } else {
+      std::printf(
+          "usage: nd_mc --strong [--nw N] [--m M] [--r R] [--levels DB,DB,...|none]\n"
+          "             [--trials N] [--threads N] [--seed S] [--max-offset HZ] [--weak DB]\n"
+          "             [--gold CODE] [--examples N] [--sidelobes]\n"
+          "             [--guard RATIO/WINDOW/ENDINGS]...\n");
+      return 2;
+    }
+  }
+  const bool legal_size = (opt.nw == 1024 || opt.nw == 2048 || opt.nw == 4096) &&
+                          (opt.m == 128 || opt.m == 256 || opt.m == 512) && opt.m < opt.nw &&
+                          opt.r >= 4 && opt.r <= 16;
+  if (!legal_size || opt.trials < (opt.sidelobes ? 0 : 1)) {
+    std::printf("strong: FAIL, N_W %d, M %d, R %d or %d trials is not a legal study\n", opt.nw,
+                opt.m, opt.r, opt.trials);
+    return 2;
+  }
+
+  const auto t0 = std::chrono::steady_clock::now();
+  const StudyCarrier carrier = {opt.nw, opt.m, opt.r, kBaseChip, kSidelobe};
+  const Codes codes = make_codes(opt.gold_code);
+  std::vector<Setting> variants = {kOperating};
+  for (const EndingGuard& g : opt.guards) {
+    Setting s = kOperating;
+    s.guard = g;
+    variants.push_back(s);
+  }
+  const size_t nv = variants.size();
+  const size_t nl = opt.levels.size();
+
+  std::printf("strong: N_W %d, M %d, L %d, R %d, %.2f Mcps, gateway code %u, offsets within "
+              "%.0f Hz, noise %.0f LSB\n",
+              opt.nw, opt.m, opt.nw / opt.m, opt.r, kChipRate / 1e6, opt.gold_code,
+              opt.max_offset_hz, kNoiseRms);
+  std::printf("strong: XI_CPRE 0x%02x, XI_VER 0x%02x, XI_CUW 0x%02x, N_MD %d, EXCLUSION 0x%02x, "
+              "SIDELOBE 0x%02x, NOISE_SHIFT %d\n",
+              kOperating.xi_cpre, kOperating.xi_ver, kOperating.xi_cuw, kOperating.nmd,
+              kExclusion, kSidelobe, kNoiseShift);
+  std::printf("strong: %d trials at each of %zu levels, %zu variants, %u threads%s\n", opt.trials,
+              nl, nv, opt.threads, opt.weak ? "" : ", no weak terminal");
+  if (opt.weak) std::printf("strong: weak terminal at %.1f dB on another signature\n", opt.weak_db);
+  if (opt.sidelobes) print_sidelobes(opt, codes);
+  if (opt.trials == 0) return 0;
+
+  // Settle the AGC and the noise estimate on noise alone
+  const uint16_t gain = settled_gain(opt.seed);
+  const std::vector<uint32_t> estimates = noise_estimates(opt, carrier, codes, gain);
+  double mean_noise = 0;
+  for (uint32_t e : estimates) mean_noise += double(e) / double(estimates.size());
+  std::printf("strong: AGC gain 0x%04x, noise estimate %.0f on noise alone, %.0f s\n", gain,
+              mean_noise, seconds_since(t0));
+  std::fflush(stdout);
+
+  // Run the trials on the worker threads, each trial with seeds of its own
+  std::vector<std::vector<Totals>> totals(nl, std::vector<Totals>(nv));
+  {
+    const uint64_t total = uint64_t(nl) * uint64_t(opt.trials);
+    std::atomic<uint64_t> next{0};
+    std::atomic<uint64_t> done{0};
+    std::mutex lock;
+    std::vector<std::thread> pool;
+    for (unsigned w = 0; w < opt.threads; ++w) {
+      pool.emplace_back([&]() {
+        std::vector<std::vector<Totals>> mine(nl, std::vector<Totals>(nv));
+        for (uint64_t k = next++; k < total; k = next++) {
+          const size_t p = size_t(k / uint64_t(opt.trials));
+          const uint64_t trial = k % uint64_t(opt.trials);
+          const uint32_t noise = estimates[trial % estimates.size()];
+          const std::vector<VariantResult> res =
+              run_trial(opt, carrier, codes, variants, gain, noise, opt.levels[p],
+                        mix(opt.seed, 100 + p, trial));
+          for (size_t i = 0; i < nv; ++i) {
+            mine[p][i].add(res[i], !std::isnan(opt.levels[p]), opt.weak,
+                           i == 0, trial);
+          }
+          const uint64_t d = ++done;
+          if (d % (total / 20 + 1) == 0) {
+            std::lock_guard<std::mutex> g(lock);
+            std::printf("strong: trials %llu of %llu, %.0f s\n", (unsigned long long)d,
+                        (unsigned long long)total, seconds_since(t0));
+            std::fflush(stdout);
+          }
+        }
+        std::lock_guard<std::mutex> g(lock);
+        for (size_t p = 0; p < nl; ++p) {
+          for (size_t i = 0; i < nv; ++i) totals[p][i].merge(mine[p][i]);
+        }
+      });
+    }
+    for (std::thread& th : pool) th.join();
+  }
+
+  // False reports per terminal and per word period, every level and variant
+  const double words = double(opt.r + 1);
+  std::printf("\nFalse reports near one terminal: per terminal (mean and 99%% upper limit), per "
+              "word period and carrier with one terminal every R+1 = %d word periods, trials "
+              "with a false report, and the terminal's own reports\n",
+              opt.r + 1);
+  std::printf("%-7s %-16s %7s %7s %9s %9s %9s %9s %7s %6s %6s %6s %6s %8s%s\n", "Ec/N0", "guard",
+              "trials", "false", "per term", "99% up", "per word", "99% up", "trials", "same",
+              "PTI", "missed", "twice", "guarded", opt.weak ? "  weak Pmd" : "");
+  for (size_t p = 0; p < nl; ++p) {
+    for (size_t i = 0; i < nv; ++i) {
+      const Totals& t = totals[p][i];
+      const double per = double(t.falses) / double(t.trials);
+      const double up = t.upper();
+      char weak[32] = "";
+      if (opt.weak) {
+        std::snprintf(weak, sizeof(weak), "  %8.2e", double(t.weak_missed) / double(t.trials));
+      }
+      std::printf("%-7s %-16s %7llu %7llu %9.2e %9.2e %9.2e %9.2e %7llu %6llu %6llu %6llu %6llu "
+                  "%8llu%s\n",
+                  level_text(opt.levels[p]).c_str(), variants[i].guard.name().c_str(),
+                  (unsigned long long)t.trials, (unsigned long long)t.falses, per, up,
+                  per / words, up / words, (unsigned long long)t.false_trials,
+                  (unsigned long long)t.same_sig, (unsigned long long)t.pti,
+                  (unsigned long long)t.strong_missed, (unsigned long long)t.strong_twice,
+                  (unsigned long long)t.guarded, weak);
+    }
+  }
+
+  // Where the false reports of the product rules lie
+  std::printf("\nFalse reports of the product rules by offset from the terminal's first chip "
+              "(half-chips), level against the terminal's own report, and context load\n");
+  std::printf("%-7s %6s %6s %6s %6s %6s %6s %9s %9s %9s %9s %7s %6s\n", "Ec/N0", "<=2", "<=4",
+              "<=16", "<=64", "<=191", "more", "ratio 50%", "ratio 90%", "ratio max",
+              "cand/term", "live", "max");
+  for (size_t p = 0; p < nl; ++p) {
+    const Totals& t = totals[p][0];
+    std::printf("%-7s", level_text(opt.levels[p]).c_str());
+    for (int b = 0; b <= kOffsetBins; ++b) std::printf(" %6llu", (unsigned long long)t.offsets[b]);
+    std::printf(" %9.4f %9.4f %9.4f %9.2f %7.2f %6d\n", quantile(t.ratios, 0.5),
+                quantile(t.ratios, 0.9), quantile(t.ratios, 1.0),
+                double(t.candidates) / double(t.trials), double(t.live_sum) / double(t.trials),
+                t.live_max);
+  }
+  for (size_t p = 0; p < nl; ++p) {
+    const Totals& t = totals[p][0];
+    if (t.falses == 0) continue;
+    std::vector<std::pair<uint64_t, std::pair<int, int>>> common;
+    for (const auto& kv : t.relations) common.push_back({kv.second, kv.first});
+    std::sort(common.begin(), common.end(),
+              [](const auto& a, const auto& b) { return a.first > b.first; });
+    std::printf("\nAt %s dB, most frequent signature xor and offset (half-chips):",
+                level_text(opt.levels[p]).c_str());
+    for (size_t k = 0; k < std::min<size_t>(8, common.size()); ++k) {
+      std::printf(" %d/%+d x%llu", common[k].second.first, common[k].second.second,
+                  (unsigned long long)common[k].first);
+    }
+    std::printf("\n");
+
+    // List the first false reports, and the first PTI ones among them
+    std::vector<std::pair<uint64_t, std::string>> examples = t.examples;
+    std::sort(examples.begin(), examples.end());
+    const size_t wanted = size_t(std::max(0, opt.examples));
+    for (size_t k = 0; k < std::min(examples.size(), wanted); ++k) {
+      std::printf("  %s\n", examples[k].second.c_str());
+    }
+    size_t listed = 0;
+    for (size_t k = wanted; k < examples.size() && listed < wanted; ++k) {
+      if (examples[k].second.find("PTI") == std::string::npos) continue;
+      std::printf("  %s\n", examples[k].second.c_str());
+      ++listed;
+    }
+  }
+
+  std::printf("\nstrong: done in %.0f s\n", seconds_since(t0));
+  return 0;
+}
+
+}  // namespace nd
