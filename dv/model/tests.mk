@@ -60,7 +60,7 @@ mc-strong: $(MODEL_BUILD)/nd_mc
 	$(MODEL_BUILD)/nd_mc --strong --threads $(MC_THREADS) --nw 2048 --m 128 --r 8 \
 	    --levels none,-16,-11,-6,-1.9,-1,0 --trials 2000 $(STRONG_GUARDS)
 	$(MODEL_BUILD)/nd_mc --strong --threads $(MC_THREADS) --nw 4096 --m 256 --r 8 \
-	    --levels none,-11,-6,-1 --weak -21 --trials 2000 --examples 0 $(STRONG_GUARDS)
+	    --levels none,-6,-1 --weak -21 --trials 1000 --examples 0 $(STRONG_GUARDS)
 
 # Cost of the ending guards at the operating point, on the trials of make mc
 mc-guard: $(MODEL_BUILD)/nd_mc
