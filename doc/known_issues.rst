@@ -115,12 +115,21 @@ Weaknesses
        because REJECTS counts every reason together. The verification budget
        has not been recomputed on paper for contexts created by displacement.
    * - False reports near strong preambles
-     - doc/algorithm.rst limits false reports on noise alone. Near terminals 12 to 16 dB over
-       the crossing the random tests give false reports at 0.04 to 0.25 a word period and
-       carrier (listed under the failing tests), and with N_MD >= R - 1 every false candidate
-       ends in MDP at word R: 23 reports in 23.5 word periods on carrier 1 and 5 in 23.0 on
-       carrier 14 of ``top_random_2`` (R 4, N_MD 3), and one in 11.8 on the noise-only carrier
-       9 of ``top_random_4``.
+     - The limit of 10\ :sup:`-3` false reports a word period holds on noise alone. A strong
+       terminal gives false reports of its own: ``make mc-strong`` (2,000 trials a level, L 16,
+       R 8, the operating point's thresholds) measures 0.74 false reports a terminal at -1 dB
+       with N_W 4096 and M 256, and 0.38 at -1.9 dB and 1.82 at 0 dB with N_W 2048 and M 128.
+       Up to -6 dB the rate stays within the limit. The reports lie 8 to 95 chips from the
+       terminal, mostly at ±18 half-chips, and about 98 % end in MDP. They are the sidelobes of
+       the terminal's own code, which every word repeats, at 0.6 % (M 256) and 1.3 % (M 128)
+       of its peak, and no rule of doc/algorithm.rst compares a cell beyond 2 half-chips with
+       the peak that causes it. A terminal at -1 dB also keeps 6 to 9 contexts alive on
+       average (up to 24). A guard that rejects a context well below another on its carrier
+       (``make mc-guard``) removes them but loses a preamble 15 dB or more weaker on the same
+       carrier, so it is not part of the design. In the random tests the same effect gives
+       0.04 to 0.25 false reports a word period near terminals 12 to 16 dB over the crossing,
+       and with N_MD >= R - 1 every false candidate ends in MDP at word R (23 reports in 23.5
+       word periods on carrier 1 and 5 in 23.0 on carrier 14 of ``top_random_2``, R 4, N_MD 3).
    * - CUW detection on two-segment words
      - With N_W 1024 and M 512 an ordinary word of a strong preamble can pass Th_CUW. In
        ``top_random_3`` carrier 8 ends the sig 4 terminal 14.0 dB over the crossing in PTI at
