@@ -85,6 +85,9 @@ module nd_vdispatch
   logic [CONTEXTS-1:0] narrow_nxt[AGE_STAGES];
   logic [CONTEXTS-1:0] rr_mask;
   logic [CTX_BITS-1:0] rr_r;
+  logic rr_advance;
+  logic [1:0] kill_valid_r;
+  logic [CTX_BITS-1:0] kill_ctx_r[2];
   logic [CTX_BITS-1:0] pick;
   logic pick_caught_up;
   logic pick_any;
@@ -201,13 +204,19 @@ module nd_vdispatch
   // Take the context number of a start
   assign init_ctx = CTX_BITS'(i_ctx_init.ctx);
 
-  // Leave out the context picked last cycle
+  // Tell whether the pick in flight fires as a caught-up pick. Only a kill in the two cycles
+  // before it fires can stop a pick, so the recent kills stand in for a 64:1 mux of live_r.
+  assign rr_advance = pick_valid_r && pick_caught_up_r
+      && !(kill_valid_r[0] && kill_ctx_r[0] == pick_r)
+      && !(kill_valid_r[1] && kill_ctx_r[1] == pick_r);
+
+  // Leave out the context picked last cycle, and start the round after it when it fires
   always_comb begin
     for (int i = 0; i < CONTEXTS; i++) begin
       in_flight[i] = pick_valid_r && pick_r == CTX_BITS'(i);
       caught_up[i] = caught_up_r[i] && !in_flight[i];
       backlog[i]   = backlog_r[i] && !in_flight[i];
-      rr_mask[i]   = CTX_BITS'(i) >= rr_r;
+      rr_mask[i]   = rr_advance ? CTX_BITS'(i) > pick_r : CTX_BITS'(i) >= rr_r;
     end
   end
 
@@ -426,6 +435,20 @@ module nd_vdispatch
     end else begin
       pick_valid_r <= pick_any && free_any;
     end
+  end
+
+  // Keep the last two kills
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      kill_valid_r <= '0;
+    end else begin
+      kill_valid_r <= {kill_valid_r[0], i_ctx_kill_valid};
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    kill_ctx_r[0] <= i_ctx_kill;
+    kill_ctx_r[1] <= kill_ctx_r[0];
   end
 
   always_ff @(posedge i_clk) begin
@@ -727,6 +750,33 @@ module nd_vdispatch
   // Proof form of lane ownership
   a_one_lane_flat :
   assert property (@(posedge i_clk) !i_rst_n || !(fire && busy_r[pick_r]));
+
+  // The round starts after a pick in flight exactly when that pick fires
+  a_rr_advance :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      rr_advance == (fire && pick_caught_up_r));
+
+  // Serve no caught-up context that waited nearer the pointer in round-robin order
+  logic [CONTEXTS-1:0] waited_r;
+  logic [CONTEXTS-1:0] rr_between;
+
+  always_ff @(posedge i_clk) begin
+    waited_r <= caught_up;
+  end
+
+  always_comb begin
+    for (int i = 0; i < CONTEXTS; i++) begin
+      if (pick_r >= rr_r) begin
+        rr_between[i] = CTX_BITS'(i) >= rr_r && CTX_BITS'(i) < pick_r;
+      end else begin
+        rr_between[i] = CTX_BITS'(i) >= rr_r || CTX_BITS'(i) < pick_r;
+      end
+    end
+  end
+
+  a_rr_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      fire && pick_caught_up_r |-> (waited_r & rr_between) == '0);
 `endif
 
 endmodule
