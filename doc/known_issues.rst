@@ -33,12 +33,6 @@ Failing tests and surviving mutants
        holds its position for R words. Carrier 12 (N_W 1024, M 512, R 9, N_MD 3 after its
        reconfiguration) also has two false MDP reports near terminals 12.6 and 14.7 dB over the
        crossing, which fail as above.
-   * - ``verify_rr_together``
-     - A pick made in the cycle after another still uses the round-robin pointer from before
-       it. A context whose lane falls free in that cycle can therefore be served ahead of
-       contexts after the one just served. In the test, context 60 was served after 61 while
-       62, 63 and 0 to 5 had been ready for 85 cycles. Every wait stayed within the 960-cycle
-       bound.
    * - Two mutants waived
      - m23 (the reset value of a peak job's quiet flag, which is cleared at
        every job start before it is read) and m29 (a loop in nd_ingress that
