@@ -394,8 +394,8 @@ The coarse netlist of an earlier snapshot (Yosys after ``proc``, ``opt`` and
 operators. A comparison with zero is the sign bit of a subtraction and was not
 counted. The paths found are listed below. No path holds a multiply followed
 by a wide add. ``make wide-paths`` (scripts/wide_paths.py) repeats the search
-on the whole block, from register outputs only: at commit feb683e, which holds
-the RTL of this release, it found no register-to-register path through two such
+on the whole block, from register outputs only: at commit feb683e, which has
+the RTL as it stands, it found no register-to-register path through two such
 operators among the 40,077 cells of the coarse netlist (ce53ec4 gave the same). The paths listed below
 are those of the earlier snapshot, one of which started at an input port.
 
