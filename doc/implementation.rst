@@ -134,127 +134,39 @@ Synthesis
 ---------
 
 The whole block was last synthesized with ``make synth`` (``NUM_CORES=2``) on a
-copy at commit ca68932, which holds chip-matched correlation, XI_VER and the
-36-bit frequency sum. It took about two hours on a machine shared with the unit
-layouts and the simulations. The later changes of this round, the renewal mask
-of nd_peak, the nd_ingress size parameter and the duplicate order in the
-controller, were not synthesized in the whole block.
+copy at commit d06a627. Its RTL differs from the current RTL only in the
+round-robin mask of nd_vdispatch (see Timing fixes). Every memory is mapped to
+the macros and nothing is mocked. Yosys took 1 h 59 min and 3.4 GB on a machine
+shared with two unit layouts and the simulations. Timing is for the slow corner
+on the synthesized netlist, with ideal clocks and without the buffering that
+placement adds.
 
 .. list-table::
    :header-rows: 1
 
    * - Figure
-     - Result at ca68932
+     - Result at d06a627
    * - Cells
-     - 710,392
+     - 720,754, of which 103,004 are flops
    * - Area
-     - 193,149 um2
+     - 194,303 um2
    * - Macros
      - 70 (33 fakeram7_256x256, 12 fakeregfile_128x64, 19 fakeregfile_64x64,
        6 fakeregfile_32x46)
    * - Worst slack at WC
-     - +190.7 ps (nd_regs, ``pslverr_r``)
+     - +141.6 ps, from ``u_verify.u_fetch.pick_r`` to the address of a ring
+       bank macro of nd_sample_mem
    * - Failing endpoints
      - None
 
-.. list-table:: Worst slack of each unit at ca68932 (timing.txt)
-   :header-rows: 1
+The netlist is flat, so the figures of each unit are taken from it by name.
+The worst slack comes from timing.txt. For the cells and area, every cell is
+given the unit of the nearest named register or macro in its fanout (or, for
+the few cells that only drive ports, in its fanin). ``make synth`` writes this
+split to unit_split.txt with scripts/unit_split.py, and 23 cells (1.6 um2, tie
+cells and port buffers) belong to no unit.
 
-   * - Unit
-     - Endpoints
-     - Worst slack (ps)
-     - Endpoint of the worst path
-   * - nd_regs
-     - 6,720
-     - +190.7
-     - ``pslverr_r``
-   * - nd_sample_mem
-     - 9,060
-     - +361.4
-     - Address of a ring bank macro
-   * - nd_verify
-     - 16,645
-     - +415.3
-     - ``u_dispatch.u_pin.run_min_r``
-   * - nd_estimator
-     - 1,371
-     - +418.2
-     - ``u_cordic_first.o_x``
-   * - nd_scheduler
-     - 8,392
-     - +432.9
-     - ``u_search.job_r``
-   * - nd_peak
-     - 10,776
-     - +442.7
-     - ``u_rules.s2_thr_ok_r``
-   * - nd_noise
-     - 4,916
-     - +457.2
-     - ``lim_prod_r``
-   * - nd_fht_dpdi
-     - 4,367
-     - +463.7
-     - ``u_dpdi.acc_sum_re_r``
-   * - nd_ingress
-     - 8,141
-     - +465.4
-     - ``level_stage_r``
-   * - nd_controller
-     - 19,968
-     - +469.4
-     - ``u_tombs.scan3_late_r``
-   * - nd_report_dma
-     - 585
-     - +519.7
-     - ``unread_r``
-   * - nd_search
-     - 20,587
-     - +1,157.9
-     - ``g_lane[13].u_lane.acc_r``
-   * - nd_codegen
-     - 1,301
-     - +1,727.2
-     - ``o_table``
-
-The ports of the block have +1,086.8 ps or more. The cells and area of each
-unit were not split out of this flat netlist. The split below is that of the
-run at commit 13632e4.
-
-
-Before this round, the whole block was synthesized with ``make synth`` (``NUM_CORES=1``) on a
-clone at commit 13632e4. Every memory is mapped to the macros and nothing is
-mocked. Yosys took about two hours on a machine shared with the unit layouts.
-Timing is for the slow corner on the synthesized netlist, with ideal clocks and
-without the buffering that placement adds. The size parameters added later
-(see Layout) leave the default build unchanged, and the later changes of the
-controller and the peak manager were synthesized with the unit alone.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Figure
-     - Result
-   * - Cells
-     - 722,270, of which 102,420 are flops
-   * - Area
-     - 194,160 um2
-   * - Macros
-     - 70 (33 fakeram7_256x256, 12 fakeregfile_128x64, 19 fakeregfile_64x64,
-       6 fakeregfile_32x46)
-   * - Worst slack at WC
-     - +205.1 ps (nd_regs)
-   * - Failing endpoints
-     - None
-
-The netlist is flat, so the figures of each unit below were taken from it by
-name. The worst slack comes from timing.txt. For the cells and area, every cell
-was given the unit of the nearest named register or macro in its fanout (or,
-for the few cells that only drive ports, in its fanin). Two tie cells were left
-over. This split was made on the netlist outside the flow and is not repeated
-by ``make synth``.
-
-.. list-table::
+.. list-table:: Cells, area and worst slack of each unit at d06a627
    :header-rows: 1
 
    * - Unit
@@ -264,83 +176,84 @@ by ``make synth``.
      - Worst slack (ps)
      - Endpoint of the worst path
    * - nd_sample_mem
-     - 19,223
+     - 19,269
      - 282
-     - 92,495
-     - +259.4
-     - Address of a ring bank macro
-   * - nd_controller
-     - 141,522
-     - 21,308
-     - 20,583
-     - +480.5
-     - ``u_word.o_dynamic``
-   * - nd_verify
-     - 133,959
-     - 15,494
-     - 19,415
-     - +475.7
-     - ``u_dispatch.s1_first_r``
-   * - nd_search
-     - 130,698
-     - 20,757
-     - 17,452
-     - +1,228.5
-     - ``g_lane[30].u_lane.acc_r``
-   * - nd_peak
-     - 73,080
-     - 10,786
-     - 9,656
-     - +416.8
-     - ``u_rules.s2_hi_wins_r``
-   * - nd_scheduler
-     - 61,293
-     - 8,396
-     - 8,185
-     - +396.0
-     - ``u_search.job_r``
-   * - nd_fht_dpdi
-     - 27,278
-     - 3,530
-     - 7,045
-     - +505.8
-     - ``u_dpdi.acc_sum_im_r``
-   * - nd_ingress
-     - 48,967
-     - 8,141
-     - 6,708
-     - +439.0
-     - ``level_stage_r``
+     - 92,500
+     - +141.6
+     - address of a ring bank macro
    * - nd_regs
-     - 42,944
-     - 6,448
-     - 5,855
-     - +205.1
-     - ``pready_r``
-   * - nd_noise
-     - 25,698
-     - 4,355
-     - 3,803
-     - +461.3
-     - ``lim_prod_r``
+     - 44,145
+     - 6,731
+     - 6,061
+     - +244.3
+     - ``pslverr_r``
+   * - nd_scheduler
+     - 62,604
+     - 8,396
+     - 8,304
+     - +468.4
+     - ``u_search.job_r``
+   * - nd_verify
+     - 121,559
+     - 15,776
+     - 18,411
+     - +496.7
+     - ``u_dispatch.s1_reach_r``
+   * - nd_peak
+     - 76,869
+     - 11,813
+     - 10,286
+     - +500.3
+     - ``u_rules.s2_thr_ok_r``
    * - nd_estimator
-     - 10,098
-     - 1,304
-     - 1,353
-     - +435.9
-     - ``u_cordic_second.o_y``
+     - 12,593
+     - 1,385
+     - 1,634
+     - +504.9
+     - ``cap_norm_r``
+   * - nd_ingress
+     - 49,090
+     - 8,141
+     - 6,722
+     - +546.5
+     - ``level_stage_r``
+   * - nd_controller
+     - 136,977
+     - 19,639
+     - 19,681
+     - +586.6
+     - ``u_word.word4_scaled_r``
+   * - nd_noise
+     - 29,853
+     - 4,911
+     - 4,362
+     - +586.9
+     - ``u7_cpre_r``
    * - nd_report_dma
-     - 2,303
+     - 2,414
      - 318
-     - 807
-     - +478.9
+     - 818
+     - +588.2
      - ``unread_r``
+   * - nd_fht_dpdi
+     - 27,505
+     - 3,530
+     - 7,071
+     - +623.6
+     - ``u_dpdi.acc_sum_re_r``
+   * - nd_search
+     - 133,280
+     - 20,781
+     - 17,697
+     - +1,164.4
+     - ``g_lane.u_lane.acc_r``
    * - nd_codegen
-     - 5,205
+     - 4,573
      - 1,301
-     - 802
-     - +1,742.8
+     - 756
+     - +1,711.8
      - ``o_table``
+
 
 The ports of the block have +1,086.8 ps or more. Earlier whole-block runs are
 summarized under Timing fixes.
@@ -421,10 +334,25 @@ of narrower adds in one stage is not in this list.
 Timing fixes
 ------------
 
-The only failing paths of the whole-block run above, from the fetch pointer to
-the ring macro addresses, were fixed by registering the fetch arbiter's pick a
-cycle ahead in nd_vfetch, so that the ring address leaves a flop. The whole
-block was then synthesized again with ``scripts/orfs.sh synth`` at commit
+Two changes came after the last whole-block runs of the unit layouts.
+
+* nd_ingress flagged a commit that could apply with an AND of the pending commit
+  and the restart from nd_regs, so a unit layout saw an input-to-output path
+  through the 940 ps port delays on both sides, at -108 ps in synthesis. The
+  ingress now flags only where a commit may apply (``o_commit_ready``), from
+  its own registers, and nd_regs masks it with its own pending commit and
+  restart. The block behaves as before, cycle for cycle. nd_ingress at its
+  layout size (``CARRIERS 9``) has 31,751 cells and +297.3 ps at WC.
+* A caught-up pick of nd_vdispatch made in the cycle after another used the
+  round-robin pointer from before that pick. The mask now starts after the pick
+  in flight when it will fire, from two compares against constants and a mux.
+  Synthesized alone at full size (commit e1b3f78), nd_verify has 126,904 cells
+  and +624.8 ps at WC, and the round-robin pick has +1,094.7 ps.
+
+An earlier whole-block run had failing paths from the fetch pointer of
+nd_verify to the ring macro addresses. They were fixed by registering the fetch
+arbiter's pick a cycle ahead in nd_vfetch, so that the ring address leaves a
+flop. The whole block was then synthesized again with ``scripts/orfs.sh synth`` at commit
 77d8e04 (``NUM_CORES=2``): 718,246 cells and 194,950 um2, with no negative slack
 at WC. The worst path is +259.7 ps in nd_sample_mem, from the registered pick
 (``u_fetch.pick_r``) to the macro addresses, and every other unit has +393 ps
@@ -488,7 +416,7 @@ first whole-block run made with mocked memories.
 The failing paths of a first whole-block run, made with mocked memories, were
 fixed in the RTL and each unit was synthesized again on its own
 (``scripts/orfs.sh synth <unit>`` with mocked memories over 7,000 bits, slow
-corner, 2,350 ps). These fixes are in the commit of the synthesis section.
+corner, 2,350 ps).
 
 .. list-table::
    :header-rows: 1
