@@ -334,7 +334,7 @@ of narrower adds in one stage is not in this list.
 Timing fixes
 ------------
 
-Two changes came after the last whole-block runs of the unit layouts.
+The two latest changes are in nd_ingress, which is in the run at d06a627, and nd_vdispatch.
 
 * nd_ingress flagged a commit that could apply with an AND of the pending commit
   and the restart from nd_regs, so a unit layout saw an input-to-output path
