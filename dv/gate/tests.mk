@@ -61,20 +61,65 @@ GATE_TOP_SRC := $(sort $(wildcard dv/top/*.cpp)) \
 GATE_TOP_HDR := $(sort $(wildcard dv/top/*.h dv/model/*.h))
 GATE_TOP_JOBS ?= 2
 
+# Convert and compile in two steps, each timed and stopped past GATE_MEM_LIMIT (MB) in one
+# process, so that the figures of the Verilator conversion and of the C++ compile stay apart
+GATE_MEM_LIMIT ?= 6144
+GATE_VERILATE = python3 dv/gate/mem_guard.py $(GATE_MEM_LIMIT) -- /usr/bin/time -v -o $(1)/convert.txt \
+    $(VERILATOR) --cc --exe -O1 -Wno-fatal -Wno-lint -Wno-style -Wno-SPECIFYIGN -Werror-USERFATAL \
+    --x-assign unique --x-initial unique --top-module nd_rach_top -Mdir $(1)/obj -o Vnd_rach_top \
+    -j $(GATE_TOP_JOBS) -CFLAGS "-O1 -std=c++17 -I$(abspath dv/top) -I$(abspath dv/model)"
+GATE_COMPILE = python3 dv/gate/mem_guard.py $(GATE_MEM_LIMIT) -- /usr/bin/time -v -o $(1)/compile.txt \
+    env -u MAKEFLAGS -u MFLAGS make -C $(1)/obj -f Vnd_rach_top.mk -j $(GATE_TOP_JOBS) Vnd_rach_top
+GATE_BUILD_TIMES = awk -F': ' '/Elapsed/ {time = $$NF} /Maximum resident/ {size = $$NF} \
+    END {printf "%s: %s %s, %.2f GB\n", "$(1)", "$(2)", time, size / 1048576}' $(3)
+
 $(GATE_TOP_BIN): $(GATE_TOP_NETLIST) $(GATE_MACRO_MODELS) $(GATE_TOP_SRC) $(GATE_TOP_HDR) \
-    dv/gate/asap7_flops.sv $(GATE_EXPRS) dv/gate/tests.mk
+    dv/gate/asap7_flops.sv dv/gate/mem_guard.py $(GATE_EXPRS) dv/gate/tests.mk
 	@echo "gate-top: building $(GATE_TOP_BIN) from $(GATE_TOP_NETLIST)"
 	@mkdir -p $(GATE_TOP_BUILD)
+	@rm -f $(GATE_TOP_BUILD)/convert.txt $(GATE_TOP_BUILD)/compile.txt
 	cp $(GATE_TOP_NETLIST) $(GATE_TOP_BUILD)/netlist.v
-	python3 dv/gate/netlist_exprs.py $(GATE_TOP_BUILD)/netlist.v $(GATE_LIBERTY)
-	/usr/bin/time -v $(VERILATOR) --cc --exe --build -O1 -Wno-fatal -Wno-lint -Wno-style \
-	    -Wno-SPECIFYIGN --x-assign unique --x-initial unique --top-module nd_rach_top \
-	    -Mdir $(GATE_TOP_BUILD)/obj -o Vnd_rach_top -j $(GATE_TOP_JOBS) \
-	    -CFLAGS "-O1 -std=c++17 -I$(abspath dv/top) -I$(abspath dv/model)" \
-	    $(GATE_TOP_BUILD)/netlist.v $(GATE_CELL_MODELS) $(GATE_MACRO_MODELS) \
-	    $(abspath $(GATE_TOP_SRC)) \
+	/usr/bin/time -f "gate-top: netlist_exprs %e s, %M kB" \
+	    python3 dv/gate/netlist_exprs.py $(GATE_TOP_BUILD)/netlist.v $(GATE_LIBERTY)
+	@echo "gate-top: converting, log in $(GATE_TOP_BUILD)/build.log"
+	$(call GATE_VERILATE,$(GATE_TOP_BUILD)) $(GATE_TOP_BUILD)/netlist.v $(GATE_CELL_MODELS) \
+	    $(GATE_MACRO_MODELS) $(abspath $(GATE_TOP_SRC)) \
 	    > $(GATE_TOP_BUILD)/build.log 2>&1 || { tail -40 $(GATE_TOP_BUILD)/build.log; exit 1; }
-	@grep -E "Elapsed|Maximum resident" $(GATE_TOP_BUILD)/build.log
+	@$(call GATE_BUILD_TIMES,gate-top,Verilator,$(GATE_TOP_BUILD)/convert.txt)
+	@echo "gate-top: compiling"
+	$(call GATE_COMPILE,$(GATE_TOP_BUILD)) \
+	    >> $(GATE_TOP_BUILD)/build.log 2>&1 || { tail -40 $(GATE_TOP_BUILD)/build.log; exit 1; }
+	@$(call GATE_BUILD_TIMES,gate-top,C++ compile,$(GATE_TOP_BUILD)/compile.txt)
+
+# Stand-in for the whole-block netlist from unit netlists side by side, inlined by Verilator
+# into one flat module, to measure the conversion and compile before the whole block exists
+GATE_STACK_UNITS ?= nd_search nd_verify nd_controller nd_search nd_verify
+GATE_STACK_BUILD := build/gate/stack
+
+.PHONY: gate-stack
+gate-stack: $(foreach unit,$(sort $(GATE_STACK_UNITS)),$(call GATE_NETLIST,$(unit))) \
+    $(GATE_MACRO_MODELS) dv/gate/netlist_stack.py dv/gate/mem_guard.py $(GATE_EXPRS)
+	@echo "gate-stack: $(GATE_STACK_UNITS) side by side"
+	@rm -rf $(GATE_STACK_BUILD)
+	@mkdir -p $(GATE_STACK_BUILD)
+	python3 dv/gate/netlist_stack.py $(GATE_STACK_BUILD)/stack.v \
+	    $(foreach unit,$(GATE_STACK_UNITS),$(unit)=$(call GATE_NETLIST,$(unit)))
+	/usr/bin/time -f "gate-stack: netlist_exprs %e s, %M kB" \
+	    python3 dv/gate/netlist_exprs.py $(GATE_STACK_BUILD)/stack.v $(GATE_LIBERTY)
+	@echo "gate-stack: converting, log in $(GATE_STACK_BUILD)/build.log"
+	python3 dv/gate/mem_guard.py $(GATE_MEM_LIMIT) -- \
+	    /usr/bin/time -v -o $(GATE_STACK_BUILD)/convert.txt $(VERILATOR) --cc -O1 -Wno-fatal \
+	    -Wno-lint -Wno-style -Wno-SPECIFYIGN --x-assign unique --x-initial unique \
+	    --top-module gate_stack -Mdir $(GATE_STACK_BUILD)/obj -j $(GATE_TOP_JOBS) -CFLAGS -O1 \
+	    $(GATE_STACK_BUILD)/stack.v $(GATE_MACRO_MODELS) \
+	    > $(GATE_STACK_BUILD)/build.log 2>&1 || { tail -20 $(GATE_STACK_BUILD)/build.log; exit 1; }
+	@$(call GATE_BUILD_TIMES,gate-stack,Verilator,$(GATE_STACK_BUILD)/convert.txt)
+	@echo "gate-stack: compiling"
+	python3 dv/gate/mem_guard.py $(GATE_MEM_LIMIT) -- \
+	    /usr/bin/time -v -o $(GATE_STACK_BUILD)/compile.txt env -u MAKEFLAGS -u MFLAGS \
+	    make -C $(GATE_STACK_BUILD)/obj -f Vgate_stack.mk -j $(GATE_TOP_JOBS) \
+	    >> $(GATE_STACK_BUILD)/build.log 2>&1 || { tail -20 $(GATE_STACK_BUILD)/build.log; exit 1; }
+	@$(call GATE_BUILD_TIMES,gate-stack,C++ compile,$(GATE_STACK_BUILD)/compile.txt)
 
 gate-top: $(GATE_TOP_BIN)
 	@echo "gate-top: running top_$(GATE_TOP_TEST) on the netlist"
@@ -191,20 +236,22 @@ $(GATE_MIXED_BUILD)/units.txt: gate-force
 
 $(GATE_MIXED_BIN): $(GATE_MIXED_NETLISTS) $(GATE_MIXED_RTL) $(GATE_MACRO_MODELS) $(GATE_TOP_SRC) \
     $(GATE_TOP_HDR) dv/gate/asap7_flops.sv dv/gate/gate_adapter.py dv/gate/gate_bench.py \
-    $(GATE_EXPRS) dv/gate/tests.mk $(GATE_MIXED_BUILD)/units.txt
+    dv/gate/mem_guard.py $(GATE_EXPRS) dv/gate/tests.mk $(GATE_MIXED_BUILD)/units.txt
 	@echo "gate-top-mixed: building $(GATE_MIXED_BIN) with $(GATE_MIXED_UNITS) as netlists"
 	@mkdir -p $(GATE_ADAPTERS)
+	@rm -f $(GATE_MIXED_BUILD)/convert.txt $(GATE_MIXED_BUILD)/compile.txt
 	$(foreach unit,$(GATE_MIXED_UNITS),python3 dv/gate/gate_adapter.py $(unit) \
 	    $(filter %/$(unit).sv,$(GATE_RTL)) $(call GATE_NETLIST,$(unit)) $(GATE_ADAPTERS) && \
 	    python3 dv/gate/netlist_exprs.py $(GATE_ADAPTERS)/$(unit)_netlist.v $(GATE_LIBERTY) &&) true
-	/usr/bin/time -v $(VERILATOR) --cc --exe --build -O1 -Wno-fatal -Wno-lint -Wno-style \
-	    -Wno-SPECIFYIGN -Werror-USERFATAL --x-assign unique --x-initial unique \
-	    --top-module nd_rach_top -Mdir $(GATE_MIXED_BUILD)/obj -o Vnd_rach_top -j $(GATE_TOP_JOBS) \
-	    -CFLAGS "-O1 -std=c++17 -I$(abspath dv/top) -I$(abspath dv/model)" \
-	    $(GATE_MIXED_RTL) $(GATE_MIXED_ADAPTED) $(GATE_CELL_MODELS) $(GATE_MACRO_MODELS) \
-	    $(abspath $(GATE_TOP_SRC)) \
+	@echo "gate-top-mixed: converting, log in $(GATE_MIXED_BUILD)/build.log"
+	$(call GATE_VERILATE,$(GATE_MIXED_BUILD)) $(GATE_MIXED_RTL) $(GATE_MIXED_ADAPTED) \
+	    $(GATE_CELL_MODELS) $(GATE_MACRO_MODELS) $(abspath $(GATE_TOP_SRC)) \
 	    > $(GATE_MIXED_BUILD)/build.log 2>&1 || { tail -40 $(GATE_MIXED_BUILD)/build.log; exit 1; }
-	@grep -E "Elapsed|Maximum resident" $(GATE_MIXED_BUILD)/build.log
+	@$(call GATE_BUILD_TIMES,gate-top-mixed,Verilator,$(GATE_MIXED_BUILD)/convert.txt)
+	@echo "gate-top-mixed: compiling"
+	$(call GATE_COMPILE,$(GATE_MIXED_BUILD)) \
+	    >> $(GATE_MIXED_BUILD)/build.log 2>&1 || { tail -40 $(GATE_MIXED_BUILD)/build.log; exit 1; }
+	@$(call GATE_BUILD_TIMES,gate-top-mixed,C++ compile,$(GATE_MIXED_BUILD)/compile.txt)
 
 gate-top-mixed: $(GATE_MIXED_BIN)
 	@echo "gate-top-mixed: running top_$(GATE_TOP_TEST) with $(GATE_MIXED_UNITS) as netlists"
@@ -223,7 +270,7 @@ gate-top-units:
 	  netlist=$(GATE_SYNTH)/$$unit/results/asap7/$$unit/base/1_2_yosys.v; \
 	  stat=$(GATE_SYNTH)/$$unit/reports/asap7/$$unit/base/synth_stat.txt; \
 	  echo "gate-top-units: $$unit"; \
-	  result=PASS; build_time=-; run_time=-; build_cpu=-; run_cpu=-; cells=-; \
+	  result=PASS; build_time=-; run_time=-; convert=; compile=; run_cpu=-; cells=-; \
 	  $(MAKE) --no-print-directory $$netlist || result="FAIL, no netlist"; \
 	  [ -s $$stat ] && cells=$$(awk '$$NF == "cells" {print $$1; exit}' $$stat); \
 	  if [ "$$result" = PASS ]; then \
@@ -231,8 +278,9 @@ gate-top-units:
 	    timeout $(GATE_UNIT_TIMEOUT) $(MAKE) --no-print-directory GATE_MIXED_UNITS=$$unit \
 	      GATE_MIXED_BUILD=$$build $$build/obj/Vnd_rach_top; status=$$?; \
 	    build_time=$$(( $$(date +%s) - start )); \
-	    build_cpu=$$(awk -F': ' '/(User|System) time/ {sum += $$2} END {if (sum) printf "%d", sum}' \
-	      $$build/build.log 2> /dev/null); \
+	    convert=$$(awk -F': ' '/Elapsed/ {time = $$NF} /Maximum resident/ {size = $$NF} \
+	      END {if (time) printf "%s, %.2f GB", time, size / 1048576}' $$build/convert.txt 2> /dev/null); \
+	    compile=$$(awk -F': ' '/Elapsed/ {print $$NF}' $$build/compile.txt 2> /dev/null); \
 	    [ $$status -eq 124 ] && result="FAIL, build past $(GATE_UNIT_TIMEOUT) s"; \
 	    [ $$status -ne 0 ] && [ $$status -ne 124 ] && result="FAIL, build stopped"; \
 	  fi; \
@@ -250,7 +298,7 @@ gate-top-units:
 	    grep -q "^top_$(GATE_TOP_TEST): PASSED" $$build/top_$(GATE_TOP_TEST).log || result=FAIL; \
 	  fi; \
 	  [ "$$result" = PASS ] || failed=$$((failed + 1)); \
-	  echo "gate-top-units: $$unit $$result, $$cells cells, build $$build_time s ($${build_cpu:--} s CPU)," \
-	    "run $$run_time s ($${run_cpu:--} s CPU)" \
+	  echo "gate-top-units: $$unit $$result, $$cells cells, build $$build_time s" \
+	    "(Verilator $${convert:--}, C++ compile $${compile:--}), run $$run_time s ($${run_cpu:--} s CPU)" \
 	    | tee -a build/gate/unit/summary.txt; \
 	done; echo "gate-top-units: $$failed units failed"; [ $$failed -eq 0 ]
