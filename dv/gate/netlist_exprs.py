@@ -80,7 +80,7 @@ def main():
                 instance = {"cell": match.group(1), "pins": {}, "text": [line]}
             else:
                 output.append(line)
-                if match:
+                if match and match.group(1) != "module":
                     counts["kept"] += 1
             continue
         instance["text"].append(line)

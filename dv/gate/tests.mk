@@ -61,13 +61,17 @@ GATE_TOP_SRC := $(sort $(wildcard dv/top/*.cpp)) \
 GATE_TOP_HDR := $(sort $(wildcard dv/top/*.h dv/model/*.h))
 GATE_TOP_JOBS ?= 2
 
+# Verilator joins its C++ files into as many groups as build jobs by default. A group of a
+# 136,000-cell unit netlist took 1.2 GB to compile, so the whole block is split finer.
+GATE_TOP_GROUPS ?= 16
+
 # Convert and compile in two steps, each timed and stopped past GATE_MEM_LIMIT (MB) in one
 # process, so that the figures of the Verilator conversion and of the C++ compile stay apart
 GATE_MEM_LIMIT ?= 6144
 GATE_VERILATE = python3 dv/gate/mem_guard.py $(GATE_MEM_LIMIT) -- /usr/bin/time -v -o $(1)/convert.txt \
     $(VERILATOR) --cc --exe -O1 -Wno-fatal -Wno-lint -Wno-style -Wno-SPECIFYIGN -Werror-USERFATAL \
     --x-assign unique --x-initial unique --top-module nd_rach_top -Mdir $(1)/obj -o Vnd_rach_top \
-    -j $(GATE_TOP_JOBS) -CFLAGS "-O1 -std=c++17 -I$(abspath dv/top) -I$(abspath dv/model)"
+    -j $(GATE_TOP_JOBS) $(2) -CFLAGS "-O1 -std=c++17 -I$(abspath dv/top) -I$(abspath dv/model)"
 GATE_COMPILE = python3 dv/gate/mem_guard.py $(GATE_MEM_LIMIT) -- /usr/bin/time -v -o $(1)/compile.txt \
     env -u MAKEFLAGS -u MFLAGS make -C $(1)/obj -f Vnd_rach_top.mk -j $(GATE_TOP_JOBS) Vnd_rach_top
 GATE_BUILD_TIMES = awk -F': ' '/Elapsed/ {time = $$NF} /Maximum resident/ {size = $$NF} \
@@ -82,7 +86,8 @@ $(GATE_TOP_BIN): $(GATE_TOP_NETLIST) $(GATE_MACRO_MODELS) $(GATE_TOP_SRC) $(GATE
 	/usr/bin/time -f "gate-top: netlist_exprs %e s, %M kB" \
 	    python3 dv/gate/netlist_exprs.py $(GATE_TOP_BUILD)/netlist.v $(GATE_LIBERTY)
 	@echo "gate-top: converting, log in $(GATE_TOP_BUILD)/build.log"
-	$(call GATE_VERILATE,$(GATE_TOP_BUILD)) $(GATE_TOP_BUILD)/netlist.v $(GATE_CELL_MODELS) \
+	$(call GATE_VERILATE,$(GATE_TOP_BUILD),--output-groups $(GATE_TOP_GROUPS)) \
+	    $(GATE_TOP_BUILD)/netlist.v $(GATE_CELL_MODELS) \
 	    $(GATE_MACRO_MODELS) $(abspath $(GATE_TOP_SRC)) \
 	    > $(GATE_TOP_BUILD)/build.log 2>&1 || { tail -40 $(GATE_TOP_BUILD)/build.log; exit 1; }
 	@$(call GATE_BUILD_TIMES,gate-top,Verilator,$(GATE_TOP_BUILD)/convert.txt)
@@ -110,7 +115,8 @@ gate-stack: $(foreach unit,$(sort $(GATE_STACK_UNITS)),$(call GATE_NETLIST,$(uni
 	python3 dv/gate/mem_guard.py $(GATE_MEM_LIMIT) -- \
 	    /usr/bin/time -v -o $(GATE_STACK_BUILD)/convert.txt $(VERILATOR) --cc -O1 -Wno-fatal \
 	    -Wno-lint -Wno-style -Wno-SPECIFYIGN --x-assign unique --x-initial unique \
-	    --top-module gate_stack -Mdir $(GATE_STACK_BUILD)/obj -j $(GATE_TOP_JOBS) -CFLAGS -O1 \
+	    --top-module gate_stack -Mdir $(GATE_STACK_BUILD)/obj -j $(GATE_TOP_JOBS) \
+	    --output-groups $(GATE_TOP_GROUPS) -CFLAGS -O1 \
 	    $(GATE_STACK_BUILD)/stack.v $(GATE_MACRO_MODELS) \
 	    > $(GATE_STACK_BUILD)/build.log 2>&1 || { tail -20 $(GATE_STACK_BUILD)/build.log; exit 1; }
 	@$(call GATE_BUILD_TIMES,gate-stack,Verilator,$(GATE_STACK_BUILD)/convert.txt)
