@@ -68,11 +68,13 @@ GATE_TOP_GROUPS ?= 16
 # Convert and compile in two steps, each timed and stopped past GATE_MEM_LIMIT (MB) in one
 # process, so that the figures of the Verilator conversion and of the C++ compile stay apart
 GATE_MEM_LIMIT ?= 6144
-GATE_VERILATE = python3 dv/gate/mem_guard.py $(GATE_MEM_LIMIT) -- /usr/bin/time -v -o $(1)/convert.txt \
+GATE_VERILATE = python3 dv/gate/mem_guard.py $(GATE_MEM_LIMIT) -- \
+    /usr/bin/time -v -o $(1)/convert.txt \
     $(VERILATOR) --cc --exe -O1 -Wno-fatal -Wno-lint -Wno-style -Wno-SPECIFYIGN -Werror-USERFATAL \
     --x-assign unique --x-initial unique --top-module nd_rach_top -Mdir $(1)/obj -o Vnd_rach_top \
     -j $(GATE_TOP_JOBS) $(2) -CFLAGS "-O1 -std=c++17 -I$(abspath dv/top) -I$(abspath dv/model)"
-GATE_COMPILE = python3 dv/gate/mem_guard.py $(GATE_MEM_LIMIT) -- /usr/bin/time -v -o $(1)/compile.txt \
+GATE_COMPILE = python3 dv/gate/mem_guard.py $(GATE_MEM_LIMIT) -- \
+    /usr/bin/time -v -o $(1)/compile.txt \
     env -u MAKEFLAGS -u MFLAGS make -C $(1)/obj -f Vnd_rach_top.mk -j $(GATE_TOP_JOBS) Vnd_rach_top
 GATE_BUILD_TIMES = awk -F': ' '/Elapsed/ {time = $$NF} /Maximum resident/ {size = $$NF} \
     END {printf "%s: %s %s, %.2f GB\n", "$(1)", "$(2)", time, size / 1048576}' $(3)
@@ -285,7 +287,8 @@ gate-top-units:
 	      GATE_MIXED_BUILD=$$build $$build/obj/Vnd_rach_top; status=$$?; \
 	    build_time=$$(( $$(date +%s) - start )); \
 	    convert=$$(awk -F': ' '/Elapsed/ {time = $$NF} /Maximum resident/ {size = $$NF} \
-	      END {if (time) printf "%s, %.2f GB", time, size / 1048576}' $$build/convert.txt 2> /dev/null); \
+	      END {if (time) printf "%s, %.2f GB", time, size / 1048576}' \
+	      $$build/convert.txt 2> /dev/null); \
 	    compile=$$(awk -F': ' '/Elapsed/ {print $$NF}' $$build/compile.txt 2> /dev/null); \
 	    [ $$status -eq 124 ] && result="FAIL, build past $(GATE_UNIT_TIMEOUT) s"; \
 	    [ $$status -ne 0 ] && [ $$status -ne 124 ] && result="FAIL, build stopped"; \
@@ -305,6 +308,7 @@ gate-top-units:
 	  fi; \
 	  [ "$$result" = PASS ] || failed=$$((failed + 1)); \
 	  echo "gate-top-units: $$unit $$result, $$cells cells, build $$build_time s" \
-	    "(Verilator $${convert:--}, C++ compile $${compile:--}), run $$run_time s ($${run_cpu:--} s CPU)" \
+	    "(Verilator $${convert:--}, C++ compile $${compile:--})," \
+	    "run $$run_time s ($${run_cpu:--} s CPU)" \
 	    | tee -a build/gate/unit/summary.txt; \
 	done; echo "gate-top-units: $$failed units failed"; [ $$failed -eq 0 ]
