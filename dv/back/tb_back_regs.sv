@@ -827,6 +827,8 @@ module tb_back_regs;
         check_eq(cfg[6].xi_ver, 8'h02, "new XI_VER after the apply");
       end
     join
+    @(negedge clk);
+    check(!restart[6], "restart after the apply is one cycle");
 
     $display("tb_back_regs: CTRL.ENABLE changes restart every carrier");
     for (int c = 0; c < NUM_CARRIERS; c++) restart_pulses[c] = 0;
