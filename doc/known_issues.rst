@@ -51,34 +51,31 @@ Missed targets and checks not yet met
      - Reason
    * - Layout
      - ``make pnr`` lays the block out unit by unit. With hold at its own
-       20 ps uncertainty, nd_codegen and nd_report_dma pass with no router
-       violation, no unrouted net and no negative setup or hold slack at WC
-       and BC. nd_fht_dpdi (in detailed routing), nd_estimator (in detailed
-       routing) and nd_sample_mem (in the global route, placed from the macro
-       array of syn/sample_mem_macros.tcl) had not finished when this was
-       written. nd_controller, nd_search, nd_verify, nd_peak, nd_ingress,
-       nd_regs, nd_scheduler and nd_noise have not been laid out with these
+       20 ps uncertainty, nd_codegen, nd_report_dma and nd_estimator pass with
+       no router violation, no unrouted net and no negative setup or hold slack
+       at WC and BC. The other ten units have no finished layout with these
+       constraints. nd_fht_dpdi (29,518 cells) was stopped in detailed routing
+       with 7,194 violations after its first pass and 11.8 GB, when the machine
+       ran out of memory. nd_sample_mem, placed from the macro array of
+       syn/sample_mem_macros.tcl, was stopped in the global route at the 7th of
+       30 passes that remove overflow, with 798 overflowed cells of the routing
+       grid at the 5th. nd_ingress (31,751 cells, with the registered commit flag) and nd_noise were
+       in detailed routing and in the global route when this was written. nd_controller, nd_search, nd_verify,
+       nd_peak, nd_regs and nd_scheduler were not started with these
        constraints. Their earlier attempts, with 50 ps of hold uncertainty,
        stopped in hold repair and placement (doc/implementation.rst).
-       nd_ingress alone has -108 ps at WC in synthesis on a path from
-       ``i_restart`` to a combinational output, which the port delays of 940
-       ps on both sides make fail in a unit layout. In the whole block that
-       path is internal and meets timing.
    * - CI time
      - ``.ci/run`` took 2,878 s in a clean clone with an empty HOME on an
-       otherwise idle 8-core machine before this round, against the half hour
-       that CI aims at. This round adds tests to ``make test`` and moves the
-       longest new ones out of it. A run on this round's RTL was started on a
-       machine shared with three layouts and had passed lint, elab and formal
-       and most tests after an hour when this was written.
-   * - Whole-block timing at the final commit
+       otherwise idle 8-core machine, against the half hour that CI aims at.
+       A run at commit feb683e, on a machine shared with two layouts, two
+       syntheses and the gate-level builds, took longer.
+   * - Whole-block timing
      - The whole block met 2,350 ps at WC with no negative slack at commit
-       ca68932 (``make synth``, worst +190.7 ps in nd_regs), which holds
-       chip-matched correlation. The later renewal mask of nd_peak, the
-       nd_ingress size parameter and the duplicate-order fix of the
-       controller were not synthesized in the whole block. The search for
-       register-to-register paths through two wide operators (``make
-       wide-paths``) found none at commit ce53ec4.
+       d06a627 (``make synth``, worst +141.6 ps, from the fetch of nd_verify to
+       a ring macro address). Its RTL differs from the current RTL only in the
+       round-robin mask of nd_vdispatch, and nd_verify synthesized alone at
+       full size with that mask has +624.8 ps. A whole-block run of the
+       current RTL had not finished when this was written.
    * - Gate-level check
      - Every unit and the whole-block netlist leave reset from unknown state
        with every control output known (``make gate``). top_single, which
