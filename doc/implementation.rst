@@ -546,18 +546,55 @@ synthesis and in the global-route pass.
      - +371.7
      - +16.8
      - Passed
+   * - nd_estimator
+     - 241a036
+     - 13,562
+     - 522 and 31
+     - 0
+     - +240.5
+     - +34.5
+     - +333.0
+     - +23.0
+     - Passed
+
 With 50 ps of hold uncertainty and a 30 ps margin, nd_codegen took 2,123 hold
-buffers. The other units were not laid out
-with these constraints in the time available.
-When this was written three more were in progress. nd_fht_dpdi (commit
-39b6bdb, 29,518 cells) had passed clock tree synthesis with 1,658 hold buffers
-for 651 endpoints, where the earlier run inserted 5,562 in the global-route
-pass alone, and the global route with 987 more, and was in detailed routing at
-11.7 GB with 508 violations left at 60 % of a later pass. nd_estimator (commit
-241a036) had 522 and 31 hold buffers and was in detailed routing.
-nd_sample_mem, placed from syn/sample_mem_macros.tcl at commit 3db772c, was in
-the global route. nd_controller, nd_search, nd_verify, nd_peak, nd_ingress,
-nd_regs, nd_scheduler and nd_noise were not started with these constraints.
+buffers. The RTL of nd_estimator has not changed since commit 241a036. Its
+detailed route went on from the global route of the earlier session and took
+1 h 59 min and 4.6 GB with two threads, through five passes (2,913, 280, 161,
+13 and 0 violations).
+
+The other units have no finished layout with these constraints.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Commit
+     - Where it stopped
+   * - nd_fht_dpdi
+     - 39b6bdb (the unit's RTL is unchanged since)
+     - Clock tree synthesis inserted 1,658 hold buffers for 651 endpoints and
+       the global route 987 more. The detailed route ended its first pass with
+       7,194 violations after about 95 minutes and was stopped in its second
+       pass at 5,288, with 11.8 GB resident and the machine out of memory.
+   * - nd_sample_mem
+     - 3db772c (the unit's RTL is unchanged since)
+     - Placed from syn/sample_mem_macros.tcl. The global route went through 7
+       of its 30 passes that remove overflow in 90 minutes, with 798
+       overflowed cells of the routing grid at the 5th
+       (congestion-5.rpt), and was stopped.
+   * - nd_ingress
+     - d06a627, with the registered commit flag
+     - 31,751 cells. Clock tree synthesis inserted 1,222 hold buffers and the
+       global route 441. In detailed routing when this was written.
+   * - nd_noise
+     - d06a627
+     - Clock tree synthesis inserted 1,260 hold buffers and the global route
+       674. In the global route when this was written.
+
+nd_controller, nd_search, nd_verify, nd_peak, nd_regs and nd_scheduler were not
+started with these constraints. The layouts ran beside the simulations, which
+at first took most of the cores.
 
 Earlier layouts
 ~~~~~~~~~~~~~~~
