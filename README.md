@@ -78,6 +78,7 @@ frequency offsets up to 3 kHz.
 | Preamble miss rate at Ec/N0 = -21 dB | 5e-4 (1 miss in 2,000 trials) | | `make mc` |
 | Fixed-point loss against floating point at a miss rate of 1e-2 | 0.05 dB | 0.3 dB | `make mc` |
 | False reports on noise alone | none in 12,000 word periods (below 4.4e-4 a word and carrier at 99 %) | 1e-3 a word and carrier | `make mc` |
+| False reports near one strong terminal, N_W 4096, M 256 | within the noise-alone limit up to -6 dB; 0.74 a terminal (8.8e-2 a word period) at -1 dB | none set (see known issues) | `make mc-strong` |
 | Live false contexts, 16 carriers of N_W 4096, R 8 | mean 3.9, 99.9th percentile 11 of 64 | well inside 64 | `make mc` |
 | Preamble miss rate at Ec/N0 = -19.5 dB | none in 30,000 trials (below 1e-4 at 95 %) | | `make mc-deep` |
 | Search cycles per carrier-slot (N_W 1024, M 256) | 4,196 | 4 x (N_W + 25) = 4,196 | `make run-search_cycles` |
@@ -90,9 +91,9 @@ frequency offsets up to 3 kHz.
 | Estimator throughput | 7.94 cycles per ending | 8 | `make run-back_est_throughput` |
 | CORDIC angle error, magnitudes 1 to 2^35 | at most 4 LSB of pi/32768 (model), 3.53 LSB (RTL test) | 4 LSB | `make run-model_cordic_norm`, `make run-back_est_cordic` |
 | SRAM in macros | 2,347,648 bits | 2.5 Mbit | `make run-front_ram_macros`, doc/implementation.rst |
-| Whole-block synthesis at WC, 2,350 ps | no negative slack, worst +190.7 ps, 710,392 cells, 193,149 um2 with 70 macros (commit ca68932) | no negative slack | `make synth` |
-| Unit layouts at WC and BC, with hold at its own 20 ps uncertainty | nd_codegen and nd_report_dma pass with no DRC and no negative slack; nd_fht_dpdi, nd_estimator and nd_sample_mem in progress when this was written, the other eight not started with these constraints | every unit | `make pnr` |
-| Top-level test top_single with one unit netlist in the RTL top | passes for each of the 13 units; nd_search, nd_verify and nd_controller (over 130,000 cells) built in 19.5, 8.7 and 9.3 min with their cells as assignments, on the RTL before chip-matched correlation | every unit | `make gate-top-units` |
+| Whole-block synthesis at WC, 2,350 ps | no negative slack, worst +141.6 ps, 720,754 cells, 194,303 um2 with 70 macros (commit d06a627, whose RTL differs from the current RTL in the round-robin mask of nd_vdispatch only) | no negative slack | `make synth` |
+| Unit layouts at WC and BC, with hold at its own 20 ps uncertainty | nd_codegen, nd_report_dma and nd_estimator pass with no DRC and no negative slack; nd_fht_dpdi and nd_sample_mem stopped in routing, nd_ingress and nd_noise in progress when this was written, the other six not started with these constraints (missed, see known issues) | every unit | `make pnr` |
+| Top-level test top_single with one unit netlist in the RTL top | passes for each of the 13 units; nd_search, nd_verify and nd_controller (126,000 to 141,000 cells) synthesized at commit f8fb76a and built in 20.3, 12.9 and 18.4 min with their cells as assignments; the other ten netlists are from earlier commits | every unit | `make gate-top-units` |
 | Line and branch coverage of the RTL | 99.0 % and 97.5 %, 28 of 28 cover points, measured before this round (commit e6eb544); the run on this round's RTL had not finished when this was written | 90 % | `make coverage` |
 | Mutants | 27 killed, 1 proved equivalent by eqy, 2 waived, none survived, measured before this round (commit e6eb544); the rows whose lines moved were updated, and the run on this round's RTL had not finished when this was written | every one caught or proved, at most two waived | `make mutants` |
 | Proofs of ownership, displacement and the controller bound (4 contexts) | 4 of 4 tasks pass, two of them unbounded (this round's RTL) | pass | `make formal` |
@@ -101,7 +102,7 @@ Release 1.0 is not claimed. Its criteria that are unmet are the layout of
 every unit at both corners, top_single on the netlists of the final RTL, and
 the failing top-level tests listed in doc/known_issues.rst.
 
-`make pnr` lays seven units out at a reduced size, set by the parameters in
+`make pnr` lays six units out at a reduced size, set by the parameters in
 syn/layout_sizes.txt: nd_controller (`CONTEXTS`, `TOMBSTONES`), nd_search
 (`LANES`), nd_scheduler (`CARRIERS`), nd_peak (`CANDIDATES`, `CONTEXTS`,
 `TOMBSTONES`, `STAT_LANES`), nd_verify (`LANES`, `CONTEXTS`, `CARRIERS`,
