@@ -1037,15 +1037,40 @@ builds that keep the cells as instances (``make gate-back``, ``make
 gate-front`` and ``make gate-search``) take dv/gate/asap7_flops.sv for it and
 the vendor models for the other cells.
 
-The whole-block build was started once with the vendor cell models and stopped
-after 37 minutes, still in Verilator's conversion before any C++ was written,
-with 6.6 GB resident and 18.5 minutes of CPU on a shared machine. It has not
-been run with the cells written into the netlist, so top_single has not run on
-the whole-block netlist. The nd_regs netlist (49,122 cells) built with the
-vendor models in 5.4 minutes, 4.3 of them in the C++ compile with two jobs,
-and then ran 17,500 cycles a second. A build without inlining (``-fno-inline``)
-was tried on nd_regs and did not get through its precompiled header in 15
-minutes.
+The whole-block build was first started with the vendor cell models and
+stopped after 37 minutes, still in Verilator's conversion, with 6.6 GB
+resident. To run top_single on a netlist from another build folder, name the
+netlist with ``GATE_TOP_NETLIST``::
+
+   make gate-top GATE_TOP_NETLIST=<folder>/results/asap7/nd_rach_top/base/1_2_yosys.v
+
+The build writes the cells into a copy of the netlist with
+dv/gate/netlist_exprs.py, which prints how many instances it kept, and only the
+memory macros should be kept. It then converts the design in Verilator and
+compiles the C++ in two steps. Each step runs under dv/gate/mem_guard.py, which
+stops the step when one of its processes passes ``GATE_MEM_LIMIT`` (6,144 MB by
+default) and prints the largest process it saw. Verilator joins its C++ files
+into one group per build job by default, and one group of the nd_search build
+took 1.2 GB to compile, so the whole-block build asks for 16 groups
+(``GATE_TOP_GROUPS``).
+
+The netlist of commit d06a627 (``make synth``, 720,754 cells) was built this
+way with two jobs. netlist_exprs.py wrote 617,680 cells as assignments and
+103,004 flops and kept the 70 macros, in 38 s and 0.55 GB. The Verilator
+conversion took 17.8 minutes, 8.6 minutes of them CPU, and 5.02 GB, and wrote
+245 MB of C++. Its C++ compile was running when this was written.
+
+``make gate-stack`` measures this build before the whole-block netlist exists.
+dv/gate/netlist_stack.py places copies of unit netlists side by side under one
+top module and brings every port but the clock out, so that no logic is
+removed. Verilator inlines the copies into one flat module, as it does with the
+whole block. The default stack (nd_search, nd_verify, nd_controller, nd_search
+and nd_verify) holds 666,057 cells. Built from the netlists of commit f8fb76a,
+its conversion took 7.9 minutes on one thread and 4.57 GB, and netlist_exprs.py
+29 s and 0.49 GB. Its compile was stopped after 25 of the 32 groups. The 13
+groups whose compiler was sampled took 13 s to 14 s of CPU for each MB of C++,
+about 48 minutes of CPU for the 210 MB of the 32 groups, and no compiler took
+more than 0.94 GB.
 
 ``make gate-top-mixed`` runs the same test on the RTL top level with unit
 netlists in place of their RTL, by default those of nd_sample_mem, nd_fht_dpdi,
@@ -1079,9 +1104,9 @@ stops the build on a width that differs.
      - Same build
      - 1 s to 165 s each
      - 18 of 18 passed
-   * - ``make gate-top``
+   * - ``make gate-top`` (netlist of d06a627)
      - top_single
-     - Stopped after 37 min in conversion, 6.6 GB
+     - Conversion 17.8 min, 5.02 GB; compile not finished
      - Not run
      - Not run
 
@@ -1092,15 +1117,18 @@ written into the netlists.
 ``make gate-top-units`` runs top_single once for each unit of ``GATE_TOP_UNITS``
 (every unit by default), with that unit's netlist alone in the RTL top level,
 and counts a unit whose build or run does not finish within
-``GATE_UNIT_TIMEOUT`` (2,400 s) as failed. The netlists were synthesized with
-``scripts/orfs.sh synth <unit>`` from commit 13632e4 at full size, except
-those of nd_search, nd_verify and nd_controller, which were synthesized from
-commit 65d158a. The builds used -O1 and two jobs, on a machine shared with the
-layouts, so the times are long. These three units were built with the cells
-written into the netlist, and every other unit with the cells as module
-instances and the vendor models.
-Every run that finished passed with one report seen and one predicted, and no
-unit gave a wrong output.
+``GATE_UNIT_TIMEOUT`` (2,400 s) as failed. The netlists of nd_search, nd_verify and nd_controller were synthesized with
+``scripts/orfs.sh synth <unit>`` at full size from commit f8fb76a, which holds
+chip-matched correlation, and those of the other ten units from commit 13632e4.
+The builds used -O1 on a machine shared with the layouts, so the times are
+long. The three units of commit f8fb76a were built with the cells written into
+the netlist and one job, and the build prints the Verilator conversion and the
+C++ compile apart. Every other unit was built with the cells as module
+instances, the vendor models and two jobs. Every run that finished passed with
+one report seen and one predicted, and no unit gave a wrong output. Since
+commit f8fb76a the round-robin mask of nd_vdispatch and the ports between
+nd_ingress and nd_regs have changed, and those three netlists were being
+synthesized again when this was written.
 
 .. list-table::
    :header-rows: 1
@@ -1161,35 +1189,37 @@ unit gave a wrong output.
      - 106 s
      - Passed
    * - nd_search
-     - 133,656
-     - 19.5 min, 2.8 of them in Verilator and 16.0 in the C++ compile, 1.09
-       GB (with the vendor models: stopped at 40 min in conversion)
-     - 244 s
+     - 136,176
+     - 20.3 min, 1.9 of them in Verilator (1.07 GB) and 18.0 in the C++
+       compile (1.22 GB)
+     - 250 s
      - Passed
    * - nd_verify
-     - 135,887
-     - 8.7 min, 1.7 of them in Verilator and 6.5 in the C++ compile, 1.10 GB
-       (135,401 cells with the vendor models: stopped at 40 min in conversion)
-     - 188 s
+     - 126,228
+     - 12.9 min, 1.6 of them in Verilator (0.99 GB) and 11.0 in the C++
+       compile (1.17 GB)
+     - 200 s
      - Passed
    * - nd_controller
-     - 137,083
-     - 9.3 min, 1.7 of them in Verilator and 7.4 in the C++ compile, 1.14 GB
-     - 278 s
+     - 141,249
+     - 18.4 min, 2.8 of them in Verilator (1.12 GB) and 15.3 in the C++
+       compile (1.26 GB)
+     - 273 s
      - Passed
 
 With the vendor models, nd_search and nd_verify did not get through
-Verilator's conversion in 40 minutes on the shared machine. With the
-cells written into the netlist, nd_search built in 19.5 minutes and nd_verify
-in 8.7 minutes, on a less loaded machine, and nd_controller in 9.3 minutes,
-and all three passed.
+Verilator's conversion in 40 minutes on the shared machine. With the cells
+written into the netlist, the conversion of each of the three largest units
+took under 3 minutes and 1.2 GB. Synthesis of the three took 12.5, 15.7 and
+15.4 minutes with at most 0.78 GB.
 
 Not run
 -------
 
 * Layout of the whole block.
-* A finished layout of every unit except nd_codegen, nd_report_dma,
-  nd_estimator and nd_noise. Where each of the others stopped is under Layout.
+* A finished layout with the separate hold uncertainty of every unit except
+  nd_codegen, nd_report_dma and nd_estimator. Where each of the others stopped
+  is under Layout.
 * The layout of the controller with its area cuts and of the peak manager with
   the placed pulse. Synthesized alone with ``scripts/orfs.sh synth`` at commit
   14b4fc0, nd_controller has 138,810 cells and 19,868 um2 (worst +162.3 ps at
