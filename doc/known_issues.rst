@@ -81,12 +81,13 @@ Missed targets and checks not yet met
        with every control output known (``make gate``). top_single, which
        carries a preamble from the sample port to a report on the AXI port,
        passes with the netlist of each of the 13 units alone in the RTL top
-       level (``make gate-top-units``), but the netlists of nd_search,
-       nd_verify and nd_controller were synthesized from the RTL before
-       chip-matched correlation, and those of the ten other units from
-       earlier commits. It has not been run on the netlists of the final RTL
-       nor on the whole-block netlist with the new build method, in which
-       each cell is written as an assignment of its Liberty function.
+       level (``make gate-top-units``). The netlists of nd_search, nd_verify
+       and nd_controller are from commit f8fb76a, after chip-matched
+       correlation, and those of the ten other units from earlier commits.
+       Since f8fb76a the round-robin mask of nd_vdispatch and the ports between
+       nd_ingress and nd_regs have changed. The whole-block netlist of commit
+       d06a627 converts in Verilator in 17.8 minutes and 5.02 GB, and top_single
+       had not run on it when this was written.
 
 Weaknesses
 ----------
