@@ -134,27 +134,26 @@ Synthesis
 ---------
 
 The whole block was last synthesized with ``make synth`` (``NUM_CORES=2``) on a
-copy at commit d06a627. Its RTL differs from the current RTL only in the
-round-robin mask of nd_vdispatch (see Timing fixes). Every memory is mapped to
-the macros and nothing is mocked. Yosys took 1 h 59 min and 3.4 GB on a machine
-shared with two unit layouts and the simulations. Timing is for the slow corner
-on the synthesized netlist, with ideal clocks and without the buffering that
-placement adds.
+copy at commit feb683e, which has the RTL as it stands. Every memory is mapped
+to the macros and nothing is mocked. Yosys took 1 h 32 min and 3.4 GB on a
+machine shared with two unit layouts and the simulations. Timing is for the
+slow corner on the synthesized netlist, with ideal clocks and without the
+buffering that placement adds.
 
 .. list-table::
    :header-rows: 1
 
    * - Figure
-     - Result at d06a627
+     - Result at feb683e
    * - Cells
-     - 720,754, of which 103,004 are flops
+     - 719,564, of which 103,018 are flops
    * - Area
-     - 194,303 um2
+     - 194,132 um2
    * - Macros
      - 70 (33 fakeram7_256x256, 12 fakeregfile_128x64, 19 fakeregfile_64x64,
        6 fakeregfile_32x46)
    * - Worst slack at WC
-     - +141.6 ps, from ``u_verify.u_fetch.pick_r`` to the address of a ring
+     - +280.5 ps, from ``u_verify.u_fetch.pick_r`` to the address of a ring
        bank macro of nd_sample_mem
    * - Failing endpoints
      - None
@@ -166,7 +165,7 @@ the few cells that only drive ports, in its fanin). ``make synth`` writes this
 split to unit_split.txt with scripts/unit_split.py, and 23 cells (1.6 um2, tie
 cells and port buffers) belong to no unit.
 
-.. list-table:: Cells, area and worst slack of each unit at d06a627
+.. list-table:: Cells, area and worst slack of each unit at feb683e
    :header-rows: 1
 
    * - Unit
@@ -176,84 +175,88 @@ cells and port buffers) belong to no unit.
      - Worst slack (ps)
      - Endpoint of the worst path
    * - nd_sample_mem
-     - 19,269
+     - 19,281
      - 282
-     - 92,500
-     - +141.6
+     - 92,501
+     - +280.5
      - address of a ring bank macro
    * - nd_regs
-     - 44,145
+     - 44,163
      - 6,731
-     - 6,061
-     - +244.3
-     - ``pslverr_r``
+     - 6,059
+     - +307.4
+     - ``coal_timer_r``
    * - nd_scheduler
-     - 62,604
+     - 61,478
      - 8,396
-     - 8,304
-     - +468.4
+     - 8,201
+     - +376.7
      - ``u_search.job_r``
    * - nd_verify
-     - 121,559
-     - 15,776
-     - 18,411
-     - +496.7
-     - ``u_dispatch.s1_reach_r``
+     - 123,518
+     - 15,790
+     - 18,553
+     - +378.2
+     - ``u_dispatch.s1_first_r``
    * - nd_peak
-     - 76,869
+     - 77,286
      - 11,813
-     - 10,286
-     - +500.3
+     - 10,300
+     - +392.7
      - ``u_rules.s2_thr_ok_r``
-   * - nd_estimator
-     - 12,593
-     - 1,385
-     - 1,634
-     - +504.9
-     - ``cap_norm_r``
-   * - nd_ingress
-     - 49,090
-     - 8,141
-     - 6,722
-     - +546.5
-     - ``level_stage_r``
-   * - nd_controller
-     - 136,977
-     - 19,639
-     - 19,681
-     - +586.6
-     - ``u_word.word4_scaled_r``
    * - nd_noise
-     - 29,853
+     - 29,646
      - 4,911
-     - 4,362
-     - +586.9
+     - 4,343
+     - +393.5
      - ``u7_cpre_r``
    * - nd_report_dma
-     - 2,414
+     - 2,353
      - 318
-     - 818
-     - +588.2
+     - 810
+     - +435.3
      - ``unread_r``
+   * - nd_estimator
+     - 12,375
+     - 1,385
+     - 1,613
+     - +435.9
+     - ``u_cordic_second.o_x``
+   * - nd_controller
+     - 135,410
+     - 19,639
+     - 19,546
+     - +467.7
+     - ``u_word.o_dynamic``
+   * - nd_ingress
+     - 48,757
+     - 8,141
+     - 6,691
+     - +497.4
+     - ``level_stage_r``
    * - nd_fht_dpdi
-     - 27,505
+     - 27,458
      - 3,530
-     - 7,071
-     - +623.6
-     - ``u_dpdi.acc_sum_re_r``
+     - 7,064
+     - +509.7
+     - ``u_dpdi.acc_sum_im_r``
    * - nd_search
-     - 133,280
+     - 133,208
      - 20,781
-     - 17,697
-     - +1,164.4
+     - 17,690
+     - +1,204.1
      - ``g_lane.u_lane.acc_r``
    * - nd_codegen
-     - 4,573
+     - 4,608
      - 1,301
-     - 756
-     - +1,711.8
+     - 758
+     - +1,728.5
      - ``o_table``
 
+
+A run at commit d06a627, before the round-robin mask of nd_vdispatch, gave
+720,754 cells and 194,303 um2 with no negative slack (worst +141.6 ps on the
+same path), in 1 h 59 min.
 
 The ports of the block have +1,086.8 ps or more. Earlier whole-block runs are
 summarized under Timing fixes.
@@ -334,7 +337,7 @@ of narrower adds in one stage is not in this list.
 Timing fixes
 ------------
 
-The two latest changes are in nd_ingress, which is in the run at d06a627, and nd_vdispatch.
+The two latest changes, in nd_ingress and nd_vdispatch, are in the run above.
 
 * nd_ingress flagged a commit that could apply with an AND of the pending commit
   and the restart from nd_regs, so a unit layout saw an input-to-output path

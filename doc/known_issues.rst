@@ -69,13 +69,6 @@ Missed targets and checks not yet met
        otherwise idle 8-core machine, against the half hour that CI aims at.
        A run at commit feb683e, on a machine shared with two layouts, two
        syntheses and the gate-level builds, took longer.
-   * - Whole-block timing
-     - The whole block met 2,350 ps at WC with no negative slack at commit
-       d06a627 (``make synth``, worst +141.6 ps, from the fetch of nd_verify to
-       a ring macro address). Its RTL differs from the current RTL only in the
-       round-robin mask of nd_vdispatch, and nd_verify synthesized alone at
-       full size with that mask has +624.8 ps. A whole-block run of the
-       current RTL had not finished when this was written.
    * - Gate-level check
      - Every unit and the whole-block netlist leave reset from unknown state
        with every control output known (``make gate``). top_single, which
