@@ -1120,18 +1120,17 @@ written into the netlists.
 ``make gate-top-units`` runs top_single once for each unit of ``GATE_TOP_UNITS``
 (every unit by default), with that unit's netlist alone in the RTL top level,
 and counts a unit whose build or run does not finish within
-``GATE_UNIT_TIMEOUT`` (2,400 s) as failed. The netlists of nd_search, nd_verify and nd_controller were synthesized with
-``scripts/orfs.sh synth <unit>`` at full size from commit f8fb76a, which holds
-chip-matched correlation, and those of the other ten units from commit 13632e4.
+``GATE_UNIT_TIMEOUT`` (2,400 s) as failed. The netlists of nd_verify, nd_ingress and nd_regs were synthesized with
+``scripts/orfs.sh synth <unit>`` at full size from commit aab1cd1, which has
+the RTL as it stands, those of nd_search and nd_controller from commit f8fb76a,
+whose RTL of these units is the same, and those of the other eight units from
+commit 13632e4.
 The builds used -O1 on a machine shared with the layouts, so the times are
-long. The three units of commit f8fb76a were built with the cells written into
+long. nd_search, nd_verify and nd_controller were built with the cells written into
 the netlist and one job, and the build prints the Verilator conversion and the
 C++ compile apart. Every other unit was built with the cells as module
-instances, the vendor models and two jobs. Every run that finished passed with
-one report seen and one predicted, and no unit gave a wrong output. Since
-commit f8fb76a the round-robin mask of nd_vdispatch and the ports between
-nd_ingress and nd_regs have changed, and those three netlists were being
-synthesized again when this was written.
+instances and the vendor models, nd_ingress and nd_regs with one job. Every run that finished passed with
+one report seen and one predicted, and no unit gave a wrong output.
 
 .. list-table::
    :header-rows: 1
@@ -1172,14 +1171,14 @@ synthesized again when this was written.
      - 136 s
      - Passed
    * - nd_ingress
-     - 49,567
-     - 18.9 min
-     - 301 s
-     - Passed (a first build was stopped at 40 min in the C++ compile)
+     - 49,493
+     - 7.7 min, 0.7 of them in Verilator (0.48 GB) and 6.6 in the C++ compile
+     - 449 s
+     - Passed
    * - nd_regs
-     - 49,721
-     - 13.4 min
-     - 72 s
+     - 53,530
+     - 8.6 min, 0.9 of them in Verilator (0.50 GB) and 7.2 in the C++ compile
+     - 319 s
      - Passed
    * - nd_scheduler
      - 65,529
@@ -1198,10 +1197,10 @@ synthesized again when this was written.
      - 250 s
      - Passed
    * - nd_verify
-     - 126,228
-     - 12.9 min, 1.6 of them in Verilator (0.99 GB) and 11.0 in the C++
-       compile (1.17 GB)
-     - 200 s
+     - 126,904
+     - 12.9 min, 1.6 of them in Verilator (1.00 GB) and 11.0 in the C++
+       compile
+     - 472 s
      - Passed
    * - nd_controller
      - 141,249

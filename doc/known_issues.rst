@@ -68,19 +68,24 @@ Missed targets and checks not yet met
      - ``.ci/run`` took 2,878 s in a clean clone with an empty HOME on an
        otherwise idle 8-core machine, against the half hour that CI aims at.
        A run at commit feb683e, on a machine shared with two layouts, two
-       syntheses and the gate-level builds, took longer.
+       syntheses and the gate-level builds, passed lint, elab and formal and
+       every test except back_regs_commit (a slip of the test, fixed in
+       0fb90bb) and the four random tests listed above, and reached 99.1 % of
+       lines and 97.7 % of branches. Its mutants had not finished after 100
+       minutes, and one of them (m08) stopped on the wall-clock time-out, which
+       counts as no kill.
    * - Gate-level check
      - Every unit and the whole-block netlist leave reset from unknown state
        with every control output known (``make gate``). top_single, which
        carries a preamble from the sample port to a report on the AXI port,
        passes with the netlist of each of the 13 units alone in the RTL top
-       level (``make gate-top-units``). The netlists of nd_search, nd_verify
-       and nd_controller are from commit f8fb76a, after chip-matched
-       correlation, and those of the ten other units from earlier commits.
-       Since f8fb76a the round-robin mask of nd_vdispatch and the ports between
-       nd_ingress and nd_regs have changed. The whole-block netlist of commit
-       d06a627 converts in Verilator in 17.8 minutes and 5.02 GB, and top_single
-       had not run on it when this was written.
+       level (``make gate-top-units``). The netlists of nd_search, nd_verify,
+       nd_controller, nd_ingress and nd_regs are of the RTL as it stands, and
+       those of the eight other units from commit 13632e4, before chip-matched
+       correlation. The whole-block netlist of commit d06a627 converts in
+       Verilator in 17.8 minutes and 5.02 GB, but its C++ compile had not
+       finished when this was written, so top_single has not run on the
+       whole-block netlist.
 
 Weaknesses
 ----------

@@ -93,14 +93,16 @@ frequency offsets up to 3 kHz.
 | SRAM in macros | 2,347,648 bits | 2.5 Mbit | `make run-front_ram_macros`, doc/implementation.rst |
 | Whole-block synthesis at WC, 2,350 ps | no negative slack, worst +280.5 ps, 719,564 cells, 194,132 um2 with 70 macros (commit feb683e, the current RTL) | no negative slack | `make synth` |
 | Unit layouts at WC and BC, with hold at its own 20 ps uncertainty | nd_codegen, nd_report_dma and nd_estimator pass with no DRC and no negative slack; nd_fht_dpdi and nd_sample_mem stopped in routing, nd_ingress and nd_noise in progress when this was written, the other six not started with these constraints (missed, see known issues) | every unit | `make pnr` |
-| Top-level test top_single with one unit netlist in the RTL top | passes for each of the 13 units; nd_search, nd_verify and nd_controller (126,000 to 141,000 cells) synthesized at commit f8fb76a and built in 20.3, 12.9 and 18.4 min with their cells as assignments; the other ten netlists are from earlier commits | every unit | `make gate-top-units` |
+| Top-level test top_single with one unit netlist in the RTL top | passes for each of the 13 units; the netlists of nd_search, nd_verify, nd_controller, nd_ingress and nd_regs are of the current RTL, the other eight from commit 13632e4 | every unit | `make gate-top-units` |
 | Line and branch coverage of the RTL | 99.1 % and 97.7 %, 28 of 28 cover points (commit feb683e, whose back_regs_commit run failed on a test slip fixed since) | 90 % | `make coverage` |
-| Mutants | 27 killed, 1 proved equivalent by eqy, 2 waived, none survived, measured before this round (commit e6eb544); the rows whose lines moved were updated, and the run on this round's RTL had not finished when this was written | every one caught or proved, at most two waived | `make mutants` |
+| Mutants | at commit f8fb76a 26 killed, 2 waived and 2 survived (m17, m22); run alone on the current RTL, m17 is proved equivalent by eqy with memories mapped to flops and m22 is killed by verify_rr_zero; the whole set on the current RTL had not finished when this was written | every one caught or proved, at most two waived | `make mutants` |
 | Proofs of ownership, displacement and the controller bound (4 contexts) | 4 of 4 tasks pass, two of them unbounded (this round's RTL) | pass | `make formal` |
 
 Release 1.0 is not claimed. Its criteria that are unmet are the layout of
-every unit at both corners, top_single on the netlists of the final RTL, and
-the failing top-level tests listed in doc/known_issues.rst.
+every unit at both corners (three of thirteen pass), top_single on the
+whole-block netlist and on eight unit netlists of the current RTL, and the
+failing top-level tests listed in doc/known_issues.rst, which find false
+reports near strong preambles.
 
 `make pnr` lays six units out at a reduced size, set by the parameters in
 syn/layout_sizes.txt: nd_controller (`CONTEXTS`, `TOMBSTONES`), nd_search
