@@ -589,11 +589,12 @@ The other units have no finished layout with these constraints.
    * - nd_ingress
      - d06a627, with the registered commit flag
      - 31,751 cells. Clock tree synthesis inserted 1,222 hold buffers and the
-       global route 441. In detailed routing when this was written.
+       global route 441. The detailed route ended its first pass with 7,924
+       violations and was in its second pass when this was written.
    * - nd_noise
      - d06a627
      - Clock tree synthesis inserted 1,260 hold buffers and the global route
-       674. In the global route when this was written.
+       674. In the first pass of the detailed route when this was written.
 
 nd_controller, nd_search, nd_verify, nd_peak, nd_regs and nd_scheduler were not
 started with these constraints. The layouts ran beside the simulations, which

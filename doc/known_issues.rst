@@ -59,10 +59,10 @@ Missed targets and checks not yet met
        ran out of memory. nd_sample_mem, placed from the macro array of
        syn/sample_mem_macros.tcl, was stopped in the global route at the 7th of
        30 passes that remove overflow, with 798 overflowed cells of the routing
-       grid at the 5th. nd_ingress (31,751 cells, with the registered commit flag) and nd_noise were
-       in detailed routing and in the global route when this was written. nd_controller, nd_search, nd_verify,
-       nd_peak, nd_regs and nd_scheduler were not started with these
-       constraints. Their earlier attempts, with 50 ps of hold uncertainty,
+       grid at the 5th. nd_ingress (31,751 cells, with the registered commit
+       flag) and nd_noise were in detailed routing when this was written.
+       nd_controller, nd_search, nd_verify, nd_peak, nd_regs and nd_scheduler
+       were not started with these constraints. Their earlier attempts, with 50 ps of hold uncertainty,
        stopped in hold repair and placement (doc/implementation.rst).
    * - CI time
      - ``.ci/run`` took 2,878 s in a clean clone with an empty HOME on an
@@ -192,7 +192,7 @@ Weaknesses
      - ``make gate`` holds every input at 0 during and after reset. A reset
        with unknown or active inputs has not been run at gate level.
    * - Hold buffers
-     - The 30 ps hold margin of the global-route pass adds one or two buffers
+     - The 20 ps hold margin of the global-route pass adds one or two buffers
        on every output bit driven directly by a register, because the minimum
        output delay asks for about 144 ps of data arrival at BC. nd_codegen
        doubles in cells.
