@@ -191,11 +191,6 @@ Weaknesses
    * - Gate-level reset with idle inputs
      - ``make gate`` holds every input at 0 during and after reset. A reset
        with unknown or active inputs has not been run at gate level.
-   * - Hold buffers
-     - The 20 ps hold margin of the global-route pass adds one or two buffers
-       on every output bit driven directly by a register, because the minimum
-       output delay asks for about 144 ps of data arrival at BC. nd_codegen
-       doubles in cells.
    * - Area left on the table
      - Not cut: the dispatcher of nd_verify keeps about 4,900 flops of
        per-context position state beside the context RAM, and the 112
