@@ -594,7 +594,8 @@ The other units have no finished layout with these constraints.
    * - nd_noise
      - d06a627
      - Clock tree synthesis inserted 1,260 hold buffers and the global route
-       674. In the first pass of the detailed route when this was written.
+       674. The detailed route was stopped at 70 % of its first pass with
+       2,870 violations and 9.5 GB, to leave memory to nd_ingress.
 
 nd_controller, nd_search, nd_verify, nd_peak, nd_regs and nd_scheduler were not
 started with these constraints. The layouts ran beside the simulations, which
@@ -1062,7 +1063,10 @@ The netlist of commit d06a627 (``make synth``, 720,754 cells) was built this
 way with two jobs. netlist_exprs.py wrote 617,680 cells as assignments and
 103,004 flops and kept the 70 macros, in 38 s and 0.55 GB. The Verilator
 conversion took 17.8 minutes, 8.6 minutes of them CPU, and 5.02 GB, and wrote
-245 MB of C++. Its C++ compile was running when this was written.
+245 MB of C++. Its C++ compile was stopped after 54 minutes, with 24 of its
+objects built, when the kernel killed two of its compilers because the machine
+ran out of memory (the largest compiler had 0.91 GB), so top_single has not run
+on it.
 
 ``make gate-stack`` measures this build before the whole-block netlist exists.
 dv/gate/netlist_stack.py places copies of unit netlists side by side under one
@@ -1110,7 +1114,7 @@ stops the build on a width that differs.
      - 18 of 18 passed
    * - ``make gate-top`` (netlist of d06a627)
      - top_single
-     - Conversion 17.8 min, 5.02 GB; compile not finished
+     - Conversion 17.8 min, 5.02 GB; compile killed when the machine ran out of memory
      - Not run
      - Not run
 

@@ -60,7 +60,8 @@ Missed targets and checks not yet met
        syn/sample_mem_macros.tcl, was stopped in the global route at the 7th of
        30 passes that remove overflow, with 798 overflowed cells of the routing
        grid at the 5th. nd_ingress (31,751 cells, with the registered commit
-       flag) and nd_noise were in detailed routing when this was written.
+       flag) was in detailed routing when this was written, and nd_noise was
+       stopped in the first pass of its detailed route to leave it the memory.
        nd_controller, nd_search, nd_verify, nd_peak, nd_regs and nd_scheduler
        were not started with these constraints. Their earlier attempts, with 50 ps of hold uncertainty,
        stopped in hold repair and placement (doc/implementation.rst).
@@ -83,9 +84,9 @@ Missed targets and checks not yet met
        nd_controller, nd_ingress and nd_regs are of the RTL as it stands, and
        those of the eight other units from commit 13632e4, before chip-matched
        correlation. The whole-block netlist of commit d06a627 converts in
-       Verilator in 17.8 minutes and 5.02 GB, but its C++ compile had not
-       finished when this was written, so top_single has not run on the
-       whole-block netlist.
+       Verilator in 17.8 minutes and 5.02 GB, but its C++ compile was killed
+       by the kernel when the machine ran out of memory, so top_single has not
+       run on the whole-block netlist.
 
 Weaknesses
 ----------
