@@ -562,7 +562,7 @@ synthesis and in the global-route pass.
 
 With 50 ps of hold uncertainty and a 30 ps margin, nd_codegen took 2,123 hold
 buffers. The RTL of nd_estimator has not changed since commit 241a036. Its
-detailed route went on from the global route of the earlier session and took
+detailed route went on from the database of an earlier run after the global route and took
 1 h 59 min and 4.6 GB with two threads, through five passes (2,913, 280, 161,
 13 and 0 violations).
 
