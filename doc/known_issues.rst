@@ -121,6 +121,12 @@ Weaknesses
        0.04 to 0.25 false reports a word period near terminals 12 to 16 dB over the crossing,
        and with N_MD >= R - 1 every false candidate ends in MDP at word R (23 reports in 23.5
        word periods on carrier 1 and 5 in 23.0 on carrier 14 of ``top_random_2``, R 4, N_MD 3).
+   * - False context holding a preamble's position
+     - With N_MD >= R - 1 a false context cannot be rejected, so it holds its
+       position for R words. A preamble that starts at that position after
+       the context was created is verified by the false context and reported
+       with the false context's slot, which names no word of the preamble
+       (``top_random_2``, carrier 1).
    * - CUW detection on two-segment words
      - With N_W 1024 and M 512 an ordinary word of a strong preamble can pass Th_CUW. In
        ``top_random_3`` carrier 8 ends the sig 4 terminal 14.0 dB over the crossing in PTI at
