@@ -72,8 +72,9 @@ Missed targets and checks not yet met
        syntheses and the gate-level builds, passed lint, elab and formal and
        every test except back_regs_commit (a slip of the test, fixed in
        0fb90bb) and the four random tests listed above, and reached 99.1 % of
-       lines and 97.7 % of branches. Its mutants had not finished after 100
-       minutes, and one of them (m08) stopped on the wall-clock time-out, which
+       lines and 97.7 % of branches. It was stopped in the mutants, with 23
+       killed and m17 proved equivalent, and m08 stopped on the wall-clock
+       time-out with no CPU time while the machine was out of memory, which
        counts as no kill.
    * - Gate-level check
      - Every unit and the whole-block netlist leave reset from unknown state
