@@ -559,12 +559,24 @@ synthesis and in the global-route pass.
      - +333.0
      - +23.0
      - Passed
+   * - nd_ingress
+     - d06a627
+     - 31,751
+     - 1,222 and 441
+     - 0
+     - +277.5
+     - +52.9
+     - +362.3
+     - +14.4
+     - Passed
 
 With 50 ps of hold uncertainty and a 30 ps margin, nd_codegen took 2,123 hold
 buffers. The RTL of nd_estimator has not changed since commit 241a036. Its
 detailed route went on from the database of an earlier run after the global route and took
 1 h 59 min and 4.6 GB with two threads, through five passes (2,913, 280, 161,
-13 and 0 violations).
+13 and 0 violations). nd_ingress, laid out at its reduced size with the
+registered commit flag, took 2 h 21 min with four threads and at most 10.8 GB,
+and its detailed route five passes (7,924, 864, 455, 8 and 0 violations).
 
 The other units have no finished layout with these constraints.
 
@@ -586,11 +598,6 @@ The other units have no finished layout with these constraints.
        of its 30 passes that remove overflow in 90 minutes, with 798
        overflowed cells of the routing grid at the 5th
        (congestion-5.rpt), and was stopped.
-   * - nd_ingress
-     - d06a627, with the registered commit flag
-     - 31,751 cells. Clock tree synthesis inserted 1,222 hold buffers and the
-       global route 441. The detailed route ended its first pass with 7,924
-       violations and was in its second pass when this was written.
    * - nd_noise
      - d06a627
      - Clock tree synthesis inserted 1,260 hold buffers and the global route

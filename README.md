@@ -92,14 +92,14 @@ frequency offsets up to 3 kHz.
 | CORDIC angle error, magnitudes 1 to 2^35 | at most 4 LSB of pi/32768 (model), 3.53 LSB (RTL test) | 4 LSB | `make run-model_cordic_norm`, `make run-back_est_cordic` |
 | SRAM in macros | 2,347,648 bits | 2.5 Mbit | `make run-front_ram_macros`, doc/implementation.rst |
 | Whole-block synthesis at WC, 2,350 ps | no negative slack, worst +280.5 ps, 719,564 cells, 194,132 um2 with 70 macros (commit feb683e, the current RTL) | no negative slack | `make synth` |
-| Unit layouts at WC and BC, with hold at its own 20 ps uncertainty | nd_codegen, nd_report_dma and nd_estimator pass with no DRC and no negative slack; nd_fht_dpdi, nd_sample_mem and nd_noise stopped in routing, nd_ingress in detailed routing when this was written, the other six not started with these constraints (missed, see known issues) | every unit | `make pnr` |
+| Unit layouts at WC and BC, with hold at its own 20 ps uncertainty | nd_codegen, nd_report_dma, nd_estimator and nd_ingress pass with no DRC and no negative slack; nd_fht_dpdi, nd_sample_mem and nd_noise stopped in routing, the other six not started with these constraints (missed, see known issues) | every unit | `make pnr` |
 | Top-level test top_single with one unit netlist in the RTL top | passes for each of the 13 units; the netlists of nd_search, nd_verify, nd_controller, nd_ingress and nd_regs are of the current RTL, the other eight from commit 13632e4 | every unit | `make gate-top-units` |
 | Line and branch coverage of the RTL | 99.1 % and 97.7 %, 28 of 28 cover points (commit feb683e, whose back_regs_commit run failed on a test slip fixed since) | 90 % | `make coverage` |
 | Mutants | at commit feb683e, 23 killed and m17 proved equivalent by eqy of the 25 that ran before the run was stopped; m08 hit the wall-clock time-out with no CPU time on a machine out of memory, and m10, m23, m27, m28 and m29 (two of them waived) did not run. At f8fb76a m08, m10, m27 and m28 were killed | every one caught or proved, at most two waived | `make mutants` |
 | Proofs of ownership, displacement and the controller bound (4 contexts) | 4 of 4 tasks pass, two of them unbounded (this round's RTL) | pass | `make formal` |
 
 Release 1.0 is not claimed. Its criteria that are unmet are the layout of
-every unit at both corners (three of thirteen pass), top_single on the
+every unit at both corners (four of thirteen pass), top_single on the
 whole-block netlist and on eight unit netlists of the current RTL, and the
 failing top-level tests listed in doc/known_issues.rst, which find false
 reports near strong preambles.
