@@ -1232,8 +1232,8 @@ Not run
 
 * Layout of the whole block.
 * A finished layout with the separate hold uncertainty of every unit except
-  nd_codegen, nd_report_dma and nd_estimator. Where each of the others stopped
-  is under Layout.
+  nd_codegen, nd_report_dma, nd_estimator and nd_ingress. Where each of the
+  others stopped is under Layout.
 * The layout of the controller with its area cuts and of the peak manager with
   the placed pulse. Synthesized alone with ``scripts/orfs.sh synth`` at commit
   14b4fc0, nd_controller has 138,810 cells and 19,868 um2 (worst +162.3 ps at
