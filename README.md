@@ -96,7 +96,7 @@ frequency offsets up to 3 kHz.
 | Top-level test top_single with one unit netlist in the RTL top | passes for each of the 13 units; the netlists of nd_search, nd_verify, nd_controller, nd_ingress and nd_regs are of the current RTL, the other eight from commit 13632e4 | every unit | `make gate-top-units` |
 | Line and branch coverage of the RTL | 99.1 % and 97.7 %, 28 of 28 cover points (commit feb683e, whose back_regs_commit run failed on a test slip fixed since) | 90 % | `make coverage` |
 | Mutants | at commit feb683e, 23 killed and m17 proved equivalent by eqy of the 25 that ran before the run was stopped; m08 hit the wall-clock time-out with no CPU time on a machine out of memory, and m10, m23, m27, m28 and m29 (two of them waived) did not run. At f8fb76a m08, m10, m27 and m28 were killed | every one caught or proved, at most two waived | `make mutants` |
-| Proofs of ownership, displacement and the controller bound (4 contexts) | 4 of 4 tasks pass, two of them unbounded (this round's RTL) | pass | `make formal` |
+| Proofs of ownership, displacement and the controller bound (4 contexts) | 4 of 4 tasks pass, two of them unbounded (commit feb683e) | pass | `make formal` |
 
 Release 1.0 is not claimed. Its criteria that are unmet are the layout of
 every unit at both corners (four of thirteen pass), top_single on the
