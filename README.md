@@ -154,11 +154,14 @@ which runs these six checks side by side and ends with one line for each:
 Each target also runs alone. `make ci` puts them all in one make schedule of
 `CI_JOBS` jobs, the number of cores by default. Each test area's simulator is
 built once and shared by its tests, and the coverage build of an area is built
-once for its coverage runs. The top-level builds and the longest tests start
+once for its coverage runs. An area's simulators are the variables
+`<AREA>_SIM` and `<AREA>_<NAME>_SIM` of its tests.mk, placed under
+`<AREA>_BUILD`, and `make test` and `make coverage` first check that every file
+two tests need is one of them. The top-level builds and the longest tests start
 first, and the mutants run at a lower priority on the cores that the other
 checks leave idle. A check that fails, does not finish, or cannot find its
 tool fails `make ci`. In a clean clone with an empty HOME on an otherwise idle
-8-core machine, `.ci/run` took 2,878 s before this round, past the half hour
+8-core machine, `.ci/run` took 2,878 s at commit f8fb76a, past the half hour
 that CI aims at (listed in doc/known_issues.rst).
 
 Run alone, `make test`, `make coverage`, `make formal` and `make mutants` take
