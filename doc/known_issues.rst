@@ -66,8 +66,9 @@ Missed targets and checks not yet met
        were not started with these constraints. Their earlier attempts, with 50 ps of hold uncertainty,
        stopped in hold repair and placement (doc/implementation.rst).
    * - CI time
-     - ``.ci/run`` took 2,878 s in a clean clone with an empty HOME on an
-       otherwise idle 8-core machine, against the half hour that CI aims at.
+     - ``.ci/run`` took 2,877 s at commit f8fb76a in a clean clone with an
+       empty HOME on a fresh 8-core machine, against the half hour that CI
+       aims at.
        A run at commit feb683e, on a machine shared with two layouts, two
        syntheses and the gate-level builds, passed lint, elab and formal and
        every test except back_regs_commit (a slip of the test, fixed in

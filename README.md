@@ -160,8 +160,8 @@ once for its coverage runs. An area's simulators are the variables
 two tests need is one of them. The top-level builds and the longest tests start
 first, and the mutants run at a lower priority on the cores that the other
 checks leave idle. A check that fails, does not finish, or cannot find its
-tool fails `make ci`. In a clean clone with an empty HOME on an otherwise idle
-8-core machine, `.ci/run` took 2,878 s at commit f8fb76a, past the half hour
+tool fails `make ci`. In a clean clone with an empty HOME on a fresh
+8-core machine, `.ci/run` took 2,877 s at commit f8fb76a, past the half hour
 that CI aims at (listed in doc/known_issues.rst).
 
 Run alone, `make test`, `make coverage`, `make formal` and `make mutants` take
