@@ -1070,10 +1070,12 @@ The netlist of commit d06a627 (``make synth``, 720,754 cells) was built this
 way with two jobs. netlist_exprs.py wrote 617,680 cells as assignments and
 103,004 flops and kept the 70 macros, in 38 s and 0.55 GB. The Verilator
 conversion took 17.8 minutes, 8.6 minutes of them CPU, and 5.02 GB, and wrote
-245 MB of C++. Its C++ compile was stopped after 54 minutes, with 24 of its
+245 MB of C++. Its C++ compile stopped after 54 minutes, with 24 of its
 objects built, when the kernel killed two of its compilers because the machine
-ran out of memory (the largest compiler had 0.91 GB), so top_single has not run
-on it.
+ran out of memory (the largest compiler had 0.91 GB). Continued by hand on an
+idle machine with six jobs, the rest of the compile and the link took 7.5
+minutes (35 minutes of CPU). top_single then passed 250,000 cycles in 8.5
+minutes, and the run had not finished when this was written.
 
 ``make gate-stack`` measures this build before the whole-block netlist exists.
 dv/gate/netlist_stack.py places copies of unit netlists side by side under one
@@ -1121,9 +1123,9 @@ stops the build on a width that differs.
      - 18 of 18 passed
    * - ``make gate-top`` (netlist of d06a627)
      - top_single
-     - Conversion 17.8 min, 5.02 GB; compile killed when the machine ran out of memory
-     - Not run
-     - Not run
+     - Conversion 17.8 min, 5.02 GB; compile stopped by the kernel, then finished in 7.5 min
+     - 250,000 cycles in 8.5 min
+     - Not finished
 
 The ``make gate-top-mixed`` runs above were built with the cells as module
 instances and the vendor models, and have not been repeated with the cells

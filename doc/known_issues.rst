@@ -86,9 +86,8 @@ Missed targets and checks not yet met
        nd_controller, nd_ingress and nd_regs are of the RTL as it stands, and
        those of the eight other units from commit 13632e4, before chip-matched
        correlation. The whole-block netlist of commit d06a627 converts in
-       Verilator in 17.8 minutes and 5.02 GB, but its C++ compile was killed
-       by the kernel when the machine ran out of memory, so top_single has not
-       run on the whole-block netlist.
+       Verilator in 17.8 minutes and 5.02 GB and compiles, but top_single on it
+       had not finished when this was written (250,000 cycles in 8.5 minutes).
 
 Weaknesses
 ----------

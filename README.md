@@ -99,8 +99,8 @@ frequency offsets up to 3 kHz.
 | Proofs of ownership, displacement and the controller bound (4 contexts) | 4 of 4 tasks pass, two of them unbounded (commit feb683e) | pass | `make formal` |
 
 Release 1.0 is not claimed. Its criteria that are unmet are the layout of
-every unit at both corners (four of thirteen pass), top_single on the
-whole-block netlist and on eight unit netlists of the current RTL, and the
+every unit at both corners (four of thirteen pass), a finished top_single
+on the whole-block netlist and on eight unit netlists of the current RTL, and the
 failing top-level tests listed in doc/known_issues.rst, which find false
 reports near strong preambles.
 
