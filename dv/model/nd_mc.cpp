@@ -28,21 +28,13 @@ namespace {
 constexpr int kNw = 4096;
 constexpr int kM = 256;
 constexpr int kR = 8;
-constexpr double kChipRate = 5.12e6;
-constexpr double kNoiseRms = 64.0;
 constexpr double kMaxOffsetHz = 3000.0;
-constexpr uint8_t kAgcTarget = 0x50;
-constexpr uint8_t kExclusion = 0x30;
-constexpr uint8_t kSidelobe = 0x40;
-constexpr int kNoiseShift = 4;
-constexpr uint64_t kBaseChip = 8;
 constexpr int kHalfWindow = 7;
 constexpr double kFloatUnit = 4096.0;
 constexpr int kCarriers = 16;
 constexpr int kLiveBins = 256;
 constexpr int kTailBins = 1024;
 constexpr int kNoiseStreams = 12;
-constexpr double kPi = 3.14159265358979323846;
 
 // Limits of an admissible setting: false reports per word and carrier at the 99 % upper
 // limit, and live false contexts of 16 carriers at the 99.9th percentile
@@ -55,8 +47,6 @@ const uint8_t kXiCuw[] = {0x50, 0x60, 0x70};
 constexpr int kNumXiCpre = sizeof(kXiCpre);
 constexpr int kNumNmd = 4;
 
-// Operating point recorded in the algorithm specification
-const Setting kOperating = {0x50, 0x28, 0x50, 3, EndingGuard()};
 const StudyCarrier kCarrier = {kNw, kM, kR, kBaseChip, kSidelobe};
 
 // Sweep or operating point, then the operating point under each ending guard
@@ -110,17 +100,6 @@ struct Options {
   int case_runs = 4000;
   std::vector<EndingGuard> guards;
 };
-
-double seconds_since(const std::chrono::steady_clock::time_point& t0) {
-  return std::chrono::duration<double>(std::chrono::steady_clock::now() - t0).count();
-}
-
-uint64_t mix(uint64_t a, uint64_t b, uint64_t c) {
-  uint64_t x = a * 0x9e3779b97f4a7c15ull ^ (b + 0x632be59bd9b4e019ull) * 0xbf58476d1ce4e5b9ull;
-  x ^= (c + 0x94d049bb133111ebull) * 0xd6e8feb86659fd93ull;
-  x ^= x >> 31;
-  return x * 0x9e3779b97f4a7c15ull;
-}
 
 uint64_t slot_chip(int slot) { return kBaseChip + uint64_t(slot) * kNw; }
 
@@ -211,14 +190,6 @@ struct NoiseTotals {
     estimates.insert(estimates.end(), o.estimates.begin(), o.estimates.end());
   }
 };
-
-NoiseParams noise_params() {
-  NoiseParams p;
-  p.exclusion = kExclusion;
-  p.floor = 1;
-  p.shift = kNoiseShift;
-  return p;
-}
 
 // Sample window of a noise stream, slot j's search and words read from it
 class NoiseStream {

@@ -4,6 +4,7 @@
 #define ND_MC_ACQUISITION_H
 
 #include <algorithm>
+#include <chrono>
 #include <cstdint>
 #include <cstdio>
 #include <cstdlib>
@@ -96,6 +97,39 @@ struct Setting {
 inline bool same_setting(const Setting& a, const Setting& b) {
   return a.xi_cpre == b.xi_cpre && a.xi_ver == b.xi_ver && a.xi_cuw == b.xi_cuw &&
          a.nmd == b.nmd && a.guard.same(b.guard);
+}
+
+// Carrier and noise settings shared by the studies
+constexpr double kChipRate = 5.12e6;
+constexpr double kNoiseRms = 64.0;
+constexpr uint8_t kAgcTarget = 0x50;
+constexpr uint8_t kExclusion = 0x30;
+constexpr uint8_t kSidelobe = 0x40;
+constexpr int kNoiseShift = 4;
+constexpr uint64_t kBaseChip = 8;
+constexpr double kPi = 3.14159265358979323846;
+
+// Operating point recorded in the algorithm specification
+inline const Setting kOperating = {0x50, 0x28, 0x50, 3, EndingGuard()};
+
+inline NoiseParams noise_params() {
+  NoiseParams p;
+  p.exclusion = kExclusion;
+  p.floor = 1;
+  p.shift = kNoiseShift;
+  return p;
+}
+
+inline double seconds_since(const std::chrono::steady_clock::time_point& t0) {
+  return std::chrono::duration<double>(std::chrono::steady_clock::now() - t0).count();
+}
+
+// Seed of one trial from the study seed and two indices
+inline uint64_t mix(uint64_t a, uint64_t b, uint64_t c) {
+  uint64_t x = a * 0x9e3779b97f4a7c15ull ^ (b + 0x632be59bd9b4e019ull) * 0xbf58476d1ce4e5b9ull;
+  x ^= (c + 0x94d049bb133111ebull) * 0xd6e8feb86659fd93ull;
+  x ^= x >> 31;
+  return x * 0x9e3779b97f4a7c15ull;
 }
 
 // Candidate of peak rules 2 to 4, before the threshold and ownership

@@ -23,21 +23,11 @@ namespace nd {
 
 namespace {
 
-constexpr double kChipRate = 5.12e6;
-constexpr double kNoiseRms = 64.0;
-constexpr uint8_t kAgcTarget = 0x50;
-constexpr uint8_t kExclusion = 0x30;
-constexpr uint8_t kSidelobe = 0x40;
-constexpr int kNoiseShift = 4;
-constexpr uint64_t kBaseChip = 8;
 constexpr int kWarmSlots = 48;
 constexpr int kEstimateSlots = 64;
 constexpr double kOwnWindow = 2.0;
-constexpr double kPi = 3.14159265358979323846;
 constexpr int kOffsetBins = 5;
 const int kOffsetEdges[kOffsetBins] = {2, 4, 16, 64, 191};
-
-const Setting kOperating = {0x50, 0x28, 0x50, 3, EndingGuard()};
 
 struct StrongOptions {
   int nw = 4096;
@@ -55,25 +45,6 @@ struct StrongOptions {
   bool sidelobes = false;
   std::vector<EndingGuard> guards;
 };
-
-double seconds_since(const std::chrono::steady_clock::time_point& t0) {
-  return std::chrono::duration<double>(std::chrono::steady_clock::now() - t0).count();
-}
-
-uint64_t mix(uint64_t a, uint64_t b, uint64_t c) {
-  uint64_t x = a * 0x9e3779b97f4a7c15ull ^ (b + 0x632be59bd9b4e019ull) * 0xbf58476d1ce4e5b9ull;
-  x ^= (c + 0x94d049bb133111ebull) * 0xd6e8feb86659fd93ull;
-  x ^= x >> 31;
-  return x * 0x9e3779b97f4a7c15ull;
-}
-
-NoiseParams noise_params() {
-  NoiseParams p;
-  p.exclusion = kExclusion;
-  p.floor = 1;
-  p.shift = kNoiseShift;
-  return p;
-}
 
 // Quantized levels of one carrier with its AGC running, generated as far as they are read
 class Stream {
