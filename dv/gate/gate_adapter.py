@@ -7,7 +7,7 @@ import re
 import sys
 
 sys.path.insert(0, str(pathlib.Path(__file__).resolve().parent))
-from gate_bench import read_ports  # noqa: E402
+from gate_bench import copy_renamed, read_ports  # noqa: E402
 
 SUFFIX = "_netlist"
 PORT_RE = re.compile(
@@ -52,18 +52,8 @@ def read_header(rtl, unit):
 
 def rename_netlist(netlist, unit, output):
     """Copy the netlist with its module renamed, and fail on any other module."""
-    modules = 0
-    with open(netlist, encoding="utf-8") as source, open(output, "w", encoding="utf-8") as copy:
-        for line in source:
-            match = re.match(r"^(\s*module\s+)(\\?\S+?)(\s*\(.*)$", line, re.S)
-            if match:
-                modules += 1
-                if match.group(2) != unit:
-                    sys.exit(f"gate_adapter: {netlist} also defines {match.group(2)}")
-                line = f"{match.group(1)}{unit}{SUFFIX}{match.group(3)}"
-            copy.write(line)
-    if modules != 1:
-        sys.exit(f"gate_adapter: {netlist} defines {modules} modules, not one")
+    with open(output, "w", encoding="utf-8") as copy:
+        copy_renamed(netlist, unit, f"{unit}{SUFFIX}", copy, "gate_adapter")
 
 
 def write_adapter(unit, header, rtl_ports, net_ports):

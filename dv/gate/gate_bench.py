@@ -14,6 +14,7 @@ RESET = "i_rst_n"
 PORT_RE = re.compile(r"^\s*(input|output)\s+(?:wire\s+)?(?:\[(\d+):(\d+)\]\s+)?(\\?\S+?)\s*;")
 RANGE_RE = re.compile(r"^(\w+)\[(\d+)(?::(\d+))?\]$")
 STRIDE_RE = re.compile(r"^(.*)/(\d+)$")
+MODULE_RE = re.compile(r"^(\s*module\s+)(\\?\S+?)(\s*\(.*)$", re.S)
 
 
 def read_ports(netlist, top):
@@ -47,6 +48,22 @@ def read_ports(netlist, top):
         sys.exit(f"gate_bench: ports of {top} not declared as input or output: {sorted(missing)}")
     return ports
 
+
+
+def copy_renamed(source, unit, name, copy, tool):
+    """Write a one-module netlist to an open file under another module name."""
+    modules = 0
+    with open(source, encoding="utf-8") as text:
+        for line in text:
+            match = MODULE_RE.match(line)
+            if match:
+                modules += 1
+                if match.group(2) != unit:
+                    sys.exit(f"{tool}: {source} also defines {match.group(2)}")
+                line = f"{match.group(1)}{name}{match.group(3)}"
+            copy.write(line)
+    if modules != 1:
+        sys.exit(f"{tool}: {source} defines {modules} modules, not one")
 
 def bit_range(text, widths):
     """Split port[msb:lsb] into (port, msb, lsb), checked against the port widths."""

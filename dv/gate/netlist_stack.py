@@ -3,29 +3,10 @@
 
 import argparse
 import pathlib
-import re
 import sys
 
 sys.path.insert(0, str(pathlib.Path(__file__).resolve().parent))
-from gate_bench import CLOCK, read_ports  # noqa: E402
-
-MODULE_RE = re.compile(r"^(\s*module\s+)(\\?\S+?)(\s*\(.*)$", re.S)
-
-
-def copy_netlist(source, unit, name, copy):
-    """Append a one-module netlist under another module name."""
-    modules = 0
-    with open(source, encoding="utf-8") as text:
-        for line in text:
-            match = MODULE_RE.match(line)
-            if match:
-                modules += 1
-                if match.group(2) != unit:
-                    sys.exit(f"netlist_stack: {source} also defines {match.group(2)}")
-                line = f"{match.group(1)}{name}{match.group(3)}"
-            copy.write(line)
-    if modules != 1:
-        sys.exit(f"netlist_stack: {source} defines {modules} modules, not one")
+from gate_bench import CLOCK, copy_renamed, read_ports  # noqa: E402
 
 
 def main():
@@ -49,7 +30,7 @@ def write_stack(netlists, output):
         if not netlist:
             sys.exit(f"netlist_stack: expected UNIT=NETLIST, got {entry}")
         name = f"{unit}_copy{index}"
-        copy_netlist(netlist, unit, name, output)
+        copy_renamed(netlist, unit, name, output, "netlist_stack")
         connections = []
         for direction, port, width in read_ports(netlist, unit):
             if port == CLOCK:
