@@ -541,7 +541,8 @@ Carrier c has a block of registers at ``0x100 + 0x40*c``.
      - RW
      - 0x00000030
      - [7:0] XI_VER (4.4), the threshold factor of a verification word's Cpre
-       statistic
+       statistic, [27:16] NEARFAR (units of 2^-12), the near-far ratio of the
+       search threshold and of the near-far check, 0 to turn both off
 
 Counters are 32 bits and wrap. Any write clears a counter. When a write and an
 increment meet in one cycle, the counter takes the increment's amount.

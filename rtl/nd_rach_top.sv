@@ -95,6 +95,7 @@ module nd_rach_top
   nd_peak_pkg::job_mark_t                   job_quiet;
   stat_t                                    stat;
   thr_t                                     thr             [       NUM_CARRIERS];
+  logic                   [   STAT_W-1:0] live_cpre       [       NUM_CARRIERS];
   cand_t                                    cand;
   logic                                     cand_ready;
   own_hit_t                                 own_hit;
@@ -300,6 +301,7 @@ module nd_rach_top
       .i_job_abort    (job_abort_mark),
       .i_job_quiet    (job_quiet),
       .i_thr          (thr),
+      .i_live_cpre    (live_cpre),
       .i_own          (own),
       .i_tomb_placed  (tomb_placed),
       .o_cand         (cand),
@@ -320,6 +322,7 @@ module nd_rach_top
       .i_thr           (thr),
       .i_wr_pos        (wr_pos),
       .i_own_hit       (own_hit),
+      .o_live_cpre     (live_cpre),
       .o_own           (own),
       .o_tomb_placed   (tomb_placed),
       .o_ctx_init      (ctx_init),

@@ -23,6 +23,7 @@ module nd_controller
     input  thr_t                     i_thr           [         NUM_CARRIERS],
     input  wr_pos_t                  i_wr_pos        [         NUM_CARRIERS],
     input  own_hit_t                 i_own_hit,
+    output logic         [STAT_W-1:0] o_live_cpre    [         NUM_CARRIERS],
     output own_t                     o_own           [CONTEXTS + TOMBSTONES],
     output logic                     o_tomb_placed   [           TOMBSTONES],
     output ctx_init_t                o_ctx_init,
@@ -46,6 +47,11 @@ module nd_controller
   localparam int unsigned STATIC_W = $bits(ctx_static_t);
   localparam int unsigned DYNAMIC_W = $bits(ctx_dynamic_t);
   localparam int unsigned NW_SHIFT_MIN = 10;
+
+  // Largest live Cpre level of each carrier
+  for (genvar c = 0; c < NUM_CARRIERS; c++) begin : g_live_cpre
+    assign o_live_cpre[c] = '0;
+  end
 
   // Context state
   logic run_r;

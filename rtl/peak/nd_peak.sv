@@ -27,6 +27,9 @@ module nd_peak
     input job_mark_t i_job_quiet,
 
     input thr_t i_thr        [         NUM_CARRIERS],
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic [STAT_W-1:0] i_live_cpre[NUM_CARRIERS],
+    /* verilator lint_on UNUSEDSIGNAL */
     input own_t i_own        [CONTEXTS + TOMBSTONES],
     input logic i_tomb_placed[           TOMBSTONES],
 

@@ -69,6 +69,8 @@ package nd_pkg;
 
   // Configuration fields
   localparam int unsigned XI_W = 8;
+  localparam int unsigned NEARFAR_W = 12;
+  localparam int unsigned NEARFAR_SHIFT = 12;
   localparam int unsigned GAIN_W = 16;
   localparam int unsigned GAIN_FRAC = 12;
   localparam int unsigned AGC_TARGET_W = 8;
@@ -127,7 +129,8 @@ package nd_pkg;
     REASON_RECONFIGURED = 3'd3,
     REASON_DISABLED     = 3'd4,
     REASON_DUPLICATE    = 3'd5,
-    REASON_DISPLACED    = 3'd6
+    REASON_DISPLACED    = 3'd6,
+    REASON_NEARFAR      = 3'd7
   } reason_e;
 
   // Active configuration of one carrier
@@ -141,6 +144,7 @@ package nd_pkg;
     logic [XI_W-1:0]         xi_cpre;
     logic [XI_W-1:0]         xi_cuw;
     logic [XI_W-1:0]         xi_ver;
+    logic [NEARFAR_W-1:0]    nearfar;
     logic [AGC_TARGET_W-1:0] agc_target;
     logic                    agc_freeze;
     logic [GAIN_W-1:0]       agc_gain_init;

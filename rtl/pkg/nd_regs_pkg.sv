@@ -65,6 +65,7 @@ package nd_regs_pkg;
   localparam logic [7:0] XI_CPRE_RESET = 8'h30;
   localparam logic [7:0] XI_CUW_RESET = 8'h30;
   localparam logic [7:0] XI_VER_RESET = 8'h30;
+  localparam logic [11:0] NEARFAR_RESET = 12'd0;
   localparam logic [4:0] R_RESET = 5'd8;
   localparam logic [3:0] NMD_RESET = 4'd1;
 
@@ -114,6 +115,7 @@ package nd_regs_pkg;
 
   // Carrier CFG3 fields
   localparam int unsigned CFG3_XI_VER_LSB = 0;
+  localparam int unsigned CFG3_NEARFAR_LSB = 16;
 
   // Carrier STATUS fields
   localparam int unsigned CSTATUS_ACTIVE = 0;
