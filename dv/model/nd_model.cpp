@@ -693,7 +693,7 @@ ReportFields unpack_report(const std::array<uint32_t, 8>& w) {
 // Controller rules
 
 WordDecision apply_word_rules(Context& c, int w, const WordStats& s, uint32_t th_ver,
-                              uint32_t th_cuw, uint8_t sidelobe) {
+                              uint32_t th_cuw, uint8_t sidelobe, uint16_t nearfar) {
   WordDecision d;
   const uint32_t cpre = s.cpre();
   const uint32_t cuw = s.cuw();
@@ -710,7 +710,9 @@ WordDecision apply_word_rules(Context& c, int w, const WordStats& s, uint32_t th
     c.acc_im = wrap36(c.acc_im + sum.im);
   };
 
-  if (cuw > th_cuw) {
+  // An ordinary word of a strong preamble can pass Th_CUW on the CUW code, so PTI also needs the
+  // CUW statistic above the word's own Cpre statistic
+  if (cuw > th_cuw && cuw > cpre) {
     add(s.u_early, s.u_ontime, s.u_late, s.su_ontime);
     d.ended = true;
     d.ending = Ending::kPti;
@@ -720,6 +722,7 @@ WordDecision apply_word_rules(Context& c, int w, const WordStats& s, uint32_t th
   } else if (cpre > th_ver) {
     ++c.pw;
     c.cpre_level = cpre;
+    set_cpre_level(c, cpre, nearfar);
     add(s.t_early, s.t_ontime, s.t_late, s.s_ontime);
     d.passed = true;
   } else {
@@ -731,6 +734,52 @@ WordDecision apply_word_rules(Context& c, int w, const WordStats& s, uint32_t th
     }
   }
   return d;
+}
+
+uint32_t nearfar_scale(uint32_t x, uint16_t nearfar) {
+  return uint32_t((uint64_t(nearfar) * x) >> 12);
+}
+
+double nearfar_scale(double x, uint16_t nearfar) { return double(nearfar) * x / 4096.0; }
+
+uint32_t job_max(const StatGrid& t) {
+  uint32_t most = 0;
+  for (const auto& row : t) {
+    for (uint32_t v : row) most = std::max(most, v);
+  }
+  return most;
+}
+
+double job_max(const StatGridFloat& t) {
+  double most = 0;
+  for (const auto& row : t) {
+    for (double v : row) most = std::max(most, v);
+  }
+  return most;
+}
+
+uint32_t search_threshold(uint32_t th_cpre, uint16_t nearfar, uint32_t tprev, uint32_t lmax) {
+  return std::max(th_cpre, nearfar_scale(std::max(tprev, lmax), nearfar));
+}
+
+double search_threshold(double th_cpre, uint16_t nearfar, double tprev, double lmax) {
+  return std::max(th_cpre, nearfar_scale(std::max(tprev, lmax), nearfar));
+}
+
+void set_cpre_level(Context& c, uint32_t level, uint16_t nearfar) {
+  c.live_cpre = level;
+  c.near_cpre = nearfar_scale(level, nearfar);
+}
+
+int nearfar_check(const Context& a, const Context& b) {
+  if (!a.live || !b.live || a.carrier != b.carrier) return 0;
+  if (pos_distance(a.pos, b.pos, a.nw) > kNearFarSpan) return 0;
+  return (a.live_cpre < b.near_cpre ? 1 : 0) | (b.live_cpre < a.near_cpre ? 2 : 0);
+}
+
+int nearfar_check(double level_a, double level_b, uint16_t nearfar) {
+  return (level_a < nearfar_scale(level_b, nearfar) ? 1 : 0) |
+         (level_b < nearfar_scale(level_a, nearfar) ? 2 : 0);
 }
 
 int converge(const Context& a, int ia, const Context& b, int ib) {
@@ -837,6 +886,7 @@ CarrierConfig CarrierConfig::from_regs(uint32_t cfg0, uint32_t cfg1, uint32_t cf
   c.agc_gain_init = uint16_t(cfg2 & 0xffff);
   c.window_offset = uint16_t((cfg2 >> 16) & 0xfff);
   c.xi_ver = uint8_t(cfg3 & 0xff);
+  c.nearfar = uint16_t((cfg3 >> 16) & 0xfff);
   return c;
 }
 
@@ -854,7 +904,9 @@ uint32_t CarrierConfig::cfg2() const {
   return uint32_t(agc_gain_init) | (uint32_t(window_offset & 0xfff) << 16);
 }
 
-uint32_t CarrierConfig::cfg3() const { return uint32_t(xi_ver); }
+uint32_t CarrierConfig::cfg3() const {
+  return uint32_t(xi_ver) | (uint32_t(nearfar & 0xfff) << 16);
+}
 
 // Commit checks
 

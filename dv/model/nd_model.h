@@ -311,7 +311,8 @@ enum class Reason : uint8_t {
   kReconfigured = 3,
   kDisabled = 4,
   kDuplicate = 5,
-  kDisplaced = 6
+  kDisplaced = 6,
+  kNearFar = 7
 };
 
 struct ReportFields {
@@ -360,6 +361,8 @@ struct Context {
   int64_t acc_re = 0;         // 36-bit signed
   int64_t acc_im = 0;
   uint32_t side_cpre = 0;     // (SIDELOBE * last_cpre) >> 8 at the latest word end
+  uint32_t live_cpre = 0;     // Cpre level of the near-far rules, search statistic at first
+  uint32_t near_cpre = 0;     // (NEARFAR * live_cpre) >> 12 when the level was set
   uint32_t race = 0;          // race flags its report inherits
 };
 
@@ -371,9 +374,34 @@ struct WordDecision {
 };
 
 // Apply rules 1 to 4 for verification word w, update the accumulators and scale the word's
-// Cpre statistic by the SIDELOBE in force at the word end
+// Cpre statistic by the SIDELOBE in force at the word end. A word that passes rule 3 also sets
+// the context's Cpre level, scaled by the NEARFAR in force.
 WordDecision apply_word_rules(Context& c, int w, const WordStats& s, uint32_t th_ver,
-                              uint32_t th_cuw, uint8_t sidelobe);
+                              uint32_t th_cuw, uint8_t sidelobe, uint16_t nearfar = 0);
+
+// Near-far ratio, (NEARFAR * x) >> 12 in fixed point and NEARFAR * x / 4096 in floating point
+uint32_t nearfar_scale(uint32_t x, uint16_t nearfar);
+double nearfar_scale(double x, uint16_t nearfar);
+
+// Largest statistic of a search job, Tjob
+uint32_t job_max(const StatGrid& t);
+double job_max(const StatGridFloat& t);
+
+// Th_search = max(Th_Cpre, NEARFAR-scaled max(Tprev, Lmax))
+uint32_t search_threshold(uint32_t th_cpre, uint16_t nearfar, uint32_t tprev, uint32_t lmax);
+double search_threshold(double th_cpre, uint16_t nearfar, double tprev, double lmax);
+
+// Set a context's Cpre level and its near-far scaled value, at creation with the search
+// statistic
+void set_cpre_level(Context& c, uint32_t level, uint16_t nearfar);
+
+// Near-far check of two live contexts of one carrier within 192 half-chips, any signatures;
+// bit 0 is set when a ends and bit 1 when b ends
+constexpr uint32_t kNearFarSpan = 192;
+int nearfar_check(const Context& a, const Context& b);
+
+// The same on floating-point levels
+int nearfar_check(double level_a, double level_b, uint16_t nearfar);
 
 // Convergence of two live contexts after a word end, each scaled at its own latest word end;
 // returns the weaker index or -1
@@ -431,6 +459,7 @@ struct CarrierConfig {
   bool agc_freeze = false;
   uint16_t agc_gain_init = 0x1000;
   uint16_t window_offset = 0;
+  uint16_t nearfar = 0;   // units of 2^-12
 
   int nw() const { return 1024 << nw_code; }
   int m() const { return 128 << m_code; }
@@ -469,7 +498,12 @@ enum RaceFlag : uint32_t {
   kRaceContext = 1u << 4,     // context exhaustion, a displacement near a word end, or a context
                               // number freed near the allocation
   kRaceTimeout = 1u << 5,     // the timeout falls near a word end
-  kRaceConverge = 1u << 6     // a word end of a converging neighbour falls near this one
+  kRaceConverge = 1u << 6,    // a word end of a converging neighbour, or of a context within
+                              // the near-far span whose check could go either way, falls near
+                              // this one
+  kRaceSearch = 1u << 7       // the search reference could take another value: a context event
+                              // of the carrier, or the completion or drop of its previous job,
+                              // falls near the job start
 };
 
 // Records of the transaction-level model
@@ -481,6 +515,12 @@ struct JobRecord {
   uint64_t beat = 0;          // input beat count at the release
   bool estimate_valid = false;
   uint32_t th_cpre = 0;       // in force at the job start
+  uint64_t begin_chip = 0;    // chip count at which the model starts the job
+  uint32_t tjob = 0;          // largest statistic of the job
+  uint32_t tprev = 0;         // in force at the job start
+  uint32_t lmax = 0;          // largest live Cpre level of the carrier at the job start
+  uint32_t th_search = 0;     // threshold of peak rule 1
+  uint32_t search_moves = 0;  // candidates and owned cells that another reference changes
   uint32_t noise_after = 0;
   bool quiet = false;
   StatGrid t;
@@ -578,6 +618,8 @@ class Model {
   bool noise_valid(int carrier) const { return carrier_[carrier].noise.valid(); }
   uint16_t gain(int carrier) const { return carrier_[carrier].ingress.gain(); }
   uint64_t chips(int carrier) const { return carrier_[carrier].ingress.chips(); }
+  uint32_t tprev(int carrier) const { return carrier_[carrier].tprev; }
+  uint32_t live_max(int carrier) const;
   const CarrierCounters& counters(int carrier) const { return carrier_[carrier].counters; }
   const std::array<Context, kNumCtx>& contexts() const { return ctx_; }
   std::vector<Owner> owners() const;
@@ -617,6 +659,12 @@ class Model {
     uint64_t last_noise_chip = 0;   // chip of the latest noise update
     NoiseEstimator prev_noise;
     CarrierCounters counters;
+
+    // Search reference: Tprev with the value it replaced, and Lmax after each change
+    uint32_t tprev = 0;
+    uint32_t tprev_before = 0;
+    uint64_t tprev_chip = 0;
+    std::vector<std::pair<uint64_t, uint32_t>> levels;
   };
 
   void restart_carrier(int c);
@@ -626,6 +674,12 @@ class Model {
   void run_due_words(int c);
   void run_timeouts(int c);
   void end_context(int ctx, Ending e, Reason reason, uint32_t race);
+  void note_level(int c);
+  uint32_t level_at(int c, uint64_t chip) const;
+  uint64_t job_begin(int c, const PendingJob& job) const;
+  void search_race(int c, const StatGrid& t, JobRecord& job);
+  uint32_t nearfar_race(int i, const WordStats& s, uint32_t th_ver);
+  void run_nearfar(int i, uint32_t race);
   void allocate(int c, const Candidate& cand, JobRecord& job);
   uint32_t displace_race(int chosen) const;
   void flag_recent_releases();

@@ -1,6 +1,7 @@
 // Noddy-RACH transaction-level model
 
 #include <algorithm>
+#include <iterator>
 
 #include "nd_model.h"
 
@@ -164,6 +165,10 @@ void Model::restart_carrier(int c) {
   k.noise_updated = false;
   k.last_noise_chip = 0;
   k.ingress.restart(k.cfg.agc_gain_init, k.cfg.agc_target, k.cfg.agc_freeze, k.cfg.nw());
+  k.tprev = 0;
+  k.tprev_before = 0;
+  k.tprev_chip = 0;
+  k.levels.assign(1, {0, 0});
   if (!k.latency_set) {
     const uint64_t cycles = uint64_t(search_passes(k.cfg.m())) * uint64_t(k.cfg.nw() + 25);
     const uint32_t cpc = cycles_per_chip(glb_.capacity, k.cfg.rate);
@@ -208,6 +213,9 @@ void Model::frame_tick() {
           k.jobs.back().start_chip + uint64_t(k.cfg.nw()) >= now) {
         k.jobs.pop_back();
         k.counters.dropped_hyps += kNumHyps;
+        k.tprev_before = k.tprev;
+        k.tprev = 0;
+        k.tprev_chip = now;
       }
     }
     k.anchor = now;
@@ -265,6 +273,13 @@ void Model::run_job(int c) {
   job.th_cpre = k.noise.th_cpre(params);
   StatGrid t = search_stats(k.v, size_t(2 * pending.start_chip), nw, k.cfg.m(), codes_);
 
+  // Fix the search reference at the job start
+  job.begin_chip = job_begin(c, pending);
+  job.tjob = job_max(t);
+  job.tprev = k.tprev_chip <= job.begin_chip ? k.tprev : k.tprev_before;
+  job.lmax = level_at(c, job.begin_chip);
+  job.th_search = search_threshold(job.th_cpre, k.cfg.nearfar, job.tprev, job.lmax);
+
   // Update the estimate, then release candidates unless the job is quiet
   k.prev_noise = k.noise;
   job.quiet = k.noise.update(t, params);
@@ -272,10 +287,14 @@ void Model::run_job(int c) {
   k.last_noise_chip = now;
   job.noise_after = k.noise.noise();
   if (!job.quiet) {
-    job.peaks = find_peaks(t, job.th_cpre, job.estimate_valid, glb_.sidelobe, c, job.slot,
+    job.peaks = find_peaks(t, job.th_search, job.estimate_valid, glb_.sidelobe, c, job.slot,
                            job.start_chip, nw, owners());
+    search_race(c, t, job);
   }
   k.counters.dropped_cands += job.peaks.dropped;
+  k.tprev_before = k.tprev;
+  k.tprev = job.tjob;
+  k.tprev_chip = now;
 
   // Flag ownership that an ending or an expiry near now could change
   for (int hit : job.peaks.owner_hits) {
@@ -310,6 +329,92 @@ void Model::run_job(int c) {
   release(c, job);
   if (keep_job_stats) job.t = std::move(t);
   jobs.push_back(std::move(job));
+}
+
+uint64_t Model::job_begin(int c, const PendingJob& job) const {
+  // The job starts once its samples are in, or its own passes before it completes when the
+  // search latency holds other carriers' jobs too
+  const Carrier& k = carrier_[c];
+  const uint64_t samples_in = job.start_chip + uint64_t(k.cfg.nw()) + kWindowChips;
+  const uint64_t cycles = uint64_t(search_passes(k.cfg.m())) * uint64_t(k.cfg.nw() + 25);
+  const uint32_t cpc = cycles_per_chip(glb_.capacity, k.cfg.rate);
+  const uint64_t passes = (cycles + cpc - 1) / cpc;
+  const uint64_t due = job_due(c, job);
+  return std::max(samples_in, due > passes ? due - passes : 0);
+}
+
+uint32_t Model::live_max(int carrier) const {
+  uint32_t most = 0;
+  for (const Context& x : ctx_) {
+    if (x.live && x.carrier == carrier) most = std::max(most, x.live_cpre);
+  }
+  return most;
+}
+
+void Model::note_level(int c) {
+  Carrier& k = carrier_[c];
+  const uint32_t most = live_max(c);
+  const uint64_t now = k.ingress.chips();
+  if (!k.levels.empty() && k.levels.back().second == most) return;
+  if (!k.levels.empty() && k.levels.back().first == now) {
+    k.levels.back().second = most;
+  } else {
+    k.levels.push_back({now, most});
+  }
+
+  // Keep what the oldest pending job and the race margin can still read
+  const uint64_t keep = uint64_t(4) * uint64_t(k.cfg.nw()) + k.search_latency + margin_chips(c);
+  while (k.levels.size() > 2 && k.levels[1].first + keep < now) k.levels.erase(k.levels.begin());
+}
+
+uint32_t Model::level_at(int c, uint64_t chip) const {
+  uint32_t level = 0;
+  for (const auto& e : carrier_[c].levels) {
+    if (e.first > chip) break;
+    level = e.second;
+  }
+  return level;
+}
+
+void Model::search_race(int c, const StatGrid& t, JobRecord& job) {
+  const Carrier& k = carrier_[c];
+  if (k.cfg.nearfar == 0 || !job.estimate_valid) return;
+  const uint64_t margin = margin_chips(c);
+  const uint64_t lo = job.begin_chip > margin ? job.begin_chip - margin : 0;
+  const uint64_t hi = job.begin_chip + margin;
+
+  // Values Tprev and Lmax can take when the job starts anywhere within the margin
+  std::vector<uint32_t> tprevs = {job.tprev};
+  if (k.tprev_chip >= lo && k.tprev_chip <= hi) tprevs = {k.tprev, k.tprev_before};
+  std::vector<uint32_t> lmaxes = {level_at(c, lo)};
+  for (const auto& e : k.levels) {
+    if (e.first > lo && e.first <= hi) lmaxes.push_back(e.second);
+  }
+
+  // Flag the job when another threshold changes its candidates or owned cells
+  std::vector<Owner> own = owners();
+  for (uint32_t tp : tprevs) {
+    for (uint32_t lm : lmaxes) {
+      const uint32_t th = search_threshold(job.th_cpre, k.cfg.nearfar, tp, lm);
+      if (th == job.th_search) continue;
+      const PeakResult other = find_peaks(t, th, true, glb_.sidelobe, c, job.slot,
+                                          job.start_chip, k.cfg.nw(), own);
+      std::vector<std::pair<int, int>> mine;
+      std::vector<std::pair<int, int>> theirs;
+      for (const Candidate& x : job.peaks.released) mine.push_back({x.h, x.sig});
+      for (const Candidate& x : other.released) theirs.push_back({x.h, x.sig});
+      const size_t hits = std::max(job.peaks.owner_hits.size(), other.owner_hits.size()) -
+                          std::min(job.peaks.owner_hits.size(), other.owner_hits.size());
+      if (mine == theirs && other.dropped == job.peaks.dropped && hits == 0) continue;
+      std::sort(mine.begin(), mine.end());
+      std::sort(theirs.begin(), theirs.end());
+      std::vector<std::pair<int, int>> changed;
+      std::set_symmetric_difference(mine.begin(), mine.end(), theirs.begin(), theirs.end(),
+                                    std::back_inserter(changed));
+      job.race |= kRaceSearch;
+      job.search_moves = std::max(job.search_moves, uint32_t(changed.size() + hits));
+    }
+  }
 }
 
 void Model::release(int c, JobRecord& job) {
@@ -406,7 +511,10 @@ void Model::allocate(int c, const Candidate& cand, JobRecord& job) {
   x.m = k.cfg.m();
   x.r = k.cfg.r;
   x.nmd = k.cfg.nmd;
+  x.race = job.race & kRaceSearch;
+  set_cpre_level(x, cand.t, k.cfg.nearfar);
   ctx_[i] = x;
+  note_level(c);
 }
 
 void Model::run_due_words(int c) {
@@ -453,12 +561,13 @@ void Model::run_word(int i) {
   // Decide with the thresholds before the latest update when it is close
   if (k.noise_updated && now <= k.last_noise_chip + margin) {
     Context alt = x;
-    const WordDecision other = apply_word_rules(alt, w, rec.stats, k.prev_noise.th_ver(params),
-                                                k.prev_noise.th_cuw(params), glb_.sidelobe);
+    const WordDecision other =
+        apply_word_rules(alt, w, rec.stats, k.prev_noise.th_ver(params),
+                         k.prev_noise.th_cuw(params), glb_.sidelobe, k.cfg.nearfar);
     rec.race |= kRaceThreshold;
     Context probe = x;
-    const WordDecision mine =
-        apply_word_rules(probe, w, rec.stats, rec.th_ver, rec.th_cuw, glb_.sidelobe);
+    const WordDecision mine = apply_word_rules(probe, w, rec.stats, rec.th_ver, rec.th_cuw,
+                                               glb_.sidelobe, k.cfg.nearfar);
     if (mine.ended == other.ended && mine.ending == other.ending &&
         mine.passed == other.passed) {
       rec.race &= ~uint32_t(kRaceThreshold);
@@ -490,12 +599,16 @@ void Model::run_word(int i) {
     ctx_[j].race |= kRaceConverge;
   }
 
-  rec.decision = apply_word_rules(x, w, rec.stats, rec.th_ver, rec.th_cuw, glb_.sidelobe);
+  rec.race |= nearfar_race(i, rec.stats, rec.th_ver);
+
+  rec.decision = apply_word_rules(x, w, rec.stats, rec.th_ver, rec.th_cuw, glb_.sidelobe,
+                                  k.cfg.nearfar);
   words.push_back(rec);
   if (rec.decision.ended) {
     end_context(i, rec.decision.ending, rec.decision.reason, rec.race);
     return;
   }
+  note_level(c);
 
   // Resolve convergence with the other live contexts of the carrier
   for (int j = 0; j < kNumCtx; ++j) {
@@ -505,6 +618,78 @@ void Model::run_word(int i) {
     end_context(weaker, Ending::kReject, Reason::kDuplicate, rec.race);
     if (weaker == i) return;
   }
+  run_nearfar(i, rec.race);
+}
+
+void Model::run_nearfar(int i, uint32_t race) {
+  // Compare the context with every live one of its carrier, then end all that fall below
+  std::vector<int> below;
+  bool self = false;
+  for (int j = 0; j < kNumCtx; ++j) {
+    if (j == i) continue;
+    const int ends = nearfar_check(ctx_[i], ctx_[j]);
+    self = self || (ends & 1);
+    if (ends & 2) below.push_back(j);
+  }
+  if (self) below.push_back(i);
+  std::sort(below.begin(), below.end());
+  for (int j : below) end_context(j, Ending::kReject, Reason::kNearFar, race);
+}
+
+uint32_t Model::nearfar_race(int i, const WordStats& s, uint32_t th_ver) {
+  Context& x = ctx_[i];
+  const int c = x.carrier;
+  const uint16_t nearfar = carrier_[c].cfg.nearfar;
+  if (nearfar == 0) return kRaceNone;
+  const uint64_t now = carrier_[c].ingress.chips();
+  const uint64_t margin = margin_chips(c);
+  const uint32_t old_level = x.live_cpre;
+  const uint32_t new_level = s.cpre() > th_ver ? s.cpre() : old_level;
+
+  // A check between two levels that a change by half either way could turn
+  auto rejects = [&](uint64_t a, uint64_t b) {
+    return a < nearfar_scale(uint32_t(b), nearfar) || b < nearfar_scale(uint32_t(a), nearfar);
+  };
+  auto close = [&](uint64_t a, uint64_t b) {
+    const uint64_t lo = std::min(a, b);
+    const uint64_t scaled = nearfar_scale(uint32_t(std::max(a, b)), nearfar);
+    return 2 * lo < 3 * scaled && 3 * lo >= 2 * scaled;
+  };
+
+  uint32_t race = kRaceNone;
+  for (int j = 0; j < kNumCtx; ++j) {
+    Context& y = ctx_[j];
+    if (j == i || !y.live || y.carrier != c) continue;
+    if (pos_distance(x.pos, y.pos, x.nw) > kNearFarSpan) continue;
+    const uint64_t next = word_due(y);
+    const bool pending = y.words_done < y.r && next <= now + margin;
+    const bool recent = y.words_done >= 1 && next - uint64_t(y.nw) + margin >= now;
+    const bool created = y.words_done == 0 && y.created_chip + margin >= now;
+    bool flag = false;
+    if (created) flag = rejects(new_level, y.live_cpre);
+    if (pending || recent) {
+      flag = flag || close(old_level, y.live_cpre) || close(new_level, y.live_cpre);
+    }
+    if (pending && y.words_done + 1 >= y.r) flag = flag || rejects(new_level, y.live_cpre);
+    if (!flag) continue;
+    race |= kRaceConverge;
+    x.race |= kRaceConverge;
+    y.race |= kRaceConverge;
+  }
+
+  // A context that ended near now could still have been live for this check
+  for (auto e = endings.rbegin(); e != endings.rend() && e->beat + race_margin_ >= beat_index_;
+       ++e) {
+    if (e->carrier != c || e->ctx == i || e->context.words_done < 1) continue;
+    if (pos_distance(x.pos, e->pos, x.nw) > kNearFarSpan) continue;
+    const uint32_t level = e->context.live_cpre;
+    const bool reported = e->ending != Ending::kReject;
+    if (new_level < nearfar_scale(level, nearfar) || (reported && rejects(new_level, level))) {
+      race |= kRaceConverge;
+      x.race |= kRaceConverge;
+    }
+  }
+  return race;
 }
 
 void Model::run_timeouts(int c) {
@@ -525,6 +710,7 @@ void Model::end_context(int i, Ending e, Reason reason, uint32_t race) {
   const uint64_t now = k.ingress.chips();
   const uint32_t margin = margin_chips(c);
   x.live = false;
+  note_level(c);
 
   EndingRecord rec;
   rec.ctx = i;
@@ -589,7 +775,7 @@ void Model::end_context(int i, Ending e, Reason reason, uint32_t race) {
   rep.chip = now;
   rep.beat = beat_index_;
   rep.race = race & (kRaceThreshold | kRaceTimeout | kRaceConverge);
-  rep.race |= x.race & (kRaceContext | kRaceConverge);
+  rep.race |= x.race & (kRaceContext | kRaceConverge | kRaceSearch);
 
   // A preamble found again after its candidate was dropped could have had a context earlier
   for (const Candidate& d : dropped_) {
