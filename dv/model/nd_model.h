@@ -630,7 +630,12 @@ class Model {
   void release(int carrier, JobRecord& job);
 
   // Backdoor loads of controller state for unit tests
-  void load_context(int i, const Context& x) { ctx_[i] = x; }
+  void load_context(int i, const Context& x) {
+    const int old = ctx_[i].carrier;
+    ctx_[i] = x;
+    note_level(old);
+    note_level(x.carrier);
+  }
   void load_tombstone(int i, const Tombstone& t) { tomb_[i] = t; }
 
  private:

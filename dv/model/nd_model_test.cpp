@@ -898,7 +898,9 @@ struct Bench {
   int carrier;
   CarrierConfig cfg;
 
-  Bench(uint64_t seed, int c, int r, int nmd) : channel(channel_cfg(seed)), carrier(c) {
+  Bench(uint64_t seed, int c, int r, int nmd,
+        const std::function<void(CarrierConfig&)>& tweak = nullptr)
+      : channel(channel_cfg(seed)), carrier(c) {
     GlobalConfig g;
     g.enable = true;
     g.gold_code = 0x0777;
@@ -913,6 +915,7 @@ struct Bench {
     cfg.xi_cuw = 0x80;
     cfg.agc_gain_init = 0x198;
     cfg.window_offset = 40;
+    if (tweak) tweak(cfg);
     model.commit(c, cfg);
   }
 
@@ -1428,6 +1431,446 @@ void test_renewal() {
   check(q.bench.model.counters(9).dropped_cands == dropped, "nothing dropped");
 }
 
+void test_nearfar_rules() {
+  std::printf("nearfar_rules: scaling, search threshold and Tjob\n");
+  check(nearfar_scale(1000u, 51) == 12, "(51 * 1000) >> 12 = 12");
+  check(nearfar_scale(0xffffffffu, 4095) == 4293918719u, "44-bit product of the largest values");
+  check(nearfar_scale(123456u, 0) == 0, "NEARFAR 0 scales to 0");
+  check(search_threshold(100u, 51, 100000u, 50000u) == 1245, "Tprev 100000 gives 1245");
+  check(search_threshold(100u, 51, 20000u, 300000u) == 3735, "live level 300000 gives 3735");
+  check(search_threshold(5000u, 51, 100000u, 0u) == 5000, "Th_Cpre when it is larger");
+  check(search_threshold(5000u, 0, 0xffffffffu, 0xffffffffu) == 5000, "NEARFAR 0 keeps Th_Cpre");
+  check(std::fabs(nearfar_scale(1000.0, 51) - 12.451171875) < 1e-12, "float scale unrounded");
+  check(std::fabs(search_threshold(3.0, 2048, 10.0, 4.0) - 5.0) < 1e-12,
+        "float threshold, half of Tprev 10");
+  StatGrid t(kNumHyps);
+  for (auto& row : t) row.fill(5);
+  check(job_max(t) == 5, "Tjob of a flat grid");
+  t[191][15] = 77777;
+  t[0][0] = 77776;
+  check(job_max(t) == 77777, "Tjob at the last hypothesis and signature");
+
+  std::printf("nearfar_rules: CFG3 field\n");
+  const CarrierConfig f = CarrierConfig::from_regs(0x1400, 0x503030, 0x1000, 0xfabc0028);
+  check(f.nearfar == 0xabc && f.xi_ver == 0x28, "NEARFAR from CFG3 [27:16], [31:28] ignored");
+  CarrierConfig g = f;
+  g.nearfar = 0x033;
+  check(g.cfg3() == 0x00330028, "CFG3 packs NEARFAR at bit 16");
+  g.nearfar = 0xfff;
+  check(config_legal(g), "every NEARFAR legal");
+
+  std::printf("nearfar_rules: near-far check at 192 and 193 half-chips, NEARFAR 51\n");
+  // 80000 * 51 / 4096 = 996.09, so 995 is below and 996 is not
+  auto ctx = [](uint32_t pos, uint32_t level, int words, uint16_t nearfar) {
+    Context x = context_at(2, 4, pos, words, 2, 0);
+    set_cpre_level(x, level, nearfar);
+    return x;
+  };
+  const Context strong = ctx(1000, 80000, 1, 51);
+  check(strong.near_cpre == 996, "scaled level 996");
+  check(nearfar_check(strong, ctx(1192, 995, 1, 51)) == 2, "weaker 192 ahead ends");
+  check(nearfar_check(ctx(1192, 995, 1, 51), strong) == 1, "the same with the roles swapped");
+  check(nearfar_check(strong, ctx(1193, 995, 1, 51)) == 0, "193 ahead is outside the span");
+  check(nearfar_check(strong, ctx(808, 995, 1, 51)) == 2, "weaker 192 behind ends");
+  check(nearfar_check(strong, ctx(807, 995, 1, 51)) == 0, "193 behind is outside the span");
+  check(nearfar_check(strong, ctx(1100, 996, 1, 51)) == 0, "equal to the scaled level stays");
+  check(nearfar_check(strong, ctx(808, 995, 0, 51)) == 2, "first-word context on its search T");
+  Context other_sig = ctx(1000, 995, 1, 51);
+  other_sig.sig = 4;
+  check(nearfar_check(strong, other_sig) == 2, "same signature and position");
+  Context wrapped = ctx(100, 80000, 1, 51);
+  check(nearfar_check(wrapped, ctx(1956, 995, 1, 51)) == 2, "192 across the wrap of 2 N_W");
+  check(nearfar_check(wrapped, ctx(1955, 995, 1, 51)) == 0, "193 across the wrap");
+  Context carrier3 = ctx(1100, 10, 1, 51);
+  carrier3.carrier = 3;
+  check(nearfar_check(strong, carrier3) == 0, "another carrier");
+  check(nearfar_check(ctx(1000, 80000, 1, 0), ctx(1100, 1, 1, 0)) == 0, "NEARFAR 0 turns it off");
+  check(nearfar_check(995.0, 80000.0, 51) == 1 && nearfar_check(996.1, 80000.0, 51) == 0,
+        "float check against 996.09");
+}
+
+void test_cuw_rule() {
+  std::printf("cuw_rule: CUW statistic above Th_CUW but below the word's Cpre\n");
+  Context c;
+  c.live = true;
+  c.r = 8;
+  c.nmd = 1;
+  set_cpre_level(c, 700, 0x100);
+  WordStats w;
+  w.t_ontime = 900;
+  w.u_ontime = 500;
+  WordDecision d = apply_word_rules(c, 1, w, 300, 300, 0x40, 0x100);
+  check(!d.ended && d.passed && c.pw == 2, "ordinary word passes rule 3, no PTI");
+  check(c.live_cpre == 900 && c.near_cpre == 56, "level 900, scaled (256 * 900) >> 12 = 56");
+  w.u_ontime = 900;
+  d = apply_word_rules(c, 2, w, 300, 300, 0x40, 0x100);
+  check(!d.ended && d.passed && c.pw == 3, "CUW equal to Cpre is no PTI");
+  w.u_ontime = 901;
+  d = apply_word_rules(c, 3, w, 300, 300, 0x40, 0x100);
+  check(d.ended && d.ending == Ending::kPti, "CUW above both ends in PTI");
+  check(c.cuw_level == 901 && c.pw == 3, "PTI keeps PW");
+
+  std::printf("cuw_rule: a missed word keeps the Cpre level\n");
+  Context m;
+  m.live = true;
+  m.r = 8;
+  m.nmd = 2;
+  set_cpre_level(m, 4000, 0x100);
+  WordStats low;
+  low.t_ontime = 200;
+  d = apply_word_rules(m, 1, low, 300, 300, 0x40, 0x100);
+  check(!d.ended && !d.passed && m.md == 1, "miss within N_MD");
+  check(m.live_cpre == 4000 && m.near_cpre == 250 && m.last_cpre == 200,
+        "level and scaled value kept, latest Cpre 200");
+}
+
+// Live context on a carrier of a bench that never reaches a word end during the test
+Context parked(const Bench& b, int sig, uint32_t pos, int words, uint32_t level) {
+  Context x = context_at(b.carrier, sig, pos, words, 2, 0);
+  x.start_chip = b.model.chips(b.carrier) + 100000;
+  x.created_chip = b.model.chips(b.carrier);
+  set_cpre_level(x, level, b.cfg.nearfar);
+  return x;
+}
+
+// Context whose next word ends about 60 chips from now, on noise
+Context due_soon(const Bench& b, int sig, uint32_t pos, uint32_t level) {
+  Context x = context_at(b.carrier, sig, pos, 1, 2, 0);
+  const uint64_t now = b.model.chips(b.carrier);
+  x.start_chip = now + 20 - 3 * 1024;
+  x.created_chip = now - 2048;
+  set_cpre_level(x, level, b.cfg.nearfar);
+  return x;
+}
+
+uint32_t grid_max(const StatGrid& t) {
+  uint32_t most = 0;
+  for (const auto& row : t) {
+    for (uint32_t v : row) most = v > most ? v : most;
+  }
+  return most;
+}
+
+uint32_t expected_search(uint32_t th_cpre, uint32_t nearfar, uint32_t tprev, uint32_t lmax) {
+  const uint64_t ref = tprev > lmax ? tprev : lmax;
+  const uint64_t scaled = (uint64_t(nearfar) * ref) >> 12;
+  return uint32_t(scaled > th_cpre ? scaled : th_cpre);
+}
+
+void test_search_ref() {
+  std::printf("search_ref: Tprev from the previous job, NEARFAR 0xfff, noise only\n");
+  Bench b(83, 4, 4, 1, [](CarrierConfig& c) {
+    c.nearfar = 0xfff;
+    c.xi_cpre = 0x30;
+  });
+  b.feed(2 * 1024 * 6);
+  const std::vector<JobRecord>& jobs = b.model.jobs;
+  bool tprev_ok = !jobs.empty() && jobs[0].tprev == 0;
+  bool formula_ok = true;
+  bool above = true;
+  size_t raised = 0;
+  for (size_t n = 0; n < jobs.size(); ++n) {
+    const JobRecord& j = jobs[n];
+    if (n > 0) tprev_ok = tprev_ok && j.tprev == grid_max(jobs[n - 1].t);
+    formula_ok = formula_ok && j.th_search == expected_search(j.th_cpre, 0xfff, j.tprev, j.lmax);
+    for (const Candidate& c : j.peaks.released) above = above && c.t > j.th_search;
+    raised += j.th_search > j.th_cpre ? 1 : 0;
+    std::printf("  job slot %u: Tjob %u Tprev %u Lmax %u Th_Cpre %u Th_search %u released %zu\n",
+                j.slot, j.tjob, j.tprev, j.lmax, j.th_cpre, j.th_search, j.peaks.released.size());
+  }
+  check(jobs.size() == 5, "five jobs");
+  check(tprev_ok, "Tprev is 0, then the largest statistic of the previous job");
+  check(formula_ok, "Th_search = max(Th_Cpre, (0xfff * max(Tprev, Lmax)) >> 12)");
+  check(raised >= 3, "Tprev raises the threshold above Th_Cpre");
+  check(above, "every candidate above Th_search");
+
+  std::printf("search_ref: a live context of level 2,000,000,000\n");
+  const uint64_t load_chip = b.model.chips(4);
+  b.model.load_context(60, parked(b, 7, 500, 1, 2000000000u));
+  check(b.model.live_max(4) == 2000000000u, "Lmax of the carrier");
+  const size_t before = jobs.size();
+  b.feed(2 * 1024 * 2);
+  size_t seen = 0;
+  for (size_t n = before; n < jobs.size(); ++n) {
+    const JobRecord& j = jobs[n];
+    if (j.begin_chip <= load_chip) continue;
+    ++seen;
+    std::printf("  job slot %u: Lmax %u Th_search %u released %zu race 0x%x\n", j.slot, j.lmax,
+                j.th_search, j.peaks.released.size(), j.race);
+    // (4095 * 2e9) >> 12 = 1,999,511,718
+    check(j.lmax == 2000000000u && j.th_search == 1999511718u, "threshold from the live level");
+    check(j.peaks.released.empty(), "nothing released");
+    check(j.tprev == grid_max(jobs[n - 1].t), "Tprev still from the previous job");
+  }
+  check(seen == 2, "two jobs start after the load");
+
+  std::printf("search_ref: a restart clears Tprev and ends the context\n");
+  CarrierConfig next = b.cfg;
+  next.xi_cuw = 0x90;
+  check(b.model.commit(4, next), "commit admitted");
+  b.feed(2 * 1024 * 4);
+  check(b.model.contexts()[60].live == false, "loaded context ended");
+  size_t first = jobs.size();
+  for (size_t n = 0; n < jobs.size(); ++n) {
+    if (n > 0 && jobs[n].slot == 0) first = n;
+  }
+  check(first + 2 < jobs.size(), "jobs after the restart");
+  if (first + 2 < jobs.size()) {
+    check(jobs[first].tprev == 0 && jobs[first].lmax == 0, "first job after the restart");
+    check(jobs[first + 1].tprev == grid_max(jobs[first].t), "then Tjob of that job");
+  }
+
+  std::printf("search_ref: a dropped job clears Tprev\n");
+  const uint64_t chips = b.model.chips(4);
+  const uint64_t slot_chip = (chips - 40) % 1024;
+  b.feed(2 * (500 - slot_chip + 1024));
+  const size_t at_tick = jobs.size();
+  const uint32_t drops = b.model.counters(4).dropped_hyps;
+  check(jobs.back().tprev != 0, "Tprev set before the tick");
+  b.model.frame_tick();
+  check(b.model.counters(4).dropped_hyps == drops + 192, "tick drops the job in progress");
+  check(b.model.tprev(4) == 0, "Tprev 0 after the drop");
+  b.feed(2 * 1024 * 3);
+  check(jobs.size() >= at_tick + 2, "jobs after the tick");
+  if (jobs.size() >= at_tick + 2) {
+    const JobRecord& j = jobs[at_tick];
+    std::printf("  first job after the tick: slot %u Tprev %u Lmax %u Th_search %u\n", j.slot,
+                j.tprev, j.lmax, j.th_search);
+    check(j.slot == 0 && j.tprev == 0, "first job after the tick has Tprev 0");
+    check(j.th_search == expected_search(j.th_cpre, 0xfff, 0, j.lmax), "threshold from Lmax");
+    check(jobs[at_tick + 1].tprev == grid_max(j.t), "then Tjob again");
+  }
+}
+
+// Bench for the near-far check with words that miss on noise
+Bench nearfar_bench(uint64_t seed) {
+  Bench b(seed, 6, 8, 7, [](CarrierConfig& c) {
+    c.nearfar = 0x100;
+    c.xi_cpre = 0xff;
+    c.xi_ver = 0xff;
+    c.xi_cuw = 0xff;
+  });
+  b.feed(2 * 1024 * 4);
+  return b;
+}
+
+const EndingRecord* ending_of(const Model& m, int ctx) {
+  for (const EndingRecord& e : m.endings) {
+    if (e.ctx == ctx) return &e;
+  }
+  return nullptr;
+}
+
+const WordRecord* word_of(const Model& m, int ctx) {
+  for (const WordRecord& w : m.words) {
+    if (w.ctx == ctx) return &w;
+  }
+  return nullptr;
+}
+
+void test_nearfar_block() {
+  std::printf("nearfar_block: a missed word of a strong context, NEARFAR 0x100\n");
+  {
+    Bench b = nearfar_bench(91);
+    // 1,000,000 / 16 = 62,500
+    b.model.load_context(10, due_soon(b, 1, 1000, 1000000));
+    b.model.load_context(11, parked(b, 2, 1192, 1, 62499));
+    b.model.load_context(12, parked(b, 3, 807, 1, 100));
+    b.model.load_context(13, parked(b, 4, 808, 0, 62499));
+    b.model.load_context(14, parked(b, 5, 1193, 1, 100));
+    b.model.load_context(15, parked(b, 6, 1100, 1, 62500));
+    const size_t endings = b.model.endings.size();
+    const uint32_t rejects = b.model.counters(6).rejects;
+    b.feed(2 * 100);
+    b.print();
+    const WordRecord* w = word_of(b.model, 10);
+    const EndingRecord* e11 = ending_of(b.model, 11);
+    const EndingRecord* e13 = ending_of(b.model, 13);
+    check(w != nullptr && !w->decision.passed && !w->decision.ended, "context 10 misses a word");
+    check(b.model.contexts()[10].live && b.model.contexts()[10].md == 1 &&
+              b.model.contexts()[10].live_cpre == 1000000,
+          "context 10 keeps its level");
+    check(e11 && e11->reason == Reason::kNearFar, "62,499 at 192 ahead ends near-far");
+    check(e13 && e13->reason == Reason::kNearFar, "first-word 62,499 at 192 behind ends");
+    check(b.model.contexts()[12].live && b.model.contexts()[14].live, "193 either side stays");
+    check(b.model.contexts()[15].live, "level equal to the scaled value stays");
+    check(b.model.endings.size() == endings + 2 && b.model.counters(6).rejects == rejects + 2,
+          "two endings in one word end, counted in REJECTS");
+    check(b.model.reports.empty(), "no report");
+    bool tomb = false;
+    for (const Tombstone& t : b.model.tombstones()) tomb = tomb || (t.valid && t.carrier == 6);
+    check(!tomb, "no tombstone");
+  }
+
+  std::printf("nearfar_block: a weak context below a strong one\n");
+  {
+    Bench b = nearfar_bench(92);
+    // 3,200,000,000 / 16 = 200,000,000, and one more for 3,200,000,017
+    b.model.load_context(20, due_soon(b, 1, 1000, 200000000));
+    b.model.load_context(21, parked(b, 2, 808, 1, 3200000000u));
+    b.feed(2 * 100);
+    const WordRecord* w = word_of(b.model, 20);
+    check(w != nullptr && w->stats.cpre() < 200000000u && !w->decision.passed,
+          "latest Cpre below the strong one's scaled value");
+    check(b.model.contexts()[20].live && b.model.contexts()[20].live_cpre == 200000000u,
+          "kept on its level, equal to the scaled value");
+
+    Bench c = nearfar_bench(93);
+    c.model.load_context(20, due_soon(c, 1, 1000, 200000000));
+    c.model.load_context(21, parked(c, 2, 1192, 1, 3200000017u));
+    c.model.load_context(22, parked(c, 3, 1193, 1, 4000000000u));
+    c.model.load_context(23, parked(c, 4, 1150, 0, 12499999));
+    c.model.load_context(24, parked(c, 5, 1150, 1, 12500000));
+    c.feed(2 * 100);
+    c.print();
+    const EndingRecord* e20 = ending_of(c.model, 20);
+    const EndingRecord* e23 = ending_of(c.model, 23);
+    check(e20 && e20->reason == Reason::kNearFar, "ends below 200,000,001 at 192 behind");
+    check(e23 && e23->reason == Reason::kNearFar,
+          "a context below the ending one's scaled 12,500,000 ends with it");
+    check(c.model.contexts()[21].live && c.model.contexts()[22].live &&
+              c.model.contexts()[24].live,
+          "the strong ones and the one at 12,500,000 stay");
+  }
+
+  std::printf("nearfar_block: the duplicate reason wins\n");
+  {
+    Bench b = nearfar_bench(94);
+    b.model.load_context(30, due_soon(b, 1, 1000, 200000000));
+    Context dup = parked(b, 2, 1002, 1, 3200000017u);
+    dup.last_cpre = 5;
+    dup.side_cpre = 4000000000u;
+    b.model.load_context(31, dup);
+    b.model.load_context(32, parked(b, 3, 1100, 1, 10));
+    b.feed(2 * 100);
+    b.print();
+    const EndingRecord* e30 = ending_of(b.model, 30);
+    check(e30 && e30->reason == Reason::kDuplicate, "duplicate, although near-far also applies");
+    check(b.model.contexts()[32].live, "no near-far check once the context ended as duplicate");
+    check(b.model.contexts()[31].live, "the stronger stays");
+  }
+}
+
+void test_nearfar_off() {
+  // Strong terminal at -2 dB and a weak one at -8 dB, 90 half-chips apart in one slot
+  auto run = [](uint16_t nearfar, Bench& b) {
+    b.preamble(3, 2, 60, -2.0, true, 4);
+    b.preamble(9, 2, 150, -8.0, true, 4);
+    b.feed(2 * 1024 * 9);
+    b.print();
+    (void)nearfar;
+  };
+  std::printf("nearfar_off: NEARFAR 0 keeps the rules as they were\n");
+  Bench off(61, 8, 4, 1);
+  run(0, off);
+  bool same = true;
+  for (const JobRecord& j : off.model.jobs) same = same && j.th_search == j.th_cpre;
+  check(same, "Th_search equals Th_Cpre on every job");
+  bool nearfar = false;
+  for (const EndingRecord& e : off.model.endings) nearfar = nearfar || e.reason == Reason::kNearFar;
+  check(!nearfar, "no near-far ending");
+  bool old_rule = true;
+  for (const JobRecord& j : off.model.jobs) {
+    if (j.quiet || !j.estimate_valid) continue;
+    for (const Candidate& c : j.peaks.released) old_rule = old_rule && c.t > j.th_cpre;
+  }
+  check(old_rule, "candidates compared with Th_Cpre alone");
+  std::set<int> sigs;
+  for (const ReportRecord& r : off.model.reports) {
+    if (r.fields.ending == Ending::kPti) sigs.insert(r.fields.sig);
+  }
+  check(sigs == std::set<int>({3, 9}), "both terminals end in PTI");
+
+  std::printf("nearfar_off: NEARFAR 0x400 rejects the weak one\n");
+  Bench on(61, 8, 4, 1, [](CarrierConfig& c) { c.nearfar = 0x400; });
+  run(0x400, on);
+  // Follow both levels from the records: search T, then each Cpre statistic that passed
+  uint32_t strong_level = 0;
+  int strong_ctx = -1;
+  for (const JobRecord& j : on.model.jobs) {
+    for (const Candidate& c : j.peaks.released) {
+      if (c.sig == 3 && c.h == 60) strong_level = c.t;
+    }
+  }
+  for (const EndingRecord& e : on.model.endings) {
+    if (e.sig == 3) strong_ctx = e.ctx;
+  }
+  const EndingRecord* weak = nullptr;
+  for (const EndingRecord& e : on.model.endings) {
+    if (e.sig == 9) weak = &e;
+  }
+  check(weak && weak->reason == Reason::kNearFar, "weak context ends near-far");
+  if (weak) {
+    uint32_t weak_level = 0;
+    for (const WordRecord& w : on.model.words) {
+      if (w.ctx == strong_ctx && w.end_chip <= weak->chip && w.decision.passed) {
+        strong_level = w.stats.cpre();
+      }
+      if (w.ctx == weak->ctx && w.end_chip <= weak->chip && w.decision.passed) {
+        weak_level = w.stats.cpre();
+      }
+    }
+    std::printf("  at the ending: weak level %u, strong level %u, a quarter %u\n", weak_level,
+                strong_level, strong_level / 4);
+    check(weak_level < strong_level / 4 && weak_level == weak->context.live_cpre,
+          "weak level below a quarter of the strong one's");
+  }
+  std::set<int> on_sigs;
+  for (const ReportRecord& r : on.model.reports) on_sigs.insert(r.fields.sig);
+  check(on_sigs == std::set<int>({3}), "one report, of the strong terminal");
+}
+
+void test_search_race() {
+  std::printf("search_race: a context loaded 5 chips before a job starts, NEARFAR 0x800\n");
+  Bench b(87, 4, 4, 1, [](CarrierConfig& c) {
+    c.nearfar = 0x800;
+    c.xi_cpre = 0x30;
+  });
+
+  // Slot 3 starts at chip 40 + 3 * 1024, and its job once N_W + 96 chips more are in
+  const uint64_t begin = 40 + 3 * 1024 + 1024 + 96;
+  b.feed(2 * (begin - 5));
+  b.model.load_context(60, parked(b, 7, 500, 1, 2000000000u));
+  b.feed(2 * 1024 * 2);
+  const JobRecord* near = nullptr;
+  const JobRecord* later = nullptr;
+  for (const JobRecord& j : b.model.jobs) {
+    std::printf("  job slot %u: begin %llu Lmax %u Th_search %u released %zu race 0x%x moves %u\n",
+                j.slot, (unsigned long long)j.begin_chip, j.lmax, j.th_search,
+                j.peaks.released.size(), j.race, j.search_moves);
+    if (j.slot == 3) near = &j;
+    if (j.slot == 4) later = &j;
+  }
+  check(near && near->begin_chip == begin && near->lmax == 2000000000u,
+        "the job counts the context loaded before it starts");
+  check(near && (near->race & kRaceSearch) && near->search_moves > 0,
+        "flagged, the level before the load releases candidates");
+  check(later && !(later->race & kRaceSearch), "the next job is not flagged");
+
+  std::printf("search_race: a frame tick that drops a job 5 chips before another starts\n");
+  Bench t(88, 4, 4, 1, [](CarrierConfig& c) {
+    c.nearfar = 0xfff;
+    c.xi_cpre = 0x30;
+  });
+
+  // Slot 4's job starts at chip 40 + 5 * 1024 + 96, while slot 5 is in progress
+  const uint64_t start4 = 40 + 5 * 1024 + 96;
+  t.feed(2 * (start4 - 5));
+  t.model.frame_tick();
+  t.feed(2 * 1024);
+  const JobRecord* four = nullptr;
+  for (const JobRecord& j : t.model.jobs) {
+    if (j.slot == 4) four = &j;
+  }
+  check(t.model.counters(4).dropped_hyps == 192, "slot 5 dropped");
+  check(four && four->tprev == 0, "slot 4 starts after the drop, Tprev 0");
+  if (four) {
+    std::printf("  slot 4: Tprev %u Th_search %u released %zu race 0x%x\n", four->tprev,
+                four->th_search, four->peaks.released.size(), four->race);
+    check((four->race & kRaceSearch) != 0, "flagged, Tprev of slot 3 could still be in force");
+  }
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -1456,6 +1899,12 @@ int main(int argc, char** argv) {
       {"no_displace", test_no_displace},
       {"tomb_free", test_tomb_free},
       {"renewal", test_renewal},
+      {"nearfar_rules", test_nearfar_rules},
+      {"cuw_rule", test_cuw_rule},
+      {"search_ref", test_search_ref},
+      {"nearfar_block", test_nearfar_block},
+      {"nearfar_off", test_nearfar_off},
+      {"search_race", test_search_race},
   };
   std::vector<std::string> names;
   for (int i = 1; i < argc; ++i) names.push_back(argv[i]);

@@ -663,7 +663,8 @@ uint32_t Model::nearfar_race(int i, const WordStats& s, uint32_t th_ver) {
     if (pos_distance(x.pos, y.pos, x.nw) > kNearFarSpan) continue;
     const uint64_t next = word_due(y);
     const bool pending = y.words_done < y.r && next <= now + margin;
-    const bool recent = y.words_done >= 1 && next - uint64_t(y.nw) + margin >= now;
+    const uint64_t last = next - uint64_t(y.nw);
+    const bool recent = y.words_done >= 1 && last <= now && last + margin >= now;
     const bool created = y.words_done == 0 && y.created_chip + margin >= now;
     bool flag = false;
     if (created) flag = rejects(new_level, y.live_cpre);
