@@ -269,8 +269,8 @@ Peak rules
 A statistic T(h,s) of a job becomes a candidate when all of the following
 hold.
 
-1. T(h,s) > Th_Cpre, and the carrier had a valid estimate when the job
-   started.
+1. T(h,s) > Th_search (below), and the carrier had a valid estimate when the
+   job started.
 2. It is a local maximum over h for signature s: ``T(h,s) > T(h-1,s)`` when
    h > 0, and ``T(h,s) >= T(h+1,s)`` when h < 191. On a plateau the lower h
    wins.
@@ -297,6 +297,37 @@ is not renewed. Neither is an entry in which a new tombstone has been placed
 after the ownership check read the entry for the candidate: the hit belonged
 to the tombstone that was replaced, and the new one keeps its own expiry.
 
+Search threshold
+~~~~~~~~~~~~~~~~
+
+Rule 1 compares each statistic of a job with a threshold that is raised
+above Th_Cpre by the strongest preamble the carrier is known to hold.
+
+.. code-block:: text
+
+   ref       = max(Tprev, Lmax)
+   Th_search = max(Th_Cpre, (NEARFAR * ref) >> 12)
+
+NEARFAR is the carrier's near-far ratio (CFG3, unsigned, in units of
+2^-12). The product needs 44 bits and the result fits in 32. ref and
+Th_search are fixed when the job starts, at the same moment as Th_Cpre. With
+NEARFAR = 0, Th_search equals Th_Cpre.
+
+Tjob is the largest T(h,s) of a job over its 192 hypotheses and 16
+signatures, owned cells and cells that fail rules 2 to 5 included. Tprev
+holds the Tjob of the carrier's job that completed last, and a job whose
+noise update took case 1 or 2 still sets it. A restart of the carrier sets
+Tprev to 0, and so does a frame tick that drops a job. A job discarded by a
+restart sets nothing. A job reads Tprev when it starts, so if the job before
+it has not completed by then, it uses the value in force. A job that loses a
+pass to its deadline sets Tprev either to the largest statistic of the
+passes that ran or to 0, and which one is not specified.
+
+Lmax is the largest Cpre level (see the controller rules) of the carrier's
+live contexts when the job starts, and 0 when it has none. A context that is
+created or ends, or whose level changes, within 256 cycles before the job
+starts may or may not be counted.
+
 Controller rules
 ----------------
 
@@ -304,7 +335,8 @@ A released candidate takes the lowest-numbered free context. The context
 records the carrier, signature, h, slot k, pos, and ``PW = 1, MD = 0``. At the
 end of each verification word w it applies these rules in order.
 
-1. If the CUW statistic > Th_CUW, the context ends in PTI.
+1. If the CUW statistic > Th_CUW and the CUW statistic > the word's Cpre
+   statistic, the context ends in PTI.
 2. Otherwise, if w = R, it ends in MDP.
 3. Otherwise, if the Cpre statistic > Th_ver, PW is incremented.
 4. Otherwise MD is incremented, and if MD > N_MD the context ends as a reject
@@ -335,6 +367,37 @@ word ends due at the same chip, so the outcome of the check between them can
 go either way. A word whose context has been ended as a duplicate by the word
 taken just before it is discarded.
 
+Every context also keeps a Cpre level. It is set to the candidate's search
+statistic T when the context is created, and replaced by the word's Cpre
+statistic at every word end that passes rule 3. A word that fails rule 3
+leaves it unchanged, so one missed word does not decide the near-far check
+below and the N_MD tolerance is kept. Once a word has passed, the level
+equals the report's Cpre level. Whenever the level is set, the context forms
+its near-far value ``(NEARFAR * level) >> 12`` with the carrier's NEARFAR and
+keeps it beside the SIDELOBE-scaled value. NEARFAR changes only at a commit,
+which restarts the carrier, so every context of a carrier is scaled with the
+same NEARFAR.
+
+After the convergence check, a context X that is still live runs the
+near-far check against every other live context Y of its carrier, of any
+signature, whose position is within 192 half-chips of its own (circular
+distance modulo 2*N_W, at most 192). A Y that is still in its first word
+takes part with its search statistic as its level.
+
+* X ends as a reject (near-far) if its level is below the near-far value of
+  any such Y.
+* Each such Y whose level is below the near-far value of X ends as a reject
+  (near-far).
+
+Several contexts can end at one word end. A context that the convergence
+check ends keeps the reason duplicate, and a context that it ends at its own
+word end runs no near-far check. A near-far reject is counted in REJECTS,
+places no tombstone and gives no report, and a word of the context that is
+still in flight is discarded, like one of a duplicate. Two word ends due at
+the same chip can be taken in either order, as for the convergence check, so
+the near-far check between them can also go either way. With NEARFAR = 0 no
+context ends near-far.
+
 A context is displaceable once it has completed a verification word and has
 PW = 1 and MD >= 1, that is, it has missed a word and has never passed one.
 When every context is live, a released candidate displaces the
@@ -356,7 +419,9 @@ waiting candidate whose carrier restarts is dropped and counted.
 A context also ends as a reject when its timeout expires (``(R+1) * N_W``
 chip periods of clock cycles, less 64 cycles, after its creation), when its
 carrier is reconfigured or the gateway code is written (reconfigured), and
-when its carrier is disabled (disabled). Rejects produce no report.
+when its carrier is disabled (disabled). Rejects produce no report. With
+the missed, duplicate, near-far and displaced rejects above, a reject has one
+of seven reasons, and REJECTS counts them all.
 
 A PTI or MDP ending leaves a tombstone at the context's position that expires
 when the carrier's chip count passes ``end + 2*N_W``, where end is the chip
@@ -516,8 +581,9 @@ Floating-point mode
 The reference model also runs the algorithm in floating point for the Monte
 Carlo study. That mode takes the channel samples unquantized, computes z, the
 DPDI sums and the magnitudes exactly in double precision, and uses the same
-thresholds as multiples of the floating-point noise mean. It is not compared
-with the RTL.
+thresholds as multiples of the floating-point noise mean. The search
+threshold and the near-far check scale by NEARFAR/4096 without rounding. It
+is not compared with the RTL.
 
 Operating point
 ---------------
@@ -586,3 +652,106 @@ that is white over the two-sample-a-chip bandwidth.
 
 The 53 contexts that remain at the 99.9th percentile carry almost seven new
 preambles a word period across the 16 carriers.
+
+Strong preambles
+----------------
+
+A preamble's own code gives it statistics at other hypotheses and signatures,
+in the search and in verification. These sidelobes are partial correlations
+of the repeated word, so they are the same in every word. Once a terminal is
+strong enough they pass Th_Cpre and Th_ver like preambles of their own, and
+without the near-far rules they become contexts that end in MDP or PTI as
+false reports and take contexts that real candidates need. Their level
+relative to the peak depends on N_W and M, and it rises beyond a frequency
+offset of ±1/(2·M·Tc), where the peak falls and the sidelobes do not.
+
+You set NEARFAR for each carrier to keep these sidelobes out.
+
+* The search threshold keeps the sidelobes of a preamble that the carrier
+  already holds, through Tprev or the level of its context, from becoming
+  candidates. A strong terminal's sidelobes therefore become candidates only
+  in the job in which the terminal is first found.
+* The near-far check ends the sidelobe contexts of that first job, and any
+  context created before the strong terminal arrived near it, at their first
+  word end after the strong context exists.
+* The CUW rule (controller rule 1) stops an ordinary word of a strong
+  preamble from passing as its CUW, which happens with two-segment words
+  (N_W 1024, M 512). It does not depend on NEARFAR.
+
+The rules have a cost. A preamble whose statistic is below NEARFAR/4096 of
+that of a live context within 192 half-chips on the same carrier is not
+acquired while the strong one lasts. Its candidate falls below Th_search, or
+its context ends near-far. The search threshold applies to the whole window,
+so a preamble below NEARFAR/4096 of the carrier's strongest live context or
+of its previous job's largest statistic is not found anywhere in the window.
+As a level difference this is 10·log10(4096/NEARFAR) dB of the statistic
+(19 dB at NEARFAR 51).
+
+The rules also have a limit. A strong terminal whose peak lies entirely
+outside the window gets no context, so it sets no Lmax, and its Tjob is only
+that of its sidelobes inside the window. Those sidelobes are not suppressed
+and can become contexts and reports, as with NEARFAR = 0. A terminal whose
+peak is at hypothesis 192, one past the window, still gets a context at
+hypothesis 191 on a quarter of its peak. The late correlation of that context
+sees the whole peak, so from its first passing word its level covers the
+sidelobes.
+
+The recommended NEARFAR of each combination is about twice the largest
+sidelobe of the model's noise-free profile at the largest offset the block
+accepts (±3 kHz), measured by ``make mc-strong``. A combination that would
+need more than the field holds (4095) is unprotected: you can set NEARFAR to
+4095, and sidelobes above that ratio still give false contexts.
+
+.. list-table:: Recommended NEARFAR (make mc-strong)
+   :header-rows: 1
+
+   * - N_W
+     - M
+     - 1.28 Mcps
+     - 2.56 Mcps
+     - 5.12 Mcps
+   * - 1024
+     - 128
+     -
+     -
+     -
+   * - 1024
+     - 256
+     -
+     -
+     -
+   * - 1024
+     - 512
+     -
+     -
+     -
+   * - 2048
+     - 128
+     -
+     -
+     -
+   * - 2048
+     - 256
+     -
+     -
+     -
+   * - 2048
+     - 512
+     -
+     -
+     -
+   * - 4096
+     - 128
+     -
+     -
+     -
+   * - 4096
+     - 256
+     -
+     -
+     -
+   * - 4096
+     - 512
+     -
+     -
+     -

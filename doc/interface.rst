@@ -205,8 +205,9 @@ A frame tick anchors the slot timing of every enabled carrier at the chip it
 is filling. Slot 0 then starts WINDOW_OFFSET chips later, and slot numbers
 count from there. If the new slot 0 does not start exactly where the
 carrier's next slot would have started, the search job of the slot in
-progress is dropped and its 192 hypotheses are added to DROPPED_HYPS. Live
-contexts keep their positions in the sample stream and are not affected.
+progress is dropped, its 192 hypotheses are added to DROPPED_HYPS, and the
+carrier's Tprev is cleared. Live contexts keep their positions in the sample
+stream and are not affected.
 
 Configuration and commit
 ------------------------
@@ -232,6 +233,8 @@ illegal (ERROR.CONFIG) or when the admission check fails (ERROR.ADMISSION).
      - 16 or more
    * - XI_CPRE, XI_CUW, XI_VER
      - 1 or more
+   * - NEARFAR
+     - Every value, 0 to 4095
 
 An admitted commit is pending until it takes effect. For an enabled carrier
 it takes effect at the carrier's next slot boundary, and for a disabled
@@ -239,7 +242,9 @@ carrier (or with CTRL.ENABLE low) in the next cycle. When it takes effect the
 carrier restarts: its pending search job and verification blocks are
 discarded, its live contexts end as rejects (reconfigured, or disabled when
 the new configuration disables it), its ring, chip count, AGC and noise
-estimate restart, and slot 0 starts WINDOW_OFFSET chips after the restart.
+estimate restart, its search reference (Tprev) is cleared, and slot 0 starts
+WINDOW_OFFSET chips after the restart. A new NEARFAR, like every other field
+of CFG0 to CFG3, therefore never meets a live context of the carrier.
 While a commit is pending, a write to CFG0 to CFG3 of that carrier is refused
 with PSLVERR, and a second COMMIT is ignored.
 
@@ -514,7 +519,8 @@ Carrier c has a block of registers at ``0x100 + 0x40*c``.
      - REJECTS
      - RW
      - 0
-     - Reject endings of every reason
+     - Reject endings of every reason (missed, timeout, reconfigured,
+       disabled, duplicate, displaced and near-far)
    * - 0x2C
      - DROPPED_HYPS
      - RW
@@ -576,3 +582,15 @@ Requests that meet
    * - A candidate and a context ending at the same position in one cycle
      - Order free: the candidate is suppressed either by the live context or by
        its tombstone.
+   * - A context created, ended or given a new Cpre level within 256 cycles
+       before a search job of its carrier starts
+     - Order free: Lmax of the job (the search threshold) counts the change or
+       not.
+   * - A frame tick that drops a search job and the start of the carrier's
+       next job in one cycle
+     - Order free: the job's Tprev is 0 or the Tjob of the carrier's job that
+       completed last.
+   * - Two word ends of contexts within 192 half-chips of each other on one
+       carrier due at the same chip
+     - Order free: the near-far check between them can end either one, as
+       the convergence check can.
