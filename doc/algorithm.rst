@@ -99,7 +99,7 @@ A zero input gives v = +1.
 
 The AGC measures ``acc = sum(|v_I| + |v_Q|)`` over blocks of 256 samples,
 counted from the carrier's restart. With the target T (AGC_TARGET, unsigned
-4.4 format, the desired mean of |v| per component), ``tgt = T << 5``. At the
+4.4 format, the desired mean of ``|v|`` per component), ``tgt = T << 5``. At the
 end of each block:
 
 .. code-block:: text

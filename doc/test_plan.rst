@@ -189,6 +189,13 @@ exists in its area's ``tests.mk``.
        unless the test sets its own
    * - Displacement under churn, noise on the 16 envelope carriers at XI_CPRE 3.5
      - ``top_churn`` (run alone)
+   * - Strong preambles: search threshold from Tprev and Lmax, Cpre level, near-far check,
+       CUW rule, NEARFAR (CFG3)
+     - ``model_nearfar_rules``, ``model_cuw_rule``, ``model_search_ref``,
+       ``model_search_race``, ``model_nearfar_block``, ``model_nearfar_off``,
+       ``controller_nearfar``, ``controller_nearfar_level``, ``controller_cuw_rule``,
+       ``peak_search_ref``, ``back_regs_nearfar``, ``top_nearfar_edge``, ``top_nearfar_weak``,
+       ``top_nearfar_carriers``
 
 Targets and invariants
 ----------------------
@@ -289,7 +296,20 @@ within 4,000 cycles of each other, and the comparison is loose in exactly these 
        the owner or a tombstone expiry falls near an ownership check, and the third when a
        context of another signature within 2 half-chips ends a word near this one and their
        Cpre statistics differ by more than a factor of two, so that the convergence check can
-       see the two word ends in either order and end either one.
+       see the two word ends in either order and end either one. ``kRaceConverge`` is also set
+       when a context within 192 half-chips ends a word, is created or ends near this word end
+       and the near-far check between the two could go the other way in the other order
+       (their levels within a factor of 1.5 of the NEARFAR ratio, or a near-far ending
+       against a context that ends in that word anyway).
+   * - A search job whose reference can take another value
+     - The model sets ``kRaceSearch`` on a job when a context of its carrier is created, ends
+       or changes its Cpre level, or when Tprev is set or cleared, within 4,000 cycles of the
+       job's start, and the threshold from another value releases other candidates or owns
+       other cells. ``search_moves`` gives the number of candidates and owned cells that
+       change, and the contexts of the job carry the flag into their reports. The flag is
+       meant to be read like ``kRaceOwnership``. ``dv/top/tb_env.cpp`` and
+       ``dv/top/tb_counts.h`` do not read it yet, so a carrier with a flagged job is still
+       compared exactly.
    * - A model report that was not seen
      - Printed, not counted, when the report carries any flag other than ``kRaceOrder``.
    * - DISCARDS, DROPPED_HYPS and OVERFLOWS (zero)
@@ -585,6 +605,56 @@ each fix has a test.
        carriers with longer word periods.
      - ``back_regs_admission_model``, ``search_review_aligned``, ``model_admission``
 
+Strong-preamble cases
+~~~~~~~~~~~~~~~~~~~~~
+
+The review of the strong-preamble change found the cases below. Each row gives the test or run
+that covers its fix.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 55 45
+
+   * - Case and fix
+     - Tests
+   * - Beyond ±1/(2·M·Tc) the peak of a strong terminal falls and its sidelobes do not, so a
+       NEARFAR taken from the profile at zero offset let sidelobes through every word. NEARFAR
+       is set per carrier from the profile at ±3 kHz, and a combination beyond the field is
+       stated as unprotected.
+     - ``make mc-strong`` at 1.28, 2.56 and 5.12 Mcps with offsets up to ±3 kHz (outside CI),
+       and the table of recommended NEARFAR values in algorithm.rst
+   * - A strong terminal just past the window, a dropped job or a frame tick left Tprev at a
+       quarter of the peak or at zero, and sidelobes passed every job. The search reference
+       also takes the largest Cpre level of the carrier's live contexts.
+     - ``model_search_ref`` (Tprev from the previous job, Lmax from a live context, Tprev
+       cleared by a restart and by a dropped job), ``model_search_race``, ``peak_search_ref``,
+       ``top_nearfar_edge`` (strong terminal at the window edge gives one report), and
+       ``make mc-strong`` with delays of 96 to 110 chips and a dropped job
+   * - A weak terminal 14 dB below a strong one that missed one word was rejected on its
+       latest Cpre statistic, which lost the N_MD tolerance. The near-far check compares Cpre
+       levels, which a missed word leaves unchanged.
+     - ``model_cuw_rule`` (a missed word keeps the level), ``model_nearfar_block`` (a context
+       that misses a word is judged on its level), ``controller_nearfar_level``,
+       ``top_nearfar_weak`` (the weak terminal misses a word and still ends in PTI with its
+       report)
+   * - One global NEARFAR, written live, could not serve carriers of different N_W and M. NEARFAR
+       is a CFG3 field of each carrier, shadowed and committed like XI_VER.
+     - ``model_nearfar_rules`` (the CFG3 field), ``back_regs_nearfar`` (shadow and commit of
+       the field), ``top_nearfar_carriers`` (two carriers at different NEARFAR)
+
+The rules themselves are covered as follows. ``model_nearfar_rules`` checks the scaled values,
+the search threshold in fixed and floating point, Tjob and the near-far check at 192 and 193
+half-chips in both directions, across the wrap and with a first-word context.
+``model_nearfar_block`` runs the check at a word end in the block model: two contexts end in one
+word end, 193 half-chips either side stays, a level equal to the scaled value stays, and the
+duplicate reason wins over near-far. ``model_cuw_rule`` and ``controller_cuw_rule`` check PTI on
+an ordinary word whose CUW statistic passes Th_CUW but is not above its Cpre statistic.
+``model_nearfar_off`` runs a strong and a weak terminal 90 half-chips apart with NEARFAR 0, where
+Th_search equals Th_Cpre and both terminals end in PTI as before the change, and with NEARFAR
+0x400, where the weak one ends near-far. ``controller_nearfar`` checks the controller's check,
+its reason and its precedence against the model's rules. The expected values of the model tests
+are worked out by hand or recomputed in the test from the job and word records.
+
 Coverage
 --------
 
@@ -877,3 +947,6 @@ Not yet covered
 ---------------
 
 * Total SRAM against the 2.5 Mbit limit is taken from synthesis, not from a test.
+* The controller, peak manager, register and top-level tests of the near-far rules named under
+  Strong-preamble cases are being written and are not yet in their areas' tests.mk. Until the
+  block has the rules, top-level tests that set NEARFAR do not match the model.
