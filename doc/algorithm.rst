@@ -319,9 +319,9 @@ holds the Tjob of the carrier's job that completed last, and a job whose
 noise update took case 1 or 2 still sets it. A restart of the carrier sets
 Tprev to 0, and so does a frame tick that drops a job. A job discarded by a
 restart sets nothing. A job reads Tprev when it starts, so if the job before
-it has not completed by then, it uses the value in force. A job that loses a
-pass to its deadline sets Tprev either to the largest statistic of the
-passes that ran or to 0, and which one is not specified.
+it has not completed by then, it uses the value in force. After a job that
+lost a pass to its deadline, Tprev is either 0 or the largest statistic of
+the passes that ran.
 
 Lmax is the largest Cpre level (see the controller rules) of the carrier's
 live contexts when the job starts, and 0 when it has none. A context that is
