@@ -325,3 +325,68 @@ same way, from the requirements, the plan of the change and the specification.
      - One figure, 13 admitted and the 14th refused, from the pass cost
        N_W + 25, in the test and the test plan.
      - back_regs_admission_limit
+
+Review of the strong-preamble change
+------------------------------------
+
+The near-far rules (NEARFAR, the search threshold from Tprev and the live Cpre
+levels, the near-far check and the CUW rule) had one reviewer with the
+requirements, the plan and the specification. The reviewer recomputed the
+sidelobe profile from the specification's codes in floating point and worked
+cases through the rules. Its level figures rest on the reviewer's scale of the
+statistic and were not simulated.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 27 25
+
+   * - Case
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - 1
+     - N_W 4096, M 256, 1.28 Mcps and NEARFAR 51 (twice the 0.62 % sidelobe
+       at zero offset), with a terminal near 0 dB at +3 kHz, past
+       ±1/(2·M·Tc). The peak falls to 0.26 of its value and the sidelobes do
+       not. The largest reaches 1.52 % of the peak, and two or three cells
+       of each signature above 1.25 % pass Th_ver every word and end in MDP.
+       At 1.28 Mcps with M 512 the ratio reaches 13 %.
+     - Medium
+     - The recommended NEARFAR of every N_W, M and chip rate comes from the
+       profile at offsets up to ±3 kHz. The field is 12 bits, and a
+       combination beyond it is stated as unprotected.
+     - ``make mc-strong`` at 1.28, 2.56 and 5.12 Mcps with offsets up to
+       ±3 kHz, and the table of recommended values in doc/algorithm.rst
+   * - 2
+     - A terminal near 0 dB that starts at half-chip 192, one past the
+       window. Hypothesis 191 sees a quarter of its peak, so Tjob is a
+       quarter of the peak and three sidelobes pass every job. The near-far
+       check rejects them after a word with no tombstone, so they come back
+       every word. A dropped job (Tprev 0) or a frame tick that moves the
+       peak out of the window does the same.
+     - Medium
+     - The search reference is the larger of Tprev and the largest Cpre
+       level of the carrier's live contexts. A strong terminal entirely
+       outside the window is stated as a limit.
+     - top_nearfar_edge, peak_near_live, peak_near_drop, model_search_ref,
+       ``make mc-strong`` with delays of 96 to 110 chips
+   * - 3
+     - R 8, N_MD 3, NEARFAR 51. Terminal A at -6 dB and terminal B at -20 dB
+       on one carrier. B misses word 3 and rule 4 keeps it with MD = 1, but
+       a near-far check on its latest Cpre statistic would reject it, so the
+       N_MD tolerance would be lost on every carrier that holds a strong
+       terminal.
+     - Low
+     - The near-far check compares each context's Cpre level, the last
+       passing Cpre statistic (starting from the search statistic), which a
+       missed word leaves unchanged.
+     - controller_nearfar_miss, model_nearfar_rules, top_nearfar_weak
+   * - 4
+     - NEARFAR was planned as one global field written live, like SIDELOBE.
+       One value cannot serve a 2048/128 carrier (about 114) and a 4096/256
+       carrier (51) at once.
+     - Low
+     - NEARFAR is a per-carrier CFG3 field, shadowed and committed like
+       XI_VER, so a write never meets live contexts.
+     - back_regs_nearfar, top_nearfar_carriers
