@@ -10,48 +10,43 @@ module nd_controller
     localparam int unsigned CTX_BITS   = $clog2(CONTEXTS),
     localparam int unsigned TOMB_BITS  = $clog2(TOMBSTONES)
 ) (
-    input  logic                     i_clk,
-    input  logic                     i_rst_n,
-    input  carrier_cfg_t             i_cfg           [         NUM_CARRIERS],
+    input  logic                      i_clk,
+    input  logic                      i_rst_n,
+    input  carrier_cfg_t              i_cfg           [         NUM_CARRIERS],
     // Only the enable, capacity and sidelobe fields are read
     /* verilator lint_off UNUSEDSIGNAL */
-    input  global_cfg_t              i_glb,
+    input  global_cfg_t               i_glb,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic                     i_restart       [         NUM_CARRIERS],
-    input  cand_t                    i_cand,
-    output logic                     o_cand_ready,
-    input  thr_t                     i_thr           [         NUM_CARRIERS],
-    input  wr_pos_t                  i_wr_pos        [         NUM_CARRIERS],
-    input  own_hit_t                 i_own_hit,
-    output logic         [STAT_W-1:0] o_live_cpre    [         NUM_CARRIERS],
-    output own_t                     o_own           [CONTEXTS + TOMBSTONES],
-    output logic                     o_tomb_placed   [           TOMBSTONES],
-    output ctx_init_t                o_ctx_init,
-    output logic                     o_ctx_init_valid,
-    output logic                     o_ctx_kill_valid,
-    output logic         [CTX_W-1:0] o_ctx_kill,
-    input  word_stat_t               i_word,
-    input  logic                     i_word_valid,
-    output logic                     o_word_ready,
-    input  logic                     i_retired_valid,
-    input  logic         [CTX_W-1:0] i_retired,
-    output ending_t                  o_ending,
-    output logic                     o_ending_valid,
-    input  logic                     i_ending_ready,
-    output evt_t                     o_evt_pti,
-    output evt_t                     o_evt_mdp,
-    output evt_t                     o_evt_reject,
-    output evt_t                     o_evt_drop_cand
+    input  logic                      i_restart       [         NUM_CARRIERS],
+    input  cand_t                     i_cand,
+    output logic                      o_cand_ready,
+    input  thr_t                      i_thr           [         NUM_CARRIERS],
+    input  wr_pos_t                   i_wr_pos        [         NUM_CARRIERS],
+    input  own_hit_t                  i_own_hit,
+    output logic         [STAT_W-1:0] o_live_cpre     [         NUM_CARRIERS],
+    output own_t                      o_own           [CONTEXTS + TOMBSTONES],
+    output logic                      o_tomb_placed   [           TOMBSTONES],
+    output ctx_init_t                 o_ctx_init,
+    output logic                      o_ctx_init_valid,
+    output logic                      o_ctx_kill_valid,
+    output logic         [ CTX_W-1:0] o_ctx_kill,
+    input  word_stat_t                i_word,
+    input  logic                      i_word_valid,
+    output logic                      o_word_ready,
+    input  logic                      i_retired_valid,
+    input  logic         [ CTX_W-1:0] i_retired,
+    output ending_t                   o_ending,
+    output logic                      o_ending_valid,
+    input  logic                      i_ending_ready,
+    output evt_t                      o_evt_pti,
+    output evt_t                      o_evt_mdp,
+    output evt_t                      o_evt_reject,
+    output evt_t                      o_evt_drop_cand
 );
 
   localparam int unsigned STATIC_W = $bits(ctx_static_t);
   localparam int unsigned DYNAMIC_W = $bits(ctx_dynamic_t);
   localparam int unsigned NW_SHIFT_MIN = 10;
-
-  // Largest live Cpre level of each carrier
-  for (genvar c = 0; c < NUM_CARRIERS; c++) begin : g_live_cpre
-    assign o_live_cpre[c] = '0;
-  end
 
   // Context state
   logic run_r;
@@ -75,11 +70,19 @@ module nd_controller
   logic [HALF_POS_W-1:0] pos_r[CONTEXTS];
   logic [STAT_W-1:0] cpre_last_r[CONTEXTS];
   logic [STAT_W-1:0] cpre_scaled_r[CONTEXTS];
+  logic [STAT_W-1:0] level_r[CONTEXTS];
+  logic [STAT_W-1:0] level_scaled_r[CONTEXTS];
+  logic [NEARFAR_W-1:0] nearfar[NUM_CARRIERS];
+  logic level_we;
+  logic [CTX_BITS-1:0] level_waddr;
+  logic [STAT_W-1:0] level_wdata;
+  logic [STAT_W-1:0] scaled_wdata;
 
   // Ending sources
   logic [CONTEXTS-1:0] restart_hit;
   logic [CONTEXTS-1:0] rule_hit;
   logic [CONTEXTS-1:0] dup_hit;
+  logic [CONTEXTS-1:0] nearfar_hit;
   logic [CONTEXTS-1:0] timeout_hit;
   logic [CONTEXTS-1:0] end_now;
   logic [CONTEXTS-1:0] free_now;
@@ -95,6 +98,7 @@ module nd_controller
   carrier_cfg_t alloc_cfg;
   logic [CHIP_POS_W-1:0] alloc_span;
   /* verilator lint_on UNUSEDSIGNAL */
+  logic [STAT_W-1:0] alloc_scaled;
   logic [CONTEXTS-1:0] displace_hit;
 
   // Word stages
@@ -117,6 +121,8 @@ module nd_controller
   /* verilator lint_on UNUSEDSIGNAL */
   logic [STAT_W-1:0] word_cpre;
   logic [STAT_W-1:0] word_scaled;
+  logic [STAT_W-1:0] word_level;
+  logic [STAT_W-1:0] word_level_scaled;
   logic [CARRIER_W-1:0] word_carrier;
   logic [SIG_W-1:0] word_sig;
   logic [HALF_POS_W-1:0] word_pos;
@@ -208,6 +214,7 @@ module nd_controller
       .o_cand          (alloc_cand),
       .o_cfg           (alloc_cfg),
       .o_span          (alloc_span),
+      .o_scaled        (alloc_scaled),
       .o_static        (static_wdata),
       .o_displace      (displace_hit),
       .o_ctx_init      (o_ctx_init),
@@ -289,6 +296,12 @@ module nd_controller
   );
 
   // Decide the dwell of each word
+  always_comb begin
+    for (int c = 0; c < NUM_CARRIERS; c++) begin
+      nearfar[c] = i_cfg[c].nearfar;
+    end
+  end
+
   nd_ctrl_word #(
       .CONTEXTS(CONTEXTS)
   ) u_word (
@@ -300,6 +313,7 @@ module nd_controller
       .o_hazard       (word_hazard),
       .o_busy         (word_stages_busy),
       .i_sidelobe     (i_glb.sidelobe),
+      .i_nearfar      (nearfar),
       .i_thr          (i_thr),
       .i_wr_pos       (i_wr_pos),
       .i_static_rdata (ctx_static_t'(static_rdata)),
@@ -312,6 +326,8 @@ module nd_controller
       .i_pos          (pos_r),
       .i_cpre_last    (cpre_last_r),
       .i_cpre_scaled  (cpre_scaled_r),
+      .i_level        (level_r),
+      .i_level_scaled (level_scaled_r),
       .o_apply        (word_apply),
       .o_ending       (word_ending),
       .o_ctx          (word_ctx),
@@ -320,12 +336,15 @@ module nd_controller
       .o_static       (word_static),
       .o_cpre         (word_cpre),
       .o_scaled       (word_scaled),
+      .o_level        (word_level),
+      .o_level_scaled (word_level_scaled),
       .o_carrier      (word_carrier),
       .o_sig          (word_sig),
       .o_pos          (word_pos),
       .o_expiry       (word_expiry),
       .o_rule_hit     (rule_hit),
-      .o_dup_hit      (dup_hit)
+      .o_dup_hit      (dup_hit),
+      .o_nearfar_hit  (nearfar_hit)
   );
 
   // Keep the latest statistics for the convergence check
@@ -335,6 +354,32 @@ module nd_controller
       cpre_scaled_r[word_ctx] <= word_scaled;
     end
   end
+
+  // Keep the Cpre level for the near-far check, from the search statistic at creation. A
+  // commit waits for the word stages to empty, so the two never write in one cycle.
+  assign level_we     = alloc_commit || word_apply;
+  assign level_waddr  = alloc_commit ? alloc_ctx : word_ctx;
+  assign level_wdata  = alloc_commit ? alloc_cand.t : word_level;
+  assign scaled_wdata = alloc_commit ? alloc_scaled : word_level_scaled;
+
+  always_ff @(posedge i_clk) begin
+    if (level_we) begin
+      level_r[level_waddr]        <= level_wdata;
+      level_scaled_r[level_waddr] <= scaled_wdata;
+    end
+  end
+
+  // Publish the largest live level of each carrier
+  nd_ctrl_live #(
+      .CONTEXTS(CONTEXTS)
+  ) u_live (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_live     (live_r),
+      .i_carrier  (carrier_r),
+      .i_level    (level_r),
+      .o_live_cpre(o_live_cpre)
+  );
 
   // Endings
 
@@ -353,12 +398,13 @@ module nd_controller
   end
 
   always_comb begin
-    end_now  = live_r & (restart_hit | rule_hit | dup_hit | displace_hit | timeout_hit);
+    end_now  = live_r & (restart_hit | rule_hit | dup_hit | nearfar_hit | displace_hit |
+        timeout_hit);
     free_now = busy_r & ~live_r & killed_r & retired_r & ~report_wait_r;
   end
 
   // Record each ending. A restart wins over the rules, the rules over a duplicate, a duplicate
-  // over a displacement, and that over a timeout.
+  // over a near-far reject, that over a displacement, and that over a timeout.
   always_ff @(posedge i_clk) begin
     for (int i = 0; i < CONTEXTS; i++) begin
       if (end_now[i]) begin
@@ -373,6 +419,9 @@ module nd_controller
         end else if (dup_hit[i]) begin
           end_kind_r[i]   <= END_REJECT;
           end_reason_r[i] <= REASON_DUPLICATE;
+        end else if (nearfar_hit[i]) begin
+          end_kind_r[i]   <= END_REJECT;
+          end_reason_r[i] <= REASON_NEARFAR;
         end else if (displace_hit[i]) begin
           end_kind_r[i]   <= END_REJECT;
           end_reason_r[i] <= REASON_DISPLACED;
@@ -646,6 +695,10 @@ module nd_controller
   assert property (@(posedge i_clk) !i_rst_n || (displace_hit & ~displaceable_r) == '0);
   a_displace_settled :
   assert property (@(posedge i_clk) !i_rst_n || displace_hit == '0 || !word_busy);
+
+  // Check a commit never meets a word write-back, which the level registers rely on
+  a_commit_apart :
+  assert property (@(posedge i_clk) !i_rst_n || !(alloc_commit && word_apply));
 
 `ifndef FORMAL
   // Check the bound in cycles, which the timeout proof covers at small sizes

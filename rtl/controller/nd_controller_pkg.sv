@@ -10,6 +10,12 @@ package nd_controller_pkg;
   // Timer stamps compare by the sign of their difference, so the range is twice the timeout
   localparam int unsigned TIME_W = $clog2(TIMEOUT_MAX) + 1;
 
+  // Reach of the near-far check in half-chips
+  localparam int unsigned NEARFAR_SPAN = 192;
+
+  // Near-far scale product, before the shift
+  localparam int unsigned NEARFAR_PROD_W = NEARFAR_W + STAT_W;
+
   // Context fields fixed at allocation
   typedef struct packed {
     seg_e                  m;
@@ -74,6 +80,22 @@ package nd_controller_pkg;
     logic [HALF_POS_W-1:0] d;
     d = (a - b) & mask;
     return (d <= HALF_POS_W'(2)) || (d >= mask - HALF_POS_W'(1));
+  endfunction
+
+  // Circular distance of two half-chip positions within the near-far reach
+  function automatic logic pos_within_span(logic [HALF_POS_W-1:0] a, logic [HALF_POS_W-1:0] b,
+                                           logic [HALF_POS_W-1:0] mask);
+    logic [HALF_POS_W-1:0] d;
+    d = (a - b) & mask;
+    return (d <= HALF_POS_W'(NEARFAR_SPAN)) || (d >= mask - HALF_POS_W'(NEARFAR_SPAN - 1));
+  endfunction
+
+  // Near-far scaled value of a Cpre level
+  function automatic logic [STAT_W-1:0] nearfar_scale(logic [NEARFAR_W-1:0] nearfar,
+                                                      logic [STAT_W-1:0] level);
+    logic [NEARFAR_PROD_W-1:0] product;
+    product = NEARFAR_PROD_W'(nearfar) * NEARFAR_PROD_W'(level);
+    return STAT_W'(product >> NEARFAR_SHIFT);
   endfunction
 
 endpackage

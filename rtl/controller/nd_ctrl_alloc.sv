@@ -28,6 +28,7 @@ module nd_ctrl_alloc
     output cand_t                         o_cand,
     output carrier_cfg_t                  o_cfg,
     output logic         [CHIP_POS_W-1:0] o_span,
+    output logic         [    STAT_W-1:0] o_scaled,
     output ctx_static_t                   o_static,
     output logic         [  CONTEXTS-1:0] o_displace,
     output ctx_init_t                     o_ctx_init,
@@ -53,6 +54,7 @@ module nd_ctrl_alloc
   logic         [CHIP_POS_W-1:0] b_base_r;
   logic         [CHIP_POS_W-1:0] b_created_r;
   logic         [CHIP_POS_W-1:0] b_span_r;
+  logic         [    STAT_W-1:0] c_scaled_r;
   carrier_cfg_t                  a_cfg;
   logic         [HALF_POS_W-1:0] a_mask;
   logic                          a_owned;
@@ -108,7 +110,9 @@ module nd_ctrl_alloc
 
   // Step the allocation. With every context live a displaceable one is looked for, and with
   // one that has ended but is not yet free the candidate waits for it. A candidate whose
-  // carrier restarts from the cycle it is presented is dropped and counted.
+  // carrier restarts from the cycle it is presented is dropped and counted. A free context is
+  // committed only with no word end in flight, so that a word end meets exactly the contexts
+  // created before its statistics reached the controller.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       state_r         <= ALLOC_IDLE;
@@ -137,8 +141,10 @@ module nd_ctrl_alloc
           end else if (b_owned_r) begin
             state_r <= ALLOC_ACCEPT;
           end else if (b_free_r) begin
-            accept_commit_r <= 1'b1;
-            state_r         <= ALLOC_ACCEPT;
+            if (!i_word_busy) begin
+              accept_commit_r <= 1'b1;
+              state_r         <= ALLOC_ACCEPT;
+            end
           end else if (ended) begin
             state_r <= ALLOC_WAIT;
           end else begin
@@ -185,6 +191,12 @@ module nd_ctrl_alloc
     b_span_r    <= CHIP_POS_W'(a_cfg.r + 1'b1) << (NW_SHIFT_MIN + 32'(a_cfg.nw));
   end
 
+  // Scale the search statistic for the near-far check. The candidate is held from stage B
+  // on, so the product is ready when the context is committed.
+  always_ff @(posedge i_clk) begin
+    c_scaled_r <= nearfar_scale(b_cfg_r.nearfar, b_r.t);
+  end
+
   // Commit the context unless owned or restarted meanwhile
   assign commit = state_r == ALLOC_ACCEPT && accept_commit_r && !b_owned_r && !restart;
 
@@ -212,6 +224,7 @@ module nd_ctrl_alloc
   assign o_cand = b_r;
   assign o_cfg = b_cfg_r;
   assign o_span = b_span_r;
+  assign o_scaled = c_scaled_r;
 
   always_comb begin
     o_static.m        = b_cfg_r.m;
@@ -264,6 +277,15 @@ module nd_ctrl_alloc
   assert property (@(posedge i_clk) disable iff (!i_rst_n) commit |-> !i_busy[b_ctx_r]);
   a_displace_live :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_displace & ~i_live) == '0);
+
+  // Check the committed candidate was already in stage B a cycle before, as its scaled
+  // statistic assumes
+  a_scaled_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) commit |-> $past(
+      b_r
+  ) == b_r && $past(
+      b_cfg_r
+  ) == b_cfg_r);
 
   // Check the candidate holds while it is decided
   a_cand_held :

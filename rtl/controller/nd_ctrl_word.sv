@@ -16,6 +16,7 @@ module nd_ctrl_word
     output logic                          o_hazard,
     output logic                          o_busy,
     input  logic         [    FRAC_W-1:0] i_sidelobe,
+    input  logic         [ NEARFAR_W-1:0] i_nearfar      [NUM_CARRIERS],
     input  thr_t                          i_thr          [NUM_CARRIERS],
     input  wr_pos_t                       i_wr_pos       [NUM_CARRIERS],
     input  ctx_static_t                   i_static_rdata,
@@ -28,6 +29,8 @@ module nd_ctrl_word
     input  logic         [HALF_POS_W-1:0] i_pos          [    CONTEXTS],
     input  logic         [    STAT_W-1:0] i_cpre_last    [    CONTEXTS],
     input  logic         [    STAT_W-1:0] i_cpre_scaled  [    CONTEXTS],
+    input  logic         [    STAT_W-1:0] i_level        [    CONTEXTS],
+    input  logic         [    STAT_W-1:0] i_level_scaled [    CONTEXTS],
     output logic                          o_apply,
     output logic                          o_ending,
     output logic         [  CTX_BITS-1:0] o_ctx,
@@ -36,12 +39,15 @@ module nd_ctrl_word
     output ctx_static_t                   o_static,
     output logic         [    STAT_W-1:0] o_cpre,
     output logic         [    STAT_W-1:0] o_scaled,
+    output logic         [    STAT_W-1:0] o_level,
+    output logic         [    STAT_W-1:0] o_level_scaled,
     output logic         [ CARRIER_W-1:0] o_carrier,
     output logic         [     SIG_W-1:0] o_sig,
     output logic         [HALF_POS_W-1:0] o_pos,
     output logic         [CHIP_POS_W-1:0] o_expiry,
     output logic         [  CONTEXTS-1:0] o_rule_hit,
-    output logic         [  CONTEXTS-1:0] o_dup_hit
+    output logic         [  CONTEXTS-1:0] o_dup_hit,
+    output logic         [  CONTEXTS-1:0] o_nearfar_hit
 );
 
   localparam int unsigned WORD_STAGES = 5;
@@ -60,6 +66,7 @@ module nd_ctrl_word
   thr_t word2_thr_r;
   logic [STAT_W-1:0] word2_cpre_r;
   logic [STAT_W-1:0] word2_cuw_r;
+  logic [NEARFAR_W-1:0] word2_nearfar_r;
   word_stat_t word3_r;
   logic word3_gen_r;
   logic [CARRIER_W-1:0] word3_carrier_r;
@@ -70,6 +77,7 @@ module nd_ctrl_word
   /* verilator lint_on UNUSEDSIGNAL */
   logic [STAT_W-1:0] word3_cpre_r;
   logic [STAT_W-1:0] word3_cuw_r;
+  logic [NEARFAR_W-1:0] word3_nearfar_r;
   /* verilator lint_off UNUSEDSIGNAL */
   word_stat_t word4_r;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -87,6 +95,9 @@ module nd_ctrl_word
   logic word4_md_over_r;
   logic [SIG_W-1:0] word4_sig_r;
   logic [HALF_POS_W-1:0] word4_pos_r;
+  logic [STAT_W-1:0] word4_far_scaled_r;
+  logic [STAT_W-1:0] word4_level_r;
+  logic [STAT_W-1:0] word4_level_scaled_r;
   logic [FRAC_W-1:0] sidelobe_r;
   logic [CTX_BITS-1:0] word5_ctx_r;
   logic word5_gen_r;
@@ -100,20 +111,28 @@ module nd_ctrl_word
   logic [CONTEXTS-1:0] word5_near_r;
   logic [SIG_W-1:0] word5_sig_r;
   logic [HALF_POS_W-1:0] word5_pos_r;
+  logic [CONTEXTS-1:0] word5_wide_r;
+  logic [STAT_W-1:0] word5_level_r;
+  logic [STAT_W-1:0] word5_level_scaled_r;
   logic [CTX_BITS-1:0] word6_ctx_r;
   logic [CONTEXTS-1:0] word6_self_weak_r;
   logic [CONTEXTS-1:0] word6_other_weak_r;
+  logic [CONTEXTS-1:0] word6_far_self_weak_r;
+  logic [CONTEXTS-1:0] word6_far_other_weak_r;
   ctx_dynamic_t word1_init;
   ctx_dynamic_t word4_dynamic;
   dwell_e word4_dwell;
   logic [CONTEXTS-1:0] word4_near;
+  logic [CONTEXTS-1:0] word4_wide;
   logic [HALF_POS_W-1:0] word4_mask;
   logic [CTX_BITS-1:0] word4_ctx;
   logic word5_apply;
   logic word5_ending;
   logic [CONTEXTS-1:0] word6_self_hit;
   logic word6_active_r;
-
+  logic word6_dup_self;
+  logic [CONTEXTS-1:0] word6_far_party;
+  logic word6_far_self;
 
   // Step the stage valid bits
   always_ff @(posedge i_clk) begin
@@ -161,6 +180,7 @@ module nd_ctrl_word
     word2_thr_r     <= i_thr[word1_carrier_r];
     word2_cpre_r    <= (word1_r.t_ontime > word1_r.t_early) ? word1_r.t_ontime : word1_r.t_early;
     word2_cuw_r     <= (word1_r.u_ontime > word1_r.u_early) ? word1_r.u_ontime : word1_r.u_early;
+    word2_nearfar_r <= i_nearfar[word1_carrier_r];
   end
 
   // Form the Cpre and CUW statistics
@@ -173,6 +193,7 @@ module nd_ctrl_word
     word3_thr_r     <= word2_thr_r;
     word3_cpre_r    <= (word2_r.t_late > word2_cpre_r) ? word2_r.t_late : word2_cpre_r;
     word3_cuw_r     <= (word2_r.u_late > word2_cuw_r) ? word2_r.u_late : word2_cuw_r;
+    word3_nearfar_r <= word2_nearfar_r;
   end
 
   // Register the sidelobe factor, because its multiply fills the stage
@@ -180,7 +201,9 @@ module nd_ctrl_word
     sidelobe_r <= i_sidelobe;
   end
 
-  // Compare with the thresholds and scale for the sidelobe test
+  // Compare with the thresholds and scale for the sidelobe and near-far tests. A CUW word must
+  // also beat its own Cpre statistic, because an ordinary word of a strong preamble can pass
+  // Th_CUW on the CUW code.
   always_ff @(posedge i_clk) begin
     word4_r           <= word3_r;
     word4_gen_r       <= word3_gen_r;
@@ -191,12 +214,19 @@ module nd_ctrl_word
     word4_cpre_r      <= word3_cpre_r;
     word4_cuw_r       <= word3_cuw_r;
     word4_scaled_r    <= STAT_W'((40'(sidelobe_r) * 40'(word3_cpre_r)) >> 8);
-    word4_cuw_pass_r  <= word3_cuw_r > word3_thr_r.cuw;
+    word4_cuw_pass_r  <= (word3_cuw_r > word3_thr_r.cuw) && (word3_cuw_r > word3_cpre_r);
     word4_cpre_pass_r <= word3_cpre_r > word3_thr_r.ver;
     word4_last_r      <= word3_r.word == word3_static_r.r;
     word4_md_over_r   <= (word3_dynamic_r.md + 1'b1) > PW_W'(word3_static_r.nmd);
     word4_sig_r       <= i_sig[CTX_BITS'(word3_r.ctx)];
     word4_pos_r       <= i_pos[CTX_BITS'(word3_r.ctx)];
+  end
+
+  // Read the Cpre level and scale the new one
+  always_ff @(posedge i_clk) begin
+    word4_far_scaled_r   <= nearfar_scale(word3_nearfar_r, word3_cpre_r);
+    word4_level_r        <= i_level[CTX_BITS'(word3_r.ctx)];
+    word4_level_scaled_r <= i_level_scaled[CTX_BITS'(word3_r.ctx)];
   end
 
   // Apply the dwell rules and accumulate
@@ -249,6 +279,14 @@ module nd_ctrl_word
     end
   end
 
+  // Find live contexts of any signature within the near-far reach, first-word ones included
+  always_comb begin
+    for (int i = 0; i < CONTEXTS; i++) begin
+      word4_wide[i] = i_live[i] && (CTX_BITS'(i) != word4_ctx) &&
+          i_carrier[i] == word4_carrier_r && pos_within_span(i_pos[i], word4_pos_r, word4_mask);
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     word5_ctx_r <= word4_ctx;
     word5_gen_r <= word4_gen_r;
@@ -264,14 +302,18 @@ module nd_ctrl_word
     word5_near_r <= word4_near;
     word5_sig_r <= word4_sig_r;
     word5_pos_r <= word4_pos_r;
+    word5_wide_r <= word4_wide;
+    word5_level_r <= word4_cpre_pass_r ? word4_cpre_r : word4_level_r;
+    word5_level_scaled_r <= word4_cpre_pass_r ? word4_far_scaled_r : word4_level_scaled_r;
   end
 
   // Write back, end by rule and compare with the neighbours
 
-  // Drop a word whose context the word ahead of it ends as a duplicate in this cycle, because
-  // that word end came first
+  // Drop a word whose context the word ahead of it ends in this cycle, because that word end
+  // came first
   assign word5_apply = word_valid_r[4] && i_live[word5_ctx_r] &&
-      (i_gen[word5_ctx_r] == word5_gen_r) && !o_dup_hit[word5_ctx_r];
+      (i_gen[word5_ctx_r] == word5_gen_r) && !o_dup_hit[word5_ctx_r] &&
+      !o_nearfar_hit[word5_ctx_r];
   assign word5_ending = word5_apply && (word5_dwell_r == DWELL_PTI || word5_dwell_r == DWELL_MDP);
   assign o_dynamic = word5_dynamic_r;
 
@@ -285,8 +327,10 @@ module nd_ctrl_word
   always_ff @(posedge i_clk) begin
     word6_ctx_r <= word5_ctx_r;
     for (int i = 0; i < CONTEXTS; i++) begin
-      word6_self_weak_r[i]  <= word5_near_r[i] && (word5_cpre_r < i_cpre_scaled[i]);
+      word6_self_weak_r[i] <= word5_near_r[i] && (word5_cpre_r < i_cpre_scaled[i]);
       word6_other_weak_r[i] <= word5_near_r[i] && (i_cpre_last[i] < word5_scaled_r);
+      word6_far_self_weak_r[i] <= word5_wide_r[i] && (word5_level_r < i_level_scaled[i]);
+      word6_far_other_weak_r[i] <= word5_wide_r[i] && (i_level[i] < word5_level_scaled_r);
     end
   end
 
@@ -302,26 +346,41 @@ module nd_ctrl_word
 
   // Leave out neighbours that have ended since the neighbours were found
   always_comb begin
+    word6_dup_self = |(word6_self_weak_r & i_live);
     word6_self_hit = '0;
-    word6_self_hit[word6_ctx_r] = |(word6_self_weak_r & i_live);
+    word6_self_hit[word6_ctx_r] = 1'b1;
     o_dup_hit = '0;
     if (word6_active_r) begin
-      o_dup_hit = (|(word6_self_weak_r & i_live)) ? word6_self_hit : word6_other_weak_r & i_live;
+      o_dup_hit = word6_dup_self ? word6_self_hit : word6_other_weak_r & i_live;
+    end
+  end
+
+  // End each side of a near-far pair that is weaker than the other's scaled level, among the
+  // contexts the duplicate check leaves live. A context it ends as a duplicate keeps that reason.
+  always_comb begin
+    word6_far_party = i_live & ~word6_other_weak_r;
+    word6_far_self  = |(word6_far_self_weak_r & word6_far_party);
+    o_nearfar_hit   = '0;
+    if (word6_active_r && !word6_dup_self) begin
+      o_nearfar_hit = word6_far_other_weak_r & word6_far_party;
+      if (word6_far_self) o_nearfar_hit[word6_ctx_r] = 1'b1;
     end
   end
 
   // Hand the decided word to the parent
-  assign o_apply   = word5_apply;
-  assign o_ending  = word5_ending;
-  assign o_ctx     = word5_ctx_r;
-  assign o_dwell   = word5_dwell_r;
-  assign o_static  = word5_static_r;
-  assign o_cpre    = word5_cpre_r;
-  assign o_scaled  = word5_scaled_r;
-  assign o_carrier = word5_carrier_r;
-  assign o_sig     = word5_sig_r;
-  assign o_pos     = word5_pos_r;
-  assign o_expiry  = word5_expiry_r;
+  assign o_apply        = word5_apply;
+  assign o_ending       = word5_ending;
+  assign o_ctx          = word5_ctx_r;
+  assign o_dwell        = word5_dwell_r;
+  assign o_static       = word5_static_r;
+  assign o_cpre         = word5_cpre_r;
+  assign o_scaled       = word5_scaled_r;
+  assign o_level        = word5_level_r;
+  assign o_level_scaled = word5_level_scaled_r;
+  assign o_carrier      = word5_carrier_r;
+  assign o_sig          = word5_sig_r;
+  assign o_pos          = word5_pos_r;
+  assign o_expiry       = word5_expiry_r;
 
 `ifndef SYNTHESIS
 `ifndef FORMAL
