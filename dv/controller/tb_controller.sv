@@ -15,6 +15,10 @@ module tb_controller;
   localparam logic [STAT_W-1:0] NOISE = 32'd123;
   localparam logic [FRAC_W-1:0] SIDELOBE = 8'h80;
 
+  // Half-chip reach of the near-far check, and the bound on the live level's latency
+  localparam int SPAN = 192;
+  localparam int LIVE_BOUND = 256;
+
   // The controller picks a free context two cycles before it accepts a candidate
   localparam int FREE_DELAY = 3;
 
@@ -69,6 +73,8 @@ module tb_controller;
     longint last_scaled;
     longint cpre_level;
     longint cuw_level;
+    longint level;
+    longint far_scaled;
     longint acc_e;
     longint acc_o;
     longint acc_l;
@@ -137,6 +143,7 @@ module tb_controller;
   evt_t evt_mdp;
   evt_t evt_reject;
   evt_t evt_drop_cand;
+  logic [STAT_W-1:0] live_cpre[NUM_CARRIERS];
 
   nd_controller u_dut (
       .i_clk           (clk),
@@ -149,6 +156,7 @@ module tb_controller;
       .i_thr           (thr),
       .i_wr_pos        (wr_pos),
       .i_own_hit       (own_hit),
+      .o_live_cpre     (live_cpre),
       .o_own           (own),
       .o_ctx_init      (ctx_init),
       .o_ctx_init_valid(ctx_init_valid),
@@ -206,6 +214,11 @@ module tb_controller;
   int rand_seed = 1;
   int sig_latency[int];
   ending_t last_ending;
+  longint live_expected[NUM_CARRIERS];
+  longint live_changed[NUM_CARRIERS];
+  bit live_pending[NUM_CARRIERS];
+  int live_latency_max = 0;
+  int live_latency_count = 0;
 
   // Helpers
   function automatic int nw_of(int carrier);
@@ -221,6 +234,17 @@ module tb_controller;
     int d;
     d = (a - b) & (2 * nw - 1);
     return d <= 2 || d >= 2 * nw - 2;
+  endfunction
+
+  // Circular distance within the near-far reach
+  function automatic bit within_span(int a, int b, int nw);
+    int d;
+    d = (a - b) & (2 * nw - 1);
+    return d <= SPAN || d >= 2 * nw - SPAN;
+  endfunction
+
+  function automatic longint far_scale(int carrier, longint level);
+    return (longint'(cfg[carrier].nearfar) * level) >> 12;
   endfunction
 
   function automatic string key_of(int carrier, int sig, int h, longint base);
@@ -283,6 +307,12 @@ module tb_controller;
       s.t_early  = 32'hF000_0000;
     end else if (code == "X") begin
       s.u_ontime = 32'hF000_0000;
+    end else if (code == "U") begin
+      s.t_ontime = STAT_W'(8000 + rnd(100));
+      s.u_ontime = STAT_W'(5000 + rnd(100));
+    end else if (code == "E") begin
+      s.t_ontime = 32'd6000;
+      s.u_ontime = 32'd6000;
     end
     s.s_re  = DPDI_W'(rnd(1 << 28) - (1 << 27));
     s.s_im  = DPDI_W'(rnd(1 << 28) - (1 << 27));
@@ -444,6 +474,8 @@ module tb_controller;
     m[ctx].bound = longint'(m[ctx].r + 1) * m[ctx].nw *
         longint'(cycles_per_chip(glb.capacity, cfg[req.carrier].rate));
     m[ctx].pw = 1;
+    m[ctx].level = req.strength;
+    m[ctx].far_scaled = far_scale(req.carrier, req.strength);
     exp_init_ctx.push_back(ctx);
     exp_init_req.push_back(req);
     scripts[key_of(req.carrier, req.sig, req.h, req.start_chip+nw_of(req.carrier))] = '{
@@ -457,6 +489,8 @@ module tb_controller;
     longint cpre;
     longint cuw;
     longint scaled_x;
+    bit far_self;
+    int far_q[$];
     c = int'(s.ctx);
     w = int'(s.word);
     if (!m[c].live) begin
@@ -471,7 +505,11 @@ module tb_controller;
     scaled_x = (longint'(glb.sidelobe) * cpre) >> 8;
     m[c].last_scaled = scaled_x;
     m[c].has_word = 1'b1;
-    if (cuw > TH_CUW) begin
+    if (cpre > longint'(thr[m[c].carrier].ver)) begin
+      m[c].level = cpre;
+      m[c].far_scaled = far_scale(m[c].carrier, cpre);
+    end
+    if (cuw > TH_CUW && cuw > cpre) begin
       m[c].acc_e  = sat_u(m[c].acc_e + s.u_early);
       m[c].acc_o  = sat_u(m[c].acc_o + s.u_ontime);
       m[c].acc_l  = sat_u(m[c].acc_l + s.u_late);
@@ -510,6 +548,52 @@ module tb_controller;
               m[j].pos, m[c].pos, m[c].nw
           ) && m[j].last_cpre < scaled_x) begin
         model_end(j, END_REJECT, REASON_DUPLICATE);
+      end
+    end
+
+    // Resolve near-far pairs among the contexts left live, first-word ones included
+    far_self = 1'b0;
+    for (int j = 0; j < NCTX; j++) begin
+      if (j != c && m[j].live && m[j].carrier == m[c].carrier && within_span(
+              m[j].pos, m[c].pos, m[c].nw
+          )) begin
+        if (m[c].level < m[j].far_scaled) far_self = 1'b1;
+        if (m[j].level < m[c].far_scaled) far_q.push_back(j);
+      end
+    end
+    foreach (far_q[k]) model_end(far_q[k], END_REJECT, REASON_NEARFAR);
+    if (far_self) model_end(c, END_REJECT, REASON_NEARFAR);
+  endtask
+
+  // Check the largest live level of each carrier, which must follow the model within the bound
+  task automatic check_live_cpre();
+    for (int c = 0; c < NUM_CARRIERS; c++) begin
+      longint expected;
+      expected = 0;
+      for (int i = 0; i < NCTX; i++) begin
+        if (m[i].live && m[i].carrier == c && m[i].level > expected) expected = m[i].level;
+      end
+      if (expected != live_expected[c]) begin
+        live_expected[c] = expected;
+        live_changed[c]  = cycle;
+        live_pending[c]  = 1'b1;
+      end
+      if (live_pending[c] && longint'(live_cpre[c]) == expected) begin
+        int latency;
+        latency = int'(cycle - live_changed[c]);
+        live_pending[c] = 1'b0;
+        live_latency_count++;
+        if (latency > live_latency_max) live_latency_max = latency;
+      end
+      if (live_pending[c] && cycle - live_changed[c] > LIVE_BOUND) begin
+        fail($sformatf(
+             "carrier %0d live level %0d, expected %0d since cycle %0d",
+             c,
+             live_cpre[c],
+             expected,
+             live_changed[c]
+             ));
+        live_pending[c] = 1'b0;
       end
     end
   endtask
@@ -782,6 +866,8 @@ module tb_controller;
       end
     end
 
+    // Largest live level
+    check_live_cpre();
   endtask
 
   task automatic tb_drive();
@@ -929,6 +1015,12 @@ module tb_controller;
     cand_q.push_back(r);
   endtask
 
+  // Move the last candidate's slot start by a number of chips
+  task automatic shift_last(int chips);
+    cand_q[cand_q.size()-1].start_chip += chips;
+    cand_q[cand_q.size()-1].send_chip += chips;
+  endtask
+
   // Release the last candidate with the given word of a context, so that its end is in flight
   task automatic race_last(int ctx, int w);
     cand_q[cand_q.size()-1].race_ctx  = ctx;
@@ -958,6 +1050,10 @@ module tb_controller;
     exp_pti = cnt_pti;
     exp_mdp = cnt_mdp;
     exp_reject = cnt_reject;
+    for (int c = 0; c < NUM_CARRIERS; c++) begin
+      live_expected[c] = 0;
+      live_pending[c]  = 1'b0;
+    end
     tb_drive();
     rst_n = 1'b1;
   endtask
@@ -1073,6 +1169,11 @@ module tb_controller;
       m[i] = m_empty;
       e[i] = e_empty;
     end
+    for (int c = 0; c < NUM_CARRIERS; c++) begin
+      live_expected[c] = 0;
+      live_changed[c]  = 0;
+      live_pending[c]  = 1'b0;
+    end
     $display("tb_controller: test %s", test_name);
     configure_test();
     repeat (4) @(posedge clk);
@@ -1084,6 +1185,8 @@ module tb_controller;
     $display(
         "tb_controller: %s: %0d contexts, %0d reports, %0d suppressed, %0d dropped, %0d late words",
         test_name, allocated, reports, suppressed, seen_drops, late_words);
+    $display("tb_controller: %s: live level followed %0d changes, largest latency %0d cycles",
+             test_name, live_latency_count, live_latency_max);
     if (errors != 0) begin
       $display("tb_controller: %s FAILED with %0d errors", test_name, errors);
       $fatal(1, "tb_controller: test failed");

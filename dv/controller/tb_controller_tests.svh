@@ -26,6 +26,35 @@ task automatic configure_test();
       sig_latency[5] = 160;
       sig_latency[6] = 30;
     end
+    "nearfar_192": begin
+      cfg[4].nearfar = 12'd410;
+      cfg[5].nearfar = 12'd410;
+    end
+    "nearfar_new", "nearfar_old", "nearfar_first", "nearfar_off": begin
+      if (test_name != "nearfar_off") begin
+        for (int c = 3; c <= 7; c++) cfg[c].nearfar = 12'd410;
+      end
+      sig_latency[1] = (test_name == "nearfar_old") ? 30 : 120;
+      sig_latency[2] = (test_name == "nearfar_old") ? 120 : 30;
+      sig_latency[3] = 120;
+      sig_latency[4] = 30;
+      sig_latency[5] = 30;
+      sig_latency[6] = 120;
+    end
+    "nearfar_miss": begin
+      cfg[8].nearfar = 12'd51;
+      cfg[8].nmd = NMD_W'(3);
+    end
+    "live_cpre": begin
+      cfg[2].nearfar = 12'd410;
+      cfg[3].nmd = NMD_W'(0);
+    end
+    "random_nearfar": begin
+      ready_percent = 50;
+      for (int c = 0; c < NUM_CARRIERS; c += 2) cfg[c].nearfar = 12'd1600;
+      for (int c = 1; c < NUM_CARRIERS; c += 4) cfg[c].nearfar = 12'd400;
+      for (int c = 1; c < NUM_CARRIERS; c += 2) thr[c].ver = 32'd1600;
+    end
     default: ;
   endcase
 endtask
@@ -99,8 +128,12 @@ task automatic run_test();
       expect_reason(REASON_MISSED, 1);
       if (last_ending.carrier != 0 || last_ending.pw != PW_W'(8) || last_ending.cpre < 850 ||
           last_ending.cpre >= 950) begin
-        fail($sformatf("PTI ending of carrier %0d with pw %0d and Cpre level %0d",
-                       last_ending.carrier, last_ending.pw, last_ending.cpre));
+        fail($sformatf(
+             "PTI ending of carrier %0d with pw %0d and Cpre level %0d",
+             last_ending.carrier,
+             last_ending.pw,
+             last_ending.cpre
+             ));
       end
     end
     "dp_full": begin
@@ -110,8 +143,11 @@ task automatic run_test();
       expect_counts(1, 0, 0, 0);
       if (last_ending.acc_dp_re != -36'sh8_0000_0000 || last_ending.acc_dp_im != 36'sh7_ffff_fff0)
       begin
-        fail($sformatf("on-time sum %0d %0d, expected -2^35 and 16 x (2^31 - 1)",
-                       last_ending.acc_dp_re, last_ending.acc_dp_im));
+        fail($sformatf(
+             "on-time sum %0d %0d, expected -2^35 and 16 x (2^31 - 1)",
+             last_ending.acc_dp_re,
+             last_ending.acc_dp_im
+             ));
       end
     end
     "dup_order": begin
@@ -279,8 +315,8 @@ task automatic run_test();
         push_cand(i / 8, i % 16, 10 + 20 * (i % 8), 1, "PMPPPPPC");
       end
       for (int i = NCTX / 2; i < NCTX; i++) begin
-        push_cand(i / 8, i % 16, 10 + 20 * (i % 8), 2, (i == 40 || i == 50) ? "MPPPPPPC" :
-                  "PPPPPPPC");
+        push_cand(i / 8, i % 16, 10 + 20 * (i % 8), 2,
+                  (i == 40 || i == 50) ? "MPPPPPPC" : "PPPPPPPC");
       end
 
       // Offer one while the late contexts are in their first word, then three after it
@@ -299,8 +335,9 @@ task automatic run_test();
       // Contexts 3 to 5 miss their first word. A candidate arrives with the second word of
       // context 3, which passes, and another with the third word of context 5, which misses.
       for (int i = 0; i < NCTX; i++) begin
-        push_cand(i / 8, i % 16, 10 + 20 * (i % 8), 1, (i == 3) ? "MPPPPPPC" :
-                  (i == 4) ? "MMPPPPPC" : (i == 5) ? "MMMPPPPC" : "PPPPPPPC");
+        push_cand(
+            i / 8, i % 16, 10 + 20 * (i % 8), 1,
+            (i == 3) ? "MPPPPPPC" : (i == 4) ? "MMPPPPPC" : (i == 5) ? "MMMPPPPC" : "PPPPPPPC");
       end
       push_cand(9, 0, 100, 1, "PPPPPPPC");
       race_last(3, 2);
@@ -338,7 +375,111 @@ task automatic run_test();
       drain();
       if (allocated != 3) fail("the candidate after reset did not start a context");
     end
-    "random": begin
+    "nearfar_192": begin
+      // The weak contexts sit 192 half-chips from the strong one on carrier 4, across the
+      // position wrap, and 193 on carrier 5
+      for (int c = 4; c <= 5; c++) begin
+        push_cand(c, 2, 96 + c - 4, 1, "PPPPPPPC", 1500);
+      end
+      for (int c = 4; c <= 5; c++) begin
+        push_cand(c, 1, 0, 1, "PPPPPPPC", 20000);
+        shift_last(1024 - 48);
+      end
+      drain();
+      expect_counts(3, 0, 1, 0);
+      expect_reason(REASON_NEARFAR, 1);
+    end
+    "nearfar_new": begin
+      // The weak context is created after the strong one passed its first word, and ends at
+      // its own first word end
+      push_cand(3, 1, 20, 1, "PPPPPPPC", 20000);
+      push_cand(3, 2, 60, 2, "PPPPPPPC", 1500, 0, 10, 0, 100);
+      drain();
+      expect_counts(1, 0, 1, 0);
+      expect_reason(REASON_NEARFAR, 1);
+    end
+    "nearfar_old": begin
+      // The weak context passed its first word before the strong one was created, and ends at
+      // the strong one's first word end
+      push_cand(3, 2, 60, 1, "PPPPPPPC", 1500);
+      push_cand(3, 1, 20, 2, "PPPPPPPC", 20000, 0, 10, 0, 100);
+      drain();
+      expect_counts(1, 0, 1, 0);
+      expect_reason(REASON_NEARFAR, 1);
+      if (late_words > 1) fail("more than one word of the weak context was discarded");
+    end
+    "nearfar_first", "nearfar_off": begin
+      // On carrier 6 the weak context's first word end meets the strong one in its first
+      // word, at the level of its search statistic. On carrier 7 the strong context's first
+      // word end meets the weak one in its first word.
+      push_cand(6, 3, 20, 1, "PPPPPPPC", 20000);
+      push_cand(6, 4, 200, 1, "PPPPPPPC", 1500);
+      push_cand(7, 5, 20, 1, "PPPPPPPC", 20000);
+      push_cand(7, 6, 200, 1, "PPPPPPPC", 1500);
+      if (test_name == "nearfar_off") begin
+        // The scenarios of nearfar_new and nearfar_192 as well, all without the check
+        push_cand(3, 1, 20, 1, "PPPPPPPC", 20000);
+        push_cand(3, 2, 60, 2, "PPPPPPPC", 1500, 0, 10, 0, 100);
+        push_cand(4, 2, 96, 1, "PPPPPPPC", 1500);
+        push_cand(4, 1, 0, 1, "PPPPPPPC", 20000);
+        shift_last(1024 - 48);
+      end
+      drain();
+      if (test_name == "nearfar_off") begin
+        expect_counts(8, 0, 0, 0);
+        expect_reason(REASON_NEARFAR, 0);
+      end else begin
+        expect_counts(2, 0, 2, 0);
+        expect_reason(REASON_NEARFAR, 2);
+      end
+    end
+    "nearfar_miss": begin
+      // A context 14 dB below a strong one misses word 3 with a Cpre statistic far below the
+      // strong one's scaled level, keeps its passing level and ends in PTI
+      push_cand(8, 1, 20, 1, "PPPPPPPC", 100000);
+      push_cand(8, 9, 60, 1, "PPMPPPPC", 4000);
+      drain();
+      expect_counts(2, 0, 0, 0);
+      expect_reason(REASON_NEARFAR, 0);
+      if (reports != 2) fail("both contexts did not report");
+    end
+    "cuw_cpre": begin
+      // Ordinary words whose CUW statistic passes Th_CUW but does not beat the Cpre statistic,
+      // above it (U) and equal to it (E), pass rule 3 and the context goes on
+      push_cand(0, 3, 40, 1, "PUPEPPPC");
+      drain();
+      expect_counts(1, 0, 0, 0);
+      if (last_ending.pw != PW_W'(8) || last_ending.ending != END_PTI) begin
+        fail($sformatf(
+             "ending %s with pw %0d, expected PTI with pw 8",
+             last_ending.ending.name(),
+             last_ending.pw
+             ));
+      end
+    end
+    "live_cpre": begin
+      // Create, pass, miss, end and restart contexts on several carriers, and follow the
+      // largest live level of each
+      push_cand(0, 1, 20, 1, "PPPPPPPC", 3000);
+      push_cand(0, 2, 80, 1, "PLPPLPPC", 5000);
+      push_cand(1, 3, 40, 1, "PMPMC", 4000);
+      push_cand(2, 4, 60, 1, "PPPPPPPC", 30000);
+      push_cand(2, 5, 90, 1, "PPPPPPPC", 2000, 0, 10, 0, 600);
+      push_cand(3, 6, 10, 1, "M", 2500);
+      push_cand(0, 7, 120, 2, "PPC", 9000);
+      push_cand(1, 8, 140, 2, "PPPPPPPC", 7000, 0, 10, 0, 300);
+      push_cand(5, 9, 30, 2, "PPPPPPPC", 6000);
+      wait_chip(5, 4 * 1024 + 500);
+      request_restart(5, 1'b1);
+      drain();
+      if (live_latency_count < 30) begin
+        fail($sformatf("only %0d changes of the live level followed", live_latency_count));
+      end
+      if (live_latency_max > LIVE_BOUND) begin
+        fail($sformatf("live level latency %0d cycles", live_latency_max));
+      end
+    end
+    "random", "random_nearfar": begin
       for (int slot = 1; slot <= 5; slot++) begin
         for (int c = 0; c < NUM_CARRIERS; c++) begin
           int n;
@@ -362,11 +503,15 @@ task automatic run_test();
         push_cand(j % NUM_CARRIERS, rnd(16), 150 + (j / NUM_CARRIERS) * 8, 6, "PPPPPPPC", 2000);
       end
       drain(80000);
-      $display("tb_controller: random: PTI %0d MDP %0d reject %0d drops %0d displaced %0d", exp_pti,
-               exp_mdp, exp_reject, exp_drops, reasons[REASON_DISPLACED]);
+      $display("tb_controller: %s: PTI %0d MDP %0d reject %0d drops %0d displaced %0d near-far %0d",
+               test_name, exp_pti, exp_mdp, exp_reject, exp_drops, reasons[REASON_DISPLACED],
+               reasons[REASON_NEARFAR]);
       if (exp_pti == 0 || exp_mdp == 0 || exp_reject == 0 || exp_drops == 0 ||
           reasons[REASON_DISPLACED] == 0) begin
         fail("random run did not reach every ending, a displacement and a drop");
+      end
+      if ((test_name == "random_nearfar") != (reasons[REASON_NEARFAR] != 0)) begin
+        fail("near-far rejects do not match the setting of the test");
       end
     end
     default: fail($sformatf("unknown test %s", test_name));
