@@ -394,9 +394,13 @@ task automatic run_test();
       // its own first word end
       push_cand(3, 1, 20, 1, "PPPPPPPC", 20000);
       push_cand(3, 2, 60, 2, "PPPPPPPC", 1500, 0, 10, 0, 100);
+
+      // A near-far reject leaves no tombstone, so the same weak preamble takes a context again
+      push_cand(3, 2, 60, 4, "PPPPPPPC", 1500);
       drain();
-      expect_counts(1, 0, 1, 0);
-      expect_reason(REASON_NEARFAR, 1);
+      expect_counts(1, 0, 2, 0);
+      expect_reason(REASON_NEARFAR, 2);
+      if (suppressed != 0) fail("a candidate at the rejected context's position was suppressed");
     end
     "nearfar_old": begin
       // The weak context passed its first word before the strong one was created, and ends at
