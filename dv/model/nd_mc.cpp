@@ -49,22 +49,25 @@ constexpr int kNumNmd = 4;
 
 const StudyCarrier kCarrier = {kNw, kM, kR, kBaseChip, kSidelobe};
 
+// Operating point with the NEARFAR of the run
+Setting operating_setting = kOperating;
+
 // Sweep or operating point, then the operating point under each ending guard
 std::vector<Setting> make_settings(bool operating_only, const std::vector<EndingGuard>& guards) {
   std::vector<Setting> list;
-  if (operating_only) list.push_back(kOperating);
+  if (operating_only) list.push_back(operating_setting);
   for (int x = 0; x < (operating_only ? 0 : kNumXiCpre); ++x) {
     const uint8_t xc = kXiCpre[x];
     for (uint8_t xv : kXiVer) {
       for (uint8_t xu : kXiCuw) {
         for (int nmd = 0; nmd < kNumNmd; ++nmd) {
-          list.push_back(Setting{xc, xv, xu, nmd, EndingGuard()});
+          list.push_back(Setting{xc, xv, xu, nmd, EndingGuard(), operating_setting.nearfar});
         }
       }
     }
   }
   for (const EndingGuard& g : guards) {
-    Setting s = kOperating;
+    Setting s = operating_setting;
     s.guard = g;
     list.push_back(s);
   }
@@ -270,9 +273,10 @@ void run_noise_stream(uint64_t seed, uint16_t gain, int slots, const Codes& code
       ++out.peak_checks;
       if (!matches_find_peaks(grid, th)) ++out.peak_mismatches;
     }
+    const uint32_t tjob = job_max(grid);
     for (int i = 0; i < kNumSettings; ++i) {
       const uint64_t drops = acq[i].dropped;
-      if (estimator.valid()) acq[i].search(j, peaks);
+      acq[i].search(j, peaks, tjob, estimator.valid());
       const size_t cands = acq[i].candidates.size();
       acq[i].candidates.clear();
       if (!counted) continue;
@@ -376,8 +380,8 @@ class PreambleTrial {
     valid_hi_ = hi_ == kNumHyps - 1 ? hi_ : hi_ - 3;
   }
 
-  // Peaks of search slot j near the truth, fixed or float
-  std::vector<Peak> peaks(int slot, bool fixed, double scale) {
+  // Peaks of search slot j near the truth, fixed or float, and their largest statistic
+  std::vector<Peak> peaks(int slot, bool fixed, double scale, uint32_t& tjob) {
     StatGrid grid(kNumHyps);
     const size_t first = size_t(2 * slot_chip(slot));
     for (int h = lo_; h <= hi_; ++h) {
@@ -388,6 +392,7 @@ class PreambleTrial {
         for (int s = 0; s < kNumSigs; ++s) grid[h][s] = to_units(f[s], scale);
       }
     }
+    tjob = job_max(grid);
     return peak_list(grid, valid_lo_, valid_hi_, kSidelobe);
   }
 
@@ -449,14 +454,15 @@ class PreambleTrial {
 void run_trial_mode(PreambleTrial& trial, bool fixed, double scale, uint32_t noise,
                     std::vector<uint8_t>& miss, std::vector<uint32_t>& words) {
   std::vector<std::vector<Peak>> peaks(kR);
-  for (int j = 0; j < kR; ++j) peaks[j] = trial.peaks(j, fixed, scale);
+  std::vector<uint32_t> tjob(kR);
+  for (int j = 0; j < kR; ++j) peaks[j] = trial.peaks(j, fixed, scale, tjob[j]);
   for (int i = 0; i < kNumSettings; ++i) {
     Acquisition a(kCarrier, setting_at(i), noise);
     for (int j = 0; j < 2 * kR + 1; ++j) {
       a.words(j, [&](int h, int sig) -> const WordStats& {
         return trial.word(j, h, sig, fixed, scale);
       });
-      if (j < kR) a.search(j, peaks[j]);
+      if (j < kR) a.search(j, peaks[j], tjob[j]);
       if (j >= kR - 1 && a.live() == 0) break;
     }
     bool found = false;
@@ -785,10 +791,14 @@ int main(int argc, char** argv) {
     } else if (a == "--guard" && i + 1 < argc && parse_guard(argv[i + 1], guard)) {
       opt.guards.push_back(guard);
       ++i;
+    } else if (a == "--nearfar" && i + 1 < argc &&
+               std::strtol(argv[i + 1], nullptr, 0) >= 0 &&
+               std::strtol(argv[i + 1], nullptr, 0) <= kNearfarMax) {
+      operating_setting.nearfar = uint16_t(std::strtol(argv[++i], nullptr, 0));
     } else {
       std::printf(
           "usage: nd_mc [--quick] [--trials N] [--noise-slots N] [--threads N] [--seed S]\n"
-          "             [--ec LOW HIGH STEP] [--operating] [--fixed] [--losses]\n"
+          "             [--ec LOW HIGH STEP] [--operating] [--fixed] [--losses] [--nearfar N]\n"
           "             [--guard RATIO/WINDOW/ENDINGS]... [--case FILE [--case-runs N]]\n"
           "       nd_mc --strong [options of the strong-terminal study]\n");
       return 2;
@@ -805,8 +815,10 @@ int main(int argc, char** argv) {
   kNumSettings = int(kSettings.size());
   std::printf("mc: N_W %d, M %d, L %d, R %d, %.2f Mcps, offsets within %.0f Hz, noise %.0f LSB\n",
               kNw, kM, kNw / kM, kR, kChipRate / 1e6, kMaxOffsetHz, kNoiseRms);
-  std::printf("mc: EXCLUSION %s, SIDELOBE 0x%02x, NOISE_SHIFT %d, %d settings, %u threads\n",
-              xi_text(kExclusion).c_str(), kSidelobe, kNoiseShift, kNumSettings, opt.threads);
+  std::printf("mc: EXCLUSION %s, SIDELOBE 0x%02x, NOISE_SHIFT %d, NEARFAR %u, %d settings, %u "
+              "threads, seed %llu\n",
+              xi_text(kExclusion).c_str(), kSidelobe, kNoiseShift, operating_setting.nearfar,
+              kNumSettings, opt.threads, (unsigned long long)opt.seed);
 
   // Settle the AGC on noise, then freeze it
   uint16_t gain = 0;
@@ -880,7 +892,7 @@ int main(int argc, char** argv) {
   for (int x = 0; x < kNumXiCpre; ++x) {
     uint64_t above = 0;
     for (int b = kXiCpre[x] * 4; b < kTailBins; ++b) above += noise.tail[b];
-    Setting near = kOperating;
+    Setting near = operating_setting;
     near.xi_cpre = kXiCpre[x];
     const int i = setting_index(near);
     if (i < 0) {
@@ -1011,7 +1023,7 @@ int main(int argc, char** argv) {
   }
 
   // Operating point in detail
-  const int op = setting_index(kOperating);
+  const int op = setting_index(operating_setting);
   std::printf("\nOperating point: xi_Cpre %s, xi_ver %s, xi_CUW %s, N_MD %d, EXCLUSION %s, "
               "SIDELOBE 0x%02x\n",
               xi_text(kOperating.xi_cpre).c_str(), xi_text(kOperating.xi_ver).c_str(),

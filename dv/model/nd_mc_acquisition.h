@@ -5,6 +5,7 @@
 
 #include <algorithm>
 #include <chrono>
+#include <cmath>
 #include <cstdint>
 #include <cstdio>
 #include <cstdlib>
@@ -22,6 +23,7 @@ struct StudyCarrier {
   int r = 8;
   uint64_t base_chip = 8;
   uint8_t sidelobe = 0x40;
+  double chip_rate = 5.12e6;
 
   uint64_t slot_chip(int slot) const { return base_chip + uint64_t(slot) * uint64_t(nw); }
 
@@ -30,7 +32,10 @@ struct StudyCarrier {
   }
 
   // Search latency of the block model, passes at one carrier's share of the clock
-  uint64_t search_latency() const { return (4 * (uint64_t(nw) + 25) + 82) / 83; }
+  uint64_t search_latency() const {
+    const uint64_t cycles = uint64_t(std::lround(83.0 * 5.12e6 / chip_rate));
+    return (4 * (uint64_t(nw) + 25) + cycles - 1) / cycles;
+  }
 };
 
 // Ending guard, a study option that the specification does not have. A PTI or MDP ending is
@@ -92,11 +97,30 @@ struct Setting {
   uint8_t xi_cuw = 0x60;
   int nmd = 2;
   EndingGuard guard;
+  uint16_t nearfar = 0;
 };
 
 inline bool same_setting(const Setting& a, const Setting& b) {
   return a.xi_cpre == b.xi_cpre && a.xi_ver == b.xi_ver && a.xi_cuw == b.xi_cuw &&
-         a.nmd == b.nmd && a.guard.same(b.guard);
+         a.nmd == b.nmd && a.guard.same(b.guard) && a.nearfar == b.nearfar;
+}
+
+// NEARFAR is a 12-bit field in units of 2^-12
+constexpr int kNearfarShift = 12;
+constexpr uint16_t kNearfarMax = 4095;
+constexpr uint32_t kNearfarWindow = 192;
+
+inline uint32_t nearfar_scaled(uint16_t nearfar, uint32_t level) {
+  return uint32_t((uint64_t(nearfar) * level) >> kNearfarShift);
+}
+
+// Tjob, the largest statistic of a job over every hypothesis and signature
+inline uint32_t job_max(const StatGrid& t) {
+  uint32_t top = 0;
+  for (const auto& row : t) {
+    for (uint32_t v : row) top = std::max(top, v);
+  }
+  return top;
 }
 
 // Carrier and noise settings shared by the studies
@@ -110,7 +134,7 @@ constexpr uint64_t kBaseChip = 8;
 constexpr double kPi = 3.14159265358979323846;
 
 // Operating point recorded in the algorithm specification
-inline const Setting kOperating = {0x50, 0x28, 0x50, 3, EndingGuard()};
+inline const Setting kOperating = {0x50, 0x28, 0x50, 3, EndingGuard(), 0};
 
 inline NoiseParams noise_params() {
   NoiseParams p;
@@ -214,9 +238,12 @@ class Acquisition {
       if (!e.ctx.live) continue;
       const int w = slot - e.first_slot;
       const WordStats& ws = stats(e.ctx.h, e.ctx.sig);
-      const WordDecision d =
-          apply_word_rules(e.ctx, w, ws, th_ver_, th_cuw_, carrier_.sidelobe);
+
+      // Apply the CUW rule, which also needs the CUW statistic above the word's Cpre statistic
+      const uint32_t th_cuw = std::max(th_cuw_, ws.cpre());
+      const WordDecision d = apply_word_rules(e.ctx, w, ws, th_ver_, th_cuw, carrier_.sidelobe);
       ++context_words;
+      if (d.passed) set_level(e, ws.cpre());
       if (d.ended) {
         e.ctx.live = false;
         if (d.ending == Ending::kReject) continue;
@@ -252,23 +279,35 @@ class Acquisition {
           break;
         }
       }
+      if (e.ctx.live && setting_.nearfar != 0) near_far(i);
     }
     live_.erase(std::remove_if(live_.begin(), live_.end(),
                                [](const Entry& e) { return !e.ctx.live; }),
                 live_.end());
   }
 
-  // Threshold, ownership and the eight best of one search job, then allocation
-  void search(int slot, const std::vector<Peak>& peaks) {
+  // Threshold, ownership and the eight best of one search job, then allocation. tjob is the
+  // job's largest statistic, and a quiet job (noise update case 1 or 2) releases nothing.
+  void search(int slot, const std::vector<Peak>& peaks, uint32_t tjob, bool release = true) {
     const uint64_t now =
         carrier_.slot_chip(slot) + uint64_t(carrier_.nw) + 96 + carrier_.search_latency();
     tombs_.erase(std::remove_if(tombs_.begin(), tombs_.end(),
                                 [&](const Tomb& t) { return t.expiry <= now; }),
                  tombs_.end());
+
+    // Form the search threshold from the reference at the job start
+    uint32_t reference = tprev_;
+    for (const Entry& e : live_) reference = std::max(reference, e.level);
+    const uint32_t th_search =
+        std::max(th_cpre_, nearfar_scaled(setting_.nearfar, reference));
+    if (th_search > th_cpre_) ++raised_jobs;
+    tprev_ = tjob;
+    if (!release) return;
+
     int released = 0;
     std::vector<Entry> fresh;
     for (const Peak& p : peaks) {
-      if (!(p.t > th_cpre_)) break;
+      if (!(p.t > th_search)) break;
       const uint32_t pos = carrier_.position(slot, p.h);
 
       // Suppress an owned candidate, live contexts first
@@ -308,19 +347,33 @@ class Acquisition {
       e.first_slot = slot;
       e.created = now;
       e.search_t = p.t;
+      set_level(e, p.t);
       fresh.push_back(e);
       candidates.push_back(p);
     }
     for (const Entry& e : fresh) live_.push_back(e);
   }
 
+  // A dropped or discarded job leaves no Tprev
+  void drop_job() { tprev_ = 0; }
+
   int live() const { return int(live_.size()); }
+
+  // Live contexts for which keep returns false
+  template <class Keep>
+  int live_except(Keep&& keep) const {
+    int n = 0;
+    for (const Entry& e : live_) n += keep(e.ctx) ? 0 : 1;
+    return n;
+  }
 
   std::vector<Ended> ends;
   std::vector<Peak> candidates;
   uint64_t dropped = 0;
   uint64_t context_words = 0;
   uint64_t guarded = 0;
+  uint64_t nearfar_rejects = 0;
+  uint64_t raised_jobs = 0;
 
  private:
   struct Entry {
@@ -328,6 +381,8 @@ class Acquisition {
     int first_slot = 0;
     uint64_t created = 0;
     uint32_t search_t = 0;
+    uint32_t level = 0;
+    uint32_t level_scaled = 0;
   };
   struct Tomb {
     int sig = 0;
@@ -340,6 +395,32 @@ class Acquisition {
     uint32_t level = 0;
     uint64_t expiry = 0;
   };
+
+  // Cpre level of a context and its near-far scaled value
+  void set_level(Entry& e, uint32_t level) const {
+    e.level = level;
+    e.level_scaled = nearfar_scaled(setting_.nearfar, level);
+  }
+
+  // Near-far check of a live context against every live context within 192 half-chips
+  void near_far(size_t self) {
+    Entry& x = live_[self];
+    bool end_self = false;
+    for (size_t j = 0; j < live_.size(); ++j) {
+      Entry& y = live_[j];
+      if (j == self || !y.ctx.live) continue;
+      if (pos_distance(x.ctx.pos, y.ctx.pos, carrier_.nw) > kNearfarWindow) continue;
+      if (x.level < y.level_scaled) end_self = true;
+      if (y.level < x.level_scaled) {
+        y.ctx.live = false;
+        ++nearfar_rejects;
+      }
+    }
+    if (end_self) {
+      x.ctx.live = false;
+      ++nearfar_rejects;
+    }
+  }
 
   bool near(uint32_t a, uint32_t b) const {
     return setting_.guard.window == 0 ||
@@ -371,6 +452,7 @@ class Acquisition {
   uint32_t th_cpre_ = 0;
   uint32_t th_cuw_ = 0;
   uint32_t th_ver_ = 0;
+  uint32_t tprev_ = 0;
   std::vector<Entry> live_;
   std::vector<Tomb> tombs_;
   std::vector<Recent> recent_;

@@ -38,11 +38,18 @@ struct StrongOptions {
   unsigned threads = 2;
   uint64_t seed = 4049;
   double max_offset_hz = 3000.0;
+  double min_offset_hz = 0.0;
   bool weak = false;
   double weak_db = -21.0;
   uint16_t gold_code = 1;
   int examples = 10;
   bool sidelobes = false;
+  bool sidelobe_table = false;
+  double chip_rate = kChipRate;
+  std::vector<uint16_t> nearfar = {0};
+  int delay_lo = 0;             // half-chips from the slot start
+  int delay_hi = kNumHyps - 1;
+  int drop_job = -1;
   std::vector<EndingGuard> guards;
 };
 
@@ -79,7 +86,7 @@ ChannelConfig channel_config(const StrongOptions& opt, uint64_t seed) {
   ChannelConfig cc;
   cc.noise_rms = kNoiseRms;
   cc.nw = opt.nw;
-  cc.chip_rate = kChipRate;
+  cc.chip_rate = opt.chip_rate;
   cc.gold_code = opt.gold_code;
   cc.seed = seed;
   return cc;
@@ -147,11 +154,23 @@ struct VariantResult {
   uint64_t guarded = 0;
   uint64_t context_words = 0;
   uint64_t candidates = 0;
+  uint64_t nearfar_rejects = 0;
   int peak_live = 0;
+  int peak_false_live = 0;
+  uint64_t false_live_sum = 0;
+  uint64_t jobs = 0;
 };
 
-bool owns(const Placed& t, const Ended& e, int r) {
-  return t.present && e.sig == t.sig && std::fabs(double(e.h) - t.at) <= kOwnWindow && e.slot < r;
+bool owns(const Placed& t, int sig, int h, int slot, int r) {
+  return t.present && sig == t.sig && std::fabs(double(h) - t.at) <= kOwnWindow && slot < r;
+}
+
+bool owns(const Placed& t, const Ended& e, int r) { return owns(t, e.sig, e.h, e.slot, r); }
+
+std::string variant_name(const Setting& s) {
+  std::string name = "nf " + std::to_string(s.nearfar);
+  if (s.guard.enabled) name += " " + s.guard.name();
+  return name;
 }
 
 // One carrier with one strong terminal, and a weak one when asked, under every variant
@@ -170,9 +189,14 @@ std::vector<VariantResult> run_trial(const StrongOptions& opt, const StudyCarrie
     } while (t.sig == avoid_sig);
     p.present = true;
     p.sig = t.sig;
-    p.at = double(pick() % (kNumHyps - 1)) + unit(pick);
+    const bool edge = &p == &strong;
+    const int lo = edge ? opt.delay_lo : 0;
+    const int span = edge ? opt.delay_hi - opt.delay_lo + 1 : kNumHyps - 1;
+    p.at = double(lo + int(pick() % uint64_t(span))) + unit(pick);
     t.start_half = double(2 * kBaseChip) + p.at;
-    t.freq_hz = (2.0 * unit(pick) - 1.0) * opt.max_offset_hz;
+    const double u = 2.0 * unit(pick) - 1.0;
+    t.freq_hz = std::copysign(opt.min_offset_hz + std::fabs(u) * (opt.max_offset_hz -
+                                                                  opt.min_offset_hz), u);
     t.phase = 2.0 * kPi * unit(pick);
     t.ec_n0_db = db;
     t.words = opt.r;
@@ -206,16 +230,31 @@ std::vector<VariantResult> run_trial(const StrongOptions& opt, const StudyCarrie
     };
     for (Acquisition& a : acq) a.words(j, stats);
 
+    // Drop the job when asked, which leaves the estimate and no Tprev
+    if (j == opt.drop_job) {
+      for (Acquisition& a : acq) a.drop_job();
+      continue;
+    }
+
     // Search job with the thresholds in force at its start
     if (j <= last_search) {
       const StatGrid grid = search_stats(v, first, opt.nw, opt.m, codes);
       const std::vector<Peak> peaks = peak_list(grid, 0, kNumHyps - 1, kSidelobe);
+      const uint32_t tjob = job_max(grid);
       const bool quiet = est.update(grid, params);
+      auto own = [&](const Context& c) {
+        return owns(strong, c.sig, c.h, int(c.slot), opt.r) ||
+               owns(weak, c.sig, c.h, int(c.slot), opt.r);
+      };
       for (size_t i = 0; i < acq.size(); ++i) {
-        if (!quiet) acq[i].search(j, peaks);
+        acq[i].search(j, peaks, tjob, !quiet);
         out[i].candidates += acq[i].candidates.size();
         acq[i].candidates.clear();
         out[i].peak_live = std::max(out[i].peak_live, acq[i].live());
+        const int false_live = acq[i].live_except(own);
+        out[i].peak_false_live = std::max(out[i].peak_false_live, false_live);
+        out[i].false_live_sum += uint64_t(false_live);
+        ++out[i].jobs;
       }
       continue;
     }
@@ -229,6 +268,7 @@ std::vector<VariantResult> run_trial(const StrongOptions& opt, const StudyCarrie
     VariantResult& res = out[i];
     res.guarded = acq[i].guarded;
     res.context_words = acq[i].context_words;
+    res.nearfar_rejects = acq[i].nearfar_rejects;
     uint32_t strong_level = 0;
     for (const Ended& e : acq[i].ends) {
       if (owns(strong, e, opt.r) && res.strong_own++ == 0) strong_level = e.level;
@@ -270,6 +310,11 @@ struct Totals {
   uint64_t candidates = 0;
   uint64_t live_sum = 0;
   int live_max = 0;
+  uint64_t false_live_peak_sum = 0;
+  int false_live_max = 0;
+  uint64_t false_live_sum = 0;
+  uint64_t jobs = 0;
+  uint64_t nearfar_rejects = 0;
   uint64_t offsets[kOffsetBins + 1] = {};
   std::vector<double> ratios;
   std::map<std::pair<int, int>, uint64_t> relations;
@@ -289,6 +334,11 @@ struct Totals {
     candidates += v.candidates;
     live_sum += uint64_t(v.peak_live);
     live_max = std::max(live_max, v.peak_live);
+    false_live_peak_sum += uint64_t(v.peak_false_live);
+    false_live_max = std::max(false_live_max, v.peak_false_live);
+    false_live_sum += v.false_live_sum;
+    jobs += v.jobs;
+    nearfar_rejects += v.nearfar_rejects;
     for (const FalseReport& f : v.falses) {
       if (f.sig_xor == 0) ++same_sig;
       if (f.end.ending == Ending::kPti) ++pti;
@@ -327,6 +377,11 @@ struct Totals {
     candidates += o.candidates;
     live_sum += o.live_sum;
     live_max = std::max(live_max, o.live_max);
+    false_live_peak_sum += o.false_live_peak_sum;
+    false_live_max = std::max(false_live_max, o.false_live_max);
+    false_live_sum += o.false_live_sum;
+    jobs += o.jobs;
+    nearfar_rejects += o.nearfar_rejects;
     for (int b = 0; b <= kOffsetBins; ++b) offsets[b] += o.offsets[b];
     ratios.insert(ratios.end(), o.ratios.begin(), o.ratios.end());
     for (const auto& kv : o.relations) relations[kv.first] += kv.second;
@@ -373,45 +428,176 @@ bool parse_levels(const std::string& text, std::vector<double>& levels) {
   return !levels.empty();
 }
 
-// Largest noise-free search statistics off a terminal's peak, over its own
-void print_sidelobes(const StrongOptions& opt, const Codes& codes) {
-  constexpr int kAt = 96;
-  struct Cell {
-    double ratio = 0;
-    int sig_xor = 0;
-    int offset = 0;
+bool parse_nearfar(const std::string& text, std::vector<uint16_t>& values) {
+  values.clear();
+  size_t from = 0;
+  while (from <= text.size()) {
+    size_t to = text.find(',', from);
+    if (to == std::string::npos) to = text.size();
+    const long v = std::strtol(text.substr(from, to - from).c_str(), nullptr, 0);
+    if (to == from || v < 0 || v > kNearfarMax) return false;
+    values.push_back(uint16_t(v));
+    from = to + 1;
+  }
+  return !values.empty();
+}
+
+// Largest noise-free sidelobe of one combination over a terminal's own peak
+struct Sidelobe {
+  int nw = 0;
+  int m = 0;
+  double rate = 0;
+  double ratio = 0;        // share of the peak
+  double offset_hz = 0;
+  double fraction = 0;
+  int slot = 0;
+  int sig_xor = 0;
+  int distance = 0;        // half-chips from the peak cell
+  double peak_loss_db = 0; // peak at that offset against zero offset
+
+  double units() const { return ratio * double(1 << kNearfarShift); }
+  int recommended() const { return int(std::ceil(2.0 * units())); }
+  bool protected_by_field() const { return recommended() <= kNearfarMax; }
+};
+
+constexpr double kProfileStepHz = 250.0;
+const double kProfileFractions[] = {0.0, 0.25, 0.5, 0.75};
+
+// Search the first word, a middle word, the last word and the CUW slot of a noise-free
+// terminal at every signature, timing fraction and offset magnitude up to the limit. A
+// sidelobe is any cell within 192 half-chips of the peak cell but the terminal's own
+// signature within 2 half-chips. The CUW slot is compared with the peak of the word before.
+Sidelobe sidelobe_profile(int nw, int m, int r, double rate, double max_offset_hz,
+                          uint16_t gold_code) {
+  const Codes codes = make_codes(gold_code);
+  const int slots[] = {0, 1, r - 1, r};
+  constexpr int kLead = kNumHyps;
+  Sidelobe worst;
+  worst.nw = nw;
+  worst.m = m;
+  worst.rate = rate;
+  double peak_zero = 0;
+  const int steps = int(std::floor(max_offset_hz / kProfileStepHz + 1e-9));
+  for (int step = 0; step <= steps; ++step) {
+    const double hz = step * kProfileStepHz;
+    double peak_sum = 0;
+    int peak_count = 0;
+    for (double fraction : kProfileFractions) {
+      for (int sig = 0; sig < kNumSigs; ++sig) {
+        ChannelConfig cc;
+        cc.noise = false;
+        cc.nw = nw;
+        cc.chip_rate = rate;
+        cc.gold_code = gold_code;
+        Channel ch(cc);
+        Terminal t;
+        t.sig = sig;
+        t.start_half = double(2 * kBaseChip + kLead) + fraction;
+        t.freq_hz = hz;
+        t.ec_n0_db = 0;
+        t.words = r;
+        t.cuw = true;
+        ch.add(t);
+        const std::vector<Cdouble> raw =
+            ch.next_float(size_t(2 * kBaseChip + 2 * (r + 2) * nw + 2 * kLead + 512));
+        double last_peak = 0;
+        for (int slot : slots) {
+          // Cells at x = -192 to 191 half-chips from the terminal's first chip
+          const size_t first = size_t(2 * kBaseChip + 2 * slot * nw);
+          const StatGridFloat before = search_stats_float(raw, first, nw, m, codes);
+          const StatGridFloat after = search_stats_float(raw, first + kLead, nw, m, codes);
+          auto cell = [&](int x, int s) { return x < 0 ? before[x + kLead][s] : after[x][s]; };
+          int x_peak = 0;
+          for (int x = -2; x <= 3; ++x) {
+            if (cell(x, sig) > cell(x_peak, sig)) x_peak = x;
+          }
+          const double peak = cell(x_peak, sig);
+          if (slot < r) {
+            last_peak = peak;
+            peak_sum += peak;
+            ++peak_count;
+          }
+          const double reference = slot < r ? peak : last_peak;
+          for (int x = -kLead; x < kNumHyps; ++x) {
+            if (std::abs(x - x_peak) > int(kNearfarWindow)) continue;
+            for (int s = 0; s < kNumSigs; ++s) {
+              if (s == sig && std::abs(x - x_peak) <= 2) continue;
+              const double ratio = cell(x, s) / reference;
+              if (ratio <= worst.ratio) continue;
+              worst.ratio = ratio;
+              worst.offset_hz = hz;
+              worst.fraction = fraction;
+              worst.slot = slot;
+              worst.sig_xor = s ^ sig;
+              worst.distance = x - x_peak;
+            }
+          }
+        }
+      }
+    }
+    const double mean_peak = peak_sum / peak_count;
+    if (step == 0) peak_zero = mean_peak;
+    if (hz == worst.offset_hz) worst.peak_loss_db = 10.0 * std::log10(peak_zero / mean_peak);
+  }
+  return worst;
+}
+
+void print_sidelobe_header() {
+  std::printf("%-5s %-4s %-5s %9s %8s %9s %8s %5s %4s %6s %8s %5s  %s\n", "N_W", "M", "Mcps",
+              "ratio", "2^-12", "offset", "loss dB", "frac", "slot", "xor/d", "NEARFAR", "fits",
+              "");
+}
+
+void print_sidelobe(const Sidelobe& w) {
+  char where[32];
+  std::snprintf(where, sizeof(where), "%d/%+d", w.sig_xor, w.distance);
+  std::printf("%-5d %-4d %-5.2f %9.5f %8.1f %7.0f Hz %8.2f %5.2f %4d %6s %8d %5s\n", w.nw, w.m,
+              w.rate / 1e6, w.ratio, w.units(), w.offset_hz, w.peak_loss_db, w.fraction, w.slot,
+              where, w.recommended(), w.protected_by_field() ? "yes" : "no");
+  std::fflush(stdout);
+}
+
+// Profile of every combination of N_W, M (L at least 2) and chip rate
+void print_sidelobe_table(const StrongOptions& opt) {
+  struct Combo {
+    int nw;
+    int m;
+    double rate;
   };
-  std::vector<Cell> cells;
-  for (int sig = 0; sig < kNumSigs; ++sig) {
-    ChannelConfig cc = channel_config(opt, 1);
-    cc.noise = false;
-    Channel ch(cc);
-    Terminal t;
-    t.sig = sig;
-    t.start_half = double(2 * kBaseChip + kAt);
-    t.ec_n0_db = 0;
-    t.words = 1;
-    t.cuw = false;
-    ch.add(t);
-    const std::vector<Cdouble> raw = ch.next_float(size_t(2 * opt.nw + 512));
-    const StatGridFloat grid =
-        search_stats_float(raw, size_t(2 * kBaseChip), opt.nw, opt.m, codes);
-    const double peak = grid[kAt][sig];
-    for (int h = 0; h < kNumHyps; ++h) {
-      if (std::abs(h - kAt) <= 1) continue;
-      for (int s = 0; s < kNumSigs; ++s) cells.push_back(Cell{grid[h][s] / peak, s ^ sig, h - kAt});
+  std::vector<Combo> combos;
+  for (int nw : {1024, 2048, 4096}) {
+    for (int m : {128, 256, 512}) {
+      if (nw / m < 2) continue;
+      for (double rate : {1.28e6, 2.56e6, 5.12e6}) combos.push_back(Combo{nw, m, rate});
     }
   }
-  std::sort(cells.begin(), cells.end(), [](const Cell& a, const Cell& b) { return a.ratio > b.ratio; });
-  double mean = 0;
-  for (const Cell& c : cells) mean += c.ratio / double(cells.size());
-  std::printf("strong: noise-free statistics off the peak of a terminal at h %d, every signature, "
-              "over the peak: mean %.5f, largest %.5f\n", kAt, mean, cells.front().ratio);
-  std::printf("strong: largest, as ratio, signature xor and offset in half-chips:");
-  for (size_t k = 0; k < 12; ++k) {
-    std::printf(" %.4f %d/%+d", cells[k].ratio, cells[k].sig_xor, cells[k].offset);
+  std::printf("strong: sidelobe profile, %zu combinations, offsets 0 to %.0f Hz in steps of %.0f "
+              "Hz (the sign does not change a float statistic), timing fractions 0 to 0.75, R %d, "
+              "gateway code %u, %u threads\n",
+              combos.size(), opt.max_offset_hz, kProfileStepHz, opt.r, opt.gold_code,
+              opt.threads);
+  std::vector<Sidelobe> rows(combos.size());
+  std::atomic<size_t> next{0};
+  std::mutex lock;
+  std::vector<std::thread> pool;
+  const auto t0 = std::chrono::steady_clock::now();
+  for (unsigned w = 0; w < opt.threads; ++w) {
+    pool.emplace_back([&]() {
+      for (size_t k = next++; k < combos.size(); k = next++) {
+        rows[k] = sidelobe_profile(combos[k].nw, combos[k].m, opt.r, combos[k].rate,
+                                   opt.max_offset_hz, opt.gold_code);
+        std::lock_guard<std::mutex> g(lock);
+        std::printf("strong: N_W %d, M %d, %.2f Mcps done, %.0f s\n", combos[k].nw,
+                    combos[k].m, combos[k].rate / 1e6, seconds_since(t0));
+        std::fflush(stdout);
+      }
+    });
   }
-  std::printf("\n");
+  for (std::thread& th : pool) th.join();
+  std::printf("\nLargest sidelobe within 192 half-chips, worst over the offset, as a share of the "
+              "peak and in units of 2^-12, recommended NEARFAR twice that, rounded up\n");
+  print_sidelobe_header();
+  for (const Sidelobe& w : rows) print_sidelobe(w);
 }
 
 }  // namespace
@@ -440,6 +626,8 @@ int run_strong_study(int argc, char** argv) {
       opt.seed = std::strtoull(value().c_str(), nullptr, 0);
     } else if (a == "--max-offset" && i + 1 < argc) {
       opt.max_offset_hz = std::atof(value().c_str());
+    } else if (a == "--min-offset" && i + 1 < argc) {
+      opt.min_offset_hz = std::atof(value().c_str());
     } else if (a == "--weak" && i + 1 < argc) {
       opt.weak = true;
       opt.weak_db = std::atof(value().c_str());
@@ -447,6 +635,17 @@ int run_strong_study(int argc, char** argv) {
       opt.gold_code = uint16_t(std::strtoul(value().c_str(), nullptr, 0));
     } else if (a == "--sidelobes") {
       opt.sidelobes = true;
+    } else if (a == "--sidelobe-table") {
+      opt.sidelobe_table = true;
+    } else if (a == "--rate" && i + 1 < argc) {
+      opt.chip_rate = std::atof(value().c_str()) * 1e6;
+    } else if (a == "--nearfar" && i + 1 < argc && parse_nearfar(argv[i + 1], opt.nearfar)) {
+      ++i;
+    } else if (a == "--delay" && i + 2 < argc) {
+      opt.delay_lo = 2 * std::atoi(value().c_str());
+      opt.delay_hi = 2 * std::atoi(value().c_str());
+    } else if (a == "--drop-job" && i + 1 < argc) {
+      opt.drop_job = std::atoi(value().c_str());
     } else if (a == "--examples" && i + 1 < argc) {
       opt.examples = std::atoi(value().c_str());
     } else if (a == "--guard" && i + 1 < argc && parse_guard(argv[i + 1], guard)) {
@@ -455,45 +654,70 @@ int run_strong_study(int argc, char** argv) {
     } else {
       std::printf(
           "usage: nd_mc --strong [--nw N] [--m M] [--r R] [--levels DB,DB,...|none]\n"
-          "             [--trials N] [--threads N] [--seed S] [--max-offset HZ] [--weak DB]\n"
-          "             [--gold CODE] [--examples N] [--sidelobes]\n"
+          "             [--trials N] [--threads N] [--seed S] [--max-offset HZ]\n"
+          "             [--min-offset HZ] [--weak DB]\n"
+          "             [--gold CODE] [--examples N] [--sidelobes] [--sidelobe-table]\n"
+          "             [--rate MCPS] [--nearfar N,N,...] [--delay LO HI] [--drop-job SLOT]\n"
           "             [--guard RATIO/WINDOW/ENDINGS]...\n");
       return 2;
     }
   }
+  if (opt.sidelobe_table) {
+    print_sidelobe_table(opt);
+    return 0;
+  }
   const bool legal_size = (opt.nw == 1024 || opt.nw == 2048 || opt.nw == 4096) &&
                           (opt.m == 128 || opt.m == 256 || opt.m == 512) && opt.m < opt.nw &&
                           opt.r >= 4 && opt.r <= 16;
-  if (!legal_size || opt.trials < (opt.sidelobes ? 0 : 1)) {
+  const bool legal_rate = opt.chip_rate == 1.28e6 || opt.chip_rate == 2.56e6 ||
+                          opt.chip_rate == 5.12e6;
+  const bool legal_offset = opt.min_offset_hz >= 0 && opt.max_offset_hz >= opt.min_offset_hz;
+  const bool legal_delay = opt.delay_lo >= 0 && opt.delay_hi >= opt.delay_lo &&
+                           opt.delay_hi < 2 * opt.nw - 2 * kWindowChips;
+  if (!legal_size || !legal_rate || !legal_delay || !legal_offset || opt.trials < (opt.sidelobes ? 0 : 1)) {
     std::printf("strong: FAIL, N_W %d, M %d, R %d or %d trials is not a legal study\n", opt.nw,
                 opt.m, opt.r, opt.trials);
     return 2;
   }
 
   const auto t0 = std::chrono::steady_clock::now();
-  const StudyCarrier carrier = {opt.nw, opt.m, opt.r, kBaseChip, kSidelobe};
+  const StudyCarrier carrier = {opt.nw, opt.m, opt.r, kBaseChip, kSidelobe, opt.chip_rate};
   const Codes codes = make_codes(opt.gold_code);
-  std::vector<Setting> variants = {kOperating};
-  for (const EndingGuard& g : opt.guards) {
+  std::vector<Setting> variants;
+  for (uint16_t nf : opt.nearfar) {
     Setting s = kOperating;
+    s.nearfar = nf;
+    variants.push_back(s);
+  }
+  for (const EndingGuard& g : opt.guards) {
+    Setting s = variants.front();
     s.guard = g;
     variants.push_back(s);
   }
   const size_t nv = variants.size();
   const size_t nl = opt.levels.size();
 
-  std::printf("strong: N_W %d, M %d, L %d, R %d, %.2f Mcps, gateway code %u, offsets within "
-              "%.0f Hz, noise %.0f LSB\n",
-              opt.nw, opt.m, opt.nw / opt.m, opt.r, kChipRate / 1e6, opt.gold_code,
-              opt.max_offset_hz, kNoiseRms);
+  std::printf("strong: N_W %d, M %d, L %d, R %d, %.2f Mcps, gateway code %u, offsets of %.0f to "
+              "%.0f Hz either way, noise %.0f LSB\n",
+              opt.nw, opt.m, opt.nw / opt.m, opt.r, opt.chip_rate / 1e6, opt.gold_code,
+              opt.min_offset_hz, opt.max_offset_hz, kNoiseRms);
   std::printf("strong: XI_CPRE 0x%02x, XI_VER 0x%02x, XI_CUW 0x%02x, N_MD %d, EXCLUSION 0x%02x, "
               "SIDELOBE 0x%02x, NOISE_SHIFT %d\n",
               kOperating.xi_cpre, kOperating.xi_ver, kOperating.xi_cuw, kOperating.nmd,
               kExclusion, kSidelobe, kNoiseShift);
-  std::printf("strong: %d trials at each of %zu levels, %zu variants, %u threads%s\n", opt.trials,
-              nl, nv, opt.threads, opt.weak ? "" : ", no weak terminal");
+  std::printf("strong: %d trials at each of %zu levels, %zu variants, %u threads, seed %llu%s\n",
+              opt.trials, nl, nv, opt.threads, (unsigned long long)opt.seed,
+              opt.weak ? "" : ", no weak terminal");
+  std::printf("strong: terminal at %.1f to %.1f chips from the slot start%s\n",
+              opt.delay_lo / 2.0, (opt.delay_hi + 1) / 2.0,
+              opt.drop_job < 0 ? "" : (", search job of slot " + std::to_string(opt.drop_job) +
+                                       " dropped").c_str());
   if (opt.weak) std::printf("strong: weak terminal at %.1f dB on another signature\n", opt.weak_db);
-  if (opt.sidelobes) print_sidelobes(opt, codes);
+  if (opt.sidelobes) {
+    print_sidelobe_header();
+    print_sidelobe(sidelobe_profile(opt.nw, opt.m, opt.r, opt.chip_rate, opt.max_offset_hz,
+                                    opt.gold_code));
+  }
   if (opt.trials == 0) return 0;
 
   // Settle the AGC and the noise estimate on noise alone
@@ -550,7 +774,7 @@ int run_strong_study(int argc, char** argv) {
               "word period and carrier with one terminal every R+1 = %d word periods, trials "
               "with a false report, and the terminal's own reports\n",
               opt.r + 1);
-  std::printf("%-7s %-16s %7s %7s %9s %9s %9s %9s %7s %6s %6s %6s %6s %8s%s\n", "Ec/N0", "guard",
+  std::printf("%-7s %-16s %7s %7s %9s %9s %9s %9s %7s %6s %6s %6s %6s %8s%s\n", "Ec/N0", "variant",
               "trials", "false", "per term", "99% up", "per word", "99% up", "trials", "same",
               "PTI", "missed", "twice", "guarded", opt.weak ? "  weak Pmd" : "");
   for (size_t p = 0; p < nl; ++p) {
@@ -564,7 +788,7 @@ int run_strong_study(int argc, char** argv) {
       }
       std::printf("%-7s %-16s %7llu %7llu %9.2e %9.2e %9.2e %9.2e %7llu %6llu %6llu %6llu %6llu "
                   "%8llu%s\n",
-                  level_text(opt.levels[p]).c_str(), variants[i].guard.name().c_str(),
+                  level_text(opt.levels[p]).c_str(), variant_name(variants[i]).c_str(),
                   (unsigned long long)t.trials, (unsigned long long)t.falses, per, up,
                   per / words, up / words, (unsigned long long)t.false_trials,
                   (unsigned long long)t.same_sig, (unsigned long long)t.pti,
@@ -573,8 +797,24 @@ int run_strong_study(int argc, char** argv) {
     }
   }
 
-  // Where the false reports of the product rules lie
-  std::printf("\nFalse reports of the product rules by offset from the terminal's first chip "
+  // Live false contexts after each search job, every variant
+  std::printf("\nLive false contexts (contexts not owned by a terminal) after each search job: mean "
+              "over jobs, mean and largest of each trial's peak, and near-far rejects per trial\n");
+  std::printf("%-7s %-16s %9s %9s %6s %9s\n", "Ec/N0", "variant", "job mean", "peak mean",
+              "max", "nf rej");
+  for (size_t p = 0; p < nl; ++p) {
+    for (size_t i = 0; i < nv; ++i) {
+      const Totals& t = totals[p][i];
+      std::printf("%-7s %-16s %9.3f %9.3f %6d %9.2f\n", level_text(opt.levels[p]).c_str(),
+                  variant_name(variants[i]).c_str(),
+                  double(t.false_live_sum) / double(std::max<uint64_t>(1, t.jobs)),
+                  double(t.false_live_peak_sum) / double(t.trials), t.false_live_max,
+                  double(t.nearfar_rejects) / double(t.trials));
+    }
+  }
+
+  // Where the false reports of the first variant lie
+  std::printf("\nFalse reports of the first variant by offset from the terminal's first chip "
               "(half-chips), level against the terminal's own report, and context load\n");
   std::printf("%-7s %6s %6s %6s %6s %6s %6s %9s %9s %9s %9s %7s %6s\n", "Ec/N0", "<=2", "<=4",
               "<=16", "<=64", "<=191", "more", "ratio 50%", "ratio 90%", "ratio max",

@@ -29,39 +29,85 @@ $(addprefix run-model_,$(MODEL_TEST_NAMES)): run-model_%: $(MODEL_BUILD)/nd_mode
 run-model_mc_quick: $(MODEL_BUILD)/nd_mc
 	$(MODEL_BUILD)/nd_mc --quick
 
-# Full Monte Carlo study, outside CI
+# Full Monte Carlo study, outside CI. MC_NEARFAR is the recommended NEARFAR of the operating
+# point (N_W 4096, M 256, 5.12 Mcps) from make mc-sidelobes.
 MC_THREADS ?= 3
-.PHONY: mc fa-case
+MC_NEARFAR ?= 71
+.PHONY: mc mc-operating fa-case
 mc: $(MODEL_BUILD)/nd_mc
-	$(MODEL_BUILD)/nd_mc --threads $(MC_THREADS)
+	$(MODEL_BUILD)/nd_mc --threads $(MC_THREADS) --nearfar $(MC_NEARFAR)
 	$(MODEL_BUILD)/nd_mc --threads $(MC_THREADS) --losses
+
+# Operating point alone, the figures of the algorithm specification
+mc-operating: $(MODEL_BUILD)/nd_mc
+	$(MODEL_BUILD)/nd_mc --threads $(MC_THREADS) --operating --nearfar $(MC_NEARFAR)
 
 # Miss rate of the operating point at high Ec/N0, outside CI
 .PHONY: mc-deep
 mc-deep: $(MODEL_BUILD)/nd_mc
 	$(MODEL_BUILD)/nd_mc --threads $(MC_THREADS) --operating --fixed --trials 30000 \
-	    --noise-slots 1200 --ec -20 -20 1
+	    --noise-slots 1200 --ec -20 -20 1 --nearfar $(MC_NEARFAR)
 	$(MODEL_BUILD)/nd_mc --threads $(MC_THREADS) --operating --fixed --trials 30000 \
-	    --noise-slots 1200 --ec -19.5 -19.5 1
+	    --noise-slots 1200 --ec -19.5 -19.5 1 --nearfar $(MC_NEARFAR)
 
 # Limits of top_false_alarm, committed in dv/tests/cases
 fa-case: $(MODEL_BUILD)/nd_mc
 	@mkdir -p dv/tests/cases
 	$(MODEL_BUILD)/nd_mc --threads $(MC_THREADS) --case dv/tests/cases/false_alarm_limits.txt
 
-# False reports near one strong terminal, outside CI. The rows of each ending guard come from
-# the same trials as the product rules.
-STRONG_GUARDS := --guard 0x40/all/mdp --guard 0x40/all/both --guard 0x10/all/both \
-    --guard 0x40/64/mdp
-.PHONY: mc-strong mc-guard
-mc-strong: $(MODEL_BUILD)/nd_mc
-	$(MODEL_BUILD)/nd_mc --strong --threads $(MC_THREADS) --nw 4096 --m 256 --r 8 \
-	    --levels none,-16,-11,-6,-1 --trials 2000 $(STRONG_GUARDS)
-	$(MODEL_BUILD)/nd_mc --strong --threads $(MC_THREADS) --nw 2048 --m 128 --r 8 \
-	    --levels none,-16,-11,-6,-1.9,-1,0 --trials 2000 $(STRONG_GUARDS)
-	$(MODEL_BUILD)/nd_mc --strong --threads $(MC_THREADS) --nw 4096 --m 256 --r 8 \
-	    --levels none,-6,-1 --weak -21 --trials 1000 --examples 0 $(STRONG_GUARDS)
+# Noise-free sidelobe profile of every N_W, M and chip rate, and the recommended NEARFAR
+.PHONY: mc-sidelobes
+mc-sidelobes: $(MODEL_BUILD)/nd_mc
+	$(MODEL_BUILD)/nd_mc --strong --threads $(MC_THREADS) --sidelobe-table
+
+# False reports and live false contexts near one strong terminal, outside CI. Each run compares
+# the recommended NEARFAR with NEARFAR 0 on the same trials. M 512 at 1.28 Mcps is unprotected
+# at 3 kHz, so that run takes the value for offsets up to 1/(2 M Tc), 1.25 kHz.
+STRONG_RUN = $(MODEL_BUILD)/nd_mc --strong --threads $(MC_THREADS) --r 8
+STRONG_LEVELS := -21,-11,-6,-1,0
+STRONG_TRIALS ?= 600
+.PHONY: mc-strong mc-strong-4096-256 mc-strong-4096-512 mc-strong-2048-128 mc-strong-weak \
+    mc-strong-edge mc-guard
+mc-strong: mc-strong-4096-256 mc-strong-4096-512 mc-strong-2048-128 mc-strong-weak mc-strong-edge
+
+mc-strong-4096-256: $(MODEL_BUILD)/nd_mc
+	$(STRONG_RUN) --nw 4096 --m 256 --rate 1.28 --nearfar 169,0 --levels $(STRONG_LEVELS) \
+	    --trials $(STRONG_TRIALS)
+	$(STRONG_RUN) --nw 4096 --m 256 --rate 2.56 --nearfar 73,0 --levels $(STRONG_LEVELS) \
+	    --trials $(STRONG_TRIALS)
+	$(STRONG_RUN) --nw 4096 --m 256 --rate 5.12 --nearfar 71,0 --levels $(STRONG_LEVELS) \
+	    --trials $(STRONG_TRIALS)
+
+mc-strong-4096-512: $(MODEL_BUILD)/nd_mc
+	$(STRONG_RUN) --nw 4096 --m 512 --rate 1.28 --nearfar 87,0 --levels $(STRONG_LEVELS) \
+	    --trials $(STRONG_TRIALS) --max-offset 1250
+	$(STRONG_RUN) --nw 4096 --m 512 --rate 2.56 --nearfar 131,0 --levels $(STRONG_LEVELS) \
+	    --trials $(STRONG_TRIALS)
+	$(STRONG_RUN) --nw 4096 --m 512 --rate 5.12 --nearfar 55,0 --levels $(STRONG_LEVELS) \
+	    --trials $(STRONG_TRIALS)
+
+mc-strong-2048-128: $(MODEL_BUILD)/nd_mc
+	$(STRONG_RUN) --nw 2048 --m 128 --rate 1.28 --nearfar 142,0 --levels $(STRONG_LEVELS) \
+	    --trials $(STRONG_TRIALS)
+	$(STRONG_RUN) --nw 2048 --m 128 --rate 2.56 --nearfar 129,0 --levels $(STRONG_LEVELS) \
+	    --trials $(STRONG_TRIALS)
+	$(STRONG_RUN) --nw 2048 --m 128 --rate 5.12 --nearfar 127,0 --levels $(STRONG_LEVELS) \
+	    --trials $(STRONG_TRIALS)
+
+# A terminal at -21 dB next to a stronger one on another signature
+mc-strong-weak: $(MODEL_BUILD)/nd_mc
+	$(STRONG_RUN) --nw 4096 --m 256 --rate 5.12 --nearfar 71,0 --weak -21 \
+	    --levels none,-6,-5,-4,-3,-2,-1 --trials 500 --examples 0
+
+# A terminal at or past the window edge (96 to 110 chips), and a dropped job in its preamble
+mc-strong-edge: $(MODEL_BUILD)/nd_mc
+	$(STRONG_RUN) --nw 4096 --m 256 --rate 5.12 --nearfar 71,0 --delay 96 110 \
+	    --levels -11,-6,-1,0 --trials 500
+	$(STRONG_RUN) --nw 4096 --m 256 --rate 5.12 --nearfar 71,0 --drop-job 1 \
+	    --levels -6,-1,0 --trials 500
 
 # Cost of the ending guards at the operating point, on the trials of make mc
+STRONG_GUARDS := --guard 0x40/all/mdp --guard 0x40/all/both --guard 0x10/all/both \
+    --guard 0x40/64/mdp
 mc-guard: $(MODEL_BUILD)/nd_mc
 	$(MODEL_BUILD)/nd_mc --threads $(MC_THREADS) --operating --fixed $(STRONG_GUARDS)
