@@ -98,11 +98,16 @@ struct Setting {
   int nmd = 2;
   EndingGuard guard;
   uint16_t nearfar = 0;
+
+  // Study option that the rules do not have: the near-far check also turns a PTI or MDP ending
+  // into a near-far reject
+  bool nearfar_endings = false;
 };
 
 inline bool same_setting(const Setting& a, const Setting& b) {
   return a.xi_cpre == b.xi_cpre && a.xi_ver == b.xi_ver && a.xi_cuw == b.xi_cuw &&
-         a.nmd == b.nmd && a.guard.same(b.guard) && a.nearfar == b.nearfar;
+         a.nmd == b.nmd && a.guard.same(b.guard) && a.nearfar == b.nearfar &&
+         a.nearfar_endings == b.nearfar_endings;
 }
 
 // NEARFAR is a 12-bit field in units of 2^-12
@@ -134,7 +139,7 @@ constexpr uint64_t kBaseChip = 8;
 constexpr double kPi = 3.14159265358979323846;
 
 // Operating point recorded in the algorithm specification
-inline const Setting kOperating = {0x50, 0x28, 0x50, 3, EndingGuard(), 0};
+inline const Setting kOperating = {0x50, 0x28, 0x50, 3, EndingGuard(), 0, false};
 
 inline NoiseParams noise_params() {
   NoiseParams p;
@@ -247,6 +252,11 @@ class Acquisition {
       if (d.ended) {
         e.ctx.live = false;
         if (d.ending == Ending::kReject) continue;
+        if (setting_.nearfar_endings && setting_.nearfar != 0 && dominated(i)) {
+          ++nearfar_rejects;
+          ++nearfar_endings;
+          continue;
+        }
         const uint64_t end =
             carrier_.slot_chip(slot) + uint64_t(carrier_.nw) + uint64_t(e.ctx.h + 2) / 2;
         const uint32_t level = guard_level(e.ctx);
@@ -373,6 +383,7 @@ class Acquisition {
   uint64_t context_words = 0;
   uint64_t guarded = 0;
   uint64_t nearfar_rejects = 0;
+  uint64_t nearfar_endings = 0;
   uint64_t raised_jobs = 0;
 
  private:
@@ -420,6 +431,18 @@ class Acquisition {
       x.ctx.live = false;
       ++nearfar_rejects;
     }
+  }
+
+  // A context whose level is below the scaled level of a live context within 192 half-chips
+  bool dominated(size_t self) const {
+    const Entry& x = live_[self];
+    for (size_t j = 0; j < live_.size(); ++j) {
+      const Entry& y = live_[j];
+      if (j == self || !y.ctx.live) continue;
+      if (pos_distance(x.ctx.pos, y.ctx.pos, carrier_.nw) > kNearfarWindow) continue;
+      if (x.level < y.level_scaled) return true;
+    }
+    return false;
   }
 
   bool near(uint32_t a, uint32_t b) const {

@@ -47,6 +47,7 @@ struct StrongOptions {
   bool sidelobe_table = false;
   double chip_rate = kChipRate;
   std::vector<uint16_t> nearfar = {0};
+  std::vector<bool> nearfar_endings = {false};
   int delay_lo = 0;             // half-chips from the slot start
   int delay_hi = kNumHyps - 1;
   int drop_job = -1;
@@ -168,7 +169,7 @@ bool owns(const Placed& t, int sig, int h, int slot, int r) {
 bool owns(const Placed& t, const Ended& e, int r) { return owns(t, e.sig, e.h, e.slot, r); }
 
 std::string variant_name(const Setting& s) {
-  std::string name = "nf " + std::to_string(s.nearfar);
+  std::string name = "nf " + std::to_string(s.nearfar) + (s.nearfar_endings ? "e" : "");
   if (s.guard.enabled) name += " " + s.guard.name();
   return name;
 }
@@ -428,15 +429,23 @@ bool parse_levels(const std::string& text, std::vector<double>& levels) {
   return !levels.empty();
 }
 
-bool parse_nearfar(const std::string& text, std::vector<uint16_t>& values) {
+// NEARFAR values, each with a suffix e when the check also applies at PTI and MDP endings
+bool parse_nearfar(const std::string& text, std::vector<uint16_t>& values,
+                   std::vector<bool>& endings) {
   values.clear();
+  endings.clear();
   size_t from = 0;
   while (from <= text.size()) {
     size_t to = text.find(',', from);
     if (to == std::string::npos) to = text.size();
-    const long v = std::strtol(text.substr(from, to - from).c_str(), nullptr, 0);
-    if (to == from || v < 0 || v > kNearfarMax) return false;
+    std::string item = text.substr(from, to - from);
+    const bool at_endings = !item.empty() && item.back() == 'e';
+    if (at_endings) item.pop_back();
+    char* end = nullptr;
+    const long v = std::strtol(item.c_str(), &end, 0);
+    if (item.empty() || *end != 0 || v < 0 || v > kNearfarMax) return false;
     values.push_back(uint16_t(v));
+    endings.push_back(at_endings);
     from = to + 1;
   }
   return !values.empty();
@@ -639,7 +648,8 @@ int run_strong_study(int argc, char** argv) {
       opt.sidelobe_table = true;
     } else if (a == "--rate" && i + 1 < argc) {
       opt.chip_rate = std::atof(value().c_str()) * 1e6;
-    } else if (a == "--nearfar" && i + 1 < argc && parse_nearfar(argv[i + 1], opt.nearfar)) {
+    } else if (a == "--nearfar" && i + 1 < argc &&
+               parse_nearfar(argv[i + 1], opt.nearfar, opt.nearfar_endings)) {
       ++i;
     } else if (a == "--delay" && i + 2 < argc) {
       opt.delay_lo = 2 * std::atoi(value().c_str());
@@ -657,7 +667,8 @@ int run_strong_study(int argc, char** argv) {
           "             [--trials N] [--threads N] [--seed S] [--max-offset HZ]\n"
           "             [--min-offset HZ] [--weak DB]\n"
           "             [--gold CODE] [--examples N] [--sidelobes] [--sidelobe-table]\n"
-          "             [--rate MCPS] [--nearfar N,N,...] [--delay LO HI] [--drop-job SLOT]\n"
+          "             [--rate MCPS] [--nearfar N[e],N[e],...] [--delay LO HI]\n"
+          "             [--drop-job SLOT]\n"
           "             [--guard RATIO/WINDOW/ENDINGS]...\n");
       return 2;
     }
@@ -684,9 +695,10 @@ int run_strong_study(int argc, char** argv) {
   const StudyCarrier carrier = {opt.nw, opt.m, opt.r, kBaseChip, kSidelobe, opt.chip_rate};
   const Codes codes = make_codes(opt.gold_code);
   std::vector<Setting> variants;
-  for (uint16_t nf : opt.nearfar) {
+  for (size_t k = 0; k < opt.nearfar.size(); ++k) {
     Setting s = kOperating;
-    s.nearfar = nf;
+    s.nearfar = opt.nearfar[k];
+    s.nearfar_endings = opt.nearfar_endings[k];
     variants.push_back(s);
   }
   for (const EndingGuard& g : opt.guards) {

@@ -60,51 +60,52 @@ fa-case: $(MODEL_BUILD)/nd_mc
 mc-sidelobes: $(MODEL_BUILD)/nd_mc
 	$(MODEL_BUILD)/nd_mc --strong --threads $(MC_THREADS) --sidelobe-table
 
-# False reports and live false contexts near one strong terminal, outside CI. Each run compares
-# the recommended NEARFAR with NEARFAR 0 on the same trials. M 512 at 1.28 Mcps is unprotected
+# False reports and live false contexts near one strong terminal, outside CI, at the recommended
+# NEARFAR, each run also with the check at PTI and MDP endings (suffix e, a study option) and the
+# operating point's run also at NEARFAR 0, on the same trials. M 512 at 1.28 Mcps is unprotected
 # at 3 kHz, so that run takes the value for offsets up to 1/(2 M Tc), 1.25 kHz.
 STRONG_RUN = $(MODEL_BUILD)/nd_mc --strong --threads $(MC_THREADS) --r 8
-STRONG_LEVELS := -21,-11,-6,-1,0
+STRONG_LEVELS := -21,-6,-1,0
 STRONG_TRIALS ?= 600
 .PHONY: mc-strong mc-strong-4096-256 mc-strong-4096-512 mc-strong-2048-128 mc-strong-weak \
     mc-strong-edge mc-guard
 mc-strong: mc-strong-4096-256 mc-strong-4096-512 mc-strong-2048-128 mc-strong-weak mc-strong-edge
 
 mc-strong-4096-256: $(MODEL_BUILD)/nd_mc
-	$(STRONG_RUN) --nw 4096 --m 256 --rate 1.28 --nearfar 169,0 --levels $(STRONG_LEVELS) \
+	$(STRONG_RUN) --nw 4096 --m 256 --rate 5.12 --nearfar 71,71e,0 --levels $(STRONG_LEVELS) \
 	    --trials $(STRONG_TRIALS)
-	$(STRONG_RUN) --nw 4096 --m 256 --rate 2.56 --nearfar 73,0 --levels $(STRONG_LEVELS) \
+	$(STRONG_RUN) --nw 4096 --m 256 --rate 2.56 --nearfar 73,73e --levels $(STRONG_LEVELS) \
 	    --trials $(STRONG_TRIALS)
-	$(STRONG_RUN) --nw 4096 --m 256 --rate 5.12 --nearfar 71,0 --levels $(STRONG_LEVELS) \
+	$(STRONG_RUN) --nw 4096 --m 256 --rate 1.28 --nearfar 169,169e --levels $(STRONG_LEVELS) \
 	    --trials $(STRONG_TRIALS)
 
 mc-strong-4096-512: $(MODEL_BUILD)/nd_mc
-	$(STRONG_RUN) --nw 4096 --m 512 --rate 1.28 --nearfar 87,0 --levels $(STRONG_LEVELS) \
+	$(STRONG_RUN) --nw 4096 --m 512 --rate 5.12 --nearfar 55,55e --levels $(STRONG_LEVELS) \
+	    --trials $(STRONG_TRIALS)
+	$(STRONG_RUN) --nw 4096 --m 512 --rate 2.56 --nearfar 131,131e --levels $(STRONG_LEVELS) \
+	    --trials $(STRONG_TRIALS)
+	$(STRONG_RUN) --nw 4096 --m 512 --rate 1.28 --nearfar 87,87e --levels $(STRONG_LEVELS) \
 	    --trials $(STRONG_TRIALS) --max-offset 1250
-	$(STRONG_RUN) --nw 4096 --m 512 --rate 2.56 --nearfar 131,0 --levels $(STRONG_LEVELS) \
-	    --trials $(STRONG_TRIALS)
-	$(STRONG_RUN) --nw 4096 --m 512 --rate 5.12 --nearfar 55,0 --levels $(STRONG_LEVELS) \
-	    --trials $(STRONG_TRIALS)
 
 mc-strong-2048-128: $(MODEL_BUILD)/nd_mc
-	$(STRONG_RUN) --nw 2048 --m 128 --rate 1.28 --nearfar 142,0 --levels $(STRONG_LEVELS) \
+	$(STRONG_RUN) --nw 2048 --m 128 --rate 5.12 --nearfar 127,127e --levels $(STRONG_LEVELS) \
 	    --trials $(STRONG_TRIALS)
-	$(STRONG_RUN) --nw 2048 --m 128 --rate 2.56 --nearfar 129,0 --levels $(STRONG_LEVELS) \
+	$(STRONG_RUN) --nw 2048 --m 128 --rate 2.56 --nearfar 129,129e --levels $(STRONG_LEVELS) \
 	    --trials $(STRONG_TRIALS)
-	$(STRONG_RUN) --nw 2048 --m 128 --rate 5.12 --nearfar 127,0 --levels $(STRONG_LEVELS) \
+	$(STRONG_RUN) --nw 2048 --m 128 --rate 1.28 --nearfar 142,142e --levels $(STRONG_LEVELS) \
 	    --trials $(STRONG_TRIALS)
 
 # A terminal at -21 dB next to a stronger one on another signature
 mc-strong-weak: $(MODEL_BUILD)/nd_mc
-	$(STRONG_RUN) --nw 4096 --m 256 --rate 5.12 --nearfar 71,0 --weak -21 \
-	    --levels none,-6,-5,-4,-3,-2,-1 --trials 500 --examples 0
+	$(STRONG_RUN) --nw 4096 --m 256 --rate 5.12 --nearfar 71,71e,0 --weak -21 \
+	    --levels none,-6,-5,-4,-3,-2,-1 --trials 400 --examples 0
 
 # A terminal at or past the window edge (96 to 110 chips), and a dropped job in its preamble
 mc-strong-edge: $(MODEL_BUILD)/nd_mc
-	$(STRONG_RUN) --nw 4096 --m 256 --rate 5.12 --nearfar 71,0 --delay 96 110 \
-	    --levels -11,-6,-1,0 --trials 500
-	$(STRONG_RUN) --nw 4096 --m 256 --rate 5.12 --nearfar 71,0 --drop-job 1 \
-	    --levels -6,-1,0 --trials 500
+	$(STRONG_RUN) --nw 4096 --m 256 --rate 5.12 --nearfar 71,71e,0 --delay 96 110 \
+	    --levels -11,-6,-1,0 --trials 300
+	$(STRONG_RUN) --nw 4096 --m 256 --rate 5.12 --nearfar 71,71e,0 --drop-job 1 \
+	    --levels -6,-1,0 --trials 300
 
 # Cost of the ending guards at the operating point, on the trials of make mc
 STRONG_GUARDS := --guard 0x40/all/mdp --guard 0x40/all/both --guard 0x10/all/both \
