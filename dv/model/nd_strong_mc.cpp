@@ -49,7 +49,7 @@ struct StrongOptions {
   std::vector<uint16_t> nearfar = {0};
   std::vector<bool> nearfar_endings = {false};
   int delay_lo = 0;             // half-chips from the slot start
-  int delay_hi = kNumHyps - 1;
+  int delay_hi = kNumHyps - 2;
   int drop_job = -1;
   std::vector<EndingGuard> guards;
 };
