@@ -86,6 +86,7 @@ mc-strong-4096-512: $(MODEL_BUILD)/nd_mc
 	    --trials $(STRONG_TRIALS)
 	$(STRONG_RUN) --nw 4096 --m 512 --rate 1.28 --nearfar 87,87e --levels $(STRONG_LEVELS) \
 	    --trials $(STRONG_TRIALS) --max-offset 1250
+	$(STRONG_RUN) --nw 4096 --m 512 --rate 5.12 --nearfar 55,0 --levels none --trials 300
 
 mc-strong-2048-128: $(MODEL_BUILD)/nd_mc
 	$(STRONG_RUN) --nw 2048 --m 128 --rate 5.12 --nearfar 127,127e --levels $(STRONG_LEVELS) \
@@ -99,11 +100,15 @@ mc-strong-2048-128: $(MODEL_BUILD)/nd_mc
 mc-strong-weak: $(MODEL_BUILD)/nd_mc
 	$(STRONG_RUN) --nw 4096 --m 256 --rate 5.12 --nearfar 71,71e,0 --weak -21 \
 	    --levels none,-6,-5,-4,-3,-2,-1 --trials 400 --examples 0
+	$(STRONG_RUN) --nw 4096 --m 256 --rate 5.12 --nearfar 71,71e,0 --weak -21 \
+	    --levels -12,-10,-8 --trials 400 --examples 0
 
 # A terminal at or past the window edge (96 to 110 chips), and a dropped job in its preamble
 mc-strong-edge: $(MODEL_BUILD)/nd_mc
 	$(STRONG_RUN) --nw 4096 --m 256 --rate 5.12 --nearfar 71,71e,0 --delay 96 110 \
 	    --levels -11,-6,-1,0 --trials 300
+	$(STRONG_RUN) --nw 4096 --m 256 --rate 5.12 --nearfar 71,71e,0 --delay 96 96 \
+	    --levels -1,0 --trials 300
 	$(STRONG_RUN) --nw 4096 --m 256 --rate 5.12 --nearfar 71,71e,0 --drop-job 1 \
 	    --levels -6,-1,0 --trials 300
 
