@@ -692,17 +692,22 @@ outside the window gets no context, so it sets no Lmax, and its Tjob is only
 that of its sidelobes inside the window. Those sidelobes are not suppressed
 and can become contexts and reports, as with NEARFAR = 0. A terminal whose
 peak is at hypothesis 192, one past the window, still gets a context at
-hypothesis 191 on a quarter of its peak. The late correlation of that context
-sees the whole peak, so from its first passing word its level covers the
-sidelobes.
+hypothesis 191, but on a quarter of its peak or less, so some of its
+sidelobes stay above NEARFAR/4096 of that context's level. Such a terminal is
+also outside the protection of the rules (see doc/known_issues.rst for the
+measured rates).
 
-The recommended NEARFAR of each combination is about twice the largest
-sidelobe of the model's noise-free profile at the largest offset the block
-accepts (±3 kHz), measured by ``make mc-strong``. A combination that would
-need more than the field holds (4095) is unprotected: you can set NEARFAR to
-4095, and sidelobes above that ratio still give false contexts.
+The recommended NEARFAR of each combination is twice the largest sidelobe
+ratio of the model's noise-free profile, in units of 2^-12 and rounded up. The
+ratio is the worst over frequency offsets of 0 to 3 kHz, timing fractions of
+0 to 0.75 of a chip, the 16 signatures and the words of the preamble, within
+192 half-chips of the peak (``make mc-sidelobes``). With M 512 at 1.28 Mcps the
+peak falls by about 30 dB at 2.5 kHz, the first null of the segment sum, and
+lies below its own sidelobes, so no value of the field protects these
+combinations. They are marked unprotected, and such a terminal is not
+acquired either.
 
-.. list-table:: Recommended NEARFAR (make mc-strong)
+.. list-table:: Recommended NEARFAR (make mc-sidelobes)
    :header-rows: 1
 
    * - N_W
@@ -712,46 +717,46 @@ need more than the field holds (4095) is unprotected: you can set NEARFAR to
      - 5.12 Mcps
    * - 1024
      - 128
-     -
-     -
-     -
+     - 225
+     - 212
+     - 209
    * - 1024
      - 256
-     -
-     -
-     -
+     - 542
+     - 194
+     - 178
    * - 1024
      - 512
-     -
-     -
-     -
+     - unprotected
+     - 466
+     - 204
    * - 2048
      - 128
-     -
-     -
-     -
+     - 142
+     - 129
+     - 127
    * - 2048
      - 256
-     -
-     -
-     -
+     - 257
+     - 128
+     - 128
    * - 2048
      - 512
-     -
-     -
-     -
+     - unprotected
+     - 272
+     - 104
    * - 4096
      - 128
-     -
-     -
-     -
+     - 91
+     - 81
+     - 81
    * - 4096
      - 256
-     -
-     -
-     -
+     - 169
+     - 73
+     - 71
    * - 4096
      - 512
-     -
-     -
-     -
+     - unprotected
+     - 131
+     - 55
