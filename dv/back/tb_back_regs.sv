@@ -19,6 +19,7 @@ module tb_back_regs;
   bit test_admission;
   bit test_admission_limit;
   bit test_header;
+  bit test_nearfar;
   int errors;
   int cycles;
 
@@ -102,8 +103,9 @@ module tb_back_regs;
     test_admission = $test$plusargs("back_regs_admission_model");
     test_admission_limit = $test$plusargs("back_regs_admission_limit");
     test_header = $test$plusargs("back_header");
+    test_nearfar = $test$plusargs("back_regs_nearfar");
     active = test_apb || test_events || test_commit || test_admission || test_admission_limit ||
-        test_header;
+        test_header || test_nearfar;
     if (active) begin
       forever #5 clk = ~clk;
     end
@@ -432,7 +434,7 @@ module tb_back_regs;
     write_reg(carrier_addr(7, 6'h08), 32'hffff_ffff);
     expect_reg(carrier_addr(7, 6'h08), 32'h0fff_ffff);
     write_reg(carrier_addr(7, 6'h3c), 32'hffff_ffff);
-    expect_reg(carrier_addr(7, 6'h3c), 32'h0000_00ff);
+    expect_reg(carrier_addr(7, 6'h3c), 32'h0fff_00ff);
     check_eq(cfg[7].xi_ver, 8'h30, "CFG3 write stays in the shadow until a commit");
 
     $display("tb_back_regs: unmapped addresses");
@@ -876,6 +878,92 @@ module tb_back_regs;
     expect_reg(REG_ERROR, 32'h0);
   endtask
 
+  // NEARFAR word of CFG3, written from the register map: [27:16] NEARFAR and [7:0] XI_VER
+  function automatic logic [31:0] make_cfg3(int nearfar, int xi_ver);
+    return ((32'(nearfar) & 32'hfff) << 16) | (32'(xi_ver) & 32'hff);
+  endfunction
+
+  // Check the NEARFAR in force on every carrier
+  function automatic void check_nearfar(int expected[NUM_CARRIERS], string what);
+    for (int c = 0; c < NUM_CARRIERS; c++) begin
+      check_eq(cfg[c].nearfar, expected[c], $sformatf("%s, carrier %0d", what, c));
+    end
+  endfunction
+
+  // NEARFAR shadow, commit and read-back
+  task automatic run_nearfar();
+    int in_force[NUM_CARRIERS];
+    int waits;
+    int values[5] = '{0, 1, 12'h800, 12'hfff, 12'h5a3};
+
+    $display("tb_back_regs: NEARFAR reads 0 and is 0 in force after reset");
+    for (int c = 0; c < NUM_CARRIERS; c++) begin
+      in_force[c] = 0;
+      expect_reg(carrier_addr(c, REG_C_CFG3), make_cfg3(0, 8'h30));
+    end
+    check_nearfar(in_force, "NEARFAR at reset");
+
+    $display("tb_back_regs: a NEARFAR write stays in the shadow");
+    write_reg(carrier_addr(5, REG_C_CFG3), make_cfg3(12'habc, 8'h30));
+    expect_reg(carrier_addr(5, REG_C_CFG3), make_cfg3(12'habc, 8'h30));
+    write_reg(carrier_addr(9, REG_C_CFG3), 32'hffff_ff44);
+    expect_reg(carrier_addr(9, REG_C_CFG3), 32'h0fff_0044);
+    repeat (4) @(negedge clk);
+    check_nearfar(in_force, "NEARFAR before any commit");
+
+    $display("tb_back_regs: NEARFAR stays out of force while the commit is pending");
+    commit(5, waits);
+    expect_reg(carrier_addr(5, REG_C_STATUS), 32'h2);
+    write_reg(carrier_addr(5, REG_C_CFG3), make_cfg3(12'h123, 8'h30), 1'b1);
+    expect_reg(carrier_addr(5, REG_C_CFG3), make_cfg3(12'habc, 8'h30));
+    repeat (20) @(negedge clk);
+    check_nearfar(in_force, "NEARFAR while the commit is pending");
+
+    $display("tb_back_regs: NEARFAR takes effect with the commit's restart");
+    @(negedge clk);
+    commit_ready[5] = 1'b1;
+    @(negedge clk);
+    commit_ready[5] = 1'b0;
+    check(restart[5], "restart of carrier 5 with its commit");
+    in_force[5] = 12'habc;
+    check_nearfar(in_force, "NEARFAR in the restart cycle");
+    check_eq(cfg[5].xi_ver, 8'h30, "XI_VER beside NEARFAR");
+    expect_reg(carrier_addr(5, REG_C_CFG3), make_cfg3(12'habc, 8'h30));
+    expect_reg(carrier_addr(5, REG_C_STATUS), 32'h0);
+
+    $display("tb_back_regs: every NEARFAR value is legal");
+    foreach (values[i]) begin
+      write_reg(carrier_addr(9, REG_C_CFG3), make_cfg3(values[i], 8'h21));
+      commit(9, waits);
+      expect_reg(REG_ERROR, 32'h0);
+      expect_reg(carrier_addr(9, REG_C_STATUS), 32'h2);
+      check_nearfar(in_force, $sformatf("NEARFAR 0x%03h pending", values[i]));
+      @(negedge clk);
+      commit_ready[9] = 1'b1;
+      @(negedge clk);
+      commit_ready[9] = 1'b0;
+      in_force[9] = values[i];
+      check_nearfar(in_force, $sformatf("NEARFAR 0x%03h applied", values[i]));
+      expect_reg(carrier_addr(9, REG_C_CFG3), make_cfg3(values[i], 8'h21));
+    end
+
+    $display("tb_back_regs: a refused commit leaves NEARFAR in force");
+    write_reg(carrier_addr(5, REG_C_CFG3), make_cfg3(12'h777, 8'h00));
+    commit(5, waits);
+    expect_reg(REG_ERROR, 32'h4);
+    write_reg(REG_ERROR, 32'h4);
+    repeat (4) @(negedge clk);
+    check_nearfar(in_force, "NEARFAR after a refused commit");
+    expect_reg(carrier_addr(5, REG_C_CFG3), make_cfg3(12'h777, 8'h00));
+
+    $display("tb_back_regs: reset returns NEARFAR to 0 in the shadow and in force");
+    reset_dut();
+    for (int c = 0; c < NUM_CARRIERS; c++) in_force[c] = 0;
+    check_nearfar(in_force, "NEARFAR after a reset");
+    expect_reg(carrier_addr(5, REG_C_CFG3), make_cfg3(0, 8'h30));
+    expect_reg(carrier_addr(9, REG_C_CFG3), make_cfg3(0, 8'h30));
+  endtask
+
   // Design-review configurations and random ones against the formula
   task automatic run_admission(input bit limit_case);
     bit admitted;
@@ -1000,7 +1088,8 @@ module tb_back_regs;
     `HEADER_CHECK("CFG0_RESET", (NMD_RESET << CFG0_NMD_LSB) | (R_RESET << CFG0_R_LSB))
     `HEADER_CHECK("CFG1_RESET", {AGC_TARGET_RESET, XI_CUW_RESET, XI_CPRE_RESET})
     `HEADER_CHECK("CFG2_RESET", GAIN_INIT_RESET)
-    `HEADER_CHECK("CFG3_RESET", XI_VER_RESET << CFG3_XI_VER_LSB)
+    `HEADER_CHECK("CFG3_RESET",
+                  (NEARFAR_RESET << CFG3_NEARFAR_LSB) | (XI_VER_RESET << CFG3_XI_VER_LSB))
     `HEADER_CHECK("EXCLUSION_MIN", EXCLUSION_MIN)
     `HEADER_CHECK("CTRL_ENABLE", 1 << CTRL_ENABLE)
     `HEADER_CHECK("CTRL_DMA_ENABLE", 1 << CTRL_DMA_ENABLE)
@@ -1032,6 +1121,8 @@ module tb_back_regs;
     `HEADER_CHECK("CFG2_OFFSET_LSB", CFG2_OFFSET_LSB)
     `HEADER_CHECK("CFG3_XI_VER_LSB", CFG3_XI_VER_LSB)
     `HEADER_CHECK("CFG3_XI_VER_MASK", ((1 << XI_W) - 1) << CFG3_XI_VER_LSB)
+    `HEADER_CHECK("CFG3_NEARFAR_LSB", CFG3_NEARFAR_LSB)
+    `HEADER_CHECK("CFG3_NEARFAR_MASK", ((1 << NEARFAR_W) - 1) << CFG3_NEARFAR_LSB)
     `HEADER_CHECK("CSTATUS_ACTIVE", 1 << CSTATUS_ACTIVE)
     `HEADER_CHECK("CSTATUS_PENDING", 1 << CSTATUS_PENDING)
     `HEADER_CHECK("CSTATUS_NOISE_VALID", 1 << CSTATUS_NOISE_VALID)
@@ -1061,6 +1152,7 @@ module tb_back_regs;
         if (test_admission) run_admission(1'b0);
         if (test_admission_limit) run_admission(1'b1);
         if (test_header) run_header();
+        if (test_nearfar) run_nearfar();
       end
       repeat (4) @(negedge clk);
       if (errors != 0) begin

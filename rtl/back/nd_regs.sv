@@ -50,7 +50,7 @@ module nd_regs
   localparam int unsigned CFG0_W = 16;
   localparam int unsigned CFG1_W = 25;
   localparam int unsigned CFG2_W = 28;
-  localparam int unsigned CFG3_W = 8;
+  localparam int unsigned CFG3_W = 28;
   localparam int unsigned NUM_COUNTERS = 7;
   localparam int unsigned COUNT_W = 32;
   localparam int unsigned ERROR_W = 3;
@@ -295,6 +295,8 @@ module nd_regs
   // verilator lint_on UNUSEDSIGNAL
 
   // Unpack raw configuration words
+  // verilator lint_off UNUSEDSIGNAL
+  // CFG3 is passed whole, the bits between its fields are always zero.
   function automatic carrier_cfg_t unpack_cfg(logic [CFG0_W-1:0] cfg0, logic [CFG1_W-1:0] cfg1,
                                               logic [CFG2_W-1:0] cfg2, logic [CFG3_W-1:0] cfg3);
     carrier_cfg_t cfg;
@@ -307,18 +309,25 @@ module nd_regs
     cfg.xi_cpre = cfg1[CFG1_XI_CPRE_LSB+:XI_W];
     cfg.xi_cuw = cfg1[CFG1_XI_CUW_LSB+:XI_W];
     cfg.xi_ver = cfg3[CFG3_XI_VER_LSB+:XI_W];
+    cfg.nearfar = cfg3[CFG3_NEARFAR_LSB+:NEARFAR_W];
     cfg.agc_target = cfg1[CFG1_AGC_TARGET_LSB+:AGC_TARGET_W];
     cfg.agc_freeze = cfg1[CFG1_AGC_FREEZE];
     cfg.agc_gain_init = cfg2[CFG2_GAIN_INIT_LSB+:GAIN_W];
     cfg.window_offset = cfg2[CFG2_OFFSET_LSB+:OFFSET_W];
     return cfg;
   endfunction
+  // verilator lint_on UNUSEDSIGNAL
 
   // Reset values of the carrier words
   localparam logic [CFG0_W-1:0] CFG0_RESET = CFG0_W'({NMD_RESET, R_RESET, 7'd0});
   localparam logic [CFG1_W-1:0] CFG1_RESET = {1'b0, AGC_TARGET_RESET, XI_CUW_RESET, XI_CPRE_RESET};
   localparam logic [CFG2_W-1:0] CFG2_RESET = {12'd0, GAIN_INIT_RESET};
-  localparam logic [CFG3_W-1:0] CFG3_RESET = XI_VER_RESET;
+  localparam logic [CFG3_W-1:0] CFG3_RESET =
+      (CFG3_W'(NEARFAR_RESET) << CFG3_NEARFAR_LSB) | (CFG3_W'(XI_VER_RESET) << CFG3_XI_VER_LSB);
+
+  // Keep only the CFG3 fields, so that the bits between them read as zero
+  localparam logic [CFG3_W-1:0] CFG3_FIELDS =
+      (CFG3_W'({NEARFAR_W{1'b1}}) << CFG3_NEARFAR_LSB) | (CFG3_W'({XI_W{1'b1}}) << CFG3_XI_VER_LSB);
 
   // Decode the transfer on the bus
   assign access = decode(i_apb_paddr[APB_ADDR_W-1:2]);
@@ -329,7 +338,7 @@ module nd_regs
   assign wdata0 = i_apb_pwdata[CFG0_W-1:0];
   assign wdata1 = i_apb_pwdata[CFG1_W-1:0];
   assign wdata2 = i_apb_pwdata[CFG2_W-1:0];
-  assign wdata3 = i_apb_pwdata[CFG3_W-1:0];
+  assign wdata3 = i_apb_pwdata[CFG3_W-1:0] & CFG3_FIELDS;
 
   // Refuse unmapped, read-only, partial and illegal writes
   always_comb begin

@@ -143,6 +143,8 @@
 /* CFG3 */
 #define ND_RACH_CFG3_XI_VER_SHIFT     0u
 #define ND_RACH_CFG3_XI_VER_MASK      (0xFFu << 0)
+#define ND_RACH_CFG3_NEARFAR_SHIFT    16u
+#define ND_RACH_CFG3_NEARFAR_MASK     (0xFFFu << 16)
 
 /* COMMIT */
 #define ND_RACH_COMMIT_GO         (1u << 0)
