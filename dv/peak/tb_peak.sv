@@ -42,12 +42,13 @@ module tb_peak;
   localparam int NOISE_WORDS = 160;
 
   // Peak manager ports
-  own_t     own        [OWN_ENTRIES];
-  logic     tomb_placed[  NUM_TOMBS];
-  cand_t    cand;
-  logic     cand_ready;
-  own_hit_t own_hit;
-  evt_t     drop_evt;
+  logic     [STAT_W-1:0] live_cpre  [NUM_CARRIERS];
+  own_t                  own        [ OWN_ENTRIES];
+  logic                  tomb_placed[   NUM_TOMBS];
+  cand_t                 cand;
+  logic                  cand_ready;
+  own_hit_t              own_hit;
+  evt_t                  drop_evt;
 
   nd_peak u_peak (
       .i_clk          (clk),
@@ -61,6 +62,7 @@ module tb_peak;
       .i_job_abort    (job_abort),
       .i_job_quiet    (job_quiet),
       .i_thr          (thr),
+      .i_live_cpre    (live_cpre),
       .i_own          (own),
       .i_tomb_placed  (tomb_placed),
       .o_cand         (cand),
@@ -108,6 +110,8 @@ module tb_peak;
   int              seen_quiet;
   thr_t            exp_thr       [NUM_CARRIERS];
   bit              job_quiet_exp [int];
+  longint unsigned exp_tprev     [NUM_CARRIERS];
+  longint unsigned exp_th_near   [int];
 
   // Draw from a fixed-seed generator
   function automatic int unsigned draw();
@@ -176,6 +180,8 @@ module tb_peak;
       cfg[c].xi_cuw  = 8'h50;
       cfg[c].xi_ver  = 8'h30;
       restart[c]     = 1'b0;
+      live_cpre[c]   = '0;
+      exp_tprev[c]   = 0;
       exp_thr[c]     = '0;
       exp_drops[c]   = 0;
       seen_drops[c]  = 0;
@@ -233,12 +239,13 @@ module tb_peak;
   endfunction
 
   // Place a peak with falling shoulders
-  function automatic void add_peak(ref job_t job, input int h, input int sig, input int value);
-    job.t[h][sig] = uint_t'(value);
-    if (h > 0) job.t[h-1][sig] = uint_t'(value / 2);
-    if (h < LAST_HYP) job.t[h+1][sig] = uint_t'(value / 2);
-    if (h > 1) job.t[h-2][sig] = uint_t'(value / 4);
-    if (h < LAST_HYP - 1) job.t[h+2][sig] = uint_t'(value / 4);
+  function automatic void add_peak(ref job_t job, input int h, input int sig,
+                                   input int unsigned value);
+    job.t[h][sig] = value;
+    if (h > 0) job.t[h-1][sig] = value / 2;
+    if (h < LAST_HYP) job.t[h+1][sig] = value / 2;
+    if (h > 1) job.t[h-2][sig] = value / 4;
+    if (h < LAST_HYP - 1) job.t[h+2][sig] = value / 4;
   endfunction
 
   // Predict a job with the model, in the order the unit sees the jobs
@@ -248,12 +255,27 @@ module tb_peak;
     int unsigned th;
     int quiet;
     int n;
+    longint unsigned ref_level;
+    longint unsigned th_near;
     c = job.carrier;
     for (int h = 0; h < NUM_HYPS; h++) begin
       for (int s = 0; s < NUM_SIGS; s++) pm_stat_set(h, s, job.t[h][s]);
     end
     est_valid = pm_noise_valid(c);
     th = (est_valid != 0) ? pm_scale(pm_noise(c), int'(cfg[c].xi_cpre)) : 0;
+
+    // Raise the threshold to the near-far level of the larger of Tprev and the live level
+    ref_level = (exp_tprev[c] > longint'(live_cpre[c])) ? exp_tprev[c] : longint'(live_cpre[c]);
+    th_near = (longint'(cfg[c].nearfar) * ref_level) / 4096;
+    exp_th_near[job.slot_num] = th_near;
+    if (th_near > longint'(th)) th = uint_t'(th_near);
+    exp_tprev[c] = 0;
+    for (int h = 0; h < NUM_HYPS; h++) begin
+      for (int s = 0; s < NUM_SIGS; s++) begin
+        if (longint'(job.t[h][s]) > exp_tprev[c]) exp_tprev[c] = longint'(job.t[h][s]);
+      end
+    end
+
     quiet = pm_noise_update(
         c,
         int'(glb.exclusion),
@@ -1063,6 +1085,253 @@ module tb_peak;
     expect_count(job.slot_num, 1);
   endtask
 
+  // Near-far rule. Every job of a carrier here follows the previous one by a word, as the slots
+  // do, unless the case drops one.
+  localparam int unsigned FAR_RATIO = 12'h200;
+
+  // Run a job after the previous one of its carrier, in the other job state
+  task automatic run_next(ref job_t job, input job_t last);
+    job.carrier    = last.carrier;
+    job.slot       = 1 - last.slot;
+    job.start_chip = last.start_chip + nw_chips(last.nw);
+    run_job(job);
+  endtask
+
+  // A job of the carrier was dropped, so the next one has no Tprev
+  function automatic void note_drop(int carrier);
+    exp_tprev[carrier] = 0;
+  endfunction
+
+  // Check the near-far threshold that the model side gave a job
+  task automatic expect_near(ref job_t job, input longint unsigned th_near);
+    if (exp_th_near[job.slot_num] != th_near) begin
+      errors++;
+      $display("ERROR job %0d: near-far threshold %0d, case needs %0d", job.slot_num,
+               exp_th_near[job.slot_num], th_near);
+    end
+  endtask
+
+  // Start a carrier with a quiet job
+  task automatic far_start(ref job_t job, input int carrier, input int unsigned start_chip);
+    cfg[carrier].nearfar = NEARFAR_W'(FAR_RATIO);
+    new_job(job, carrier, 0, start_chip);
+    run_job(job);
+  endtask
+
+  // Threshold from the previous job's largest statistic, owned and at the last hypothesis
+  task automatic test_near_prev();
+    job_t last;
+    job_t job;
+    job_t other;
+    far_start(last, 3, 32'd20_000);
+
+    $display("  largest statistic owned, at h 191 of signature 15");
+    new_job(job, 3, 0, 0);
+    add_peak(job, 191, 15, 2_000_000);
+    add_peak(job, 40, 2, 100_000);
+    set_owner(2, 3, 15, (2 * (20_000 + 1024) + 191) % 2048);
+    run_next(job, last);
+    expect_count(job.slot_num, 1);
+    expect_cand(job.slot_num, 0, 2, 40);
+    last = job;
+
+    $display("  a job of another carrier in between");
+    warm_up(8, 0);
+    new_job(other, 8, 1, 32'd9_000);
+    add_peak(other, 77, 4, 32'd4_000_000_000);
+    run_job(other);
+
+    $display("  threshold 2,000,000 * 0x200 >> 12 = 250,000");
+    new_job(job, 3, 0, 0);
+    add_peak(job, 20, 7, 200_000);
+    add_peak(job, 60, 9, 300_000);
+    add_peak(job, 100, 1, 250_000);
+    add_peak(job, 140, 4, 250_001);
+    run_next(job, last);
+    expect_near(job, 250_000);
+    expect_count(job.slot_num, 2);
+    expect_cand(job.slot_num, 0, 9, 60);
+    expect_cand(job.slot_num, 1, 4, 140);
+
+    $display("  full-scale product, NEARFAR 0xfff and Tprev 4,000,000,000");
+    far_start(last, 13, 32'd50_000);
+    cfg[13].nearfar = 12'hfff;
+    new_job(job, 13, 0, 0);
+    add_peak(job, 100, 3, 32'd4_000_000_000);
+    run_next(job, last);
+    last = job;
+    new_job(job, 13, 0, 0);
+    add_peak(job, 50, 6, 32'd3_999_023_437);
+    add_peak(job, 120, 11, 32'd3_999_023_438);
+    run_next(job, last);
+    expect_near(job, 64'd3_999_023_437);
+    expect_count(job.slot_num, 1);
+    expect_cand(job.slot_num, 0, 11, 120);
+    check_all();
+  endtask
+
+  // Threshold from the live level of the carrier, and from the larger of the two
+  task automatic test_near_live();
+    job_t last;
+    job_t job;
+    far_start(last, 4, 32'd30_000);
+
+    $display("  live level 1,600,000 over a small Tprev, threshold 200,000");
+    live_cpre[4] = 32'd1_600_000;
+    live_cpre[5] = 32'hffff_ffff;
+    new_job(job, 4, 0, 0);
+    add_peak(job, 30, 0, 190_000);
+    add_peak(job, 70, 8, 200_001);
+    add_peak(job, 110, 12, 200_000);
+    add_peak(job, 150, 13, 3_000_000);
+    run_next(job, last);
+    expect_near(job, 200_000);
+    expect_count(job.slot_num, 2);
+    expect_cand(job.slot_num, 0, 13, 150);
+    expect_cand(job.slot_num, 1, 8, 70);
+    last = job;
+
+    $display("  Tprev 3,000,000 over the live level, threshold 375,000");
+    live_cpre[4] = 32'd1_000_000;
+    new_job(job, 4, 0, 0);
+    add_peak(job, 50, 3, 370_000);
+    add_peak(job, 90, 5, 380_000);
+    run_next(job, last);
+    expect_near(job, 375_000);
+    expect_count(job.slot_num, 1);
+    expect_cand(job.slot_num, 0, 5, 90);
+    last = job;
+
+    $display("  live level 8,000,000 over Tprev, threshold 1,000,000");
+    live_cpre[4] = 32'd8_000_000;
+    new_job(job, 4, 0, 0);
+    add_peak(job, 35, 9, 999_999);
+    add_peak(job, 95, 10, 1_000_001);
+    run_next(job, last);
+    expect_near(job, 1_000_000);
+    expect_count(job.slot_num, 1);
+    expect_cand(job.slot_num, 0, 10, 95);
+    live_cpre[4] = '0;
+    live_cpre[5] = '0;
+    check_all();
+  endtask
+
+  // NEARFAR 0 leaves the search rule as it was, whatever Tprev and the live level
+  task automatic test_near_off();
+    job_t last;
+    job_t job;
+    far_start(last, 6, 32'd40_000);
+    cfg[6].nearfar = '0;
+    new_job(job, 6, 0, 0);
+    add_peak(job, 100, 3, 32'd4_000_000_000);
+    run_next(job, last);
+    last = job;
+    live_cpre[6] = 32'hffff_ffff;
+    new_job(job, 6, 0, 0);
+    for (int k = 0; k < 10; k++)
+      add_peak(job, 8 + 18 * k, draw_range(0, 15), draw_range(10_000, 400_000));
+    run_next(job, last);
+    expect_near(job, 0);
+    expect_count(job.slot_num, 8);
+    live_cpre[6] = '0;
+    check_all();
+  endtask
+
+  // A restart in mid-job leaves no Tprev from before it
+  task automatic test_near_restart();
+    job_t last;
+    job_t job;
+    job_t next;
+    far_start(last, 11, 32'd60_000);
+    new_job(job, 11, 0, 0);
+    add_peak(job, 50, 3, 2_000_000);
+    run_next(job, last);
+    last = job;
+
+    $display("  restart in the middle of the following job");
+    new_job(job, 11, 1 - last.slot, last.start_chip + 1024);
+    send_evt(job);
+    send_hyps(job, 0, 100);
+    cycle_idle();
+    restart[11]     = 1'b1;
+    job_abort.valid = 1'b1;
+    job_abort.slot  = 1'(job.slot);
+    cycle_idle();
+    restart[11] = 1'b0;
+    pm_noise_restart(11);
+    exp_thr[11] = '0;
+    note_drop(11);
+    settle(SETTLE_CYCLES);
+
+    $display("  first job after the restart at the start that follows the old job");
+    run_job(job);
+    new_job(next, 11, 0, 0);
+    add_peak(next, 40, 2, 100_000);
+    add_peak(next, 80, 6, 200_000);
+    run_next(next, job);
+    expect_count(next.slot_num, 2);
+    check_all();
+  endtask
+
+  // A job dropped, one never announced and a slot start off the slot grid leave no Tprev
+  task automatic test_near_drop();
+    job_t last;
+    job_t job;
+    far_start(last, 12, 32'd70_000);
+    new_job(job, 12, 0, 0);
+    add_peak(job, 50, 3, 2_000_000);
+    run_next(job, last);
+    last = job;
+
+    $display("  the following job aborted");
+    new_job(job, 12, 1 - last.slot, last.start_chip + 1024);
+    send_evt(job);
+    send_hyps(job, 0, 120);
+    cycle_idle();
+    job_abort.valid = 1'b1;
+    job_abort.slot  = 1'(job.slot);
+    cycle_idle();
+    note_drop(12);
+    settle(SETTLE_CYCLES);
+    last = job;
+    new_job(job, 12, 0, 0);
+    add_peak(job, 40, 2, 100_000);
+    add_peak(job, 80, 6, 200_000);
+    run_next(job, last);
+    expect_near(job, 0);
+    expect_count(job.slot_num, 2);
+    last = job;
+
+    $display("  threshold 25,000 from Tprev 200,000, then a slot never announced");
+    new_job(job, 12, 0, 0);
+    add_peak(job, 20, 1, 24_000);
+    add_peak(job, 60, 2, 26_000);
+    add_peak(job, 150, 9, 2_000_000);
+    run_next(job, last);
+    expect_near(job, 25_000);
+    expect_count(job.slot_num, 2);
+    last = job;
+    last.start_chip += 1024;
+    note_drop(12);
+    new_job(job, 12, 0, 0);
+    add_peak(job, 40, 2, 100_000);
+    add_peak(job, 80, 6, 200_000);
+    run_next(job, last);
+    expect_near(job, 0);
+    expect_count(job.slot_num, 2);
+    last = job;
+
+    $display("  a slot start off the slot grid, as after a frame tick");
+    last.start_chip += 37;
+    note_drop(12);
+    new_job(job, 12, 0, 0);
+    add_peak(job, 100, 3, 20_000);
+    run_next(job, last);
+    expect_near(job, 0);
+    expect_count(job.slot_num, 1);
+    check_all();
+  endtask
+
   initial begin
     cycle         = 0;
     errors        = 0;
@@ -1093,6 +1362,11 @@ module tb_peak;
       "plateau":        test_plateau();
       "interleave":     test_interleave();
       "restart":        test_restart();
+      "near_prev":      test_near_prev();
+      "near_live":      test_near_live();
+      "near_off":       test_near_off();
+      "near_restart":   test_near_restart();
+      "near_drop":      test_near_drop();
       default: begin
         errors++;
         $display("ERROR unknown test %s", test_name);

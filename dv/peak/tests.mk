@@ -7,7 +7,8 @@ PEAK_INC := dv/peak/noise_bench.svh
 PEAK_CPP := $(CURDIR)/dv/peak/peak_model_dpi.cpp $(CURDIR)/dv/model/nd_model.cpp
 PEAK_RTL := $(shell cat rtl/common.f rtl/peak.f 2>/dev/null)
 PEAK_TESTS := noise_xi10 noise_xi15 level_rise exclusion_edge segment collision sidelobe overflow owned \
-    quiet_renew renew_burst renew_replace renew_window edges plateau interleave restart
+    quiet_renew renew_burst renew_replace renew_window edges plateau interleave restart near_prev \
+    near_live near_off near_restart near_drop
 
 TESTS += $(addprefix peak_,$(PEAK_TESTS))
 

@@ -13,7 +13,8 @@ module nd_peak
     input logic i_clk,
     input logic i_rst_n,
 
-    // The job descriptor carries the configuration, and only SIDELOBE is global
+    // The job descriptor carries the rest of the configuration, so only NEARFAR and SIDELOBE
+    // are read here
     /* verilator lint_off UNUSEDSIGNAL */
     input carrier_cfg_t i_cfg    [NUM_CARRIERS],
     input global_cfg_t  i_glb,
@@ -26,12 +27,10 @@ module nd_peak
     input job_mark_t i_job_abort,
     input job_mark_t i_job_quiet,
 
-    input thr_t i_thr        [         NUM_CARRIERS],
-    /* verilator lint_off UNUSEDSIGNAL */
-    input logic [STAT_W-1:0] i_live_cpre[NUM_CARRIERS],
-    /* verilator lint_on UNUSEDSIGNAL */
-    input own_t i_own        [CONTEXTS + TOMBSTONES],
-    input logic i_tomb_placed[           TOMBSTONES],
+    input thr_t              i_thr        [         NUM_CARRIERS],
+    input logic [STAT_W-1:0] i_live_cpre  [         NUM_CARRIERS],
+    input own_t              i_own        [CONTEXTS + TOMBSTONES],
+    input logic              i_tomb_placed[           TOMBSTONES],
 
     output cand_t    o_cand,
     input  logic     i_cand_ready,
@@ -87,6 +86,7 @@ module nd_peak
   logic       [CHIP_POS_W-1:0] start_chip_r[NUM_JOB_STATES];
   logic       [HALF_POS_W-1:0] base_r      [NUM_JOB_STATES];
   logic       [HALF_POS_W-1:0] mask_r      [NUM_JOB_STATES];
+  nw_e                         nw_r        [NUM_JOB_STATES];
   logic       [    STAT_W-1:0] thr_cpre_r  [NUM_JOB_STATES];
   logic                        thr_valid_r [NUM_JOB_STATES];
   logic       [    FRAC_W-1:0] sidelobe_r  [NUM_JOB_STATES];
@@ -108,6 +108,7 @@ module nd_peak
 
   // Descriptor in force for the current beat
   logic [ CARRIER_W-1:0] cur_carrier[NUM_JOB_STATES];
+  logic [CHIP_POS_W-1:0] cur_start  [NUM_JOB_STATES];
   logic [HALF_POS_W-1:0] cur_base   [NUM_JOB_STATES];
   logic [HALF_POS_W-1:0] cur_mask   [NUM_JOB_STATES];
   logic                  cur_epoch  [NUM_JOB_STATES];
@@ -118,6 +119,7 @@ module nd_peak
     for (int j = 0; j < NUM_JOB_STATES; j++) begin
       if (start[j]) begin
         cur_carrier[j] = next_evt_r[j].carrier;
+        cur_start[j]   = next_evt_r[j].start_chip;
         cur_mask[j]    = pos_mask(next_evt_r[j].nw);
         cur_base[j]    = HALF_POS_W'({next_evt_r[j].start_chip, 1'b0}) & pos_mask(next_evt_r[j].nw);
         cur_epoch[j]   = !epoch_r[j];
@@ -125,6 +127,7 @@ module nd_peak
         cur_run[j]     = 1'b1;
       end else begin
         cur_carrier[j] = carrier_r[j];
+        cur_start[j]   = start_chip_r[j];
         cur_mask[j]    = mask_r[j];
         cur_base[j]    = base_r[j];
         cur_epoch[j]   = epoch_r[j];
@@ -268,6 +271,7 @@ module nd_peak
       if (clear[j]) begin
         slot_num_r[j]   <= next_evt_r[j].slot_num;
         start_chip_r[j] <= next_evt_r[j].start_chip;
+        nw_r[j]         <= next_evt_r[j].nw;
         mask_r[j]       <= cur_mask[j];
         base_r[j]       <= cur_base[j];
       end
@@ -276,6 +280,71 @@ module nd_peak
         thr_valid_r[j] <= i_thr[cur_carrier[j]].valid;
         sidelobe_r[j]  <= i_glb.sidelobe;
       end
+    end
+  end
+
+  // Keep Tprev of each carrier, the largest statistic of its last completed job, and the start
+  // chip of the slot that follows that job. Only the job of that slot takes Tprev and any other
+  // takes 0, because a job dropped in between is not always announced to the peak manager.
+  // Neither a reset nor a restart clears Tprev, because the first job to complete after either
+  // has no valid estimate and releases nothing, and it sets both registers.
+  logic [    STAT_W-1:0] tprev_r [  NUM_CARRIERS];
+  logic [CHIP_POS_W-1:0] follow_r[  NUM_CARRIERS];
+  logic [    STAT_W-1:0] tjob    [NUM_JOB_STATES];
+  logic                  done    [NUM_JOB_STATES];
+
+  // Complete a job when its drain ends, long after its last statistic has left the rules
+  always_comb begin
+    for (int j = 0; j < NUM_JOB_STATES; j++) begin
+      done[j] = state_r[j] == JOB_DRAIN && drain_r[j] == '0 && !kill[j] && !clear[j];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int j = 0; j < NUM_JOB_STATES; j++) begin
+      if (done[j]) begin
+        tprev_r[carrier_r[j]]  <= tjob[j];
+        follow_r[carrier_r[j]] <= start_chip_r[j] + CHIP_POS_W'(nw_chips(nw_r[j]));
+      end
+    end
+  end
+
+  // Form the near-far threshold of a job from its first statistic on, one compare or multiply a
+  // stage. The first statistic to be decided comes 12 beats later.
+  localparam int unsigned NEAR_PROD_W = STAT_W + NEARFAR_W;
+
+  logic                 near_take   [NUM_JOB_STATES];
+  logic [   STAT_W-1:0] near_prev_r [NUM_JOB_STATES];
+  logic [   STAT_W-1:0] near_live_r [NUM_JOB_STATES];
+  logic [NEARFAR_W-1:0] near_gain_r [NUM_JOB_STATES];
+  logic [   STAT_W-1:0] near_ref_r  [NUM_JOB_STATES];
+  logic [NEARFAR_W-1:0] near_scale_r[NUM_JOB_STATES];
+  logic [   STAT_W-1:0] thr_near_r  [NUM_JOB_STATES];
+
+  always_comb begin
+    for (int j = 0; j < NUM_JOB_STATES; j++) begin
+      near_take[j] = stat_take && stat_r.slot == 1'(j) && cur_fresh[j];
+    end
+  end
+
+  // Take Tprev when it follows on, and the live level
+  always_ff @(posedge i_clk) begin
+    for (int j = 0; j < NUM_JOB_STATES; j++) begin
+      if (near_take[j]) begin
+        near_prev_r[j] <= (cur_start[j] == follow_r[cur_carrier[j]]) ? tprev_r[cur_carrier[j]] : '0;
+        near_live_r[j] <= i_live_cpre[cur_carrier[j]];
+        near_gain_r[j] <= i_cfg[cur_carrier[j]].nearfar;
+      end
+    end
+  end
+
+  // Choose the reference, then scale it
+  always_ff @(posedge i_clk) begin
+    for (int j = 0; j < NUM_JOB_STATES; j++) begin
+      near_ref_r[j] <= (near_prev_r[j] > near_live_r[j]) ? near_prev_r[j] : near_live_r[j];
+      near_scale_r[j] <= near_gain_r[j];
+      thr_near_r[j]   <= STAT_W'((NEAR_PROD_W'(near_scale_r[j]) * NEAR_PROD_W'(near_ref_r[j])) >>
+                                 NEARFAR_SHIFT);
     end
   end
 
@@ -308,11 +377,13 @@ module nd_peak
       .i_rst_n    (i_rst_n),
       .i_beat     (beat),
       .i_thr_cpre (thr_cpre_r),
+      .i_thr_near (thr_near_r),
       .i_thr_valid(thr_valid_r),
       .i_sidelobe (sidelobe_r),
       .i_own      (own),
       .i_own_idx  (own_idx),
-      .o_dec      (dec)
+      .o_dec      (dec),
+      .o_tjob     (tjob)
   );
 
   nd_peak_rank #(
@@ -629,6 +700,38 @@ module nd_peak
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         clear[j] |-> !(state_r[j] inside {JOB_FLUSH, JOB_DRAIN}));
   end
+
+  // Mark the cycles in which a job's near-far threshold is still on its way
+  logic near_busy_r[NUM_JOB_STATES];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int j = 0; j < NUM_JOB_STATES; j++) near_busy_r[j] <= 1'b0;
+    end else begin
+      for (int j = 0; j < NUM_JOB_STATES; j++) near_busy_r[j] <= near_take[j];
+    end
+  end
+
+  for (genvar j = 0; j < NUM_JOB_STATES; j++) begin : g_near_check
+    // The near-far threshold is in place before the first statistic of its job is compared,
+    // which the beat three hypotheses on does
+    a_near_ready :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        beat.valid && beat.slot == 1'(j) && beat.h >= 8'(FLUSH_HYPS) |->
+        !near_take[j] && !near_busy_r[j]);
+
+    // Every earlier job of the carrier has completed when a job takes Tprev, because the search
+    // delivers statistics in the order of its passes, a word period apart between jobs
+    a_tprev_settled :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        near_take[j] |-> !(state_r[1-j] inside {JOB_RUN, JOB_FLUSH, JOB_DRAIN} &&
+        carrier_r[1-j] == cur_carrier[j]));
+  end
+
+  // Two jobs of one carrier never complete together
+  a_done_one_carrier :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      done[0] && done[1] |-> carrier_r[0] != carrier_r[1]);
 `endif
 
 endmodule

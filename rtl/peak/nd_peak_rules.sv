@@ -11,13 +11,15 @@ module nd_peak_rules
 
     input beat_t              i_beat,
     input logic  [STAT_W-1:0] i_thr_cpre [NUM_JOB_STATES],
+    input logic  [STAT_W-1:0] i_thr_near [NUM_JOB_STATES],
     input logic               i_thr_valid[NUM_JOB_STATES],
     input logic  [FRAC_W-1:0] i_sidelobe [NUM_JOB_STATES],
 
     input logic [LANES-1:0]                i_own,
     input logic [LANES-1:0][OWN_IDX_W-1:0] i_own_idx,
 
-    output decision_t o_dec
+    output decision_t              o_dec,
+    output logic      [STAT_W-1:0] o_tjob[NUM_JOB_STATES]
 );
 
   localparam int unsigned T_AGES = 3;
@@ -149,9 +151,10 @@ module nd_peak_rules
     s2_lm_lo_r   <= lm_lo;
     s2_lm_hi_r   <= lm_new;
     s2_lo_wins_r <= lo_x;
+    // Passing both thresholds is passing the larger of them
     for (int i = 0; i < LANES; i++) begin
       s2_hi_wins_r[i] <= t_prev[i] > t_x[i];
-      s2_thr_ok_r[i]  <= t_x[i] > i_thr_cpre[beat_r.slot];
+      s2_thr_ok_r[i]  <= t_x[i] > i_thr_cpre[beat_r.slot] && t_x[i] > i_thr_near[beat_r.slot];
     end
     for (int p = 0; p < 2; p++) begin
       s2_pair_r[p] <= (t_now[2*p] > t_now[2*p+1]) ? t_now[2*p] : t_now[2*p+1];
@@ -201,6 +204,19 @@ module nd_peak_rules
       m_near[k] = (s3_r.h >= 8'(k + 2)) ? m_hist_r[s3_r.slot][k+1] : '0;
     end
   end
+
+  // Keep the largest statistic of each job, from its first beat on
+  logic [STAT_W-1:0] tjob_r[NUM_JOB_STATES];
+
+  always_ff @(posedge i_clk) begin
+    if (s3_valid_r) begin
+      if ((s3_r.h == '0 && s3_r.group == '0) || s3_group_max_r > tjob_r[s3_r.slot]) begin
+        tjob_r[s3_r.slot] <= s3_group_max_r;
+      end
+    end
+  end
+
+  assign o_tjob = tjob_r;
 
   always_ff @(posedge i_clk) begin
     if (s3_valid_r) begin
