@@ -310,41 +310,57 @@ module nd_peak
   end
 
   // Form the near-far threshold of a job from its first statistic on, one compare or multiply a
-  // stage. The first statistic to be decided comes 12 beats later.
+  // stage. The first statistic to be decided comes 12 beats later. Both job states share the
+  // stages, because only one statistic arrives a cycle.
   localparam int unsigned NEAR_PROD_W = STAT_W + NEARFAR_W;
 
-  logic                 near_take   [NUM_JOB_STATES];
-  logic [   STAT_W-1:0] near_prev_r [NUM_JOB_STATES];
-  logic [   STAT_W-1:0] near_live_r [NUM_JOB_STATES];
-  logic [NEARFAR_W-1:0] near_gain_r [NUM_JOB_STATES];
-  logic [   STAT_W-1:0] near_ref_r  [NUM_JOB_STATES];
-  logic [NEARFAR_W-1:0] near_scale_r[NUM_JOB_STATES];
-  logic [   STAT_W-1:0] thr_near_r  [NUM_JOB_STATES];
+  logic                 near_any;
+  logic [CARRIER_W-1:0] near_carrier;
+  logic                 near_valid_r [             2];
+  logic                 near_slot_r  [             2];
+  logic [   STAT_W-1:0] near_prev_r;
+  logic [   STAT_W-1:0] near_live_r;
+  logic [NEARFAR_W-1:0] near_gain_r;
+  logic [   STAT_W-1:0] near_ref_r;
+  logic [NEARFAR_W-1:0] near_scale_r;
+  logic [   STAT_W-1:0] thr_near_r   [NUM_JOB_STATES];
 
-  always_comb begin
-    for (int j = 0; j < NUM_JOB_STATES; j++) begin
-      near_take[j] = stat_take && stat_r.slot == 1'(j) && cur_fresh[j];
+  assign near_any     = stat_take && cur_fresh[stat_r.slot];
+  assign near_carrier = cur_carrier[stat_r.slot];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      near_valid_r[0] <= 1'b0;
+      near_valid_r[1] <= 1'b0;
+    end else begin
+      near_valid_r[0] <= near_any;
+      near_valid_r[1] <= near_valid_r[0];
     end
   end
 
-  // Take Tprev when it follows on, and the live level
+  // Take Tprev when the job follows on, and the live level
   always_ff @(posedge i_clk) begin
-    for (int j = 0; j < NUM_JOB_STATES; j++) begin
-      if (near_take[j]) begin
-        near_prev_r[j] <= (cur_start[j] == follow_r[cur_carrier[j]]) ? tprev_r[cur_carrier[j]] : '0;
-        near_live_r[j] <= i_live_cpre[cur_carrier[j]];
-        near_gain_r[j] <= i_cfg[cur_carrier[j]].nearfar;
-      end
+    if (near_any) begin
+      near_slot_r[0] <= stat_r.slot;
+      near_prev_r <= (cur_start[stat_r.slot] == follow_r[near_carrier]) ? tprev_r[near_carrier] :
+          '0;
+      near_live_r <= i_live_cpre[near_carrier];
+      near_gain_r <= i_cfg[near_carrier].nearfar;
     end
   end
 
   // Choose the reference, then scale it
+  logic [STAT_W-1:0] near_scaled;
+
+  assign near_scaled = STAT_W'((NEAR_PROD_W'(near_scale_r) * NEAR_PROD_W'(near_ref_r)) >>
+                               NEARFAR_SHIFT);
+
   always_ff @(posedge i_clk) begin
+    near_slot_r[1] <= near_slot_r[0];
+    near_ref_r     <= (near_prev_r > near_live_r) ? near_prev_r : near_live_r;
+    near_scale_r   <= near_gain_r;
     for (int j = 0; j < NUM_JOB_STATES; j++) begin
-      near_ref_r[j] <= (near_prev_r[j] > near_live_r[j]) ? near_prev_r[j] : near_live_r[j];
-      near_scale_r[j] <= near_gain_r[j];
-      thr_near_r[j]   <= STAT_W'((NEAR_PROD_W'(near_scale_r[j]) * NEAR_PROD_W'(near_ref_r[j])) >>
-                                 NEARFAR_SHIFT);
+      if (near_valid_r[1] && near_slot_r[1] == 1'(j)) thr_near_r[j] <= near_scaled;
     end
   end
 
@@ -701,15 +717,11 @@ module nd_peak
         clear[j] |-> !(state_r[j] inside {JOB_FLUSH, JOB_DRAIN}));
   end
 
-  // Mark the cycles in which a job's near-far threshold is still on its way
-  logic near_busy_r[NUM_JOB_STATES];
+  // Note the first statistic of each job state
+  logic near_take[NUM_JOB_STATES];
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      for (int j = 0; j < NUM_JOB_STATES; j++) near_busy_r[j] <= 1'b0;
-    end else begin
-      for (int j = 0; j < NUM_JOB_STATES; j++) near_busy_r[j] <= near_take[j];
-    end
+  always_comb begin
+    for (int j = 0; j < NUM_JOB_STATES; j++) near_take[j] = near_any && stat_r.slot == 1'(j);
   end
 
   for (genvar j = 0; j < NUM_JOB_STATES; j++) begin : g_near_check
@@ -718,7 +730,7 @@ module nd_peak
     a_near_ready :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         beat.valid && beat.slot == 1'(j) && beat.h >= 8'(FLUSH_HYPS) |->
-        !near_take[j] && !near_busy_r[j]);
+        !near_take[j] && !(near_valid_r[0] && near_slot_r[0] == 1'(j)));
 
     // Every earlier job of the carrier has completed when a job takes Tprev, because the search
     // delivers statistics in the order of its passes, a word period apart between jobs
