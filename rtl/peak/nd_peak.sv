@@ -732,8 +732,9 @@ module nd_peak
         beat.valid && beat.slot == 1'(j) && beat.h >= 8'(FLUSH_HYPS) |->
         !near_take[j] && !(near_valid_r[0] && near_slot_r[0] == 1'(j)));
 
-    // Every earlier job of the carrier has completed when a job takes Tprev, because the search
-    // delivers statistics in the order of its passes, a word period apart between jobs
+    // Every earlier job of the carrier has completed when a job takes Tprev. The search delivers
+    // statistics in the order of its passes, and the first pass of a job is issued after the
+    // last one of the carrier's previous job, so the gap is close to a word period.
     a_tprev_settled :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         near_take[j] |-> !(state_r[1-j] inside {JOB_RUN, JOB_FLUSH, JOB_DRAIN} &&
