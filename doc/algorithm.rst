@@ -310,23 +310,25 @@ above Th_Cpre by the strongest preamble the carrier is known to hold.
 
 NEARFAR is the carrier's near-far ratio (CFG3, unsigned, in units of
 2^-12). The product needs 44 bits and the result fits in 32. ref and
-Th_search are fixed when the job starts, at the same moment as Th_Cpre. With
+Th_search are fixed with Th_Cpre, when the job's first statistic reaches the
+peak manager, about one pass (N_W + 25 cycles) after the job starts. With
 NEARFAR = 0, Th_search equals Th_Cpre.
 
 Tjob is the largest T(h,s) of a job over its 192 hypotheses and 16
 signatures, owned cells and cells that fail rules 2 to 5 included. Tprev
-holds the Tjob of the carrier's job that completed last, and a job whose
-noise update took case 1 or 2 still sets it. A restart of the carrier sets
-Tprev to 0, and so does a frame tick that drops a job. A job discarded by a
-restart sets nothing. A job reads Tprev when it starts, so if the job before
-it has not completed by then, it uses the value in force. After a job that
-lost a pass to its deadline, Tprev is either 0 or the largest statistic of
-the passes that ran.
+of a job of slot k is the Tjob of the carrier's job of slot k-1 (the slot
+that starts N_W chips earlier) if that job completed, and 0 otherwise. A job
+whose noise update took case 1 or 2 still counts as completed. A job that
+was dropped, or discarded by a restart, leaves the next job a Tprev of 0.
+Statistics leave the search in the order of its passes, so the job of slot
+k-1 has always completed or been dropped when the first statistic of slot k
+arrives. After a job that lost a pass to its deadline, Tprev is either 0 or
+the largest statistic of the passes that ran.
 
 Lmax is the largest Cpre level (see the controller rules) of the carrier's
-live contexts when the job starts, and 0 when it has none. A context that is
-created or ends, or whose level changes, within 256 cycles before the job
-starts may or may not be counted.
+live contexts at that moment, and 0 when it has none. A context that is
+created or ends, or whose level changes, within 256 cycles before it may or
+may not be counted.
 
 Controller rules
 ----------------

@@ -583,7 +583,8 @@ Requests that meet
      - Order free: the candidate is suppressed either by the live context or by
        its tombstone.
    * - A context created, ended or given a new Cpre level within 256 cycles
-       before a search job of its carrier starts
+       before a search job of its carrier takes its thresholds (at its first
+       statistic)
      - Order free: Lmax of the job (the search threshold) counts the change or
        not.
    * - A frame tick that drops a search job and the start of the carrier's

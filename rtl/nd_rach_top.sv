@@ -95,7 +95,7 @@ module nd_rach_top
   nd_peak_pkg::job_mark_t                   job_quiet;
   stat_t                                    stat;
   thr_t                                     thr             [       NUM_CARRIERS];
-  logic                   [   STAT_W-1:0] live_cpre       [       NUM_CARRIERS];
+  logic                      [  STAT_W-1:0] live_cpre       [       NUM_CARRIERS];
   cand_t                                    cand;
   logic                                     cand_ready;
   own_hit_t                                 own_hit;

@@ -21,6 +21,9 @@ constexpr int kNumSigs = 16;
 constexpr int kNumCtx = 64;
 constexpr int kNumTombs = 64;
 constexpr int kNumHyps = 192;
+// Cycles from a search job start to its first statistic, beyond N_W: the pass overhead of 25
+// and up to 188 steps of lane stagger, with the FHT and DPDI pipeline
+constexpr uint32_t kFirstStatCycles = 25 + 188 + 64;
 constexpr int kWindowChips = 96;
 constexpr int kMaxCand = 8;
 constexpr int kMaxWordChips = 4096;

@@ -381,7 +381,11 @@ void Model::search_race(int c, const StatGrid& t, JobRecord& job) {
   if (k.cfg.nearfar == 0 || !job.estimate_valid) return;
   const uint64_t margin = margin_chips(c);
   const uint64_t lo = job.begin_chip > margin ? job.begin_chip - margin : 0;
-  const uint64_t hi = job.begin_chip + margin;
+
+  // The reference is read at the job's first statistic, a pass and the pipeline after the start
+  const uint32_t cpc = cycles_per_chip(glb_.capacity, k.cfg.rate);
+  const uint64_t pass_chips = (uint64_t(k.cfg.nw()) + kFirstStatCycles + cpc - 1) / cpc;
+  const uint64_t hi = job.begin_chip + pass_chips + margin;
 
   // Values Tprev and Lmax can take when the job starts anywhere within the margin
   std::vector<uint32_t> tprevs = {job.tprev};
