@@ -569,6 +569,16 @@ synthesis and in the global-route pass.
      - +362.3
      - +14.4
      - Passed
+   * - nd_noise
+     - f3fef7e
+     - 30,287
+     - 1,260 and 674
+     - 0
+     - +93.0
+     - +52.5
+     - +803.2
+     - +17.0
+     - Passed
 
 With 50 ps of hold uncertainty and a 30 ps margin, nd_codegen took 2,123 hold
 buffers. The RTL of nd_estimator has not changed since commit 241a036. Its
@@ -577,6 +587,10 @@ detailed route went on from the database of an earlier run after the global rout
 13 and 0 violations). nd_ingress, laid out at its reduced size with the
 registered commit flag, took 2 h 21 min with four threads and at most 10.8 GB,
 and its detailed route five passes (7,924, 864, 455, 8 and 0 violations).
+nd_noise, whose RTL has not changed since commit d06a627, took 1 h 49 min
+with six threads and at most 11.5 GB on a machine that was also running the
+simulations, and its detailed route went from 7,187 violations after the first
+pass to 0.
 
 The other units have no finished layout with these constraints.
 
@@ -598,11 +612,6 @@ The other units have no finished layout with these constraints.
        of its 30 passes that remove overflow in 90 minutes, with 798
        overflowed cells of the routing grid at the 5th
        (congestion-5.rpt), and was stopped.
-   * - nd_noise
-     - d06a627
-     - Clock tree synthesis inserted 1,260 hold buffers and the global route
-       674. The detailed route was stopped at 70 % of its first pass with
-       2,870 violations and 9.5 GB, to leave memory to nd_ingress.
 
 nd_controller, nd_search, nd_verify, nd_peak, nd_regs and nd_scheduler were not
 started with these constraints. The layouts ran beside the simulations, which
