@@ -11,6 +11,20 @@ VERIBLE_FORMAT ?= verible-verilog-format
 VERIBLE_FLAGS := --indentation_spaces=2 --column_limit=100 --wrap_spaces=4
 SV_SOURCES := $(shell find rtl dv formal -name '*.sv' 2>/dev/null | sort)
 
+# Test simulators carry line, branch and cover-point coverage, so that one run of a test serves
+# make test and make coverage. SIM_COVERAGE=0 leaves it out, as the mutant copies do.
+SIM_COVERAGE ?= 1
+COV_SOURCES := $(sort $(wildcard dv/cov/*.sv)) dv/cov/nd_cov_write.cpp
+SIM_VERILATOR = $(VERILATOR) $(if $(filter 1,$(SIM_COVERAGE)),--coverage-line --coverage-user \
+  $(abspath $(COV_SOURCES)))
+COV_DATA := $(BUILD)/cov/data
+SIM_ARGS = +verilator+coverage+file+$(COV_DATA)/$(@:run-%=%).dat
+
+# Build a test simulator with assertions: $(call verilate,<simulator>,<top>,<jobs>,<arguments>)
+verilate = @echo "building $(1)"; mkdir -p $(dir $(1)); \
+  $(SIM_VERILATOR) --assert -O2 -Wno-fatal -Wno-lint -Wno-style --top-module $(2) -Mdir $(dir $(1)) \
+  -o $(notdir $(1)) -j $(3) $(4) >$(dir $(1))build.log 2>&1 || { tail -40 $(dir $(1))build.log; exit 1; }
+
 TESTS :=
 -include $(sort $(wildcard dv/*/tests.mk))
 include mk/checks.mk

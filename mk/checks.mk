@@ -1,9 +1,5 @@
 # Checks and their schedule
 
-# Read once, whether from the Makefile or from a second -f
-ifndef ND_CHECKS_MK
-ND_CHECKS_MK := 1
-
 SBY ?= sby
 NPROC := $(shell nproc)
 CI_JOBS ?= $(NPROC)
@@ -17,8 +13,8 @@ FORMAL_BUILD := build/formal
 FORMAL_SBY := $(sort $(shell find formal -name '*.sby' 2>/dev/null))
 CHECK_MAKE = $(MAKE) --no-print-directory -k -Otarget
 
-# Start the tests that take minutes first, and the areas that hold them
-LONG_TESTS := top_envelope top_random%
+# Start the tests that take minutes first, longest first, and the areas that hold them
+LONG_TESTS := top_envelope top_random_1 top_random_2 top_random_3 top_random_4
 FIRST_AREAS := top search
 TEST_ORDER := $(filter $(LONG_TESTS),$(TESTS)) $(filter-out $(LONG_TESTS),$(TESTS))
 
@@ -28,10 +24,6 @@ TEST_ORDER := $(filter $(LONG_TESTS),$(TESTS)) $(filter-out $(LONG_TESTS),$(TEST
 record = set -o pipefail; mkdir -p $(CI_DIR); status=0; \
   { $(2); } 2>&1 | tee $(CI_DIR)/$(1).log || status=$$?; \
   echo $$status >$(CI_DIR)/$(1).status; exit $$status
-
-# Print a variable or the list of <AREA>_*SIM variables for the coverage script
-cov-print-vars-%:
-	@echo $(sort $(filter $*_SIM $*_%_SIM,$(.VARIABLES)))
 
 cov-print-%:
 	@echo $($*)
@@ -49,19 +41,20 @@ test_area = $(firstword $(subst _, ,$(1)))
 chain = $(foreach pair,$(filter-out :|%,$(join $(wordlist $(shell echo $$(($(2) + 1))),999,$(1)), \
   $(addprefix :|,$(1)))),$(eval $(subst :|,: | ,$(pair))))
 
-# Tests
+# Tests, each run once on its area's simulator, which also writes the test's coverage data
 AREA_ORDER := $(foreach area,$(FIRST_AREAS),$(filter $(area),$(TEST_AREAS))) \
   $(filter-out $(FIRST_AREAS),$(TEST_AREAS))
 BUILT_AREAS := $(foreach area,$(AREA_ORDER),$(if $(strip $(call area_sims,$(area))),$(area)))
 TEST_BUILDS := $(addprefix test-build-,$(BUILT_AREAS))
 TEST_RUNS := $(addprefix test-run-,$(TEST_ORDER))
+ALL_SIMS := $(foreach area,$(BUILT_AREAS),$(call area_sims,$(area)))
 
 .PHONY: test-start test-check test-area-sims $(TEST_BUILDS) $(TEST_RUNS)
 
 test-start:
-	@rm -f build/logs/*.result
+	@rm -rf build/logs/*.result $(COV_DATA)
+	@mkdir -p $(COV_DATA)
 	@scripts/shared_builds.sh
-	@echo "test: $(words $(TESTS)) tests"
 
 # List each test area with the simulators its build makes
 test-area-sims:
@@ -87,40 +80,32 @@ endif
 endef
 $(foreach area,$(TEST_AREAS),$(eval $(call TEST_AREA_RULES,$(area))))
 
-# Build one area at a time, the top level first, to bound the memory of the compilers
-$(call chain,$(TEST_BUILDS),1)
+# Build one area at a time, the top level first, to bound the memory of the compilers. Chain
+# only the areas of COV_AREAS when it is given, so that a coverage run of one area builds one.
+$(call chain,$(if $(COV_AREAS),$(filter $(addprefix test-build-,$(COV_AREAS)),$(TEST_BUILDS)), \
+  $(TEST_BUILDS)),1)
 
-# Coverage
-COV_EXCLUDED_AREAS := $(shell awk '$$1 == "area" && NF >= 3 { print $$2 }' dv/cov/exclusions.txt)
-COV_EXCLUDED_TESTS := $(shell awk '$$1 == "test" && NF >= 3 { print $$2 }' dv/cov/exclusions.txt)
-COV_AREA_LIST := $(filter-out $(COV_EXCLUDED_AREAS), \
+# Rebuild the simulators when a cover-point file changes
+ifneq ($(ALL_SIMS),)
+$(ALL_SIMS): $(COV_SOURCES)
+endif
+
+# Coverage of the test runs of the areas in COV_AREAS (every area by default)
+COV_EXCLUDED := $(shell awk '($$1 == "area" || $$1 == "test") && NF >= 3 { print $$2 }' \
+  dv/cov/exclusions.txt)
+COV_AREA_LIST := $(filter-out $(COV_EXCLUDED), \
   $(if $(COV_AREAS),$(filter $(COV_AREAS),$(TEST_AREAS)),$(TEST_AREAS)))
-COV_TESTS := $(filter-out $(COV_EXCLUDED_TESTS),$(foreach test,$(TEST_ORDER), \
+COV_TESTS := $(filter-out $(COV_EXCLUDED),$(foreach test,$(TESTS), \
   $(if $(filter $(call test_area,$(test)),$(COV_AREA_LIST)),$(test))))
-COV_BUILDS := $(addprefix coverage-build-,$(filter $(COV_AREA_LIST),$(AREA_ORDER)))
-COV_RUNS := $(addprefix coverage-run-,$(COV_TESTS))
+COV_UNBUILT := $(filter-out $(BUILT_AREAS),$(COV_AREA_LIST))
 
-.PHONY: coverage-start coverage-check $(COV_BUILDS) $(COV_RUNS)
+.PHONY: coverage-check
 
 coverage:
 	+@$(CHECK_MAKE) -j$(COV_JOBS) coverage-check
 
-coverage-start:
-	@scripts/shared_builds.sh
-	@scripts/coverage.sh start
-	@echo "coverage: $(words $(COV_TESTS)) tests in $(words $(COV_BUILDS)) areas"
-
-$(COV_BUILDS): coverage-build-%: | coverage-start
-	+@scripts/coverage.sh build $*
-
-$(COV_RUNS): coverage-run-%: | coverage-start
-	+@scripts/coverage.sh run $*
-
-coverage-check: $(COV_RUNS) | coverage-start
-	@$(call record,coverage,scripts/coverage.sh report $(TESTS))
-
-$(foreach test,$(COV_TESTS),$(eval coverage-run-$(test): | coverage-build-$(call test_area,$(test))))
-$(call chain,$(COV_BUILDS),1)
+coverage-check: $(addprefix test-run-,$(COV_TESTS))
+	@$(call record,coverage,COV_UNBUILT="$(COV_UNBUILT)" scripts/run_tests.sh coverage $(COV_TESTS))
 
 # Mutants, each lane of the pool taking one mutant at a time
 MUTANT_IDS := $(shell scripts/run_mutants.sh list)
@@ -220,9 +205,7 @@ elab-check:
 # Every check in one schedule, the long chains first and the mutants filling idle cores
 CI_CHECKS := lint test elab formal coverage mutants
 CI_RESULT_LINE := ^(lint: passed|[0-9]+ passed, |elab: passed|formal: (passed|FAILED)|total lines |mutants: [0-9])
-CI_FIRST := test-build-top coverage-build-top $(addprefix test-run-,$(filter $(LONG_TESTS),$(TESTS))) \
-  $(addprefix coverage-run-,$(filter $(LONG_TESTS),$(COV_TESTS)))
-CI_GOALS := $(filter $(TEST_BUILDS) $(COV_BUILDS) $(TEST_RUNS) $(COV_RUNS),$(CI_FIRST)) \
+CI_GOALS := $(addprefix test-run-,$(filter $(LONG_TESTS),$(TESTS))) \
   formal-check test-check coverage-check lint-check elab-check mutants-check
 
 # Run every check, then list each one's result and last line
@@ -245,6 +228,4 @@ ci:
 # Let the mutant lanes start only once the tests' builds are done, to bound memory
 ifdef CI_SCHEDULE
 $(wordlist 1,$(MUTANT_JOBS),$(MUTANT_RUNS)): | $(lastword $(TEST_BUILDS))
-endif
-
 endif

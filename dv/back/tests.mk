@@ -18,18 +18,14 @@ TESTS += $(addprefix back_,$(BACK_TESTS))
 # in under a second at -O0.
 $(BACK_SIM): $(BACK_RTL) $(BACK_TB) $(BACK_C) dv/model/nd_model.h sw/include/nd_rach_regs.h rtl/common.f rtl/back.f \
     dv/back/tests.mk
-	@echo "back: building $(BACK_SIM)"
-	@mkdir -p $(BACK_BUILD)
-	$(VERILATOR) --binary --timing --assert -O2 --timescale 1ns/1ps -Wno-fatal -Wno-lint -Wno-style \
-	    --top-module tb_back -Mdir $(BACK_BUILD)/obj -o Vtb_back -j $(BACK_BUILD_JOBS) \
+	$(call verilate,$@,tb_back,$(BACK_BUILD_JOBS),--binary --timing --timescale 1ns/1ps \
 	    -CFLAGS "-I$(CURDIR)/sw/include -I$(CURDIR)/dv/model" -MAKEFLAGS "OPT_FAST=-O0" \
-	    -f rtl/common.f -f rtl/back.f $(BACK_TB) $(addprefix $(CURDIR)/,$(BACK_C)) > $(BACK_BUILD)/build.log 2>&1 \
-	    || { tail -40 $(BACK_BUILD)/build.log; exit 1; }
+	    -f rtl/common.f -f rtl/back.f $(BACK_TB) $(addprefix $(CURDIR)/,$(BACK_C)))
 
 define BACK_RUN_RULE
 run-back_$(1): $$(BACK_SIM)
 	@echo "back_$(1): running"
-	set -o pipefail; $$(BACK_SIM) +back_$(1) +verilator+seed+1 | tee $$(BACK_BUILD)/back_$(1).log
+	set -o pipefail; $$(BACK_SIM) +back_$(1) +verilator+seed+1 $$(SIM_ARGS) | tee $$(BACK_BUILD)/back_$(1).log
 endef
 
 $(foreach test,$(BACK_TESTS),$(eval $(call BACK_RUN_RULE,$(test))))

@@ -17,18 +17,13 @@ TESTS += $(addprefix controller_,$(CONTROLLER_TESTS))
 .PHONY: $(addprefix run-controller_,$(CONTROLLER_TESTS))
 
 $(CONTROLLER_SIM): $(CONTROLLER_RTL) $(CONTROLLER_TB) rtl/common.f rtl/controller.f dv/controller/tests.mk
-	@echo "controller: building $(CONTROLLER_SIM)"
-	@mkdir -p $(CONTROLLER_BUILD)
-	$(VERILATOR) --binary --timing --assert -O2 --timescale 1ns/1ps -Wno-fatal -Wno-lint -Wno-style \
-	    --top-module tb_controller -Mdir $(CONTROLLER_BUILD)/obj -o Vtb_controller -j 2 \
-	    -Idv/controller -f rtl/common.f rtl/verify/nd_verify_pkg.sv -f rtl/controller.f \
-	    dv/controller/tb_controller.sv > $(CONTROLLER_BUILD)/build.log 2>&1 \
-	    || { tail -40 $(CONTROLLER_BUILD)/build.log; exit 1; }
+	$(call verilate,$@,tb_controller,2,--binary --timing --timescale 1ns/1ps -Idv/controller \
+	    -f rtl/common.f rtl/verify/nd_verify_pkg.sv -f rtl/controller.f dv/controller/tb_controller.sv)
 
 define CONTROLLER_RUN_RULE
 run-controller_$(1): $$(CONTROLLER_SIM)
 	@echo "controller_$(1): running"
-	set -o pipefail; $$(CONTROLLER_SIM) +test=$(1) +verilator+seed+1 | tee $$(CONTROLLER_BUILD)/controller_$(1).log
+	set -o pipefail; $$(CONTROLLER_SIM) +test=$(1) +verilator+seed+1 $$(SIM_ARGS) | tee $$(CONTROLLER_BUILD)/controller_$(1).log
 endef
 
 $(foreach test,$(CONTROLLER_TESTS),$(eval $(call CONTROLLER_RUN_RULE,$(test))))

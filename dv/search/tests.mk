@@ -13,17 +13,14 @@ TESTS += $(addprefix search_,$(SEARCH_TESTS))
 .PHONY: $(addprefix run-search_,$(SEARCH_TESTS))
 
 $(SEARCH_SIM): $(SEARCH_RTL) $(SEARCH_TB) $(SEARCH_MODEL) rtl/common.f rtl/search.f dv/search/tests.mk
-	@echo "search: building $(SEARCH_SIM)"
-	@mkdir -p $(SEARCH_BUILD)
-	$(VERILATOR) --cc --exe --build --assert -O2 -Wno-fatal -Wno-lint -Wno-style \
-	    -CFLAGS "-O2 -std=c++17 -I$(CURDIR)/dv/model" --top-module tb_search -Mdir $(SEARCH_BUILD)/obj \
-	    -o Vtb_search -j $(UNIT_BUILD_JOBS) -f rtl/common.f -f rtl/search.f $(SEARCH_TB) $(CURDIR)/dv/model/nd_model.cpp \
-	    > $(SEARCH_BUILD)/build.log 2>&1 || { tail -40 $(SEARCH_BUILD)/build.log; exit 1; }
+	$(call verilate,$@,tb_search,$(UNIT_BUILD_JOBS),--cc --exe --build \
+	    -CFLAGS "-O2 -std=c++17 -I$(CURDIR)/dv/model" -f rtl/common.f -f rtl/search.f $(SEARCH_TB) \
+	    $(CURDIR)/dv/model/nd_model.cpp)
 
 define SEARCH_RUN_RULE
 run-search_$(1): $$(SEARCH_SIM)
 	@echo "search_$(1): running"
-	set -o pipefail; $$(SEARCH_SIM) +test=$(1) +verilator+rand+reset+2 +verilator+seed+1 | tee $$(SEARCH_BUILD)/search_$(1).log
+	set -o pipefail; $$(SEARCH_SIM) +test=$(1) +verilator+rand+reset+2 +verilator+seed+1 $$(SIM_ARGS) | tee $$(SEARCH_BUILD)/search_$(1).log
 endef
 
 $(foreach test,$(SEARCH_TESTS),$(eval $(call SEARCH_RUN_RULE,$(test))))

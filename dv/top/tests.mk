@@ -49,20 +49,15 @@ top-sim: $(TOP_SIM)
 
 $(TOP_SIM): $(TOP_RTL_LIST) $(TOP_RTL) $(TOP_TB_SRC) $(TOP_TB_HDR) $(TOP_MODEL_SRC) \
     $(TOP_MODEL_HDR) dv/top/tests.mk
-	@echo "top: building $(TOP_SIM)"
-	@mkdir -p $(TOP_BUILD)
-	flock $(TOP_BUILD)/build.lock $(VERILATOR) --cc --exe --build --assert -O2 \
-	    -Wno-fatal -Wno-lint -Wno-style --x-assign unique --x-initial unique --top-module nd_rach_top \
-	    -Mdir $(TOP_BUILD)/obj -o Vnd_rach_top -j $(TOP_BUILD_JOBS) \
-	    -CFLAGS "-O2 -std=c++17 -I$(abspath dv/top) -I$(abspath dv/model)" \
-	    -f $(TOP_RTL_LIST) $(abspath $(TOP_TB_SRC) $(TOP_MODEL_SRC)) \
-	    > $(TOP_BUILD)/build.log 2>&1 || { tail -40 $(TOP_BUILD)/build.log; exit 1; }
+	$(call verilate,$@,nd_rach_top,$(TOP_BUILD_JOBS),--cc --exe --build --x-assign unique \
+	    --x-initial unique -CFLAGS "-O2 -std=c++17 -I$(abspath dv/top) -I$(abspath dv/model)" \
+	    -f $(TOP_RTL_LIST) $(abspath $(TOP_TB_SRC) $(TOP_MODEL_SRC)))
 
 define TOP_RUN_RULE
 run-top_$(1): $$(TOP_SIM)
 	@echo "top_$(1): running"
 	set -o pipefail; $$(TOP_SIM) +test=$(1) +seed=$$(TOP_SEED) +verilator+rand+reset+2 \
-	    +verilator+seed+$$(TOP_SEED) $$(TOP_ARGS) | tee $$(TOP_BUILD)/top_$(1).log
+	    +verilator+seed+$$(TOP_SEED) $$(TOP_ARGS) $$(SIM_ARGS) | tee $$(TOP_BUILD)/top_$(1).log
 endef
 
 $(foreach test,$(TOP_TESTS) $(TOP_ALONE_TESTS),$(eval $(call TOP_RUN_RULE,$(test))))

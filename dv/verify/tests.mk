@@ -8,6 +8,9 @@ VERIFY_TB := dv/verify/tb_verify.sv
 VERIFY_CPP := dv/verify/tb_verify_dpi.cpp dv/model/nd_model.cpp
 VERIFY_RTL := $(shell cat rtl/common.f rtl/verify.f 2>/dev/null) rtl/front/nd_code_block.sv \
     rtl/front/nd_sample_mem.sv
+VERIFY_FLAGS := --binary --timing --timescale 1ns/1ps --x-assign unique --x-initial unique \
+    -CFLAGS "-O2 -I$(CURDIR)/dv/model" -f rtl/common.f rtl/front/nd_code_block.sv \
+    rtl/front/nd_sample_mem.sv -f rtl/verify.f $(VERIFY_TB) $(VERIFY_CPP)
 
 # Test name, scenario, seed and s to read through the design's sample memory
 VERIFY_CASES := basic:0 modes:1 full64:2 backlog:3 kill:4 lastword:5 drop:6 reset:7 reuse:8 kill_random:9 rr:10 full64_seed2:2:2 kill_random_seed3:9:3 \
@@ -19,20 +22,13 @@ TESTS += $(addprefix verify_,$(VERIFY_TESTS))
 .PHONY: $(addprefix run-verify_,$(VERIFY_TESTS))
 
 $(VERIFY_SIM): $(VERIFY_RTL) $(VERIFY_TB) $(VERIFY_CPP) dv/model/nd_model.h rtl/common.f rtl/verify.f dv/verify/tests.mk
-	@echo "verify: building $(VERIFY_SIM)"
-	@mkdir -p $(VERIFY_BUILD)
-	$(VERILATOR) --binary --timing --assert -O2 --timescale 1ns/1ps -Wno-fatal -Wno-lint -Wno-style \
-	    --x-assign unique --x-initial unique \
-	    --top-module tb_verify -Mdir $(VERIFY_BUILD)/obj -o Vtb_verify -j $(UNIT_BUILD_JOBS) \
-	    -CFLAGS "-O2 -I$(CURDIR)/dv/model" \
-	    -f rtl/common.f rtl/front/nd_code_block.sv rtl/front/nd_sample_mem.sv -f rtl/verify.f $(VERIFY_TB) $(VERIFY_CPP) > $(VERIFY_BUILD)/build.log 2>&1 \
-	    || { tail -40 $(VERIFY_BUILD)/build.log; exit 1; }
+	$(call verilate,$@,tb_verify,$(UNIT_BUILD_JOBS),$(VERIFY_FLAGS))
 
 define VERIFY_RUN_RULE
 run-verify_$(1): $$(VERIFY_SIM)
 	@echo "verify_$(1): running"
 	set -o pipefail; $$(VERIFY_SIM) +test=$(2) +seed=$(or $(3),1) +verilator+seed+$(or $(3),1) \
-	    +verilator+rand+reset+2 $(if $(4),+smem) | tee $$(VERIFY_BUILD)/verify_$(1).log
+	    +verilator+rand+reset+2 $(if $(4),+smem) $$(SIM_ARGS) | tee $$(VERIFY_BUILD)/verify_$(1).log
 endef
 
 $(foreach case,$(VERIFY_CASES),$(eval $(call VERIFY_RUN_RULE,$(word 1,$(subst :, ,$(case))),$(word 2,$(subst :, ,$(case))),$(word 3,$(subst :, ,$(case))),$(word 4,$(subst :, ,$(case))))))
@@ -49,20 +45,13 @@ TESTS += $(addprefix verify_,$(VERIFY_SMALL_TESTS))
 .PHONY: $(addprefix run-verify_,$(VERIFY_SMALL_TESTS))
 
 $(VERIFY_SMALL_SIM): $(VERIFY_RTL) $(VERIFY_TB) $(VERIFY_CPP) dv/model/nd_model.h rtl/common.f rtl/verify.f dv/verify/tests.mk
-	@echo "verify: building $(VERIFY_SMALL_SIM) with $(VERIFY_SMALL_SIZE)"
-	@mkdir -p $(VERIFY_SMALL_BUILD)
-	$(VERILATOR) --binary --timing --assert -O2 --timescale 1ns/1ps -Wno-fatal -Wno-lint -Wno-style \
-	    --x-assign unique --x-initial unique $(VERIFY_SMALL_SIZE) \
-	    --top-module tb_verify -Mdir $(VERIFY_SMALL_BUILD)/obj -o Vtb_verify -j $(UNIT_BUILD_JOBS) \
-	    -CFLAGS "-O2 -I$(CURDIR)/dv/model" \
-	    -f rtl/common.f rtl/front/nd_code_block.sv rtl/front/nd_sample_mem.sv -f rtl/verify.f $(VERIFY_TB) $(VERIFY_CPP) > $(VERIFY_SMALL_BUILD)/build.log 2>&1 \
-	    || { tail -40 $(VERIFY_SMALL_BUILD)/build.log; exit 1; }
+	$(call verilate,$@,tb_verify,$(UNIT_BUILD_JOBS),$(VERIFY_SMALL_SIZE) $(VERIFY_FLAGS))
 
 define VERIFY_SMALL_RUN_RULE
 run-verify_$(1): $$(VERIFY_SMALL_SIM)
 	@echo "verify_$(1): running on the reduced engine"
 	set -o pipefail; $$(VERIFY_SMALL_SIM) +test=$(2) +seed=$(or $(3),1) +verilator+seed+$(or $(3),1) \
-	    +verilator+rand+reset+2 $(if $(4),+smem) | tee $$(VERIFY_SMALL_BUILD)/verify_$(1).log
+	    +verilator+rand+reset+2 $(if $(4),+smem) $$(SIM_ARGS) | tee $$(VERIFY_SMALL_BUILD)/verify_$(1).log
 endef
 
 $(foreach case,$(VERIFY_SMALL_CASES),$(eval $(call VERIFY_SMALL_RUN_RULE,$(word 1,$(subst :, ,$(case))),$(word 2,$(subst :, ,$(case))),$(word 3,$(subst :, ,$(case))),$(word 4,$(subst :, ,$(case))))))

@@ -152,23 +152,27 @@ which runs these six checks side by side and ends with one line for each:
 | `make mutants` | The 30 one-line faults of dv/mutants/mutants.tsv, each on a copy, against its test |
 
 Each target also runs alone. `make ci` puts them all in one make schedule of
-`CI_JOBS` jobs, the number of cores by default. Each test area's simulator is
-built once and shared by its tests, and the coverage build of an area is built
-once for its coverage runs. An area's simulators are the variables
-`<AREA>_SIM` and `<AREA>_<NAME>_SIM` of its tests.mk, placed under
-`<AREA>_BUILD`, and `make test` and `make coverage` first check that every file
-two tests need is one of them. The top-level builds and the longest tests start
-first, and the mutants run at a lower priority on the cores that the other
+`CI_JOBS` jobs, the number of cores by default. Each test area's simulators are
+built once, with assertions and with line, branch and cover-point coverage, and
+shared by its tests. Every test runs once, and its run gives both its result
+for `make test` and its coverage data (build/cov/data) for `make coverage`.
+Run alone, `make coverage` runs the tests it scores, those of the areas in
+`COV_AREAS` (every area by default) less the exclusions of
+dv/cov/exclusions.txt. An area's simulators are the variables `<AREA>_SIM` and
+`<AREA>_<NAME>_SIM` of its tests.mk, built with the `verilate` function of the
+Makefile, and the tests first check that every file two tests need is one of
+them. The top-level build and the longest tests start first, and the mutants
+run at a lower priority, built without coverage, on the cores that the other
 checks leave idle. A check that fails, does not finish, or cannot find its
-tool fails `make ci`. In a clean clone with an empty HOME on a fresh
-8-core machine, `.ci/run` took 2,877 s at commit f8fb76a, past the half hour
-that CI aims at (listed in doc/known_issues.rst).
+tool fails `make ci`. In a clean clone with an empty HOME on a fresh 8-core
+machine, `.ci/run` took 2,877 s at commit f8fb76a, when every test ran twice,
+past the half hour that CI aims at (listed in doc/known_issues.rst).
 
 Run alone, `make test`, `make coverage`, `make formal` and `make mutants` take
 `TEST_JOBS`, `COV_JOBS`, `FORMAL_JOBS` and `MUTANT_JOBS` jobs. A test that runs
 past `TEST_TIMEOUT` seconds (1,800 by default) counts as failed. The logs are
-in build/logs, build/cov/logs, build/formal and build/mutants, and build/ci
-keeps the output of each check of the last `make ci`.
+in build/logs, build/cov, build/formal and build/mutants, and build/ci keeps the
+output of each check of the last `make ci`.
 
 `.ci/run` installs what these need, checks that every tool is on the path, and
 runs `make ci`. Outside CI, `make mc` runs the Monte Carlo study, `make synth`
