@@ -1,93 +1,115 @@
 #!/usr/bin/env bash
-# Mutants, each applied to its own copy of the repository
+# Mutants, each run by its test on its own copy of the repository or proved equivalent by eqy
 set -u
 root=$(cd "$(dirname "$0")/.." && pwd)
 table=$root/dv/mutants/mutants.tsv
 units=${MUTANT_UNITS:-front search peak verify controller back}
 work=$root/build/mutants
 test_timeout=${MUTANT_TIMEOUT:-1800}
+
+# Share the compiled Verilator runtime and bench sources among the copies
+if command -v ccache >/dev/null; then
+  export OBJCACHE=ccache CCACHE_DIR=$work/ccache CCACHE_BASEDIR=$work
+fi
 [ -f "$table" ] || { echo "mutants: no table at $table" >&2; exit 1; }
+
+# Copy a file with its drawn line replaced, following a line that moved while its text is
+# unique in the file, and print the line number used
+mutate() {
+  python3 - "$@" <<'EOF'
+import sys
+src, dst, number, old, new = sys.argv[1], sys.argv[2], int(sys.argv[3]), sys.argv[4], sys.argv[5]
+lines = open(src).read().split("\n")
+if lines[number - 1].strip() != old:
+    found = [i + 1 for i, text in enumerate(lines) if text.strip() == old]
+    if len(found) != 1:
+        sys.exit(1)
+    number = found[0]
+indent = lines[number - 1][: len(lines[number - 1]) - len(lines[number - 1].lstrip())]
+lines[number - 1] = indent + new
+open(dst, "w").write("\n".join(lines))
+print(number)
+EOF
+}
+
+# Compare the design and the mutant with eqy. Memories are mapped to flops on both sides,
+# because the two sides can list the read ports of an array in different orders, which eqy
+# cannot match.
+prove() {
+  local top=$1 dir=$work/$id.eqy files side
+  rm -rf "$dir"
+  mkdir -p "$dir"
+  mutate "$root/$file" "$dir/gate.sv" "$line" "$old" "$new" >/dev/null || return 1
+  files=$(cd "$root" && sed -n 's/^-f //p' rtl/nd_rach.f | xargs cat | grep -vxF "$file" |
+    sed "s|^|$root/|" | tr '\n' ' ')
+  for side in "gold $root/$file" "gate $dir/gate.sv"; do
+    printf '[%s]\nread_slang -D SYNTHESIS %s %s --top %s\nprep -top %s\nmemory_map\nopt -fast\n\n' \
+      ${side% *} "$files" ${side#* } "$top" "$top"
+  done >"$dir/$id.eqy"
+  printf '[strategy sat]\nuse sat\ndepth 5\n' >>"$dir/$id.eqy"
+  (cd "$dir" && eqy -f "$id.eqy" >eqy.log 2>&1) && grep -q "Successfully proved designs equivalent" "$dir/eqy.log"
+}
 
 # Run one mutant and print one result line
 run_one() {
-  local id=$1 row unit file line class operator old new test waiver
-  row=$(awk -F'\t' -v id="$id" '$1 == id' "$table")
-  IFS=$'\t' read -r _ unit file line class operator old new test waiver <<<"$row"
+  local unit file line class operator old new test waiver copy log rc where
+  IFS=$'\t' read -r _ unit file line class operator old new test waiver \
+    < <(awk -F'\t' -v id="$id" '$1 == id' "$table")
   test=${MUTANT_TEST:-$test}
+  where="$unit $operator at $file:$line"
+
   # Prove a row marked for eqy instead of simulating it
   if [ "${waiver%% *}" = eqy ]; then
-    if "$root/scripts/mutant_eqy.sh" "$id" "${waiver#eqy }" >"$work/$id.eqy.log" 2>&1; then
-      echo "$id proved equivalent by eqy ($unit $operator at $file:$line)"
+    if prove "${waiver#eqy }"; then
+      echo "$id proved equivalent by eqy ($where)"
     else
-      echo "$id survived: eqy did not prove it equivalent ($unit $operator at $file:$line)"
+      echo "$id survived: eqy did not prove it equivalent ($where)"
     fi
     return
   fi
 
-  local copy=$work/$id
+  # Copy the tracked sources, then mutate the drawn line
+  copy=$work/$id
   rm -rf "$copy"
   mkdir -p "$copy"
-
-  # Copy the tracked sources, then mutate the drawn line
   (cd "$root" && git ls-files -z | xargs -0 cp --parents -t "$copy")
-  local actual matches
-  actual=$(sed -n "${line}p" "$copy/$file" | sed 's/^[[:space:]]*//;s/[[:space:]]*$//')
-  if [ "$actual" != "$old" ]; then
-    # Follow a line that moved, as long as its text is unique in the file
-    matches=$(awk -v old="$old" '{ t = $0; gsub(/^[ \t]+|[ \t]+$/, "", t) } t == old { print NR }' \
-      "$copy/$file")
-    if [ "$(echo "$matches" | grep -c .)" != 1 ]; then
-      echo "$id broken: the drawn line of $file is gone or no longer unique"
-      return
-    fi
-    line=$matches
-  fi
-  python3 - "$copy/$file" "$line" "$new" <<'EOF'
-import sys
-path, number, new = sys.argv[1], int(sys.argv[2]), sys.argv[3]
-lines = open(path).read().split("\n")
-indent = lines[number - 1][: len(lines[number - 1]) - len(lines[number - 1].lstrip())]
-lines[number - 1] = indent + new
-open(path, "w").write("\n".join(lines))
-EOF
+  line=$(mutate "$root/$file" "$copy/$file" "$line" "$old" "$new") ||
+    { echo "$id broken: the drawn line of $file is gone or no longer unique"; return; }
+  where="$unit $operator at $file:$line"
 
-  # Run the catching test; only a failing check or the cycle watchdog is a kill
-  local log=$copy/mutant.log rc
-  (cd "$copy" && timeout "$test_timeout" make --no-print-directory --output-sync=none "run-$test") >"$log" 2>&1
+  # Run the catching test without coverage; only a failing check or the cycle watchdog is a kill
+  log=$copy/mutant.log
+  (cd "$copy" && timeout "$test_timeout" make --no-print-directory --output-sync=none SIM_COVERAGE=0 \
+    "run-$test") >"$log" 2>&1
   rc=$?
   if grep -Eq "%Error: Exiting due to|\.(cpp|h|c):[0-9]+:[0-9]+: (fatal )?error:" "$log"; then
-    echo "$id broken: did not build ($unit $operator at $file:$line)"
+    echo "$id broken: did not build ($where)"
   elif [ "$rc" = 124 ]; then
-    echo "$id survived: wall-clock time-out, not a kill ($unit $operator at $file:$line)"
+    echo "$id survived: wall-clock time-out, not a kill ($where)"
   elif [ "$rc" != 0 ]; then
-    echo "$id killed by $test ($unit $operator at $file:$line)"
+    echo "$id killed by $test ($where)"
   elif [ -n "$waiver" ]; then
-    echo "$id waived: $waiver ($unit $operator at $file:$line)"
+    echo "$id waived: $waiver ($where)"
   else
-    echo "$id survived $test ($unit $operator at $file:$line)"
+    echo "$id survived $test ($where)"
   fi
   rm -rf "$copy/build"
 }
 
 # Count the results of the given ids, taking a missing or unknown result as broken
 summary() {
-  local results=$work/results.txt id line killed waived proved broken survived=0 known_survived=0 rest
+  local results=$work/results.txt id line rest survived=0 known_survived=0
   : >"$results"
   [ "$#" -gt 0 ] || echo "mutants: FAIL no mutant of units $units in $table"
   for id in "$@"; do
     line=$(cat "$work/$id.result" 2>/dev/null)
-    if ! [[ $line =~ ^$id\ (killed|survived|waived|proved\ equivalent|broken) ]]; then
+    [[ $line =~ ^$id\ (killed|survived|waived|proved\ equivalent|broken) ]] ||
       line="$id broken: no result, the run did not finish"
-    fi
     echo "$line" >>"$results"
   done
-  killed=$(grep -c " killed " "$results")
-  waived=$(grep -c " waived" "$results")
-  proved=$(grep -c " proved equivalent" "$results")
-  broken=$(grep -c " broken" "$results")
   grep " broken" "$results"
   while read -r id rest; do
-    if grep -q "^mutant $id\b" "$root/dv/known_failures.txt" 2>/dev/null; then
+    if grep -q "^mutant $id\b" "$root/dv/known_failures.txt"; then
       known_survived=$((known_survived + 1))
       echo "known survivor: $id $rest"
     else
@@ -95,8 +117,11 @@ summary() {
       echo "SURVIVED: $id $rest"
     fi
   done < <(grep " survived" "$results")
-  echo "mutants: $killed killed, $proved proved equivalent, $((survived + known_survived)) survived ($known_survived of them known issues), $waived waived, $broken broken"
-  [ "$#" -gt 0 ] && [ "$survived" -eq 0 ] && [ "$broken" -eq 0 ]
+  echo "mutants: $(grep -c " killed " "$results") killed," \
+    "$(grep -c " proved equivalent" "$results") proved equivalent," \
+    "$((survived + known_survived)) survived ($known_survived of them known issues)," \
+    "$(grep -c " waived" "$results") waived, $(grep -c " broken" "$results") broken"
+  [ "$#" -gt 0 ] && [ "$survived" -eq 0 ] && ! grep -q " broken" "$results"
 }
 
 mode=${1:-}
@@ -111,12 +136,13 @@ case $mode in
     echo "mutants: running $("$0" list | wc -w) mutants of units: $units"
     ;;
   one)
+    id=$1
     mkdir -p "$work"
-    rm -f "$work/$1.result"
+    rm -f "$work/$id.result"
     TIMEFORMAT='%R %U %S'
-    { time run_one "$1" >"$work/$1.line"; } 2>"$work/$1.time"
-    echo "$(cat "$work/$1.line") $(tail -n 1 "$work/$1.time" | awk '{ printf "(%.0fs, %.0f CPU-s)", $1, $2 + $3 }')" \
-      | tee "$work/$1.result"
+    { time run_one >"$work/$id.line"; } 2>"$work/$id.time"
+    echo "$(cat "$work/$id.line") $(tail -n 1 "$work/$id.time" |
+      awk '{ printf "(%.0fs, %.0f CPU-s)", $1, $2 + $3 }')" | tee "$work/$id.result"
     ;;
   summary) summary "$@" ;;
   *)
