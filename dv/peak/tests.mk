@@ -7,7 +7,8 @@ PEAK_INC := dv/peak/noise_bench.svh
 PEAK_CPP := $(CURDIR)/dv/peak/peak_model_dpi.cpp $(CURDIR)/dv/model/nd_model.cpp
 PEAK_RTL := $(shell cat rtl/common.f rtl/peak.f 2>/dev/null)
 PEAK_FLAGS := --binary --timing --timescale 1ns/1ps --x-assign unique --x-initial unique \
-    -CFLAGS "-O2 -std=c++17 -I$(CURDIR)/dv/model" -Idv/peak -f rtl/common.f -f rtl/peak.f
+    -MAKEFLAGS "OPT_FAST=-O2" -CFLAGS "-std=c++17 -I$(CURDIR)/dv/model" -Idv/peak -f rtl/common.f \
+    -f rtl/peak.f
 PEAK_TESTS := noise_xi10 noise_xi15 level_rise exclusion_edge segment collision sidelobe overflow owned \
     quiet_renew renew_burst renew_replace renew_window edges plateau interleave restart
 

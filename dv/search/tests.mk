@@ -14,7 +14,8 @@ TESTS += $(addprefix search_,$(SEARCH_TESTS))
 
 $(SEARCH_SIM): $(SEARCH_RTL) $(SEARCH_TB) $(SEARCH_MODEL) rtl/common.f rtl/search.f dv/search/tests.mk
 	$(call verilate,$@,tb_search,$(UNIT_BUILD_JOBS),--cc --exe --build \
-	    -CFLAGS "-O2 -std=c++17 -I$(CURDIR)/dv/model" -f rtl/common.f -f rtl/search.f $(SEARCH_TB) \
+	    -MAKEFLAGS "OPT_FAST=-O2" -CFLAGS "-std=c++17 -I$(CURDIR)/dv/model" -f rtl/common.f \
+	    -f rtl/search.f $(SEARCH_TB) \
 	    $(CURDIR)/dv/model/nd_model.cpp)
 
 define SEARCH_RUN_RULE

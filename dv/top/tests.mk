@@ -50,7 +50,8 @@ top-sim: $(TOP_SIM)
 $(TOP_SIM): $(TOP_RTL_LIST) $(TOP_RTL) $(TOP_TB_SRC) $(TOP_TB_HDR) $(TOP_MODEL_SRC) \
     $(TOP_MODEL_HDR) dv/top/tests.mk
 	$(call verilate,$@,nd_rach_top,$(TOP_BUILD_JOBS),--cc --exe --build --x-assign unique \
-	    --x-initial unique -CFLAGS "-O2 -std=c++17 -I$(abspath dv/top) -I$(abspath dv/model)" \
+	    --x-initial unique -MAKEFLAGS "OPT_FAST=-O2" \
+	    -CFLAGS "-std=c++17 -I$(abspath dv/top) -I$(abspath dv/model)" \
 	    -f $(TOP_RTL_LIST) $(abspath $(TOP_TB_SRC) $(TOP_MODEL_SRC)))
 
 define TOP_RUN_RULE

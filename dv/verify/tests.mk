@@ -9,7 +9,7 @@ VERIFY_CPP := dv/verify/tb_verify_dpi.cpp dv/model/nd_model.cpp
 VERIFY_RTL := $(shell cat rtl/common.f rtl/verify.f 2>/dev/null) rtl/front/nd_code_block.sv \
     rtl/front/nd_sample_mem.sv
 VERIFY_FLAGS := --binary --timing --timescale 1ns/1ps --x-assign unique --x-initial unique \
-    -CFLAGS "-O2 -I$(CURDIR)/dv/model" -f rtl/common.f rtl/front/nd_code_block.sv \
+    -MAKEFLAGS "OPT_FAST=-O2" -CFLAGS "-I$(CURDIR)/dv/model" -f rtl/common.f rtl/front/nd_code_block.sv \
     rtl/front/nd_sample_mem.sv -f rtl/verify.f $(VERIFY_TB) $(VERIFY_CPP)
 
 # Test name, scenario, seed and s to read through the design's sample memory
