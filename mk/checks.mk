@@ -53,7 +53,6 @@ ALL_SIMS := $(foreach area,$(BUILT_AREAS),$(call area_sims,$(area)))
 
 test-start:
 	@rm -rf build/logs/*.result $(COV_DATA)
-	@mkdir -p $(COV_DATA)
 	@scripts/shared_builds.sh
 
 # List each test area with the simulators its build makes
@@ -85,6 +84,12 @@ $(foreach area,$(TEST_AREAS),$(eval $(call TEST_AREA_RULES,$(area))))
 $(call chain,$(if $(COV_AREAS),$(filter $(addprefix test-build-,$(COV_AREAS)),$(TEST_BUILDS)), \
   $(TEST_BUILDS)),1)
 
+# Make the folder of the coverage data before a simulator writes to it
+$(addprefix run-,$(TESTS)): | $(COV_DATA)
+
+$(COV_DATA):
+	@mkdir -p $@
+
 # Rebuild the simulators when a cover-point file changes
 ifneq ($(ALL_SIMS),)
 $(ALL_SIMS): $(COV_SOURCES)
@@ -107,7 +112,8 @@ coverage:
 coverage-check: $(addprefix test-run-,$(COV_TESTS))
 	@$(call record,coverage,COV_UNBUILT="$(COV_UNBUILT)" scripts/run_tests.sh coverage $(COV_TESTS))
 
-# Mutants, each lane of the pool taking one mutant at a time
+# Mutants. In make ci they take, at a lower priority, any job that the other checks leave idle
+# once the top-level build is done, and each compiles with one job to bound the memory.
 MUTANT_IDS := $(shell scripts/run_mutants.sh list)
 MUTANT_RUNS := $(addprefix mutant-,$(MUTANT_IDS))
 
@@ -124,8 +130,6 @@ $(MUTANT_RUNS): mutant-%: | mutants-start
 
 mutants-check: $(MUTANT_RUNS)
 	@$(call record,mutants,scripts/run_mutants.sh summary $(MUTANT_IDS))
-
-$(call chain,$(MUTANT_RUNS),$(MUTANT_JOBS))
 
 # Option of one task from a .sby file: $(call sby_option,file,task,key)
 sby_option = awk -v task=$(2) -v key=$(3) '/^\[/ { on = ($$0 == "[options]") } \
@@ -225,7 +229,7 @@ ci:
 	echo "ci: finished in $$(($$(date +%s) - start))s"; \
 	exit $$status
 
-# Let the mutant lanes start only once the tests' builds are done, to bound memory
+# Let the mutants start once the top-level build is done, so that it finds its jobs free
 ifdef CI_SCHEDULE
-$(wordlist 1,$(MUTANT_JOBS),$(MUTANT_RUNS)): | $(lastword $(TEST_BUILDS))
+$(MUTANT_RUNS): | $(firstword $(TEST_BUILDS))
 endif

@@ -80,7 +80,7 @@ run_one() {
   # Run the catching test without coverage; only a failing check or the cycle watchdog is a kill
   log=$copy/mutant.log
   (cd "$copy" && timeout "$test_timeout" make --no-print-directory --output-sync=none SIM_COVERAGE=0 \
-    "run-$test") >"$log" 2>&1
+    UNIT_BUILD_JOBS=1 BACK_BUILD_JOBS=1 "run-$test") >"$log" 2>&1
   rc=$?
   if grep -Eq "%Error: Exiting due to|\.(cpp|h|c):[0-9]+:[0-9]+: (fatal )?error:" "$log"; then
     echo "$id broken: did not build ($where)"
