@@ -161,12 +161,15 @@ Run alone, `make coverage` runs the tests it scores, those of the areas in
 dv/cov/exclusions.txt. An area's simulators are the variables `<AREA>_SIM` and
 `<AREA>_<NAME>_SIM` of its tests.mk, built with the `verilate` function of the
 Makefile, and the tests first check that every file two tests need is one of
-them. The top-level build and the longest tests start first, and the mutants
-run at a lower priority, built without coverage, on the cores that the other
-checks leave idle. A check that fails, does not finish, or cannot find its
-tool fails `make ci`. In a clean clone with an empty HOME on a fresh 8-core
-machine, `.ci/run` took 2,877 s at commit f8fb76a, when every test ran twice,
-past the half hour that CI aims at (listed in doc/known_issues.rst).
+them. The top-level build and the longest tests start first. Once the
+top-level build is done, the mutants take the jobs that the other checks leave
+idle, at a lower priority. Each mutant copy builds its simulator without
+coverage and with one compile job, and ccache shares the Verilator runtime and
+the bench C++ among the copies. A check that fails, does not finish, or cannot
+find its tool fails `make ci`. In a clean clone with an empty HOME on a fresh
+8-core machine, `.ci/run` took 2,877 s at commit f8fb76a, when every test ran
+twice, past the half hour that CI aims at (listed in doc/known_issues.rst).
+The present schedule has not been timed in CI.
 
 Run alone, `make test`, `make coverage`, `make formal` and `make mutants` take
 `TEST_JOBS`, `COV_JOBS`, `FORMAL_JOBS` and `MUTANT_JOBS` jobs. A test that runs
