@@ -658,11 +658,14 @@ are worked out by hand or recomputed in the test from the job and word records.
 Coverage
 --------
 
-``make coverage`` runs ``scripts/coverage.sh``. The script rebuilds the model of every test area
-into ``build/cov/<area>/`` with ``--coverage-line --coverage-user`` and the cover-point files of
-``dv/cov``, runs each test in its own folder under ``build/cov/run/`` so that each writes its own
-``coverage.dat``, and merges the data with ``verilator_coverage``. It then scores every file of
-``rtl/nd_rach.f``.
+Every test area is built once, with assertions on, with ``--coverage-line
+--coverage-user`` and with the cover-point files of ``dv/cov``, and each test
+run writes its own data file to ``build/cov/data/<test>.dat``. ``make test``
+and ``make coverage`` read the same runs, so in ``make ci`` every test runs
+once. ``make coverage`` merges the data of the tests it scores with
+``verilator_coverage`` and scores every file of ``rtl/nd_rach.f`` with
+``dv/cov/cov_report.py``. Run alone, it runs those tests first, for the areas
+in ``COV_AREAS`` (every area by default).
 
 A line counts as covered when the narrowest coverage point that spans it was hit. A branch is
 every decision outcome that Verilator records (the taken and not-taken arms of an ``if``, a
@@ -670,7 +673,7 @@ case item and the two arms of a conditional operator). The target is 90% of the 
 of the branches over all RTL files, and every cover point below must be hit. Packages with no
 statements are listed but not scored.
 
-Exclusions are kept in ``dv/cov/exclusions.txt``, one a line with its reason. The script fails
+Exclusions are kept in ``dv/cov/exclusions.txt``, one a line with its reason. The report fails
 on a line it cannot parse, an RTL file with no data, a test that fails or writes no data, a
 cover point that was not hit, or a total below the target.
 
