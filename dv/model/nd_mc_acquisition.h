@@ -115,19 +115,6 @@ constexpr int kNearfarShift = 12;
 constexpr uint16_t kNearfarMax = 4095;
 constexpr uint32_t kNearfarWindow = 192;
 
-inline uint32_t nearfar_scaled(uint16_t nearfar, uint32_t level) {
-  return uint32_t((uint64_t(nearfar) * level) >> kNearfarShift);
-}
-
-// Tjob, the largest statistic of a job over every hypothesis and signature
-inline uint32_t job_max(const StatGrid& t) {
-  uint32_t top = 0;
-  for (const auto& row : t) {
-    for (uint32_t v : row) top = std::max(top, v);
-  }
-  return top;
-}
-
 // Carrier and noise settings shared by the studies
 constexpr double kChipRate = 5.12e6;
 constexpr double kNoiseRms = 64.0;
@@ -308,8 +295,7 @@ class Acquisition {
     // Form the search threshold from the reference at the job start
     uint32_t reference = tprev_;
     for (const Entry& e : live_) reference = std::max(reference, e.level);
-    const uint32_t th_search =
-        std::max(th_cpre_, nearfar_scaled(setting_.nearfar, reference));
+    const uint32_t th_search = search_threshold(th_cpre_, setting_.nearfar, reference, 0);
     if (th_search > th_cpre_) ++raised_jobs;
     tprev_ = tjob;
     if (!release) return;
@@ -410,7 +396,7 @@ class Acquisition {
   // Cpre level of a context and its near-far scaled value
   void set_level(Entry& e, uint32_t level) const {
     e.level = level;
-    e.level_scaled = nearfar_scaled(setting_.nearfar, level);
+    e.level_scaled = nearfar_scale(level, setting_.nearfar);
   }
 
   // Near-far check of a live context against every live context within 192 half-chips
