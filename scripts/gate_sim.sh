@@ -3,15 +3,13 @@
 set -euo pipefail
 root=$(cd "$(dirname "$0")/.." && pwd)
 top=${1:-nd_regs}
-netlist=${2:-$root/build/synth/$top/results/asap7/$top/base/1_2_yosys.v}
+netlist=${2:-$root/build/gate/flat/${top}_netlist.v}
 work=${GATE_WORK:-$root/build/gate/$top}
-: "${FLOW_HOME:?FLOW_HOME must point at the OpenROAD flow}"
-cells=$FLOW_HOME/platforms/asap7/verilog/stdcell
 models=$root/dv/front/models
 
 # Check the inputs
 [ -s "$netlist" ] || {
-  echo "gate: no netlist $netlist (run scripts/orfs.sh synth $top)"
+  echo "gate: FAIL, no flattened netlist $netlist (run make $netlist)"
   exit 1
 }
 command -v iverilog > /dev/null || {
@@ -26,12 +24,12 @@ for model in "$models"/fake*.sv; do
   grep -v "tb_macro_pkg::add" "$model" > "$work/models/$(basename "$model")"
 done
 
-# Compile one bench with the RVT cells and the macro models
+# Compile one bench with the netlist and the macro models
 compile() {
   local bench=$1 name=$2 image=$3
-  iverilog -g2012 -o "$image" -s "$name" "$bench" "$netlist" "$cells"/*RVT*.v "$cells/empty.v" \
-    "$work"/models/fake*.sv > "$work/compile_$name.log" 2>&1 || {
-    grep -v "ifnone with an edge-sensitive path" "$work/compile_$name.log" | tail -n 20
+  iverilog -g2012 -o "$image" -s "$name" "$bench" "$netlist" "$work"/models/fake*.sv \
+    > "$work/compile_$name.log" 2>&1 || {
+    tail -n 20 "$work/compile_$name.log"
     echo "gate: FAIL, $name does not compile"
     exit 1
   }
@@ -49,7 +47,7 @@ run() {
 
 # Write and run the reset bench from the netlist ports
 echo "gate: writing the reset bench"
-python3 "$root/dv/gate/gate_bench.py" "$top" "$netlist" "$work/reset_tb.sv"
+python3 "$root/dv/gate/gate_bench.py" "$top" "$netlist.ports" "$work/reset_tb.sv"
 compile "$work/reset_tb.sv" gate_tb "$work/reset.vvp"
 echo "gate: running the reset bench"
 run "$work/reset.vvp" "$work/reset.log"

@@ -11,59 +11,21 @@ EXCUSES = HERE / "excused.txt"
 CLOCK = "i_clk"
 RESET = "i_rst_n"
 
-PORT_RE = re.compile(r"^\s*(input|output)\s+(?:wire\s+)?(?:\[(\d+):(\d+)\]\s+)?(\\?\S+?)\s*;")
 RANGE_RE = re.compile(r"^(\w+)\[(\d+)(?::(\d+))?\]$")
 STRIDE_RE = re.compile(r"^(.*)/(\d+)$")
-MODULE_RE = re.compile(r"^(\s*module\s+)(\\?\S+?)(\s*\(.*)$", re.S)
 
 
-def read_ports(netlist, top):
-    """Return the (direction, name, width) list of the top module of a netlist."""
+def read_ports(path):
+    """Return the (direction, name, width) list written by Yosys portlist."""
     ports = []
-    header = ""
-    inside = False
-    with open(netlist, encoding="utf-8") as text:
-        for line in text:
-            if not inside:
-                inside = re.match(rf"^\s*module\s+{re.escape(top)}\s*\(", line) is not None
-                header = line
-                continue
-            if ");" not in header:
-                header += line
-            if re.match(r"^\s*endmodule", line):
-                break
-            match = PORT_RE.match(line)
-            if match:
-                direction, msb, lsb, name = match.groups()
-                width = abs(int(msb) - int(lsb)) + 1 if msb is not None else 1
-                ports.append((direction, name, width))
-    if not inside:
-        sys.exit(f"gate_bench: no module {top} in {netlist}")
-
-    # Fail on a port of the header without an input or output declaration
-    listed = re.search(r"\((.*?)\);", header, re.S)
-    names = {name.strip() for name in listed.group(1).split(",")} if listed else set()
-    missing = names - {name for _direction, name, _width in ports}
-    if not names or missing:
-        sys.exit(f"gate_bench: ports of {top} not declared as input or output: {sorted(missing)}")
+    for line in pathlib.Path(path).read_text(encoding="utf-8").splitlines()[1:]:
+        direction, bits, name = line.split()
+        msb, lsb = bits.strip("[]").split(":")
+        ports.append((direction, name, abs(int(msb) - int(lsb)) + 1))
+    if not ports:
+        sys.exit(f"gate_bench: no ports in {path}")
     return ports
 
-
-
-def copy_renamed(source, unit, name, copy, tool):
-    """Write a one-module netlist to an open file under another module name."""
-    modules = 0
-    with open(source, encoding="utf-8") as text:
-        for line in text:
-            match = MODULE_RE.match(line)
-            if match:
-                modules += 1
-                if match.group(2) != unit:
-                    sys.exit(f"{tool}: {source} also defines {match.group(2)}")
-                line = f"{match.group(1)}{name}{match.group(3)}"
-            copy.write(line)
-    if modules != 1:
-        sys.exit(f"{tool}: {source} defines {modules} modules, not one")
 
 def bit_range(text, widths):
     """Split port[msb:lsb] into (port, msb, lsb), checked against the port widths."""
@@ -135,7 +97,7 @@ def write_bench(top, ports, excuses, notes, reset_cycles, idle_cycles):
     # Connect every port by name
     connections = [f".{CLOCK}(clk)", f".{RESET}(rst_n)"]
     connections += [f".{n}({n})" for n, _w in inputs + outputs]
-    lines += ["", f"  {top} dut ("]
+    lines += ["", f"  {top}_netlist dut ("]
     lines += [f"      {c}," for c in connections[:-1]] + [f"      {connections[-1]}", "  );"]
 
     # Mask the bits whose qualifier is low
@@ -213,14 +175,14 @@ def write_bench(top, ports, excuses, notes, reset_cycles, idle_cycles):
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("top")
-    parser.add_argument("netlist")
+    parser.add_argument("ports", help="port list of the flattened netlist")
     parser.add_argument("bench")
     parser.add_argument("--reset-cycles", type=int, default=4)
     parser.add_argument("--idle-cycles", type=int, default=16)
     args = parser.parse_args()
 
     # Read the ports and the excused bits
-    ports = read_ports(args.netlist, args.top)
+    ports = read_ports(args.ports)
     widths = {name: width for direction, name, width in ports if direction == "output"}
     excuses, notes = read_excuses(args.top, widths)
     print(f"gate_bench: {args.top} has {len(ports)} ports, {len(excuses)} with excused bits")

@@ -45,7 +45,7 @@ module nd_regs_gate_tb;
   logic          irq;
   int            errors;
 
-  nd_regs dut (
+  nd_regs_netlist dut (
       .i_clk            (clk),
       .i_rst_n          (rst_n),
       .i_apb_psel       (psel),
