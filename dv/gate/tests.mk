@@ -116,7 +116,7 @@ gate-front: $(GATE_FRONT_BIN)
 
 # DPDI netlist against the search testbench
 GATE_SEARCH_BIN := build/gate/search/obj/Vtb_search
-GATE_SEARCH_SRC := $(SEARCH_RTL) dv/search/tb_search.sv $(abspath dv/search/tb_search.cpp \
+GATE_SEARCH_SRC := $(shell cat rtl/common.f rtl/search.f) dv/search/tb_search.sv $(abspath dv/search/tb_search.cpp \
     dv/model/nd_model.cpp)
 
 $(GATE_SEARCH_BIN): $(call GATE_FLAT,nd_fht_dpdi) $(GATE_SEARCH_SRC) $(GATE_MACRO_MODELS) \
