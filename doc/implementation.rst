@@ -66,7 +66,7 @@ Commands
      - Layout of every unit in turn through routing, then timing at both corners
    * - ``scripts/orfs.sh pnr <unit>``
      - Layout of one unit
-   * - ``scripts/gate_sim.sh nd_regs``
+   * - ``make gate-nd_regs``
      - Gate-level reset test of the synthesized nd_regs in Icarus
 
 Results go to build/synth/<top>/ and build/pnr/<top>/, and the flow log of a
@@ -841,27 +841,73 @@ layout of this floorplan has not been run.
 Gate-level check
 ----------------
 
-The synthesized netlists are simulated outside ``make test``. ``make gate``
-resets every unit and the whole block from unknown state in Icarus. ``make
-gate-back``, ``make gate-front`` and ``make gate-search`` run the netlists of
-four units against their own unit testbenches. ``make gate-top`` runs one
-top-level test on the netlist of the whole block in Verilator, ``make
-gate-top-mixed`` runs it with the unit netlists named in ``GATE_MIXED_UNITS``
-in an RTL top level, and ``make gate-top-units`` runs it once for each unit
-with that unit's netlist alone in the RTL top level. A
-target synthesizes a missing or out-of-date netlist in build/synth with
-scripts/orfs.sh first. Set ``GATE_SYNTH`` to take the netlists from another build folder, for
-example one synthesized from a copy with ``ND_SRC``, and ``GATE_TOP_NETLIST``
-to name the whole-block netlist.
+The synthesized netlists are simulated outside ``make test``. Every check runs
+on a copy of the netlist that Yosys has flattened onto the cell functions of
+the flow's Liberty files, so Icarus and Verilator read plain assignments and
+flops and no cell model. A target synthesizes a missing or out-of-date netlist
+in build/synth with scripts/orfs.sh first. Set ``GATE_SYNTH`` to take the
+netlists from another build folder, for example one synthesized from a copy
+with ``ND_SRC``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Check
+   * - ``make gate``
+     - Reset from unknown state of every unit and of the whole block in Icarus
+   * - ``make gate-<unit>``
+     - The same for one unit, or for nd_rach_top
+   * - ``make gate-cells``
+     - Proof that the Liberty function of every combinational cell equals its
+       vendor model
+   * - ``make gate-back``, ``make gate-front``, ``make gate-search``
+     - Unit testbenches on the netlists of four units
+   * - ``make gate-top``
+     - top_single on the whole-block netlist in Verilator
+   * - ``make gate-top-mixed``
+     - top_single with the unit netlists of ``GATE_MIXED_UNITS`` in the RTL top
+       level
+   * - ``make gate-top-units``
+     - top_single once for each unit of ``GATE_TOP_UNITS``, with that unit's
+       netlist alone in the RTL top level
+
+Netlists for simulation
+~~~~~~~~~~~~~~~~~~~~~~~
+
+dv/gate/flatten.tcl reads the five RVT Liberty files of the slow corner that the
+flow maps onto (AO, INVBUF, OA, SEQ and SIMPLE) with ``read_liberty``, which
+turns the function of each cell into gates and each ``ff`` group into a flop.
+The Liberty files of the five memory macros are read as black boxes, so the
+macros stay instances and are simulated by the models in dv/front/models. Yosys
+then reads the netlist with slang, flattens it, removes the wires left by the
+cell pins, renames the module with the suffix _netlist and writes it with its
+port list to build/gate/flat/<unit>_netlist.v and .v.ports. A netlist that
+instantiates a cell Yosys did not read stops the flattening as an unknown
+module.
+
+Yosys reads 192 of the 202 cells in the five files. The ten clock-gating cells
+(ICGx1, ICGx2, ICGx2p67DC, ICGx3, ICGx4, ICGx4DC, ICGx5, ICGx5p33DC,
+ICGx6p67DC and ICGx8DC) are left out (``-ignore_miss_func``), because their
+latch is a ``statetable`` on an internal pin and their GCLK output has a
+``state_function``, and ``read_liberty`` takes neither. The flow inserts no
+clock gates, so no netlist contains them.
+
+``make gate-cells`` proves each of the 169 combinational RVT cells equal to its
+vendor model for every input value (Yosys ``miter`` and ``sat``). The vendor
+models are read without their specify blocks and without the flop primitives,
+which Yosys does not parse. All 169 cells are equal, and the check was seen to
+fail with AND2x2 changed to an OR in a copy of the models. The flops are not
+compared, because their vendor models are UDP tables.
 
 Reset from unknown state
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
-``make gate-<unit>`` runs ``scripts/gate_sim.sh <unit> <netlist>``. The script
-writes a testbench from the ports of the netlist (dv/gate/gate_bench.py) and
-compiles it in Icarus 13 with the RVT cell models, empty.v and the macro models
-of dv/front/models. Every flop and every macro row starts unknown. The
-testbench drives every input to 0, holds ``i_rst_n`` low for four cycles and
+``make gate-<unit>`` runs ``scripts/gate_sim.sh <unit> <netlist>`` on the
+flattened netlist. The script writes a testbench from the port list
+(dv/gate/gate_bench.py) and compiles it in Icarus 13 with the netlist and the
+macro models of dv/front/models. Every flop and every macro row starts unknown.
+The testbench drives every input to 0, holds ``i_rst_n`` low for four cycles and
 then runs 16 idle cycles. It fails if no output bit is unknown before the first
 edge, and if any output bit is unknown after the fourth reset edge or in any
 idle cycle. nd_regs also runs dv/gate/nd_regs_gate_tb.sv, which reads ID in
@@ -877,90 +923,6 @@ endings and context starts), the carrier field of the counter events, the
 carrier, signature and position of the ownership entries, and the
 segment-start table until ``o_table_ready``.
 
-.. list-table::
-   :header-rows: 1
-
-   * - Unit
-     - Cells
-     - Output bits
-     - Excused while valid is 0
-     - Result
-   * - nd_ingress
-     - 49,567
-     - 1,407
-     - 330
-     - Passed
-   * - nd_sample_mem
-     - 19,007
-     - 268
-     - 256
-     - Passed
-   * - nd_codegen
-     - 4,545
-     - 1,249
-     - 1,248
-     - Passed
-   * - nd_search
-     - 133,656
-     - 122
-     - 14
-     - Passed
-   * - nd_fht_dpdi
-     - 29,518
-     - 142
-     - 140
-     - Passed
-   * - nd_noise
-     - 26,449
-     - 1,554
-     - 1
-     - Passed
-   * - nd_peak
-     - 74,533
-     - 131
-     - 116
-     - Passed
-   * - nd_verify
-     - 137,399
-     - 903
-     - 349
-     - Passed
-   * - nd_controller
-     - 132,153
-     - 3,263
-     - 3,088
-     - Passed
-   * - nd_estimator
-     - 10,375
-     - 258
-     - 256
-     - Passed
-   * - nd_scheduler
-     - 72,611
-     - 741
-     - 31
-     - Passed
-   * - nd_report_dma
-     - 2,574
-     - 267
-     - 168
-     - Passed
-   * - nd_regs
-     - 49,122
-     - 1,375
-     - 0
-     - Passed, with the ID and VERSION reads
-   * - nd_rach_top
-     - 718,554
-     - 249
-     - 168
-     - Passed
-
-The unit netlists were synthesized with ``scripts/orfs.sh synth <unit>`` from
-commit 3cf0fdc and the whole block with ``make synth`` from commit e6b3565,
-whose RTL is the same. The 13 unit checks take about 4 minutes together, and
-the whole-block check takes 6 minutes 19 seconds and 7.1 GB in Icarus.
-
 Only the slot bit of the quiet mark of nd_noise (``o_job_quiet``) is unknown
 after reset while its valid bit is 0. It is shifted in from a pipeline without
 reset and is known from the fourth cycle after reset. Every other excused field
@@ -969,23 +931,76 @@ is unknown from power-up until its record is first loaded.
 The testbench was checked once against a netlist that must fail. A copy of
 nd_estimator with the reset of its report valid flop removed was synthesized
 and run. The check failed, with ``o_report_valid`` unknown in reset and in every
-idle cycle, and with ``o_report`` no longer excused.
+idle cycle, and with ``o_report`` no longer excused. That run used the vendor
+cell models, before the netlists were flattened.
 
-Inputs are held at 0 during and after reset. A reset with unknown inputs was
-not run. Icarus prints "ifnone with an edge-sensitive path is not supported"
-for the flop models. Timing is not simulated, so the message does not affect
-the result.
+Unknown values pass through the gates that Yosys writes as through the
+Verilog operators, which can be more pessimistic than a vendor model. Inputs
+are held at 0 during and after reset, and a reset with unknown inputs was not
+run.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Output bits
+     - Excused while valid is 0
+     - Result
+   * - nd_report_dma
+     - 2,799
+     - 267
+     - 168
+     - Passed
+   * - nd_codegen
+     - 4,545
+     - 1,249
+     - 1,248
+     - Passed
+   * - nd_estimator
+     - 13,562
+     - 258
+     - 256
+     - Passed
+   * - nd_sample_mem
+     - 19,007
+     - 268
+     - 256
+     - Passed
+   * - nd_fht_dpdi
+     - 29,518
+     - 142
+     - 140
+     - Passed
+   * - nd_noise
+     - 30,239
+     - 2,066
+     - 1
+     - Passed
+   * - nd_verify
+     - 125,270
+     - 903
+     - 349
+     - Passed
+
+The netlists were synthesized with ``scripts/orfs.sh synth <unit>`` from the RTL
+of commit 9e4756d. The check of nd_verify took 18.6 minutes and 0.84 GB in
+Icarus on the loaded machine, most of it in the Icarus compile. The check of
+nd_search did not finish in the session. nd_ingress, nd_peak, nd_controller,
+nd_scheduler, nd_regs and the whole block were not checked on flattened
+netlists, because their synthesis did not fit in the session on a machine
+shared with two layouts (nd_search took 45 minutes to synthesize and nd_verify
+22). Their last results, with the vendor cell models, were all passes.
 
 Unit testbenches on netlists
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The testbenches of four units connect to a netlist as they are, because every
-port of these units is a packed vector or struct. Each target builds the
-testbench in Verilator with the unit's netlist in place of its RTL, the same
-cell and macro models as ``make gate-top``, the other modules of the testbench
-in RTL, and random initial state (``+verilator+rand+reset+2``). Verilator
-simulates two states, so these runs check function, and unknown values are
-left to the reset check above.
+``make gate-back``, ``make gate-front`` and ``make gate-search`` build the
+testbenches of four units in Verilator with the unit's netlist behind an
+adapter (below) in place of its RTL, the other modules of the testbench in RTL,
+and random initial state (``+verilator+rand+reset+2``). Verilator simulates two
+states, so these runs check function, and unknown values are left to the reset
+check above.
 
 .. list-table::
    :header-rows: 1
@@ -999,152 +1014,100 @@ left to the reset check above.
      - back_est_cordic, back_est_throughput, back_est_reset, back_dma_burst,
        back_dma_backpressure, back_dma_drop, back_dma_error, back_dma_coalesce,
        back_dma_disable
-     - 9 of 9 passed
+     - Not built
    * - ``make gate-front``
      - nd_sample_mem
      - front_smem, front_chain
-     - 2 of 2 passed
+     - Not run
    * - ``make gate-search``
      - nd_fht_dpdi
      - search_m256, search_restart
-     - 2 of 2 passed
+     - Not run
 
-The testbenches of the other units were not run on netlists. Their ports carry
-unpacked arrays, which the netlist flattens into vectors. The adapter that the
-top-level runs below use would connect them too, but the unit testbenches were
-not built with it.
+``make gate-back`` does not build. The estimator testbench (dv/back/tb_back_est.sv)
+checks the CORDIC input through ``u_dut.u_cordic_first``, an instance inside the
+RTL of nd_estimator that the netlist does not have. ``make gate-front`` and
+``make gate-search`` were still compiling at the end of the session.
 
-Top-level test on the netlist
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+Top-level test on the netlists
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-``make gate-top`` builds the top-level harness of dv/top against the netlist
-of the whole block in Verilator and runs top_single, the shortest test that
-carries a preamble from the sample port to a report that is compared with the
-model (``GATE_TOP_TEST`` names another test). The build does not take the
-cells as module instances. dv/gate/netlist_exprs.py writes a copy of the
-netlist in which every combinational cell is an assignment of its Liberty
-function (RVT, typical corner) and every DFFHQx4 or DFFHQNx flop is an always
-block on the rising clock edge. Only the macros stay instances, with their
-models from dv/front/models. The build uses ``--x-initial unique`` and the run
-``+verilator+rand+reset+2``.
+``make gate-top-mixed`` builds the top-level harness of dv/top in Verilator
+with the netlists of the units in ``GATE_MIXED_UNITS`` in place of their RTL and
+runs top_single, the shortest test that carries a preamble from the sample port
+to a report that is compared with the model (``GATE_TOP_TEST`` names another
+test). By default the units are nd_sample_mem, nd_fht_dpdi, nd_estimator and
+nd_report_dma, so the preamble passes through the sample memory and DPDI
+netlists and its report through the estimator and DMA netlists to the AXI
+port. ``make gate-top`` is the same build with the whole-block netlist in place
+of nd_rach_top, and ``make gate-top-units`` runs it once for each unit with
+that unit's netlist alone, and counts a unit whose build and run do not finish
+within ``GATE_UNIT_TIMEOUT`` (4,800 s) as failed.
+
+A netlist replaces its unit through an adapter. dv/gate/gate_adapter.py copies
+the module header of the unit from its RTL and connects each port to the
+netlist port of the same name with a streaming concatenation, which packs an
+unpacked array element 0 first, as Yosys flattens it. The script stops when the
+header and the netlist have a different number of ports, and the adapter stops
+the build on a port whose width differs.
+
+Each build converts the design in Verilator and compiles the C++ in two timed
+steps, and prints the time and the largest process of each. Every process of
+a step is held to ``GATE_MEM_LIMIT`` (8,192 MB of virtual memory) with
+``ulimit``. Verilator writes 16 groups of C++ (``GATE_GROUPS``) and both steps
+use two jobs (``GATE_JOBS``), because one group of the nd_search build took
+1.2 GB to compile.
+
+Build figures
+~~~~~~~~~~~~~
 
 Verilator inlines every cell instance into the module of the unit, and in a
-netlist of over 100,000 cells that pass alone outlasts the rest of the
-conversion. With the vendor cell models, whose functions are gate primitives
-on internal wires, the builds of nd_search and nd_verify did not get through
-conversion in 40 minutes. With the cells as modules of one
-assignment each, written from the Liberty functions, the conversion of the
-nd_search netlist alone was still in the inlining pass (V3Inline) after 27
-minutes, 11 minutes of them CPU. With the cells written into the netlist, the
-same conversion took 7.8 minutes (4.2 minutes of CPU) and 0.96 GB, and no pass
-took more than 34 s. These times were measured with ``--stats`` on a machine
-loaded to about 20 jobs on 8 cores.
-
-``make gate-cells`` checks the Liberty functions against the vendor models.
-Icarus applies every input value to each of the 169 combinational RVT cells in
-both forms and compares the outputs, and all 169 agree. The check was seen to
-fail with one function changed. The platform model of DFFHQx4, the one flop
-that synthesis uses, is a UDP table, which Verilator does not take, so the
-builds that keep the cells as instances (``make gate-back``, ``make
-gate-front`` and ``make gate-search``) take dv/gate/asap7_flops.sv for it and
-the vendor models for the other cells.
-
-The whole-block build was first started with the vendor cell models and
-stopped after 37 minutes, still in Verilator's conversion, with 6.6 GB
-resident. To run top_single on a netlist from another build folder, name the
-netlist with ``GATE_TOP_NETLIST``::
-
-   make gate-top GATE_TOP_NETLIST=<folder>/results/asap7/nd_rach_top/base/1_2_yosys.v
-
-The build writes the cells into a copy of the netlist with
-dv/gate/netlist_exprs.py, which prints how many instances it kept, and only the
-memory macros should be kept. It then converts the design in Verilator and
-compiles the C++ in two steps. Each step runs under dv/gate/mem_guard.py, which
-stops the step when one of its processes passes ``GATE_MEM_LIMIT`` (6,144 MB by
-default) and prints the largest process it saw. Verilator joins its C++ files
-into one group per build job by default, and one group of the nd_search build
-took 1.2 GB to compile, so the whole-block build asks for 16 groups
-(``GATE_TOP_GROUPS``).
-
-The netlist of commit d06a627 (``make synth``, 720,754 cells) was built this
-way with two jobs. netlist_exprs.py wrote 617,680 cells as assignments and
-103,004 flops and kept the 70 macros, in 38 s and 0.55 GB. The Verilator
-conversion took 17.8 minutes, 8.6 minutes of them CPU, and 5.02 GB, and wrote
-245 MB of C++. Its C++ compile stopped after 54 minutes, with 24 of its
-objects built, when the kernel killed two of its compilers because the machine
-ran out of memory (the largest compiler had 0.91 GB). Continued by hand on an
-idle machine with six jobs, the rest of the compile and the link took 7.5
-minutes (35 minutes of CPU). top_single then passed 250,000 cycles in 8.5
-minutes, and the run had not finished when this was written.
-
-``make gate-stack`` measures this build before the whole-block netlist exists.
-dv/gate/netlist_stack.py places copies of unit netlists side by side under one
-top module and brings every port but the clock out, so that no logic is
-removed. Verilator inlines the copies into one flat module, as it does with the
-whole block. The default stack (nd_search, nd_verify, nd_controller, nd_search
-and nd_verify) holds 666,057 cells. Built from the netlists of commit f8fb76a,
-its conversion took 7.9 minutes on one thread and 4.57 GB, and netlist_exprs.py
-29 s and 0.49 GB. Its compile was stopped after 25 of the 32 groups. The 13
-groups whose compiler was sampled took 13 s to 14 s of CPU for each MB of C++,
-about 48 minutes of CPU for the 210 MB of the 32 groups, and no compiler took
-more than 0.94 GB.
-
-``make gate-top-mixed`` runs the same test on the RTL top level with unit
-netlists in place of their RTL, by default those of nd_sample_mem, nd_fht_dpdi,
-nd_estimator and nd_report_dma. The preamble passes through the sample memory
-and DPDI netlists, and its report through the estimator and DMA netlists to the
-AXI port. The envelope test was not run on the netlists.
-
-A netlist replaces its unit through an adapter. At build time
-dv/gate/gate_adapter.py renames the netlist module with the suffix _netlist and
-writes a module with the unit's own name and RTL port list that connects each
-port to the netlist. Yosys flattens an unpacked array port into one vector with
-element 0 at the most significant end, and the adapter packs it the same way.
-The script stops on a port whose name or direction differs, and the adapter
-stops the build on a width that differs.
+netlist of over 100,000 cells that pass alone outlasted the rest of the
+conversion: with the vendor cell models the builds of nd_search and nd_verify
+did not get through conversion in 40 minutes, and the whole-block build was
+stopped after 37 minutes with 6.6 GB resident. Before the Yosys flattening, a
+Python script wrote each cell of a copy of the netlist as one assignment of
+its Liberty function. The flattened netlist has about twice as many
+assignments, one for each gate of a cell function, and Verilator needs more
+time and memory for them.
 
 .. list-table::
    :header-rows: 1
 
-   * - Target
-     - Test
-     - Build
-     - Run
-     - Result
-   * - ``make gate-top-mixed``
-     - top_single
-     - 5 min 26 s, 1.25 GB
-     - 736,876 cycles in 81 s
-     - Passed, one report seen and one predicted
-   * - ``make gate-top-mixed GATE_TOP_TEST=<test>``
-     - The other 18 quick top-level tests of ``make test``
-     - Same build
-     - 1 s to 165 s each
-     - 18 of 18 passed
-   * - ``make gate-top`` (netlist of d06a627)
-     - top_single
-     - Conversion 17.8 min, 5.02 GB; compile stopped by the kernel, then finished in 7.5 min
-     - 250,000 cycles in 8.5 min
-     - Not finished
+   * - Netlist
+     - Cells
+     - Rewrite before Verilator
+     - Verilator conversion
+     - C++ compile
+   * - nd_verify, cells written by the Python script
+     - 125,270
+     - Not measured
+     - 3 min 46 s (1.8 min of CPU), 0.99 GB
+     - Not run
+   * - nd_verify, flattened by Yosys
+     - 125,270
+     - 5 min 42 s, 1.30 GB
+     - 8 min 26 s (2.5 min of CPU), 1.56 GB
+     - 31 min 45 s, 1.12 GB
+   * - nd_rach_top, cells written by the Python script (commit d06a627)
+     - 720,754
+     - 38 s, 0.55 GB
+     - 17.8 min (8.6 min of CPU), 5.02 GB
+     - Stopped by the kernel, then 7.5 min by hand with six jobs
+   * - nd_rach_top, flattened by Yosys
+     - Not run
+     - Not run
+     - Not run
+     - Not run
 
-The ``make gate-top-mixed`` runs above were built with the cells as module
-instances and the vendor models, and have not been repeated with the cells
-written into the netlists.
-
-``make gate-top-units`` runs top_single once for each unit of ``GATE_TOP_UNITS``
-(every unit by default), with that unit's netlist alone in the RTL top level,
-and counts a unit whose build or run does not finish within
-``GATE_UNIT_TIMEOUT`` (2,400 s) as failed. The netlists of nd_verify, nd_ingress and nd_regs were synthesized with
-``scripts/orfs.sh synth <unit>`` at full size from commit aab1cd1, which has
-the RTL as it stands, those of nd_search and nd_controller from commit f8fb76a,
-whose RTL of these units is the same, and those of the other eight units from
-commit 13632e4.
-The builds used -O1 on a machine shared with the layouts, so the times are
-long. nd_search, nd_verify and nd_controller were built with the cells written into
-the netlist and one job, and the build prints the Verilator conversion and the
-C++ compile apart. Every other unit was built with the cells as module
-instances and the vendor models, nd_ingress and nd_regs with one job. Every run that finished passed with
-one report seen and one predicted, and no unit gave a wrong output.
+Both nd_verify builds used the netlist synthesized from commit 9e4756d, two
+jobs and -O1, on a machine loaded to about 25 jobs on 8 cores, so the elapsed
+times are long and the CPU times compare better. The build of the Python
+rewrite is the flow before this change, stopped after the conversion. The
+whole-block netlist was not flattened or built. Its synthesis was started with
+22 GB available and stopped after 41 minutes, still in its first optimization
+pass, when the layouts and other builds had left 5 GB available. From the nd_verify figures its
+conversion would need about 8 GB, so ``GATE_MEM_LIMIT`` must be raised for it.
 
 .. list-table::
    :header-rows: 1
@@ -1154,80 +1117,26 @@ one report seen and one predicted, and no unit gave a wrong output.
      - Build
      - Run
      - Result
-   * - nd_report_dma
-     - 2,799
-     - 7.6 min
-     - 120 s
-     - Passed
-   * - nd_codegen
-     - 4,545
-     - 9.5 min
-     - 207 s
-     - Passed
-   * - nd_estimator
-     - 11,526
-     - 7.4 min
-     - 179 s
-     - Passed
-   * - nd_sample_mem
-     - 19,007
-     - 38.9 min
-     - 141 s
-     - Passed
-   * - nd_noise
-     - 26,406
-     - 16.1 min
-     - 325 s
-     - Passed
-   * - nd_fht_dpdi
-     - 29,518
-     - 13.9 min
-     - 136 s
-     - Passed
-   * - nd_ingress
-     - 49,493
-     - 7.7 min, 0.7 of them in Verilator (0.48 GB) and 6.6 in the C++ compile
-     - 449 s
-     - Passed
-   * - nd_regs
-     - 53,530
-     - 8.6 min, 0.9 of them in Verilator (0.50 GB) and 7.2 in the C++ compile
-     - 319 s
-     - Passed
-   * - nd_scheduler
-     - 65,529
-     - 7.4 min
-     - 531 s
-     - Passed
-   * - nd_peak
-     - 74,920
-     - 10.5 min
-     - 106 s
-     - Passed
+   * - nd_verify
+     - 125,270
+     - Verilator 8 min 26 s, 1.56 GB; C++ compile 31 min 45 s, 1.12 GB
+     - 736,882 cycles in 1,043 s
+     - Passed, one report seen and one predicted
    * - nd_search
      - 136,176
-     - 20.3 min, 1.9 of them in Verilator (1.07 GB) and 18.0 in the C++
-       compile (1.22 GB)
-     - 250 s
-     - Passed
-   * - nd_verify
-     - 126,904
-     - 12.9 min, 1.6 of them in Verilator (1.00 GB) and 11.0 in the C++
-       compile
-     - 472 s
-     - Passed
-   * - nd_controller
-     - 141,249
-     - 18.4 min, 2.8 of them in Verilator (1.12 GB) and 15.3 in the C++
-       compile (1.26 GB)
-     - 273 s
-     - Passed
+     - Verilator 10 min 34 s (2.4 min of CPU), 1.61 GB; C++ compile 10 min 2 s,
+       0.83 GB, with three jobs
+     - Not finished in the session
+     - Not known
 
-With the vendor models, nd_search and nd_verify did not get through
-Verilator's conversion in 40 minutes on the shared machine. With the cells
-written into the netlist, the conversion of each of the three largest units
-took under 3 minutes and 1.2 GB. Synthesis of the three took 12.5, 15.7 and
-15.4 minutes with at most 0.78 GB.
+Both netlists were synthesized from the RTL of commit 9e4756d and built and run
+as ``make gate-top-units`` does it (nd_verify with ``make gate-top-mixed`` and
+the same unit and folder). The nd_search run had not finished at the end of the
+session. top_single was not run on the netlists of the other eleven units after
+this change. nd_controller was still being synthesized at the end of the
+session, and the other units were left for the time. Their last
+results, with the cells written by the Python script or the vendor models, were
+all passes.
 
 Not run
 -------
