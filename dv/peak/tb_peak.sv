@@ -754,11 +754,11 @@ module tb_peak;
   // Wait for the cycle in which the unit sends the mark of one tombstone, then replace it
   task automatic place_at_send(int t);
     int waited = 0;
-    while (!u_peak.send_first[t] && waited < 50_000) begin
+    while (!u_peak.u_renew.send_first[t] && waited < 50_000) begin
       @(negedge clk);
       waited++;
     end
-    if (!u_peak.send_first[t]) begin
+    if (!u_peak.u_renew.send_first[t]) begin
       errors++;
       $display("ERROR the mark of tombstone %0d was never sent", t);
     end else begin

@@ -4,11 +4,10 @@ module nd_peak
   import nd_pkg::*;
   import nd_peak_pkg::*;
 #(
-    parameter  int unsigned CONTEXTS   = NUM_CTX,
-    parameter  int unsigned TOMBSTONES = NUM_TOMBS,
-    parameter  int unsigned CANDIDATES = LIST_DEPTH,
-    parameter  int unsigned STAT_LANES = LANES,
-    localparam int unsigned TOMB_BITS  = $clog2(TOMBSTONES)
+    parameter int unsigned CONTEXTS   = NUM_CTX,
+    parameter int unsigned TOMBSTONES = NUM_TOMBS,
+    parameter int unsigned CANDIDATES = LIST_DEPTH,
+    parameter int unsigned STAT_LANES = LANES
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -283,15 +282,9 @@ module nd_peak
     end
   end
 
-  // Keep Tprev of each carrier, the largest statistic of its last completed job, and the start
-  // chip of the slot that follows that job. Only the job of that slot takes Tprev and any other
-  // takes 0, because a job dropped in between is not always announced to the peak manager.
-  // Neither a reset nor a restart clears Tprev, because the first job to complete after either
-  // has no valid estimate and releases nothing, and it sets both registers.
-  logic [    STAT_W-1:0] tprev_r [  NUM_CARRIERS];
-  logic [CHIP_POS_W-1:0] follow_r[  NUM_CARRIERS];
-  logic [    STAT_W-1:0] tjob    [NUM_JOB_STATES];
-  logic                  done    [NUM_JOB_STATES];
+  // Largest statistic and completion of each job
+  logic [STAT_W-1:0] tjob[NUM_JOB_STATES];
+  logic              done[NUM_JOB_STATES];
 
   // Complete a job when its drain ends, long after its last statistic has left the rules
   always_comb begin
@@ -300,69 +293,29 @@ module nd_peak
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    for (int j = 0; j < NUM_JOB_STATES; j++) begin
-      if (done[j]) begin
-        tprev_r[carrier_r[j]]  <= tjob[j];
-        follow_r[carrier_r[j]] <= start_chip_r[j] + CHIP_POS_W'(nw_chips(nw_r[j]));
-      end
-    end
-  end
+  // Form the near-far threshold
+  logic [STAT_W-1:0] thr_near [NUM_JOB_STATES];
+  logic              near_any;
 
-  // Form the near-far threshold of a job from its first statistic on, one compare or multiply a
-  // stage. The first statistic to be decided comes 12 beats later. Both job states share the
-  // stages, because only one statistic arrives a cycle.
-  localparam int unsigned NEAR_PROD_W = STAT_W + NEARFAR_W;
+  assign near_any = stat_take && cur_fresh[stat_r.slot];
 
-  logic                 near_any;
-  logic [CARRIER_W-1:0] near_carrier;
-  logic                 near_valid_r [             2];
-  logic                 near_slot_r  [             2];
-  logic [   STAT_W-1:0] near_prev_r;
-  logic [   STAT_W-1:0] near_live_r;
-  logic [NEARFAR_W-1:0] near_gain_r;
-  logic [   STAT_W-1:0] near_ref_r;
-  logic [NEARFAR_W-1:0] near_scale_r;
-  logic [   STAT_W-1:0] thr_near_r   [NUM_JOB_STATES];
-
-  assign near_any     = stat_take && cur_fresh[stat_r.slot];
-  assign near_carrier = cur_carrier[stat_r.slot];
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      near_valid_r[0] <= 1'b0;
-      near_valid_r[1] <= 1'b0;
-    end else begin
-      near_valid_r[0] <= near_any;
-      near_valid_r[1] <= near_valid_r[0];
-    end
-  end
-
-  // Take Tprev when the job follows on, and the live level
-  always_ff @(posedge i_clk) begin
-    if (near_any) begin
-      near_slot_r[0] <= stat_r.slot;
-      near_prev_r <= (cur_start[stat_r.slot] == follow_r[near_carrier]) ? tprev_r[near_carrier] :
-          '0;
-      near_live_r <= i_live_cpre[near_carrier];
-      near_gain_r <= i_cfg[near_carrier].nearfar;
-    end
-  end
-
-  // Choose the reference, then scale it
-  logic [STAT_W-1:0] near_scaled;
-
-  assign near_scaled = STAT_W'((NEAR_PROD_W'(near_scale_r) * NEAR_PROD_W'(near_ref_r)) >>
-                               NEARFAR_SHIFT);
-
-  always_ff @(posedge i_clk) begin
-    near_slot_r[1] <= near_slot_r[0];
-    near_ref_r     <= (near_prev_r > near_live_r) ? near_prev_r : near_live_r;
-    near_scale_r   <= near_gain_r;
-    for (int j = 0; j < NUM_JOB_STATES; j++) begin
-      if (near_valid_r[1] && near_slot_r[1] == 1'(j)) thr_near_r[j] <= near_scaled;
-    end
-  end
+  nd_peak_near u_near (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_cfg         (i_cfg),
+      .i_live_cpre   (i_live_cpre),
+      .i_take        (near_any),
+      .i_take_slot   (stat_r.slot),
+      .i_take_carrier(cur_carrier[stat_r.slot]),
+      .i_take_start  (cur_start[stat_r.slot]),
+      .i_done        (done),
+      .i_tjob        (tjob),
+      .i_carrier     (carrier_r),
+      .i_start_chip  (start_chip_r),
+      .i_nw          (nw_r),
+      .i_beat        (beat),
+      .o_thr_near    (thr_near)
+  );
 
   // Apply the rules, the ownership scan and the ranking
   decision_t                            dec;
@@ -393,7 +346,7 @@ module nd_peak
       .i_rst_n    (i_rst_n),
       .i_beat     (beat),
       .i_thr_cpre (thr_cpre_r),
-      .i_thr_near (thr_near_r),
+      .i_thr_near (thr_near),
       .i_thr_valid(thr_valid_r),
       .i_sidelobe (sidelobe_r),
       .i_own      (own),
@@ -428,121 +381,27 @@ module nd_peak
       .o_evt_drop_cand    (o_evt_drop_cand)
   );
 
-  // Note, for each hypothesis in flight, the tombstones placed since the scan read them. A hit
-  // is decided 9 cycles after the beat three hypotheses on, which for the last three hypotheses
-  // of a pass can be a whole gap between passes, and a placement meanwhile has replaced the
-  // tombstone it hit. Eight hypotheses cover the window, because the next read of the same
-  // hypothesis number comes at least 17 beats after that beat.
-  localparam int unsigned FLIGHT = 8;
-  localparam int unsigned FLIGHT_W = $clog2(FLIGHT);
-  localparam int unsigned SCAN = (CONTEXTS + TOMBSTONES) / GROUPS;
+  // Renew the tombstones that released jobs hit
+  nd_peak_renew #(
+      .CONTEXTS  (CONTEXTS),
+      .TOMBSTONES(TOMBSTONES),
+      .STAT_LANES(STAT_LANES)
+  ) u_renew (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_beat         (beat),
+      .i_dec          (dec),
+      .i_own          (i_own),
+      .i_epoch        (epoch_r),
+      .i_clear        (clear),
+      .i_kill         (kill),
+      .i_release_valid(release_valid),
+      .i_release_slot (release_slot),
+      .i_release_quiet(quiet_r[release_slot]),
+      .i_tomb_placed  (i_tomb_placed),
+      .o_own_hit      (o_own_hit)
+  );
 
-  logic                                                  read_valid_r;
-  logic                                                  read_slot_r;
-  logic [      FLIGHT_W-1:0]                             read_hyp_r;
-  logic [               1:0]                             read_group_r;
-  logic [NUM_JOB_STATES-1:0][FLIGHT-1:0][TOMBSTONES-1:0] stale_r;
-  logic [    TOMBSTONES-1:0]                             stale;
-
-  // Follow the scan, which reads the table a cycle after the beat
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) read_valid_r <= 1'b0;
-    else read_valid_r <= beat.valid;
-  end
-
-  always_ff @(posedge i_clk) begin
-    read_slot_r  <= beat.slot;
-    read_hyp_r   <= beat.h[FLIGHT_W-1:0];
-    read_group_r <= beat.group;
-  end
-
-  // Clear an entry when its quarter is read and set it at a placement. A placement in the cycle
-  // of the read wins, because the read still sees the old tombstone.
-  always_ff @(posedge i_clk) begin
-    for (int j = 0; j < NUM_JOB_STATES; j++) begin
-      for (int w = 0; w < FLIGHT; w++) begin
-        for (int t = 0; t < TOMBSTONES; t++) begin
-          if (i_tomb_placed[t]) begin
-            stale_r[j][w][t] <= 1'b1;
-          end else if (read_valid_r && read_slot_r == 1'(j) && read_hyp_r == FLIGHT_W'(w) &&
-                       read_group_r == 2'((CONTEXTS + t) / SCAN)) begin
-            stale_r[j][w][t] <= 1'b0;
-          end
-        end
-      end
-    end
-  end
-
-  assign stale = stale_r[dec.slot][dec.h[FLIGHT_W-1:0]];
-
-  // Mark the tombstones that a job hits, and renew them only once the job is released and not
-  // quiet. A mark is dropped when its entry goes invalid or a new tombstone is placed in it, so
-  // that a reused or replaced entry is not renewed.
-  logic [TOMBSTONES-1:0] renew_r    [NUM_JOB_STATES];
-  logic [TOMBSTONES-1:0] renew_hit;
-  logic [TOMBSTONES-1:0] tomb_valid;
-  logic [TOMBSTONES-1:0] tomb_keep;
-  logic                  dec_own;
-
-  assign dec_own = dec.valid && dec.epoch == epoch_r[dec.slot];
-
-  always_comb begin
-    renew_hit = '0;
-    for (int i = 0; i < STAT_LANES; i++) begin
-      if (dec_own && dec.hit[i] && 32'(dec.hit_idx[i]) >= CONTEXTS) begin
-        renew_hit[TOMB_BITS'(32'(dec.hit_idx[i])-CONTEXTS)] = 1'b1;
-      end
-    end
-    for (int t = 0; t < TOMBSTONES; t++) tomb_valid[t] = i_own[CONTEXTS+t].valid;
-    for (int t = 0; t < TOMBSTONES; t++) tomb_keep[t] = tomb_valid[t] && !i_tomb_placed[t];
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      for (int j = 0; j < NUM_JOB_STATES; j++) renew_r[j] <= '0;
-    end else begin
-      for (int j = 0; j < NUM_JOB_STATES; j++) begin
-        if (clear[j] || kill[j] || (release_valid && release_slot == 1'(j))) begin
-          renew_r[j] <= '0;
-        end else if (dec_own && dec.slot == 1'(j)) begin
-          renew_r[j] <= (renew_r[j] | (renew_hit & ~stale)) & tomb_keep;
-        end else begin
-          renew_r[j] <= renew_r[j] & tomb_keep;
-        end
-      end
-    end
-  end
-
-  // Send the marks of a released job one a cycle
-  logic [TOMBSTONES-1:0] send_r;
-  logic [TOMBSTONES-1:0] send_first;
-  logic [ TOMB_BITS-1:0] send_idx;
-
-  always_comb begin
-    send_idx   = '0;
-    send_first = '0;
-    for (int t = TOMBSTONES - 1; t >= 0; t--) begin
-      if (send_r[t]) send_idx = TOMB_BITS'(t);
-    end
-    if (send_r != '0) send_first[send_idx] = 1'b1;
-  end
-
-  // Drop a mark sent in the cycle of its entry's placement, because the controller would
-  // apply it to the new tombstone
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      send_r    <= '0;
-      o_own_hit <= '0;
-    end else begin
-      o_own_hit.valid <= (send_first & tomb_keep) != '0;
-      o_own_hit.idx   <= OWN_IDX_W'(CONTEXTS) + OWN_IDX_W'(send_idx);
-      if (release_valid && !quiet_r[release_slot]) begin
-        send_r <= ((send_r & ~send_first) | renew_r[release_slot]) & tomb_keep;
-      end else begin
-        send_r <= send_r & ~send_first & tomb_keep;
-      end
-    end
-  end
 
   // Reject sizes that the lists, the lane index and the ownership index cannot hold
   if (CANDIDATES < 2 || TOMBSTONES < 2 || (CONTEXTS + TOMBSTONES) % GROUPS != 0 ||
@@ -621,89 +480,6 @@ module nd_peak
       end_r.valid && state_r[end_r.slot] == JOB_RUN |->
       next_h_r[end_r.slot] == 8'(NUM_HYPS) && !(stat_r.valid && stat_r.slot == end_r.slot));
 
-  // Only tombstones are renewed
-  a_hit_tomb :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_own_hit.valid |-> 32'(o_own_hit.idx) >= CONTEXTS);
-
-  // Stamp each read of the scan, each mark with the read of its latest hit and each entry with
-  // its last placement
-  longint unsigned cycle_r;
-  longint unsigned placed_at_r[TOMBSTONES];
-  longint unsigned read_at_r[NUM_JOB_STATES][NUM_HYPS + FLUSH_HYPS][GROUPS];
-  int unsigned flight_h_r[NUM_JOB_STATES][FLIGHT][GROUPS];
-  longint unsigned mark_at_r[NUM_JOB_STATES][TOMBSTONES];
-  longint unsigned send_at_r[TOMBSTONES];
-  longint unsigned hit_at_r;
-
-  function automatic logic [1:0] quarter(logic [OWN_IDX_W-1:0] idx);
-    return 2'(32'(idx) / SCAN);
-  endfunction
-
-  logic [HYP_W-1:0] read_h_r;
-
-  always_ff @(posedge i_clk) read_h_r <= beat.h;
-
-  always_ff @(posedge i_clk) begin
-    if (read_valid_r) begin
-      read_at_r[read_slot_r][read_h_r][read_group_r] <= cycle_r;
-      flight_h_r[read_slot_r][read_hyp_r][read_group_r] <= 32'(read_h_r);
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      cycle_r <= 1;
-      for (int t = 0; t < TOMBSTONES; t++) placed_at_r[t] <= 0;
-    end else begin
-      cycle_r <= cycle_r + 1;
-      for (int t = 0; t < TOMBSTONES; t++) begin
-        if (i_tomb_placed[t]) placed_at_r[t] <= cycle_r;
-        for (int j = 0; j < NUM_JOB_STATES; j++) begin
-          if (dec_own && dec.slot == 1'(j) && renew_hit[t] && !stale[t]) begin
-            for (int i = 0; i < STAT_LANES; i++) begin
-              if (dec.hit[i] && 32'(dec.hit_idx[i]) == CONTEXTS + t) begin
-                mark_at_r[j][t] <= read_at_r[j][dec.h][quarter(dec.hit_idx[i])];
-              end
-            end
-          end
-        end
-        if (release_valid && !quiet_r[release_slot] && renew_r[release_slot][t]) begin
-          if (!send_r[t] || send_first[t] || mark_at_r[release_slot][t] < send_at_r[t]) begin
-            send_at_r[t] <= mark_at_r[release_slot][t];
-          end
-        end
-      end
-      hit_at_r <= send_at_r[send_idx];
-    end
-  end
-
-  // A renewal is never sent for an entry placed anew since the scan read it for the latest hit
-  // of the mark. A placement in the cycle the renewal arrives is dropped by the tombstone table.
-  a_renew_not_replaced :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_own_hit.valid |-> placed_at_r[TOMB_BITS'(32'(o_own_hit.idx) - CONTEXTS)] < hit_at_r);
-
-  // A hit is marked only when its entry was not placed anew after the scan read it
-  for (genvar i = 0; i < STAT_LANES; i++) begin : g_hit_check
-    logic [TOMB_BITS-1:0] hit_tomb;
-    logic [          1:0] hit_quarter;
-    assign hit_tomb    = TOMB_BITS'(32'(dec.hit_idx[i]) - CONTEXTS);
-    assign hit_quarter = quarter(dec.hit_idx[i]);
-
-    a_hit_read_current :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        dec_own && dec.hit[i] && 32'(dec.hit_idx[i]) >= CONTEXTS && !stale[hit_tomb] |->
-        placed_at_r[hit_tomb] < read_at_r[dec.slot][dec.h][hit_quarter]);
-  end
-
-  // No later hypothesis has reused the in-flight entry of a decided one
-  a_flight_window :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      dec_own |-> flight_h_r[dec.slot][dec.h[FLIGHT_W-1:0]][0] == 32'(dec.h) &&
-      flight_h_r[dec.slot][dec.h[FLIGHT_W-1:0]][1] == 32'(dec.h) &&
-      flight_h_r[dec.slot][dec.h[FLIGHT_W-1:0]][2] == 32'(dec.h) &&
-      flight_h_r[dec.slot][dec.h[FLIGHT_W-1:0]][3] == 32'(dec.h));
 
   // The quiet flag arrives before the release
   a_quiet_in_time :
@@ -724,14 +500,7 @@ module nd_peak
     for (int j = 0; j < NUM_JOB_STATES; j++) near_take[j] = near_any && stat_r.slot == 1'(j);
   end
 
-  for (genvar j = 0; j < NUM_JOB_STATES; j++) begin : g_near_check
-    // The near-far threshold is in place before the first statistic of its job is compared,
-    // which the beat three hypotheses on does
-    a_near_ready :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        beat.valid && beat.slot == 1'(j) && beat.h >= 8'(FLUSH_HYPS) |->
-        !near_take[j] && !(near_valid_r[0] && near_slot_r[0] == 1'(j)));
-
+  for (genvar j = 0; j < NUM_JOB_STATES; j++) begin : g_tprev_check
     // Every earlier job of the carrier has completed when a job takes Tprev. The search delivers
     // statistics in the order of its passes, and the first pass of a job is issued after the
     // last one of the carrier's previous job, so the gap is close to a word period.
@@ -740,11 +509,6 @@ module nd_peak
         near_take[j] |-> !(state_r[1-j] inside {JOB_RUN, JOB_FLUSH, JOB_DRAIN} &&
         carrier_r[1-j] == cur_carrier[j]));
   end
-
-  // Two jobs of one carrier never complete together
-  a_done_one_carrier :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      done[0] && done[1] |-> carrier_r[0] != carrier_r[1]);
 `endif
 
 endmodule
