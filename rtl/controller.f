@@ -5,4 +5,5 @@ rtl/controller/nd_ctrl_displace.sv
 rtl/controller/nd_ctrl_alloc.sv
 rtl/controller/nd_ctrl_word.sv
 rtl/controller/nd_ctrl_live.sv
+rtl/controller/nd_ctrl_state.sv
 rtl/controller/nd_controller.sv

@@ -660,7 +660,7 @@ module tb_controller;
   // Check one kill against the model
   task automatic check_kill(int c);
     reason_e reason;
-    reason = u_dut.end_reason_r[c];
+    reason = u_dut.u_state.end_reason_r[c];
     if (m[c].live && reason == REASON_TIMEOUT) begin
       longint age;
       age = cycle - m[c].created_cycle;

@@ -27,7 +27,7 @@ bound_bmc: smtbmc bitwuzla
 bound_prove: smtbmc bitwuzla
 
 [script]
-own: read_slang -DFORMAL --single-unit --top fm_controller nd_pkg.sv nd_fifo.sv nd_ram_1r1w.sv fm_defines.svh nd_verify_pkg.sv nd_controller_pkg.sv nd_ctrl_timeout.sv nd_ctrl_tombs.sv nd_ctrl_displace.sv nd_ctrl_alloc.sv nd_ctrl_word.sv nd_ctrl_live.sv nd_controller.sv fm_controller.sv
+own: read_slang -DFORMAL --single-unit --top fm_controller nd_pkg.sv nd_fifo.sv nd_ram_1r1w.sv fm_defines.svh nd_verify_pkg.sv nd_controller_pkg.sv nd_ctrl_timeout.sv nd_ctrl_tombs.sv nd_ctrl_displace.sv nd_ctrl_alloc.sv nd_ctrl_word.sv nd_ctrl_live.sv nd_ctrl_state.sv nd_controller.sv fm_controller.sv
 own: prep -top fm_controller
 bound: read_slang -DFORMAL --single-unit --top fm_timeout nd_pkg.sv fm_defines.svh nd_controller_pkg.sv nd_ctrl_timeout.sv fm_timeout.sv
 bound: prep -top fm_timeout
@@ -44,6 +44,7 @@ bound: prep -top fm_timeout
 ../../rtl/controller/nd_ctrl_alloc.sv
 ../../rtl/controller/nd_ctrl_word.sv
 ../../rtl/controller/nd_ctrl_live.sv
+../../rtl/controller/nd_ctrl_state.sv
 ../../rtl/controller/nd_controller.sv
 fm_controller.sv
 fm_timeout.sv

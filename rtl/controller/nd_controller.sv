@@ -50,24 +50,15 @@ module nd_controller
 
   // Context state
   logic run_r;
-  logic [CONTEXTS-1:0] live_r;
-  logic [CONTEXTS-1:0] busy_r;
-  logic [CONTEXTS-1:0] gen_r;
-  logic [CONTEXTS-1:0] has_word_r;
-  logic [CONTEXTS-1:0] displaceable_r;
-  logic [CONTEXTS-1:0] kill_pending_r;
-  logic [CONTEXTS-1:0] killed_r;
-  logic [CONTEXTS-1:0] retired_r;
-  logic [CONTEXTS-1:0] report_wait_r;
-  ending_e end_kind_r[CONTEXTS];
-
-  // The reject reason is kept for debug and the testbench, because no port carries it
-  /* verilator lint_off UNUSEDSIGNAL */
-  reason_e end_reason_r[CONTEXTS];
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic [CARRIER_W-1:0] carrier_r[CONTEXTS];
-  logic [SIG_W-1:0] sig_r[CONTEXTS];
-  logic [HALF_POS_W-1:0] pos_r[CONTEXTS];
+  logic [CONTEXTS-1:0] live;
+  logic [CONTEXTS-1:0] busy;
+  logic [CONTEXTS-1:0] gen;
+  logic [CONTEXTS-1:0] has_word;
+  logic [CONTEXTS-1:0] displaceable;
+  logic [CARRIER_W-1:0] carrier[CONTEXTS];
+  logic [SIG_W-1:0] sig[CONTEXTS];
+  logic [HALF_POS_W-1:0] pos[CONTEXTS];
+  ending_e end_kind[CONTEXTS];
   logic [STAT_W-1:0] cpre_last_r[CONTEXTS];
   logic [STAT_W-1:0] cpre_scaled_r[CONTEXTS];
   logic [STAT_W-1:0] level_r[CONTEXTS];
@@ -83,9 +74,6 @@ module nd_controller
   logic [CONTEXTS-1:0] rule_hit;
   logic [CONTEXTS-1:0] dup_hit;
   logic [CONTEXTS-1:0] nearfar_hit;
-  logic [CONTEXTS-1:0] timeout_hit;
-  logic [CONTEXTS-1:0] end_now;
-  logic [CONTEXTS-1:0] free_now;
   logic timeout_valid;
   logic [CTX_BITS-1:0] timeout_ctx;
 
@@ -151,15 +139,6 @@ module nd_controller
   ending_t ending_r;
   ctx_dynamic_t pres_dynamic;
 
-  // Kill issue
-  logic kill_any;
-  logic [CTX_BITS-1:0] kill_ctx;
-  logic kill_valid_r;
-  logic [CTX_BITS-1:0] kill_ctx_r;
-  logic evt_pti_valid_r;
-  logic evt_mdp_valid_r;
-  logic evt_reject_valid_r;
-  logic [CARRIER_W-1:0] evt_carrier_r;
 
   // Tombstone port
   own_t tomb_own[TOMBSTONES];
@@ -168,17 +147,6 @@ module nd_controller
   logic tomb_renew;
   logic [TOMB_BITS-1:0] tomb_renew_idx;
 
-  // Lowest set bit of a context vector
-  function automatic logic [CTX_BITS-1:0] lowest(logic [CONTEXTS-1:0] v);
-    logic [CTX_BITS-1:0] idx;
-    idx = '0;
-    for (int i = CONTEXTS - 1; i >= 0; i--) begin
-      if (v[i]) begin
-        idx = CTX_BITS'(i);
-      end
-    end
-    return idx;
-  endfunction
 
   // Allocation
 
@@ -205,9 +173,9 @@ module nd_controller
       .i_cand          (i_cand),
       .o_cand_ready    (o_cand_ready),
       .i_own           (o_own),
-      .i_busy          (busy_r),
-      .i_live          (live_r),
-      .i_displaceable  (displaceable_r),
+      .i_busy          (busy),
+      .i_live          (live),
+      .i_displaceable  (displaceable),
       .i_word_busy     (word_busy),
       .o_commit        (alloc_commit),
       .o_ctx           (alloc_ctx),
@@ -234,7 +202,7 @@ module nd_controller
       .i_arm_words   (alloc_cfg.r + 1'b1),
       .i_arm_nw      (alloc_cfg.nw),
       .i_arm_cpc     (cycles_per_chip(i_glb.capacity, alloc_cfg.rate)),
-      .i_live        (live_r),
+      .i_live        (live),
       .o_expire_valid(timeout_valid),
       .o_expire_ctx  (timeout_ctx)
   );
@@ -318,12 +286,12 @@ module nd_controller
       .i_wr_pos       (i_wr_pos),
       .i_static_rdata (ctx_static_t'(static_rdata)),
       .i_dynamic_rdata(ctx_dynamic_t'(dynamic_rdata)),
-      .i_live         (live_r),
-      .i_has_word     (has_word_r),
-      .i_gen          (gen_r),
-      .i_carrier      (carrier_r),
-      .i_sig          (sig_r),
-      .i_pos          (pos_r),
+      .i_live         (live),
+      .i_has_word     (has_word),
+      .i_gen          (gen),
+      .i_carrier      (carrier),
+      .i_sig          (sig),
+      .i_pos          (pos),
       .i_cpre_last    (cpre_last_r),
       .i_cpre_scaled  (cpre_scaled_r),
       .i_level        (level_r),
@@ -375,158 +343,63 @@ module nd_controller
   ) u_live (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
-      .i_live     (live_r),
-      .i_carrier  (carrier_r),
+      .i_live     (live),
+      .i_carrier  (carrier),
       .i_level    (level_r),
       .o_live_cpre(o_live_cpre)
   );
 
   // Endings
 
-  // Collect endings of every source
-  always_comb begin
-    for (int i = 0; i < CONTEXTS; i++) begin
-      restart_hit[i] = live_r[i] && i_restart[carrier_r[i]];
-    end
-  end
+  // Step the context life cycle, and send one kill a cycle
+  nd_ctrl_state #(
+      .CONTEXTS(CONTEXTS)
+  ) u_state (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_cfg           (i_cfg),
+      .i_glb_enable    (i_glb.enable),
+      .i_restart       (i_restart),
+      .i_alloc_commit  (alloc_commit),
+      .i_alloc_ctx     (alloc_ctx),
+      .i_alloc_cand    (alloc_cand),
+      .i_word_apply    (word_apply),
+      .i_word_ending   (word_ending),
+      .i_word_ctx      (word_ctx),
+      .i_word_dwell    (word_dwell),
+      .i_word_pw       (dynamic_wdata.pw),
+      .i_rule_hit      (rule_hit),
+      .i_dup_hit       (dup_hit),
+      .i_nearfar_hit   (nearfar_hit),
+      .i_displace_hit  (displace_hit),
+      .i_timeout_valid (timeout_valid),
+      .i_timeout_ctx   (timeout_ctx),
+      .i_retired_valid (i_retired_valid),
+      .i_retired       (i_retired),
+      .i_ending_valid  (o_ending_valid),
+      .i_ending_ready  (i_ending_ready),
+      .i_ending_ctx    (ending_r.ctx),
+      .o_live          (live),
+      .o_busy          (busy),
+      .o_gen           (gen),
+      .o_has_word      (has_word),
+      .o_displaceable  (displaceable),
+      .o_restart_hit   (restart_hit),
+      .o_carrier       (carrier),
+      .o_sig           (sig),
+      .o_pos           (pos),
+      .o_end_kind      (end_kind),
+      .o_ctx_kill_valid(o_ctx_kill_valid),
+      .o_ctx_kill      (o_ctx_kill),
+      .o_evt_pti       (o_evt_pti),
+      .o_evt_mdp       (o_evt_mdp),
+      .o_evt_reject    (o_evt_reject)
+  );
 
-  always_comb begin
-    timeout_hit = '0;
-    if (timeout_valid) begin
-      timeout_hit[timeout_ctx] = 1'b1;
-    end
-  end
-
-  always_comb begin
-    end_now  = live_r & (restart_hit | rule_hit | dup_hit | nearfar_hit | displace_hit |
-        timeout_hit);
-    free_now = busy_r & ~live_r & killed_r & retired_r & ~report_wait_r;
-  end
-
-  // Record each ending. A restart wins over the rules, the rules over a duplicate, a duplicate
-  // over a near-far reject, that over a displacement, and that over a timeout.
-  always_ff @(posedge i_clk) begin
-    for (int i = 0; i < CONTEXTS; i++) begin
-      if (end_now[i]) begin
-        if (restart_hit[i]) begin
-          end_kind_r[i] <= END_REJECT;
-          end_reason_r[i] <= (i_glb.enable && i_cfg[carrier_r[i]].enable) ?
-              REASON_RECONFIGURED : REASON_DISABLED;
-        end else if (rule_hit[i]) begin
-          end_kind_r[i]   <= (word_dwell == DWELL_PTI) ? END_PTI :
-              (word_dwell == DWELL_MDP) ? END_MDP : END_REJECT;
-          end_reason_r[i] <= word_ending ? REASON_NONE : REASON_MISSED;
-        end else if (dup_hit[i]) begin
-          end_kind_r[i]   <= END_REJECT;
-          end_reason_r[i] <= REASON_DUPLICATE;
-        end else if (nearfar_hit[i]) begin
-          end_kind_r[i]   <= END_REJECT;
-          end_reason_r[i] <= REASON_NEARFAR;
-        end else if (displace_hit[i]) begin
-          end_kind_r[i]   <= END_REJECT;
-          end_reason_r[i] <= REASON_DISPLACED;
-        end else begin
-          end_kind_r[i]   <= END_REJECT;
-          end_reason_r[i] <= REASON_TIMEOUT;
-        end
-      end
-    end
-  end
-
-  // Step the context life cycle
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      live_r         <= '0;
-      busy_r         <= '0;
-      gen_r          <= '0;
-      has_word_r     <= '0;
-      displaceable_r <= '0;
-      kill_pending_r <= '0;
-      killed_r       <= '0;
-      retired_r      <= '0;
-      report_wait_r  <= '0;
-    end else begin
-      for (int i = 0; i < CONTEXTS; i++) begin
-        if (alloc_commit && alloc_ctx == CTX_BITS'(i)) begin
-          live_r[i]         <= 1'b1;
-          busy_r[i]         <= 1'b1;
-          gen_r[i]          <= !gen_r[i];
-          has_word_r[i]     <= 1'b0;
-          displaceable_r[i] <= 1'b0;
-          kill_pending_r[i] <= 1'b0;
-          killed_r[i]       <= 1'b0;
-          retired_r[i]      <= 1'b0;
-          report_wait_r[i]  <= 1'b0;
-        end else begin
-          if (word_apply && word_ctx == CTX_BITS'(i)) begin
-            has_word_r[i]     <= 1'b1;
-            displaceable_r[i] <= word_dwell == DWELL_MISS && dynamic_wdata.pw == PW_W'(1);
-          end
-          if (end_now[i]) begin
-            live_r[i]         <= 1'b0;
-            displaceable_r[i] <= 1'b0;
-            kill_pending_r[i] <= 1'b1;
-            report_wait_r[i]  <= word_ending && rule_hit[i] && !restart_hit[i];
-          end
-          if (kill_valid_r && kill_ctx_r == CTX_BITS'(i)) begin
-            kill_pending_r[i] <= 1'b0;
-            killed_r[i]       <= 1'b1;
-          end
-          if (i_retired_valid && CTX_BITS'(i_retired) == CTX_BITS'(i)) begin
-            retired_r[i] <= 1'b1;
-          end
-          if (o_ending_valid && i_ending_ready && ending_r.ctx == CTX_W'(i)) begin
-            report_wait_r[i] <= 1'b0;
-          end
-          if (free_now[i]) begin
-            busy_r[i] <= 1'b0;
-          end
-        end
-      end
-    end
-  end
-
-  // Record ownership fields
-  always_ff @(posedge i_clk) begin
-    if (alloc_commit) begin
-      carrier_r[alloc_ctx] <= alloc_cand.carrier;
-      sig_r[alloc_ctx]     <= alloc_cand.sig;
-      pos_r[alloc_ctx]     <= alloc_cand.pos;
-    end
-  end
-
-  // Send one kill a cycle and count the ending
-  assign kill_any = |(kill_pending_r & ~(kill_valid_r ? (CONTEXTS'(1) << kill_ctx_r) : '0));
-  assign kill_ctx = lowest(kill_pending_r & ~(kill_valid_r ? (CONTEXTS'(1) << kill_ctx_r) : '0));
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      kill_valid_r       <= 1'b0;
-      evt_pti_valid_r    <= 1'b0;
-      evt_mdp_valid_r    <= 1'b0;
-      evt_reject_valid_r <= 1'b0;
-    end else begin
-      kill_valid_r       <= kill_any;
-      evt_pti_valid_r    <= kill_any && end_kind_r[kill_ctx] == END_PTI;
-      evt_mdp_valid_r    <= kill_any && end_kind_r[kill_ctx] == END_MDP;
-      evt_reject_valid_r <= kill_any && end_kind_r[kill_ctx] == END_REJECT;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    kill_ctx_r    <= kill_ctx;
-    evt_carrier_r <= carrier_r[kill_ctx];
-  end
-
-  assign o_ctx_kill_valid = kill_valid_r;
-  assign o_ctx_kill       = CTX_W'(kill_ctx_r);
-  assign o_evt_pti        = '{valid: evt_pti_valid_r, carrier: evt_carrier_r, amount: 8'd1};
-  assign o_evt_mdp        = '{valid: evt_mdp_valid_r, carrier: evt_carrier_r, amount: 8'd1};
-  assign o_evt_reject     = '{valid: evt_reject_valid_r, carrier: evt_carrier_r, amount: 8'd1};
 
   // Queue PTI and MDP endings for the estimator. The word stages leave a restart out of their
   // decision to keep the restart input off the long paths, so it is applied here.
-  assign report_push      = word_ending && !restart_hit[word_ctx];
+  assign report_push = word_ending && !restart_hit[word_ctx];
 
   nd_fifo #(
       .DEPTH(CONTEXTS),
@@ -569,13 +442,13 @@ module nd_controller
     end
     if (pres_load_r) begin
       ending_r.ctx        <= CTX_W'(pres_ctx_r);
-      ending_r.carrier    <= carrier_r[pres_ctx_r];
-      ending_r.sig        <= sig_r[pres_ctx_r];
-      ending_r.ending     <= end_kind_r[pres_ctx_r];
+      ending_r.carrier    <= carrier[pres_ctx_r];
+      ending_r.sig        <= sig[pres_ctx_r];
+      ending_r.ending     <= end_kind[pres_ctx_r];
       ending_r.m          <= pres_static.m;
       ending_r.slot_num   <= pres_static.slot_num;
       ending_r.h          <= pres_static.h;
-      ending_r.pos        <= pos_r[pres_ctx_r];
+      ending_r.pos        <= pos[pres_ctx_r];
       ending_r.pw         <= pres_dynamic.pw;
       ending_r.md         <= pres_dynamic.md;
       ending_r.cpre       <= pres_dynamic.cpre;
@@ -627,10 +500,10 @@ module nd_controller
   // Publish live contexts and tombstones
   always_comb begin
     for (int i = 0; i < CONTEXTS; i++) begin
-      o_own[i].valid   = live_r[i];
-      o_own[i].carrier = carrier_r[i];
-      o_own[i].sig     = sig_r[i];
-      o_own[i].pos     = pos_r[i];
+      o_own[i].valid   = live[i];
+      o_own[i].carrier = carrier[i];
+      o_own[i].sig     = sig[i];
+      o_own[i].pos     = pos[i];
     end
     for (int i = 0; i < TOMBSTONES; i++) begin
       o_own[CONTEXTS+i] = tomb_own[i];
@@ -638,26 +511,9 @@ module nd_controller
   end
 
 `ifndef SYNTHESIS
-  logic own_overlap;
   logic age_over;
   logic [TIME_W-1:0] age_r[CONTEXTS];
   logic [TIME_W-1:0] bound_r[CONTEXTS];
-
-  // Flag two live contexts owning one position
-  always_comb begin
-    own_overlap = 1'b0;
-    for (int i = 0; i < CONTEXTS; i++) begin
-      for (int j = i + 1; j < CONTEXTS; j++) begin
-        if (live_r[i] && live_r[j] && carrier_r[i] == carrier_r[j] && sig_r[i] == sig_r[j] &&
-            !i_restart[carrier_r[i]] &&
-            pos_near(
-                pos_r[i], pos_r[j], pos_mask(i_cfg[carrier_r[i]].nw)
-            )) begin
-          own_overlap = 1'b1;
-        end
-      end
-    end
-  end
 
   // Track the age of every live context against its bound
   always_ff @(posedge i_clk) begin
@@ -667,7 +523,7 @@ module nd_controller
         bound_r[i] <= TIME_W'(alloc_span) * TIME_W'(cycles_per_chip(
             i_glb.capacity, alloc_cfg.rate
         ));
-      end else if (live_r[i]) begin
+      end else if (live[i]) begin
         age_r[i] <= age_r[i] + 1'b1;
       end
     end
@@ -676,23 +532,13 @@ module nd_controller
   always_comb begin
     age_over = 1'b0;
     for (int i = 0; i < CONTEXTS; i++) begin
-      if (live_r[i] && age_r[i] > bound_r[i]) begin
+      if (live[i] && age_r[i] > bound_r[i]) begin
         age_over = 1'b1;
       end
     end
   end
 
-  // Check ownership and the invariants that make it inductive, in the form the proof takes
-  a_own_exclusive :
-  assert property (@(posedge i_clk) !i_rst_n || !own_overlap);
-  a_live_busy :
-  assert property (@(posedge i_clk) !i_rst_n || (live_r & ~busy_r) == '0);
-
-  // Check a displaced context was displaceable and had no word end in flight
-  a_displaceable_live :
-  assert property (@(posedge i_clk) !i_rst_n || (displaceable_r & ~live_r) == '0);
-  a_displace_displaceable :
-  assert property (@(posedge i_clk) !i_rst_n || (displace_hit & ~displaceable_r) == '0);
+  // Check a displaced context had no word end in flight
   a_displace_settled :
   assert property (@(posedge i_clk) !i_rst_n || displace_hit == '0 || !word_busy);
 
@@ -705,27 +551,7 @@ module nd_controller
   a_age_bound :
   assert property (@(posedge i_clk) !i_rst_n || !age_over);
 
-  // Check each context ends once and is freed once
-  for (genvar i = 0; i < CONTEXTS; i++) begin : g_ctx_checks
-    a_end_once :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        end_now[i] |-> busy_r[i] && !kill_pending_r[i] && !killed_r[i]);
-    a_free_done :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        free_now[i] |-> !kill_pending_r[i] && !live_r[i]);
-  end
-
-  // Check the kill, retire and estimator handshakes
-  a_kill_ended :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_ctx_kill_valid |-> busy_r[o_ctx_kill] && !live_r[o_ctx_kill] && !killed_r[o_ctx_kill]);
-  a_retire_killed :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_retired_valid |-> !retired_r[i_retired] &&
-      (killed_r[i_retired] || (o_ctx_kill_valid && o_ctx_kill == i_retired)));
-  a_report_waiting :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_ending_valid |-> report_wait_r[ending_r.ctx] && busy_r[ending_r.ctx]);
+  // Check the estimator port and the word input
   a_ending_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_ending_valid && !i_ending_ready |=> o_ending_valid && $stable(
