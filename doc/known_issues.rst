@@ -107,21 +107,26 @@ Weaknesses
        because REJECTS counts every reason together. The verification budget
        has not been recomputed on paper for contexts created by displacement.
    * - False reports near strong preambles
-     - The limit of 10\ :sup:`-3` false reports a word period holds on noise alone. A strong
-       terminal gives false reports of its own: ``make mc-strong`` (2,000 trials a level, L 16,
-       R 8, the operating point's thresholds) measures 0.74 false reports a terminal at -1 dB
-       with N_W 4096 and M 256, and 0.38 at -1.9 dB and 1.82 at 0 dB with N_W 2048 and M 128.
-       Up to -6 dB the rate stays within the limit. The reports lie 8 to 95 chips from the
-       terminal, mostly at ±18 half-chips, and about 98 % end in MDP. They are the sidelobes of
-       the terminal's own code, which every word repeats, at 0.6 % (M 256) and 1.3 % (M 128)
-       of its peak, and no rule of doc/algorithm.rst compares a cell beyond 2 half-chips with
-       the peak that causes it. A terminal at -1 dB also keeps 6 to 9 contexts alive on
-       average (up to 24). A guard that rejects a context well below another on its carrier
-       (``make mc-guard``) removes them but loses a preamble 15 dB or more weaker on the same
-       carrier, so it is not part of the design. In the random tests the same effect gives
-       0.04 to 0.25 false reports a word period near terminals 12 to 16 dB over the crossing,
-       and with N_MD >= R - 1 every false candidate ends in MDP at word R (23 reports in 23.5
-       word periods on carrier 1 and 5 in 23.0 on carrier 14 of ``top_random_2``, R 4, N_MD 3).
+     - The near-far rules of doc/algorithm.rst remove most false reports from a
+       strong terminal's own sidelobes. ``make mc-strong-4096-256`` (600 trials a
+       level, NEARFAR 71) gives none at -6, -1 and 0 dB at 5.12 and 1.28 Mcps,
+       against 438 and 1,115 at -1 and 0 dB with NEARFAR 0. Three gaps remain.
+       A context of the terminal's first job that lies before the terminal has
+       its first word decided before the strong context's, and when that word's
+       CUW statistic passes Th_CUW and its Cpre statistic, rule 1 ends it in PTI
+       before the near-far check can end it (``top_random_3``,
+       ``top_nearfar_cuw``). Every false report left at -1 and 0 dB in the study
+       is of this kind, and a near-far check before a PTI or MDP ending removes
+       them all in the study with no change to the weak-terminal miss rates; the
+       block does not have it. With N_W 4096 and M 512 (L 8) the study gives 3 to
+       19 false reports in 600 trials at every level (99 % bound 2.0e-3 to
+       5.9e-3 a word period, against 1e-3), 6 in 300 on noise alone, because the
+       operating point's thresholds are sized for L 16. A terminal at or past
+       the window edge (96 to 110 chips) gives 296 and 602 false reports in 300
+       trials at -1 and 0 dB, and one at exactly 96 chips 53 and 100, because
+       its context at h 191 holds a quarter of its peak or less.
+       Single false PTI reports at 2.56 Mcps (4096/256, -6 dB) and on 2048/128
+       leave the 99 % bound above 1e-3 (1.37e-3 to 1.71e-3) at 600 trials.
    * - False context holding a preamble's position
      - With N_MD >= R - 1 a false context cannot be rejected, so it holds its
        position for R words. A preamble that starts at that position after
@@ -129,11 +134,10 @@ Weaknesses
        with the false context's slot, which names no word of the preamble
        (``top_random_2``, carrier 1).
    * - CUW detection on two-segment words
-     - With N_W 1024 and M 512 an ordinary word of a strong preamble can pass Th_CUW. In
-       ``top_random_3`` carrier 8 ends the sig 4 terminal 14.0 dB over the crossing in PTI at
-       its word 1 with PW 1, so its report carries the hypothesis but no timing fraction or
-       frequency of the preamble, and carrier 15 gives the false PTI listed under the failing
-       tests.
+     - The CUW rule (a PTI needs the CUW statistic above the word's Cpre
+       statistic) stops an ordinary word of the strong preamble from ending its
+       own context in PTI. A false context of the same job can still end in PTI
+       at word 1, as listed under false reports near strong preambles.
    * - Tombstone expiry scan
      - Expiry is found by a scan, up to 67 cycles after the chip count passes
        it.
@@ -145,7 +149,7 @@ Weaknesses
        and counts the rest as dropped candidates.
    * - Reject reason not visible
      - The reason of a reject (missed, timeout, reconfigured, disabled,
-       duplicate, displaced) is kept inside the controller. REJECTS counts
+       duplicate, near-far, displaced) is kept inside the controller. REJECTS counts
        every reason together.
    * - Verification block cost
      - With chip-matched correlation a block at an even hypothesis reads a
@@ -206,7 +210,13 @@ Weaknesses
        register file. The controller keeps its latest Cpre statistics twice
        (as read and scaled by SIDELOBE, 2,048 flops each), because forming the
        scaled value at the convergence check would take 64 multipliers.
+       The near-far rules added a Cpre level and a near-far value per context
+       (4,096 flops), 128 parallel level compares and 64 distance tests at each
+       word end, and a per-carrier maximum, so nd_controller grew from 137,062 to
+       182,807 cells (19,753 to 25,571 um2, ``scripts/orfs.sh synth
+       nd_controller``), and nd_peak from 78,872 to 92,445 cells. Streaming the
+       near-far compares over the neighbours would cut most of the controller's
+       share but lengthen each word end.
    * - Module size
-     - nd_controller.sv (669 lines, about 90 of them assertions),
-       nd_vdispatch.sv (714) and nd_ingress.sv (698) are past 600 lines in
+     - nd_vdispatch.sv (782 lines) and nd_ingress.sv (719) are past 600 lines in
        total, but each holds fewer than 600 lines of logic.
