@@ -89,22 +89,32 @@ void Env::set_search(uint8_t exclusion, uint8_t sidelobe, int noise_shift, uint3
   model.set_global(glb);
 }
 
+uint32_t Env::cfg3_value(int carrier, const nd::CarrierConfig& config) const {
+  return (config.cfg3() & ~reg::kCfg3NearfarMask) |
+         (static_cast<uint32_t>(nearfar[carrier]) << reg::kCfg3NearfarLsb & reg::kCfg3NearfarMask);
+}
+
 uint32_t Env::commit(int carrier, const nd::CarrierConfig& config) {
+  uint32_t cfg3 = cfg3_value(carrier, config);
   bench.write(reg::carrier(carrier, reg::kCfg0), config.cfg0());
   bench.write(reg::carrier(carrier, reg::kCfg1), config.cfg1());
   bench.write(reg::carrier(carrier, reg::kCfg2), config.cfg2());
-  bench.write(reg::carrier(carrier, reg::kCfg3), config.cfg3());
+  bench.write(reg::carrier(carrier, reg::kCfg3), cfg3);
   bench.write(reg::kError, 0x7);
   ApbResponse r = bench.access(true, reg::carrier(carrier, reg::kCommit), 1);
   expect(!r.slverr, "commit of carrier %d: PSLVERR", carrier);
   expect(r.waits <= 64, "commit of carrier %d took %u wait states", carrier, r.waits);
   uint32_t errors = bench.read(reg::kError);
+
+  // Give the model the configuration as the registers hold it, NEARFAR included
   if ((errors & (reg::kErrorConfig | reg::kErrorAdmission)) == 0) {
-    cfg[carrier] = config;
-    model.commit(carrier, config);
+    nd::CarrierConfig held =
+        nd::CarrierConfig::from_regs(config.cfg0(), config.cfg1(), config.cfg2(), cfg3);
+    cfg[carrier] = held;
+    model.commit(carrier, held);
   }
-  info("commit carrier %d cfg0 0x%08x cfg3 0x%08x: error 0x%x", carrier, config.cfg0(),
-       config.cfg3(), errors);
+  info("commit carrier %d cfg0 0x%08x cfg3 0x%08x (NEARFAR %u): error 0x%x", carrier,
+       config.cfg0(), cfg3, nearfar[carrier], errors);
   return errors & (reg::kErrorConfig | reg::kErrorAdmission);
 }
 

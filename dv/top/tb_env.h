@@ -52,6 +52,7 @@ class Env {
   nd::GlobalConfig glb;
   nd::CarrierConfig cfg[kCarriers];
   uint32_t capacity = kCapacityReal;
+  uint16_t nearfar[kCarriers] = {};  // CFG3 NEARFAR that each carrier's next commit writes
   bool ctrl_enable = false;
   bool dma_enable = false;
 
@@ -74,8 +75,15 @@ class Env {
   void set_capacity(uint32_t value);
   void set_search(uint8_t exclusion, uint8_t sidelobe, int noise_shift, uint32_t floor);
 
-  // Carrier commit; returns the ERROR bits it raised
+  // Carrier commit with the carrier's NEARFAR; returns the ERROR bits it raised
   uint32_t commit(int carrier, const nd::CarrierConfig& config);
+  uint32_t commit(int carrier, const nd::CarrierConfig& config, uint16_t nearfar_value) {
+    nearfar[carrier] = nearfar_value;
+    return commit(carrier, config);
+  }
+
+  // CFG3 as a commit of a carrier writes it
+  uint32_t cfg3_value(int carrier, const nd::CarrierConfig& config) const;
 
   // Cycles per chip of a carrier, as the block counts them
   uint64_t chip_num() const { return capacity; }

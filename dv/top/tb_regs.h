@@ -70,6 +70,8 @@ constexpr uint32_t kIntDrop = 1u << 3;
 constexpr uint32_t kCStatusActive = 1u << 0;
 constexpr uint32_t kCStatusPending = 1u << 1;
 constexpr uint32_t kCStatusNoiseValid = 1u << 2;
+constexpr uint32_t kCfg3NearfarLsb = 16;
+constexpr uint32_t kCfg3NearfarMask = 0xfffu << kCfg3NearfarLsb;
 
 }  // namespace reg
 }  // namespace tb

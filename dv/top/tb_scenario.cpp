@@ -65,10 +65,14 @@ void setup_block(Env& env, uint32_t ring_size, uint32_t coal_count) {
   env.bench.write(reg::kCoalCount, coal_count);
 }
 
+void recommend_nearfar(std::vector<Lane>& lanes) {
+  for (Lane& lane : lanes) lane.nearfar = recommended_nearfar(lane.cfg);
+}
+
 void start_lanes(Env& env, std::vector<Lane>& lanes, uint32_t slots, uint64_t seed,
                  uint32_t extra_chips) {
   for (Lane& lane : lanes) {
-    expect_eq(env.commit(lane.carrier, lane.cfg), 0, "lane commit");
+    expect_eq(env.commit(lane.carrier, lane.cfg, lane.nearfar), 0, "lane commit");
   }
   env.set_ctrl(true, true);
   env.bench.run(16);

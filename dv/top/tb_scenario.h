@@ -9,6 +9,7 @@
 
 #include "nd_channel.h"
 #include "tb_env.h"
+#include "tb_nearfar.h"
 
 namespace tb {
 
@@ -23,6 +24,7 @@ struct Lane {
   bool noise = true;
   uint64_t delay = 0;  // cycles before the first beat, so that the chip count starts later
   uint32_t slots = 0;  // slots to stream, when not the count given to start_lanes
+  uint16_t nearfar = 0;
 };
 
 // What a terminal is expected to produce
@@ -50,6 +52,9 @@ void setup_block(Env& env, uint32_t ring_size, uint32_t coal_count);
 
 // Carrier with every rate and size field given, thresholds at 8 times the noise
 nd::CarrierConfig carrier_config(int rate, int nw_code, int m_code, int r, int nmd);
+
+// Give every lane the recommended NEARFAR of its configuration
+void recommend_nearfar(std::vector<Lane>& lanes);
 
 // Commit every lane, enable the block and queue each lane's samples up to a slot start
 void start_lanes(Env& env, std::vector<Lane>& lanes, uint32_t slots, uint64_t seed,
