@@ -384,6 +384,7 @@ TB_TEST(envelope, 8000000) {
     }
   }
   info("terminals at %.2f dB and -12 dB", sure_level(lanes[0].cfg, -1000.0));
+  recommend_nearfar(lanes);
   start_lanes(env, lanes, 11, 22);
   run_lanes(env, lanes);
   finish(env, truth);
@@ -539,6 +540,7 @@ TB_TEST(burst64, 1500000) {
   }
   info("terminals at %.1f dB, %.2f dB over the expected level", kLevel,
        kLevel - expected_level(lanes[0].cfg, 0.0));
+  recommend_nearfar(lanes);
   start_lanes(env, lanes, 7, 28);
   run_lanes(env, lanes);
   env.compare_reports();

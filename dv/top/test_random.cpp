@@ -308,7 +308,9 @@ void run_random(Env& env, uint64_t seed) {
   }
 
   // Commit, enable and queue every carrier's samples, the second code after the change
-  for (Carrier& k : carriers) expect_eq(env.commit(k.number, k.cfg), 0, "carrier commit");
+  for (Carrier& k : carriers) {
+    expect_eq(env.commit(k.number, k.cfg, recommended_nearfar(k.cfg)), 0, "carrier commit");
+  }
   env.set_ctrl(true, true);
   env.bench.run(16);
   uint64_t start = env.bench.now();
@@ -358,7 +360,8 @@ void run_random(Env& env, uint64_t seed) {
           env.model.set_global(env.glb);
           break;
         default:
-          expect_eq(env.commit(a.carrier, a.cfg), 0, "commit at a planned beat");
+          expect_eq(env.commit(a.carrier, a.cfg, recommended_nearfar(a.cfg)), 0,
+                    "commit at a planned beat");
           break;
       }
       env.bench.axis.hold = false;
