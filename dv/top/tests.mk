@@ -17,7 +17,8 @@ TOP_BUILD_JOBS ?= 8
 TOP_TESTS := regs reset discards single timings noise_only endings nmd0 quarter_mdp ring_full \
     axi_error coalesce frame_tick latency late_find collision reconfig reset_traffic burst64 \
     false_alarm envelope long_words nmd3_cuw rates freq_edge stop_in_job code_in_job \
-    random_1 random_2 random_3 random_4 ring_resize renew_evict
+    random_1 random_2 random_3 random_4 ring_resize renew_evict nearfar_edge nearfar_weak \
+    nearfar_carriers nearfar_cuw
 
 # Tests past three minutes, run only by make run-top_<name>
 TOP_ALONE_TESTS := churn renew_evict_long renew_scan renew_scan_pass1 sidelobe_write slow_long

@@ -1,0 +1,264 @@
+// Strong preambles, near-far ratio and CUW rule
+
+#include <cmath>
+#include <vector>
+
+#include "tb_counts.h"
+#include "tb_scenario.h"
+#include "tb_tests.h"
+
+using namespace tb;
+
+namespace {
+
+constexpr double kPi = 3.14159265358979323846;
+
+// Placed terminal of a carrier with a signature, in stream beats
+const Placed* find_placed(const Env& env, int carrier, int sig) {
+  for (const Placed& p : env.placed)
+    if (p.carrier == carrier && p.terminal.sig == sig) return &p;
+  return nullptr;
+}
+
+// Reports of a placed terminal: its carrier and signature and a pos within 2 half-chips of its
+// first chip. The carriers of these tests restart at beat 0 and never again.
+std::vector<Report> reports_of(const Env& env, const Placed& p) {
+  std::vector<Report> list;
+  int nw = env.cfg[p.carrier].nw();
+  uint32_t pos = static_cast<uint32_t>(std::lround(p.terminal.start_half)) % (2 * nw);
+  for (const SeenReport& s : env.ring.seen) {
+    Report d = decode(s.words);
+    if (d.carrier == p.carrier && d.sig == p.terminal.sig && nd::pos_distance(d.pos, pos, nw) <= 2)
+      list.push_back(d);
+  }
+  return list;
+}
+
+// Exactly one report from each placed terminal of the lanes, and none from anything else
+void check_one_each(const Env& env, const std::vector<Lane>& lanes) {
+  for (const Lane& lane : lanes) {
+    size_t owned = 0;
+    for (const Placed& p : env.placed) {
+      if (p.carrier != lane.carrier) continue;
+      std::vector<Report> list = reports_of(env, p);
+      owned += list.size();
+      expect(list.size() == 1, "carrier %d sig %d terminal at beat %.1f (%.1f dB): %zu reports",
+             p.carrier, p.terminal.sig, p.terminal.start_half, p.terminal.ec_n0_db, list.size());
+    }
+    size_t total = 0;
+    for (const SeenReport& s : env.ring.seen) total += decode(s.words).carrier == lane.carrier;
+    info("carrier %d (NEARFAR %u): %zu reports, %zu of its terminals", lane.carrier,
+         lane.nearfar, total, owned);
+    for (const SeenReport& s : env.ring.seen) {
+      Report d = decode(s.words);
+      bool known = false;
+      for (const Placed& p : env.placed) {
+        if (p.carrier != d.carrier || p.terminal.sig != d.sig) continue;
+        int nw = env.cfg[p.carrier].nw();
+        uint32_t pos = static_cast<uint32_t>(std::lround(p.terminal.start_half)) % (2 * nw);
+        known = known || nd::pos_distance(d.pos, pos, nw) <= 2;
+      }
+      if (d.carrier == lane.carrier && !known)
+        error("false report near a strong terminal: %s", describe(s.words).c_str());
+    }
+  }
+}
+
+// CFG3 holds the committed NEARFAR beside XI_VER
+void check_cfg3(Env& env, const std::vector<Lane>& lanes) {
+  for (const Lane& lane : lanes) {
+    uint32_t want = env.cfg3_value(lane.carrier, lane.cfg);
+    expect_eq(env.read_carrier(lane.carrier, reg::kCfg3), want, "CFG3 with NEARFAR");
+  }
+}
+
+// Compare with the model, then the counters within the flagged races
+void compare(Env& env) {
+  env.compare_reports();
+  env.check_counters();
+  check_counter_ranges(env);
+}
+
+// Lower CAPACITY so that the N_W 4096 words of R 8 stay within a few minutes
+void lower_capacity(Env& env, const std::vector<Lane>& lanes) {
+  uint32_t capacity = admitting_capacity(lanes, {96, 112, 128, 166});
+  expect(capacity != 0, "no capacity admits the carriers");
+  info("capacity %u, %u cycles a chip at 5.12 Mcps", capacity, capacity / 4);
+  env.set_capacity(capacity);
+}
+
+}  // namespace
+
+TB_TEST(nearfar_edge, 2500000) {
+  setup_block(env, 16, 1);
+
+  // One terminal starts at half-chip 192, just past the window, so hypothesis 191 sees a quarter
+  // of its peak; the other has its peak at hypothesis 191
+  std::vector<Lane> lanes(2);
+  const double h[2] = {192.0, 191.0};
+  const int sig[2] = {5, 9};
+  const double freq[2] = {1200.0, -2500.0};
+  for (int c = 0; c < 2; ++c) {
+    lanes[c].carrier = c;
+    lanes[c].cfg = operating_point();
+    lanes[c].cfg.agc_gain_init = kGainInit;
+    lanes[c].terminals.push_back(terminal_at(lanes[c].cfg, 1, h[c], sig[c], 0.0, freq[c], 8, true));
+    info("carrier %d: sig %d at 0 dB starting at h %.0f of slot 1", c, sig[c], h[c]);
+  }
+  recommend_nearfar(lanes);
+  lower_capacity(env, lanes);
+  start_lanes(env, lanes, 10, 41, 300);
+  check_cfg3(env, lanes);
+  run_lanes(env, lanes);
+  compare(env);
+  check_one_each(env, lanes);
+
+  // The report names hypothesis 191 of slot 1, and the terminal ends in PTI at its CUW
+  for (const Lane& lane : lanes) {
+    const Placed* p = find_placed(env, lane.carrier, lane.terminals[0].sig);
+    for (const Report& d : reports_of(env, *p)) {
+      expect_eq(d.ending, 1, "ending of the terminal at the window edge");
+      expect_eq(d.slot, 1, "slot of the terminal at the window edge");
+      expect_eq(d.pw + d.md, 8, "PW + MD of the terminal at the window edge");
+    }
+  }
+}
+
+TB_TEST(nearfar_weak, 2500000) {
+  setup_block(env, 16, 1);
+  std::vector<Lane> lanes(1);
+  Lane& lane = lanes[0];
+  lane.carrier = 0;
+  lane.cfg = operating_point();
+  lane.cfg.agc_gain_init = kGainInit;
+  lane.nearfar = 51;
+  const int r = lane.cfg.r;
+  const int blank = 5;
+  const int strong_sig = 2;
+  const int weak_sig = 11;
+
+  // Terminal B, 14 dB below A and 121 half-chips after it, has word 5 blanked, so its context
+  // misses that word with a Cpre statistic near the noise, below A's scaled level
+  nd::Terminal a = terminal_at(lane.cfg, 1, 30, strong_sig, -6.0, 400.0, r, true);
+  nd::Terminal b = terminal_at(lane.cfg, 1, 151, weak_sig, -20.0, -300.0, r, true);
+  nd::Terminal before = b;
+  before.words = blank;
+  before.cuw = false;
+  nd::Terminal after = b;
+  double shift = 2.0 * lane.cfg.nw() * (blank + 1);
+  after.words = r - blank - 1;
+  after.start_half += shift;
+  after.phase = b.phase + 2.0 * kPi * b.freq_hz * shift / (2.0 * 1.28e6 * (1 << lane.cfg.rate));
+  lane.terminals = {a, before, after};
+  info("sig %d at -6 dB at h 30, sig %d at -20 dB at h 151 with word %d blanked", strong_sig,
+       weak_sig, blank);
+  lower_capacity(env, lanes);
+  start_lanes(env, lanes, 10, 42, 300);
+
+  // Check B as the whole preamble it stands for
+  double offset = 0;
+  for (size_t i = 0; i < env.placed.size(); ++i) {
+    if (env.placed[i].terminal.sig != weak_sig) continue;
+    offset = env.placed[i].terminal.start_half - before.start_half;
+    env.placed.erase(env.placed.begin() + static_cast<long>(i));
+    --i;
+  }
+  nd::Terminal whole = b;
+  whole.start_half += offset;
+  env.placed.push_back({lane.carrier, whole});
+
+  check_cfg3(env, lanes);
+  run_lanes(env, lanes);
+  compare(env);
+  check_one_each(env, lanes);
+
+  // B keeps its context through the missed word and ends in PTI at its CUW
+  const Placed* weak = find_placed(env, lane.carrier, weak_sig);
+  for (const Report& d : reports_of(env, *weak)) {
+    info("weak terminal: %s slot %u PW %d MD %d Cpre level %u", d.ending == 1 ? "PTI" : "MDP",
+         d.slot, d.pw, d.md, d.cpre);
+    expect_eq(d.ending, 1, "ending of the weak terminal");
+    expect(d.md >= 1, "weak terminal reported with MD %d, so its blanked word passed", d.md);
+    expect_eq(d.slot + d.pw + d.md, 1 + r, "slot + PW + MD of the weak terminal");
+  }
+  const Placed* strong = find_placed(env, lane.carrier, strong_sig);
+  for (const Report& d : reports_of(env, *strong)) expect_eq(d.ending, 1, "ending of terminal A");
+
+  // Show the margin the rule keeps, from the model's words of B's context
+  for (const nd::EndingRecord& e : env.model.endings) {
+    if (e.carrier != lane.carrier || e.sig != weak_sig) continue;
+    info("model: sig %d context from slot %u ends with reason %d, Cpre level %u", e.sig,
+         e.context.slot, static_cast<int>(e.reason), e.context.cpre_level);
+  }
+}
+
+TB_TEST(nearfar_carriers, 2500000) {
+  setup_block(env, 16, 1);
+
+  // A 4096/256 carrier and a 2048/128 carrier, whose sidelobes reach 1.4 % and need the larger
+  // ratio, each with a terminal at 0 dB
+  std::vector<Lane> lanes(2);
+  lanes[0].carrier = 2;
+  lanes[0].cfg = operating_point();
+  lanes[1].carrier = 3;
+  lanes[1].cfg = operating_point();
+  lanes[1].cfg.nw_code = 1;
+  lanes[1].cfg.m_code = 0;
+  const double h[2] = {60.0, 100.0};
+  const int sig[2] = {3, 12};
+  const double freq[2] = {-800.0, 2000.0};
+  for (int k = 0; k < 2; ++k) {
+    lanes[k].cfg.agc_gain_init = kGainInit;
+    lanes[k].terminals.push_back(terminal_at(lanes[k].cfg, 1, h[k], sig[k], 0.0, freq[k], 8, true));
+  }
+  recommend_nearfar(lanes);
+  expect_eq(lanes[0].nearfar, 51, "recommended NEARFAR of N_W 4096 and M 256");
+  expect_eq(lanes[1].nearfar, 114, "recommended NEARFAR of N_W 2048 and M 128");
+  lower_capacity(env, lanes);
+  start_lanes(env, lanes, 10, 43, 300);
+  check_cfg3(env, lanes);
+  run_lanes(env, lanes);
+  compare(env);
+  check_one_each(env, lanes);
+  for (const Lane& lane : lanes) {
+    const Placed* p = find_placed(env, lane.carrier, lane.terminals[0].sig);
+    for (const Report& d : reports_of(env, *p)) expect_eq(d.ending, 1, "ending of a terminal");
+  }
+}
+
+TB_TEST(nearfar_cuw, 1500000) {
+  setup_block(env, 16, 1);
+
+  // Two-segment words, where an ordinary word of a strong terminal can pass Th_CUW on the CUW
+  // code. These carriers and the channel seed gave a PTI before word R under the old rule.
+  const int r = 6;
+  const int carriers[4] = {3, 7, 8, 9};
+  std::vector<Lane> lanes(4);
+  for (int k = 0; k < 4; ++k) {
+    Lane& lane = lanes[k];
+    int c = carriers[k];
+    lane.carrier = c;
+    lane.cfg = carrier_config(2, 0, 2, r, 1);
+    lane.cfg.xi_cpre = 0x80;
+    lane.cfg.xi_ver = 0x50;
+    lane.cfg.xi_cuw = 0x50;
+    lane.terminals.push_back(terminal_at(lane.cfg, 1, 20 + 9 * c, c, 0.0, 0.0, r, true));
+  }
+  recommend_nearfar(lanes);
+  start_lanes(env, lanes, 10, 1, 200);
+  check_cfg3(env, lanes);
+  run_lanes(env, lanes);
+  compare(env);
+  check_one_each(env, lanes);
+
+  // Each ends in PTI at its real CUW, after word R
+  for (const Lane& lane : lanes) {
+    const Placed* p = find_placed(env, lane.carrier, lane.terminals[0].sig);
+    for (const Report& d : reports_of(env, *p)) {
+      info("carrier %d sig %d: %s slot %u PW %d MD %d", d.carrier, d.sig,
+           d.ending == 1 ? "PTI" : "MDP", d.slot, d.pw, d.md);
+      expect_eq(d.ending, 1, "ending of a strong terminal on two-segment words");
+      expect_eq(d.slot + d.pw + d.md, 1 + r, "slot + PW + MD, the word of the PTI");
+    }
+  }
+}
