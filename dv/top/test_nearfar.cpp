@@ -155,17 +155,15 @@ TB_TEST(nearfar_weak, 2500000) {
   lower_capacity(env, lanes);
   start_lanes(env, lanes, 10, 42, 300);
 
-  // Check B as the whole preamble it stands for
-  double offset = 0;
-  for (size_t i = 0; i < env.placed.size(); ++i) {
-    if (env.placed[i].terminal.sig != weak_sig) continue;
-    offset = env.placed[i].terminal.start_half - before.start_half;
-    env.placed.erase(env.placed.begin() + static_cast<long>(i));
-    --i;
-  }
+  // Check B as the whole preamble that its two pieces stand for
+  const Placed* placed_a = find_placed(env, lane.carrier, strong_sig);
   nd::Terminal whole = b;
-  whole.start_half += offset;
-  env.placed.push_back({lane.carrier, whole});
+  whole.start_half += placed_a->terminal.start_half - a.start_half;
+  std::vector<Placed> kept;
+  for (const Placed& p : env.placed)
+    if (p.carrier != lane.carrier || p.terminal.sig != weak_sig) kept.push_back(p);
+  kept.push_back({lane.carrier, whole});
+  env.placed = kept;
 
   check_cfg3(env, lanes);
   run_lanes(env, lanes);
