@@ -19,12 +19,13 @@ constexpr uint64_t kRaceMarginBeats = 4000;
 // and a convergence flag that of the context that survives. A context-flagged job can swap a
 // context for a drop once for each context that ended within the margin before its release,
 // at most once per candidate. An ownership-flagged job can add or remove a context for each
-// candidate it released or had owned, and a context that ends early by a flagged threshold or
-// timeout can let the search find its preamble once more.
+// candidate it released or had owned, and a job whose search reference is flagged one for each
+// candidate or owned cell that the other reference changes. A context that ends early by a
+// flagged threshold or timeout can let the search find its preamble once more.
 struct CounterSlack {
   uint32_t moves = 0;   // endings that can change category
   uint32_t flips = 0;   // candidates that can swap a context for a drop
-  uint32_t owned = 0;   // candidates whose ownership can change
+  uint32_t owned = 0;   // candidates whose ownership or search threshold can change
   uint32_t refinds = 0; // contexts that can end early and be found again
 
   uint32_t endings_slack() const { return moves + flips + owned + refinds; }
@@ -49,6 +50,7 @@ inline CounterSlack counter_slack(const nd::Model& model, int carrier) {
     uint32_t released = static_cast<uint32_t>(j.peaks.released.size());
     if (j.race & nd::kRaceOwnership)
       s.owned += released + static_cast<uint32_t>(j.peaks.owner_hits.size());
+    if (j.race & nd::kRaceSearch) s.owned += j.search_moves;
     if (j.race & nd::kRaceContext) {
       uint32_t ended = 1;
       for (const nd::EndingRecord& e : model.endings)

@@ -230,8 +230,10 @@ int Env::compare_reports() {
     while (it != range.second && matched[it->second]) ++it;
     if (it == range.second) {
       ++extra;
-      if (carrier_race(d.carrier) & (nd::kRaceContext | nd::kRaceOwnership | nd::kRaceConverge))
-        info("report not predicted, carrier has context, ownership or convergence races: %s",
+      if (carrier_race(d.carrier) &
+          (nd::kRaceContext | nd::kRaceOwnership | nd::kRaceConverge | nd::kRaceSearch))
+        info("report not predicted, carrier has context, ownership, convergence or search "
+             "reference races: %s",
              describe(s.words).c_str());
       else
         error("report not predicted by the model: %s", describe(s.words).c_str());
