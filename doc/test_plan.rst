@@ -193,9 +193,12 @@ exists in its area's ``tests.mk``.
        CUW rule, NEARFAR (CFG3)
      - ``model_nearfar_rules``, ``model_cuw_rule``, ``model_search_ref``,
        ``model_search_race``, ``model_nearfar_block``, ``model_nearfar_off``,
-       ``controller_nearfar``, ``controller_nearfar_level``, ``controller_cuw_rule``,
-       ``peak_search_ref``, ``back_regs_nearfar``, ``top_nearfar_edge``, ``top_nearfar_weak``,
-       ``top_nearfar_carriers``
+       ``controller_nearfar_192``, ``controller_nearfar_new``, ``controller_nearfar_old``,
+       ``controller_nearfar_first``, ``controller_nearfar_off``, ``controller_nearfar_miss``,
+       ``controller_cuw_cpre``, ``controller_live_cpre``, ``controller_random_nearfar``,
+       ``peak_near_prev``, ``peak_near_live``, ``peak_near_off``, ``peak_near_restart``,
+       ``peak_near_drop``, ``back_regs_nearfar``, ``top_nearfar_edge``, ``top_nearfar_weak``,
+       ``top_nearfar_carriers``, ``top_nearfar_cuw``
 
 Targets and invariants
 ----------------------
@@ -307,9 +310,9 @@ within 4,000 cycles of each other, and the comparison is loose in exactly these 
        job's start, and the threshold from another value releases other candidates or owns
        other cells. ``search_moves`` gives the number of candidates and owned cells that
        change, and the contexts of the job carry the flag into their reports. The flag is
-       meant to be read like ``kRaceOwnership``. ``dv/top/tb_env.cpp`` and
-       ``dv/top/tb_counts.h`` do not read it yet, so a carrier with a flagged job is still
-       compared exactly.
+       read by the top-level harness like ``kRaceOwnership``. The window extends past the
+       job's start by one pass and the search pipeline, because the thresholds are taken at
+       the job's first statistic.
    * - A model report that was not seen
      - Printed, not counted, when the report carries any flag other than ``kRaceOrder``.
    * - DISCARDS, DROPPED_HYPS and OVERFLOWS (zero)
@@ -621,20 +624,22 @@ that covers its fix.
        NEARFAR taken from the profile at zero offset let sidelobes through every word. NEARFAR
        is set per carrier from the profile at ±3 kHz, and a combination beyond the field is
        stated as unprotected.
-     - ``make mc-strong`` at 1.28, 2.56 and 5.12 Mcps with offsets up to ±3 kHz (outside CI),
-       and the table of recommended NEARFAR values in algorithm.rst
+     - ``make mc-sidelobes`` (the profile at 1.28, 2.56 and 5.12 Mcps with offsets up to
+       3 kHz, outside CI), the table of recommended NEARFAR values in algorithm.rst, and
+       ``make mc-strong-4096-256``, ``mc-strong-4096-512`` and ``mc-strong-2048-128``
    * - A strong terminal just past the window, a dropped job or a frame tick left Tprev at a
        quarter of the peak or at zero, and sidelobes passed every job. The search reference
        also takes the largest Cpre level of the carrier's live contexts.
      - ``model_search_ref`` (Tprev from the previous job, Lmax from a live context, Tprev
-       cleared by a restart and by a dropped job), ``model_search_race``, ``peak_search_ref``,
+       cleared by a restart and by a dropped job), ``model_search_race``, ``peak_near_prev``,
+       ``peak_near_live``, ``peak_near_drop``,
        ``top_nearfar_edge`` (strong terminal at the window edge gives one report), and
-       ``make mc-strong`` with delays of 96 to 110 chips and a dropped job
+       ``make mc-strong-edge`` with delays of 96 to 110 chips and a dropped job
    * - A weak terminal 14 dB below a strong one that missed one word was rejected on its
        latest Cpre statistic, which lost the N_MD tolerance. The near-far check compares Cpre
        levels, which a missed word leaves unchanged.
      - ``model_cuw_rule`` (a missed word keeps the level), ``model_nearfar_block`` (a context
-       that misses a word is judged on its level), ``controller_nearfar_level``,
+       that misses a word is judged on its level), ``controller_nearfar_miss``,
        ``top_nearfar_weak`` (the weak terminal misses a word and still ends in PTI with its
        report)
    * - One global NEARFAR, written live, could not serve carriers of different N_W and M. NEARFAR
@@ -647,12 +652,13 @@ the search threshold in fixed and floating point, Tjob and the near-far check at
 half-chips in both directions, across the wrap and with a first-word context.
 ``model_nearfar_block`` runs the check at a word end in the block model: two contexts end in one
 word end, 193 half-chips either side stays, a level equal to the scaled value stays, and the
-duplicate reason wins over near-far. ``model_cuw_rule`` and ``controller_cuw_rule`` check PTI on
+duplicate reason wins over near-far. ``model_cuw_rule`` and ``controller_cuw_cpre`` check PTI on
 an ordinary word whose CUW statistic passes Th_CUW but is not above its Cpre statistic.
 ``model_nearfar_off`` runs a strong and a weak terminal 90 half-chips apart with NEARFAR 0, where
 Th_search equals Th_Cpre and both terminals end in PTI as before the change, and with NEARFAR
-0x400, where the weak one ends near-far. ``controller_nearfar`` checks the controller's check,
-its reason and its precedence against the model's rules. The expected values of the model tests
+0x400, where the weak one ends near-far. The ``controller_nearfar_*`` tests check the
+controller's check, its reason and its precedence against the testbench's own model of the
+rules, and ``top_nearfar_cuw`` runs the CUW rule on four carriers of N_W 1024 and M 512. The expected values of the model tests
 are worked out by hand or recomputed in the test from the job and word records.
 
 Coverage
@@ -950,6 +956,3 @@ Not yet covered
 ---------------
 
 * Total SRAM against the 2.5 Mbit limit is taken from synthesis, not from a test.
-* The controller, peak manager, register and top-level tests of the near-far rules named under
-  Strong-preamble cases are being written and are not yet in their areas' tests.mk. Until the
-  block has the rules, top-level tests that set NEARFAR do not match the model.
