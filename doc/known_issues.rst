@@ -14,25 +14,28 @@ Failing tests and surviving mutants
 
    * - Item
      - Reason
-   * - ``top_random_1``, ``top_random_3`` and ``top_random_4``, false reports near preambles
-     - The exactly-once check fails a false report within one segment of a placed preamble,
-       because doc/algorithm.rst limits false reports only on noise alone at the operating
-       point. The model gives every one of these reports too. ``top_random_4`` has five false
-       MDP reports in 23.5 word periods on carrier 1 (N_W 2048, M 128, R 8, N_MD 3 and the
-       operating point's thresholds), 16 to 71 chips from a terminal at 0 dB (15.1 dB over the
-       crossing), two of them with the signatures of the terminals at 0 and -1.9 dB.
-       ``top_random_1`` has three false MDP reports in 11.8 word periods on carrier 13 (N_W
-       2048, M 512, R 4, N_MD 2), 47 to 77 chips before a terminal 16.1 dB over the crossing.
-       ``top_random_3`` has one false PTI with PW 1 at word 1 in 23.5 word periods on carrier
-       15 (N_W 1024, M 512, N_MD 0), 80 chips before a terminal 14.3 dB over the crossing.
+   * - ``top_nearfar_cuw`` and ``top_random_3``, false PTI at word 1
+     - On carriers of N_W 1024 and M 512 a context of a 0 dB terminal's first job, 10 to
+       80 chips from it, has a word-1 CUW statistic above Th_CUW and above its Cpre
+       statistic, so rule 1 ends it in PTI before the near-far check can end it.
+       ``top_nearfar_cuw`` gives two such reports on carrier 8 (XI_CUW 0x50) and
+       ``top_random_3`` one on carrier 15 (N_MD 0, XI_CUW 0x5f). The model gives the same
+       reports, and the real terminals end in PTI at word R.
    * - ``top_random_2``
-     - On carrier 1 (N_W 2048, M 128, R 4, N_MD 3) a sig 8 context created in slot 1, 1 chip
-       from a terminal that starts in slot 3, passes that terminal's words and ends in MDP at
-       word R with slot 1 in its report. No report names a slot inside the preamble, so the
-       expected terminal is missed. With N_MD >= R - 1 a false context cannot be rejected and
-       holds its position for R words. Carrier 12 (N_W 1024, M 512, R 9, N_MD 3 after its
-       reconfiguration) also has two false MDP reports near terminals 12.6 and 14.7 dB over the
-       crossing, which fail as above.
+     - On carrier 1 (N_W 2048, M 128, R 4, N_MD 3) a sig 8 context created in slot 1, 13
+       chips from a 0 dB terminal and above that terminal's near-far value, verifies the
+       sig 8 terminal that starts in slot 3 at its position and ends in MDP with slot 1 in
+       its report. No report names a slot inside that preamble, so the expected terminal is
+       missed. With N_MD >= R - 1 a false context cannot be rejected and holds its position
+       for R words. The model gives the same report.
+   * - ``top_random_4``
+     - Carrier 1 (N_W 2048, M 128, R 8, N_MD 3, NEARFAR 114) reports no sig 4 terminal at
+       -13 dB (1.0 dB over the sure level) that starts in slot 7, 15 chips from a -1.9 dB
+       terminal while a 0 dB terminal is live 59 chips away. The model misses it too. The
+       harness's sure level does not allow for the near-far cost, by which a terminal more
+       than 10·log10(4096/NEARFAR) dB below a live one within 192 half-chips is not
+       acquired, so the expectation may be too strict. Which rule ended it has not been
+       analyzed.
    * - Two mutants waived
      - m23 (the reset value of a peak job's quiet flag, which is cleared at
        every job start before it is read) and m29 (a loop in nd_ingress that
