@@ -63,14 +63,19 @@ Every feature below runs end to end through the ports in the top-level tests
   estimate, 32-byte reports written
   as two-beat AXI4 bursts with up to 16 outstanding, host ring full and error
   handling, and interrupt coalescing.
+- Near-far rules for strong preambles, set per carrier by NEARFAR: a search
+  threshold raised by the carrier's previous job and its live contexts, a
+  near-far check that ends a context far weaker than one within 192
+  half-chips, and a PTI only when the CUW statistic also beats the word's
+  Cpre statistic.
 - APB4 registers with shadowed per-carrier configuration, an admission check
   at commit, and counters.
 
 ## Measured results
 
 Acquisition figures are for the operating point of doc/algorithm.rst: XI_CPRE
-5.0, XI_VER 2.5, XI_CUW 5.0 and N_MD 3 at M 256, L 16, R 8 and 5.12 Mcps, with
-frequency offsets up to 3 kHz.
+5.0, XI_VER 2.5, XI_CUW 5.0, N_MD 3 and NEARFAR 71 at M 256, L 16, R 8 and
+5.12 Mcps, with frequency offsets up to 3 kHz.
 
 | Figure | Result | Target | Make target |
 |---|---|---|---|
@@ -78,7 +83,10 @@ frequency offsets up to 3 kHz.
 | Preamble miss rate at Ec/N0 = -21 dB | 5e-4 (1 miss in 2,000 trials) | | `make mc` |
 | Fixed-point loss against floating point at a miss rate of 1e-2 | 0.05 dB | 0.3 dB | `make mc` |
 | False reports on noise alone | none in 12,000 word periods (below 4.4e-4 a word and carrier at 99 %) | 1e-3 a word and carrier | `make mc` |
-| False reports near one strong terminal, N_W 4096, M 256 | within the noise-alone limit up to -6 dB; 0.74 a terminal (8.8e-2 a word period) at -1 dB | none set (see known issues) | `make mc-strong` |
+| False reports near one strong terminal at -6, -1 and 0 dB, N_W 4096, M 256, 5.12 Mcps | none in 600 trials a level (below 9.8e-4 a word period at 99 %); 438 and 1,115 at -1 and 0 dB with NEARFAR 0 | 1e-3 a word period and carrier | `make mc-strong-4096-256` |
+| False reports near one strong terminal, N_W 4096, M 512 | 3 to 19 in 600 trials a level (up to 5.9e-3 a word period at 99 %) | 1e-3 (missed, see known issues) | `make mc-strong-4096-512` |
+| Live false contexts per strong terminal, L 16 | 0.16 to 0.54 on average | at most 1 | `make mc-strong-4096-256`, `make mc-strong-2048-128` |
+| Miss rate of a terminal at -21 dB near a stronger one on its carrier, NEARFAR 71 | 2e-2 at 9 to 11 dB apart, 0.17 at 15 dB, 0.96 at 20 dB (2.5e-3 alone) | none set | `make mc-strong-weak` |
 | Live false contexts, 16 carriers of N_W 4096, R 8 | mean 3.9, 99.9th percentile 11 of 64 | well inside 64 | `make mc` |
 | Preamble miss rate at Ec/N0 = -19.5 dB | none in 30,000 trials (below 1e-4 at 95 %) | | `make mc-deep` |
 | Search cycles per carrier-slot (N_W 1024, M 256) | 4,196 | 4 x (N_W + 25) = 4,196 | `make run-search_cycles` |
@@ -92,17 +100,18 @@ frequency offsets up to 3 kHz.
 | CORDIC angle error, magnitudes 1 to 2^35 | at most 4 LSB of pi/32768 (model), 3.53 LSB (RTL test) | 4 LSB | `make run-model_cordic_norm`, `make run-back_est_cordic` |
 | SRAM in macros | 2,347,648 bits | 2.5 Mbit | `make run-front_ram_macros`, doc/implementation.rst |
 | Whole-block synthesis at WC, 2,350 ps | no negative slack, worst +280.5 ps, 719,564 cells, 194,132 um2 with 70 macros (commit feb683e, the current RTL) | no negative slack | `make synth` |
-| Unit layouts at WC and BC, with hold at its own 20 ps uncertainty | nd_codegen, nd_report_dma, nd_estimator and nd_ingress pass with no DRC and no negative slack; nd_fht_dpdi, nd_sample_mem and nd_noise stopped in routing, the other six not started with these constraints (missed, see known issues) | every unit | `make pnr` |
+| Unit layouts at WC and BC, with hold at its own 20 ps uncertainty | nd_codegen, nd_report_dma, nd_estimator, nd_ingress and nd_noise pass with no DRC and no negative slack; the other eight have no finished layout with these constraints (missed, see known issues) | every unit | `make pnr` |
 | Top-level test top_single with one unit netlist in the RTL top | passes for each of the 13 units; the netlists of nd_search, nd_verify, nd_controller, nd_ingress and nd_regs are of the current RTL, the other eight from commit 13632e4 | every unit | `make gate-top-units` |
 | Line and branch coverage of the RTL | 99.1 % and 97.7 %, 28 of 28 cover points (commit feb683e, whose back_regs_commit run failed on a test slip fixed since) | 90 % | `make coverage` |
 | Mutants | at commit feb683e, 23 killed and m17 proved equivalent by eqy of the 25 that ran before the run was stopped; m08 hit the wall-clock time-out with no CPU time on a machine out of memory, and m10, m23, m27, m28 and m29 (two of them waived) did not run. At f8fb76a m08, m10, m27 and m28 were killed | every one caught or proved, at most two waived | `make mutants` |
 | Proofs of ownership, displacement and the controller bound (4 contexts) | 4 of 4 tasks pass, two of them unbounded (commit feb683e) | pass | `make formal` |
 
 Release 1.0 is not claimed. Its criteria that are unmet are the layout of
-every unit at both corners (four of thirteen pass), a finished top_single
-on the whole-block netlist and on eight unit netlists of the current RTL, and the
-failing top-level tests listed in doc/known_issues.rst, which find false
-reports near strong preambles.
+every unit at both corners (five of thirteen pass), top_single on the
+whole-block netlist and on the unit netlists of the current RTL, and the
+failing top-level tests listed in doc/known_issues.rst. Two of those find a
+false PTI at word 1 from a context of a strong preamble on two-segment words,
+which the near-far rules do not yet end.
 
 `make pnr` lays six units out at a reduced size, set by the parameters in
 syn/layout_sizes.txt: nd_controller (`CONTEXTS`, `TOMBSTONES`), nd_search
