@@ -81,16 +81,18 @@ Missed targets and checks not yet met
        time-out with no CPU time while the machine was out of memory, which
        counts as no kill.
    * - Gate-level check
-     - Every unit and the whole-block netlist leave reset from unknown state
-       with every control output known (``make gate``). top_single, which
-       carries a preamble from the sample port to a report on the AXI port,
-       passes with the netlist of each of the 13 units alone in the RTL top
-       level (``make gate-top-units``). The netlists of nd_search, nd_verify,
-       nd_controller, nd_ingress and nd_regs are of the RTL as it stands, and
-       those of the eight other units from commit 13632e4, before chip-matched
-       correlation. The whole-block netlist of commit d06a627 converts in
-       Verilator in 17.8 minutes and 5.02 GB and compiles, but top_single on it
-       had not finished when this was written (250,000 cycles in 8.5 minutes).
+     - The gate-level builds now flatten each netlist onto the cell functions
+       of the ASAP7 Liberty files with Yosys. With this flow the netlists of
+       nd_report_dma, nd_codegen, nd_estimator, nd_sample_mem, nd_fht_dpdi,
+       nd_noise and nd_verify leave reset from unknown state with every
+       control output known (``make gate-<unit>``), and top_single passes with
+       the nd_verify netlist alone in the RTL top, all from commit 9e4756d.
+       The other six units and the whole block have not been run with it.
+       With the earlier flow top_single passed with each of the 13 unit
+       netlists, eight of them from commit 13632e4. top_single has not
+       finished on a whole-block netlist. ``make gate-back`` does not build,
+       because dv/back/tb_back_est.sv names an instance inside nd_estimator
+       (u_cordic_first) that a netlist does not have.
 
 Weaknesses
 ----------

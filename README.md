@@ -101,7 +101,8 @@ Acquisition figures are for the operating point of doc/algorithm.rst: XI_CPRE
 | SRAM in macros | 2,347,648 bits | 2.5 Mbit | `make run-front_ram_macros`, doc/implementation.rst |
 | Whole-block synthesis at WC, 2,350 ps | no negative slack, worst +280.5 ps, 719,564 cells, 194,132 um2 with 70 macros (commit feb683e, the current RTL) | no negative slack | `make synth` |
 | Unit layouts at WC and BC, with hold at its own 20 ps uncertainty | nd_codegen, nd_report_dma, nd_estimator, nd_ingress and nd_noise pass with no DRC and no negative slack; the other eight have no finished layout with these constraints (missed, see known issues) | every unit | `make pnr` |
-| Top-level test top_single with one unit netlist in the RTL top | passes for each of the 13 units; the netlists of nd_search, nd_verify, nd_controller, nd_ingress and nd_regs are of the current RTL, the other eight from commit 13632e4 | every unit | `make gate-top-units` |
+| Top-level test top_single with one unit netlist in the RTL top, netlists flattened by Yosys | passes with nd_verify (netlist of commit 9e4756d, its RTL unchanged since); not yet run on the other twelve with this flow. With the earlier flow it passed for all 13, eight of them from commit 13632e4 | every unit | `make gate-top-units` |
+| Reset from unknown state in Icarus, netlists flattened by Yosys | nd_report_dma, nd_codegen, nd_estimator, nd_sample_mem, nd_fht_dpdi, nd_noise and nd_verify leave reset with every control output known; not yet run on the other six and the whole block with this flow | every unit and the block | `make gate` |
 | Line and branch coverage of the RTL | 99.1 % and 97.7 %, 28 of 28 cover points (commit feb683e, whose back_regs_commit run failed on a test slip fixed since) | 90 % | `make coverage` |
 | Mutants | at commit feb683e, 23 killed and m17 proved equivalent by eqy of the 25 that ran before the run was stopped; m08 hit the wall-clock time-out with no CPU time on a machine out of memory, and m10, m23, m27, m28 and m29 (two of them waived) did not run. At f8fb76a m08, m10, m27 and m28 were killed | every one caught or proved, at most two waived | `make mutants` |
 | Proofs of ownership, displacement and the controller bound (4 contexts) | 4 of 4 tasks pass, two of them unbounded (commit feb683e) | pass | `make formal` |
