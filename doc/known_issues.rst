@@ -69,17 +69,15 @@ Missed targets and checks not yet met
        were not started with these constraints. Their earlier attempts, with 50 ps of hold uncertainty,
        stopped in hold repair and placement (doc/implementation.rst).
    * - CI time
-     - ``.ci/run`` took 2,877 s at commit f8fb76a in a clean clone with an
-       empty HOME on a fresh 8-core machine, against the half hour that CI
-       aims at.
-       A run at commit feb683e, on a machine shared with two layouts, two
-       syntheses and the gate-level builds, passed lint, elab and formal and
-       every test except back_regs_commit (a slip of the test, fixed in
-       0fb90bb) and the four random tests listed above, and reached 99.1 % of
-       lines and 97.7 % of branches. It was stopped in the mutants, with 23
-       killed and m17 proved equivalent, and m08 stopped on the wall-clock
-       time-out with no CPU time while the machine was out of memory, which
-       counts as no kill.
+     - ``.ci/run`` took 2,693 s in CI on a fresh 8-core machine at the commit
+       before the near-far rules, against the half hour that CI aims at. Since
+       then every test runs once, on a coverage build with assertions on, for
+       both ``make test`` and ``make coverage``, the one-time code of the
+       simulators is compiled without optimization, and the mutants share a
+       compiler cache and start once the top-level build is done. A schedule
+       model fed with CPU times measured here puts ``make ci`` at about 1,450 to
+       1,650 s on 8 cores (1,797 s in its worst case). It has not been timed on
+       an idle machine.
    * - Gate-level check
      - The gate-level builds now flatten each netlist onto the cell functions
        of the ASAP7 Liberty files with Yosys. With this flow the netlists of
