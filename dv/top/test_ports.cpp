@@ -230,7 +230,7 @@ TB_TEST(regs, 400000) {
   expect_readback(env, reg::carrier(5, reg::kCfg0), 0xffffffff, 0xffff, "CFG0 shadow");
   expect_readback(env, reg::carrier(5, reg::kCfg1), 0xffffffff, 0x01ffffff, "CFG1 shadow");
   expect_readback(env, reg::carrier(5, reg::kCfg2), 0xffffffff, 0x0fffffff, "CFG2 shadow");
-  expect_readback(env, reg::carrier(5, reg::kCfg3), 0xffffffff, 0xff, "CFG3 shadow");
+  expect_readback(env, reg::carrier(5, reg::kCfg3), 0xffffffff, 0x0fff00ff, "CFG3 shadow, XI_VER and NEARFAR");
   expect_readback(env, reg::carrier(5, reg::kCfg3), 0, 0, "CFG3 shadow 0, refused only at commit");
   expect_readback(env, reg::carrier(5, reg::kCfg3), 0x30, 0x30, "CFG3 shadow back at reset");
   expect_eq(env.read_carrier(6, reg::kCfg3), 0x30, "CFG3 of the next carrier untouched");
