@@ -607,27 +607,13 @@ The other units have no finished layout with these constraints.
        7,194 violations after about 95 minutes and was stopped in its second
        pass at 5,288, with 11.8 GB resident and the machine out of memory.
    * - nd_sample_mem
-     - 3db772c (the unit's RTL is unchanged since)
-     - Placed from syn/sample_mem_macros.tcl. The global route went through 7
-       of its 30 passes that remove overflow in 90 minutes, with 798
-       overflowed cells of the routing grid at the 5th
-       (congestion-5.rpt), and was stopped.
-
-nd_controller, nd_search, nd_verify, nd_peak, nd_regs and nd_scheduler were not
-started with these constraints. The layouts ran beside the simulations, which
-at first took most of the cores.
-
-Earlier layouts
-~~~~~~~~~~~~~~~
-
-Every layout below was run with ``NUM_CORES=2 scripts/orfs.sh pnr <unit>``
-(``NUM_CORES=3`` for nd_codegen) on a clone of the repository at the commit
-given, on a machine shared with the
-other layouts and with simulation. Up to eleven layouts ran side by side.
-
-.. list-table::
-   :header-rows: 1
-
+     - f3fef7e (the unit's RTL is unchanged since 3db772c)
+     - Placed from syn/sample_mem_macros.tcl (19,007 cells after synthesis). The
+       global route removed every overflow by the 19th of its 30 extra passes and
+       ended with no overflow in 56 minutes. The repair of the design on its
+       parasitics that follows it had reached 26,000 of 54,919 nets after 3 h of
+       the layout with two threads, and was stopped to leave memory to the CI
+       run.
    * - Unit
      - Commit
      - Cells after synthesis

@@ -54,20 +54,17 @@ Missed targets and checks not yet met
      - Reason
    * - Layout
      - ``make pnr`` lays the block out unit by unit. With hold at its own
-       20 ps uncertainty, nd_codegen, nd_report_dma, nd_estimator and
-       nd_ingress pass with no router violation, no unrouted net and no
-       negative setup or hold slack at WC and BC. The other nine units have no
-       finished layout with these constraints. nd_fht_dpdi (29,518 cells) was stopped in detailed routing
-       with 7,194 violations after its first pass and 11.8 GB, when the machine
-       ran out of memory. nd_sample_mem, placed from the macro array of
-       syn/sample_mem_macros.tcl, was stopped in the global route at the 7th of
-       30 passes that remove overflow, with 798 overflowed cells of the routing
-       grid at the 5th. nd_noise was stopped in the first pass of its detailed
-       route, with 2,870 violations at 70 % of it, to leave the memory to
-       nd_ingress.
-       nd_controller, nd_search, nd_verify, nd_peak, nd_regs and nd_scheduler
-       were not started with these constraints. Their earlier attempts, with 50 ps of hold uncertainty,
-       stopped in hold repair and placement (doc/implementation.rst).
+       20 ps uncertainty, nd_codegen, nd_report_dma, nd_estimator, nd_ingress
+       and nd_noise pass with no router violation, no unrouted net and no
+       negative setup or hold slack at WC and BC. The other eight units have no
+       finished layout with these constraints. nd_sample_mem, placed from the
+       macro array of syn/sample_mem_macros.tcl, now finishes its global route
+       with no overflow, and was stopped in the repair that follows it.
+       nd_fht_dpdi was in detailed routing when this was written (see
+       doc/implementation.rst). nd_controller, nd_search, nd_verify, nd_peak,
+       nd_regs and nd_scheduler were not started with these constraints, and
+       the RTL of nd_controller, nd_peak and nd_regs has changed since their
+       earlier attempts.
    * - CI time
      - ``.ci/run`` took 2,693 s in CI on a fresh 8-core machine at the commit
        before the near-far rules, against the half hour that CI aims at. Since
