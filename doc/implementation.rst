@@ -133,28 +133,29 @@ area), so it contains 61 macros. It has no mocked memory.
 Synthesis
 ---------
 
-The whole block was last synthesized with ``make synth`` (``NUM_CORES=2``) on a
-copy at commit feb683e, which has the RTL as it stands. Every memory is mapped
-to the macros and nothing is mocked. Yosys took 1 h 32 min and 3.4 GB on a
-machine shared with two unit layouts and the simulations. Timing is for the
-slow corner on the synthesized netlist, with ideal clocks and without the
-buffering that placement adds.
+The whole block was last synthesized with ``make synth`` on a copy at commit
+0a4f130, which has the near-far rules. The later commits move logic of
+nd_peak and nd_controller into submodules without changing it, and change
+tests and documents. Every memory is mapped to the macros and nothing is
+mocked. Yosys and the timing took 1 h 19 min and 3.7 GB on a machine shared
+with two unit layouts and the CI checks. Timing is for the slow corner on the
+synthesized netlist, with ideal clocks and without the buffering that
+placement adds.
 
 .. list-table::
    :header-rows: 1
 
    * - Figure
-     - Result at feb683e
+     - Result at 0a4f130
    * - Cells
-     - 719,564, of which 103,018 are flops
+     - 780,746, of which 110,362 are flops
    * - Area
-     - 194,132 um2
+     - 201,965 um2
    * - Macros
      - 70 (33 fakeram7_256x256, 12 fakeregfile_128x64, 19 fakeregfile_64x64,
        6 fakeregfile_32x46)
    * - Worst slack at WC
-     - +280.5 ps, from ``u_verify.u_fetch.pick_r`` to the address of a ring
-       bank macro of nd_sample_mem
+     - +162.2 ps, at the address of a ring bank macro of nd_sample_mem
    * - Failing endpoints
      - None
 
@@ -165,7 +166,7 @@ the few cells that only drive ports, in its fanin). ``make synth`` writes this
 split to unit_split.txt with scripts/unit_split.py, and 23 cells (1.6 um2, tie
 cells and port buffers) belong to no unit.
 
-.. list-table:: Cells, area and worst slack of each unit at feb683e
+.. list-table:: Cells, area and worst slack of each unit at 0a4f130
    :header-rows: 1
 
    * - Unit
@@ -175,84 +176,83 @@ cells and port buffers) belong to no unit.
      - Worst slack (ps)
      - Endpoint of the worst path
    * - nd_sample_mem
-     - 19,281
+     - 19,288
      - 282
      - 92,501
-     - +280.5
+     - +162.2
      - address of a ring bank macro
    * - nd_regs
-     - 44,163
-     - 6,731
-     - 6,059
-     - +307.4
-     - ``coal_timer_r``
-   * - nd_scheduler
-     - 61,478
-     - 8,396
-     - 8,201
-     - +376.7
-     - ``u_search.job_r``
-   * - nd_verify
-     - 123,518
-     - 15,790
-     - 18,553
-     - +378.2
-     - ``u_dispatch.s1_first_r``
+     - 45,345
+     - 7,115
+     - 6,300
+     - +167.2
+     - ``pready_r``
    * - nd_peak
-     - 77,286
-     - 11,813
-     - 10,300
-     - +392.7
+     - 93,707
+     - 13,125
+     - 12,210
+     - +269.8
      - ``u_rules.s2_thr_ok_r``
    * - nd_noise
-     - 29,646
+     - 29,325
      - 4,911
-     - 4,343
-     - +393.5
-     - ``u7_cpre_r``
-   * - nd_report_dma
-     - 2,353
-     - 318
-     - 810
-     - +435.3
-     - ``unread_r``
+     - 4,305
+     - +290.4
+     - ``u7_ver_r``
    * - nd_estimator
-     - 12,375
+     - 12,030
      - 1,385
-     - 1,613
-     - +435.9
-     - ``u_cordic_second.o_x``
-   * - nd_controller
-     - 135,410
-     - 19,639
-     - 19,546
-     - +467.7
-     - ``u_word.o_dynamic``
-   * - nd_ingress
-     - 48,757
-     - 8,141
-     - 6,691
-     - +497.4
-     - ``level_stage_r``
+     - 1,585
+     - +317.8
+     - ``u_cordic_second.o_y``
+   * - nd_scheduler
+     - 61,473
+     - 8,396
+     - 8,205
+     - +327.0
+     - ``u_search.job_r``
    * - nd_fht_dpdi
-     - 27,458
+     - 27,267
      - 3,530
-     - 7,064
-     - +509.7
+     - 7,044
+     - +347.3
      - ``u_dpdi.acc_sum_im_r``
+   * - nd_verify
+     - 122,895
+     - 15,790
+     - 18,528
+     - +397.0
+     - ``u_dispatch.u_pin.pin_r``
+   * - nd_controller
+     - 180,349
+     - 25,287
+     - 25,330
+     - +407.4
+     - ``u_tombs.scan3_late_r``
+   * - nd_report_dma
+     - 2,369
+     - 318
+     - 813
+     - +427.9
+     - ``unread_r``
+   * - nd_ingress
+     - 48,722
+     - 8,141
+     - 6,685
+     - +540.5
+     - ``level_stage_r``
    * - nd_search
-     - 133,208
+     - 133,380
      - 20,781
-     - 17,690
-     - +1,204.1
-     - ``g_lane.u_lane.acc_r``
+     - 17,703
+     - +1,192.1
+     - ``g_lane[42].u_lane.acc_r``
    * - nd_codegen
-     - 4,608
+     - 4,573
      - 1,301
-     - 758
-     - +1,728.5
+     - 756
+     - +1,711.8
      - ``o_table``
-
 
 A run at commit d06a627, before the round-robin mask of nd_vdispatch, gave
 720,754 cells and 194,303 um2 with no negative slack (worst +141.6 ps on the

@@ -99,7 +99,7 @@ Acquisition figures are for the operating point of doc/algorithm.rst: XI_CPRE
 | Estimator throughput | 7.94 cycles per ending | 8 | `make run-back_est_throughput` |
 | CORDIC angle error, magnitudes 1 to 2^35 | at most 4 LSB of pi/32768 (model), 3.53 LSB (RTL test) | 4 LSB | `make run-model_cordic_norm`, `make run-back_est_cordic` |
 | SRAM in macros | 2,347,648 bits | 2.5 Mbit | `make run-front_ram_macros`, doc/implementation.rst |
-| Whole-block synthesis at WC, 2,350 ps | no negative slack, worst +280.5 ps, 719,564 cells, 194,132 um2 with 70 macros (commit feb683e, the current RTL) | no negative slack | `make synth` |
+| Whole-block synthesis at WC, 2,350 ps | no negative slack, worst +162.2 ps, 780,746 cells, 201,965 um2 with 70 macros (commit 0a4f130, with the near-far rules) | no negative slack | `make synth` |
 | Unit layouts at WC and BC, with hold at its own 20 ps uncertainty | nd_codegen, nd_report_dma, nd_estimator, nd_ingress and nd_noise pass with no DRC and no negative slack; the other eight have no finished layout with these constraints (missed, see known issues) | every unit | `make pnr` |
 | Top-level test top_single with one unit netlist in the RTL top, netlists flattened by Yosys | passes with nd_verify (netlist of commit 9e4756d, its RTL unchanged since); not yet run on the other twelve with this flow. With the earlier flow it passed for all 13, eight of them from commit 13632e4 | every unit | `make gate-top-units` |
 | Reset from unknown state in Icarus, netlists flattened by Yosys | nd_report_dma, nd_codegen, nd_estimator, nd_sample_mem, nd_fht_dpdi, nd_noise and nd_verify leave reset with every control output known; not yet run on the other six and the whole block with this flow | every unit and the block | `make gate` |
