@@ -5,7 +5,8 @@ root=$(cd "$(dirname "$0")/.." && pwd)
 table=$root/dv/mutants/mutants.tsv
 units=${MUTANT_UNITS:-front search peak verify controller back}
 work=$root/build/mutants
-test_timeout=${MUTANT_TIMEOUT:-1800}
+# Allow for the builds of a loaded machine; only a failing check or the cycle watchdog kills
+test_timeout=${MUTANT_TIMEOUT:-3600}
 
 # Share the compiled Verilator runtime and bench sources among the copies
 if command -v ccache >/dev/null; then

@@ -6,8 +6,10 @@ PEAK_TB := dv/peak/tb_peak.sv
 PEAK_INC := dv/peak/noise_bench.svh
 PEAK_CPP := $(CURDIR)/dv/peak/peak_model_dpi.cpp $(CURDIR)/dv/model/nd_model.cpp
 PEAK_RTL := $(shell cat rtl/common.f rtl/peak.f 2>/dev/null)
+# Build the benches without optimization, because the test sequence of tb_peak compiles to one
+# 12 MB function that takes -O2 over half an hour
 PEAK_FLAGS := --binary --timing --timescale 1ns/1ps --x-assign unique --x-initial unique \
-    -MAKEFLAGS "OPT_FAST=-O2" -CFLAGS "-std=c++17 -I$(CURDIR)/dv/model" -Idv/peak -f rtl/common.f \
+    -MAKEFLAGS "OPT_FAST=-O0" -CFLAGS "-std=c++17 -I$(CURDIR)/dv/model" -Idv/peak -f rtl/common.f \
     -f rtl/peak.f
 PEAK_TESTS := noise_xi10 noise_xi15 level_rise exclusion_edge segment collision sidelobe overflow owned \
     quiet_renew renew_burst renew_replace renew_window edges plateau interleave restart near_prev \
