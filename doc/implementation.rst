@@ -310,9 +310,10 @@ The coarse netlist of an earlier snapshot (Yosys after ``proc``, ``opt`` and
 operators. A comparison with zero is the sign bit of a subtraction and was not
 counted. The paths found are listed below. No path holds a multiply followed
 by a wide add. ``make wide-paths`` (scripts/wide_paths.py) repeats the search
-on the whole block, from register outputs only: at commit feb683e, which has
-the RTL as it stands, it found no register-to-register path through two such
-operators among the 40,077 cells of the coarse netlist (ce53ec4 gave the same). The paths listed below
+on the whole block, from register outputs only: at commit 0a4f130, which has
+the near-far rules, it found no register-to-register path through two such
+operators among the 41,725 cells of the coarse netlist (feb683e and ce53ec4
+gave the same). The paths listed below
 are those of the earlier snapshot, one of which started at an input port.
 
 .. list-table::
@@ -601,11 +602,12 @@ The other units have no finished layout with these constraints.
      - Commit
      - Where it stopped
    * - nd_fht_dpdi
-     - 39b6bdb (the unit's RTL is unchanged since)
-     - Clock tree synthesis inserted 1,658 hold buffers for 651 endpoints and
-       the global route 987 more. The detailed route ended its first pass with
-       7,194 violations after about 95 minutes and was stopped in its second
-       pass at 5,288, with 11.8 GB resident and the machine out of memory.
+     - f3fef7e (the unit's RTL is unchanged since 39b6bdb)
+     - 29,518 cells after synthesis. Clock tree synthesis inserted 1,658 hold
+       buffers and the global route 987. The detailed route ended its first
+       pass with 7,194 violations after 48 minutes with six threads (11.8 GB
+       at most), and was stopped in its second pass to leave the machine to
+       the CI run. An earlier run stopped at the same point.
    * - nd_sample_mem
      - f3fef7e (the unit's RTL is unchanged since 3db772c)
      - Placed from syn/sample_mem_macros.tcl (19,007 cells after synthesis). The

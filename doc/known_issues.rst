@@ -60,8 +60,8 @@ Missed targets and checks not yet met
        finished layout with these constraints. nd_sample_mem, placed from the
        macro array of syn/sample_mem_macros.tcl, now finishes its global route
        with no overflow, and was stopped in the repair that follows it.
-       nd_fht_dpdi was in detailed routing when this was written (see
-       doc/implementation.rst). nd_controller, nd_search, nd_verify, nd_peak,
+       nd_fht_dpdi was stopped in the second pass of its detailed route,
+       after 7,194 violations in the first (doc/implementation.rst). nd_controller, nd_search, nd_verify, nd_peak,
        nd_regs and nd_scheduler were not started with these constraints, and
        the RTL of nd_controller, nd_peak and nd_regs has changed since their
        earlier attempts.
