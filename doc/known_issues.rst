@@ -60,6 +60,10 @@ Missed targets and checks not yet met
        finished layout with these constraints. nd_sample_mem, placed from the
        macro array of syn/sample_mem_macros.tcl, now finishes its global route
        with no overflow, and was stopped in the repair that follows it.
+       Synthesized alone (``scripts/orfs.sh synth nd_sample_mem``), it has
+       -127.5 ps at 132 macro endpoints under the port delays, where the whole
+       block has +162.2 ps, so its layout is not expected to close setup at WC
+       without a change.
        nd_fht_dpdi was stopped in the second pass of its detailed route,
        after 7,194 violations in the first (doc/implementation.rst). nd_controller, nd_search, nd_verify, nd_peak,
        nd_regs and nd_scheduler were not started with these constraints, and
