@@ -113,7 +113,6 @@ inline bool same_setting(const Setting& a, const Setting& b) {
 // NEARFAR is a 12-bit field in units of 2^-12
 constexpr int kNearfarShift = 12;
 constexpr uint16_t kNearfarMax = 4095;
-constexpr uint32_t kNearfarWindow = 192;
 
 // Carrier and noise settings shared by the studies
 constexpr double kChipRate = 5.12e6;
@@ -231,15 +230,15 @@ class Acquisition {
       const int w = slot - e.first_slot;
       const WordStats& ws = stats(e.ctx.h, e.ctx.sig);
 
-      // Apply the CUW rule, which also needs the CUW statistic above the word's Cpre statistic
-      const uint32_t th_cuw = std::max(th_cuw_, ws.cpre());
-      const WordDecision d = apply_word_rules(e.ctx, w, ws, th_ver_, th_cuw, carrier_.sidelobe);
+      const WordDecision d =
+          apply_word_rules(e.ctx, w, ws, th_ver_, th_cuw_, carrier_.sidelobe, setting_.nearfar);
       ++context_words;
-      if (d.passed) set_level(e, ws.cpre());
       if (d.ended) {
+        const bool beaten = d.ending != Ending::kReject && setting_.nearfar_endings &&
+                            setting_.nearfar != 0 && dominated(i);
         e.ctx.live = false;
         if (d.ending == Ending::kReject) continue;
-        if (setting_.nearfar_endings && setting_.nearfar != 0 && dominated(i)) {
+        if (beaten) {
           ++nearfar_rejects;
           ++nearfar_endings;
           continue;
@@ -294,7 +293,7 @@ class Acquisition {
 
     // Form the search threshold from the reference at the job start
     uint32_t reference = tprev_;
-    for (const Entry& e : live_) reference = std::max(reference, e.level);
+    for (const Entry& e : live_) reference = std::max(reference, e.ctx.live_cpre);
     const uint32_t th_search = search_threshold(th_cpre_, setting_.nearfar, reference, 0);
     if (th_search > th_cpre_) ++raised_jobs;
     tprev_ = tjob;
@@ -343,7 +342,7 @@ class Acquisition {
       e.first_slot = slot;
       e.created = now;
       e.search_t = p.t;
-      set_level(e, p.t);
+      set_cpre_level(e.ctx, p.t, setting_.nearfar);
       fresh.push_back(e);
       candidates.push_back(p);
     }
@@ -378,8 +377,6 @@ class Acquisition {
     int first_slot = 0;
     uint64_t created = 0;
     uint32_t search_t = 0;
-    uint32_t level = 0;
-    uint32_t level_scaled = 0;
   };
   struct Tomb {
     int sig = 0;
@@ -393,22 +390,16 @@ class Acquisition {
     uint64_t expiry = 0;
   };
 
-  // Cpre level of a context and its near-far scaled value
-  void set_level(Entry& e, uint32_t level) const {
-    e.level = level;
-    e.level_scaled = nearfar_scale(level, setting_.nearfar);
-  }
-
   // Near-far check of a live context against every live context within 192 half-chips
   void near_far(size_t self) {
     Entry& x = live_[self];
     bool end_self = false;
     for (size_t j = 0; j < live_.size(); ++j) {
       Entry& y = live_[j];
-      if (j == self || !y.ctx.live) continue;
-      if (pos_distance(x.ctx.pos, y.ctx.pos, carrier_.nw) > kNearfarWindow) continue;
-      if (x.level < y.level_scaled) end_self = true;
-      if (y.level < x.level_scaled) {
+      if (j == self) continue;
+      const int ends = nearfar_check(x.ctx, y.ctx);
+      if (ends & 1) end_self = true;
+      if (ends & 2) {
         y.ctx.live = false;
         ++nearfar_rejects;
       }
@@ -424,9 +415,7 @@ class Acquisition {
     const Entry& x = live_[self];
     for (size_t j = 0; j < live_.size(); ++j) {
       const Entry& y = live_[j];
-      if (j == self || !y.ctx.live) continue;
-      if (pos_distance(x.ctx.pos, y.ctx.pos, carrier_.nw) > kNearfarWindow) continue;
-      if (x.level < y.level_scaled) return true;
+      if (j != self && (nearfar_check(x.ctx, y.ctx) & 1)) return true;
     }
     return false;
   }

@@ -528,7 +528,7 @@ Sidelobe sidelobe_profile(int nw, int m, int r, double rate, double max_offset_h
           }
           const double reference = slot < r ? peak : last_peak;
           for (int x = -kLead; x < kNumHyps; ++x) {
-            if (std::abs(x - x_peak) > int(kNearfarWindow)) continue;
+            if (std::abs(x - x_peak) > int(kNearFarSpan)) continue;
             for (int s = 0; s < kNumSigs; ++s) {
               if (s == sig && std::abs(x - x_peak) <= 2) continue;
               const double ratio = cell(x, s) / reference;
