@@ -74,20 +74,12 @@ package nd_controller_pkg;
     return acc + ACC_DP_W'(word);
   endfunction
 
-  // Circular distance of two half-chip positions within 2
-  function automatic logic pos_near(logic [HALF_POS_W-1:0] a, logic [HALF_POS_W-1:0] b,
-                                    logic [HALF_POS_W-1:0] mask);
+  // Circular distance of two half-chip positions within span
+  function automatic logic pos_within(logic [HALF_POS_W-1:0] a, logic [HALF_POS_W-1:0] b,
+                                      logic [HALF_POS_W-1:0] mask, int unsigned span);
     logic [HALF_POS_W-1:0] d;
     d = (a - b) & mask;
-    return (d <= HALF_POS_W'(2)) || (d >= mask - HALF_POS_W'(1));
-  endfunction
-
-  // Circular distance of two half-chip positions within the near-far reach
-  function automatic logic pos_within_span(logic [HALF_POS_W-1:0] a, logic [HALF_POS_W-1:0] b,
-                                           logic [HALF_POS_W-1:0] mask);
-    logic [HALF_POS_W-1:0] d;
-    d = (a - b) & mask;
-    return (d <= HALF_POS_W'(NEARFAR_SPAN)) || (d >= mask - HALF_POS_W'(NEARFAR_SPAN - 1));
+    return (d <= HALF_POS_W'(span)) || (d >= mask - HALF_POS_W'(span - 1));
   endfunction
 
   // Near-far scaled value of a Cpre level

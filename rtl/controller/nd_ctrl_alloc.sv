@@ -91,8 +91,8 @@ module nd_ctrl_alloc
   always_comb begin
     a_owned = 1'b0;
     for (int i = 0; i < CONTEXTS + TOMBSTONES; i++) begin
-      if (i_own[i].valid && i_own[i].carrier == a_r.carrier && i_own[i].sig == a_r.sig && pos_near(
-              i_own[i].pos, a_r.pos, a_mask
+      if (i_own[i].valid && i_own[i].carrier == a_r.carrier && i_own[i].sig == a_r.sig && pos_within(
+              i_own[i].pos, a_r.pos, a_mask, 2
           )) begin
         a_owned = 1'b1;
       end

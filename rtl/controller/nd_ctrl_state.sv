@@ -272,8 +272,8 @@ module nd_ctrl_state
       for (int j = i + 1; j < CONTEXTS; j++) begin
         if (live_r[i] && live_r[j] && carrier_r[i] == carrier_r[j] && sig_r[i] == sig_r[j] &&
             !i_restart[carrier_r[i]] &&
-            pos_near(
-                pos_r[i], pos_r[j], pos_mask(i_cfg[carrier_r[i]].nw)
+            pos_within(
+                pos_r[i], pos_r[j], pos_mask(i_cfg[carrier_r[i]].nw), 2
             )) begin
           own_overlap = 1'b1;
         end

@@ -275,7 +275,7 @@ module nd_ctrl_word
     for (int i = 0; i < CONTEXTS; i++) begin
       word4_near[i] = i_live[i] && i_has_word[i] && (CTX_BITS'(i) != word4_ctx) &&
           i_carrier[i] == word4_carrier_r && i_sig[i] != word4_sig_r &&
-          pos_near(i_pos[i], word4_pos_r, word4_mask);
+          pos_within(i_pos[i], word4_pos_r, word4_mask, 2);
     end
   end
 
@@ -283,7 +283,8 @@ module nd_ctrl_word
   always_comb begin
     for (int i = 0; i < CONTEXTS; i++) begin
       word4_wide[i] = i_live[i] && (CTX_BITS'(i) != word4_ctx) &&
-          i_carrier[i] == word4_carrier_r && pos_within_span(i_pos[i], word4_pos_r, word4_mask);
+          i_carrier[i] == word4_carrier_r && pos_within(i_pos[i], word4_pos_r, word4_mask,
+                                                        NEARFAR_SPAN);
     end
   end
 
