@@ -76,9 +76,10 @@ Missed targets and checks not yet met
        both ``make test`` and ``make coverage``, the one-time code of the
        simulators is compiled without optimization, and the mutants share a
        compiler cache and start once the top-level build is done. A schedule
-       model fed with CPU times measured here puts ``make ci`` at about 1,450 to
-       1,650 s on 8 cores (1,797 s in its worst case). It has not been timed on
-       an idle machine.
+       model fed with CPU times measured here put ``make ci`` at about 1,450 to
+       1,650 s on 8 cores. ``.ci/run`` in a clean clone with an empty HOME at
+       commit 96440e3 took 1,962 s on an 8-core machine that was otherwise idle
+       after its first minutes, still past the half hour.
    * - Gate-level check
      - The gate-level builds now flatten each netlist onto the cell functions
        of the ASAP7 Liberty files with Yosys. With this flow the netlists of

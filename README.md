@@ -178,8 +178,9 @@ coverage and with one compile job, and ccache shares the Verilator runtime and
 the bench C++ among the copies. A check that fails, does not finish, or cannot
 find its tool fails `make ci`. In CI on a fresh 8-core machine `.ci/run`
 took 2,693 s at commit f3fef7e, when every test ran twice, past the half hour
-that CI aims at (listed in doc/known_issues.rst). The present schedule has not
-been timed on an idle machine.
+that CI aims at (listed in doc/known_issues.rst). With the present schedule it
+took 1,962 s at commit 96440e3 in a clean clone with an empty HOME, still past
+the half hour.
 
 Run alone, `make test`, `make coverage`, `make formal` and `make mutants` take
 `TEST_JOBS`, `COV_JOBS`, `FORMAL_JOBS` and `MUTANT_JOBS` jobs. A test that runs
