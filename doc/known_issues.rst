@@ -78,8 +78,8 @@ Missed targets and checks not yet met
        compiler cache and start once the top-level build is done. A schedule
        model fed with CPU times measured here put ``make ci`` at about 1,450 to
        1,650 s on 8 cores. ``.ci/run`` in a clean clone with an empty HOME at
-       commit 96440e3 took 1,962 s on an 8-core machine that was otherwise idle
-       after its first minutes, still past the half hour.
+       commit 96440e3 took 1,962 s on an 8-core machine shared for short spells
+       with other builds, still past the half hour.
    * - Gate-level check
      - The gate-level builds now flatten each netlist onto the cell functions
        of the ASAP7 Liberty files with Yosys. With this flow the netlists of
