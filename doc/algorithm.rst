@@ -400,6 +400,14 @@ the same chip can be taken in either order, as for the convergence check, so
 the near-far check between them can also go either way. With NEARFAR = 0 no
 context ends near-far.
 
+A word end that would end X in PTI (rule 1) or MDP (rule 2) first compares X
+with the same contexts Y, with X's level as it stands before that word, since
+an ending word does not change it. If X's level is below the near-far value of
+any such Y, X ends as a reject (near-far) instead, with no report and no
+tombstone. This comparison ends no Y. It keeps a sidelobe context of a strong
+terminal's first job from ending in PTI or MDP at a word end taken before the
+strong context has completed a word.
+
 A context is displaceable once it has completed a verification word and has
 PW = 1 and MD >= 1, that is, it has missed a word and has never passed one.
 When every context is live, a released candidate displaces the
@@ -675,7 +683,9 @@ You set NEARFAR for each carrier to keep these sidelobes out.
   in the job in which the terminal is first found.
 * The near-far check ends the sidelobe contexts of that first job, and any
   context created before the strong terminal arrived near it, at their first
-  word end after the strong context exists.
+  word end after the strong context exists. A sidelobe context whose word end
+  comes first, and would end it in PTI or MDP, is compared with the strong
+  context's search statistic and ends near-far instead.
 * The CUW rule (controller rule 1) stops an ordinary word of a strong
   preamble from passing as its CUW, which happens with two-segment words
   (N_W 1024, M 512). It does not depend on NEARFAR.
