@@ -17,8 +17,11 @@ TESTS += $(addprefix controller_,$(CONTROLLER_TESTS))
 
 .PHONY: $(addprefix run-controller_,$(CONTROLLER_TESTS))
 
+# Compile the bench without optimization. Its test sequences make a 7 MB source file, and the
+# build and the tests together take about 370 CPU-s at -O0 against 600 at -Os.
 $(CONTROLLER_SIM): $(CONTROLLER_RTL) $(CONTROLLER_TB) rtl/common.f rtl/controller.f dv/controller/tests.mk
 	$(call verilate,$@,tb_controller,2,--binary --timing --timescale 1ns/1ps -Idv/controller \
+	    -MAKEFLAGS "OPT_FAST=-O0" \
 	    -f rtl/common.f rtl/verify/nd_verify_pkg.sv -f rtl/controller.f dv/controller/tb_controller.sv)
 
 define CONTROLLER_RUN_RULE
