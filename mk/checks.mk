@@ -13,10 +13,14 @@ FORMAL_BUILD := build/formal
 FORMAL_SBY := $(sort $(shell find formal -name '*.sby' 2>/dev/null))
 CHECK_MAKE = $(MAKE) --no-print-directory -k -Otarget
 
-# Start the tests that take minutes first, longest first, and the areas that hold them
-LONG_TESTS := top_envelope top_random_1 top_random_2 top_random_3 top_random_4
-FIRST_AREAS := top search
-TEST_ORDER := $(filter $(LONG_TESTS),$(TESTS)) $(filter-out $(LONG_TESTS),$(TESTS))
+# Start the tests that take minutes first, longest first by the last measured times, and the
+# area that holds them
+LONG_TESTS := top_envelope top_freq_edge top_rates top_random_2 top_random_4 top_random_3 \
+    top_random_1 top_long_words top_ring_resize top_reset_traffic top_false_alarm top_renew_evict \
+    top_nmd3_cuw top_stop_in_job top_nearfar_weak top_nearfar_carriers top_nearfar_edge \
+    top_code_in_job top_noise_only top_reconfig top_nearfar_cuw
+FIRST_AREAS := top
+TEST_ORDER := $(foreach test,$(LONG_TESTS),$(filter $(test),$(TESTS))) $(filter-out $(LONG_TESTS),$(TESTS))
 
 .PHONY: coverage formal ci
 
@@ -37,10 +41,6 @@ area_sims = $(foreach name,$(sort $(filter $(call area_upper,$(1))_SIM $(call ar
 area_tests = $(foreach test,$(TEST_ORDER),$(if $(filter $(1)_%,$(test)),$(test)))
 test_area = $(firstword $(subst _, ,$(1)))
 
-# Make every target of a list wait for the one a given number of places before it
-chain = $(foreach pair,$(filter-out :|%,$(join $(wordlist $(shell echo $$(($(2) + 1))),999,$(1)), \
-  $(addprefix :|,$(1)))),$(eval $(subst :|,: | ,$(pair))))
-
 # Tests, each run once on its area's simulator, which also writes the test's coverage data
 AREA_ORDER := $(foreach area,$(FIRST_AREAS),$(filter $(area),$(TEST_AREAS))) \
   $(filter-out $(FIRST_AREAS),$(TEST_AREAS))
@@ -59,6 +59,9 @@ test-start:
 test-area-sims:
 	@$(foreach area,$(TEST_AREAS),echo "$(area) $(strip $(call area_sims,$(area)))";)
 
+# Start every area build at once, bounded only by the job slots. A build that waited for another
+# would start on make's next pass over the goals, which in make ci comes only once every top-level
+# test has started.
 $(TEST_BUILDS): test-build-%: | test-start
 	+@scripts/run_tests.sh build $* $(call area_sims,$*)
 
@@ -78,11 +81,6 @@ $(addprefix test-run-,$(wordlist 2,999,$(call area_tests,$(1)))): | \
 endif
 endef
 $(foreach area,$(TEST_AREAS),$(eval $(call TEST_AREA_RULES,$(area))))
-
-# Build one area at a time, the top level first, to bound the memory of the compilers. Chain
-# only the areas of COV_AREAS when it is given, so that a coverage run of one area builds one.
-$(call chain,$(if $(COV_AREAS),$(filter $(addprefix test-build-,$(COV_AREAS)),$(TEST_BUILDS)), \
-  $(TEST_BUILDS)),1)
 
 # Make the folder of the coverage data before a simulator writes to it
 $(addprefix run-,$(TESTS)): | $(COV_DATA)
@@ -112,8 +110,9 @@ coverage:
 coverage-check: $(addprefix test-run-,$(COV_TESTS))
 	@$(call record,coverage,COV_UNBUILT="$(COV_UNBUILT)" scripts/run_tests.sh coverage $(COV_TESTS))
 
-# Mutants. In make ci they take, at a lower priority, any job that the other checks leave idle
-# once the top-level build is done, and each compiles with one job to bound the memory.
+# Mutants. In make ci a second make runs them once the top-level build is done, at a lower
+# priority, so that they take the cores the other checks leave idle. Each compiles with one job
+# to bound the memory.
 MUTANT_IDS := $(shell scripts/run_mutants.sh list)
 MUTANT_RUNS := $(addprefix mutant-,$(MUTANT_IDS))
 
@@ -124,12 +123,16 @@ mutants:
 
 mutants-start:
 	@scripts/run_mutants.sh start
+ifdef CI_CHECKS_PID
+	@echo "mutants: waiting for the top-level build"
+	@while [ ! -f $(CI_TOP_BUILT) ] && kill -0 $(CI_CHECKS_PID) 2>/dev/null; do sleep 5; done
+endif
 
 $(MUTANT_RUNS): mutant-%: | mutants-start
 	+@$(MUTANT_NICE) scripts/run_mutants.sh one $*
 
 mutants-check: $(MUTANT_RUNS)
-	@$(call record,mutants,scripts/run_mutants.sh summary $(MUTANT_IDS))
+	@$(call record,mutants,scripts/run_mutants.sh summary $(sort $(MUTANT_IDS)))
 
 # Option of one task from a .sby file: $(call sby_option,file,task,key)
 sby_option = awk -v task=$(2) -v key=$(3) '/^\[/ { on = ($$0 == "[options]") } \
@@ -206,17 +209,24 @@ lint-check:
 elab-check:
 	+@$(call record,elab,$(MAKE) --no-print-directory elab)
 
-# Every check in one schedule, the long chains first and the mutants filling idle cores
+# Every check in one schedule, the long chains first, and the mutants in a second make that
+# fills the idle cores. Make starts a target that becomes ready only on its next pass over the
+# goals, and a pass waits for a job slot for each ready target, so the mutants in the same make
+# would hold back every area's tests until the last mutant had started.
 CI_CHECKS := lint test elab formal coverage mutants
 CI_RESULT_LINE := ^(lint: passed|[0-9]+ passed, |elab: passed|formal: (passed|FAILED)|total lines |mutants: [0-9])
-CI_GOALS := $(addprefix test-run-,$(filter $(LONG_TESTS),$(TESTS))) \
-  formal-check test-check coverage-check lint-check elab-check mutants-check
+CI_GOALS := $(addprefix test-run-,$(foreach test,$(LONG_TESTS),$(filter $(test),$(TESTS)))) \
+  formal-check lint-check elab-check test-check coverage-check
+CI_MUTANT_JOBS ?= $(CI_JOBS)
+CI_TOP_BUILT := build/logs/build_$(firstword $(BUILT_AREAS)).result
 
 # Run every check, then list each one's result and last line
 ci:
-	+@rm -rf $(CI_DIR); mkdir -p $(CI_DIR); start=$$(date +%s); \
-	echo "ci: $(CI_CHECKS) side by side, $(CI_JOBS) jobs"; \
-	$(CHECK_MAKE) -j$(CI_JOBS) CI_SCHEDULE=1 $(CI_GOALS); \
+	+@rm -rf $(CI_DIR) $(CI_TOP_BUILT); mkdir -p $(CI_DIR); start=$$(date +%s); \
+	echo "ci: $(CI_CHECKS) side by side, $(CI_JOBS) jobs and $(CI_MUTANT_JOBS) for the mutants"; \
+	$(CHECK_MAKE) -j$(CI_JOBS) $(CI_GOALS) & checks=$$!; \
+	$(CHECK_MAKE) -j$(CI_MUTANT_JOBS) CI_CHECKS_PID=$$checks mutants-check; \
+	wait $$checks; \
 	status=0; \
 	for check in $(CI_CHECKS); do \
 	  rc=$$(cat $(CI_DIR)/$$check.status 2>/dev/null); \
@@ -228,8 +238,3 @@ ci:
 	done; \
 	echo "ci: finished in $$(($$(date +%s) - start))s"; \
 	exit $$status
-
-# Let the mutants start once the top-level build is done, so that it finds its jobs free
-ifdef CI_SCHEDULE
-$(MUTANT_RUNS): | $(firstword $(TEST_BUILDS))
-endif

@@ -3,7 +3,8 @@
 set -u
 root=$(cd "$(dirname "$0")/.." && pwd)
 table=$root/dv/mutants/mutants.tsv
-units=${MUTANT_UNITS:-front search peak verify controller back}
+# Units in the order their mutants start, the slowest builds first
+units=${MUTANT_UNITS:-controller front peak back verify search}
 work=$root/build/mutants
 # Allow for the builds of a loaded machine; only a failing check or the cycle watchdog kills
 test_timeout=${MUTANT_TIMEOUT:-3600}
@@ -129,7 +130,13 @@ mode=${1:-}
 shift || true
 case $mode in
   list)
-    awk -F'\t' -v units=" $units " 'NR > 1 && index(units, " " $2 " ") { print $1 }' "$table"
+    # Start the eqy proofs first, then the units' simulations
+    for unit in $units; do
+      awk -F'\t' -v unit="$unit" 'NR > 1 && $2 == unit && $10 ~ /^eqy / { print $1 }' "$table"
+    done
+    for unit in $units; do
+      awk -F'\t' -v unit="$unit" 'NR > 1 && $2 == unit && $10 !~ /^eqy / { print $1 }' "$table"
+    done
     ;;
   start)
     mkdir -p "$work"
