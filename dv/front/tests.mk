@@ -13,14 +13,18 @@ TESTS += $(addprefix front_,$(FRONT_TESTS))
 
 .PHONY: $(addprefix run-front_,$(FRONT_TESTS))
 
+# Compile the benches without optimization. A coverage build of a bench takes about 75 CPU-s at
+# -O0 against about 240 at -Os, and the longest test (front_ingress) 50 CPU-s against 21.
+FRONT_FLAGS := --binary --timing --timescale 1ns/1ps -MAKEFLAGS "OPT_FAST=-O0"
+
 $(FRONT_SIM): $(FRONT_RTL) $(FRONT_TB) rtl/common.f rtl/front.f dv/front/tests.mk
-	$(call verilate,$@,tb_front,$(UNIT_BUILD_JOBS),--binary --timing --timescale 1ns/1ps \
-	    -f rtl/common.f -f rtl/front.f $(FRONT_TB))
+	$(call verilate,$@,tb_front,$(UNIT_BUILD_JOBS),$(FRONT_FLAGS) -f rtl/common.f -f rtl/front.f \
+	    $(FRONT_TB))
 
 # Same testbench with the RAM wrappers mapped onto the ASAP7 macro models
 $(FRONT_MACRO_SIM): $(FRONT_RTL) $(FRONT_TB) $(FRONT_MODELS) rtl/common.f rtl/front.f dv/front/tests.mk
-	$(call verilate,$@,tb_front,$(UNIT_BUILD_JOBS),--binary --timing --timescale 1ns/1ps \
-	    -DND_ASAP7_MACROS -f rtl/common.f -f rtl/front.f $(FRONT_MODELS) $(FRONT_TB))
+	$(call verilate,$@,tb_front,$(UNIT_BUILD_JOBS),$(FRONT_FLAGS) -DND_ASAP7_MACROS -f rtl/common.f \
+	    -f rtl/front.f $(FRONT_MODELS) $(FRONT_TB))
 
 TESTS += front_ram_macros
 
