@@ -48,10 +48,13 @@ run-top_levels: $(TOP_BUILD)/tb_levels
 
 top-sim: $(TOP_SIM)
 
+# Split generated functions past 5,000 statements. Unsplit, the controller's unrolled context
+# state makes one function that takes about 200 CPU-s to compile, and the whole build takes twice
+# the CPU time.
 $(TOP_SIM): $(TOP_RTL_LIST) $(TOP_RTL) $(TOP_TB_SRC) $(TOP_TB_HDR) $(TOP_MODEL_SRC) \
     $(TOP_MODEL_HDR) dv/top/tests.mk
 	$(call verilate,$@,nd_rach_top,$(TOP_BUILD_JOBS),--cc --exe --build --x-assign unique \
-	    --x-initial unique -MAKEFLAGS "OPT_FAST=-O2" \
+	    --x-initial unique --output-split-cfuncs 5000 -MAKEFLAGS "OPT_FAST=-O2" \
 	    -CFLAGS "-std=c++17 -I$(abspath dv/top) -I$(abspath dv/model)" \
 	    -f $(TOP_RTL_LIST) $(abspath $(TOP_TB_SRC) $(TOP_MODEL_SRC)))
 
