@@ -59,11 +59,15 @@ test-start:
 test-area-sims:
 	@$(foreach area,$(TEST_AREAS),echo "$(area) $(strip $(call area_sims,$(area)))";)
 
-# Start every area build at once, bounded only by the job slots. A build that waited for another
-# would start on make's next pass over the goals, which in make ci comes only once every top-level
-# test has started.
+# Start every area build at once, bounded by the job slots. A build that waited for another would
+# start on make's next pass over the goals, which in make ci comes only once every top-level test
+# has started. The builds of LARGE_BUILDS, whose largest source files each take 2 to 3 GB to
+# compile, take turns on a lock instead.
+LARGE_BUILDS := back peak
+
 $(TEST_BUILDS): test-build-%: | test-start
-	+@scripts/run_tests.sh build $* $(call area_sims,$*)
+	+@$(if $(filter $*,$(LARGE_BUILDS)),mkdir -p build/logs && flock build/logs/large_build.lock) \
+	  scripts/run_tests.sh build $* $(call area_sims,$*)
 
 $(TEST_RUNS): test-run-%: | test-start
 	+@scripts/run_tests.sh one $*

@@ -3,7 +3,7 @@
 set -u
 root=$(cd "$(dirname "$0")/.." && pwd)
 table=$root/dv/mutants/mutants.tsv
-# Units in the order their mutants start, the slowest builds first
+# Units in the order their mutants start, the slowest first
 units=${MUTANT_UNITS:-front peak controller back verify search}
 work=$root/build/mutants
 # Allow for the builds of a loaded machine; only a failing check or the cycle watchdog kills

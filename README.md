@@ -169,22 +169,23 @@ and with line, branch and cover-point coverage, and shared by its tests. Every
 test runs once, and its run gives both its result for `make test` and its
 coverage data (build/cov/data) for `make coverage`. Run alone, `make coverage`
 runs the tests it scores, those of the areas in `COV_AREAS` (every area by
-default) less the exclusions of dv/cov/exclusions.txt. An area's simulators
-are the variables `<AREA>_SIM` and `<AREA>_<NAME>_SIM` of its tests.mk, built
-with the `verilate` function of the Makefile, and the tests first check that
-every file two tests need is one of them. Every area build starts at once, the
-top level first, and the top-level tests start longest first. The mutants
+default) less the exclusions of dv/cov/exclusions.txt. An area's simulators are
+the variables `<AREA>_SIM` and `<AREA>_<NAME>_SIM` of its tests.mk, built with
+the `verilate` function of the Makefile, and the tests first check that every
+file two tests need is one of them. Every area build starts at once, the top
+level first, except that the back-end and peak builds, whose compilers take 2
+to 3 GB each, take turns. The top-level tests start longest first. The mutants
 start once the top-level build is done and run at a lower priority, so they
 take the cores that the other checks leave idle. The eqy proofs start first,
-then the mutants of the units whose builds take longest. Each mutant copy
+then the mutants of the units whose mutants take longest. Each mutant copy
 builds its simulator without coverage and with one compile job, and ccache
 shares the Verilator runtime and the bench C++ among the copies. A check that
 fails, does not finish, or cannot find its tool fails `make ci`. In CI on a
 fresh 8-core machine `.ci/run` took 2,693 s at commit f3fef7e, when every test
-ran twice, past the half hour that CI aims at (listed in
-doc/known_issues.rst). With the schedule before this one it took 1,962 s at
-commit 96440e3 in a clean clone with an empty HOME, still past the half hour.
-The present schedule has not been timed yet.
+ran twice, past the half hour that CI aims at (listed in doc/known_issues.rst).
+With the schedule before this one it took 1,962 s at commit 96440e3 in a clean
+clone with an empty HOME, still past the half hour. The present schedule has
+not been timed yet.
 
 Run alone, `make test`, `make coverage`, `make formal` and `make mutants` take
 `TEST_JOBS`, `COV_JOBS`, `FORMAL_JOBS` and `MUTANT_JOBS` jobs. A test that runs
