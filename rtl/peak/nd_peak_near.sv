@@ -35,17 +35,22 @@ module nd_peak_near
   // Keep Tprev of each carrier, the largest statistic of its last completed job, and the start
   // chip of the slot that follows that job. Only the job of that slot takes Tprev and any other
   // takes 0, because a job dropped in between is not always announced to the peak manager.
-  // Neither a reset nor a restart clears Tprev, because the first job to complete after either
-  // has no valid estimate and releases nothing, and it sets both registers.
   logic [    STAT_W-1:0] tprev_r [NUM_CARRIERS];
   logic [CHIP_POS_W-1:0] follow_r[NUM_CARRIERS];
 
   // Note each completed job
   always_ff @(posedge i_clk) begin
-    for (int j = 0; j < NUM_JOB_STATES; j++) begin
-      if (i_done[j]) begin
-        tprev_r[i_carrier[j]]  <= i_tjob[j];
-        follow_r[i_carrier[j]] <= i_start_chip[j] + CHIP_POS_W'(nw_chips(i_nw[j]));
+    if (!i_rst_n) begin
+      for (int c = 0; c < NUM_CARRIERS; c++) begin
+        tprev_r[c]  <= '0;
+        follow_r[c] <= '0;
+      end
+    end else begin
+      for (int j = 0; j < NUM_JOB_STATES; j++) begin
+        if (i_done[j]) begin
+          tprev_r[i_carrier[j]]  <= i_tjob[j];
+          follow_r[i_carrier[j]] <= i_start_chip[j] + CHIP_POS_W'(nw_chips(i_nw[j]));
+        end
       end
     end
   end
