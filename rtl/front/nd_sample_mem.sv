@@ -22,15 +22,23 @@ module nd_sample_mem
   logic                        access_valid;
   logic      [SMEM_BANK_W-1:0] access_bank;
   logic      [ SMEM_ROW_W-1:0] access_row;
-  logic                        bank_en       [SMEM_BANKS];
   logic      [RING_WORD_W-1:0] bank_rdata    [SMEM_BANKS];
+
+  // Bank access, one cycle after the ports
+  logic      [ SMEM_BANKS-1:0] bank_en_r;
+  logic                        bank_we_r;
+  logic      [ SMEM_ROW_W-1:0] bank_row_r;
+  logic      [RING_WORD_W-1:0] bank_wdata_r;
 
   // Read pipeline
   logic                        read_valid_r;
   smem_src_e                   read_src_r;
   logic      [            7:0] read_tag_r;
   logic      [SMEM_BANK_W-1:0] read_bank_r;
-  smem_rd_t                    rd_r;
+  logic                        rd_valid_r;
+  smem_src_e                   rd_src_r;
+  logic      [            7:0] rd_tag_r;
+  logic      [SMEM_BANK_W-1:0] rd_bank_r;
 
   // Map a carrier's ring word to its global word, c * 518 + word
   function automatic logic [GLOBAL_W-1:0] global_word(logic [CARRIER_W-1:0] carrier,
@@ -62,19 +70,37 @@ module nd_sample_mem
     access_row  = access_global[SMEM_ROW_W-1:0];
   end
 
+  // Register the decoded access ahead of the banks. From the ports, the add, the arbiter and the
+  // fanout to 33 macros do not fit in the cycle, so the macros read and write a cycle later and
+  // their data leaves through the bank multiplexer without a flop.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      bank_en_r <= '0;
+      bank_we_r <= 1'b0;
+    end else begin
+      for (int bank = 0; bank < SMEM_BANKS; bank++) begin
+        bank_en_r[bank] <= access_valid && (access_bank == SMEM_BANK_W'(bank));
+      end
+      bank_we_r <= i_wr.valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    bank_row_r   <= access_row;
+    bank_wdata_r <= i_wr.data;
+  end
+
   // Drive the banks
   for (genvar bank = 0; bank < SMEM_BANKS; bank++) begin : g_bank
-    assign bank_en[bank] = access_valid && (access_bank == SMEM_BANK_W'(bank));
-
     nd_ram_sp #(
         .DEPTH(SMEM_ROWS),
         .WIDTH(RING_WORD_W)
     ) u_bank (
         .i_clk  (i_clk),
-        .i_en   (bank_en[bank]),
-        .i_we   (i_wr.valid),
-        .i_addr (access_row),
-        .i_wdata(i_wr.data),
+        .i_en   (bank_en_r[bank]),
+        .i_we   (bank_we_r),
+        .i_addr (bank_row_r),
+        .i_wdata(bank_wdata_r),
         .o_rdata(bank_rdata[bank])
     );
   end
@@ -83,23 +109,27 @@ module nd_sample_mem
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       read_valid_r <= 1'b0;
-      rd_r.valid   <= 1'b0;
+      rd_valid_r   <= 1'b0;
     end else begin
       read_valid_r <= o_vgnt || o_sgnt;
-      rd_r.valid   <= read_valid_r;
+      rd_valid_r   <= read_valid_r;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    read_src_r <= o_vgnt ? SRC_VERIFY : SRC_SEARCH;
-    read_tag_r <= o_vgnt ? i_vreq.tag : i_sreq.tag;
+    read_src_r  <= o_vgnt ? SRC_VERIFY : SRC_SEARCH;
+    read_tag_r  <= o_vgnt ? i_vreq.tag : i_sreq.tag;
     read_bank_r <= access_bank;
-    rd_r.src <= read_src_r;
-    rd_r.tag <= read_tag_r;
-    rd_r.data <= bank_rdata[read_bank_r];
+    rd_src_r    <= read_src_r;
+    rd_tag_r    <= read_tag_r;
+    rd_bank_r   <= read_bank_r;
   end
 
-  assign o_rd = rd_r;
+  // Select the bank read at the last edge
+  assign o_rd.valid = rd_valid_r;
+  assign o_rd.src   = rd_src_r;
+  assign o_rd.tag   = rd_tag_r;
+  assign o_rd.data  = bank_rdata[rd_bank_r];
 
 `ifndef SYNTHESIS
   // Check grants
@@ -120,6 +150,10 @@ module nd_sample_mem
   a_sreq_word :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_sreq.valid |-> i_sreq.word < REGION_W'(REGION_WORDS));
+
+  // Check that at most one bank is accessed
+  a_one_bank :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(bank_en_r));
 
   // Check read data two cycles after a grant
   a_read_latency :
