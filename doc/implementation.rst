@@ -353,6 +353,46 @@ The two latest changes, in nd_ingress and nd_vdispatch, are in the run above.
   Synthesized alone at full size (commit e1b3f78), nd_verify has 126,904 cells
   and +624.8 ps at WC, and the round-robin pick has +1,094.7 ps.
 
+nd_sample_mem synthesized alone had 132 failing endpoints, which were address
+bits 2, 3, 4 and 6 of all 33 ring macros. Each path ran from a request port,
+after its 940 ps input delay, through the global-word add and the arbiter to
+one cell that drives the same address bit of every macro. That cell alone took
+1,086 ps, because nothing buffers the fanout before placement. Inside the block
+the same paths start at flops and had +162.2 ps. The decoded access (the 33 bank
+enables, the write enable, the row and the write data) is now registered ahead
+of the macros, so the macros read and write one cycle after the request. The
+read data then goes from the macros through the bank multiplexer to ``o_rd``
+without a flop, while its valid bit, source and tag still leave flops. The
+grants, the read latency of two cycles and the order of reads and writes at the
+ports are unchanged. The figures below are from ``scripts/orfs.sh synth
+nd_sample_mem`` at the slow corner, before the change at commit df7de67 and
+after it at commit e3bd01e.
+
+.. list-table::
+   :header-rows: 1
+
+   * - nd_sample_mem alone
+     - Before
+     - After
+   * - Cells
+     - 19,007
+     - 19,021
+   * - Flops
+     - 282
+     - 330
+   * - Area (um2)
+     - 92,479.7
+     - 92,494.7
+   * - Worst slack (ps)
+     - -127.5, at a macro address (132 failing)
+     - +303.3, from the request ports to ``o_sgnt``
+   * - Worst slack at a macro pin (ps)
+     - -127.5
+     - +1,882.1
+   * - Worst slack at the read data of ``o_rd`` (ps)
+     - +1,262.0
+     - +801.3
+
 An earlier whole-block run had failing paths from the fetch pointer of
 nd_verify to the ring macro addresses. They were fixed by registering the fetch
 arbiter's pick a cycle ahead in nd_vfetch, so that the ring address leaves a
