@@ -189,7 +189,7 @@ package nd_pkg;
     SRC_VERIFY = 1'b1
   } smem_src_e;
 
-  // Registered broadcast read bus
+  // Broadcast read bus, ring word straight from the bank multiplexer
   typedef struct packed {
     logic                   valid;
     smem_src_e              src;
