@@ -208,6 +208,7 @@ module tb_controller;
   int suppressed = 0;
   int allocated = 0;
   int late_words = 0;
+  int turned = 0;
   int displaced_q[$];
   int ready_percent = 100;
   int ready_seed = 7;
@@ -489,6 +490,7 @@ module tb_controller;
     longint cpre;
     longint cuw;
     longint scaled_x;
+    longint level_before;
     bit far_self;
     int far_q[$];
     c = int'(s.ctx);
@@ -505,9 +507,23 @@ module tb_controller;
     scaled_x = (longint'(glb.sidelobe) * cpre) >> 8;
     m[c].last_scaled = scaled_x;
     m[c].has_word = 1'b1;
+    level_before = m[c].level;
     if (cpre > longint'(thr[m[c].carrier].ver)) begin
       m[c].level = cpre;
       m[c].far_scaled = far_scale(m[c].carrier, cpre);
+    end
+
+    // Turn a PTI or MDP ending into a near-far reject on the level before this word
+    if ((cuw > TH_CUW && cuw > cpre) || w == m[c].r) begin
+      for (int j = 0; j < NCTX; j++) begin
+        if (j != c && m[j].live && m[j].carrier == m[c].carrier && within_span(
+                m[j].pos, m[c].pos, m[c].nw
+            ) && level_before < m[j].far_scaled) begin
+          turned++;
+          model_end(c, END_REJECT, REASON_NEARFAR);
+          return;
+        end
+      end
     end
     if (cuw > TH_CUW && cuw > cpre) begin
       m[c].acc_e  = sat_u(m[c].acc_e + s.u_early);

@@ -114,6 +114,7 @@ module nd_ctrl_word
   logic [CONTEXTS-1:0] word5_wide_r;
   logic [STAT_W-1:0] word5_level_r;
   logic [STAT_W-1:0] word5_level_scaled_r;
+  logic [CONTEXTS-1:0] word5_far_below_r;
   logic [CTX_BITS-1:0] word6_ctx_r;
   logic [CONTEXTS-1:0] word6_self_weak_r;
   logic [CONTEXTS-1:0] word6_other_weak_r;
@@ -126,13 +127,20 @@ module nd_ctrl_word
   logic [CONTEXTS-1:0] word4_wide;
   logic [HALF_POS_W-1:0] word4_mask;
   logic [CTX_BITS-1:0] word4_ctx;
+  logic word4_rule_end;
+  logic [STAT_W-1:0] word4_far_level;
+  logic [STAT_W-1:0] word4_other_scaled[CONTEXTS];
   logic word5_apply;
+  logic word5_rule_end;
+  logic word5_far_block;
   logic word5_ending;
   logic [CONTEXTS-1:0] word6_self_hit;
   logic word6_active_r;
   logic word6_dup_self;
   logic [CONTEXTS-1:0] word6_far_party;
   logic word6_far_self;
+  logic [CONTEXTS-1:0] word6_dup_hit;
+  logic [CONTEXTS-1:0] word6_nearfar_hit;
 
   // Step the stage valid bits
   always_ff @(posedge i_clk) begin
@@ -288,6 +296,28 @@ module nd_ctrl_word
     end
   end
 
+  // Compare the level with the near-far value of every context, ahead of any ending. An ending
+  // word leaves the level as it was. The value of the word one stage ahead is taken from that
+  // word, because it is written in this cycle. A commit waits for the stages to empty, so it
+  // writes no value meanwhile.
+  assign word4_rule_end  = word4_cuw_pass_r || word4_last_r;
+  assign word4_far_level = (word4_cpre_pass_r && !word4_rule_end) ? word4_cpre_r : word4_level_r;
+
+  always_comb begin
+    for (int i = 0; i < CONTEXTS; i++) begin
+      word4_other_scaled[i] = i_level_scaled[i];
+      if (word_valid_r[4] && word5_ctx_r == CTX_BITS'(i) && i_gen[i] == word5_gen_r) begin
+        word4_other_scaled[i] = word5_level_scaled_r;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int i = 0; i < CONTEXTS; i++) begin
+      word5_far_below_r[i] <= word4_far_level < word4_other_scaled[i];
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     word5_ctx_r <= word4_ctx;
     word5_gen_r <= word4_gen_r;
@@ -313,10 +343,16 @@ module nd_ctrl_word
   // Drop a word whose context the word ahead of it ends in this cycle, because that word end
   // came first
   assign word5_apply = word_valid_r[4] && i_live[word5_ctx_r] &&
-      (i_gen[word5_ctx_r] == word5_gen_r) && !o_dup_hit[word5_ctx_r] &&
-      !o_nearfar_hit[word5_ctx_r];
-  assign word5_ending = word5_apply && (word5_dwell_r == DWELL_PTI || word5_dwell_r == DWELL_MDP);
+      (i_gen[word5_ctx_r] == word5_gen_r) && !word6_dup_hit[word5_ctx_r] &&
+      !word6_nearfar_hit[word5_ctx_r];
+  assign word5_rule_end = word5_apply && (word5_dwell_r == DWELL_PTI || word5_dwell_r == DWELL_MDP);
   assign o_dynamic = word5_dynamic_r;
+
+  // Turn a PTI or MDP ending into a near-far reject when the level is below the near-far value
+  // of a context in reach. A context the word ahead ends in this cycle no longer counts.
+  assign word5_far_block = |(word5_wide_r & word5_far_below_r & i_live & ~word6_dup_hit &
+                             ~word6_nearfar_hit);
+  assign word5_ending = word5_rule_end && !word5_far_block;
 
   always_comb begin
     o_rule_hit = '0;
@@ -330,7 +366,7 @@ module nd_ctrl_word
     for (int i = 0; i < CONTEXTS; i++) begin
       word6_self_weak_r[i] <= word5_near_r[i] && (word5_cpre_r < i_cpre_scaled[i]);
       word6_other_weak_r[i] <= word5_near_r[i] && (i_cpre_last[i] < word5_scaled_r);
-      word6_far_self_weak_r[i] <= word5_wide_r[i] && (word5_level_r < i_level_scaled[i]);
+      word6_far_self_weak_r[i] <= word5_wide_r[i] && word5_far_below_r[i];
       word6_far_other_weak_r[i] <= word5_wide_r[i] && (i_level[i] < word5_level_scaled_r);
     end
   end
@@ -350,9 +386,9 @@ module nd_ctrl_word
     word6_dup_self = |(word6_self_weak_r & i_live);
     word6_self_hit = '0;
     word6_self_hit[word6_ctx_r] = 1'b1;
-    o_dup_hit = '0;
+    word6_dup_hit = '0;
     if (word6_active_r) begin
-      o_dup_hit = word6_dup_self ? word6_self_hit : word6_other_weak_r & i_live;
+      word6_dup_hit = word6_dup_self ? word6_self_hit : word6_other_weak_r & i_live;
     end
   end
 
@@ -360,12 +396,19 @@ module nd_ctrl_word
   // contexts the duplicate check leaves live. A context it ends as a duplicate keeps that reason.
   always_comb begin
     word6_far_party = i_live & ~word6_other_weak_r;
-    word6_far_self  = |(word6_far_self_weak_r & word6_far_party);
-    o_nearfar_hit   = '0;
+    word6_far_self = |(word6_far_self_weak_r & word6_far_party);
+    word6_nearfar_hit = '0;
     if (word6_active_r && !word6_dup_self) begin
-      o_nearfar_hit = word6_far_other_weak_r & word6_far_party;
-      if (word6_far_self) o_nearfar_hit[word6_ctx_r] = 1'b1;
+      word6_nearfar_hit = word6_far_other_weak_r & word6_far_party;
+      if (word6_far_self) word6_nearfar_hit[word6_ctx_r] = 1'b1;
     end
+  end
+
+  // Add the reject that replaces an ending
+  always_comb begin
+    o_dup_hit     = word6_dup_hit;
+    o_nearfar_hit = word6_nearfar_hit;
+    if (word5_rule_end && word5_far_block) o_nearfar_hit[word5_ctx_r] = 1'b1;
   end
 
   // Hand the decided word to the parent
