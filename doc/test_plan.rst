@@ -195,7 +195,8 @@ exists in its area's ``tests.mk``.
        ``model_search_race``, ``model_nearfar_block``, ``model_nearfar_off``,
        ``controller_nearfar_192``, ``controller_nearfar_new``, ``controller_nearfar_old``,
        ``controller_nearfar_first``, ``controller_nearfar_off``, ``controller_nearfar_miss``,
-       ``controller_cuw_cpre``, ``controller_live_cpre``, ``controller_random_nearfar``,
+       ``controller_nearfar_ending``, ``controller_cuw_cpre``, ``controller_live_cpre``,
+       ``controller_random_nearfar``,
        ``peak_near_prev``, ``peak_near_live``, ``peak_near_off``, ``peak_near_restart``,
        ``peak_near_drop``, ``back_regs_nearfar``, ``top_nearfar_edge``, ``top_nearfar_weak``,
        ``top_nearfar_carriers``, ``top_nearfar_cuw``
@@ -658,8 +659,14 @@ an ordinary word whose CUW statistic passes Th_CUW but is not above its Cpre sta
 Th_search equals Th_Cpre and both terminals end in PTI as before the change, and with NEARFAR
 0x400, where the weak one ends near-far. The ``controller_nearfar_*`` tests check the
 controller's check, its reason and its precedence against the testbench's own model of the
-rules, and ``top_nearfar_cuw`` runs the CUW rule on four carriers of N_W 1024 and M 512. The expected values of the model tests
-are worked out by hand or recomputed in the test from the job and word records.
+rules. ``controller_nearfar_ending`` checks the comparison that comes before a PTI or MDP
+ending. A PTI word is turned into a near-far reject by a context in its first word and by one
+that has passed two words, and an MDP word by a context in its first word. A level equal to the
+near-far value still ends in PTI, and so does the weak context with NEARFAR 0. A weaker
+context in reach of the turned one is left live and ends in PTI, and a level lowered by the word
+one cycle ahead is the one compared. ``top_nearfar_cuw`` runs the CUW rule on four carriers of N_W 1024
+and M 512. The expected values of the model tests are worked out by hand or recomputed in the
+test from the job and word records.
 
 Coverage
 --------

@@ -49,6 +49,25 @@ task automatic configure_test();
       cfg[2].nearfar = 12'd410;
       cfg[3].nmd = NMD_W'(0);
     end
+    "nearfar_ending": begin
+      for (int c = 3; c <= 9; c++) begin
+        if (c != 7) cfg[c].nearfar = 12'd410;
+      end
+      thr[8].ver = 32'd200;
+      sig_latency[1] = 120;
+      sig_latency[2] = 30;
+      sig_latency[3] = 30;
+      sig_latency[4] = 120;
+      sig_latency[5] = 60;
+      sig_latency[6] = 30;
+      sig_latency[7] = 120;
+      sig_latency[8] = 30;
+      sig_latency[9] = 120;
+      sig_latency[10] = 30;
+      sig_latency[11] = 120;
+      sig_latency[12] = 40;
+      sig_latency[13] = 41;
+    end
     "random_nearfar": begin
       ready_percent = 50;
       for (int c = 0; c < NUM_CARRIERS; c += 2) cfg[c].nearfar = 12'd1600;
@@ -447,6 +466,46 @@ task automatic run_test();
       expect_reason(REASON_NEARFAR, 0);
       if (reports != 2) fail("both contexts did not report");
     end
+    "nearfar_ending": begin
+      // Candidates are released in the order pushed, so those of later slots come last. On
+      // carrier 3 a weak context's PTI word ends before the strong one's first word, and the
+      // weak one ends near-far on its search statistic.
+      push_cand(3, 1, 20, 1, "PPPPPPPC", 20000);
+      push_cand(3, 2, 200, 1, "C", 1500);
+
+      // On carrier 6 the weak context sits exactly at the strong one's near-far value, 1000,
+      // and ends in PTI. Carrier 7 repeats carrier 3 with NEARFAR 0.
+      push_cand(6, 7, 20, 1, "PPPPPPPC", 10000);
+      push_cand(6, 8, 200, 1, "C", 1000);
+      push_cand(7, 1, 20, 1, "PPPPPPPC", 20000);
+      push_cand(7, 2, 200, 1, "C", 1500);
+
+      // On carrier 8 the middle context's PTI word is turned by the strong context on one side.
+      // The weak one on the other side, out of the strong one's reach, lives on to its own PTI.
+      push_cand(8, 9, 20, 1, "PPPPPPPC", 100000);
+      push_cand(8, 10, 200, 1, "C", 5000);
+      push_cand(8, 11, 20, 1, "PPPPPPPC", 400);
+      shift_last(180);
+
+      // On carrier 4 the weak context's MDP word ends after the strong one (slot 8) is created
+      // and before the strong one's first word ends
+      push_cand(4, 3, 20, 1, "PPPPPPPP", 1500);
+
+      // On carrier 5 the weak context (slot 3) is created after the strong one has passed two
+      // words, and its PTI word is its first word end
+      push_cand(5, 5, 20, 1, "PPPPPPPC", 20000);
+
+      // On carrier 9 the strong context's second word lowers its level one cycle ahead of the
+      // weak context's PTI word, which is judged on the lowered value and ends in PTI
+      push_cand(9, 12, 20, 1, "SPPPPPPC", 3000);
+      push_cand(9, 13, 200, 2, "C", 1500);
+      push_cand(5, 6, 200, 3, "C", 1500);
+      push_cand(4, 4, 100, 8, "PPPPPPPC", 20000);
+      drain();
+      expect_counts(11, 0, 4, 0);
+      expect_reason(REASON_NEARFAR, 4);
+      if (turned != 4) fail($sformatf("%0d endings turned near-far, the case needs 4", turned));
+    end
     "cuw_cpre": begin
       // Ordinary words whose CUW statistic passes Th_CUW but does not beat the Cpre statistic,
       // above it (U) and equal to it (E), pass rule 3 and the context goes on
@@ -507,9 +566,9 @@ task automatic run_test();
         push_cand(j % NUM_CARRIERS, rnd(16), 150 + (j / NUM_CARRIERS) * 8, 6, "PPPPPPPC", 2000);
       end
       drain(80000);
-      $display("tb_controller: %s: PTI %0d MDP %0d reject %0d drops %0d displaced %0d near-far %0d",
-               test_name, exp_pti, exp_mdp, exp_reject, exp_drops, reasons[REASON_DISPLACED],
-               reasons[REASON_NEARFAR]);
+      $display({"tb_controller: %s: PTI %0d MDP %0d reject %0d drops %0d displaced %0d ",
+                "near-far %0d (%0d at an ending)"}, test_name, exp_pti, exp_mdp, exp_reject,
+                 exp_drops, reasons[REASON_DISPLACED], reasons[REASON_NEARFAR], turned);
       if (exp_pti == 0 || exp_mdp == 0 || exp_reject == 0 || exp_drops == 0 ||
           reasons[REASON_DISPLACED] == 0) begin
         fail("random run did not reach every ending, a displacement and a drop");

@@ -10,7 +10,8 @@ CONTROLLER_TESTS := pti mdp reject nmd0 cuw_md late_find same_sig collision side
     tomb_race tomb_renew tomb_free tomb_evict \
     kill_dup kill_timeout kill_reconfig all_busy displace displace_wait displace_guard \
     displace_race displace_restart reset \
-    nearfar_192 nearfar_new nearfar_old nearfar_first nearfar_off nearfar_miss cuw_cpre live_cpre \
+    nearfar_192 nearfar_new nearfar_old nearfar_first nearfar_off nearfar_miss nearfar_ending \
+    cuw_cpre live_cpre \
     random random_nearfar
 
 TESTS += $(addprefix controller_,$(CONTROLLER_TESTS))
