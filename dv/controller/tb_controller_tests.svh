@@ -566,9 +566,10 @@ task automatic run_test();
         push_cand(j % NUM_CARRIERS, rnd(16), 150 + (j / NUM_CARRIERS) * 8, 6, "PPPPPPPC", 2000);
       end
       drain(80000);
-      $display({"tb_controller: %s: PTI %0d MDP %0d reject %0d drops %0d displaced %0d ",
-                "near-far %0d (%0d at an ending)"}, test_name, exp_pti, exp_mdp, exp_reject,
-                 exp_drops, reasons[REASON_DISPLACED], reasons[REASON_NEARFAR], turned);
+      $display("tb_controller: %s: PTI %0d MDP %0d reject %0d drops %0d displaced %0d", test_name,
+               exp_pti, exp_mdp, exp_reject, exp_drops, reasons[REASON_DISPLACED]);
+      $display("tb_controller: %s: near-far %0d, %0d of them at an ending", test_name,
+               reasons[REASON_NEARFAR], turned);
       if (exp_pti == 0 || exp_mdp == 0 || exp_reject == 0 || exp_drops == 0 ||
           reasons[REASON_DISPLACED] == 0) begin
         fail("random run did not reach every ending, a displacement and a drop");
