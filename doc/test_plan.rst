@@ -193,7 +193,7 @@ exists in its area's ``tests.mk``.
        CUW rule, NEARFAR (CFG3)
      - ``model_nearfar_rules``, ``model_cuw_rule``, ``model_search_ref``,
        ``model_search_race``, ``model_nearfar_block``, ``model_nearfar_off``,
-       ``controller_nearfar_192``, ``controller_nearfar_new``, ``controller_nearfar_old``,
+       ``model_nearfar_ending``, ``controller_nearfar_192``, ``controller_nearfar_new``, ``controller_nearfar_old``,
        ``controller_nearfar_first``, ``controller_nearfar_off``, ``controller_nearfar_miss``,
        ``controller_cuw_cpre``, ``controller_live_cpre``, ``controller_random_nearfar``,
        ``peak_near_prev``, ``peak_near_live``, ``peak_near_off``, ``peak_near_restart``,
@@ -646,13 +646,22 @@ that covers its fix.
        is a CFG3 field of each carrier, shadowed and committed like XI_VER.
      - ``model_nearfar_rules`` (the CFG3 field), ``back_regs_nearfar`` (shadow and commit of
        the field), ``top_nearfar_carriers`` (two carriers at different NEARFAR)
+   * - A sidelobe context at lower h than a strong terminal of the same job decided its first
+       word before the strong context had completed one, and ended in PTI or MDP with a report.
+       A PTI or MDP ending first compares the context with its neighbours and ends near-far
+       when it lies below one of them.
+     - ``model_nearfar_ending``, and ``make mc-strong-4096-512`` and ``mc-strong-2048-128``
 
 The rules themselves are covered as follows. ``model_nearfar_rules`` checks the scaled values,
 the search threshold in fixed and floating point, Tjob and the near-far check at 192 and 193
 half-chips in both directions, across the wrap and with a first-word context.
 ``model_nearfar_block`` runs the check at a word end in the block model: two contexts end in one
 word end, 193 half-chips either side stays, a level equal to the scaled value stays, and the
-duplicate reason wins over near-far. ``model_cuw_rule`` and ``controller_cuw_cpre`` check PTI on
+duplicate reason wins over near-far. ``model_nearfar_ending`` turns a PTI ending below a
+first-word context and an MDP ending below a context with a completed word into near-far
+rejects (REJECTS, no report, no tombstone), keeps both endings at a level equal to the near-far
+value and with NEARFAR 0, and checks that the comparison ends neither neighbour, not even one
+below the ending context's own near-far value. ``model_cuw_rule`` and ``controller_cuw_cpre`` check PTI on
 an ordinary word whose CUW statistic passes Th_CUW but is not above its Cpre statistic.
 ``model_nearfar_off`` runs a strong and a weak terminal 90 half-chips apart with NEARFAR 0, where
 Th_search equals Th_Cpre and both terminals end in PTI as before the change, and with NEARFAR

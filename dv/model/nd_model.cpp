@@ -782,6 +782,14 @@ int nearfar_check(double level_a, double level_b, uint16_t nearfar) {
          (level_b < nearfar_scale(level_a, nearfar) ? 2 : 0);
 }
 
+bool nearfar_turns_ending(const Context& x, const Context& y) {
+  return (nearfar_check(x, y) & 1) != 0;
+}
+
+bool nearfar_turns_ending(double level_x, double level_y, uint16_t nearfar) {
+  return level_x < nearfar_scale(level_y, nearfar);
+}
+
 int converge(const Context& a, int ia, const Context& b, int ib) {
   if (!a.live || !b.live || a.carrier != b.carrier || a.sig == b.sig) return -1;
   if (a.words_done < 1 || b.words_done < 1) return -1;

@@ -406,6 +406,11 @@ int nearfar_check(const Context& a, const Context& b);
 // The same on floating-point levels
 int nearfar_check(double level_a, double level_b, uint16_t nearfar);
 
+// Comparison before a PTI or MDP ending of x: x's level below the near-far value of a live y of
+// its carrier within 192 half-chips, which turns the ending into a near-far reject and ends no y
+bool nearfar_turns_ending(const Context& x, const Context& y);
+bool nearfar_turns_ending(double level_x, double level_y, uint16_t nearfar);
+
 // Convergence of two live contexts after a word end, each scaled at its own latest word end;
 // returns the weaker index or -1
 int converge(const Context& a, int ia, const Context& b, int ib);
@@ -686,7 +691,8 @@ class Model {
   uint32_t level_at(int c, uint64_t chip) const;
   uint64_t job_begin(int c, const PendingJob& job) const;
   void search_race(int c, const StatGrid& t, JobRecord& job);
-  uint32_t nearfar_race(int i, const WordStats& s, uint32_t th_ver);
+  uint32_t nearfar_race(int i, const WordStats& s, uint32_t th_ver, bool ending);
+  bool nearfar_turned(int i) const;
   void run_nearfar(int i, uint32_t race);
   void allocate(int c, const Candidate& cand, JobRecord& job);
   uint32_t displace_race(int chosen) const;

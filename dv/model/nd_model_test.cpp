@@ -1820,6 +1820,131 @@ void test_nearfar_off() {
   check(on_sigs == std::set<int>({3}), "one report, of the strong terminal");
 }
 
+// Context whose last word (R 8) ends about 60 chips from now, on noise
+Context last_word_soon(const Bench& b, int sig, uint32_t pos, uint32_t level) {
+  Context x = context_at(b.carrier, sig, pos, 7, 2, 5);
+  const uint64_t now = b.model.chips(b.carrier);
+  x.start_chip = now + 20 - 9 * 1024;
+  x.created_chip = x.start_chip + 1024 + 200;
+  set_cpre_level(x, level, b.cfg.nearfar);
+  return x;
+}
+
+bool carrier_tomb(const Model& m, int carrier) {
+  for (const Tombstone& t : m.tombstones()) {
+    if (t.valid && t.carrier == carrier) return true;
+  }
+  return false;
+}
+
+void test_nearfar_ending() {
+  std::printf("nearfar_ending: PTI below a first-word context, NEARFAR 0x100\n");
+  {
+    // Th_CUW of a sixteenth of the noise, so the word ends in PTI when its CUW statistic is
+    // above its Cpre statistic
+    Bench b(95, 6, 8, 7, [](CarrierConfig& c) {
+      c.nearfar = 0x100;
+      c.xi_cpre = 0xff;
+      c.xi_ver = 0xff;
+      c.xi_cuw = 0x01;
+    });
+    b.feed(2 * 1024 * 4);
+    // (256 * 16016) >> 12 = 1001 and (256 * 1000) >> 12 = 62
+    b.model.load_context(40, due_soon(b, 1, 1000, 1000));
+    b.model.load_context(41, parked(b, 2, 1150, 0, 16016));
+    b.model.load_context(42, parked(b, 3, 900, 1, 61));
+    const uint32_t rejects = b.model.counters(6).rejects;
+    const uint32_t detects = b.model.counters(6).detects;
+    b.feed(2 * 100);
+    b.print();
+    const WordRecord* w = word_of(b.model, 40);
+    const EndingRecord* e = ending_of(b.model, 40);
+    check(w && w->stats.cuw() > w->th_cuw && w->stats.cuw() > w->stats.cpre(),
+          "the word meets rule 1");
+    check(e && e->ending == Ending::kReject && e->reason == Reason::kNearFar,
+          "the PTI ending becomes a near-far reject");
+    check(e && e->context.live_cpre == 1000, "compared on the level before the word");
+    check(b.model.counters(6).rejects == rejects + 1 && b.model.counters(6).detects == detects,
+          "counted in REJECTS, not DETECTS");
+    check(b.model.reports.empty() && !carrier_tomb(b.model, 6), "no report, no tombstone");
+    check(b.model.contexts()[41].live, "the first-word context stays");
+    check(b.model.contexts()[42].live, "a context below the ending one's near-far value stays");
+  }
+
+  std::printf("nearfar_ending: the same PTI at the near-far value\n");
+  {
+    Bench b(95, 6, 8, 7, [](CarrierConfig& c) {
+      c.nearfar = 0x100;
+      c.xi_cpre = 0xff;
+      c.xi_ver = 0xff;
+      c.xi_cuw = 0x01;
+    });
+    b.feed(2 * 1024 * 4);
+    // (256 * 16015) >> 12 = 1000
+    b.model.load_context(40, due_soon(b, 1, 1000, 1000));
+    b.model.load_context(41, parked(b, 2, 1150, 0, 16015));
+    b.model.load_context(42, parked(b, 3, 900, 1, 61));
+    b.feed(2 * 100);
+    b.print();
+    const EndingRecord* e = ending_of(b.model, 40);
+    check(e && e->ending == Ending::kPti, "equal to the near-far value ends in PTI");
+    check(b.model.reports.size() == 1 && carrier_tomb(b.model, 6), "report and tombstone");
+    check(b.model.contexts()[41].live && b.model.contexts()[42].live, "no other context ends");
+  }
+
+  // MDP of a context at level 1000 next to a context with a completed word
+  auto mdp_bench = [](uint16_t nearfar, uint32_t near_level, uint32_t far_level) {
+    Bench b(96, 6, 8, 7, [nearfar](CarrierConfig& c) {
+      c.nearfar = nearfar;
+      c.xi_cpre = 0xff;
+      c.xi_ver = 0xff;
+      c.xi_cuw = 0xff;
+    });
+    b.feed(2 * 1024 * 12);
+    b.model.load_context(50, last_word_soon(b, 1, 1000, 1000));
+    b.model.load_context(51, parked(b, 2, 1192, 1, near_level));
+    b.model.load_context(52, parked(b, 3, 807, 1, far_level));
+    b.feed(2 * 100);
+    b.print();
+    return b;
+  };
+
+  std::printf("nearfar_ending: MDP below a context with words, 192 ahead\n");
+  {
+    Bench b = mdp_bench(0x100, 16016, 4000000000u);
+    const WordRecord* w = word_of(b.model, 50);
+    const EndingRecord* e = ending_of(b.model, 50);
+    check(w && w->word == 8 && w->decision.ended, "the last word ends the context");
+    check(e && e->ending == Ending::kReject && e->reason == Reason::kNearFar,
+          "the MDP ending becomes a near-far reject");
+    check(b.model.counters(6).mdps == 0 && b.model.reports.empty() && !carrier_tomb(b.model, 6),
+          "no MDP, report or tombstone");
+    check(b.model.contexts()[51].live && b.model.contexts()[52].live, "no other context ends");
+  }
+
+  std::printf("nearfar_ending: MDP above the near-far value, a stronger one 193 behind\n");
+  {
+    Bench b = mdp_bench(0x100, 16015, 4000000000u);
+    const EndingRecord* e = ending_of(b.model, 50);
+    check(e && e->ending == Ending::kMdp, "ends in MDP");
+    check(b.model.counters(6).mdps == 1 && b.model.reports.size() == 1 && carrier_tomb(b.model, 6),
+          "MDP counted, reported and tombstoned");
+  }
+
+  std::printf("nearfar_ending: NEARFAR 0\n");
+  {
+    Bench b = mdp_bench(0, 4000000000u, 4000000000u);
+    const EndingRecord* e = ending_of(b.model, 50);
+    check(e && e->ending == Ending::kMdp && b.model.reports.size() == 1, "ends in MDP");
+    check(b.model.contexts()[51].live, "the strong one stays");
+  }
+
+  std::printf("nearfar_ending: floating-point levels\n");
+  check(!nearfar_turns_ending(1000.0, 16000.0, 0x100), "equal to the near-far value");
+  check(nearfar_turns_ending(999.99, 16000.0, 0x100), "below it");
+  check(!nearfar_turns_ending(0.5, 1e12, 0), "NEARFAR 0");
+}
+
 void test_search_race() {
   std::printf("search_race: a context loaded 5 chips before a job starts, NEARFAR 0x800\n");
   Bench b(87, 4, 4, 1, [](CarrierConfig& c) {
@@ -1905,6 +2030,7 @@ int main(int argc, char** argv) {
       {"nearfar_block", test_nearfar_block},
       {"nearfar_off", test_nearfar_off},
       {"search_race", test_search_race},
+      {"nearfar_ending", test_nearfar_ending},
   };
   std::vector<std::string> names;
   for (int i = 1; i < argc; ++i) names.push_back(argv[i]);

@@ -603,10 +603,21 @@ void Model::run_word(int i) {
     ctx_[j].race |= kRaceConverge;
   }
 
-  rec.race |= nearfar_race(i, rec.stats, rec.th_ver);
+  // Check the neighbours with the level an ending word leaves unchanged
+  Context probe = x;
+  const WordDecision rules = apply_word_rules(probe, w, rec.stats, rec.th_ver, rec.th_cuw,
+                                              glb_.sidelobe, k.cfg.nearfar);
+  const bool ending = rules.ended && rules.ending != Ending::kReject;
+  rec.race |= nearfar_race(i, rec.stats, rec.th_ver, ending);
 
   rec.decision = apply_word_rules(x, w, rec.stats, rec.th_ver, rec.th_cuw, glb_.sidelobe,
                                   k.cfg.nearfar);
+
+  // Turn a PTI or MDP ending below a neighbour's near-far value into a near-far reject
+  if (ending && k.cfg.nearfar != 0 && nearfar_turned(i)) {
+    rec.decision.ending = Ending::kReject;
+    rec.decision.reason = Reason::kNearFar;
+  }
   words.push_back(rec);
   if (rec.decision.ended) {
     end_context(i, rec.decision.ending, rec.decision.reason, rec.race);
@@ -640,7 +651,14 @@ void Model::run_nearfar(int i, uint32_t race) {
   for (int j : below) end_context(j, Ending::kReject, Reason::kNearFar, race);
 }
 
-uint32_t Model::nearfar_race(int i, const WordStats& s, uint32_t th_ver) {
+bool Model::nearfar_turned(int i) const {
+  for (int j = 0; j < kNumCtx; ++j) {
+    if (j != i && nearfar_turns_ending(ctx_[i], ctx_[j])) return true;
+  }
+  return false;
+}
+
+uint32_t Model::nearfar_race(int i, const WordStats& s, uint32_t th_ver, bool ending) {
   Context& x = ctx_[i];
   const int c = x.carrier;
   const uint16_t nearfar = carrier_[c].cfg.nearfar;
@@ -648,7 +666,7 @@ uint32_t Model::nearfar_race(int i, const WordStats& s, uint32_t th_ver) {
   const uint64_t now = carrier_[c].ingress.chips();
   const uint64_t margin = margin_chips(c);
   const uint32_t old_level = x.live_cpre;
-  const uint32_t new_level = s.cpre() > th_ver ? s.cpre() : old_level;
+  const uint32_t new_level = !ending && s.cpre() > th_ver ? s.cpre() : old_level;
 
   // A check between two levels that a change by half either way could turn
   auto rejects = [&](uint64_t a, uint64_t b) {
@@ -671,7 +689,10 @@ uint32_t Model::nearfar_race(int i, const WordStats& s, uint32_t th_ver) {
     const bool recent = y.words_done >= 1 && last <= now && last + margin >= now;
     const bool created = y.words_done == 0 && y.created_chip + margin >= now;
     bool flag = false;
-    if (created) flag = rejects(new_level, y.live_cpre);
+    if (created) {
+      flag = ending ? new_level < nearfar_scale(y.live_cpre, nearfar)
+                    : rejects(new_level, y.live_cpre);
+    }
     if (pending || recent) {
       flag = flag || close(old_level, y.live_cpre) || close(new_level, y.live_cpre);
     }
@@ -689,7 +710,8 @@ uint32_t Model::nearfar_race(int i, const WordStats& s, uint32_t th_ver) {
     if (pos_distance(x.pos, e->pos, x.nw) > kNearFarSpan) continue;
     const uint32_t level = e->context.live_cpre;
     const bool reported = e->ending != Ending::kReject;
-    if (new_level < nearfar_scale(level, nearfar) || (reported && rejects(new_level, level))) {
+    if (new_level < nearfar_scale(level, nearfar) ||
+        (!ending && reported && rejects(new_level, level))) {
       race |= kRaceConverge;
       x.race |= kRaceConverge;
     }

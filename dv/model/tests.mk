@@ -9,7 +9,7 @@ MODEL_HDRS := $(MODEL_DIR)/nd_model.h $(MODEL_DIR)/nd_channel.h
 MODEL_TEST_NAMES := gold walsh arith pair cordic cordic_norm preamble noise peaks controller admission \
     block_pti block_tick block_mdp block_collision block_converge_race block_reconfig block_missed \
     block_two_carriers block_noise_only displace no_displace tomb_free renewal nearfar_rules \
-    cuw_rule search_ref search_race nearfar_block nearfar_off
+    cuw_rule search_ref search_race nearfar_block nearfar_off nearfar_ending
 
 TESTS += $(addprefix model_,$(MODEL_TEST_NAMES)) model_mc_quick
 
@@ -62,8 +62,7 @@ mc-sidelobes: $(MODEL_BUILD)/nd_mc
 	$(MODEL_BUILD)/nd_mc --strong --threads $(MC_THREADS) --sidelobe-table
 
 # False reports and live false contexts near one strong terminal, outside CI, at the recommended
-# NEARFAR, each run also with the check at PTI and MDP endings (suffix e, a study option) and the
-# operating point's run also at NEARFAR 0, on the same trials. M 512 at 1.28 Mcps is unprotected
+# NEARFAR, and the operating point's run also at NEARFAR 0 on the same trials. M 512 at 1.28 Mcps is unprotected
 # at 3 kHz, so that run takes the value for offsets up to 1/(2 M Tc), 1.25 kHz.
 STRONG_RUN = $(MODEL_BUILD)/nd_mc --strong --threads $(MC_THREADS) --r 8
 STRONG_LEVELS := -21,-6,-1,0
@@ -73,44 +72,44 @@ STRONG_TRIALS ?= 600
 mc-strong: mc-strong-4096-256 mc-strong-4096-512 mc-strong-2048-128 mc-strong-weak mc-strong-edge
 
 mc-strong-4096-256: $(MODEL_BUILD)/nd_mc
-	$(STRONG_RUN) --nw 4096 --m 256 --rate 5.12 --nearfar 71,71e,0 --levels $(STRONG_LEVELS) \
+	$(STRONG_RUN) --nw 4096 --m 256 --rate 5.12 --nearfar 71,0 --levels $(STRONG_LEVELS) \
 	    --trials $(STRONG_TRIALS)
-	$(STRONG_RUN) --nw 4096 --m 256 --rate 2.56 --nearfar 73,73e --levels $(STRONG_LEVELS) \
+	$(STRONG_RUN) --nw 4096 --m 256 --rate 2.56 --nearfar 73 --levels $(STRONG_LEVELS) \
 	    --trials $(STRONG_TRIALS)
-	$(STRONG_RUN) --nw 4096 --m 256 --rate 1.28 --nearfar 169,169e --levels $(STRONG_LEVELS) \
+	$(STRONG_RUN) --nw 4096 --m 256 --rate 1.28 --nearfar 169 --levels $(STRONG_LEVELS) \
 	    --trials $(STRONG_TRIALS)
 
 mc-strong-4096-512: $(MODEL_BUILD)/nd_mc
-	$(STRONG_RUN) --nw 4096 --m 512 --rate 5.12 --nearfar 55,55e --levels $(STRONG_LEVELS) \
+	$(STRONG_RUN) --nw 4096 --m 512 --rate 5.12 --nearfar 55 --levels $(STRONG_LEVELS) \
 	    --trials $(STRONG_TRIALS)
-	$(STRONG_RUN) --nw 4096 --m 512 --rate 2.56 --nearfar 131,131e --levels $(STRONG_LEVELS) \
+	$(STRONG_RUN) --nw 4096 --m 512 --rate 2.56 --nearfar 131 --levels $(STRONG_LEVELS) \
 	    --trials $(STRONG_TRIALS)
-	$(STRONG_RUN) --nw 4096 --m 512 --rate 1.28 --nearfar 87,87e --levels $(STRONG_LEVELS) \
+	$(STRONG_RUN) --nw 4096 --m 512 --rate 1.28 --nearfar 87 --levels $(STRONG_LEVELS) \
 	    --trials $(STRONG_TRIALS) --max-offset 1250
 	$(STRONG_RUN) --nw 4096 --m 512 --rate 5.12 --nearfar 55,0 --levels none --trials 300
 
 mc-strong-2048-128: $(MODEL_BUILD)/nd_mc
-	$(STRONG_RUN) --nw 2048 --m 128 --rate 5.12 --nearfar 127,127e --levels $(STRONG_LEVELS) \
+	$(STRONG_RUN) --nw 2048 --m 128 --rate 5.12 --nearfar 127 --levels $(STRONG_LEVELS) \
 	    --trials $(STRONG_TRIALS)
-	$(STRONG_RUN) --nw 2048 --m 128 --rate 2.56 --nearfar 129,129e --levels $(STRONG_LEVELS) \
+	$(STRONG_RUN) --nw 2048 --m 128 --rate 2.56 --nearfar 129 --levels $(STRONG_LEVELS) \
 	    --trials $(STRONG_TRIALS)
-	$(STRONG_RUN) --nw 2048 --m 128 --rate 1.28 --nearfar 142,142e --levels $(STRONG_LEVELS) \
+	$(STRONG_RUN) --nw 2048 --m 128 --rate 1.28 --nearfar 142 --levels $(STRONG_LEVELS) \
 	    --trials $(STRONG_TRIALS)
 
 # A terminal at -21 dB next to a stronger one on another signature
 mc-strong-weak: $(MODEL_BUILD)/nd_mc
-	$(STRONG_RUN) --nw 4096 --m 256 --rate 5.12 --nearfar 71,71e,0 --weak -21 \
+	$(STRONG_RUN) --nw 4096 --m 256 --rate 5.12 --nearfar 71,0 --weak -21 \
 	    --levels none,-6,-5,-4,-3,-2,-1 --trials 400 --examples 0
-	$(STRONG_RUN) --nw 4096 --m 256 --rate 5.12 --nearfar 71,71e,0 --weak -21 \
+	$(STRONG_RUN) --nw 4096 --m 256 --rate 5.12 --nearfar 71,0 --weak -21 \
 	    --levels -12,-10,-8 --trials 400 --examples 0
 
 # A terminal at or past the window edge (96 to 110 chips), and a dropped job in its preamble
 mc-strong-edge: $(MODEL_BUILD)/nd_mc
-	$(STRONG_RUN) --nw 4096 --m 256 --rate 5.12 --nearfar 71,71e,0 --delay 96 110 \
+	$(STRONG_RUN) --nw 4096 --m 256 --rate 5.12 --nearfar 71,0 --delay 96 110 \
 	    --levels -11,-6,-1,0 --trials 300
-	$(STRONG_RUN) --nw 4096 --m 256 --rate 5.12 --nearfar 71,71e,0 --delay 96 96 \
+	$(STRONG_RUN) --nw 4096 --m 256 --rate 5.12 --nearfar 71,0 --delay 96 96 \
 	    --levels -1,0 --trials 300
-	$(STRONG_RUN) --nw 4096 --m 256 --rate 5.12 --nearfar 71,71e,0 --drop-job 1 \
+	$(STRONG_RUN) --nw 4096 --m 256 --rate 5.12 --nearfar 71,0 --drop-job 1 \
 	    --levels -6,-1,0 --trials 300
 
 # Cost of the ending guards at the operating point, on the trials of make mc
