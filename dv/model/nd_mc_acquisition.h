@@ -98,16 +98,11 @@ struct Setting {
   int nmd = 2;
   EndingGuard guard;
   uint16_t nearfar = 0;
-
-  // Study option that the rules do not have: the near-far check also turns a PTI or MDP ending
-  // into a near-far reject
-  bool nearfar_endings = false;
 };
 
 inline bool same_setting(const Setting& a, const Setting& b) {
   return a.xi_cpre == b.xi_cpre && a.xi_ver == b.xi_ver && a.xi_cuw == b.xi_cuw &&
-         a.nmd == b.nmd && a.guard.same(b.guard) && a.nearfar == b.nearfar &&
-         a.nearfar_endings == b.nearfar_endings;
+         a.nmd == b.nmd && a.guard.same(b.guard) && a.nearfar == b.nearfar;
 }
 
 // NEARFAR is a 12-bit field in units of 2^-12
@@ -125,7 +120,7 @@ constexpr uint64_t kBaseChip = 8;
 constexpr double kPi = 3.14159265358979323846;
 
 // Operating point recorded in the algorithm specification
-inline const Setting kOperating = {0x50, 0x28, 0x50, 3, EndingGuard(), 0, false};
+inline const Setting kOperating = {0x50, 0x28, 0x50, 3, EndingGuard(), 0};
 
 inline NoiseParams noise_params() {
   NoiseParams p;
@@ -234,13 +229,13 @@ class Acquisition {
           apply_word_rules(e.ctx, w, ws, th_ver_, th_cuw_, carrier_.sidelobe, setting_.nearfar);
       ++context_words;
       if (d.ended) {
-        const bool beaten = d.ending != Ending::kReject && setting_.nearfar_endings &&
-                            setting_.nearfar != 0 && dominated(i);
+        const bool turned =
+            d.ending != Ending::kReject && setting_.nearfar != 0 && turned_by_other(i);
         e.ctx.live = false;
         if (d.ending == Ending::kReject) continue;
-        if (beaten) {
+        if (turned) {
           ++nearfar_rejects;
-          ++nearfar_endings;
+          ++turned_endings;
           continue;
         }
         const uint64_t end =
@@ -368,7 +363,7 @@ class Acquisition {
   uint64_t context_words = 0;
   uint64_t guarded = 0;
   uint64_t nearfar_rejects = 0;
-  uint64_t nearfar_endings = 0;
+  uint64_t turned_endings = 0;
   uint64_t raised_jobs = 0;
 
  private:
@@ -410,12 +405,11 @@ class Acquisition {
     }
   }
 
-  // A context whose level is below the scaled level of a live context within 192 half-chips
-  bool dominated(size_t self) const {
+  // PTI or MDP ending of a context below the near-far value of a live one within 192 half-chips
+  bool turned_by_other(size_t self) const {
     const Entry& x = live_[self];
     for (size_t j = 0; j < live_.size(); ++j) {
-      const Entry& y = live_[j];
-      if (j != self && (nearfar_check(x.ctx, y.ctx) & 1)) return true;
+      if (j != self && nearfar_turns_ending(x.ctx, live_[j].ctx)) return true;
     }
     return false;
   }

@@ -47,7 +47,7 @@ struct StrongOptions {
   bool sidelobe_table = false;
   double chip_rate = kChipRate;
   std::vector<uint16_t> nearfar = {0};
-  std::vector<bool> nearfar_endings = {false};
+  Setting thresholds = kOperating;
   int delay_lo = 0;             // half-chips from the slot start
   int delay_hi = kNumHyps - 2;
   int drop_job = -1;
@@ -156,6 +156,7 @@ struct VariantResult {
   uint64_t context_words = 0;
   uint64_t candidates = 0;
   uint64_t nearfar_rejects = 0;
+  uint64_t turned = 0;
   int peak_live = 0;
   int peak_false_live = 0;
   uint64_t false_live_sum = 0;
@@ -169,7 +170,7 @@ bool owns(const Placed& t, int sig, int h, int slot, int r) {
 bool owns(const Placed& t, const Ended& e, int r) { return owns(t, e.sig, e.h, e.slot, r); }
 
 std::string variant_name(const Setting& s) {
-  std::string name = "nf " + std::to_string(s.nearfar) + (s.nearfar_endings ? "e" : "");
+  std::string name = "nf " + std::to_string(s.nearfar);
   if (s.guard.enabled) name += " " + s.guard.name();
   return name;
 }
@@ -270,6 +271,7 @@ std::vector<VariantResult> run_trial(const StrongOptions& opt, const StudyCarrie
     res.guarded = acq[i].guarded;
     res.context_words = acq[i].context_words;
     res.nearfar_rejects = acq[i].nearfar_rejects;
+    res.turned = acq[i].turned_endings;
     uint32_t strong_level = 0;
     for (const Ended& e : acq[i].ends) {
       if (owns(strong, e, opt.r) && res.strong_own++ == 0) strong_level = e.level;
@@ -316,6 +318,7 @@ struct Totals {
   uint64_t false_live_sum = 0;
   uint64_t jobs = 0;
   uint64_t nearfar_rejects = 0;
+  uint64_t turned = 0;
   uint64_t offsets[kOffsetBins + 1] = {};
   std::vector<double> ratios;
   std::map<std::pair<int, int>, uint64_t> relations;
@@ -340,6 +343,7 @@ struct Totals {
     false_live_sum += v.false_live_sum;
     jobs += v.jobs;
     nearfar_rejects += v.nearfar_rejects;
+    turned += v.turned;
     for (const FalseReport& f : v.falses) {
       if (f.sig_xor == 0) ++same_sig;
       if (f.end.ending == Ending::kPti) ++pti;
@@ -383,6 +387,7 @@ struct Totals {
     false_live_sum += o.false_live_sum;
     jobs += o.jobs;
     nearfar_rejects += o.nearfar_rejects;
+    turned += o.turned;
     for (int b = 0; b <= kOffsetBins; ++b) offsets[b] += o.offsets[b];
     ratios.insert(ratios.end(), o.ratios.begin(), o.ratios.end());
     for (const auto& kv : o.relations) relations[kv.first] += kv.second;
@@ -429,23 +434,18 @@ bool parse_levels(const std::string& text, std::vector<double>& levels) {
   return !levels.empty();
 }
 
-// NEARFAR values, each with a suffix e when the check also applies at PTI and MDP endings
-bool parse_nearfar(const std::string& text, std::vector<uint16_t>& values,
-                   std::vector<bool>& endings) {
+// NEARFAR values
+bool parse_nearfar(const std::string& text, std::vector<uint16_t>& values) {
   values.clear();
-  endings.clear();
   size_t from = 0;
   while (from <= text.size()) {
     size_t to = text.find(',', from);
     if (to == std::string::npos) to = text.size();
-    std::string item = text.substr(from, to - from);
-    const bool at_endings = !item.empty() && item.back() == 'e';
-    if (at_endings) item.pop_back();
+    const std::string item = text.substr(from, to - from);
     char* end = nullptr;
     const long v = std::strtol(item.c_str(), &end, 0);
     if (item.empty() || *end != 0 || v < 0 || v > kNearfarMax) return false;
     values.push_back(uint16_t(v));
-    endings.push_back(at_endings);
     from = to + 1;
   }
   return !values.empty();
@@ -649,8 +649,16 @@ int run_strong_study(int argc, char** argv) {
     } else if (a == "--rate" && i + 1 < argc) {
       opt.chip_rate = std::atof(value().c_str()) * 1e6;
     } else if (a == "--nearfar" && i + 1 < argc &&
-               parse_nearfar(argv[i + 1], opt.nearfar, opt.nearfar_endings)) {
+               parse_nearfar(argv[i + 1], opt.nearfar)) {
       ++i;
+    } else if (a == "--xi-cpre" && i + 1 < argc) {
+      opt.thresholds.xi_cpre = uint8_t(std::strtoul(value().c_str(), nullptr, 0));
+    } else if (a == "--xi-ver" && i + 1 < argc) {
+      opt.thresholds.xi_ver = uint8_t(std::strtoul(value().c_str(), nullptr, 0));
+    } else if (a == "--xi-cuw" && i + 1 < argc) {
+      opt.thresholds.xi_cuw = uint8_t(std::strtoul(value().c_str(), nullptr, 0));
+    } else if (a == "--nmd" && i + 1 < argc) {
+      opt.thresholds.nmd = std::atoi(value().c_str());
     } else if (a == "--delay" && i + 2 < argc) {
       opt.delay_lo = 2 * std::atoi(value().c_str());
       opt.delay_hi = 2 * std::atoi(value().c_str());
@@ -667,8 +675,8 @@ int run_strong_study(int argc, char** argv) {
           "             [--trials N] [--threads N] [--seed S] [--max-offset HZ]\n"
           "             [--min-offset HZ] [--weak DB]\n"
           "             [--gold CODE] [--examples N] [--sidelobes] [--sidelobe-table]\n"
-          "             [--rate MCPS] [--nearfar N[e],N[e],...] [--delay LO HI]\n"
-          "             [--drop-job SLOT]\n"
+          "             [--rate MCPS] [--nearfar N,N,...] [--delay LO HI]\n"
+          "             [--drop-job SLOT] [--xi-cpre X] [--xi-ver X] [--xi-cuw X] [--nmd N]\n"
           "             [--guard RATIO/WINDOW/ENDINGS]...\n");
       return 2;
     }
@@ -685,7 +693,9 @@ int run_strong_study(int argc, char** argv) {
   const bool legal_offset = opt.min_offset_hz >= 0 && opt.max_offset_hz >= opt.min_offset_hz;
   const bool legal_delay = opt.delay_lo >= 0 && opt.delay_hi >= opt.delay_lo &&
                            opt.delay_hi < 2 * opt.nw - 2 * kWindowChips;
-  if (!legal_size || !legal_rate || !legal_delay || !legal_offset || opt.trials < (opt.sidelobes ? 0 : 1)) {
+  const bool legal_nmd = opt.thresholds.nmd >= 0 && opt.thresholds.nmd < opt.r;
+  if (!legal_size || !legal_rate || !legal_delay || !legal_offset || !legal_nmd ||
+      opt.trials < (opt.sidelobes ? 0 : 1)) {
     std::printf("strong: FAIL, N_W %d, M %d, R %d or %d trials is not a legal study\n", opt.nw,
                 opt.m, opt.r, opt.trials);
     return 2;
@@ -696,9 +706,8 @@ int run_strong_study(int argc, char** argv) {
   const Codes codes = make_codes(opt.gold_code);
   std::vector<Setting> variants;
   for (size_t k = 0; k < opt.nearfar.size(); ++k) {
-    Setting s = kOperating;
+    Setting s = opt.thresholds;
     s.nearfar = opt.nearfar[k];
-    s.nearfar_endings = opt.nearfar_endings[k];
     variants.push_back(s);
   }
   for (const EndingGuard& g : opt.guards) {
@@ -715,7 +724,8 @@ int run_strong_study(int argc, char** argv) {
               opt.min_offset_hz, opt.max_offset_hz, kNoiseRms);
   std::printf("strong: XI_CPRE 0x%02x, XI_VER 0x%02x, XI_CUW 0x%02x, N_MD %d, EXCLUSION 0x%02x, "
               "SIDELOBE 0x%02x, NOISE_SHIFT %d\n",
-              kOperating.xi_cpre, kOperating.xi_ver, kOperating.xi_cuw, kOperating.nmd,
+              opt.thresholds.xi_cpre, opt.thresholds.xi_ver, opt.thresholds.xi_cuw,
+              opt.thresholds.nmd,
               kExclusion, kSidelobe, kNoiseShift);
   std::printf("strong: %d trials at each of %zu levels, %zu variants, %u threads, seed %llu%s\n",
               opt.trials, nl, nv, opt.threads, (unsigned long long)opt.seed,
@@ -811,17 +821,18 @@ int run_strong_study(int argc, char** argv) {
 
   // Live false contexts after each search job, every variant
   std::printf("\nLive false contexts (contexts not owned by a terminal) after each search job: mean "
-              "over jobs, mean and largest of each trial's peak, and near-far rejects per trial\n");
-  std::printf("%-7s %-16s %9s %9s %6s %9s\n", "Ec/N0", "variant", "job mean", "peak mean",
-              "max", "nf rej");
+              "over jobs, mean and largest of each trial's peak, near-far rejects per trial, and PTI or "
+              "MDP endings turned into near-far rejects in all trials\n");
+  std::printf("%-7s %-16s %9s %9s %6s %9s %7s\n", "Ec/N0", "variant", "job mean", "peak mean",
+              "max", "nf rej", "turned");
   for (size_t p = 0; p < nl; ++p) {
     for (size_t i = 0; i < nv; ++i) {
       const Totals& t = totals[p][i];
-      std::printf("%-7s %-16s %9.3f %9.3f %6d %9.2f\n", level_text(opt.levels[p]).c_str(),
+      std::printf("%-7s %-16s %9.3f %9.3f %6d %9.2f %7llu\n", level_text(opt.levels[p]).c_str(),
                   variant_name(variants[i]).c_str(),
                   double(t.false_live_sum) / double(std::max<uint64_t>(1, t.jobs)),
                   double(t.false_live_peak_sum) / double(t.trials), t.false_live_max,
-                  double(t.nearfar_rejects) / double(t.trials));
+                  double(t.nearfar_rejects) / double(t.trials), (unsigned long long)t.turned);
     }
   }
 
