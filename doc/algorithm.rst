@@ -772,3 +772,66 @@ acquired either.
      - unprotected
      - 131
      - 55
+
+The thresholds of the operating point are sized for L 16. A carrier of N_W
+4096 and M 512 (L 8) sums half as many DPDI terms, so its noise statistic
+spreads further about its mean. At the operating point's thresholds it gives
+6 false reports in 300 trials of nine word periods on noise alone (99 %
+upper limit 5.7e-3 a word period), and 8 to 19 in 600 trials near one
+terminal at -21 and -6 dB (``make mc-strong-4096-512``). You therefore set
+an L 8 carrier's thresholds from the table below, together with its NEARFAR
+from the table above. N_MD, EXCLUSION and the other fields stay at the
+operating point.
+
+.. list-table:: Thresholds of a carrier of L 8 (make mc-strong-4096-512-l8)
+   :header-rows: 1
+
+   * - Field
+     - L 16 (operating point)
+     - L 8
+   * - XI_CPRE
+     - 0x50 (5.0)
+     - 0x60 (6.0)
+   * - XI_VER
+     - 0x28 (2.5)
+     - 0x28 (2.5)
+   * - XI_CUW
+     - 0x50 (5.0)
+     - 0x60 (6.0)
+
+With these thresholds the study of one terminal (R 8, offsets within ±3 kHz,
+and within ±1.25 kHz at 1.28 Mcps, 600 trials a level) gives the figures
+below. A trial covers nine word periods, so 600 trials without a false report
+bound the rate at 9.8e-4 a word period (99 %), and a single false report
+raises that bound to 1.4e-3.
+
+.. list-table:: N_W 4096, M 512 with the L 8 thresholds (make mc-strong-4096-512-l8)
+   :header-rows: 1
+
+   * - Figure
+     - 5.12 Mcps
+     - 2.56 Mcps
+     - 1.28 Mcps
+   * - False reports on noise alone
+     - none in 1,500 trials (below 3.9e-4 a word period)
+     - not run
+     - not run
+   * - False reports near one terminal at -21, -6, -1 and 0 dB
+     - none (below 9.8e-4)
+     - none (below 9.8e-4)
+     - one MDP at -6 dB (bound 1.4e-3), none at the other levels
+   * - Pmd at -21 dB
+     - 3.3e-3 (2 in 600)
+     - 0.15 (91 in 600)
+     - 4.8e-2 (29 in 600)
+   * - Pmd at -23 dB
+     - 9.3e-2 (56 in 600)
+     - not run
+     - not run
+   * - Live false contexts, mean over the jobs
+     - 0.18 to 0.38
+     - 0.12 to 0.21
+     - 0.14 to 0.30
+
+Beyond ±1/(2·M·Tc), 2.5 kHz at 2.56 Mcps, the peak of an M 512 carrier falls,
+which sets its Pmd at 2.56 Mcps with offsets up to 3 kHz.

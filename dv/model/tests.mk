@@ -62,14 +62,15 @@ mc-sidelobes: $(MODEL_BUILD)/nd_mc
 	$(MODEL_BUILD)/nd_mc --strong --threads $(MC_THREADS) --sidelobe-table
 
 # False reports and live false contexts near one strong terminal, outside CI, at the recommended
-# NEARFAR, and the operating point's run also at NEARFAR 0 on the same trials. M 512 at 1.28 Mcps is unprotected
-# at 3 kHz, so that run takes the value for offsets up to 1/(2 M Tc), 1.25 kHz.
+# NEARFAR, and the operating point's run also at NEARFAR 0 on the same trials. M 512 at 1.28 Mcps
+# is unprotected at 3 kHz, so that run takes the value for offsets up to 1/(2 M Tc), 1.25 kHz.
 STRONG_RUN = $(MODEL_BUILD)/nd_mc --strong --threads $(MC_THREADS) --r 8
 STRONG_LEVELS := -21,-6,-1,0
 STRONG_TRIALS ?= 600
 .PHONY: mc-strong mc-strong-4096-256 mc-strong-4096-512 mc-strong-2048-128 mc-strong-weak \
     mc-strong-edge mc-guard
-mc-strong: mc-strong-4096-256 mc-strong-4096-512 mc-strong-2048-128 mc-strong-weak mc-strong-edge
+mc-strong: mc-strong-4096-256 mc-strong-4096-512 mc-strong-4096-512-l8 mc-strong-2048-128 \
+    mc-strong-weak mc-strong-edge
 
 mc-strong-4096-256: $(MODEL_BUILD)/nd_mc
 	$(STRONG_RUN) --nw 4096 --m 256 --rate 5.12 --nearfar 71,0 --levels $(STRONG_LEVELS) \
@@ -87,6 +88,23 @@ mc-strong-4096-512: $(MODEL_BUILD)/nd_mc
 	$(STRONG_RUN) --nw 4096 --m 512 --rate 1.28 --nearfar 87 --levels $(STRONG_LEVELS) \
 	    --trials $(STRONG_TRIALS) --max-offset 1250
 	$(STRONG_RUN) --nw 4096 --m 512 --rate 5.12 --nearfar 55,0 --levels none --trials 300
+
+# N_W 4096, M 512 with the thresholds recommended for L 8 carriers, on noise alone and near one
+# terminal, down to -23 dB for the miss rate
+L8_THRESHOLDS = --xi-cpre $(L8_XI_CPRE) --xi-ver $(L8_XI_VER) --xi-cuw $(L8_XI_CUW)
+L8_XI_CPRE ?= 0x60
+L8_XI_VER ?= 0x28
+L8_XI_CUW ?= 0x60
+.PHONY: mc-strong-4096-512-l8
+mc-strong-4096-512-l8: $(MODEL_BUILD)/nd_mc
+	$(STRONG_RUN) --nw 4096 --m 512 --rate 5.12 --nearfar 55 --levels none --trials 1500 \
+	    $(L8_THRESHOLDS)
+	$(STRONG_RUN) --nw 4096 --m 512 --rate 5.12 --nearfar 55 --levels -23,-21,-6,-1,0 \
+	    --trials $(STRONG_TRIALS) $(L8_THRESHOLDS)
+	$(STRONG_RUN) --nw 4096 --m 512 --rate 2.56 --nearfar 131 --levels $(STRONG_LEVELS) \
+	    --trials $(STRONG_TRIALS) $(L8_THRESHOLDS)
+	$(STRONG_RUN) --nw 4096 --m 512 --rate 1.28 --nearfar 87 --levels $(STRONG_LEVELS) \
+	    --trials $(STRONG_TRIALS) --max-offset 1250 $(L8_THRESHOLDS)
 
 mc-strong-2048-128: $(MODEL_BUILD)/nd_mc
 	$(STRONG_RUN) --nw 2048 --m 128 --rate 5.12 --nearfar 127 --levels $(STRONG_LEVELS) \
