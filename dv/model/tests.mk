@@ -70,7 +70,7 @@ STRONG_TRIALS ?= 600
 .PHONY: mc-strong mc-strong-4096-256 mc-strong-4096-512 mc-strong-2048-128 mc-strong-weak \
     mc-strong-edge mc-guard
 mc-strong: mc-strong-4096-256 mc-strong-4096-512 mc-strong-4096-512-l8 mc-strong-2048-128 \
-    mc-strong-weak mc-strong-edge
+    mc-strong-long mc-strong-weak mc-strong-edge
 
 mc-strong-4096-256: $(MODEL_BUILD)/nd_mc
 	$(STRONG_RUN) --nw 4096 --m 256 --rate 5.12 --nearfar 71,0 --levels $(STRONG_LEVELS) \
@@ -113,6 +113,14 @@ mc-strong-2048-128: $(MODEL_BUILD)/nd_mc
 	    --trials $(STRONG_TRIALS)
 	$(STRONG_RUN) --nw 2048 --m 128 --rate 1.28 --nearfar 142 --levels $(STRONG_LEVELS) \
 	    --trials $(STRONG_TRIALS)
+
+# Longer runs at -6 dB where 600 trials left a single false report above the 1e-3 bound
+.PHONY: mc-strong-long
+mc-strong-long: $(MODEL_BUILD)/nd_mc
+	$(STRONG_RUN) --nw 4096 --m 256 --rate 2.56 --nearfar 73 --levels -6 --trials 2400 \
+	    --examples 5
+	$(STRONG_RUN) --nw 2048 --m 128 --rate 5.12 --nearfar 127 --levels -6 --trials 2400 \
+	    --examples 5
 
 # A terminal at -21 dB next to a stronger one on another signature
 mc-strong-weak: $(MODEL_BUILD)/nd_mc
