@@ -252,7 +252,9 @@ module tb_back_est;
           ));
   endfunction
 
-  // Check the normalized sum at the CORDIC input
+  // Check the normalized sum at the CORDIC input. A netlist has no u_cordic_first, so a gate
+  // build (ND_GATE) checks the normalization only through the frequency of each report.
+`ifndef ND_GATE
   always @(posedge clk) begin
     if (rst_n && u_dut.u_cordic_first.i_load) begin
       if (loads < scaled_x.size()) begin
@@ -273,6 +275,7 @@ module tb_back_est;
       loads++;
     end
   end
+`endif
 
   // Drive endings and take reports once a cycle
   always @(negedge clk) begin

@@ -91,13 +91,13 @@ endef
 # Estimator and DMA netlists against their unit testbench
 GATE_BACK_UNITS := nd_estimator nd_report_dma
 GATE_BACK_BIN := build/gate/back/obj/Vtb_back
-GATE_BACK_TESTS := est_cordic est_throughput est_reset dma_burst dma_backpressure dma_drop \
-    dma_error dma_coalesce dma_disable
+GATE_BACK_TESTS := est_cordic est_throughput est_reset est_wide_sum dma_burst dma_backpressure \
+    dma_drop dma_error dma_coalesce dma_disable
 
 $(GATE_BACK_BIN): $(foreach unit,$(GATE_BACK_UNITS),$(call GATE_FLAT,$(unit))) $(BACK_RTL) $(BACK_TB) \
     $(BACK_C) $(GATE_MACRO_MODELS) dv/gate/gate_adapter.py dv/gate/tests.mk
 	$(call GATE_BUILD,build/gate/back,tb_back,$(GATE_BACK_UNITS),$(BACK_RTL) $(BACK_TB) \
-	    $(abspath $(BACK_C)),--main --timing --timescale 1ns/1ps \
+	    $(abspath $(BACK_C)),--main --timing --timescale 1ns/1ps -DND_GATE \
 	    -CFLAGS "-O1 -I$(CURDIR)/sw/include -I$(CURDIR)/dv/model")
 
 gate-back: $(GATE_BACK_BIN)
