@@ -1008,10 +1008,10 @@ check above.
      - Result
    * - ``make gate-back``
      - nd_estimator, nd_report_dma
-     - back_est_cordic, back_est_throughput, back_est_reset, back_dma_burst,
-       back_dma_backpressure, back_dma_drop, back_dma_error, back_dma_coalesce,
-       back_dma_disable
-     - Not built
+     - back_est_cordic, back_est_throughput, back_est_reset, back_est_wide_sum,
+       back_dma_burst, back_dma_backpressure, back_dma_drop, back_dma_error,
+       back_dma_coalesce, back_dma_disable
+     - Passed, all 10
    * - ``make gate-front``
      - nd_sample_mem
      - front_smem, front_chain
@@ -1021,10 +1021,20 @@ check above.
      - search_m256, search_restart
      - Not run
 
-``make gate-back`` does not build. The estimator testbench (dv/back/tb_back_est.sv)
-checks the CORDIC input through ``u_dut.u_cordic_first``, an instance inside the
-RTL of nd_estimator that the netlist does not have. ``make gate-front`` and
-``make gate-search`` were still compiling at the end of the session.
+The estimator testbench (dv/back/tb_back_est.sv) compares the normalized sum at
+the CORDIC input with its own model through ``u_dut.u_cordic_first``, an
+instance that only the RTL has. The gate build defines ``ND_GATE``, which leaves
+that probe out, so on a netlist the normalization is checked only through the
+frequency of every report, which is compared bit for bit with the testbench's
+model and the reference model. Every other check of the four estimator tests
+runs on both builds.
+
+``make gate-back`` passed with the netlists of nd_estimator (commit 57c1b25) and
+nd_report_dma (commit 9e4756d), the RTL of both unchanged since. Its Verilator
+conversion took 45 s and 0.37 GB, and the C++ compile 11 min 50 s and 1.58 GB,
+most of it in the estimator testbench's coroutine at -O1. The same four
+estimator tests also passed on the RTL with the probe in place.
+``make gate-front`` and ``make gate-search`` were not run again.
 
 Top-level test on the netlists
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
