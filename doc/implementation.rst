@@ -1131,19 +1131,22 @@ conversion would need about 8 GB, so ``GATE_MEM_LIMIT`` must be raised for it.
      - Passed, one report seen and one predicted
    * - nd_search
      - 136,176
-     - Verilator 10 min 34 s (2.4 min of CPU), 1.61 GB; C++ compile 10 min 2 s,
-       0.83 GB, with three jobs
-     - Not finished in the session
-     - Not known
+     - Verilator 5 min 46 s (2.5 min of CPU), 1.62 GB; C++ compile 31 min 36 s
+       (16.5 min of CPU), 0.83 GB
+     - 736,882 cycles in 1,125 s
+     - Passed, one report seen and one predicted
 
-Both netlists were synthesized from the RTL of commit 9e4756d and built and run
-as ``make gate-top-units`` does it (nd_verify with ``make gate-top-mixed`` and
-the same unit and folder). The nd_search run had not finished at the end of the
-session. top_single was not run on the netlists of the other eleven units after
-this change. nd_controller was still being synthesized at the end of the
-session, and the other units were left for the time. Their last
-results, with the cells written by the Python script or the vendor models, were
-all passes.
+Both netlists were synthesized from the RTL of commit 9e4756d, which is also
+their RTL at commit df7de67, and built and run as ``make gate-top-units`` does
+it, each with ``make gate-top-mixed`` and the unit and folder of that target.
+The nd_search build and run used the RTL top of commit a1cfa07 (the RTL of
+df7de67). With the vendor cell models neither build got through the Verilator
+conversion in 40 minutes, because Verilator inlined each of the 125,000 to
+136,000 cell instances into the unit. On the flattened netlist the conversion
+takes 2.5 minutes of CPU, and the slow step is now the C++ compile of the 69 MB
+that Verilator writes for it. top_single was not run on the netlists of the
+other eleven units with this flow. Their last results, with the cells written
+by the Python script or the vendor models, were all passes.
 
 Not run
 -------
