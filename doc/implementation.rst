@@ -940,54 +940,81 @@ run.
    :header-rows: 1
 
    * - Unit
+     - Commit
      - Cells
      - Output bits
      - Excused while valid is 0
      - Result
    * - nd_report_dma
+     - 9e4756d
      - 2,799
      - 267
      - 168
      - Passed
    * - nd_codegen
+     - 57c1b25
      - 4,545
      - 1,249
      - 1,248
      - Passed
    * - nd_estimator
+     - 57c1b25
      - 13,562
      - 258
      - 256
      - Passed
    * - nd_sample_mem
+     - 57c1b25
      - 19,007
      - 268
      - 256
      - Passed
    * - nd_fht_dpdi
+     - 57c1b25
      - 29,518
      - 142
      - 140
      - Passed
    * - nd_noise
+     - 57c1b25
      - 30,239
      - 2,066
      - 1
      - Passed
+   * - nd_ingress
+     - a1cfa07
+     - 49,476
+     - 1,407
+     - 330
+     - Passed
+   * - nd_regs
+     - df7de67
+     - 55,544
+     - 1,679
+     - 0
+     - Passed
+   * - nd_scheduler
+     - a1cfa07
+     - 65,878
+     - 741
+     - 31
+     - Passed
    * - nd_verify
+     - 9e4756d
      - 125,270
      - 903
      - 349
      - Passed
 
-The netlists were synthesized with ``scripts/orfs.sh synth <unit>`` from the RTL
-of commit 9e4756d. The check of nd_verify took 18.6 minutes and 0.84 GB in
-Icarus on the loaded machine, most of it in the Icarus compile. The check of
-nd_search did not finish in the session. nd_ingress, nd_peak, nd_controller,
-nd_scheduler, nd_regs and the whole block were not checked on flattened
-netlists, because their synthesis did not fit in the session on a machine
-shared with two layouts (nd_search took 45 minutes to synthesize and nd_verify
-22). Their last results, with the vendor cell models, were all passes.
+Each netlist was synthesized with ``scripts/orfs.sh synth <unit>`` at the
+commit given. The RTL of every unit above is the same at that commit as at
+df7de67 (9e4756d and 57c1b25 hold the same RTL, and the later commits change
+only testbenches, make files and documents). The check of nd_verify took 18.6
+minutes and 0.84 GB in Icarus on the loaded machine, most of it in the Icarus
+compile. The check of nd_search did not finish in an earlier session and was
+not run again. nd_peak, nd_controller and the whole block have not been checked
+on flattened netlists. Their last results, with the vendor cell models, were
+all passes.
 
 Unit testbenches on netlists
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
