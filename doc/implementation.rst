@@ -999,6 +999,12 @@ run.
      - 741
      - 31
      - Passed
+   * - nd_peak
+     - 1a69d8c
+     - 91,923
+     - 131
+     - 116
+     - Passed
    * - nd_verify
      - 9e4756d
      - 125,270
@@ -1011,10 +1017,9 @@ commit given. The RTL of every unit above is the same at that commit as at
 df7de67 (9e4756d and 57c1b25 hold the same RTL, and the later commits change
 only testbenches, make files and documents). The check of nd_verify took 18.6
 minutes and 0.84 GB in Icarus on the loaded machine, most of it in the Icarus
-compile. The check of nd_search did not finish in an earlier session and was
-not run again. nd_peak, nd_controller and the whole block have not been checked
-on flattened netlists. Their last results, with the vendor cell models, were
-all passes.
+compile. The check of nd_search has not finished, and nd_controller and the
+whole block have not been checked on flattened netlists. Their last results,
+with the vendor cell models, were all passes.
 
 Unit testbenches on netlists
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
