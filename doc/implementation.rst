@@ -1011,15 +1011,23 @@ run.
      - 903
      - 349
      - Passed
+   * - nd_search
+     - 9e4756d
+     - 136,176
+     - 122
+     - 14
+     - Passed
 
 Each netlist was synthesized with ``scripts/orfs.sh synth <unit>`` at the
 commit given. The RTL of every unit above is the same at that commit as at
 df7de67 (9e4756d and 57c1b25 hold the same RTL, and the later commits change
 only testbenches, make files and documents). The check of nd_verify took 18.6
 minutes and 0.84 GB in Icarus on the loaded machine, most of it in the Icarus
-compile. The check of nd_search has not finished, and nd_controller and the
-whole block have not been checked on flattened netlists. Their last results,
-with the vendor cell models, were all passes.
+compile, and that of nd_search 13.8 minutes. The nd_controller netlist of
+commit 98cc4c7 (the RTL of df7de67, 184,664 cells) was synthesized and
+flattened, but its Icarus check had not finished when this was written. The
+whole block has not been checked on a flattened netlist. The last results of
+both, with the vendor cell models, were passes.
 
 Unit testbenches on netlists
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
