@@ -980,54 +980,94 @@ run.
    :header-rows: 1
 
    * - Unit
+     - Commit
      - Cells
      - Output bits
      - Excused while valid is 0
      - Result
    * - nd_report_dma
+     - 9e4756d
      - 2,799
      - 267
      - 168
      - Passed
    * - nd_codegen
+     - 57c1b25
      - 4,545
      - 1,249
      - 1,248
      - Passed
    * - nd_estimator
+     - 57c1b25
      - 13,562
      - 258
      - 256
      - Passed
    * - nd_sample_mem
+     - 57c1b25
      - 19,007
      - 268
      - 256
      - Passed
    * - nd_fht_dpdi
+     - 57c1b25
      - 29,518
      - 142
      - 140
      - Passed
    * - nd_noise
+     - 57c1b25
      - 30,239
      - 2,066
      - 1
      - Passed
+   * - nd_ingress
+     - a1cfa07
+     - 49,476
+     - 1,407
+     - 330
+     - Passed
+   * - nd_regs
+     - df7de67
+     - 55,544
+     - 1,679
+     - 0
+     - Passed
+   * - nd_scheduler
+     - a1cfa07
+     - 65,878
+     - 741
+     - 31
+     - Passed
+   * - nd_peak
+     - 1a69d8c
+     - 91,923
+     - 131
+     - 116
+     - Passed
    * - nd_verify
+     - 9e4756d
      - 125,270
      - 903
      - 349
      - Passed
+   * - nd_search
+     - 9e4756d
+     - 136,176
+     - 122
+     - 14
+     - Passed
 
-The netlists were synthesized with ``scripts/orfs.sh synth <unit>`` from the RTL
-of commit 9e4756d. The check of nd_verify took 18.6 minutes and 0.84 GB in
-Icarus on the loaded machine, most of it in the Icarus compile. The check of
-nd_search did not finish in the session. nd_ingress, nd_peak, nd_controller,
-nd_scheduler, nd_regs and the whole block were not checked on flattened
-netlists, because their synthesis did not fit in the session on a machine
-shared with two layouts (nd_search took 45 minutes to synthesize and nd_verify
-22). Their last results, with the vendor cell models, were all passes.
+Each netlist was synthesized with ``scripts/orfs.sh synth <unit>`` at the
+commit given. The RTL of every unit above is the same at that commit as at
+df7de67 (9e4756d and 57c1b25 hold the same RTL, and the later commits change
+only testbenches, make files and documents). The check of nd_verify took 18.6
+minutes and 0.84 GB in Icarus on the loaded machine, most of it in the Icarus
+compile, and that of nd_search 13.8 minutes. The nd_controller netlist of
+commit 98cc4c7 (the RTL of df7de67, 184,664 cells) was synthesized and
+flattened, but its Icarus check had not finished when this was written. The
+whole block has not been checked on a flattened netlist. The last results of
+both, with the vendor cell models, were passes.
 
 Unit testbenches on netlists
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1048,10 +1088,10 @@ check above.
      - Result
    * - ``make gate-back``
      - nd_estimator, nd_report_dma
-     - back_est_cordic, back_est_throughput, back_est_reset, back_dma_burst,
-       back_dma_backpressure, back_dma_drop, back_dma_error, back_dma_coalesce,
-       back_dma_disable
-     - Not built
+     - back_est_cordic, back_est_throughput, back_est_reset, back_est_wide_sum,
+       back_dma_burst, back_dma_backpressure, back_dma_drop, back_dma_error,
+       back_dma_coalesce, back_dma_disable
+     - Passed, all 10
    * - ``make gate-front``
      - nd_sample_mem
      - front_smem, front_chain
@@ -1061,10 +1101,20 @@ check above.
      - search_m256, search_restart
      - Not run
 
-``make gate-back`` does not build. The estimator testbench (dv/back/tb_back_est.sv)
-checks the CORDIC input through ``u_dut.u_cordic_first``, an instance inside the
-RTL of nd_estimator that the netlist does not have. ``make gate-front`` and
-``make gate-search`` were still compiling at the end of the session.
+The estimator testbench (dv/back/tb_back_est.sv) compares the normalized sum at
+the CORDIC input with its own model through ``u_dut.u_cordic_first``, an
+instance that only the RTL has. The gate build defines ``ND_GATE``, which leaves
+that probe out, so on a netlist the normalization is checked only through the
+frequency of every report, which is compared bit for bit with the testbench's
+model and the reference model. Every other check of the four estimator tests
+runs on both builds.
+
+``make gate-back`` passed with the netlists of nd_estimator (commit 57c1b25) and
+nd_report_dma (commit 9e4756d), the RTL of both unchanged since. Its Verilator
+conversion took 45 s and 0.37 GB, and the C++ compile 11 min 50 s and 1.58 GB,
+most of it in the estimator testbench's coroutine at -O1. The same four
+estimator tests also passed on the RTL with the probe in place.
+``make gate-front`` and ``make gate-search`` were not run again.
 
 Top-level test on the netlists
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1141,10 +1191,14 @@ Both nd_verify builds used the netlist synthesized from commit 9e4756d, two
 jobs and -O1, on a machine loaded to about 25 jobs on 8 cores, so the elapsed
 times are long and the CPU times compare better. The build of the Python
 rewrite is the flow before this change, stopped after the conversion. The
-whole-block netlist was not flattened or built. Its synthesis was started with
-22 GB available and stopped after 41 minutes, still in its first optimization
-pass, when the layouts and other builds had left 5 GB available. From the nd_verify figures its
-conversion would need about 8 GB, so ``GATE_MEM_LIMIT`` must be raised for it.
+whole-block netlist was not flattened or built. Its synthesis (``make synth``,
+780,746 cells) takes 1 h 19 min and 3.6 GB, more than was left of the session
+after the unit runs, and a layout that holds up to 12 GB was running beside it,
+with 9 GB available at times. Scaled linearly from nd_search (136,176 cells,
+flattened in 4.4 minutes with 1.37 GB, converted with 1.62 GB), the whole block
+would take about 25 minutes and 8 GB to flatten and about 9 GB to convert. That
+is past ``GATE_MEM_LIMIT`` (8,192 MB), which must be raised for it, and past
+what is left beside a layout. These are estimates, not measurements.
 
 .. list-table::
    :header-rows: 1
@@ -1161,19 +1215,22 @@ conversion would need about 8 GB, so ``GATE_MEM_LIMIT`` must be raised for it.
      - Passed, one report seen and one predicted
    * - nd_search
      - 136,176
-     - Verilator 10 min 34 s (2.4 min of CPU), 1.61 GB; C++ compile 10 min 2 s,
-       0.83 GB, with three jobs
-     - Not finished in the session
-     - Not known
+     - Verilator 5 min 46 s (2.5 min of CPU), 1.62 GB; C++ compile 31 min 36 s
+       (16.5 min of CPU), 0.83 GB
+     - 736,882 cycles in 1,125 s
+     - Passed, one report seen and one predicted
 
-Both netlists were synthesized from the RTL of commit 9e4756d and built and run
-as ``make gate-top-units`` does it (nd_verify with ``make gate-top-mixed`` and
-the same unit and folder). The nd_search run had not finished at the end of the
-session. top_single was not run on the netlists of the other eleven units after
-this change. nd_controller was still being synthesized at the end of the
-session, and the other units were left for the time. Their last
-results, with the cells written by the Python script or the vendor models, were
-all passes.
+Both netlists were synthesized from the RTL of commit 9e4756d, which is also
+their RTL at commit df7de67, and built and run as ``make gate-top-units`` does
+it, each with ``make gate-top-mixed`` and the unit and folder of that target.
+The nd_search build and run used the RTL top of commit a1cfa07 (the RTL of
+df7de67). With the vendor cell models neither build got through the Verilator
+conversion in 40 minutes, because Verilator inlined each of the 125,000 to
+136,000 cell instances into the unit. On the flattened netlist the conversion
+takes 2.5 minutes of CPU, and the slow step is now the C++ compile of the 69 MB
+that Verilator writes for it. top_single was not run on the netlists of the
+other eleven units with this flow. Their last results, with the cells written
+by the Python script or the vendor models, were all passes.
 
 Not run
 -------
