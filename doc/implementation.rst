@@ -620,6 +620,16 @@ synthesis and in the global-route pass.
      - +803.2
      - +17.0
      - Passed
+   * - nd_scheduler
+     - e48626a (the unit's RTL is unchanged since 184e652)
+     - 35,951 at ``CARRIERS`` 8
+     - 1,576 and 93
+     - 0
+     - +80.4
+     - +53.1
+     - +1,032.2
+     - +17.7
+     - Passed
 
 With 50 ps of hold uncertainty and a 30 ps margin, nd_codegen took 2,123 hold
 buffers. The RTL of nd_estimator has not changed since commit 241a036. Its
@@ -631,7 +641,11 @@ and its detailed route five passes (7,924, 864, 455, 8 and 0 violations).
 nd_noise, whose RTL has not changed since commit d06a627, took 1 h 49 min
 with six threads and at most 11.5 GB on a machine that was also running the
 simulations, and its detailed route went from 7,187 violations after the first
-pass to 0.
+pass to 0. nd_scheduler, at its reduced size of 8 carriers, took 2 h 3 min
+with five threads and at most 12.2 GB on a machine that was also running the
+simulations and a synthesis. Its detailed route went through seven passes
+(9,986, 1,357, 957, 26, 2, 2 and 0 violations), and the layout holds 36,898
+cells in 5,001 um2 (42 % utilization).
 
 The other units have no finished layout with these constraints.
 
@@ -655,7 +669,15 @@ The other units have no finished layout with these constraints.
        ended with no overflow in 56 minutes. The repair of the design on its
        parasitics that follows it had reached 26,000 of 54,919 nets after 3 h of
        the layout with two threads, and was stopped to leave memory to the CI
-       run.
+       run. This is the RTL before the ring access was registered ahead of the
+       macros (commit e3bd01e).
+
+With the earlier constraints, which gave hold the 50 ps uncertainty of setup,
+these layouts passed.
+
+.. list-table::
+   :header-rows: 1
+
    * - Unit
      - Commit
      - Cells after synthesis

@@ -54,21 +54,22 @@ Missed targets and checks not yet met
      - Reason
    * - Layout
      - ``make pnr`` lays the block out unit by unit. With hold at its own
-       20 ps uncertainty, nd_codegen, nd_report_dma, nd_estimator, nd_ingress
-       and nd_noise pass with no router violation, no unrouted net and no
-       negative setup or hold slack at WC and BC. The other eight units have no
-       finished layout with these constraints. nd_sample_mem, placed from the
-       macro array of syn/sample_mem_macros.tcl, now finishes its global route
-       with no overflow, and was stopped in the repair that follows it.
-       Synthesized alone (``scripts/orfs.sh synth nd_sample_mem``), it has
-       -127.5 ps at 132 macro endpoints under the port delays, where the whole
-       block has +162.2 ps, so its layout is not expected to close setup at WC
-       without a change.
-       nd_fht_dpdi was stopped in the second pass of its detailed route,
-       after 7,194 violations in the first (doc/implementation.rst). nd_controller, nd_search, nd_verify, nd_peak,
-       nd_regs and nd_scheduler were not started with these constraints, and
-       the RTL of nd_controller, nd_peak and nd_regs has changed since their
-       earlier attempts.
+       20 ps uncertainty, nd_codegen, nd_report_dma, nd_estimator, nd_ingress,
+       nd_noise and nd_scheduler pass with no router violation, no unrouted
+       net and no negative setup or hold slack at WC and BC. The other seven
+       units have no finished layout with these constraints
+       (doc/implementation.rst gives where each stopped). nd_fht_dpdi was
+       stopped in the second pass of its detailed route, after 7,194
+       violations in the first. nd_sample_mem, placed from the macro array of
+       syn/sample_mem_macros.tcl, finished its global route with no overflow
+       and was stopped in the repair that follows it. Its ring access is now
+       registered ahead of the macros, which took it from -127.5 ps to
+       +303.3 ps synthesized alone (``scripts/orfs.sh synth nd_sample_mem``),
+       and that RTL has not been laid out. nd_controller, nd_search,
+       nd_verify, nd_peak and nd_regs were not started with these
+       constraints. Their earlier attempts, under the 50 ps hold uncertainty,
+       stopped in hold repair or in the global route, and the RTL of nd_controller and nd_peak has
+       changed since.
    * - CI time
      - ``.ci/run`` took 2,693 s in CI on a fresh 8-core machine at the commit
        before the near-far rules, against the half hour that CI aims at. Since
@@ -81,18 +82,23 @@ Missed targets and checks not yet met
        commit 96440e3 took 1,962 s on an 8-core machine shared for short spells
        with other builds, still past the half hour.
    * - Gate-level check
-     - The gate-level builds now flatten each netlist onto the cell functions
-       of the ASAP7 Liberty files with Yosys. With this flow the netlists of
-       nd_report_dma, nd_codegen, nd_estimator, nd_sample_mem, nd_fht_dpdi,
-       nd_noise and nd_verify leave reset from unknown state with every
-       control output known (``make gate-<unit>``), and top_single passes with
-       the nd_verify netlist alone in the RTL top, all from commit 9e4756d.
-       The other six units and the whole block have not been run with it.
-       With the earlier flow top_single passed with each of the 13 unit
-       netlists, eight of them from commit 13632e4. top_single has not
-       finished on a whole-block netlist. ``make gate-back`` does not build,
-       because dv/back/tb_back_est.sv names an instance inside nd_estimator
-       (u_cordic_first) that a netlist does not have.
+     - The gate-level builds flatten each netlist onto the cell functions of
+       the ASAP7 Liberty files with Yosys. With this flow the netlists of
+       twelve units leave reset from unknown state with every control output
+       known (``make gate-<unit>``): nd_report_dma, nd_codegen, nd_estimator,
+       nd_sample_mem, nd_fht_dpdi, nd_noise and nd_verify from commit 9e4756d,
+       and nd_regs, nd_ingress, nd_scheduler, nd_peak and nd_search from
+       netlists of the RTL of commit df7de67. Since then the ring access of
+       nd_sample_mem has been registered and nd_peak's near-far state given a
+       reset, and those netlists have not been made again. nd_controller and
+       the whole block have not finished the check. top_single passes with the
+       nd_verify and the nd_search netlists alone in the RTL top (``make
+       gate-top-units``), and has not been run with the other eleven unit
+       netlists with this flow, nor with the whole-block netlist, which has
+       not been flattened (doc/implementation.rst gives the figures).
+       ``make gate-back`` passes on the nd_estimator and nd_report_dma
+       netlists, without the bench's check of the CORDIC input, which reads
+       an instance that a netlist does not have.
 
 Weaknesses
 ----------
@@ -113,36 +119,37 @@ Weaknesses
        has not been recomputed on paper for contexts created by displacement.
    * - False reports near strong preambles
      - The near-far rules of doc/algorithm.rst remove most false reports from a
-       strong terminal's own sidelobes. ``make mc-strong-4096-256`` (600 trials a
-       level, NEARFAR 71) gives none at -6, -1 and 0 dB at 5.12 and 1.28 Mcps,
-       against 438 and 1,115 at -1 and 0 dB with NEARFAR 0. Three gaps remain.
-       A context of the terminal's first job that lies before the terminal has
-       its first word decided before the strong context's, and when that word's
-       CUW statistic passes Th_CUW and its Cpre statistic, rule 1 ends it in PTI
-       before the near-far check can end it (``top_random_3``,
-       ``top_nearfar_cuw``). Every false report left at -1 and 0 dB in the study
-       is of this kind, and a near-far check before a PTI or MDP ending removes
-       them all in the study with no change to the weak-terminal miss rates; the
-       block does not have it. With N_W 4096 and M 512 (L 8) the study gives 3 to
-       19 false reports in 600 trials at every level (99 % bound 2.0e-3 to
-       5.9e-3 a word period, against 1e-3), 6 in 300 on noise alone, because the
-       operating point's thresholds are sized for L 16. A terminal at or past
-       the window edge (96 to 110 chips) gives 296 and 602 false reports in 300
-       trials at -1 and 0 dB, and one at exactly 96 chips 53 and 100, because
-       its context at h 191 holds a quarter of its peak or less.
-       Single false PTI reports at 2.56 Mcps (4096/256, -6 dB) and on 2048/128
-       leave the 99 % bound above 1e-3 (1.37e-3 to 1.71e-3) at 600 trials.
+       strong terminal's own sidelobes. A sidelobe context whose word end comes
+       before the strong context's first word end, and would end in PTI or MDP,
+       is compared with the near-far values of the live contexts in reach and
+       ends as a near-far reject (``model_nearfar_ending``,
+       ``controller_nearfar_ending``). With it the study gives no false report at
+       -1 and 0 dB on N_W 4096 (M 256 and M 512) and on N_W 2048 with M 128, at
+       every chip rate (600 trials a level). Three gaps remain. At -6 dB,
+       ``make mc-strong-long`` gives 3 reports in 2,400 trials for 4096/256 at
+       2.56 Mcps and 3 for 2048/128 at 5.12 Mcps (5.1e-4 a word period at 99 %,
+       within 1e-3). They are the terminal's own signature 2.7 half-chips away at
+       0.066 of its level, which neither convergence (different signatures only)
+       nor a tombstone (2 half-chips) ends, and sidelobes at 0.04 to 0.06 of its
+       level on 2048/128, above the NEARFAR scale. N_W 4096 with M 512 (L 8) misses
+       1e-3 at -21 and -6 dB at the operating point's thresholds, which are sized
+       for L 16 (8 to 19 false reports in 600 trials, up to 5.9e-3 a word period,
+       and 6 in 300 on noise alone, ``make mc-strong-4096-512``). With the L 8
+       thresholds of doc/algorithm.rst it gives none at 5.12 and 2.56 Mcps and one
+       MDP at -6 dB at 1.28 Mcps (1.4e-3 at 99 %), a context of the terminal's own
+       signature created after the strong context had ended, so nothing is left to
+       compare it with. Those thresholds raise the miss rate at -21 dB to 3.3e-3,
+       0.15 and 4.8e-2 at 5.12, 2.56 and 1.28 Mcps (``make
+       mc-strong-4096-512-l8``). A terminal at or past the window edge (96 to 110
+       chips) gives 296 and 602 false reports in 300 trials at -1 and 0 dB, and
+       one at exactly 96 chips 53 and 100, because its context at h 191 holds a
+       quarter of its peak or less (``make mc-strong-edge``).
    * - False context holding a preamble's position
      - With N_MD >= R - 1 a false context cannot be rejected, so it holds its
        position for R words. A preamble that starts at that position after
        the context was created is verified by the false context and reported
        with the false context's slot, which names no word of the preamble
        (``top_random_2``, carrier 1).
-   * - CUW detection on two-segment words
-     - The CUW rule (a PTI needs the CUW statistic above the word's Cpre
-       statistic) stops an ordinary word of the strong preamble from ending its
-       own context in PTI. A false context of the same job can still end in PTI
-       at word 1, as listed under false reports near strong preambles.
    * - Tombstone expiry scan
      - Expiry is found by a scan, up to 67 cycles after the chip count passes
        it.
@@ -219,7 +226,10 @@ Weaknesses
        (4,096 flops), 128 parallel level compares and 64 distance tests at each
        word end, and a per-carrier maximum, so nd_controller grew from 137,062 to
        182,807 cells (19,753 to 25,571 um2, ``scripts/orfs.sh synth
-       nd_controller``), and nd_peak from 78,872 to 92,445 cells. Streaming the
+       nd_controller``), and nd_peak from 78,872 to 92,445 cells. The comparison
+       before a PTI or MDP ending shares the level compares and takes the value
+       of the word one stage ahead through 64 selectors, which brought
+       nd_controller to 185,969 cells (25,826 um2). Streaming the
        near-far compares over the neighbours would cut most of the controller's
        share but lengthen each word end.
    * - Module size

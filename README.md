@@ -84,8 +84,10 @@ Acquisition figures are for the operating point of doc/algorithm.rst: XI_CPRE
 | Fixed-point loss against floating point at a miss rate of 1e-2 | 0.05 dB | 0.3 dB | `make mc` |
 | False reports on noise alone | none in 12,000 word periods (below 4.4e-4 a word and carrier at 99 %) | 1e-3 a word and carrier | `make mc` |
 | False reports near one strong terminal at -6, -1 and 0 dB, N_W 4096, M 256, 5.12 Mcps | none in 600 trials a level (below 9.8e-4 a word period at 99 %); 438 and 1,115 at -1 and 0 dB with NEARFAR 0 | 1e-3 a word period and carrier | `make mc-strong-4096-256` |
-| False reports near one strong terminal, N_W 4096, M 512 | 3 to 19 in 600 trials a level (up to 5.9e-3 a word period at 99 %) | 1e-3 (missed, see known issues) | `make mc-strong-4096-512` |
-| Live false contexts per strong terminal, L 16 | 0.16 to 0.54 on average | at most 1 | `make mc-strong-4096-256`, `make mc-strong-2048-128` |
+| False reports near one strong terminal, N_W 4096 M 256 at 2.56 and 1.28 Mcps and N_W 2048 M 128, -6 to 0 dB | none at -1 and 0 dB in 600 trials a level; at -6 dB 3 in 2,400 trials for 4096/256 at 2.56 Mcps and for 2048/128 at 5.12 Mcps (below 5.1e-4 a word period at 99 %) | 1e-3 a word period and carrier | `make mc-strong-4096-256`, `make mc-strong-2048-128`, `make mc-strong-long` |
+| False reports near one strong terminal, N_W 4096, M 512, operating thresholds | 8 to 19 in 600 trials at -21 and -6 dB (up to 5.9e-3 a word period at 99 %), none at -1 and 0 dB; 6 in 300 on noise alone | 1e-3 (missed at these thresholds, see known issues) | `make mc-strong-4096-512` |
+| The same with the L 8 thresholds of doc/algorithm.rst (XI_CPRE 6.0, XI_VER 2.5, XI_CUW 6.0) | none at -21 to 0 dB at 5.12 and 2.56 Mcps, one MDP at -6 dB at 1.28 Mcps (1.4e-3 at 99 %), none in 1,500 trials on noise alone; miss rate at -21 dB 3.3e-3, 0.15 and 4.8e-2 at 5.12, 2.56 and 1.28 Mcps | 1e-3 a word period and carrier | `make mc-strong-4096-512-l8` |
+| Live false contexts per strong terminal | 0.16 to 0.54 on average at L 16, 0.12 to 0.38 at L 8 with its thresholds | at most 1 | `make mc-strong-4096-256`, `make mc-strong-2048-128`, `make mc-strong-4096-512-l8` |
 | Miss rate of a terminal at -21 dB near a stronger one on its carrier, NEARFAR 71 | 2e-2 at 9 to 11 dB apart, 0.17 at 15 dB, 0.96 at 20 dB (2.5e-3 alone) | none set | `make mc-strong-weak` |
 | Live false contexts, 16 carriers of N_W 4096, R 8 | mean 3.9, 99.9th percentile 11 of 64 | well inside 64 | `make mc` |
 | Preamble miss rate at Ec/N0 = -19.5 dB | none in 30,000 trials (below 1e-4 at 95 %) | | `make mc-deep` |
@@ -100,19 +102,17 @@ Acquisition figures are for the operating point of doc/algorithm.rst: XI_CPRE
 | CORDIC angle error, magnitudes 1 to 2^35 | at most 4 LSB of pi/32768 (model), 3.53 LSB (RTL test) | 4 LSB | `make run-model_cordic_norm`, `make run-back_est_cordic` |
 | SRAM in macros | 2,347,648 bits | 2.5 Mbit | `make run-front_ram_macros`, doc/implementation.rst |
 | Whole-block synthesis at WC, 2,350 ps | no negative slack, worst +162.2 ps, 780,746 cells, 201,965 um2 with 70 macros (commit 0a4f130, with the near-far rules) | no negative slack | `make synth` |
-| Unit layouts at WC and BC, with hold at its own 20 ps uncertainty | nd_codegen, nd_report_dma, nd_estimator, nd_ingress and nd_noise pass with no DRC and no negative slack; the other eight have no finished layout with these constraints (missed, see known issues) | every unit | `make pnr` |
-| Top-level test top_single with one unit netlist in the RTL top, netlists flattened by Yosys | passes with nd_verify (netlist of commit 9e4756d, its RTL unchanged since); not yet run on the other twelve with this flow. With the earlier flow it passed for all 13, eight of them from commit 13632e4 | every unit | `make gate-top-units` |
-| Reset from unknown state in Icarus, netlists flattened by Yosys | nd_report_dma, nd_codegen, nd_estimator, nd_sample_mem, nd_fht_dpdi, nd_noise and nd_verify leave reset with every control output known; not yet run on the other six and the whole block with this flow | every unit and the block | `make gate` |
+| Unit layouts at WC and BC, with hold at its own 20 ps uncertainty | nd_codegen, nd_report_dma, nd_estimator, nd_ingress, nd_noise and nd_scheduler pass with no DRC and no negative slack; the other seven have no finished layout with these constraints (missed, see known issues) | every unit | `make pnr` |
+| Top-level test top_single with one unit netlist in the RTL top, netlists flattened by Yosys | passes with nd_verify and nd_search (netlists of commit 9e4756d, their RTL unchanged since); not yet run on the other eleven with this flow | every unit | `make gate-top-units` |
+| Reset from unknown state in Icarus, netlists flattened by Yosys | twelve units leave reset with every control output known (nd_sample_mem and nd_peak on netlists from before their latest RTL change); nd_controller and the whole block not yet run with this flow | every unit and the block | `make gate` |
 | Line and branch coverage of the RTL | 99.1 % and 97.7 %, 28 of 28 cover points (commit feb683e, whose back_regs_commit run failed on a test slip fixed since) | 90 % | `make coverage` |
 | Mutants | at commit feb683e, 23 killed and m17 proved equivalent by eqy of the 25 that ran before the run was stopped; m08 hit the wall-clock time-out with no CPU time on a machine out of memory, and m10, m23, m27, m28 and m29 (two of them waived) did not run. At f8fb76a m08, m10, m27 and m28 were killed | every one caught or proved, at most two waived | `make mutants` |
 | Proofs of ownership, displacement and the controller bound (4 contexts) | 4 of 4 tasks pass, two of them unbounded (commit feb683e) | pass | `make formal` |
 
 Release 1.0 is not claimed. Its criteria that are unmet are the layout of
-every unit at both corners (five of thirteen pass), top_single on the
-whole-block netlist and on the unit netlists of the current RTL, and the
-failing top-level tests listed in doc/known_issues.rst. Two of those find a
-false PTI at word 1 from a context of a strong preamble on two-segment words,
-which the near-far rules do not yet end.
+every unit at both corners (six of thirteen pass), the gate-level reset and
+top_single on every unit netlist of the current RTL and on the whole-block
+netlist, and the failing top-level tests listed in doc/known_issues.rst.
 
 `make pnr` lays six units out at a reduced size, set by the parameters in
 syn/layout_sizes.txt: nd_controller (`CONTEXTS`, `TOMBSTONES`), nd_search
