@@ -1,6 +1,7 @@
 // Strong preambles, near-far ratio and CUW rule
 
 #include <cmath>
+#include <functional>
 #include <vector>
 
 #include "tb_counts.h"
@@ -87,6 +88,35 @@ void lower_capacity(Env& env, const std::vector<Lane>& lanes) {
   env.set_capacity(capacity);
 }
 
+// Where a scenario departs from the common run
+struct Options {
+  bool lower_capacity = true;
+  uint32_t extra_chips = 300;
+  std::function<void()> after_start;  // once the samples are queued
+};
+
+// Stream the lanes, then compare with the model and expect one report from each terminal
+void run_scenario(Env& env, std::vector<Lane>& lanes, uint64_t seed,
+                  const Options& options = Options()) {
+  if (options.lower_capacity) lower_capacity(env, lanes);
+  start_lanes(env, lanes, 10, seed, options.extra_chips);
+  if (options.after_start) options.after_start();
+  check_cfg3(env, lanes);
+  run_lanes(env, lanes);
+  compare(env);
+  check_one_each(env, lanes);
+}
+
+// Reports of the first terminal of every lane
+std::vector<Report> first_reports(const Env& env, const std::vector<Lane>& lanes) {
+  std::vector<Report> list;
+  for (const Lane& lane : lanes) {
+    const Placed* p = find_placed(env, lane.carrier, lane.terminals[0].sig);
+    for (const Report& d : reports_of(env, *p)) list.push_back(d);
+  }
+  return list;
+}
+
 }  // namespace
 
 TB_TEST(nearfar_edge, 2500000) {
@@ -106,21 +136,13 @@ TB_TEST(nearfar_edge, 2500000) {
     info("carrier %d: sig %d at 0 dB starting at h %.0f of slot 1", c, sig[c], h[c]);
   }
   recommend_nearfar(lanes);
-  lower_capacity(env, lanes);
-  start_lanes(env, lanes, 10, 41, 300);
-  check_cfg3(env, lanes);
-  run_lanes(env, lanes);
-  compare(env);
-  check_one_each(env, lanes);
+  run_scenario(env, lanes, 41);
 
   // The report names hypothesis 191 of slot 1, and the terminal ends in PTI at its CUW
-  for (const Lane& lane : lanes) {
-    const Placed* p = find_placed(env, lane.carrier, lane.terminals[0].sig);
-    for (const Report& d : reports_of(env, *p)) {
-      expect_eq(d.ending, 1, "ending of the terminal at the window edge");
-      expect_eq(d.slot, 1, "slot of the terminal at the window edge");
-      expect_eq(d.pw + d.md, 8, "PW + MD of the terminal at the window edge");
-    }
+  for (const Report& d : first_reports(env, lanes)) {
+    expect_eq(d.ending, 1, "ending of the terminal at the window edge");
+    expect_eq(d.slot, 1, "slot of the terminal at the window edge");
+    expect_eq(d.pw + d.md, 8, "PW + MD of the terminal at the window edge");
   }
 }
 
@@ -152,23 +174,20 @@ TB_TEST(nearfar_weak, 2500000) {
   lane.terminals = {a, before, after};
   info("sig %d at -6 dB at h 30, sig %d at -20 dB at h 151 with word %d blanked", strong_sig,
        weak_sig, blank);
-  lower_capacity(env, lanes);
-  start_lanes(env, lanes, 10, 42, 300);
 
   // Check B as the whole preamble that its two pieces stand for
-  const Placed* placed_a = find_placed(env, lane.carrier, strong_sig);
-  nd::Terminal whole = b;
-  whole.start_half += placed_a->terminal.start_half - a.start_half;
-  std::vector<Placed> kept;
-  for (const Placed& p : env.placed)
-    if (p.carrier != lane.carrier || p.terminal.sig != weak_sig) kept.push_back(p);
-  kept.push_back({lane.carrier, whole});
-  env.placed = kept;
-
-  check_cfg3(env, lanes);
-  run_lanes(env, lanes);
-  compare(env);
-  check_one_each(env, lanes);
+  Options options;
+  options.after_start = [&] {
+    const Placed* placed_a = find_placed(env, lane.carrier, strong_sig);
+    nd::Terminal whole = b;
+    whole.start_half += placed_a->terminal.start_half - a.start_half;
+    std::vector<Placed> kept;
+    for (const Placed& p : env.placed)
+      if (p.carrier != lane.carrier || p.terminal.sig != weak_sig) kept.push_back(p);
+    kept.push_back({lane.carrier, whole});
+    env.placed = kept;
+  };
+  run_scenario(env, lanes, 42, options);
 
   // B keeps its context through the missed word and ends in PTI at its CUW
   const Placed* weak = find_placed(env, lane.carrier, weak_sig);
@@ -212,16 +231,8 @@ TB_TEST(nearfar_carriers, 2500000) {
   recommend_nearfar(lanes);
   expect_eq(lanes[0].nearfar, 51, "recommended NEARFAR of N_W 4096 and M 256");
   expect_eq(lanes[1].nearfar, 114, "recommended NEARFAR of N_W 2048 and M 128");
-  lower_capacity(env, lanes);
-  start_lanes(env, lanes, 10, 43, 300);
-  check_cfg3(env, lanes);
-  run_lanes(env, lanes);
-  compare(env);
-  check_one_each(env, lanes);
-  for (const Lane& lane : lanes) {
-    const Placed* p = find_placed(env, lane.carrier, lane.terminals[0].sig);
-    for (const Report& d : reports_of(env, *p)) expect_eq(d.ending, 1, "ending of a terminal");
-  }
+  run_scenario(env, lanes, 43);
+  for (const Report& d : first_reports(env, lanes)) expect_eq(d.ending, 1, "ending of a terminal");
 }
 
 TB_TEST(nearfar_cuw, 1500000) {
@@ -243,20 +254,16 @@ TB_TEST(nearfar_cuw, 1500000) {
     lane.terminals.push_back(terminal_at(lane.cfg, 1, 20 + 9 * c, c, 0.0, 0.0, r, true));
   }
   recommend_nearfar(lanes);
-  start_lanes(env, lanes, 10, 1, 200);
-  check_cfg3(env, lanes);
-  run_lanes(env, lanes);
-  compare(env);
-  check_one_each(env, lanes);
+  Options options;
+  options.lower_capacity = false;
+  options.extra_chips = 200;
+  run_scenario(env, lanes, 1, options);
 
   // Each ends in PTI at its real CUW, after word R
-  for (const Lane& lane : lanes) {
-    const Placed* p = find_placed(env, lane.carrier, lane.terminals[0].sig);
-    for (const Report& d : reports_of(env, *p)) {
-      info("carrier %d sig %d: %s slot %u PW %d MD %d", d.carrier, d.sig,
-           d.ending == 1 ? "PTI" : "MDP", d.slot, d.pw, d.md);
-      expect_eq(d.ending, 1, "ending of a strong terminal on two-segment words");
-      expect_eq(d.slot + d.pw + d.md, 1 + r, "slot + PW + MD, the word of the PTI");
-    }
+  for (const Report& d : first_reports(env, lanes)) {
+    info("carrier %d sig %d: %s slot %u PW %d MD %d", d.carrier, d.sig,
+         d.ending == 1 ? "PTI" : "MDP", d.slot, d.pw, d.md);
+    expect_eq(d.ending, 1, "ending of a strong terminal on two-segment words");
+    expect_eq(d.slot + d.pw + d.md, 1 + r, "slot + PW + MD, the word of the PTI");
   }
 }
