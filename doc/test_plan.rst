@@ -197,8 +197,8 @@ exists in its area's ``tests.mk``.
        ``controller_nearfar_first``, ``controller_nearfar_off``, ``controller_nearfar_miss``,
        ``controller_cuw_cpre``, ``controller_live_cpre``, ``controller_random_nearfar``,
        ``peak_near_prev``, ``peak_near_live``, ``peak_near_off``, ``peak_near_restart``,
-       ``peak_near_drop``, ``back_regs_nearfar``, ``top_nearfar_edge``, ``top_nearfar_weak``,
-       ``top_nearfar_carriers``, ``top_nearfar_cuw``
+       ``peak_near_drop``, ``back_regs_nearfar``, ``top_nearfar_strong``, ``top_nearfar_edge``,
+       ``top_nearfar_drop``, ``top_nearfar_weak``, ``top_nearfar_carriers``, ``top_nearfar_cuw``
 
 Targets and invariants
 ----------------------
@@ -633,7 +633,8 @@ that covers its fix.
      - ``model_search_ref`` (Tprev from the previous job, Lmax from a live context, Tprev
        cleared by a restart and by a dropped job), ``model_search_race``, ``peak_near_prev``,
        ``peak_near_live``, ``peak_near_drop``,
-       ``top_nearfar_edge`` (strong terminal at the window edge gives one report), and
+       ``top_nearfar_edge`` (strong terminal at the window edge gives one report),
+       ``top_nearfar_drop`` (a frame tick drops a job in a strong terminal's preamble), and
        ``make mc-strong-edge`` with delays of 96 to 110 chips and a dropped job
    * - A weak terminal 14 dB below a strong one that missed one word was rejected on its
        latest Cpre statistic, which lost the N_MD tolerance. The near-far check compares Cpre
@@ -646,6 +647,42 @@ that covers its fix.
        is a CFG3 field of each carrier, shadowed and committed like XI_VER.
      - ``model_nearfar_rules`` (the CFG3 field), ``back_regs_nearfar`` (shadow and commit of
        the field), ``top_nearfar_carriers`` (two carriers at different NEARFAR)
+
+The top-level tests of the rules are listed below. Each compares every report and counter with
+the model, reads back CFG3 with the committed NEARFAR, and requires exactly one report of each
+placed terminal and no other report on its carriers.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Test
+     - Scenario and checks
+   * - ``top_nearfar_strong``
+     - A terminal at 0 dB and one at -1 dB, each alone on a carrier at the operating point with
+       the recommended NEARFAR. Each ends in PTI at its CUW (slot 1, PW + MD = 8), and every
+       model context of the carrier that belongs to no terminal ends as a reject by its first
+       word end.
+   * - ``top_nearfar_edge``
+     - Two carriers with a 0 dB terminal, one starting at half-chip 192 (one past the window)
+       and one with its peak at hypothesis 191. Each report names slot 1 and ends in PTI at its
+       CUW.
+   * - ``top_nearfar_drop``
+     - A 0 dB terminal at h 100 of slot 1 (WINDOW_OFFSET N_W - 160). A frame tick 120 chips
+       into slot 3 moves slot 0 to 40 chips before slot 4, so the job of slot 3 is dropped
+       (DROPPED_HYPS at least 192) and the model's next job has Tprev 0 and the context's level
+       as Lmax. The terminal lies at h 180 of the new window. It ends in PTI with PW + MD = 8,
+       and every model context of no terminal ends as a reject by its first word end.
+   * - ``top_nearfar_weak``
+     - A terminal at -6 dB and one 14 dB below it, 121 half-chips later, with word 5 of the weak
+       one blanked, at NEARFAR 51. The weak one misses that word (MD at least 1) and still ends
+       in PTI at its CUW, and the strong one ends in PTI.
+   * - ``top_nearfar_carriers``
+     - A 0 dB terminal on an N_W 4096, M 256 carrier and one on an N_W 2048, M 128 carrier,
+       each at its own recommended NEARFAR. Both end in PTI.
+   * - ``top_nearfar_cuw``
+     - Four carriers of N_W 1024 and M 512 (two-segment words, R 6) with a 0 dB terminal each.
+       Each ends in PTI at its real CUW (slot + PW + MD = R + 1), never on an ordinary word.
 
 The rules themselves are covered as follows. ``model_nearfar_rules`` checks the scaled values,
 the search threshold in fixed and floating point, Tjob and the near-far check at 192 and 193

@@ -88,6 +88,31 @@ void lower_capacity(Env& env, const std::vector<Lane>& lanes) {
   env.set_capacity(capacity);
 }
 
+// Contexts of a lane's carrier that belong to no placed terminal: each must end as a reject by
+// its first word end, so no sidelobe of a strong terminal is verified past one word
+void check_sidelobe_contexts(const Env& env, const Lane& lane) {
+  int nw = env.cfg[lane.carrier].nw();
+  size_t count = 0;
+  for (const nd::EndingRecord& e : env.model.endings) {
+    if (e.carrier != lane.carrier) continue;
+    bool placed = false;
+    for (const Placed& p : env.placed) {
+      uint32_t pos = static_cast<uint32_t>(std::lround(p.terminal.start_half)) % (2 * nw);
+      placed = placed || (p.carrier == e.carrier && p.terminal.sig == e.sig &&
+                          nd::pos_distance(e.pos, pos, nw) <= 2);
+    }
+    if (placed) continue;
+    ++count;
+    expect(e.ending == nd::Ending::kReject && e.context.words_done <= 1,
+           "carrier %d: sidelobe context sig %d pos %u from slot %u ended %d reason %d after %d "
+           "words",
+           e.carrier, e.sig, e.pos, e.context.slot, static_cast<int>(e.ending),
+           static_cast<int>(e.reason), e.context.words_done);
+  }
+  info("carrier %d: %zu model contexts of no terminal, each ended by its first word end",
+       lane.carrier, count);
+}
+
 // Where a scenario departs from the common run
 struct Options {
   bool lower_capacity = true;
@@ -266,4 +291,78 @@ TB_TEST(nearfar_cuw, 1500000) {
     expect_eq(d.ending, 1, "ending of a strong terminal on two-segment words");
     expect_eq(d.slot + d.pw + d.md, 1 + r, "slot + PW + MD, the word of the PTI");
   }
+}
+
+TB_TEST(nearfar_strong, 2500000) {
+  setup_block(env, 16, 1);
+
+  // One terminal at 0 dB and one at -1 dB, each alone on a carrier at the operating point
+  std::vector<Lane> lanes(2);
+  const double level[2] = {0.0, -1.0};
+  const double h[2] = {97.0, 40.5};
+  const int sig[2] = {6, 14};
+  const double freq[2] = {700.0, -1800.0};
+  for (int k = 0; k < 2; ++k) {
+    lanes[k].carrier = 4 + k;
+    lanes[k].cfg = operating_point();
+    lanes[k].cfg.agc_gain_init = kGainInit;
+    lanes[k].terminals.push_back(
+        terminal_at(lanes[k].cfg, 1, h[k], sig[k], level[k], freq[k], 8, true));
+    info("carrier %d: sig %d at %.0f dB starting at h %.1f of slot 1", lanes[k].carrier, sig[k],
+         level[k], h[k]);
+  }
+  recommend_nearfar(lanes);
+  run_scenario(env, lanes, 44);
+
+  // One PTI at the CUW each, and every sidelobe context gone by its first word end
+  for (const Report& d : first_reports(env, lanes)) {
+    expect_eq(d.ending, 1, "ending of a strong terminal");
+    expect_eq(d.slot, 1, "slot of a strong terminal");
+    expect_eq(d.pw + d.md, 8, "PW + MD of a strong terminal");
+  }
+  for (const Lane& lane : lanes) check_sidelobe_contexts(env, lane);
+}
+
+TB_TEST(nearfar_drop, 2500000) {
+  setup_block(env, 16, 1);
+
+  // A 0 dB terminal at h 100 of slot 1. A frame tick 120 chips into slot 3, past the samples of
+  // the job of slot 2, anchors slot 0 40 chips before slot 4 would have started. The job of
+  // slot 3 is dropped and clears Tprev, so the next job's reference is the context's level
+  // alone, and the terminal lies at h 180 of the new window.
+  std::vector<Lane> lanes(1);
+  Lane& lane = lanes[0];
+  lane.carrier = 0;
+  lane.cfg = operating_point();
+  lane.cfg.agc_gain_init = kGainInit;
+  lane.cfg.window_offset = static_cast<uint16_t>(lane.cfg.nw() - 160);
+  lane.terminals.push_back(terminal_at(lane.cfg, 1, 100, 10, 0.0, 1500.0, 8, true));
+  recommend_nearfar(lanes);
+  uint64_t tick_chip = slot_start(lane.cfg, 3) + 120;
+  Options options;
+  options.after_start = [&] {
+    env.bench.axis.tick_after(lane.carrier, 2 * tick_chip, 20);
+    info("frame tick near carrier %d chip %llu", lane.carrier,
+         static_cast<unsigned long long>(tick_chip));
+  };
+  run_scenario(env, lanes, 45, options);
+  expect_eq(env.bench.axis.ticks, 1, "frame ticks sent");
+
+  // The tick dropped a job, and a later job took its reference from the live context alone
+  uint32_t dropped = env.read_carrier(lane.carrier, reg::kDroppedHyps);
+  expect(dropped >= nd::kNumHyps, "DROPPED_HYPS %u, below one dropped job", dropped);
+  bool lmax_alone = false;
+  for (const nd::JobRecord& j : env.model.jobs)
+    if (j.carrier == lane.carrier && j.tprev == 0 && j.lmax > 0) {
+      lmax_alone = true;
+      info("model job slot %u: Tprev 0, Lmax %u, Th_search %u, Th_Cpre %u", j.slot, j.lmax,
+           j.th_search, j.th_cpre);
+    }
+  expect(lmax_alone, "no model job with Tprev 0 and a live context");
+
+  for (const Report& d : first_reports(env, lanes)) {
+    expect_eq(d.ending, 1, "ending of the terminal across the frame tick");
+    expect_eq(d.pw + d.md, 8, "PW + MD of the terminal across the frame tick");
+  }
+  check_sidelobe_contexts(env, lane);
 }
