@@ -10,6 +10,72 @@
 
 namespace tb {
 
+namespace {
+
+const char* reason_name(nd::Reason r) {
+  static const char* names[] = {"none",     "missed",    "timeout",  "reconfigured",
+                                "disabled", "duplicate", "displaced", "near-far"};
+  return names[static_cast<int>(r) & 7];
+}
+
+// Print what the model did with a terminal's signature and position: the search statistic and
+// thresholds of each job in its slots, and each context at its position with its words and the
+// contexts of the carrier within the near-far span that were live beside it
+void explain_miss(const nd::Model& model, int carrier, int sig, uint32_t pos, double h, int nw,
+                  int64_t low, int64_t high) {
+  int h_low = std::max(0, static_cast<int>(std::floor(h)) - 1);
+  int h_high = std::min(nd::kNumHyps - 1, static_cast<int>(std::ceil(h)) + 1);
+  for (const nd::JobRecord& j : model.jobs) {
+    if (j.carrier != carrier || static_cast<int64_t>(j.slot) < low ||
+        static_cast<int64_t>(j.slot) > high)
+      continue;
+    uint32_t best = 0;
+    int best_h = -1;
+    for (int x = h_low; x <= h_high && j.t.size() == nd::kNumHyps; ++x) {
+      if (j.t[x][sig] > best) {
+        best = j.t[x][sig];
+        best_h = x;
+      }
+    }
+    const char* found = "no candidate";
+    for (const nd::Candidate& cand : j.peaks.released)
+      if (cand.sig == sig && nd::pos_distance(cand.pos, pos, nw) <= 2) found = "released";
+    info("  model job slot %u (start chip %llu): T %u at h %d, Th_Cpre %u, Tprev %u, Lmax %u, "
+         "Th_search %u, Tjob %u, %s%s",
+         j.slot, static_cast<unsigned long long>(j.start_chip), best, best_h, j.th_cpre,
+         j.tprev, j.lmax, j.th_search, j.tjob, found, j.race & nd::kRaceSearch ? ", race" : "");
+  }
+  for (const nd::EndingRecord& e : model.endings) {
+    if (e.carrier != carrier || e.sig != sig || nd::pos_distance(e.pos, pos, nw) > 2 ||
+        static_cast<int64_t>(e.context.slot) < low || static_cast<int64_t>(e.context.slot) > high)
+      continue;
+    const nd::Context& x = e.context;
+    info("  model context %d from slot %u pos %u: ending %d reason %s at chip %llu, PW %d MD %d, "
+         "Cpre level %u",
+         e.ctx, x.slot, x.pos, static_cast<int>(e.ending), reason_name(e.reason),
+         static_cast<unsigned long long>(e.chip), x.pw, x.md, x.live_cpre);
+    for (const nd::WordRecord& w : model.words) {
+      if (w.ctx != e.ctx || w.carrier != carrier || w.end_chip < x.created_chip ||
+          w.end_chip > e.chip)
+        continue;
+      info("    word %d at chip %llu: Cpre %u, CUW %u, Th_ver %u, Th_CUW %u, %s", w.word,
+           static_cast<unsigned long long>(w.end_chip), w.stats.cpre(), w.stats.cuw(), w.th_ver,
+           w.th_cuw, w.decision.passed ? "passed" : "missed");
+    }
+    for (const nd::EndingRecord& y : model.endings) {
+      if (y.carrier != carrier || &y == &e || nd::pos_distance(y.pos, x.pos, nw) > nd::kNearFarSpan)
+        continue;
+      if (y.context.created_chip > e.chip || y.chip < x.created_chip) continue;
+      info("    beside it: sig %d pos %u from slot %u, ending %d reason %s at chip %llu, Cpre "
+           "level %u, near-far value %u",
+           y.sig, y.pos, y.context.slot, static_cast<int>(y.ending), reason_name(y.reason),
+           static_cast<unsigned long long>(y.chip), y.context.live_cpre, y.context.near_cpre);
+    }
+  }
+}
+
+}  // namespace
+
 Env::Env(uint64_t seed)
     : dut(new Dut), bench(dut.get(), seed), ring(bench), seed(seed) {
   bench.finished = [] { return Verilated::gotFinish(); };
@@ -593,6 +659,7 @@ void Env::check_once() {
       if (missing > drops)
         error("carrier %d sig %d terminal at beat %.1f (%.1f dB): expected, not reported",
               p.carrier, t.sig, t.start_half, t.ec_n0_db);
+      explain_miss(model, p.carrier, t.sig, pos, t.start_half - slot_half(ep, low), nw, low, high);
 
       // Name a report of its signature and position from a slot outside the preamble
       for (size_t r = 0; r < count; ++r) {
