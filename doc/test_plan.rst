@@ -378,7 +378,10 @@ context and a context of another signature within 2 half-chips for a convergence
 (``kRaceConverge``) and the block reported the other one, because either of the two can end as
 the duplicate. Apart from the carriers' restarts, this is the only place where the check uses
 the model. A failing terminal is printed with any report of its signature and position from a
-slot outside its preamble.
+slot outside its preamble, and with the model's record of it: the search statistic near its
+hypothesis in each job of its slots with Th_Cpre, Tprev, Lmax and Th_search, and each context
+at its position with its words, its ending and the contexts that were live within 192
+half-chips beside it.
 
 An expected terminal at least 11 dB above E\ :sub:`0` also has its timing checked against the
 truth within 24/64 half-chip and its frequency within 2,000/32,768 of 1/(2·M·Tc), unless the
