@@ -360,7 +360,11 @@ MDP without it) and M code, when all of the following hold:
   signature more than 4 dB stronger starts within 1.5 chips, and at most five others start in
   its slot,
 * its Ec/N0 is at least 7.5 dB above the mean crossing E\ :sub:`0`, or at least the level
-  of a sure report (below).
+  of a sure report (below),
+* on a carrier with NEARFAR above 0, its level over E\ :sub:`0` is at least 7.5 dB above that
+  of every other terminal of the carrier less 10·log10(4096/NEARFAR) dB, counting each other
+  terminal whose preamble is on the air from its first chip to one word period after its end,
+  at any position (the near-far cost, below).
 
 E\ :sub:`0` approximates the level at which the mean word statistic meets the higher of the two
 thresholds, with ξ the larger of XI_CPRE and XI_CUW and f the offset.
@@ -406,6 +410,19 @@ fewer standard deviations above their thresholds than the study's carrier at its
 0.3 for the 120 trials (at -19.5 dB the study's carrier gives 2.70 for Cpre and 2.66 for CUW, and
 the others 2.58 at the least). A terminal below 7.5 dB over E\ :sub:`0` that is expected by its
 sure level may end in PTI or MDP, because the study counts either as found.
+
+The near-far cost is the one that doc/algorithm.rst states under "Strong preambles": a preamble
+whose statistic lies below NEARFAR/4096 of that of another live context within 192 half-chips
+is not acquired, and neither is one below NEARFAR/4096 of the carrier's largest live Cpre level
+or of the previous job's largest statistic, anywhere in the window. The harness takes a
+terminal's level over E\ :sub:`0` as its mean statistic in dB, so the difference of two levels
+on one carrier is the ratio of their statistics. The other's NEARFAR-scaled statistic acts as
+one more threshold, on every word and with no missed word allowed, so the weak terminal must
+clear it by the same 7.5 dB that makes every word statistic certain to pass a threshold, and
+the sure level, which counts on missed words and later search slots, does not apply to it. The
+other terminal counts at any position because the search threshold covers the whole window, and
+until one word period after its end because the next job takes its last word's statistic as
+Tprev. The check prints the margin of each terminal that the cost leaves out.
 
 A report that belongs to no terminal is a false report. The check prints each one with its
 offset in chips from the strongest placed preamble within one segment that its search or words

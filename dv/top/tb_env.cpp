@@ -519,6 +519,28 @@ void Env::check_once() {
       if (slot_of(ep, q.terminal.start_half) == static_cast<double>(slot)) ++same_slot;
     }
     if (!why && same_slot >= 6) why = "more than five others in its slot";
+
+    // A stronger terminal of the carrier on the air at the same time raises Th_search over the
+    // whole window, and its context ends one within 192 half-chips whose Cpre level falls below
+    // its near-far value. The mean statistic must stay the expected margin above NEARFAR/4096
+    // of the other's, both taken as their level over the crossing. The next job takes the
+    // other's last word as Tprev, so its preamble counts until one word after its end.
+    if (!why && k.nearfar != 0) {
+      double cost = 10.0 * std::log10(4096.0 / k.nearfar);
+      for (size_t j = 0; j < placed.size() && !why; ++j) {
+        const Placed& q = placed[j];
+        if (j == i || q.carrier != p.carrier) continue;
+        double reach = span_end(q, nw) + 2.0 * nw;
+        if (q.terminal.start_half >= span_end(p, nw) || t.start_half >= reach) continue;
+        double over = margin - (margin_of(q.terminal, k) - cost);
+        if (over >= kExpectedMarginDb) continue;
+        why = "near-far";
+        info("terminal %zu: %.1f dB over NEARFAR/4096 (%.1f dB) of the statistic of terminal %zu "
+             "(carrier %d sig %d beat %.1f), below %.1f dB",
+             i, over, -cost, j, q.carrier, q.terminal.sig, q.terminal.start_half,
+             kExpectedMarginDb);
+      }
+    }
     expected[i] = !why;
     strong[i] = !why && margin >= kStrongMarginDb;
     info("terminal %zu: carrier %d sig %d beat %.1f slot %lld h %.1f, %.1f dB over the crossing: "
