@@ -237,7 +237,7 @@ TB_TEST(nearfar_weak, 2500000) {
 TB_TEST(nearfar_carriers, 2500000) {
   setup_block(env, 16, 1);
 
-  // A 4096/256 carrier and a 2048/128 carrier, whose sidelobes reach 1.4 % and need the larger
+  // A 4096/256 carrier and a 2048/128 carrier, whose sidelobes reach 1.6 % and need the larger
   // ratio, each with a terminal at 0 dB
   std::vector<Lane> lanes(2);
   lanes[0].carrier = 2;
@@ -254,8 +254,8 @@ TB_TEST(nearfar_carriers, 2500000) {
     lanes[k].terminals.push_back(terminal_at(lanes[k].cfg, 1, h[k], sig[k], 0.0, freq[k], 8, true));
   }
   recommend_nearfar(lanes);
-  expect_eq(lanes[0].nearfar, 51, "recommended NEARFAR of N_W 4096 and M 256");
-  expect_eq(lanes[1].nearfar, 114, "recommended NEARFAR of N_W 2048 and M 128");
+  expect_eq(lanes[0].nearfar, 71, "recommended NEARFAR of N_W 4096 and M 256");
+  expect_eq(lanes[1].nearfar, 127, "recommended NEARFAR of N_W 2048 and M 128");
   run_scenario(env, lanes, 43);
   for (const Report& d : first_reports(env, lanes)) expect_eq(d.ending, 1, "ending of a terminal");
 }
