@@ -688,8 +688,9 @@ placed terminal and no other report on its carriers.
        and one with its peak at hypothesis 191. Each report names slot 1 and ends in PTI at its
        CUW.
    * - ``top_nearfar_drop``
-     - A 0 dB terminal at h 100 of slot 1 (WINDOW_OFFSET N_W - 160). A frame tick 120 chips
-       into slot 3 moves slot 0 to 40 chips before slot 4, so the job of slot 3 is dropped
+     - A 0 dB terminal at h 100 of slot 1 (WINDOW_OFFSET N_W - 1240). A frame tick 1,200 chips
+       into slot 3, after the job of slot 2 has completed, moves slot 0 to 40 chips before
+       slot 4, so the job of slot 3 is dropped
        (DROPPED_HYPS at least 192) and the model's next job has Tprev 0 and the context's level
        as Lmax. The terminal lies at h 180 of the new window. It ends in PTI with PW + MD = 8,
        and every model context of no terminal ends as a reject by its first word end.

@@ -109,8 +109,7 @@ void check_sidelobe_contexts(const Env& env, const Lane& lane) {
            e.carrier, e.sig, e.pos, e.context.slot, static_cast<int>(e.ending),
            static_cast<int>(e.reason), e.context.words_done);
   }
-  info("carrier %d: %zu model contexts of no terminal, each ended by its first word end",
-       lane.carrier, count);
+  info("carrier %d: %zu model contexts of no terminal", lane.carrier, count);
 }
 
 // Where a scenario departs from the common run
@@ -326,8 +325,8 @@ TB_TEST(nearfar_strong, 2500000) {
 TB_TEST(nearfar_drop, 2500000) {
   setup_block(env, 16, 1);
 
-  // A 0 dB terminal at h 100 of slot 1. A frame tick 120 chips into slot 3, past the samples of
-  // the job of slot 2, anchors slot 0 40 chips before slot 4 would have started. The job of
+  // A 0 dB terminal at h 100 of slot 1. A frame tick 1,200 chips into slot 3, after the job of
+  // slot 2 has completed, anchors slot 0 40 chips before slot 4 would have started. The job of
   // slot 3 is dropped and clears Tprev, so the next job's reference is the context's level
   // alone, and the terminal lies at h 180 of the new window.
   std::vector<Lane> lanes(1);
@@ -335,10 +334,10 @@ TB_TEST(nearfar_drop, 2500000) {
   lane.carrier = 0;
   lane.cfg = operating_point();
   lane.cfg.agc_gain_init = kGainInit;
-  lane.cfg.window_offset = static_cast<uint16_t>(lane.cfg.nw() - 160);
+  lane.cfg.window_offset = static_cast<uint16_t>(lane.cfg.nw() - 1240);
   lane.terminals.push_back(terminal_at(lane.cfg, 1, 100, 10, 0.0, 1500.0, 8, true));
   recommend_nearfar(lanes);
-  uint64_t tick_chip = slot_start(lane.cfg, 3) + 120;
+  uint64_t tick_chip = slot_start(lane.cfg, 3) + 1200;
   Options options;
   options.after_start = [&] {
     env.bench.axis.tick_after(lane.carrier, 2 * tick_chip, 20);
