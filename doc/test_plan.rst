@@ -422,7 +422,10 @@ clear it by the same 7.5 dB that makes every word statistic certain to pass a th
 the sure level, which counts on missed words and later search slots, does not apply to it. The
 other terminal counts at any position because the search threshold covers the whole window, and
 until one word period after its end because the next job takes its last word's statistic as
-Tprev. The check prints the margin of each terminal that the cost leaves out.
+Tprev. The check prints the margin of each terminal that the cost leaves out, against the
+other terminal that leaves the least. In ``top_random_4`` it leaves out two terminals of carrier
+1 (N_W 2048, M 128, NEARFAR 127) at 1.0 dB over E\ :sub:`0`, 2.2 dB above the scaled statistic
+of a terminal at 15.1 dB over E\ :sub:`0` whose preamble overlaps theirs.
 
 A report that belongs to no terminal is a false report. The check prints each one with its
 offset in chips from the strongest placed preamble within one segment that its search or words

@@ -527,20 +527,28 @@ void Env::check_once() {
     // other's last word as Tprev, so its preamble counts until one word after its end.
     if (!why && k.nearfar != 0) {
       double cost = 10.0 * std::log10(4096.0 / k.nearfar);
-      for (size_t j = 0; j < placed.size() && !why; ++j) {
+      double least = kExpectedMarginDb;
+      size_t strongest = i;
+      for (size_t j = 0; j < placed.size(); ++j) {
         const Placed& q = placed[j];
         if (j == i || q.carrier != p.carrier) continue;
         double reach = span_end(q, nw) + 2.0 * nw;
         if (q.terminal.start_half >= span_end(p, nw) || t.start_half >= reach) continue;
         double over = margin - (margin_of(q.terminal, k) - cost);
-        if (over >= kExpectedMarginDb) continue;
+        if (over < least) {
+          least = over;
+          strongest = j;
+        }
+      }
+      if (strongest != i) {
+        const nd::Terminal& q = placed[strongest].terminal;
         why = "near-far";
         info("terminal %zu: %.1f dB over NEARFAR/4096 (%.1f dB) of the statistic of terminal %zu "
-             "(carrier %d sig %d beat %.1f), below %.1f dB",
-             i, over, -cost, j, q.carrier, q.terminal.sig, q.terminal.start_half,
-             kExpectedMarginDb);
+             "(sig %d beat %.1f), below %.1f dB",
+             i, least, -cost, strongest, q.sig, q.start_half, kExpectedMarginDb);
       }
     }
+
     expected[i] = !why;
     strong[i] = !why && margin >= kStrongMarginDb;
     info("terminal %zu: carrier %d sig %d beat %.1f slot %lld h %.1f, %.1f dB over the crossing: "
