@@ -198,8 +198,8 @@ exists in its area's ``tests.mk``.
        ``controller_nearfar_ending``, ``controller_cuw_cpre``, ``controller_live_cpre``,
        ``controller_random_nearfar``,
        ``peak_near_prev``, ``peak_near_live``, ``peak_near_off``, ``peak_near_restart``,
-       ``peak_near_drop``, ``back_regs_nearfar``, ``top_nearfar_edge``, ``top_nearfar_weak``,
-       ``top_nearfar_carriers``, ``top_nearfar_cuw``
+       ``peak_near_drop``, ``back_regs_nearfar``, ``top_nearfar_strong``, ``top_nearfar_edge``,
+       ``top_nearfar_drop``, ``top_nearfar_weak``, ``top_nearfar_carriers``, ``top_nearfar_cuw``
 
 Targets and invariants
 ----------------------
@@ -361,7 +361,11 @@ MDP without it) and M code, when all of the following hold:
   signature more than 4 dB stronger starts within 1.5 chips, and at most five others start in
   its slot,
 * its Ec/N0 is at least 7.5 dB above the mean crossing E\ :sub:`0`, or at least the level
-  of a sure report (below).
+  of a sure report (below),
+* on a carrier with NEARFAR above 0, its level over E\ :sub:`0` is at least 7.5 dB above that
+  of every other terminal of the carrier less 10·log10(4096/NEARFAR) dB, counting each other
+  terminal whose preamble is on the air from its first chip to one word period after its end,
+  at any position (the near-far cost, below).
 
 E\ :sub:`0` approximates the level at which the mean word statistic meets the higher of the two
 thresholds, with ξ the larger of XI_CPRE and XI_CUW and f the offset.
@@ -379,7 +383,10 @@ context and a context of another signature within 2 half-chips for a convergence
 (``kRaceConverge``) and the block reported the other one, because either of the two can end as
 the duplicate. Apart from the carriers' restarts, this is the only place where the check uses
 the model. A failing terminal is printed with any report of its signature and position from a
-slot outside its preamble.
+slot outside its preamble, and with the model's record of it: the search statistic near its
+hypothesis in each job of its slots with Th_Cpre, Tprev, Lmax and Th_search, and each context
+at its position with its words, its ending and the contexts that were live within 192
+half-chips beside it.
 
 An expected terminal at least 11 dB above E\ :sub:`0` also has its timing checked against the
 truth within 24/64 half-chip and its frequency within 2,000/32,768 of 1/(2·M·Tc), unless the
@@ -404,6 +411,22 @@ fewer standard deviations above their thresholds than the study's carrier at its
 0.3 for the 120 trials (at -19.5 dB the study's carrier gives 2.70 for Cpre and 2.66 for CUW, and
 the others 2.58 at the least). A terminal below 7.5 dB over E\ :sub:`0` that is expected by its
 sure level may end in PTI or MDP, because the study counts either as found.
+
+The near-far cost is the one that doc/algorithm.rst states under "Strong preambles": a preamble
+whose statistic lies below NEARFAR/4096 of that of another live context within 192 half-chips
+is not acquired, and neither is one below NEARFAR/4096 of the carrier's largest live Cpre level
+or of the previous job's largest statistic, anywhere in the window. The harness takes a
+terminal's level over E\ :sub:`0` as its mean statistic in dB, so the difference of two levels
+on one carrier is the ratio of their statistics. The other's NEARFAR-scaled statistic acts as
+one more threshold, on every word and with no missed word allowed, so the weak terminal must
+clear it by the same 7.5 dB that makes every word statistic certain to pass a threshold, and
+the sure level, which counts on missed words and later search slots, does not apply to it. The
+other terminal counts at any position because the search threshold covers the whole window, and
+until one word period after its end because the next job takes its last word's statistic as
+Tprev. The check prints the margin of each terminal that the cost leaves out, against the
+other terminal that leaves the least. In ``top_random_4`` it leaves out two terminals of carrier
+1 (N_W 2048, M 128, NEARFAR 127) at 1.0 dB over E\ :sub:`0`, 2.2 dB above the scaled statistic
+of a terminal at 15.1 dB over E\ :sub:`0` whose preamble overlaps theirs.
 
 A report that belongs to no terminal is a false report. The check prints each one with its
 offset in chips from the strongest placed preamble within one segment that its search or words
@@ -634,7 +657,8 @@ that covers its fix.
      - ``model_search_ref`` (Tprev from the previous job, Lmax from a live context, Tprev
        cleared by a restart and by a dropped job), ``model_search_race``, ``peak_near_prev``,
        ``peak_near_live``, ``peak_near_drop``,
-       ``top_nearfar_edge`` (strong terminal at the window edge gives one report), and
+       ``top_nearfar_edge`` (strong terminal at the window edge gives one report),
+       ``top_nearfar_drop`` (a frame tick drops a job in a strong terminal's preamble), and
        ``make mc-strong-edge`` with delays of 96 to 110 chips and a dropped job
    * - A weak terminal 14 dB below a strong one that missed one word was rejected on its
        latest Cpre statistic, which lost the N_MD tolerance. The near-far check compares Cpre
@@ -652,6 +676,43 @@ that covers its fix.
        A PTI or MDP ending first compares the context with its neighbours and ends near-far
        when it lies below one of them.
      - ``model_nearfar_ending``, and ``make mc-strong-4096-512`` and ``mc-strong-2048-128``
+
+The top-level tests of the rules are listed below. Each compares every report and counter with
+the model, reads back CFG3 with the committed NEARFAR, and requires exactly one report of each
+placed terminal and no other report on its carriers.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Test
+     - Scenario and checks
+   * - ``top_nearfar_strong``
+     - A terminal at 0 dB and one at -1 dB, each alone on a carrier at the operating point with
+       the recommended NEARFAR. Each ends in PTI at its CUW (slot 1, PW + MD = 8), and every
+       model context of the carrier that belongs to no terminal ends as a reject by its first
+       word end.
+   * - ``top_nearfar_edge``
+     - Two carriers with a 0 dB terminal, one starting at half-chip 192 (one past the window)
+       and one with its peak at hypothesis 191. Each report names slot 1 and ends in PTI at its
+       CUW.
+   * - ``top_nearfar_drop``
+     - A 0 dB terminal at h 100 of slot 1 (WINDOW_OFFSET N_W - 1240). A frame tick 1,200 chips
+       into slot 3, after the job of slot 2 has completed, moves slot 0 to 40 chips before
+       slot 4, so the job of slot 3 is dropped
+       (DROPPED_HYPS at least 192) and the model's next job has Tprev 0 and the context's level
+       as Lmax. The terminal lies at h 180 of the new window. It ends in PTI with PW + MD = 8,
+       and every model context of no terminal ends as a reject by its first word end.
+   * - ``top_nearfar_weak``
+     - A terminal at -6 dB and one 14 dB below it, 121 half-chips later, with word 5 of the weak
+       one blanked, at NEARFAR 51. The weak one misses that word (MD at least 1) and still ends
+       in PTI at its CUW, and the strong one ends in PTI.
+   * - ``top_nearfar_carriers``
+     - A 0 dB terminal on an N_W 4096, M 256 carrier and one on an N_W 2048, M 128 carrier,
+       each at its own recommended NEARFAR. Both end in PTI.
+   * - ``top_nearfar_cuw``
+     - Four carriers of N_W 1024 and M 512 (two-segment words, R 6) with a 0 dB terminal each.
+       Each ends in PTI at its real CUW (slot + PW + MD = R + 1), never on an ordinary word.
 
 The rules themselves are covered as follows. ``model_nearfar_rules`` checks the scaled values,
 the search threshold in fixed and floating point, Tjob and the near-far check at 192 and 193
