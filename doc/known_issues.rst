@@ -14,13 +14,6 @@ Failing tests and surviving mutants
 
    * - Item
      - Reason
-   * - ``top_nearfar_cuw`` and ``top_random_3``, false PTI at word 1
-     - On carriers of N_W 1024 and M 512 a context of a 0 dB terminal's first job, 10 to
-       80 chips from it, has a word-1 CUW statistic above Th_CUW and above its Cpre
-       statistic, so rule 1 ends it in PTI before the near-far check can end it.
-       ``top_nearfar_cuw`` gives two such reports on carrier 8 (XI_CUW 0x50) and
-       ``top_random_3`` one on carrier 15 (N_MD 0, XI_CUW 0x5f). The model gives the same
-       reports, and the real terminals end in PTI at word R.
    * - ``top_random_2``
      - On carrier 1 (N_W 2048, M 128, R 4, N_MD 3) a sig 8 context created in slot 1, 13
        chips from a 0 dB terminal and above that terminal's near-far value, verifies the
@@ -28,14 +21,6 @@ Failing tests and surviving mutants
        its report. No report names a slot inside that preamble, so the expected terminal is
        missed. With N_MD >= R - 1 a false context cannot be rejected and holds its position
        for R words. The model gives the same report.
-   * - ``top_random_4``
-     - Carrier 1 (N_W 2048, M 128, R 8, N_MD 3, NEARFAR 114) reports no sig 4 terminal at
-       -13 dB (1.0 dB over the sure level) that starts in slot 7, 15 chips from a -1.9 dB
-       terminal while a 0 dB terminal is live 59 chips away. The model misses it too. The
-       harness's sure level does not allow for the near-far cost, by which a terminal more
-       than 10·log10(4096/NEARFAR) dB below a live one within 192 half-chips is not
-       acquired, so the expectation may be too strict. Which rule ended it has not been
-       analyzed.
    * - Two mutants waived
      - m23 (the reset value of a peak job's quiet flag, which is cleared at
        every job start before it is read) and m29 (a loop in nd_ingress that
@@ -203,6 +188,17 @@ Weaknesses
        find a missing one. ``top_burst64`` (N_W 1024, R 4) is expected by the
        first rule only, and of the random tests only the even seeds without
        a gateway code change leave room for a carrier that has a sure level.
+       On a carrier with NEARFAR above 0 a terminal is expected only when its
+       level is at least 7.5 dB above that of every other terminal of the
+       carrier less 10·log10(4096/NEARFAR), whatever their positions, from
+       the other's first chip to one word after its end. This follows the
+       near-far cost of doc/algorithm.rst and leaves out some terminals that
+       the block would find once the strong one has ended (two of twelve in
+       ``top_random_4``, whose missing terminal ended near-far at its second
+       word and was found again too late). The sure level is the study's
+       average over timing fractions, and half of the random terminals lie
+       half a half-chip off the grid, the worst fraction, where the search
+       statistic is lower.
    * - Top-level configurations outside ``make test``
      - N_W 2048 and 4096 at 1.28 Mcps and R 16 at the full CAPACITY of 332
        run only in ``top_slow_long`` (8.6 million cycles, about 32 minutes),

@@ -66,8 +66,8 @@ Every feature below runs end to end through the ports in the top-level tests
 - Near-far rules for strong preambles, set per carrier by NEARFAR: a search
   threshold raised by the carrier's previous job and its live contexts, a
   near-far check that ends a context far weaker than one within 192
-  half-chips, and a PTI only when the CUW statistic also beats the word's
-  Cpre statistic.
+  half-chips, also in place of its PTI or MDP ending, and a PTI only when the
+  CUW statistic also beats the word's Cpre statistic.
 - APB4 registers with shadowed per-carrier configuration, an admission check
   at commit, and counters.
 
