@@ -35,6 +35,8 @@ module nd_peak_near
   // Keep Tprev of each carrier, the largest statistic of its last completed job, and the start
   // chip of the slot that follows that job. Only the job of that slot takes Tprev and any other
   // takes 0, because a job dropped in between is not always announced to the peak manager.
+  // A restart leaves both, because the first job to complete after it has no valid estimate,
+  // releases nothing and sets both.
   logic [    STAT_W-1:0] tprev_r [NUM_CARRIERS];
   logic [CHIP_POS_W-1:0] follow_r[NUM_CARRIERS];
 
