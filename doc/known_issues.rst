@@ -135,6 +135,21 @@ Weaknesses
        chips) gives 296 and 602 false reports in 300 trials at -1 and 0 dB, and
        one at exactly 96 chips 53 and 100, because its context at h 191 holds a
        quarter of its peak or less (``make mc-strong-edge``).
+   * - Several strong terminals on one carrier
+     - The recommended NEARFAR is twice the largest sidelobe ratio of one
+       terminal. Where two or more strong terminals share a carrier, their
+       sidelobes at one hypothesis can add past it. Two random scenarios
+       outside ``make test`` each give one false report of this kind, in the
+       block and in the model alike. ``make run-top_random_1 TOP_SEED=12``
+       gives a PTI at word 1 (CUW statistic 202,626, no passing word) on
+       carrier 10 (N_W 2048, M 512, R 7, N_MD 1, NEARFAR 104), 59.5 chips from
+       a -1.7 dB terminal, with five terminals of -1.7 to -7 dB in slot 1.
+       ``make run-top_random_2 TOP_SEED=13`` gives an MDP (PW 2, MD 3, Cpre
+       level 109,892) on carrier 8 (N_W 2048, M 128, R 5, N_MD 3, NEARFAR
+       127), 21.2 chips from a 0 dB terminal of sig 9 with a second sig 9
+       terminal 31 chips from it. Which statistics of the false contexts
+       passed which rule has not been analyzed, and the study has no case of
+       more than one strong terminal.
    * - False context holding a preamble's position
      - With N_MD >= R - 1 a false context cannot be rejected, so it holds its
        position for R words. A preamble that starts at that position after
