@@ -143,7 +143,8 @@ Weaknesses
        block and in the model alike. ``make run-top_random_1 TOP_SEED=12``
        gives a PTI at word 1 (CUW statistic 202,626, no passing word) on
        carrier 10 (N_W 2048, M 512, R 7, N_MD 1, NEARFAR 104), 59.5 chips from
-       a -1.7 dB terminal, with five terminals of -1.7 to -7 dB in slot 1.
+       a -1.7 dB terminal that starts in slot 1 with four others on the carrier
+       within 82 chips of it.
        ``make run-top_random_2 TOP_SEED=13`` gives an MDP (PW 2, MD 3, Cpre
        level 109,892) on carrier 8 (N_W 2048, M 128, R 5, N_MD 3, NEARFAR
        127), 21.2 chips from a 0 dB terminal of sig 9 with a second sig 9
