@@ -137,10 +137,10 @@ Weaknesses
        quarter of its peak or less (``make mc-strong-edge``).
    * - Several strong terminals on one carrier
      - The recommended NEARFAR is twice the largest sidelobe ratio of one
-       terminal. Where two or more strong terminals share a carrier, their
-       sidelobes at one hypothesis can add past it. Two random scenarios
-       outside ``make test`` each give one false report of this kind, in the
-       block and in the model alike. ``make run-top_random_1 TOP_SEED=12``
+       terminal, and the study has no case of more than one strong terminal
+       on a carrier. Two random scenarios outside ``make test``, each with
+       several strong terminals on one carrier, give one false report each,
+       in the block and in the model alike. ``make run-top_random_1 TOP_SEED=12``
        gives a PTI at word 1 (CUW statistic 202,626, no passing word) on
        carrier 10 (N_W 2048, M 512, R 7, N_MD 1, NEARFAR 104), 59.5 chips from
        a -1.7 dB terminal that starts in slot 1 with four others on the carrier
@@ -148,9 +148,9 @@ Weaknesses
        ``make run-top_random_2 TOP_SEED=13`` gives an MDP (PW 2, MD 3, Cpre
        level 109,892) on carrier 8 (N_W 2048, M 128, R 5, N_MD 3, NEARFAR
        127), 21.2 chips from a 0 dB terminal of sig 9 with a second sig 9
-       terminal 31 chips from it. Which statistics of the false contexts
-       passed which rule has not been analyzed, and the study has no case of
-       more than one strong terminal.
+       terminal 31 chips from it. Whether the sidelobes of the terminals add
+       past NEARFAR, or another rule lets these contexts through, has not been
+       analyzed.
    * - False context holding a preamble's position
      - With N_MD >= R - 1 a false context cannot be rejected, so it holds its
        position for R words. A preamble that starts at that position after
