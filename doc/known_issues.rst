@@ -148,9 +148,16 @@ Weaknesses
        ``make run-top_random_2 TOP_SEED=13`` gives an MDP (PW 2, MD 3, Cpre
        level 109,892) on carrier 8 (N_W 2048, M 128, R 5, N_MD 3, NEARFAR
        127), 21.2 chips from a 0 dB terminal of sig 9 with a second sig 9
-       terminal 31 chips from it. Whether the sidelobes of the terminals add
-       past NEARFAR, or another rule lets these contexts through, has not been
-       analyzed.
+       terminal 31 chips from it. In both the false context's statistic was
+       3.5 to 4.9 % of the level of the strongest live context in reach, above
+       NEARFAR/4096 (2.5 % and 3.1 %), and every near-far rule ran as
+       specified. In the first the candidate passed a search threshold set by
+       Tprev and then its CUW statistic passed Th_CUW by 1.8 %. In the second
+       the near-far values of the strong contexts lay below Th_Cpre. The
+       terminals there are at 4.1 to 18.2 kHz, past the 0 to 3 kHz over which
+       the recommended NEARFAR is measured, and how much of each false
+       statistic comes from each terminal's sidelobes and how much from noise
+       has not been established.
    * - False context holding a preamble's position
      - With N_MD >= R - 1 a false context cannot be rejected, so it holds its
        position for R words. A preamble that starts at that position after
