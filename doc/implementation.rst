@@ -1079,16 +1079,23 @@ run.
      - 122
      - 14
      - Passed
+   * - nd_controller
+     - 98cc4c7
+     - 184,664
+     - 3,847
+     - 3,096
+     - Passed
 
 Each netlist was synthesized with ``scripts/orfs.sh synth <unit>`` at the
 commit given. The RTL of every unit above is the same at that commit as at
 df7de67 (9e4756d and 57c1b25 hold the same RTL, and the later commits change
 only testbenches, make files and documents). The check of nd_verify took 18.6
 minutes and 0.84 GB in Icarus on the loaded machine, most of it in the Icarus
-compile, and that of nd_search 13.8 minutes. The nd_controller netlist of
-commit 98cc4c7 (the RTL of df7de67, 184,664 cells) was synthesized and
-flattened, but its Icarus check had not finished when this was written. The
-whole block has not been checked on a flattened netlist. The last results of
+compile, that of nd_search 13.8 minutes, and that of nd_controller 16.2
+minutes and 1.27 GB. Since df7de67 the ring access of nd_sample_mem has been
+registered, nd_peak's near-far state has been given a reset and nd_controller
+compares an ending with the near-far values first, and those three netlists
+have not been checked again. The whole block has not been checked on a flattened netlist. The last results of
 both, with the vendor cell models, were passes.
 
 Unit testbenches on netlists
@@ -1241,17 +1248,24 @@ what is left beside a layout. These are estimates, not measurements.
        (16.5 min of CPU), 0.83 GB
      - 736,882 cycles in 1,125 s
      - Passed, one report seen and one predicted
+   * - nd_controller
+     - 184,664
+     - Verilator 3 min 22 s, 2.35 GB; C++ compile 9 min 35 s, 0.61 GB
+     - 736,882 cycles
+     - Passed
 
-Both netlists were synthesized from the RTL of commit 9e4756d, which is also
-their RTL at commit df7de67, and built and run as ``make gate-top-units`` does
+The nd_verify and nd_search netlists were synthesized from the RTL of commit
+9e4756d, which is also their RTL at commit df7de67, and the nd_controller
+netlist from the RTL of df7de67, before an ending was compared with the
+near-far values. Each was built and run as ``make gate-top-units`` does
 it, each with ``make gate-top-mixed`` and the unit and folder of that target.
-The nd_search build and run used the RTL top of commit a1cfa07 (the RTL of
-df7de67). With the vendor cell models neither build got through the Verilator
+The nd_search and nd_controller builds used the RTL top of df7de67, on a
+machine less loaded for the second. With the vendor cell models neither build got through the Verilator
 conversion in 40 minutes, because Verilator inlined each of the 125,000 to
 136,000 cell instances into the unit. On the flattened netlist the conversion
 takes 2.5 minutes of CPU, and the slow step is now the C++ compile of the 69 MB
 that Verilator writes for it. top_single was not run on the netlists of the
-other eleven units with this flow. Their last results, with the cells written
+other ten units with this flow. Their last results, with the cells written
 by the Python script or the vendor models, were all passes.
 
 Not run
@@ -1259,7 +1273,8 @@ Not run
 
 * Layout of the whole block.
 * A finished layout with the separate hold uncertainty of every unit except
-  nd_codegen, nd_report_dma, nd_estimator and nd_ingress. Where each of the
+  nd_codegen, nd_report_dma, nd_estimator, nd_ingress, nd_noise and
+  nd_scheduler. Where each of the
   others stopped is under Layout.
 * The layout of the controller with its area cuts and of the peak manager with
   the placed pulse. Synthesized alone with ``scripts/orfs.sh synth`` at commit

@@ -75,16 +75,18 @@ Missed targets and checks not yet met
    * - Gate-level check
      - The gate-level builds flatten each netlist onto the cell functions of
        the ASAP7 Liberty files with Yosys. With this flow the netlists of
-       twelve units leave reset from unknown state with every control output
+       every unit leave reset from unknown state with every control output
        known (``make gate-<unit>``): nd_report_dma, nd_codegen, nd_estimator,
        nd_sample_mem, nd_fht_dpdi, nd_noise and nd_verify from commit 9e4756d,
        and nd_regs, nd_ingress, nd_scheduler, nd_peak and nd_search from
        netlists of the RTL of commit df7de67. Since then the ring access of
        nd_sample_mem has been registered and nd_peak's near-far state given a
-       reset, and those netlists have not been made again. nd_controller and
-       the whole block have not finished the check. top_single passes with the
-       nd_verify and the nd_search netlists alone in the RTL top (``make
-       gate-top-units``), and has not been run with the other eleven unit
+       reset, and those netlists have not been made again. The nd_controller
+       netlist of the RTL of df7de67 passes as well, and nd_controller has
+       since been changed to compare an ending with the near-far values. The
+       whole block has not been run. top_single passes with the nd_verify,
+       nd_search and nd_controller netlists alone in the RTL top (``make
+       gate-top-units``), and has not been run with the other ten unit
        netlists with this flow, nor with the whole-block netlist, which has
        not been flattened (doc/implementation.rst gives the figures).
        ``make gate-back`` passes on the nd_estimator and nd_report_dma
