@@ -369,7 +369,7 @@ statistic and were not simulated.
      - The search reference is the larger of Tprev and the largest Cpre
        level of the carrier's live contexts. A strong terminal entirely
        outside the window is stated as a limit.
-     - top_nearfar_edge, peak_near_live, peak_near_drop, model_search_ref,
+     - top_nearfar_edge, top_nearfar_drop, peak_near_live, peak_near_drop, model_search_ref,
        ``make mc-strong`` with delays of 96 to 110 chips
    * - 3
      - R 8, N_MD 3, NEARFAR 51. Terminal A at -6 dB and terminal B at -20 dB
