@@ -70,8 +70,10 @@ Missed targets and checks not yet met
        functions are split. A schedule model that follows make's passes gives
        1,905 s for the old schedule with the CPU times of the 96440e3 run
        (1,962 s measured in a clean clone), and about 1,425 s for the new one
-       with the steps measured since. The new schedule has not been timed in
-       CI.
+       with the steps measured since. ``.ci/run`` with the new schedule took
+       1,783 s in a clean clone with an empty HOME at commit 8f27c74, on this
+       8-core machine while a whole-block synthesis and two gate-level builds
+       ran beside it, within the half hour. It has not yet been timed in CI.
    * - Gate-level check
      - The gate-level builds flatten each netlist onto the cell functions of
        the ASAP7 Liberty files with Yosys. With this flow the netlists of

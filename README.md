@@ -105,9 +105,9 @@ Acquisition figures are for the operating point of doc/algorithm.rst: XI_CPRE
 | Unit layouts at WC and BC, with hold at its own 20 ps uncertainty | nd_codegen, nd_report_dma, nd_estimator, nd_ingress, nd_noise and nd_scheduler pass with no DRC and no negative slack; the other seven have no finished layout with these constraints (missed, see known issues) | every unit | `make pnr` |
 | Top-level test top_single with one unit netlist in the RTL top, netlists flattened by Yosys | passes with nd_verify, nd_search and nd_controller (netlists of the RTL of commit df7de67, nd_controller's from before an ending was compared with the near-far values); not yet run on the other ten with this flow | every unit | `make gate-top-units` |
 | Reset from unknown state in Icarus, netlists flattened by Yosys | every unit leaves reset with every control output known, on netlists of the RTL of df7de67 or earlier (nd_sample_mem, nd_peak and nd_controller from before their latest RTL change); the whole block not yet run with this flow | every unit and the block | `make gate` |
-| Line and branch coverage of the RTL | 99.1 % and 97.7 %, 28 of 28 cover points (commit feb683e, whose back_regs_commit run failed on a test slip fixed since) | 90 % | `make coverage` |
-| Mutants | at commit feb683e, 23 killed and m17 proved equivalent by eqy of the 25 that ran before the run was stopped; m08 hit the wall-clock time-out with no CPU time on a machine out of memory, and m10, m23, m27, m28 and m29 (two of them waived) did not run. At f8fb76a m08, m10, m27 and m28 were killed | every one caught or proved, at most two waived | `make mutants` |
-| Proofs of ownership, displacement and the controller bound (4 contexts) | 4 of 4 tasks pass, two of them unbounded (commit feb683e) | pass | `make formal` |
+| Line and branch coverage of the RTL | 99.1 % and 97.7 %, 28 of 28 cover points (commit 8f27c74) | 90 % | `make coverage` |
+| Mutants | 27 killed and m17 proved equivalent by eqy, none survived, m23 and m29 waived (commit 8f27c74) | every one caught or proved, at most two waived | `make mutants` |
+| Proofs of ownership, displacement and the controller bound (4 contexts) | 4 of 4 tasks pass, two of them unbounded (commit 8f27c74) | pass | `make formal` |
 
 Release 1.0 is not claimed. Its criteria that are unmet are the layout of
 every unit at both corners (six of thirteen pass), the gate-level reset and
@@ -183,9 +183,10 @@ shares the Verilator runtime and the bench C++ among the copies. A check that
 fails, does not finish, or cannot find its tool fails `make ci`. In CI on a
 fresh 8-core machine `.ci/run` took 2,693 s at commit f3fef7e, when every test
 ran twice, past the half hour that CI aims at (listed in doc/known_issues.rst).
-With the schedule before this one it took 1,962 s at commit 96440e3 in a clean
-clone with an empty HOME, still past the half hour. The present schedule has
-not been timed yet.
+With the schedule before this one it took 2,055 s in CI at commit adc75ac.
+With the present schedule it took 1,783 s at commit 8f27c74 in a clean clone
+with an empty HOME, on an 8-core machine that was also running a synthesis
+and two gate-level builds, and it has not yet been timed in CI.
 
 Run alone, `make test`, `make coverage`, `make formal` and `make mutants` take
 `TEST_JOBS`, `COV_JOBS`, `FORMAL_JOBS` and `MUTANT_JOBS` jobs. A test that runs
