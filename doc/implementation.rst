@@ -1085,6 +1085,12 @@ run.
      - 3,847
      - 3,096
      - Passed
+   * - nd_controller
+     - c1d31ba
+     - 185,969
+     - 3,847
+     - 3,096
+     - Passed
 
 Each netlist was synthesized with ``scripts/orfs.sh synth <unit>`` at the
 commit given. The RTL of every unit above is the same at that commit as at
@@ -1093,9 +1099,10 @@ only testbenches, make files and documents). The check of nd_verify took 18.6
 minutes and 0.84 GB in Icarus on the loaded machine, most of it in the Icarus
 compile, that of nd_search 13.8 minutes, and that of nd_controller 16.2
 minutes and 1.27 GB. Since df7de67 the ring access of nd_sample_mem has been
-registered, nd_peak's near-far state has been given a reset and nd_controller
-compares an ending with the near-far values first, and those three netlists
-have not been checked again. The whole block has not been checked on a flattened netlist. The last results of
+registered and nd_peak's near-far state has been given a reset, and those two
+netlists have not been checked again. The second nd_controller netlist holds
+the comparison of an ending with the near-far values, and its check took
+57 minutes and 1.87 GB beside the CI run. The whole block has not been checked on a flattened netlist. The last results of
 both, with the vendor cell models, were passes.
 
 Unit testbenches on netlists

@@ -83,10 +83,9 @@ Missed targets and checks not yet met
        and nd_regs, nd_ingress, nd_scheduler, nd_peak and nd_search from
        netlists of the RTL of commit df7de67. Since then the ring access of
        nd_sample_mem has been registered and nd_peak's near-far state given a
-       reset, and those netlists have not been made again. The nd_controller
-       netlist of the RTL of df7de67 passes as well, and nd_controller has
-       since been changed to compare an ending with the near-far values. The
-       whole block has not been run. top_single passes with the nd_verify,
+       reset, and those netlists have not been made again. nd_controller
+       passes on netlists of df7de67 and of c1d31ba, which compares an ending
+       with the near-far values. The whole block has not been run. top_single passes with the nd_verify,
        nd_search and nd_controller netlists alone in the RTL top (``make
        gate-top-units``), and has not been run with the other ten unit
        netlists with this flow, nor with the whole-block netlist, which has

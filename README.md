@@ -104,7 +104,7 @@ Acquisition figures are for the operating point of doc/algorithm.rst: XI_CPRE
 | Whole-block synthesis at WC, 2,350 ps | no negative slack, worst +162.2 ps, 780,746 cells, 201,965 um2 with 70 macros (commit 0a4f130, with the near-far rules) | no negative slack | `make synth` |
 | Unit layouts at WC and BC, with hold at its own 20 ps uncertainty | nd_codegen, nd_report_dma, nd_estimator, nd_ingress, nd_noise and nd_scheduler pass with no DRC and no negative slack; the other seven have no finished layout with these constraints (missed, see known issues) | every unit | `make pnr` |
 | Top-level test top_single with one unit netlist in the RTL top, netlists flattened by Yosys | passes with nd_verify, nd_search and nd_controller (netlists of the RTL of commit df7de67, nd_controller's from before an ending was compared with the near-far values); not yet run on the other ten with this flow | every unit | `make gate-top-units` |
-| Reset from unknown state in Icarus, netlists flattened by Yosys | every unit leaves reset with every control output known, on netlists of the RTL of df7de67 or earlier (nd_sample_mem, nd_peak and nd_controller from before their latest RTL change); the whole block not yet run with this flow | every unit and the block | `make gate` |
+| Reset from unknown state in Icarus, netlists flattened by Yosys | every unit leaves reset with every control output known, on netlists of the RTL of df7de67 or earlier and nd_controller also at c1d31ba (nd_sample_mem and nd_peak from before their latest RTL change); the whole block not yet run with this flow | every unit and the block | `make gate` |
 | Line and branch coverage of the RTL | 99.1 % and 97.7 %, 28 of 28 cover points (commit 8f27c74) | 90 % | `make coverage` |
 | Mutants | 27 killed and m17 proved equivalent by eqy, none survived, m23 and m29 waived (commit 8f27c74) | every one caught or proved, at most two waived | `make mutants` |
 | Proofs of ownership, displacement and the controller bound (4 contexts) | 4 of 4 tasks pass, two of them unbounded (commit 8f27c74) | pass | `make formal` |
