@@ -134,28 +134,28 @@ Synthesis
 ---------
 
 The whole block was last synthesized with ``make synth`` on a copy at commit
-0a4f130, which has the near-far rules. The later commits move logic of
-nd_peak and nd_controller into submodules without changing it, and change
-tests and documents. Every memory is mapped to the macros and nothing is
-mocked. Yosys and the timing took 1 h 19 min and 3.7 GB on a machine shared
-with two unit layouts and the CI checks. Timing is for the slow corner on the
-synthesized netlist, with ideal clocks and without the buffering that
-placement adds.
+e48626a, which has the comparison of an ending with the near-far values and
+the registered ring access of nd_sample_mem. The later commits change only
+testbenches, documents and two comments in the RTL. Every memory is mapped to
+the macros and nothing is mocked. Yosys and the timing took 1 h 35 min and
+3.8 GB on a machine shared with a unit layout, gate-level builds and the CI
+checks. Timing is for the slow corner on the synthesized netlist, with ideal
+clocks and without the buffering that placement adds.
 
 .. list-table::
    :header-rows: 1
 
    * - Figure
-     - Result at 0a4f130
+     - Result at e48626a
    * - Cells
-     - 780,746, of which 110,362 are flops
+     - 783,351, of which 110,474 are flops
    * - Area
-     - 201,965 um2
+     - 202,319 um2
    * - Macros
      - 70 (33 fakeram7_256x256, 12 fakeregfile_128x64, 19 fakeregfile_64x64,
        6 fakeregfile_32x46)
    * - Worst slack at WC
-     - +162.2 ps, at the address of a ring bank macro of nd_sample_mem
+     - +181.5 ps, at ``u7_cpre_r`` of nd_noise
    * - Failing endpoints
      - None
 
@@ -164,9 +164,13 @@ The worst slack comes from timing.txt. For the cells and area, every cell is
 given the unit of the nearest named register or macro in its fanout (or, for
 the few cells that only drive ports, in its fanin). ``make synth`` writes this
 split to unit_split.txt with scripts/unit_split.py, and 23 cells (1.6 um2, tie
-cells and port buffers) belong to no unit.
+cells and port buffers) belong to no unit. The bank multiplexer of
+nd_sample_mem now drives the read data without a flop, so its cells go to the
+registers of nd_search and nd_verify that take the data, which is why
+nd_sample_mem shows 1,208 cells where it had 19,288 at commit 0a4f130, and
+nd_search 151,766 where it had 133,380.
 
-.. list-table:: Cells, area and worst slack of each unit at 0a4f130
+.. list-table:: Cells, area and worst slack of each unit at e48626a
    :header-rows: 1
 
    * - Unit
@@ -175,84 +179,88 @@ cells and port buffers) belong to no unit.
      - Area (um2)
      - Worst slack (ps)
      - Endpoint of the worst path
-   * - nd_sample_mem
-     - 19,288
-     - 282
-     - 92,501
-     - +162.2
-     - address of a ring bank macro
-   * - nd_regs
-     - 45,345
-     - 7,115
-     - 6,300
-     - +167.2
-     - ``pready_r``
-   * - nd_peak
-     - 93,707
-     - 13,125
-     - 12,210
-     - +269.8
-     - ``u_rules.s2_thr_ok_r``
    * - nd_noise
-     - 29,325
+     - 29,464
      - 4,911
-     - 4,305
-     - +290.4
-     - ``u7_ver_r``
-   * - nd_estimator
-     - 12,030
-     - 1,385
-     - 1,585
-     - +317.8
-     - ``u_cordic_second.o_y``
+     - 4,324
+     - +181.5
+     - ``u7_cpre_r``
    * - nd_scheduler
-     - 61,473
+     - 62,082
      - 8,396
-     - 8,205
-     - +327.0
-     - ``u_search.job_r``
-   * - nd_fht_dpdi
-     - 27,267
-     - 3,530
-     - 7,044
-     - +347.3
-     - ``u_dpdi.acc_sum_im_r``
+     - 8,235
+     - +187.7
+     - ``u_search.job_epoch``
+   * - nd_peak
+     - 89,405
+     - 13,125
+     - 11,892
+     - +218.7
+     - ``u_rules.s2_thr_ok_r``
    * - nd_verify
-     - 122,895
-     - 15,790
-     - 18,528
-     - +397.0
-     - ``u_dispatch.u_pin.pin_r``
+     - 123,033
+     - 15,789
+     - 18,565
+     - +250.6
+     - ``u_dispatch.s1_first_r``
+   * - nd_fht_dpdi
+     - 27,198
+     - 3,530
+     - 7,042
+     - +260.7
+     - ``u_dpdi.acc_sum_im_r``
+   * - nd_regs
+     - 45,930
+     - 7,115
+     - 6,317
+     - +270.4
+     - ``pslverr_r``
+   * - nd_estimator
+     - 11,901
+     - 1,385
+     - 1,564
+     - +304.0
+     - ``u_cordic_first.o_x``
    * - nd_controller
-     - 180,349
-     - 25,287
-     - 25,330
-     - +407.4
+     - 185,650
+     - 25,352
+     - 25,900
+     - +330.3
      - ``u_tombs.scan3_late_r``
    * - nd_report_dma
-     - 2,369
+     - 2,357
      - 318
-     - 813
-     - +427.9
+     - 811
+     - +399.9
      - ``unread_r``
    * - nd_ingress
-     - 48,722
+     - 48,753
      - 8,141
-     - 6,685
-     - +540.5
+     - 6,687
+     - +541.0
      - ``level_stage_r``
+   * - nd_sample_mem
+     - 1,208
+     - 330
+     - 91,012
+     - +1,089.5
+     - ``bank_en_r``
    * - nd_search
-     - 133,380
+     - 151,766
      - 20,781
-     - 17,703
-     - +1,192.1
-     - ``g_lane[42].u_lane.acc_r``
+     - 19,212
+     - +1,157.9
+     - ``g_lane[5].u_lane.acc_r``
    * - nd_codegen
-     - 4,573
+     - 4,581
      - 1,301
      - 756
-     - +1,711.8
+     - +1,714.7
      - ``o_table``
+
+The run before it, at commit 0a4f130, gave 780,746 cells, 110,362 flops and
+201,965 um2 with no negative slack (worst +162.2 ps, at the address of a ring
+bank macro of nd_sample_mem).
 
 A run at commit d06a627, before the round-robin mask of nd_vdispatch, gave
 720,754 cells and 194,303 um2 with no negative slack (worst +141.6 ps on the
@@ -1260,11 +1268,18 @@ what is left beside a layout. These are estimates, not measurements.
      - Verilator 3 min 22 s, 2.35 GB; C++ compile 9 min 35 s, 0.61 GB
      - 736,882 cycles
      - Passed
+   * - nd_controller at c1d31ba
+     - 185,969
+     - Verilator 24 min 0 s beside the CI run, 2.31 GB; C++ compile 10 min
+       38 s, 0.59 GB
+     - 736,882 cycles
+     - Passed
 
 The nd_verify and nd_search netlists were synthesized from the RTL of commit
 9e4756d, which is also their RTL at commit df7de67, and the nd_controller
 netlist from the RTL of df7de67, before an ending was compared with the
-near-far values. Each was built and run as ``make gate-top-units`` does
+near-far values, and again from commit c1d31ba, which has that comparison, in
+the RTL top of the same commit. Each was built and run as ``make gate-top-units`` does
 it, each with ``make gate-top-mixed`` and the unit and folder of that target.
 The nd_search and nd_controller builds used the RTL top of df7de67, on a
 machine less loaded for the second. With the vendor cell models neither build got through the Verilator
