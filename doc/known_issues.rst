@@ -85,8 +85,9 @@ Missed targets and checks not yet met
        nd_sample_mem has been registered and nd_peak's near-far state given a
        reset, and those netlists have not been made again. nd_controller
        passes on netlists of df7de67 and of c1d31ba, which compares an ending
-       with the near-far values. The whole block has not been run. top_single passes with the nd_verify,
-       nd_search and nd_controller netlists alone in the RTL top (``make
+       with the near-far values. The whole block has not been run.
+       top_single passes with the nd_verify and nd_search netlists and with
+       both nd_controller netlists, each alone in the RTL top (``make
        gate-top-units``), and has not been run with the other ten unit
        netlists with this flow, nor with the whole-block netlist, which has
        not been flattened (doc/implementation.rst gives the figures).
