@@ -1236,9 +1236,9 @@ jobs and -O1, on a machine loaded to about 25 jobs on 8 cores, so the elapsed
 times are long and the CPU times compare better. The build of the Python
 rewrite is the flow before this change, stopped after the conversion. The
 whole-block netlist was not flattened or built. Its synthesis (``make synth``,
-780,746 cells) takes 1 h 19 min and 3.6 GB, more than was left of the session
-after the unit runs, and a layout that holds up to 12 GB was running beside it,
-with 9 GB available at times. Scaled linearly from nd_search (136,176 cells,
+783,351 cells at e48626a) took 1 h 35 min and 3.8 GB and ended beside the CI
+run, with a layout of up to 12 GB before it, so its flattening was not
+started. Scaled linearly from nd_search (136,176 cells,
 flattened in 4.4 minutes with 1.37 GB, converted with 1.62 GB), the whole block
 would take about 25 minutes and 8 GB to flatten and about 9 GB to convert. That
 is past ``GATE_MEM_LIMIT`` (8,192 MB), which must be raised for it, and past
