@@ -318,10 +318,10 @@ The coarse netlist of an earlier snapshot (Yosys after ``proc``, ``opt`` and
 operators. A comparison with zero is the sign bit of a subtraction and was not
 counted. The paths found are listed below. No path holds a multiply followed
 by a wide add. ``make wide-paths`` (scripts/wide_paths.py) repeats the search
-on the whole block, from register outputs only: at commit 0a4f130, which has
-the near-far rules, it found no register-to-register path through two such
-operators among the 41,725 cells of the coarse netlist (feb683e and ce53ec4
-gave the same). The paths listed below
+on the whole block, from register outputs only: at commit e48626a, which has
+the comparison before an ending and the registered ring access, it found no
+register-to-register path through two such operators among the 39,798 cells
+of the coarse netlist (0a4f130, feb683e and ce53ec4 gave the same). The paths listed below
 are those of the earlier snapshot, one of which started at an input port.
 
 .. list-table::
