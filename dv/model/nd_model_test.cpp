@@ -1838,10 +1838,9 @@ bool carrier_tomb(const Model& m, int carrier) {
 }
 
 void test_nearfar_ending() {
-  std::printf("nearfar_ending: PTI below a first-word context, NEARFAR 0x100\n");
-  {
-    // Th_CUW of a sixteenth of the noise, so the word ends in PTI when its CUW statistic is
-    // above its Cpre statistic
+  // PTI of a context at level 1000 next to a first-word context. Th_CUW of a sixteenth of the
+  // noise ends the word in PTI when its CUW statistic is above its Cpre statistic.
+  auto pti_bench = [](uint32_t first_word_level) {
     Bench b(95, 6, 8, 7, [](CarrierConfig& c) {
       c.nearfar = 0x100;
       c.xi_cpre = 0xff;
@@ -1849,10 +1848,16 @@ void test_nearfar_ending() {
       c.xi_cuw = 0x01;
     });
     b.feed(2 * 1024 * 4);
-    // (256 * 16016) >> 12 = 1001 and (256 * 1000) >> 12 = 62
     b.model.load_context(40, due_soon(b, 1, 1000, 1000));
-    b.model.load_context(41, parked(b, 2, 1150, 0, 16016));
+    b.model.load_context(41, parked(b, 2, 1150, 0, first_word_level));
     b.model.load_context(42, parked(b, 3, 900, 1, 61));
+    return b;
+  };
+
+  std::printf("nearfar_ending: PTI below a first-word context, NEARFAR 0x100\n");
+  {
+    // (256 * 16016) >> 12 = 1001 and (256 * 1000) >> 12 = 62
+    Bench b = pti_bench(16016);
     const uint32_t rejects = b.model.counters(6).rejects;
     const uint32_t detects = b.model.counters(6).detects;
     b.feed(2 * 100);
@@ -1873,17 +1878,8 @@ void test_nearfar_ending() {
 
   std::printf("nearfar_ending: the same PTI at the near-far value\n");
   {
-    Bench b(95, 6, 8, 7, [](CarrierConfig& c) {
-      c.nearfar = 0x100;
-      c.xi_cpre = 0xff;
-      c.xi_ver = 0xff;
-      c.xi_cuw = 0x01;
-    });
-    b.feed(2 * 1024 * 4);
     // (256 * 16015) >> 12 = 1000
-    b.model.load_context(40, due_soon(b, 1, 1000, 1000));
-    b.model.load_context(41, parked(b, 2, 1150, 0, 16015));
-    b.model.load_context(42, parked(b, 3, 900, 1, 61));
+    Bench b = pti_bench(16015);
     b.feed(2 * 100);
     b.print();
     const EndingRecord* e = ending_of(b.model, 40);
