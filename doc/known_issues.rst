@@ -55,25 +55,6 @@ Missed targets and checks not yet met
        constraints. Their earlier attempts, under the 50 ps hold uncertainty,
        stopped in hold repair or in the global route, and the RTL of nd_controller and nd_peak has
        changed since.
-   * - CI time
-     - ``.ci/run`` took 2,693 s in CI on a fresh 8-core machine at the commit
-       before the near-far rules, and 2,055 s at commit adc75ac, against the
-       half hour that CI aims at. In that schedule the unit-area builds were
-       chained behind the top-level build. Make starts a target that becomes
-       ready only on its next pass over the goals, and that pass came after
-       every top-level test and every mutant had started, so the back-end,
-       controller, front-end, peak and verification builds ran one after
-       another in the last 650 s with most cores idle. Every area build now
-       starts at once, the mutants run in a second make at a lower priority
-       once the top-level build is done, the controller and front-end benches
-       are built without optimization, and the top-level simulator's generated
-       functions are split. A schedule model that follows make's passes gives
-       1,905 s for the old schedule with the CPU times of the 96440e3 run
-       (1,962 s measured in a clean clone), and about 1,425 s for the new one
-       with the steps measured since. ``.ci/run`` with the new schedule took
-       1,783 s in a clean clone with an empty HOME at commit 8f27c74, on this
-       8-core machine while a whole-block synthesis and two gate-level builds
-       ran beside it, within the half hour. It has not yet been timed in CI.
    * - Gate-level check
      - The gate-level builds flatten each netlist onto the cell functions of
        the ASAP7 Liberty files with Yosys. With this flow the netlists of
