@@ -191,6 +191,9 @@ struct Ended {
   int pw = 0;
   int md = 0;
   uint32_t level = 0;
+  int word_ends = 0;      // word ends taken, the ending one included
+  int alone = 0;          // of them, with no other live context within 192 half-chips
+  double margin = 0;      // smallest level over the largest near-far value in reach
 };
 
 // Level of a context for the ending guard
@@ -228,6 +231,7 @@ class Acquisition {
       const WordDecision d =
           apply_word_rules(e.ctx, w, ws, th_ver_, th_cuw_, carrier_.sidelobe, setting_.nearfar);
       ++context_words;
+      note_reach(i);
       if (d.ended) {
         const bool turned =
             d.ending != Ending::kReject && setting_.nearfar != 0 && turned_by_other(i);
@@ -246,7 +250,7 @@ class Acquisition {
           continue;
         }
         ends.push_back(Ended{e.ctx.sig, e.ctx.h, e.first_slot, slot, d.ending, e.ctx.pw,
-                             e.ctx.md, level});
+                             e.ctx.md, level, e.word_ends, e.alone, e.margin});
         Tomb tb;
         tb.sig = e.ctx.sig;
         tb.pos = e.ctx.pos;
@@ -372,6 +376,9 @@ class Acquisition {
     int first_slot = 0;
     uint64_t created = 0;
     uint32_t search_t = 0;
+    int word_ends = 0;
+    int alone = 0;
+    double margin = HUGE_VAL;
   };
   struct Tomb {
     int sig = 0;
@@ -384,6 +391,27 @@ class Acquisition {
     uint32_t level = 0;
     uint64_t expiry = 0;
   };
+
+  // Record how close a word end came to a near-far ending, for the false-report listings
+  void note_reach(size_t self) {
+    Entry& x = live_[self];
+    uint32_t strongest = 0;
+    bool any = false;
+    for (size_t j = 0; j < live_.size(); ++j) {
+      const Context& y = live_[j].ctx;
+      if (j == self || !y.live || pos_distance(x.ctx.pos, y.pos, carrier_.nw) > kNearFarSpan) {
+        continue;
+      }
+      any = true;
+      strongest = std::max(strongest, y.near_cpre);
+    }
+    ++x.word_ends;
+    if (!any) {
+      ++x.alone;
+    } else if (strongest > 0) {
+      x.margin = std::min(x.margin, double(x.ctx.live_cpre) / double(strongest));
+    }
+  }
 
   // Near-far check of a live context against every live context within 192 half-chips
   void near_far(size_t self) {

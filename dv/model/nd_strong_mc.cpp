@@ -28,6 +28,18 @@ constexpr int kEstimateSlots = 64;
 constexpr double kOwnWindow = 2.0;
 constexpr int kOffsetBins = 5;
 const int kOffsetEdges[kOffsetBins] = {2, 4, 16, 64, 191};
+constexpr double kFloatUnit = 4096.0;
+
+// Samples a trial's statistics are taken from
+enum class Domain { kFixed, kFloat, kClean };
+
+const char* domain_name(Domain d) {
+  switch (d) {
+    case Domain::kFloat: return "floating point with noise";
+    case Domain::kClean: return "floating point without noise";
+    default: return "fixed point with noise";
+  }
+}
 
 struct StrongOptions {
   int nw = 4096;
@@ -52,7 +64,41 @@ struct StrongOptions {
   int delay_hi = kNumHyps - 2;
   int drop_job = -1;
   std::vector<EndingGuard> guards;
+  int count_lo = 1;             // strong terminals on the carrier
+  int count_hi = 1;
+  int start_slots = 0;          // last slot in which a strong terminal can start
+  double spread_db = 0;         // strong levels drawn from the level down by this much
+  bool explain = false;
+  double sweep_step_hz = 0;     // sidelobe ratio at each offset step, 0 for the worst only
+  Domain domain = Domain::kFixed;
+  double float_scale = 0;       // rule units per float statistic
 };
+
+// Float statistics in the integer units of the rules
+uint32_t to_units(double t, double scale) {
+  return sat_u32(uint64_t(std::llround(std::max(0.0, t * scale))));
+}
+
+StatGrid grid_units(const StatGridFloat& f, double scale) {
+  StatGrid g(f.size());
+  for (size_t h = 0; h < f.size(); ++h) {
+    for (int s = 0; s < kNumSigs; ++s) g[h][size_t(s)] = to_units(f[h][size_t(s)], scale);
+  }
+  return g;
+}
+
+WordStats word_units(const WordStatsFloat& f, double scale) {
+  WordStats w;
+  w.t_early = to_units(f.t_early, scale);
+  w.t_ontime = to_units(f.t_ontime, scale);
+  w.t_late = to_units(f.t_late, scale);
+  w.u_early = to_units(f.u_early, scale);
+  w.u_ontime = to_units(f.u_ontime, scale);
+  w.u_late = to_units(f.u_late, scale);
+  w.s_ontime = Cint{int64_t(f.s_ontime.real() * scale), int64_t(f.s_ontime.imag() * scale)};
+  w.su_ontime = Cint{int64_t(f.su_ontime.real() * scale), int64_t(f.su_ontime.imag() * scale)};
+  return w;
+}
 
 // Quantized levels of one carrier with its AGC running, generated as far as they are read
 class Stream {
@@ -69,6 +115,7 @@ class Stream {
     for (const Iq& s : x) {
       int ui = 0;
       int uq = 0;
+      gains_.push_back(agc_.gain());
       agc_.take(s, ui, uq);
       v_.push_back(Cint{level_value(ui), level_value(uq)});
     }
@@ -77,10 +124,14 @@ class Stream {
 
   uint16_t gain() const { return agc_.gain(); }
 
+  // Gain that quantized each sample
+  const std::vector<uint16_t>& gains() const { return gains_; }
+
  private:
   Channel channel_;
   Agc agc_;
   std::vector<Cint> v_;
+  std::vector<uint16_t> gains_;
 };
 
 ChannelConfig channel_config(const StrongOptions& opt, uint64_t seed) {
@@ -108,18 +159,48 @@ uint16_t settled_gain(uint64_t seed) {
   return agc.gain();
 }
 
-// Estimates of a noise-only carrier after the warm-up, one per search job
+// Median of a job's statistics
+double median_stat(const StatGrid& grid) {
+  std::vector<uint32_t> all;
+  all.reserve(size_t(kNumHyps) * kNumSigs);
+  for (const auto& row : grid) all.insert(all.end(), row.begin(), row.end());
+  std::nth_element(all.begin(), all.begin() + all.size() / 2, all.end());
+  return double(all[all.size() / 2]);
+}
+
+// Estimates of a noise-only carrier after the warm-up, one per search job. With float_scale
+// the statistics are floating point, and the first job sets the scale to kFloatUnit per mean.
 std::vector<uint32_t> noise_estimates(const StrongOptions& opt, const StudyCarrier& carrier,
-                                      const Codes& codes, uint16_t gain) {
+                                      const Codes& codes, uint16_t gain, double* floor,
+                                      double* float_scale = nullptr) {
   Stream stream(channel_config(opt, mix(opt.seed, 7, 0)), gain);
+  Channel channel(channel_config(opt, mix(opt.seed, 7, 0)));
+  std::vector<Cdouble> raw;
   NoiseEstimator est;
   est.restart();
   const NoiseParams params = noise_params();
   std::vector<uint32_t> out;
   for (int j = 0; j < kWarmSlots + kEstimateSlots; ++j) {
     const size_t first = size_t(2 * carrier.slot_chip(j));
-    const std::vector<Cint>& v = stream.upto(first + 2 * size_t(opt.nw) + 256);
-    est.update(search_stats(v, first, opt.nw, opt.m, codes), params);
+    const size_t need = first + 2 * size_t(opt.nw) + 256;
+    StatGrid grid;
+    if (float_scale) {
+      const std::vector<Cdouble> more = channel.next_float(need - raw.size());
+      raw.insert(raw.end(), more.begin(), more.end());
+      const StatGridFloat f = search_stats_float(raw, first, opt.nw, opt.m, codes);
+      if (j == 0) {
+        double sum = 0;
+        for (const auto& row : f) {
+          for (double t : row) sum += t;
+        }
+        *float_scale = kFloatUnit / (sum / double(kNumHyps * kNumSigs));
+      }
+      grid = grid_units(f, *float_scale);
+    } else {
+      grid = search_stats(stream.upto(need), first, opt.nw, opt.m, codes);
+    }
+    if (floor && j >= kWarmSlots) *floor += median_stat(grid) / double(est.noise()) / kEstimateSlots;
+    est.update(grid, params);
     if (j >= kWarmSlots) out.push_back(est.noise());
   }
   return out;
@@ -137,7 +218,30 @@ void prime(NoiseEstimator& est, uint32_t noise) {
 struct Placed {
   bool present = false;
   int sig = 0;
+  int slot = 0;   // slot of its first word
   double at = 0;  // half-chips from the slot start, fraction included
+  Terminal terminal;
+};
+
+// Statistics of a false context's cell in one sample domain, as shares of a terminal's peak
+struct CellShares {
+  double search = 0;  // search statistic in the slot that created the context
+  double cpre = 0;    // largest Cpre statistic of its words
+  double cuw = 0;     // CUW statistic of its final word
+  double level() const { return std::max(search, cpre); }
+};
+
+// Why a false report's context was not ended, measured on the same trial in five domains:
+// the quantized samples of the block, the same samples unquantized, the terminals without
+// noise, each terminal alone without noise, and all of them without noise at 0 Hz
+struct Explanation {
+  CellShares fixed;
+  CellShares noisy;
+  CellShares clean;
+  CellShares single;   // largest over the terminals alone
+  int single_from = -1;
+  std::vector<double> alone;  // level of each terminal alone
+  CellShares zero_hz;
 };
 
 // A PTI or MDP report that belongs to no terminal
@@ -146,10 +250,15 @@ struct FalseReport {
   int sig_xor = -1;
   double offset = 0;
   double ratio = std::nan("");
+  double ref_db = std::nan("");
+  double ref_hz = 0;
+  bool explained = false;
+  Explanation why;
+  std::string terminals;
 };
 
 struct VariantResult {
-  int strong_own = 0;
+  std::vector<int> strong_own;
   int weak_own = 0;
   std::vector<FalseReport> falses;
   uint64_t guarded = 0;
@@ -161,13 +270,24 @@ struct VariantResult {
   int peak_false_live = 0;
   uint64_t false_live_sum = 0;
   uint64_t jobs = 0;
+  double floor_sum = 0;   // median statistic over the estimate, jobs within a preamble
+  double floor_max = 0;
+  uint64_t floor_jobs = 0;
 };
 
 bool owns(const Placed& t, int sig, int h, int slot, int r) {
-  return t.present && sig == t.sig && std::fabs(double(h) - t.at) <= kOwnWindow && slot < r;
+  return t.present && sig == t.sig && std::fabs(double(h) - t.at) <= kOwnWindow &&
+         slot >= t.slot && slot < t.slot + r;
 }
 
 bool owns(const Placed& t, const Ended& e, int r) { return owns(t, e.sig, e.h, e.slot, r); }
+
+std::string describe(const Placed& p) {
+  char buf[96];
+  std::snprintf(buf, sizeof(buf), "[sig %d, slot %d, h %.1f, %.1f dB, %+.0f Hz]", p.sig, p.slot,
+                p.at, p.terminal.ec_n0_db, p.terminal.freq_hz);
+  return buf;
+}
 
 std::string variant_name(const Setting& s) {
   std::string name = "nf " + std::to_string(s.nearfar);
@@ -175,38 +295,147 @@ std::string variant_name(const Setting& s) {
   return name;
 }
 
-// One carrier with one strong terminal, and a weak one when asked, under every variant
+// Peak of a terminal and the shares of a cell, from a statistic source in one domain
+template <class Hyp>
+double peak_of(const Placed& ref, Hyp&& hyp) {
+  double peak = 0;
+  const int centre = int(std::floor(ref.at));
+  for (int h = std::max(0, centre - 1); h <= std::min(kNumHyps - 1, centre + 2); ++h) {
+    peak = std::max(peak, hyp(ref.slot, h, ref.sig));
+  }
+  return peak;
+}
+
+// A peak of 0 takes the terminal's peak in the same domain
+template <class Hyp, class Word>
+CellShares cell_shares(const StudyCarrier& carrier, const Placed& ref, const Ended& e,
+                       Hyp&& hyp, Word&& word, double peak = 0) {
+  if (peak <= 0) peak = peak_of(ref, hyp);
+  CellShares c;
+  if (peak <= 0) return c;
+  c.search = hyp(e.slot, e.h, e.sig) / peak;
+  for (int j = e.slot + 1; j <= e.end_slot; ++j) {
+    double cpre = 0;
+    double cuw = 0;
+    word(j, e.h, e.sig, cpre, cuw);
+    if (j < e.end_slot || e.ending == Ending::kMdp) c.cpre = std::max(c.cpre, cpre / peak);
+    if (j == e.end_slot) c.cuw = cuw / peak;
+  }
+  (void)carrier;
+  return c;
+}
+
+Explanation explain(const StrongOptions& opt, const StudyCarrier& carrier, const Codes& codes,
+                    const std::vector<Placed>& terminals, const Placed& ref, const Ended& e,
+                    const std::vector<Cint>& v, uint64_t seed) {
+  const size_t count = v.size();
+  auto first = [&](int slot) { return size_t(2 * carrier.slot_chip(slot)); };
+  auto fixed_hyp = [&](int slot, int h, int sig) {
+    return double(search_stats_hyp(v, first(slot), h, opt.nw, opt.m, codes)[size_t(sig)]);
+  };
+  auto fixed_word = [&](int slot, int h, int sig, double& cpre, double& cuw) {
+    const WordStats w = word_stats(v, first(slot), h, sig, opt.nw, opt.m, codes);
+    cpre = double(w.cpre());
+    cuw = double(w.cuw());
+  };
+  auto shares_of = [&](const std::vector<Cdouble>& x, double peak) {
+    auto hyp = [&](int slot, int h, int sig) {
+      return search_stats_hyp_float(x, first(slot), h, opt.nw, opt.m, codes)[size_t(sig)];
+    };
+    auto word = [&](int slot, int h, int sig, double& cpre, double& cuw) {
+      const WordStatsFloat w = word_stats_float(x, first(slot), h, sig, opt.nw, opt.m, codes);
+      cpre = std::max({w.t_early, w.t_ontime, w.t_late});
+      cuw = std::max({w.u_early, w.u_ontime, w.u_late});
+    };
+    return cell_shares(carrier, ref, e, hyp, word, peak);
+  };
+  auto peak_in = [&](const std::vector<Cdouble>& x) {
+    return peak_of(ref, [&](int slot, int h, int sig) {
+      return search_stats_hyp_float(x, first(slot), h, opt.nw, opt.m, codes)[size_t(sig)];
+    });
+  };
+  auto samples = [&](bool noise, int only, bool zero_hz) {
+    ChannelConfig cc = channel_config(opt, seed);
+    cc.noise = noise;
+    Channel ch(cc);
+    for (size_t k = 0; k < terminals.size(); ++k) {
+      if (only >= 0 && int(k) != only) continue;
+      Terminal t = terminals[k].terminal;
+      if (zero_hz) t.freq_hz = 0;
+      ch.add(t);
+    }
+    return ch.next_float(count);
+  };
+
+  Explanation x;
+  x.fixed = cell_shares(carrier, ref, e, fixed_hyp, fixed_word);
+  x.noisy = shares_of(samples(true, -1, false), 0);
+  const std::vector<Cdouble> clean = samples(false, -1, false);
+  const double peak = peak_in(clean);
+  x.clean = shares_of(clean, peak);
+  x.zero_hz = shares_of(samples(false, -1, true), 0);
+  for (size_t k = 0; k < terminals.size(); ++k) {
+    const CellShares s = shares_of(samples(false, int(k), false), peak);
+    x.alone.push_back(s.level());
+    if (x.single_from < 0 || s.level() > x.single.level()) {
+      x.single = s;
+      x.single_from = int(k);
+    }
+  }
+  return x;
+}
+
+// One carrier with its strong terminals, and a weak one when asked, under every variant
 std::vector<VariantResult> run_trial(const StrongOptions& opt, const StudyCarrier& carrier,
                                      const Codes& codes, const std::vector<Setting>& variants,
                                      uint16_t gain, uint32_t noise, double level, uint64_t seed) {
   std::mt19937_64 pick(seed ^ 0x3c3c3c3c3c3c3c3cull);
   std::uniform_real_distribution<double> unit(0.0, 1.0);
   Stream stream(channel_config(opt, seed), gain);
-  Placed strong;
+  ChannelConfig raw_config = channel_config(opt, seed);
+  raw_config.noise = opt.domain != Domain::kClean;
+  Channel raw_channel(raw_config);
+  std::vector<Cdouble> raw;
+  const bool fixed = opt.domain == Domain::kFixed;
+  std::vector<Placed> strong;
   Placed weak;
-  auto place = [&](Placed& p, double db, int avoid_sig) {
+  std::vector<int> used;
+
+  // Draw only what the options vary, so that a run of one terminal keeps its trials
+  auto place = [&](Placed& p, double db, bool is_strong) {
     Terminal t;
     do {
       t.sig = int(pick() % kNumSigs);
-    } while (t.sig == avoid_sig);
+    } while (std::find(used.begin(), used.end(), t.sig) != used.end());
+    used.push_back(t.sig);
     p.present = true;
     p.sig = t.sig;
-    const bool edge = &p == &strong;
-    const int lo = edge ? opt.delay_lo : 0;
-    const int span = edge ? opt.delay_hi - opt.delay_lo + 1 : kNumHyps - 1;
+    const int lo = is_strong ? opt.delay_lo : 0;
+    const int span = is_strong ? opt.delay_hi - opt.delay_lo + 1 : kNumHyps - 1;
     p.at = double(lo + int(pick() % uint64_t(span))) + unit(pick);
-    t.start_half = double(2 * kBaseChip) + p.at;
+    if (is_strong && opt.start_slots > 0) p.slot = int(pick() % uint64_t(opt.start_slots + 1));
+    t.start_half = double(2 * carrier.slot_chip(p.slot)) + p.at;
     const double u = 2.0 * unit(pick) - 1.0;
     t.freq_hz = std::copysign(opt.min_offset_hz + std::fabs(u) * (opt.max_offset_hz -
                                                                   opt.min_offset_hz), u);
     t.phase = 2.0 * kPi * unit(pick);
-    t.ec_n0_db = db;
+    t.ec_n0_db = is_strong && opt.spread_db > 0 ? db - opt.spread_db * unit(pick) : db;
     t.words = opt.r;
     t.cuw = true;
+    p.terminal = t;
     stream.add(t);
+    raw_channel.add(t);
   };
-  if (!std::isnan(level)) place(strong, level, -1);
-  if (opt.weak) place(weak, opt.weak_db, strong.present ? strong.sig : -1);
+  if (!std::isnan(level)) {
+    int count = opt.count_lo;
+    if (opt.count_hi > opt.count_lo) count += int(pick() % uint64_t(opt.count_hi - opt.count_lo + 1));
+    strong.resize(size_t(count));
+    for (Placed& p : strong) place(p, level, true);
+  }
+  if (opt.weak) {
+    if (strong.empty()) used.clear();
+    place(weak, opt.weak_db, false);
+  }
 
   std::vector<Acquisition> acq;
   for (const Setting& s : variants) acq.emplace_back(carrier, s, noise);
@@ -214,20 +443,41 @@ std::vector<VariantResult> run_trial(const StrongOptions& opt, const StudyCarrie
   NoiseEstimator est;
   prime(est, noise);
   const NoiseParams params = noise_params();
-  const int last_search = opt.r + 1;
+  const int last_search = opt.r + 1 + opt.start_slots;
+
+  auto own = [&](int sig, int h, int slot) {
+    for (const Placed& p : strong) {
+      if (owns(p, sig, h, slot, opt.r)) return true;
+    }
+    return owns(weak, sig, h, slot, opt.r);
+  };
 
   for (int j = 0; j <= last_search + opt.r + 1; ++j) {
     const uint32_t n = est.noise();
     for (Acquisition& a : acq) a.set_noise(n);
     const size_t first = size_t(2 * carrier.slot_chip(j));
-    const std::vector<Cint>& v = stream.upto(first + 2 * size_t(opt.nw) + 256);
+    const size_t need = first + 2 * size_t(opt.nw) + 256;
+    const std::vector<Cint>& v = stream.upto(need);
+
+    // Scale float samples by the AGC of the quantized stream, so that a strong terminal lowers
+    // the noise against the estimate as it does in the block
+    if (!fixed && raw.size() < need) {
+      const std::vector<Cdouble> more = raw_channel.next_float(need - raw.size());
+      const std::vector<uint16_t>& g = stream.gains();
+      for (size_t k = 0; k < more.size(); ++k) {
+        raw.push_back(more[k] * (double(g[raw.size()]) / double(gain)));
+      }
+    }
 
     // Word ends on this slot's data, shared by every variant
     std::map<int, WordStats> cache;
     auto stats = [&](int h, int sig) -> const WordStats& {
       auto it = cache.find(h * kNumSigs + sig);
       if (it != cache.end()) return it->second;
-      const WordStats w = word_stats(v, first, h, sig, opt.nw, opt.m, codes);
+      const WordStats w =
+          fixed ? word_stats(v, first, h, sig, opt.nw, opt.m, codes)
+                : word_units(word_stats_float(raw, first, h, sig, opt.nw, opt.m, codes),
+                             opt.float_scale);
       return cache.emplace(h * kNumSigs + sig, w).first->second;
     };
     for (Acquisition& a : acq) a.words(j, stats);
@@ -240,20 +490,32 @@ std::vector<VariantResult> run_trial(const StrongOptions& opt, const StudyCarrie
 
     // Search job with the thresholds in force at its start
     if (j <= last_search) {
-      const StatGrid grid = search_stats(v, first, opt.nw, opt.m, codes);
+      const StatGrid grid =
+          fixed ? search_stats(v, first, opt.nw, opt.m, codes)
+                : grid_units(search_stats_float(raw, first, opt.nw, opt.m, codes),
+                             opt.float_scale);
       const std::vector<Peak> peaks = peak_list(grid, 0, kNumHyps - 1, kSidelobe);
       const uint32_t tjob = job_max(grid);
-      const bool quiet = est.update(grid, params);
-      auto own = [&](const Context& c) {
-        return owns(strong, c.sig, c.h, int(c.slot), opt.r) ||
-               owns(weak, c.sig, c.h, int(c.slot), opt.r);
-      };
+      bool within = false;
+      for (const Placed& p : strong) within = within || (j >= p.slot && j <= p.slot + opt.r);
+      if (within && n > 0) {
+        const double ratio = median_stat(grid) / double(n);
+        for (VariantResult& r : out) {
+          r.floor_sum += ratio;
+          r.floor_max = std::max(r.floor_max, ratio);
+          ++r.floor_jobs;
+        }
+      }
+
+      // Keep the noise-alone estimate without noise, where the statistics would pull it down
+      const bool quiet = opt.domain != Domain::kClean && est.update(grid, params);
+      auto owned = [&](const Context& c) { return own(c.sig, c.h, int(c.slot)); };
       for (size_t i = 0; i < acq.size(); ++i) {
         acq[i].search(j, peaks, tjob, !quiet);
         out[i].candidates += acq[i].candidates.size();
         acq[i].candidates.clear();
         out[i].peak_live = std::max(out[i].peak_live, acq[i].live());
-        const int false_live = acq[i].live_except(own);
+        const int false_live = acq[i].live_except(owned);
         out[i].peak_false_live = std::max(out[i].peak_false_live, false_live);
         out[i].false_live_sum += uint64_t(false_live);
         ++out[i].jobs;
@@ -272,34 +534,89 @@ std::vector<VariantResult> run_trial(const StrongOptions& opt, const StudyCarrie
     res.context_words = acq[i].context_words;
     res.nearfar_rejects = acq[i].nearfar_rejects;
     res.turned = acq[i].turned_endings;
-    uint32_t strong_level = 0;
+    res.strong_own.assign(strong.size(), 0);
+    std::vector<uint32_t> strong_level(strong.size(), 0);
     for (const Ended& e : acq[i].ends) {
-      if (owns(strong, e, opt.r) && res.strong_own++ == 0) strong_level = e.level;
+      for (size_t k = 0; k < strong.size(); ++k) {
+        if (owns(strong[k], e, opt.r) && res.strong_own[k]++ == 0) strong_level[k] = e.level;
+      }
     }
     for (const Ended& e : acq[i].ends) {
-      if (owns(strong, e, opt.r)) continue;
+      bool mine = false;
+      for (const Placed& p : strong) mine = mine || owns(p, e, opt.r);
+      if (mine) continue;
       if (owns(weak, e, opt.r)) {
         ++res.weak_own;
         continue;
       }
+
+      // Compare with the strongest terminal whose preamble overlaps the context's life
       FalseReport f;
       f.end = e;
-      if (strong.present) {
-        f.sig_xor = e.sig ^ strong.sig;
-        f.offset = double(e.h) - strong.at;
-        if (strong_level) f.ratio = double(e.level) / double(strong_level);
+      int ref = -1;
+      for (size_t k = 0; k < strong.size(); ++k) {
+        const bool overlaps =
+            strong[k].slot <= e.end_slot && strong[k].slot + opt.r >= e.slot;
+        if (!overlaps) continue;
+        if (ref < 0 || strong_level[k] > strong_level[size_t(ref)] ||
+            (strong_level[k] == strong_level[size_t(ref)] &&
+             strong[k].terminal.ec_n0_db > strong[size_t(ref)].terminal.ec_n0_db)) {
+          ref = int(k);
+        }
+      }
+      if (ref >= 0) {
+        const Placed& p = strong[size_t(ref)];
+        f.sig_xor = e.sig ^ p.sig;
+        f.offset = double(e.h) - p.at;
+        if (strong_level[size_t(ref)]) f.ratio = double(e.level) / double(strong_level[size_t(ref)]);
+        f.ref_db = p.terminal.ec_n0_db;
+        f.ref_hz = p.terminal.freq_hz;
+        if (opt.explain && fixed && i == 0) {
+          f.why = explain(opt, carrier, codes, strong, p, e, stream.upto(0), seed);
+          f.explained = true;
+        }
       } else {
         f.offset = double(e.h);
       }
+      for (const Placed& p : strong) f.terminals += describe(p) + " ";
       res.falses.push_back(f);
     }
   }
   return out;
 }
 
+// First domain in which a false context's level passes the near-far scale of its terminal
+std::string cause(const Explanation& x, double scale) {
+  if (x.single.level() > scale) return "one terminal";
+  if (x.clean.level() > scale) return "several terminals";
+  if (x.noisy.level() > scale) return "noise";
+  if (x.fixed.level() > scale) return "quantization";
+  return "below the scale";
+}
+
+std::string explanation_text(const FalseReport& f) {
+  auto one = [](const char* name, const CellShares& c) {
+    char buf[96];
+    std::snprintf(buf, sizeof(buf), "%s %.4f/%.4f/%.4f", name, c.search, c.cpre, c.cuw);
+    return std::string(buf);
+  };
+  const Explanation& x = f.why;
+  std::string alone;
+  for (double a : x.alone) {
+    char buf[16];
+    std::snprintf(buf, sizeof(buf), " %.4f", a);
+    alone += buf;
+  }
+  return "search/Cpre/CUW of the terminal's peak: " + one("fixed", x.fixed) + ", " +
+         one("float", x.noisy) + ", " + one("clean", x.clean) + ", " +
+         one(("alone #" + std::to_string(x.single_from)).c_str(), x.single) + ", " +
+         one("clean 0 Hz", x.zero_hz) + "; level of each terminal alone" + alone;
+}
+
 // Figures of one level and variant over its trials
 struct Totals {
   uint64_t trials = 0;
+  uint64_t terminals = 0;
   uint64_t strong_missed = 0;
   uint64_t strong_twice = 0;
   uint64_t weak_missed = 0;
@@ -323,11 +640,25 @@ struct Totals {
   std::vector<double> ratios;
   std::map<std::pair<int, int>, uint64_t> relations;
   std::vector<std::pair<uint64_t, std::string>> examples;
+  std::map<std::string, uint64_t> causes;
+  std::vector<double> clean_shares;   // noise-free level over the level with noise
+  uint64_t raised_by_offset = 0;
+  double floor_sum = 0;
+  double floor_max = 0;
+  uint64_t floor_jobs = 0;
+  double scale = 0;    // NEARFAR/4096 of the variant
+  bool multi = false;
 
   void add(const VariantResult& v, bool strong, bool weak, bool keep, uint64_t trial) {
     ++trials;
-    if (strong && v.strong_own == 0) ++strong_missed;
-    if (v.strong_own > 1) ++strong_twice;
+    terminals += v.strong_own.size();
+    floor_sum += v.floor_sum;
+    floor_max = std::max(floor_max, v.floor_max);
+    floor_jobs += v.floor_jobs;
+    for (int n : v.strong_own) {
+      if (strong && n == 0) ++strong_missed;
+      if (n > 1) ++strong_twice;
+    }
     if (weak && v.weak_own == 0) ++weak_missed;
     const uint64_t n = v.falses.size();
     falses += n;
@@ -352,6 +683,11 @@ struct Totals {
       while (bin < kOffsetBins && off > kOffsetEdges[bin]) ++bin;
       ++offsets[bin];
       if (!std::isnan(f.ratio)) ratios.push_back(f.ratio);
+      if (f.explained) ++causes[cause(f.why, scale)];
+      if (f.explained && f.why.fixed.level() > 0) {
+        clean_shares.push_back(f.why.clean.level() / f.why.fixed.level());
+      }
+      if (f.explained && f.why.zero_hz.level() <= scale && f.why.clean.level() > scale) ++raised_by_offset;
       ++relations[{f.sig_xor, int(std::lround(f.offset))}];
       if (keep) {
         char buf[256];
@@ -362,13 +698,25 @@ struct Totals {
                       f.end.ending == Ending::kPti ? "PTI" : "MDP", f.end.pw, f.end.md,
                       f.end.slot,
                       std::isnan(f.ratio) ? "-" : std::to_string(f.ratio).substr(0, 6).c_str());
-        examples.push_back({trial, buf});
+        std::string text = buf;
+        char reach[160];
+        std::snprintf(reach, sizeof(reach),
+                      "\n      %d word ends, %d with no other live context within 192 half-chips, "
+                      "smallest level over the near-far value in reach %s",
+                      f.end.word_ends, f.end.alone,
+                      std::isfinite(f.end.margin) ? std::to_string(f.end.margin).substr(0, 6).c_str()
+                                                  : "-");
+        text += reach;
+        if (!f.terminals.empty() && multi) text += "\n      terminals " + f.terminals;
+        if (f.explained) text += "\n      " + explanation_text(f);
+        examples.push_back({trial, text});
       }
     }
   }
 
   void merge(const Totals& o) {
     trials += o.trials;
+    terminals += o.terminals;
     strong_missed += o.strong_missed;
     strong_twice += o.strong_twice;
     weak_missed += o.weak_missed;
@@ -391,6 +739,12 @@ struct Totals {
     for (int b = 0; b <= kOffsetBins; ++b) offsets[b] += o.offsets[b];
     ratios.insert(ratios.end(), o.ratios.begin(), o.ratios.end());
     for (const auto& kv : o.relations) relations[kv.first] += kv.second;
+    for (const auto& kv : o.causes) causes[kv.first] += kv.second;
+    clean_shares.insert(clean_shares.end(), o.clean_shares.begin(), o.clean_shares.end());
+    raised_by_offset += o.raised_by_offset;
+    floor_sum += o.floor_sum;
+    floor_max = std::max(floor_max, o.floor_max);
+    floor_jobs += o.floor_jobs;
     examples.insert(examples.end(), o.examples.begin(), o.examples.end());
   }
 
@@ -477,7 +831,8 @@ const double kProfileFractions[] = {0.0, 0.25, 0.5, 0.75};
 // sidelobe is any cell within 192 half-chips of the peak cell but the terminal's own
 // signature within 2 half-chips. The CUW slot is compared with the peak of the word before.
 Sidelobe sidelobe_profile(int nw, int m, int r, double rate, double max_offset_hz,
-                          uint16_t gold_code) {
+                          uint16_t gold_code, double step_hz = kProfileStepHz,
+                          std::vector<Sidelobe>* each = nullptr) {
   const Codes codes = make_codes(gold_code);
   const int slots[] = {0, 1, r - 1, r};
   constexpr int kLead = kNumHyps;
@@ -486,9 +841,11 @@ Sidelobe sidelobe_profile(int nw, int m, int r, double rate, double max_offset_h
   worst.m = m;
   worst.rate = rate;
   double peak_zero = 0;
-  const int steps = int(std::floor(max_offset_hz / kProfileStepHz + 1e-9));
+  const int steps = int(std::floor(max_offset_hz / step_hz + 1e-9));
   for (int step = 0; step <= steps; ++step) {
-    const double hz = step * kProfileStepHz;
+    const double hz = step * step_hz;
+    Sidelobe here = worst;
+    here.ratio = 0;
     double peak_sum = 0;
     int peak_count = 0;
     for (double fraction : kProfileFractions) {
@@ -532,13 +889,13 @@ Sidelobe sidelobe_profile(int nw, int m, int r, double rate, double max_offset_h
             for (int s = 0; s < kNumSigs; ++s) {
               if (s == sig && std::abs(x - x_peak) <= 2) continue;
               const double ratio = cell(x, s) / reference;
-              if (ratio <= worst.ratio) continue;
-              worst.ratio = ratio;
-              worst.offset_hz = hz;
-              worst.fraction = fraction;
-              worst.slot = slot;
-              worst.sig_xor = s ^ sig;
-              worst.distance = x - x_peak;
+              if (ratio <= here.ratio) continue;
+              here.ratio = ratio;
+              here.offset_hz = hz;
+              here.fraction = fraction;
+              here.slot = slot;
+              here.sig_xor = s ^ sig;
+              here.distance = x - x_peak;
             }
           }
         }
@@ -546,7 +903,10 @@ Sidelobe sidelobe_profile(int nw, int m, int r, double rate, double max_offset_h
     }
     const double mean_peak = peak_sum / peak_count;
     if (step == 0) peak_zero = mean_peak;
-    if (hz == worst.offset_hz) worst.peak_loss_db = 10.0 * std::log10(peak_zero / mean_peak);
+    here.offset_hz = hz;
+    here.peak_loss_db = 10.0 * std::log10(peak_zero / mean_peak);
+    if (each) each->push_back(here);
+    if (here.ratio > worst.ratio) worst = here;
   }
   return worst;
 }
@@ -666,6 +1026,26 @@ int run_strong_study(int argc, char** argv) {
       opt.drop_job = std::atoi(value().c_str());
     } else if (a == "--examples" && i + 1 < argc) {
       opt.examples = std::atoi(value().c_str());
+    } else if (a == "--terminals" && i + 2 < argc) {
+      opt.count_lo = std::atoi(value().c_str());
+      opt.count_hi = std::atoi(value().c_str());
+    } else if (a == "--start-slots" && i + 1 < argc) {
+      opt.start_slots = std::atoi(value().c_str());
+    } else if (a == "--spread" && i + 1 < argc) {
+      opt.spread_db = std::atof(value().c_str());
+    } else if (a == "--domain" && i + 1 < argc) {
+      const std::string d = value();
+      if (d == "float") {
+        opt.domain = Domain::kFloat;
+      } else if (d == "clean") {
+        opt.domain = Domain::kClean;
+      } else if (d != "fixed") {
+        opt.trials = -1;
+      }
+    } else if (a == "--explain") {
+      opt.explain = true;
+    } else if (a == "--sweep-step" && i + 1 < argc) {
+      opt.sweep_step_hz = std::atof(value().c_str());
     } else if (a == "--guard" && i + 1 < argc && parse_guard(argv[i + 1], guard)) {
       opt.guards.push_back(guard);
       ++i;
@@ -677,7 +1057,9 @@ int run_strong_study(int argc, char** argv) {
           "             [--gold CODE] [--examples N] [--sidelobes] [--sidelobe-table]\n"
           "             [--rate MCPS] [--nearfar N,N,...] [--delay LO HI]\n"
           "             [--drop-job SLOT] [--xi-cpre X] [--xi-ver X] [--xi-cuw X] [--nmd N]\n"
-          "             [--guard RATIO/WINDOW/ENDINGS]...\n");
+          "             [--guard RATIO/WINDOW/ENDINGS]...\n"
+          "             [--terminals LO HI] [--start-slots N] [--spread DB] [--explain]\n"
+          "             [--sweep-step HZ] [--domain fixed|float|clean]\n");
       return 2;
     }
   }
@@ -694,7 +1076,10 @@ int run_strong_study(int argc, char** argv) {
   const bool legal_delay = opt.delay_lo >= 0 && opt.delay_hi >= opt.delay_lo &&
                            opt.delay_hi < 2 * opt.nw - 2 * kWindowChips;
   const bool legal_nmd = opt.thresholds.nmd >= 0 && opt.thresholds.nmd < opt.r;
-  if (!legal_size || !legal_rate || !legal_delay || !legal_offset || !legal_nmd ||
+  const bool legal_multi = opt.count_lo >= 1 && opt.count_hi >= opt.count_lo &&
+                           opt.count_hi + (opt.weak ? 1 : 0) <= kNumSigs &&
+                           opt.start_slots >= 0 && opt.spread_db >= 0 && opt.sweep_step_hz >= 0;
+  if (!legal_size || !legal_rate || !legal_delay || !legal_offset || !legal_nmd || !legal_multi ||
       opt.trials < (opt.sidelobes ? 0 : 1)) {
     std::printf("strong: FAIL, N_W %d, M %d, R %d or %d trials is not a legal study\n", opt.nw,
                 opt.m, opt.r, opt.trials);
@@ -735,20 +1120,40 @@ int run_strong_study(int argc, char** argv) {
               opt.drop_job < 0 ? "" : (", search job of slot " + std::to_string(opt.drop_job) +
                                        " dropped").c_str());
   if (opt.weak) std::printf("strong: weak terminal at %.1f dB on another signature\n", opt.weak_db);
+  const bool multi = opt.count_hi > 1 || opt.start_slots > 0;
+  if (multi) {
+    std::printf("strong: %d to %d strong terminals on distinct signatures, each starting in slot 0 "
+                "to %d, levels from the listed level down by %.1f dB\n",
+                opt.count_lo, opt.count_hi, opt.start_slots, opt.spread_db);
+  }
   if (opt.sidelobes) {
     print_sidelobe_header();
-    print_sidelobe(sidelobe_profile(opt.nw, opt.m, opt.r, opt.chip_rate, opt.max_offset_hz,
-                                    opt.gold_code));
+    if (opt.sweep_step_hz > 0) {
+      std::vector<Sidelobe> each;
+      const Sidelobe worst = sidelobe_profile(opt.nw, opt.m, opt.r, opt.chip_rate,
+                                              opt.max_offset_hz, opt.gold_code,
+                                              opt.sweep_step_hz, &each);
+      for (const Sidelobe& w : each) print_sidelobe(w);
+      std::printf("worst:\n");
+      print_sidelobe(worst);
+    } else {
+      print_sidelobe(sidelobe_profile(opt.nw, opt.m, opt.r, opt.chip_rate, opt.max_offset_hz,
+                                      opt.gold_code));
+    }
   }
   if (opt.trials == 0) return 0;
 
   // Settle the AGC and the noise estimate on noise alone
   const uint16_t gain = settled_gain(opt.seed);
-  const std::vector<uint32_t> estimates = noise_estimates(opt, carrier, codes, gain);
+  double quiet_floor = 0;
+  const std::vector<uint32_t> estimates =
+      noise_estimates(opt, carrier, codes, gain, &quiet_floor,
+                      opt.domain == Domain::kFixed ? nullptr : &opt.float_scale);
   double mean_noise = 0;
   for (uint32_t e : estimates) mean_noise += double(e) / double(estimates.size());
-  std::printf("strong: AGC gain 0x%04x, noise estimate %.0f on noise alone, %.0f s\n", gain,
-              mean_noise, seconds_since(t0));
+  std::printf("strong: statistics in %s, AGC gain 0x%04x, noise estimate %.0f on noise alone, "
+              "%.0f s\n",
+              domain_name(opt.domain), gain, mean_noise, seconds_since(t0));
   std::fflush(stdout);
 
   // Run the trials on the worker threads, each trial with seeds of its own
@@ -762,6 +1167,12 @@ int run_strong_study(int argc, char** argv) {
     for (unsigned w = 0; w < opt.threads; ++w) {
       pool.emplace_back([&]() {
         std::vector<std::vector<Totals>> mine(nl, std::vector<Totals>(nv));
+        for (std::vector<Totals>& row : mine) {
+          for (size_t i = 0; i < nv; ++i) {
+            row[i].scale = double(variants[i].nearfar) / double(1 << kNearfarShift);
+            row[i].multi = multi;
+          }
+        }
         for (uint64_t k = next++; k < total; k = next++) {
           const size_t p = size_t(k / uint64_t(opt.trials));
           const uint64_t trial = k % uint64_t(opt.trials);
@@ -791,11 +1202,19 @@ int run_strong_study(int argc, char** argv) {
   }
 
   // False reports per terminal and per word period, every level and variant
-  const double words = double(opt.r + 1);
-  std::printf("\nFalse reports near one terminal: per terminal (mean and 99%% upper limit), per "
-              "word period and carrier with one terminal every R+1 = %d word periods, trials "
-              "with a false report, and the terminal's own reports\n",
-              opt.r + 1);
+  const double words = double(opt.r + 1 + opt.start_slots);
+  if (multi) {
+    std::printf("\nFalse reports near the strong terminals: per trial (mean and 99%% upper "
+                "limit), per word period and carrier over the R+1+%d = %d word periods of a "
+                "trial, trials with a false report, and the terminals' own reports (missed and "
+                "twice count terminals)\n",
+                opt.start_slots, int(words));
+  } else {
+    std::printf("\nFalse reports near one terminal: per terminal (mean and 99%% upper limit), per "
+                "word period and carrier with one terminal every R+1 = %d word periods, trials "
+                "with a false report, and the terminal's own reports\n",
+                opt.r + 1);
+  }
   std::printf("%-7s %-16s %7s %7s %9s %9s %9s %9s %7s %6s %6s %6s %6s %8s%s\n", "Ec/N0", "variant",
               "trials", "false", "per term", "99% up", "per word", "99% up", "trials", "same",
               "PTI", "missed", "twice", "guarded", opt.weak ? "  weak Pmd" : "");
@@ -816,6 +1235,51 @@ int run_strong_study(int argc, char** argv) {
                   (unsigned long long)t.same_sig, (unsigned long long)t.pti,
                   (unsigned long long)t.strong_missed, (unsigned long long)t.strong_twice,
                   (unsigned long long)t.guarded, weak);
+    }
+  }
+
+  // Terminals of a trial and the causes of the first variant's false reports
+  if (multi) {
+    std::printf("\nStrong terminals placed, missed and reported twice\n");
+    for (size_t p = 0; p < nl; ++p) {
+      for (size_t i = 0; i < nv; ++i) {
+        const Totals& t = totals[p][i];
+        std::printf("%-7s %-16s terminals %llu, missed %llu (%.2e), twice %llu\n",
+                    level_text(opt.levels[p]).c_str(), variant_name(variants[i]).c_str(),
+                    (unsigned long long)t.terminals, (unsigned long long)t.strong_missed,
+                    double(t.strong_missed) / double(std::max<uint64_t>(1, t.terminals)),
+                    (unsigned long long)t.strong_twice);
+      }
+    }
+  }
+  std::printf("\nMedian search statistic over the noise estimate in force, jobs within a strong "
+              "preamble (noise alone %.3f): mean and largest\n", quiet_floor);
+  for (size_t p = 0; p < nl; ++p) {
+    const Totals& t = totals[p][0];
+    std::printf("%-7s %.3f %.3f\n", level_text(opt.levels[p]).c_str(),
+                t.floor_sum / double(std::max<uint64_t>(1, t.floor_jobs)), t.floor_max);
+  }
+  if (opt.explain) {
+    std::printf("\nFirst domain in which the false context's level (largest of its search and Cpre "
+                "statistics, as a share of the strongest terminal's peak) passes NEARFAR/4096 of "
+                "the first variant: one terminal alone without noise, all terminals without noise, "
+                "with noise unquantized, quantized\n");
+    for (size_t p = 0; p < nl; ++p) {
+      const Totals& t = totals[p][0];
+      std::printf("%-7s", level_text(opt.levels[p]).c_str());
+      for (const auto& kv : t.causes) {
+        std::printf(" %s %llu,", kv.first.c_str(), (unsigned long long)kv.second);
+      }
+      std::printf(" above the scale only with the offset %llu\n",
+                  (unsigned long long)t.raised_by_offset);
+    }
+    std::printf("\nNoise-free level of the false contexts over their level with noise, quantized "
+                "(first variant): smallest, median and largest\n");
+    for (size_t p = 0; p < nl; ++p) {
+      const Totals& t = totals[p][0];
+      std::printf("%-7s %zu reports, %.3f %.3f %.3f\n", level_text(opt.levels[p]).c_str(),
+                  t.clean_shares.size(), quantile(t.clean_shares, 0.0),
+                  quantile(t.clean_shares, 0.5), quantile(t.clean_shares, 1.0));
     }
   }
 
