@@ -61,6 +61,21 @@ fa-case: $(MODEL_BUILD)/nd_mc
 mc-sidelobes: $(MODEL_BUILD)/nd_mc
 	$(MODEL_BUILD)/nd_mc --strong --threads $(MC_THREADS) --sidelobe-table
 
+# Sidelobe ratio of one terminal at each offset step up to 1/(2 M Tc), the estimator's range, or
+# 3 kHz where that is wider, for the combinations of the strong-terminal study
+SWEEP_RUN = $(MODEL_BUILD)/nd_mc --strong --sidelobes --trials 0 --r 8
+.PHONY: mc-sidelobes-range
+mc-sidelobes-range: $(MODEL_BUILD)/nd_mc
+	$(SWEEP_RUN) --nw 4096 --m 256 --rate 5.12 --max-offset 10000 --sweep-step 500
+	$(SWEEP_RUN) --nw 4096 --m 256 --rate 2.56 --max-offset 5000 --sweep-step 250
+	$(SWEEP_RUN) --nw 4096 --m 256 --rate 1.28 --max-offset 3000 --sweep-step 125
+	$(SWEEP_RUN) --nw 4096 --m 512 --rate 5.12 --max-offset 5000 --sweep-step 250
+	$(SWEEP_RUN) --nw 4096 --m 512 --rate 2.56 --max-offset 3000 --sweep-step 125
+	$(SWEEP_RUN) --nw 4096 --m 512 --rate 1.28 --max-offset 3000 --sweep-step 62.5
+	$(SWEEP_RUN) --nw 2048 --m 128 --rate 5.12 --max-offset 20000 --sweep-step 1000
+	$(SWEEP_RUN) --nw 2048 --m 128 --rate 2.56 --max-offset 10000 --sweep-step 500
+	$(SWEEP_RUN) --nw 2048 --m 128 --rate 1.28 --max-offset 5000 --sweep-step 250
+
 # False reports and live false contexts near one strong terminal, outside CI, at the recommended
 # NEARFAR, and the operating point's run also at NEARFAR 0 on the same trials. M 512 at 1.28 Mcps
 # is unprotected at 3 kHz, so that run takes the value for offsets up to 1/(2 M Tc), 1.25 kHz.
@@ -70,7 +85,7 @@ STRONG_TRIALS ?= 600
 .PHONY: mc-strong mc-strong-4096-256 mc-strong-4096-512 mc-strong-2048-128 mc-strong-weak \
     mc-strong-edge mc-guard
 mc-strong: mc-strong-4096-256 mc-strong-4096-512 mc-strong-4096-512-l8 mc-strong-2048-128 \
-    mc-strong-long mc-strong-weak mc-strong-edge
+    mc-strong-long mc-strong-weak mc-strong-edge mc-strong-multi
 
 mc-strong-4096-256: $(MODEL_BUILD)/nd_mc
 	$(STRONG_RUN) --nw 4096 --m 256 --rate 5.12 --nearfar 71,0 --levels $(STRONG_LEVELS) \
@@ -121,6 +136,36 @@ mc-strong-long: $(MODEL_BUILD)/nd_mc
 	    --examples 5
 	$(STRONG_RUN) --nw 2048 --m 128 --rate 5.12 --nearfar 127 --levels -6 --trials 2400 \
 	    --examples 5
+
+# Two and three strong terminals on one carrier, at -6 to 0 dB, offsets within 1/(2 M Tc), first
+# chips inside the window and starting in slots 0 to 2, with one terminal at MULTI_WEAK dB on
+# another signature. Each case runs again on the same trials without noise, with the thresholds
+# of noise alone. NEARFAR takes the recommended value, twice the largest sidelobe ratio over the
+# whole offset range (make mc-sidelobes-range), twice the recommended value and 0.
+MULTI_TRIALS ?= 400
+MULTI_WEAK ?= -21
+MULTI_RUN = $(STRONG_RUN) --levels 0 --spread 6 --start-slots 2 --weak $(MULTI_WEAK) \
+    --examples 3 --trials $(MULTI_TRIALS)
+MULTI_4096_256 = --nw 4096 --m 256 --rate 5.12 --max-offset 10000 --nearfar 71,99,142,0
+MULTI_2048_128 = --nw 2048 --m 128 --rate 5.12 --max-offset 20000 --nearfar 127,220,254,0
+.PHONY: mc-strong-multi
+mc-strong-multi: $(MODEL_BUILD)/nd_mc
+	$(MULTI_RUN) $(MULTI_4096_256) --terminals 2 2 --explain
+	$(MULTI_RUN) $(MULTI_4096_256) --terminals 2 2 --domain clean
+	$(MULTI_RUN) $(MULTI_4096_256) --terminals 3 3 --explain
+	$(MULTI_RUN) $(MULTI_4096_256) --terminals 3 3 --domain clean
+	$(MULTI_RUN) $(MULTI_2048_128) --terminals 2 2 --explain
+	$(MULTI_RUN) $(MULTI_2048_128) --terminals 2 2 --domain clean
+	$(MULTI_RUN) $(MULTI_2048_128) --terminals 3 3 --explain
+	$(MULTI_RUN) $(MULTI_2048_128) --terminals 3 3 --domain clean
+
+# The cases of mc-strong-multi with noise on four times the trials, for the false-report bound
+.PHONY: mc-strong-multi-long
+mc-strong-multi-long: $(MODEL_BUILD)/nd_mc
+	$(MULTI_RUN) $(MULTI_4096_256) --terminals 2 2 --trials 1600
+	$(MULTI_RUN) $(MULTI_4096_256) --terminals 3 3 --trials 1600
+	$(MULTI_RUN) $(MULTI_2048_128) --terminals 2 2 --trials 1600
+	$(MULTI_RUN) $(MULTI_2048_128) --terminals 3 3 --trials 1600
 
 # A terminal at -21 dB next to a stronger one on another signature
 mc-strong-weak: $(MODEL_BUILD)/nd_mc
