@@ -253,6 +253,7 @@ struct FalseReport {
   double ref_db = std::nan("");
   double ref_hz = 0;
   bool explained = false;
+  bool held = false;   // at a later terminal's signature and position, created before it
   Explanation why;
   std::string terminals;
 };
@@ -578,7 +579,11 @@ std::vector<VariantResult> run_trial(const StrongOptions& opt, const StudyCarrie
       } else {
         f.offset = double(e.h);
       }
-      for (const Placed& p : strong) f.terminals += describe(p) + " ";
+      for (const Placed& p : strong) {
+        f.terminals += describe(p) + " ";
+        f.held = f.held || (p.sig == e.sig && std::fabs(double(e.h) - p.at) <= kOwnWindow &&
+                            e.slot < p.slot);
+      }
       res.falses.push_back(f);
     }
   }
@@ -643,6 +648,7 @@ struct Totals {
   std::map<std::string, uint64_t> causes;
   std::vector<double> clean_shares;   // noise-free level over the level with noise
   uint64_t raised_by_offset = 0;
+  uint64_t held = 0;
   double floor_sum = 0;
   double floor_max = 0;
   uint64_t floor_jobs = 0;
@@ -684,7 +690,8 @@ struct Totals {
       ++offsets[bin];
       if (!std::isnan(f.ratio)) ratios.push_back(f.ratio);
       if (f.explained) ++causes[cause(f.why, scale)];
-      if (f.explained && f.why.fixed.level() > 0) {
+      if (f.held) ++held;
+      if (f.explained && !f.held && f.why.fixed.level() > 0) {
         clean_shares.push_back(f.why.clean.level() / f.why.fixed.level());
       }
       if (f.explained && f.why.zero_hz.level() <= scale && f.why.clean.level() > scale) ++raised_by_offset;
@@ -742,6 +749,7 @@ struct Totals {
     for (const auto& kv : o.causes) causes[kv.first] += kv.second;
     clean_shares.insert(clean_shares.end(), o.clean_shares.begin(), o.clean_shares.end());
     raised_by_offset += o.raised_by_offset;
+    held += o.held;
     floor_sum += o.floor_sum;
     floor_max = std::max(floor_max, o.floor_max);
     floor_jobs += o.floor_jobs;
@@ -1244,11 +1252,12 @@ int run_strong_study(int argc, char** argv) {
     for (size_t p = 0; p < nl; ++p) {
       for (size_t i = 0; i < nv; ++i) {
         const Totals& t = totals[p][i];
-        std::printf("%-7s %-16s terminals %llu, missed %llu (%.2e), twice %llu\n",
+        std::printf("%-7s %-16s terminals %llu, missed %llu (%.2e), twice %llu, false reports "
+                    "holding a later terminal's position %llu\n",
                     level_text(opt.levels[p]).c_str(), variant_name(variants[i]).c_str(),
                     (unsigned long long)t.terminals, (unsigned long long)t.strong_missed,
                     double(t.strong_missed) / double(std::max<uint64_t>(1, t.terminals)),
-                    (unsigned long long)t.strong_twice);
+                    (unsigned long long)t.strong_twice, (unsigned long long)t.held);
       }
     }
   }
@@ -1274,7 +1283,8 @@ int run_strong_study(int argc, char** argv) {
                   (unsigned long long)t.raised_by_offset);
     }
     std::printf("\nNoise-free level of the false contexts over their level with noise, quantized "
-                "(first variant): smallest, median and largest\n");
+                "(first variant, those holding a later terminal's position left out): smallest, "
+                "median and largest\n");
     for (size_t p = 0; p < nl; ++p) {
       const Totals& t = totals[p][0];
       std::printf("%-7s %zu reports, %.3f %.3f %.3f\n", level_text(opt.levels[p]).c_str(),

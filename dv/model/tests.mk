@@ -85,7 +85,8 @@ STRONG_TRIALS ?= 600
 .PHONY: mc-strong mc-strong-4096-256 mc-strong-4096-512 mc-strong-2048-128 mc-strong-weak \
     mc-strong-edge mc-guard
 mc-strong: mc-strong-4096-256 mc-strong-4096-512 mc-strong-4096-512-l8 mc-strong-2048-128 \
-    mc-strong-long mc-strong-weak mc-strong-edge mc-strong-multi
+    mc-strong-long mc-strong-weak mc-strong-edge mc-strong-multi mc-strong-multi-long \
+    mc-strong-multi-3k
 
 mc-strong-4096-256: $(MODEL_BUILD)/nd_mc
 	$(STRONG_RUN) --nw 4096 --m 256 --rate 5.12 --nearfar 71,0 --levels $(STRONG_LEVELS) \
@@ -162,10 +163,17 @@ mc-strong-multi: $(MODEL_BUILD)/nd_mc
 # The cases of mc-strong-multi with noise on four times the trials, for the false-report bound
 .PHONY: mc-strong-multi-long
 mc-strong-multi-long: $(MODEL_BUILD)/nd_mc
-	$(MULTI_RUN) $(MULTI_4096_256) --terminals 2 2 --trials 1600
-	$(MULTI_RUN) $(MULTI_4096_256) --terminals 3 3 --trials 1600
-	$(MULTI_RUN) $(MULTI_2048_128) --terminals 2 2 --trials 1600
-	$(MULTI_RUN) $(MULTI_2048_128) --terminals 3 3 --trials 1600
+	$(MULTI_RUN) $(MULTI_4096_256) --terminals 2 2 --trials 1600 --explain
+	$(MULTI_RUN) $(MULTI_4096_256) --terminals 3 3 --trials 1600 --explain
+	$(MULTI_RUN) $(MULTI_2048_128) --terminals 2 2 --trials 1600 --explain
+	$(MULTI_RUN) $(MULTI_2048_128) --terminals 3 3 --trials 1600 --explain
+
+# Three strong terminals with offsets within 3 kHz, the range over which the recommended NEARFAR
+# is measured
+.PHONY: mc-strong-multi-3k
+mc-strong-multi-3k: $(MODEL_BUILD)/nd_mc
+	$(MULTI_RUN) $(MULTI_4096_256) --terminals 3 3 --trials 1600 --explain --max-offset 3000
+	$(MULTI_RUN) $(MULTI_2048_128) --terminals 3 3 --trials 1600 --explain --max-offset 3000
 
 # A terminal at -21 dB next to a stronger one on another signature
 mc-strong-weak: $(MODEL_BUILD)/nd_mc
