@@ -773,6 +773,119 @@ acquired either.
      - 131
      - 55
 
+The table covers the offsets of the requirements, up to 3 kHz. The frequency
+estimator is unambiguous up to ±1/(2·M·Tc), and a terminal anywhere in that
+range is acquired. At ±1/(2·M·Tc) the peak has fallen by 3.9 dB and the
+sidelobes have not, so the largest ratio grows towards the end of the range.
+There the largest cell is one of the CUW word, compared with the peak of the
+word before. The
+profile on a grid of offsets up to ±1/(2·M·Tc), or up to 3 kHz where that is
+wider, in steps of a twentieth of 1/(2·M·Tc), gives the figures below. The
+ratio depends on the offset only through f·Tc, so the rows at 2.56 and 1.28
+Mcps repeat those at 5.12 Mcps wherever their range allows.
+
+.. list-table:: Largest sidelobe ratio over the estimator's range (make mc-sidelobes-range)
+   :header-rows: 1
+
+   * - N_W
+     - M
+     - Mcps
+     - 1/(2·M·Tc)
+     - Largest ratio
+     - At offset
+     - Peak loss
+     - Twice the ratio, 2^-12
+     - Recommended NEARFAR
+   * - 4096
+     - 256
+     - 5.12
+     - 10 kHz
+     - 1.21 %
+     - 10 kHz
+     - 3.9 dB
+     - 99
+     - 71
+   * - 4096
+     - 256
+     - 2.56
+     - 5 kHz
+     - 1.21 %
+     - 5 kHz
+     - 3.9 dB
+     - 99
+     - 73
+   * - 4096
+     - 256
+     - 1.28
+     - 2.5 kHz
+     - 2.06 %
+     - 3 kHz
+     - 5.9 dB
+     - 169
+     - 169
+   * - 4096
+     - 512
+     - 5.12
+     - 5 kHz
+     - 1.05 %
+     - 5 kHz
+     - 3.9 dB
+     - 87
+     - 55
+   * - 4096
+     - 512
+     - 2.56
+     - 2.5 kHz
+     - 1.59 %
+     - 3 kHz
+     - 5.9 dB
+     - 131
+     - 131
+   * - 4096
+     - 512
+     - 1.28
+     - 1.25 kHz
+     - 1.05 % up to 1.25 kHz
+     - 1.25 kHz
+     - 3.9 dB
+     - 87
+     - unprotected
+   * - 2048
+     - 128
+     - 5.12
+     - 20 kHz
+     - 2.68 %
+     - 20 kHz
+     - 3.9 dB
+     - 220
+     - 127
+   * - 2048
+     - 128
+     - 2.56
+     - 10 kHz
+     - 2.68 %
+     - 10 kHz
+     - 3.9 dB
+     - 220
+     - 129
+   * - 2048
+     - 128
+     - 1.28
+     - 5 kHz
+     - 2.68 %
+     - 5 kHz
+     - 3.9 dB
+     - 220
+     - 142
+
+In every protected combination of the table the recommended NEARFAR still
+lies above the largest ratio, so the sidelobes of one terminal without noise
+pass neither near-far rule anywhere in the range. The factor of two that the
+recommendation keeps for noise and for other terminals shrinks, though, to
+1.16 for N_W 2048 with M 128 at 5.12 Mcps, 1.28 for N_W 4096 with M 512 at
+5.12 Mcps and 1.44 for N_W 4096 with M 256 at 5.12 Mcps. The other
+combinations of N_W and M have not been profiled beyond 3 kHz.
+
 The thresholds of the operating point are sized for L 16. A carrier of N_W
 4096 and M 512 (L 8) sums half as many DPDI terms, so its noise statistic
 spreads further about its mean. At the operating point's thresholds it gives
@@ -835,3 +948,210 @@ raises that bound to 1.4e-3.
 
 Beyond ±1/(2·M·Tc), 2.5 kHz at 2.56 Mcps, the peak of an M 512 carrier falls,
 which sets its Pmd at 2.56 Mcps with offsets up to 3 kHz.
+
+Several strong terminals on one carrier
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The recommended NEARFAR rests on one terminal. With two or three strong
+terminals on a carrier the sidelobes of each and the cross-correlations
+between them add in the cells around them, and noise adds to both. ``make
+mc-strong-multi`` places two or three terminals on distinct signatures at
+levels drawn from -6 to 0 dB, at offsets drawn over ±1/(2·M·Tc), with their
+first chips anywhere in the window and their first words in slots 0 to 2,
+together with a terminal at -21 dB on another signature. Each trial runs in
+fixed point with noise and again in floating point without noise. The run
+without noise keeps the AGC gain of the run with noise and the noise estimate
+of noise alone, so a false report that it does not give is one that noise has
+lifted past the near-far rules. ``make mc-strong-multi-long`` repeats the runs
+with noise on 1,600 trials, the first 400 of which are those of ``make
+mc-strong-multi``. A trial covers 11 word periods, so 1,600 trials without a
+false report would bound the rate at 2.6e-4 a word period (99 %).
+
+.. list-table:: False reports near several strong terminals, 5.12 Mcps (make mc-strong-multi-long, make mc-strong-multi)
+   :header-rows: 1
+
+   * - N_W, M
+     - Terminals
+     - NEARFAR
+     - False reports in 1,600 trials
+     - A word period, mean and 99 % upper limit
+     - Of them at a later terminal's position
+     - Without noise, 400 trials
+     - Pmd at -21 dB
+     - Live false contexts, mean over the jobs
+   * - 4096, 256
+     - 2
+     - 71
+     - 4
+     - 2.3e-4, 7.1e-4
+     - 1
+     - 0
+     - 0.85
+     - 0.70
+   * - 4096, 256
+     - 2
+     - 99
+     - 2
+     - 1.1e-4, 5.3e-4
+     - 1
+     - 0
+     - 0.93
+     - 0.29
+   * - 4096, 256
+     - 2
+     - 142
+     - 1
+     - 5.7e-5, 4.2e-4
+     - 1
+     - 0
+     - 0.98
+     - 0.13
+   * - 4096, 256
+     - 2
+     - 0
+     - 409
+     - 2.3e-2, 2.7e-2
+     - 2
+     - 5
+     - 0.34
+     - 2.30
+   * - 4096, 256
+     - 3
+     - 71
+     - 10
+     - 5.7e-4, 1.2e-3
+     - 3
+     - 0
+     - 0.91
+     - 1.03
+   * - 4096, 256
+     - 3
+     - 99
+     - 3
+     - 1.7e-4, 6.2e-4
+     - 2
+     - 0
+     - 0.97
+     - 0.37
+   * - 4096, 256
+     - 3
+     - 142
+     - 2
+     - 1.1e-4, 5.3e-4
+     - 1
+     - 0
+     - 0.99
+     - 0.15
+   * - 4096, 256
+     - 3
+     - 0
+     - 535
+     - 3.0e-2, 3.4e-2
+     - 4
+     - 3
+     - 0.45
+     - 3.42
+   * - 2048, 128
+     - 2
+     - 127
+     - 14
+     - 8.0e-4, 1.5e-3
+     - 3
+     - 0
+     - 0.98
+     - 0.98
+   * - 2048, 128
+     - 2
+     - 220
+     - 1
+     - 5.7e-5, 4.2e-4
+     - 1
+     - 0
+     - 1.00
+     - 0.25
+   * - 2048, 128
+     - 2
+     - 254
+     - 1
+     - 5.7e-5, 4.2e-4
+     - 1
+     - 0
+     - 1.00
+     - 0.19
+   * - 2048, 128
+     - 2
+     - 0
+     - 503
+     - 2.9e-2, 3.3e-2
+     - 3
+     - 2
+     - 0.88
+     - 2.73
+   * - 2048, 128
+     - 3
+     - 127
+     - 25
+     - 1.4e-3, 2.3e-3
+     - 4
+     - 0
+     - 0.99
+     - 1.51
+   * - 2048, 128
+     - 3
+     - 220
+     - 9
+     - 5.1e-4, 1.1e-3
+     - 4
+     - 0
+     - 1.00
+     - 0.30
+   * - 2048, 128
+     - 3
+     - 254
+     - 7
+     - 4.0e-4, 9.7e-4
+     - 3
+     - 0
+     - 1.00
+     - 0.22
+   * - 2048, 128
+     - 3
+     - 0
+     - 682
+     - 3.9e-2, 4.3e-2
+     - 4
+     - 6
+     - 0.92
+     - 4.03
+
+Without noise the near-far rules leave no false report at any NEARFAR above
+0\. At NEARFAR 0 the run without noise gives 2 to 6 false reports in 400
+trials where the run with noise gives 110 to 173 (``make mc-strong-multi``).
+The sidelobes and cross-correlations of the terminals alone therefore stay
+below the near-far values, and it is noise that lifts a few of their cells
+past the rules. Of a false report at the recommended NEARFAR that does not lie
+at a later terminal's position, the level without noise is a median of 0.18
+to 0.40 of its level with noise, so noise supplies most of the false
+statistic. The false reports that the runs list lie at 1.7 to 6.6 % of the
+report level of the strongest terminal, a range that includes the 3.5 to 4.9 %
+of the two random top-level scenarios in doc/known_issues.rst. Of the 42 at
+the recommended NEARFAR, 33 end in PTI, and every listed one does so within
+its first four words. Its CUW statistic has been lifted by noise as well, and
+its level is still its search statistic, because no word has passed. The
+other false reports are contexts created at the signature of a terminal, and
+within two half-chips of its position, before it starts. The terminal then
+passes its words in that context, which reports the earlier slot (see
+doc/known_issues.rst). NEARFAR changes these little.
+
+At the recommended NEARFAR the rate stays within 1e-3 a word period for two
+terminals on N_W 4096 with M 256. With three terminals its 99 % upper limit
+reaches 1.2e-3, and on N_W 2048 with M 128 the mean itself reaches 8.0e-4
+with two terminals and 1.4e-3 with three. Twice the largest sidelobe ratio
+over the whole offset range (99 and 220) brings the upper limits to 6.2e-4
+and 1.1e-3, where the reports at a later terminal's position make up about
+half of what remains. The cost is the level difference beyond which a weaker
+preamble is not acquired, 10·log10(4096/NEARFAR), which falls from 17.6 to
+16.2 dB on N_W 4096 with M 256 and from 15.1 to 12.7 dB on N_W 2048 with M
+128. A terminal at -21 dB is missed in most trials at every NEARFAR above 0,
+and on N_W 2048 with M 128 also at NEARFAR 0, so the table shows that cost
+only in part.
