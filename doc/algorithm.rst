@@ -774,15 +774,15 @@ acquired either.
      - 55
 
 The table covers the offsets of the requirements, up to 3 kHz. The frequency
-estimator is unambiguous up to ±1/(2·M·Tc), and a terminal anywhere in that
-range is acquired. At ±1/(2·M·Tc) the peak has fallen by 3.9 dB and the
-sidelobes have not, so the largest ratio grows towards the end of the range.
-There the largest cell is one of the CUW word, compared with the peak of the
-word before. The
-profile on a grid of offsets up to ±1/(2·M·Tc), or up to 3 kHz where that is
-wider, in steps of a twentieth of 1/(2·M·Tc), gives the figures below. The
-ratio depends on the offset only through f·Tc, so the rows at 2.56 and 1.28
-Mcps repeat those at 5.12 Mcps wherever their range allows.
+estimator is unambiguous up to ±1/(2·M·Tc), and the random top-level tests
+place terminals up to 0.97 of that. At ±1/(2·M·Tc) the peak has fallen by
+3.9 dB and the sidelobes have not, so the largest ratio grows towards the end
+of the range. There the largest cell is one of the CUW word, compared with
+the peak of the word before. The profile on a grid of offsets up to
+±1/(2·M·Tc), or up to 3 kHz where that is wider, in steps of a twentieth of
+1/(2·M·Tc), gives the figures below. The ratio depends on the offset only
+through f·Tc, so the rows at 2.56 and 1.28 Mcps repeat those at 5.12 Mcps
+wherever their range allows.
 
 .. list-table:: Largest sidelobe ratio over the estimator's range (make mc-sidelobes-range)
    :header-rows: 1
@@ -1134,23 +1134,31 @@ at a later terminal's position, the level without noise is a median of 0.18
 to 0.40 of its level with noise, so noise supplies most of the false
 statistic. The false reports that the runs list lie at 1.7 to 6.6 % of the
 report level of the strongest terminal, a range that includes the 3.5 to 4.9 %
-of the two random top-level scenarios in doc/known_issues.rst. Of the 42 at
-the recommended NEARFAR, 33 end in PTI, and every listed one does so within
-its first four words. Its CUW statistic has been lifted by noise as well, and
-its level is still its search statistic, because no word has passed. The
+of the two random top-level scenarios in doc/known_issues.rst. Of the 42 such
+reports at the recommended NEARFAR, 33 end in PTI, and every listed one does
+so within its first four words. Its CUW statistic has been lifted by noise as
+well, and its level is still its search statistic, because no word has
+passed. The
 other false reports are contexts created at the signature of a terminal, and
 within two half-chips of its position, before it starts. The terminal then
 passes its words in that context, which reports the earlier slot (see
 doc/known_issues.rst). NEARFAR changes these little.
 
-At the recommended NEARFAR the rate stays within 1e-3 a word period for two
-terminals on N_W 4096 with M 256. With three terminals its 99 % upper limit
-reaches 1.2e-3, and on N_W 2048 with M 128 the mean itself reaches 8.0e-4
-with two terminals and 1.4e-3 with three. Twice the largest sidelobe ratio
-over the whole offset range (99 and 220) brings the upper limits to 6.2e-4
-and 1.1e-3, where the reports at a later terminal's position make up about
-half of what remains. The cost is the level difference beyond which a weaker
-preamble is not acquired, 10·log10(4096/NEARFAR), which falls from 17.6 to
+At the recommended NEARFAR the rate on N_W 4096 with M 256 stays within
+1e-3 a word period with two terminals, and with three its 99 % upper limit
+reaches 1.2e-3. On N_W 2048 with M 128 the upper limit is 1.5e-3 with two
+terminals, and with three the mean is 1.4e-3. With offsets within ±3 kHz,
+the range over which the recommended values are measured, three terminals
+give fewer false reports, 2.8e-4 and 5.7e-4 a word period with upper
+limits of 8.0e-4 and 1.2e-3 (``make mc-strong-multi-3k``). Twice the largest
+sidelobe ratio over the whole offset range, 99 and 220, brings the upper
+limits with three terminals to 6.2e-4 and 1.1e-3, and the reports at a later
+terminal's position make up about half of what remains. The live false
+contexts stay below one per strong terminal on average at every NEARFAR above
+0.
+
+The cost of a larger NEARFAR is the level difference beyond which a weaker
+preamble is not acquired, 10·log10(4096/NEARFAR). It falls from 17.6 to
 16.2 dB on N_W 4096 with M 256 and from 15.1 to 12.7 dB on N_W 2048 with M
 128. A terminal at -21 dB is missed in most trials at every NEARFAR above 0,
 and on N_W 2048 with M 128 also at NEARFAR 0, so the table shows that cost

@@ -64,7 +64,7 @@ mc-sidelobes: $(MODEL_BUILD)/nd_mc
 # Sidelobe ratio of one terminal at each offset step up to 1/(2 M Tc), the estimator's range, or
 # 3 kHz where that is wider, for the combinations of the strong-terminal study
 SWEEP_RUN = $(MODEL_BUILD)/nd_mc --strong --sidelobes --trials 0 --r 8
-.PHONY: mc-sidelobes-range
+.PHONY: mc-sidelobes-range mc-sidelobes-range-other
 mc-sidelobes-range: $(MODEL_BUILD)/nd_mc
 	$(SWEEP_RUN) --nw 4096 --m 256 --rate 5.12 --max-offset 10000 --sweep-step 500
 	$(SWEEP_RUN) --nw 4096 --m 256 --rate 2.56 --max-offset 5000 --sweep-step 250
@@ -75,6 +75,16 @@ mc-sidelobes-range: $(MODEL_BUILD)/nd_mc
 	$(SWEEP_RUN) --nw 2048 --m 128 --rate 5.12 --max-offset 20000 --sweep-step 1000
 	$(SWEEP_RUN) --nw 2048 --m 128 --rate 2.56 --max-offset 10000 --sweep-step 500
 	$(SWEEP_RUN) --nw 2048 --m 128 --rate 1.28 --max-offset 5000 --sweep-step 250
+
+# The other combinations at 5.12 Mcps. The ratio depends on the offset only through f Tc, so this
+# also gives the lower chip rates up to their own 1/(2 M Tc).
+mc-sidelobes-range-other: $(MODEL_BUILD)/nd_mc
+	$(SWEEP_RUN) --nw 4096 --m 128 --rate 5.12 --max-offset 20000 --sweep-step 1000
+	$(SWEEP_RUN) --nw 2048 --m 256 --rate 5.12 --max-offset 10000 --sweep-step 500
+	$(SWEEP_RUN) --nw 2048 --m 512 --rate 5.12 --max-offset 5000 --sweep-step 250
+	$(SWEEP_RUN) --nw 1024 --m 128 --rate 5.12 --max-offset 20000 --sweep-step 1000
+	$(SWEEP_RUN) --nw 1024 --m 256 --rate 5.12 --max-offset 10000 --sweep-step 500
+	$(SWEEP_RUN) --nw 1024 --m 512 --rate 5.12 --max-offset 5000 --sweep-step 250
 
 # False reports and live false contexts near one strong terminal, outside CI, at the recommended
 # NEARFAR, and the operating point's run also at NEARFAR 0 on the same trials. M 512 at 1.28 Mcps
