@@ -965,7 +965,7 @@ of noise alone, so a false report that it does not give is one that noise has
 lifted past the near-far rules. ``make mc-strong-multi-long`` repeats the runs
 with noise on 1,600 trials, the first 400 of which are those of ``make
 mc-strong-multi``. A trial covers 11 word periods, so 1,600 trials without a
-false report would bound the rate at 2.6e-4 a word period (99 %).
+false report would bound the rate at 3.0e-4 a word period (99 %).
 
 .. list-table:: False reports near several strong terminals, 5.12 Mcps (make mc-strong-multi-long, make mc-strong-multi)
    :header-rows: 1
@@ -1124,44 +1124,42 @@ false report would bound the rate at 2.6e-4 a word period (99 %).
      - 0.92
      - 4.03
 
-Without noise the near-far rules leave no false report at any NEARFAR above
-0\. At NEARFAR 0 the run without noise gives 2 to 6 false reports in 400
-trials where the run with noise gives 110 to 173 (``make mc-strong-multi``).
-The sidelobes and cross-correlations of the terminals alone therefore stay
-below the near-far values, and it is noise that lifts a few of their cells
-past the rules. Of a false report at the recommended NEARFAR that does not lie
-at a later terminal's position, the level without noise is a median of 0.18
-to 0.40 of its level with noise, so noise supplies most of the false
-statistic. The false reports that the runs list lie at 1.7 to 6.6 % of the
-report level of the strongest terminal, a range that includes the 3.5 to 4.9 %
-of the two random top-level scenarios in doc/known_issues.rst. Of the 42 such
-reports at the recommended NEARFAR, 33 end in PTI, and every listed one does
-so within its first four words. Its CUW statistic has been lifted by noise as
-well, and its level is still its search statistic, because no word has
-passed. The
-other false reports are contexts created at the signature of a terminal, and
-within two half-chips of its position, before it starts. The terminal then
-passes its words in that context, which reports the earlier slot (see
+Without noise the near-far rules leave no false report at any NEARFAR above 0.
+At NEARFAR 0 the run without noise gives 2 to 6 false reports in 400 trials
+where the run with noise gives 110 to 173 (``make mc-strong-multi``). The
+sidelobes and cross-correlations of the terminals alone therefore stay below
+the near-far values, and it is noise that lifts a few of their cells past the
+rules. Of a false report at the recommended NEARFAR that does not lie at a
+later terminal's position, the level without noise is a median of 0.18 to 0.40
+of its level with noise, so noise supplies most of the false statistic. The
+false reports that the runs list lie at 1.7 to 6.6 % of the report level of
+the strongest terminal, a range that includes the 3.5 to 4.9 % of the two
+random top-level scenarios in doc/known_issues.rst. Of the 42 such reports at
+the recommended NEARFAR, 33 end in PTI. Each listed one does so within its
+first four words, with a CUW statistic that noise has lifted as well and with
+its search statistic still as its level, because no word has passed. The other
+false reports are contexts created at the signature of a terminal, and within
+two half-chips of its position, before it starts. The terminal then passes its
+words in that context, which reports the earlier slot (see
 doc/known_issues.rst). NEARFAR changes these little.
 
-At the recommended NEARFAR the rate on N_W 4096 with M 256 stays within
-1e-3 a word period with two terminals, and with three its 99 % upper limit
-reaches 1.2e-3. On N_W 2048 with M 128 the upper limit is 1.5e-3 with two
-terminals, and with three the mean is 1.4e-3. With offsets within ±3 kHz,
-the range over which the recommended values are measured, three terminals
-give fewer false reports, 2.8e-4 and 5.7e-4 a word period with upper
-limits of 8.0e-4 and 1.2e-3 (``make mc-strong-multi-3k``). Twice the largest
-sidelobe ratio over the whole offset range, 99 and 220, brings the upper
-limits with three terminals to 6.2e-4 and 1.1e-3, and the reports at a later
-terminal's position make up about half of what remains. The live false
-contexts stay below one per strong terminal on average at every NEARFAR above
-0.
+At the recommended NEARFAR the rate on N_W 4096 with M 256 stays within 1e-3 a
+word period with two terminals, and with three its 99 % upper limit reaches
+1.2e-3. On N_W 2048 with M 128 the upper limit is 1.5e-3 with two terminals,
+and with three the mean is 1.4e-3. With offsets within ±3 kHz, the range over
+which the recommended values are measured, three terminals give fewer false
+reports on the two carriers, 2.8e-4 and 5.7e-4 a word period with upper limits
+of 8.0e-4 and 1.2e-3 (``make mc-strong-multi-3k``). Twice the largest sidelobe
+ratio over the whole offset range, 99 and 220, brings the upper limits with
+three terminals to 6.2e-4 and 1.1e-3, and the reports at a later terminal's
+position make up about half of what remains. The live false contexts stay
+below one per strong terminal on average at every NEARFAR above 0.
 
 The cost of a larger NEARFAR is the level difference beyond which a weaker
 preamble is not acquired, 10·log10(4096/NEARFAR). It falls from 17.6 to
-16.2 dB on N_W 4096 with M 256 and from 15.1 to 12.7 dB on N_W 2048 with M
-128. A terminal at -21 dB is missed in most trials at every NEARFAR above 0,
-and on N_W 2048 with M 128 also at NEARFAR 0, so the table shows that cost
+16.2 dB on N_W 4096 with M 256 and from 15.1 to 12.7 dB on N_W 2048 with
+M 128. A terminal at -21 dB is missed in most trials at every NEARFAR above
+0, and on N_W 2048 with M 128 also at NEARFAR 0, so the table shows that cost
 only in part. A terminal at -12 dB shows it better (``make mc-strong-multi
 MULTI_WEAK=-12``, 400 trials with noise).
 
