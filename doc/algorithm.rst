@@ -784,7 +784,7 @@ the peak of the word before. The profile on a grid of offsets up to
 through f·Tc, so the rows at 2.56 and 1.28 Mcps repeat those at 5.12 Mcps
 wherever their range allows.
 
-.. list-table:: Largest sidelobe ratio over the estimator's range (make mc-sidelobes-range)
+.. list-table:: Largest sidelobe ratio over the estimator's range (make mc-sidelobes-range, make mc-sidelobes-range-other)
    :header-rows: 1
 
    * - N_W
@@ -877,14 +877,69 @@ wherever their range allows.
      - 3.9 dB
      - 220
      - 142
+   * - 4096
+     - 128
+     - 5.12
+     - 20 kHz
+     - 1.65 %
+     - 20 kHz
+     - 3.9 dB
+     - 136
+     - 81
+   * - 2048
+     - 256
+     - 5.12
+     - 10 kHz
+     - 1.84 %
+     - 10 kHz
+     - 3.9 dB
+     - 151
+     - 128
+   * - 2048
+     - 512
+     - 5.12
+     - 5 kHz
+     - 2.18 %
+     - 5 kHz
+     - 3.9 dB
+     - 179
+     - 104
+   * - 1024
+     - 128
+     - 5.12
+     - 20 kHz
+     - 4.26 %
+     - 20 kHz
+     - 3.9 dB
+     - 349
+     - 209
+   * - 1024
+     - 256
+     - 5.12
+     - 10 kHz
+     - 4.07 %
+     - 10 kHz
+     - 3.9 dB
+     - 334
+     - 178
+   * - 1024
+     - 512
+     - 5.12
+     - 5 kHz
+     - 3.31 %
+     - 5 kHz
+     - 3.9 dB
+     - 271
+     - 204
 
 In every protected combination of the table the recommended NEARFAR still
 lies above the largest ratio, so the sidelobes of one terminal without noise
 pass neither near-far rule anywhere in the range. The factor of two that the
-recommendation keeps for noise and for other terminals shrinks, though, to
-1.16 for N_W 2048 with M 128 at 5.12 Mcps, 1.28 for N_W 4096 with M 512 at
-5.12 Mcps and 1.44 for N_W 4096 with M 256 at 5.12 Mcps. The other
-combinations of N_W and M have not been profiled beyond 3 kHz.
+recommendation keeps for noise and for other terminals shrinks, though, at
+5.12 Mcps to 1.07 for N_W 1024 with M 256, 1.16 for N_W 2048 with M 128 and
+M 512, 1.28 for N_W 4096 with M 512 and 1.44 for N_W 4096 with M 256. The
+other combinations are profiled at 5.12 Mcps only, which gives the lower chip
+rates up to their own ±1/(2·M·Tc).
 
 The thresholds of the operating point are sized for L 16. A carrier of N_W
 4096 and M 512 (L 8) sums half as many DPDI terms, so its noise statistic
