@@ -309,7 +309,7 @@ double peak_of(const Placed& ref, Hyp&& hyp) {
 
 // A peak of 0 takes the terminal's peak in the same domain
 template <class Hyp, class Word>
-CellShares cell_shares(const StudyCarrier& carrier, const Placed& ref, const Ended& e,
+CellShares cell_shares(const Placed& ref, const Ended& e,
                        Hyp&& hyp, Word&& word, double peak = 0) {
   if (peak <= 0) peak = peak_of(ref, hyp);
   CellShares c;
@@ -322,7 +322,6 @@ CellShares cell_shares(const StudyCarrier& carrier, const Placed& ref, const End
     if (j < e.end_slot || e.ending == Ending::kMdp) c.cpre = std::max(c.cpre, cpre / peak);
     if (j == e.end_slot) c.cuw = cuw / peak;
   }
-  (void)carrier;
   return c;
 }
 
@@ -348,7 +347,7 @@ Explanation explain(const StrongOptions& opt, const StudyCarrier& carrier, const
       cpre = std::max({w.t_early, w.t_ontime, w.t_late});
       cuw = std::max({w.u_early, w.u_ontime, w.u_late});
     };
-    return cell_shares(carrier, ref, e, hyp, word, peak);
+    return cell_shares(ref, e, hyp, word, peak);
   };
   auto peak_in = [&](const std::vector<Cdouble>& x) {
     return peak_of(ref, [&](int slot, int h, int sig) {
@@ -369,7 +368,7 @@ Explanation explain(const StrongOptions& opt, const StudyCarrier& carrier, const
   };
 
   Explanation x;
-  x.fixed = cell_shares(carrier, ref, e, fixed_hyp, fixed_word);
+  x.fixed = cell_shares(ref, e, fixed_hyp, fixed_word);
   x.noisy = shares_of(samples(true, -1, false), 0);
   const std::vector<Cdouble> clean = samples(false, -1, false);
   const double peak = peak_in(clean);
