@@ -775,14 +775,14 @@ acquired either.
 
 The table covers the offsets of the requirements, up to 3 kHz. The frequency
 estimator is unambiguous up to ±1/(2·M·Tc), and the random top-level tests
-place terminals up to 0.97 of that. At ±1/(2·M·Tc) the peak has fallen by
-3.9 dB and the sidelobes have not, so the largest ratio grows towards the end
-of the range. There the largest cell is one of the CUW word, compared with
-the peak of the word before. The profile on a grid of offsets up to
-±1/(2·M·Tc), or up to 3 kHz where that is wider, in steps of a twentieth of
-1/(2·M·Tc), gives the figures below. The ratio depends on the offset only
-through f·Tc, so the rows at 2.56 and 1.28 Mcps repeat those at 5.12 Mcps
-wherever their range allows.
+place terminals up to 0.97 of that. At ±1/(2·M·Tc) the peak has fallen by 3.9
+dB and the sidelobes have not, so the largest ratio grows towards the end of
+the range. There, for six of the nine combinations of N_W and M, the largest
+cell is one of the CUW word, compared with the peak of the word before. The
+profile on a grid of offsets up to ±1/(2·M·Tc), or up to 3 kHz where that is
+wider, in steps of a twentieth of 1/(2·M·Tc), gives the figures below. The
+ratio depends on the offset only through f·Tc, so the rows at 2.56 and 1.28
+Mcps repeat those at 5.12 Mcps wherever their range allows.
 
 .. list-table:: Largest sidelobe ratio over the estimator's range (make mc-sidelobes-range, make mc-sidelobes-range-other)
    :header-rows: 1
