@@ -134,19 +134,20 @@ Synthesis
 ---------
 
 The whole block was last synthesized with ``make synth`` on a copy at commit
-e48626a, which has the comparison of an ending with the near-far values and
-the registered ring access of nd_sample_mem. The later commits change only
-testbenches, documents and two comments in the RTL. Every memory is mapped to
-the macros and nothing is mocked. Yosys and the timing took 1 h 35 min and
-3.8 GB on a machine shared with a unit layout, gate-level builds and the CI
-checks. Timing is for the slow corner on the synthesized netlist, with ideal
+6d304a0. Its RTL differs from that of commit e48626a, which has the comparison
+of an ending with the near-far values and the registered ring access of
+nd_sample_mem, only in two comments, and the run gave the same netlist figures
+as the run at e48626a. Every memory is mapped to the macros and nothing is
+mocked. Yosys and the timing took 58 min and 3.75 GB at 6d304a0 (1 h 35 min
+and 3.8 GB at e48626a), on a machine shared with a unit layout and simulations.
+Timing is for the slow corner on the synthesized netlist, with ideal
 clocks and without the buffering that placement adds.
 
 .. list-table::
    :header-rows: 1
 
    * - Figure
-     - Result at e48626a
+     - Result at 6d304a0 and e48626a
    * - Cells
      - 783,351, of which 110,474 are flops
    * - Area
@@ -170,7 +171,7 @@ registers of nd_search and nd_verify that take the data, which is why
 nd_sample_mem shows 1,208 cells where it had 19,288 at commit 0a4f130, and
 nd_search 151,766 where it had 133,380.
 
-.. list-table:: Cells, area and worst slack of each unit at e48626a
+.. list-table:: Cells, area and worst slack of each unit at 6d304a0 and e48626a
    :header-rows: 1
 
    * - Unit
@@ -318,10 +319,11 @@ The coarse netlist of an earlier snapshot (Yosys after ``proc``, ``opt`` and
 operators. A comparison with zero is the sign bit of a subtraction and was not
 counted. The paths found are listed below. No path holds a multiply followed
 by a wide add. ``make wide-paths`` (scripts/wide_paths.py) repeats the search
-on the whole block, from register outputs only: at commit e48626a, which has
-the comparison before an ending and the registered ring access, it found no
-register-to-register path through two such operators among the 39,798 cells
-of the coarse netlist (0a4f130, feb683e and ce53ec4 gave the same). The paths listed below
+on the whole block, from register outputs only: at commit 6d304a0, as at
+commit e48626a, which has the comparison before an ending and the registered
+ring access, it found no register-to-register path through two such operators
+among the 39,798 cells of the coarse netlist (0a4f130, feb683e and ce53ec4 gave
+the same). The paths listed below
 are those of the earlier snapshot, one of which started at an input port.
 
 .. list-table::
