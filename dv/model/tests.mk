@@ -143,3 +143,32 @@ STRONG_GUARDS := --guard 0x40/all/mdp --guard 0x40/all/both --guard 0x10/all/bot
     --guard 0x40/64/mdp
 mc-guard: $(MODEL_BUILD)/nd_mc
 	$(MODEL_BUILD)/nd_mc --threads $(MC_THREADS) --operating --fixed $(STRONG_GUARDS)
+
+# Strong terminals of one signature on an N_W 2048, M 128, R 5, N_MD 3 carrier, outside CI. The
+# case target replays carrier 8 of top_random_2 at TOP_SEED=13 in the model, as drawn and with
+# noise, terminals or offsets taken away. The pair target measures the false reports near two
+# terminals 10 to 60 chips apart, and the context target the same near a third terminal of
+# another signature, on noise alone, and at one terminal near the threshold.
+PAIR_MC := $(MODEL_BUILD)/nd_pair_mc
+PAIR_THREADS ?= 2
+PAIR_TRIALS ?= 2400
+PAIR_RUN = $(PAIR_MC) --pairs --threads $(PAIR_THREADS)
+.PHONY: mc-same-sig-case mc-same-sig-pair mc-same-sig-context
+
+$(PAIR_MC): $(MODEL_LIB_SRCS) $(MODEL_HDRS) $(MODEL_DIR)/nd_pair_mc.cpp \
+    $(MODEL_DIR)/nd_false_alarm_mc.cpp $(MODEL_DIR)/nd_mc.h $(MODEL_DIR)/nd_mc_acquisition.h \
+    dv/top/tb_levels.h dv/top/tb_nearfar.h
+	@mkdir -p $(MODEL_BUILD)
+	$(MODEL_CXX) $(MODEL_CXXFLAGS) -pthread -I$(MODEL_DIR) -Idv/top -o $@ $(MODEL_LIB_SRCS) \
+	    $(MODEL_DIR)/nd_false_alarm_mc.cpp $(MODEL_DIR)/nd_pair_mc.cpp
+
+mc-same-sig-case: $(PAIR_MC)
+	$(PAIR_MC) --scenario 13 --test 2 --carrier 8
+
+mc-same-sig-pair: $(PAIR_MC)
+	$(PAIR_RUN) --trials $(PAIR_TRIALS)
+
+mc-same-sig-context: $(PAIR_MC)
+	$(PAIR_RUN) --trials 1200 --third
+	$(PAIR_RUN) --trials 1200 --noise-only
+	$(PAIR_RUN) --trials 1200 --single --low-db -19 --high-db -16

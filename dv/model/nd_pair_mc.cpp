@@ -1,0 +1,1178 @@
+// Same-signature pair study
+
+#include <algorithm>
+#include <atomic>
+#include <chrono>
+#include <cmath>
+#include <cstdio>
+#include <cstdlib>
+#include <cstring>
+#include <random>
+#include <string>
+#include <thread>
+#include <vector>
+
+#include "nd_channel.h"
+#include "nd_mc.h"
+#include "nd_mc_acquisition.h"
+#include "nd_model.h"
+#include "tb_levels.h"
+#include "tb_nearfar.h"
+
+namespace {
+
+using nd::CarrierConfig;
+using nd::Terminal;
+
+constexpr uint64_t kStreamCycles = 2000000;
+constexpr uint16_t kFirstGoldCode = 1;
+constexpr uint16_t kSecondGoldCode = 0x0b5d;
+constexpr uint32_t kCapacityReal = 332;
+constexpr uint16_t kGainInit = 0x190;
+constexpr double kNoiseRms = 64.0;
+constexpr double kTargetRate = 1e-3;
+
+// Scenario of top_random_N
+//
+// The draws below repeat those of run_random in dv/top/test_random.cpp call for call, because
+// the scenario of a seed is only reproduced when every draw before it is. Keep them in step with
+// that file.
+
+class Random {
+ public:
+  explicit Random(uint64_t seed) : rng_(seed) {}
+  uint64_t below(uint64_t n) { return n ? rng_() % n : 0; }
+  int range(int low, int high) { return low + static_cast<int>(below(high - low + 1)); }
+  double uniform(double low, double high) {
+    return low + (high - low) * std::uniform_real_distribution<double>(0.0, 1.0)(rng_);
+  }
+  bool chance(double p) { return uniform(0.0, 1.0) < p; }
+
+ private:
+  std::mt19937_64 rng_;
+};
+
+struct Span {
+  uint64_t begin = 0;
+  uint64_t end = 0;
+  CarrierConfig cfg;
+  bool exact = true;
+};
+
+struct Commit {
+  uint64_t beat = 0;
+  CarrierConfig cfg;
+};
+
+struct ScenarioCarrier {
+  int number = 0;
+  CarrierConfig cfg;
+  bool noise_only = false;
+  uint64_t beats = 0;
+  std::vector<Span> spans;
+  std::vector<Terminal> terminals;
+  uint64_t code_beat = 0;
+  std::vector<Commit> commits;  // planned commits of this carrier after the first
+};
+
+struct Scenario {
+  uint64_t seed = 0;
+  uint32_t capacity = kCapacityReal;
+  bool code_change = false;
+  std::vector<ScenarioCarrier> carriers;
+};
+
+double cycles_per_beat(uint32_t capacity, int rate) {
+  return static_cast<double>(capacity) / (2 << rate);
+}
+
+CarrierConfig carrier_config(int rate, int nw_code, int m_code, int r, int nmd) {
+  CarrierConfig c;
+  c.enable = true;
+  c.rate = rate;
+  c.nw_code = nw_code;
+  c.m_code = m_code;
+  c.r = r;
+  c.nmd = nmd;
+  c.agc_gain_init = kGainInit;
+  c.xi_cpre = 0x80;
+  c.xi_cuw = 0x80;
+  c.xi_ver = 0x80;
+  return c;
+}
+
+CarrierConfig draw_config(Random& rnd, uint32_t capacity, double cycles) {
+  const CarrierConfig op = tb::operating_point();
+  int wide_tries = rnd.chance(0.5) ? 40 : 0;
+  for (;;) {
+    bool wide = wide_tries > 0;
+    int nw_code = wide ? rnd.range(1, 2) : rnd.range(0, 2);
+    int m_code = wide ? rnd.range(0, nw_code - 1) : rnd.range(0, 2);
+    CarrierConfig c = carrier_config(rnd.range(0, 2), nw_code, m_code, 4, op.nmd);
+    c.window_offset = static_cast<uint16_t>(rnd.below(c.nw()));
+    c.xi_cpre = op.xi_cpre;
+    c.xi_ver = op.xi_ver;
+    c.xi_cuw = op.xi_cuw;
+    if (c.nw() / c.m() < op.nw() / op.m()) {
+      c.nmd = rnd.range(0, 3);
+      c.xi_cpre = static_cast<uint8_t>(rnd.range(0x50, 0xa0));
+      c.xi_ver = static_cast<uint8_t>(rnd.range(0x28, c.xi_cpre));
+      c.xi_cuw = static_cast<uint8_t>(rnd.range(0x50, 0xa0));
+    }
+    double chip = 2 * cycles_per_beat(capacity, c.rate);
+    int longest = static_cast<int>((cycles - c.window_offset * chip) / (c.nw() * chip)) - 3;
+    if (wide) --wide_tries;
+    if (wide) longest -= 2;
+    if (longest < (wide ? op.r : 4)) continue;
+    c.r = rnd.range(wide ? op.r : 4, std::min(16, longest));
+    return c;
+  }
+}
+
+bool admits(const std::vector<ScenarioCarrier>& carriers, uint32_t capacity) {
+  std::vector<CarrierConfig> set(nd::kNumCarriers);
+  for (CarrierConfig& c : set) c.enable = false;
+  for (const ScenarioCarrier& k : carriers) set[k.number] = k.cfg;
+  return nd::admission_check(set, static_cast<uint16_t>(capacity));
+}
+
+double span_slot(const Span& s, int slot) {
+  return static_cast<double>(s.begin) + 2.0 * (s.cfg.window_offset + double(slot) * s.cfg.nw());
+}
+
+void place_terminals(Random& rnd, ScenarioCarrier& k, const Span& s) {
+  const CarrierConfig& cfg = s.cfg;
+  int nw = cfg.nw();
+  double words_beats = 2.0 * nw * (cfg.r + 1);
+  int last_slot = 0;
+  while (span_slot(s, last_slot + 1) + words_beats + 4.0 * nw + 400 <= static_cast<double>(s.end))
+    ++last_slot;
+  if (last_slot < 1) return;
+  int count = rnd.range(2, 5);
+  double edge = 1.28e6 * (1 << cfg.rate) / (2.0 * cfg.m());
+  std::vector<int> used;
+  for (int n = 0; n < count; ++n) {
+    Terminal t;
+    int slot = rnd.range(1, last_slot);
+    double h;
+    if (rnd.chance(0.2)) {
+      static const double edges[] = {0, 0.5, 1, 190, 190.5, 191};
+      h = edges[rnd.below(6)];
+      if (!s.exact) h = h < 95 ? h + 3 : h - 3;
+    } else {
+      h = s.exact ? 0.5 * static_cast<double>(rnd.below(383)) : rnd.range(6, 370) * 0.5;
+    }
+    do {
+      t.sig = rnd.range(0, 15);
+    } while (std::find(used.begin(), used.end(), t.sig) != used.end());
+    used.push_back(t.sig);
+    t.start_half = span_slot(s, slot) + h;
+    t.freq_hz = rnd.chance(0.25) ? (rnd.chance(0.5) ? 1 : -1) * rnd.uniform(0.9, 0.97) * edge
+                                 : rnd.uniform(-0.9, 0.9) * edge;
+    double crossing = tb::crossing_db(cfg, t.freq_hz);
+    double sure = tb::sure_level(cfg, t.freq_hz);
+    double margin = rnd.chance(0.25) ? rnd.uniform(-3.0, 7.0) : rnd.uniform(8.0, 17.0);
+    t.ec_n0_db = std::min(0.0, crossing + margin);
+    if (std::isfinite(sure) && rnd.chance(0.4)) t.ec_n0_db = sure;
+    t.phase = rnd.uniform(0.0, 6.28);
+    t.words = cfg.r;
+    t.cuw = rnd.chance(0.85);
+    k.terminals.push_back(t);
+    if (n == 0 && rnd.chance(0.4)) {
+      Terminal u = t;
+      if (rnd.chance(0.5) && h <= 180) {
+        int chips = rnd.range(4, std::min(95, static_cast<int>((191 - h) / 2)));
+        u.start_half += 2.0 * chips;
+        u.freq_hz = rnd.uniform(-0.8, 0.8) * edge;
+      } else {
+        do {
+          u.sig = rnd.range(0, 15);
+        } while (std::find(used.begin(), used.end(), u.sig) != used.end());
+        used.push_back(u.sig);
+        u.ec_n0_db = std::min(0.0, t.ec_n0_db + rnd.uniform(-2.0, 2.0));
+        u.freq_hz = rnd.uniform(-0.8, 0.8) * edge;
+      }
+      u.phase = rnd.uniform(0.0, 6.28);
+      k.terminals.push_back(u);
+    }
+  }
+}
+
+Scenario draw_scenario(uint64_t seed) {
+  Scenario sc;
+  sc.seed = seed;
+  Random rnd(seed * 7919 + 17);
+
+  // Ring, coalescing and AXI slave draws, unused here
+  rnd.below(3);
+  rnd.range(1, 4);
+  rnd.chance(0.5);
+  rnd.range(30, 100);
+  rnd.range(30, 100);
+  rnd.range(40, 1500);
+  rnd.range(0, 50);
+  sc.capacity = seed % 2 ? kCapacityReal : kCapacityReal / 2;
+
+  // Carriers and their first configurations
+  sc.code_change = seed % 4 >= 2;
+  double code_cycle = kStreamCycles * rnd.uniform(0.45, 0.6);
+  double budget = sc.code_change ? kStreamCycles * 0.45 : kStreamCycles;
+  std::vector<ScenarioCarrier>& carriers = sc.carriers;
+  std::vector<int> numbers(nd::kNumCarriers);
+  for (int c = 0; c < nd::kNumCarriers; ++c) numbers[c] = c;
+  int active = rnd.range(4, 8);
+  for (int n = 0; n < active; ++n) {
+    int pick = static_cast<int>(rnd.below(numbers.size()));
+    ScenarioCarrier k;
+    k.number = numbers[pick];
+    numbers.erase(numbers.begin() + pick);
+    k.cfg = draw_config(rnd, sc.capacity, budget);
+    carriers.push_back(k);
+    for (int tries = 0; tries < 20 && !admits(carriers, sc.capacity); ++tries)
+      carriers.back().cfg = draw_config(rnd, sc.capacity, budget);
+    if (!admits(carriers, sc.capacity)) carriers.pop_back();
+  }
+  for (size_t n = 0; n < carriers.size(); ++n) carriers[n].noise_only = n < 2 && rnd.chance(0.5);
+  for (ScenarioCarrier& k : carriers) {
+    k.beats =
+        static_cast<uint64_t>(kStreamCycles / cycles_per_beat(sc.capacity, k.cfg.rate)) & ~1ull;
+    Span first;
+    first.begin = 0;
+    first.end = k.beats;
+    first.cfg = k.cfg;
+    k.spans.push_back(first);
+    if (sc.code_change) {
+      k.code_beat = static_cast<uint64_t>(code_cycle / cycles_per_beat(sc.capacity, k.cfg.rate));
+      k.spans.back().end = k.code_beat;
+      Span after = first;
+      after.begin = k.code_beat;
+      after.exact = false;
+      k.spans.push_back(after);
+    }
+  }
+
+  // Reconfiguration and disable of one carrier each
+  for (int kind = 0; kind < 2; ++kind) {
+    ScenarioCarrier& k = carriers[rnd.below(carriers.size())];
+    Span& s = k.spans.front();
+    if (k.spans.size() > (sc.code_change ? 2u : 1u)) continue;
+    int nw = s.cfg.nw();
+    int slot = 0;
+    double at = rnd.uniform(0.15, 0.35) * static_cast<double>(s.end);
+    while (span_slot(s, slot + 1) <= at) ++slot;
+    uint64_t beat = static_cast<uint64_t>(span_slot(s, slot)) + nw;
+    uint64_t boundary = static_cast<uint64_t>(span_slot(s, slot + 1));
+    if (boundary + 4ull * nw >= s.end) continue;
+    Commit a;
+    a.beat = beat;
+    a.cfg = s.cfg;
+    Span next = s;
+    next.begin = boundary;
+    if (kind == 0) {
+      a.cfg.r = std::max(4, std::min(16, a.cfg.r + rnd.range(-3, 3)));
+      a.cfg.nmd = rnd.range(0, 3);
+      a.cfg.window_offset = static_cast<uint16_t>(rnd.below(nw));
+      a.cfg.xi_cpre = static_cast<uint8_t>(rnd.range(0x50, 0xa0));
+      a.cfg.xi_ver = static_cast<uint8_t>(rnd.range(0x20, 0x50));
+      next.cfg = a.cfg;
+      s.end = boundary;
+      k.spans.insert(k.spans.begin() + 1, next);
+      k.commits.push_back(a);
+    } else {
+      a.cfg.enable = false;
+      Commit on;
+      on.cfg = s.cfg;
+      on.beat = boundary + static_cast<uint64_t>(rnd.range(1, 3)) * nw + 2 * rnd.below(nw / 2);
+      next.begin = on.beat;
+      s.end = boundary;
+      k.spans.insert(k.spans.begin() + 1, next);
+      k.commits.push_back(a);
+      k.commits.push_back(on);
+    }
+  }
+
+  // Terminals in every span that stays configured long enough
+  for (ScenarioCarrier& k : carriers) {
+    if (k.noise_only) continue;
+    for (const Span& s : k.spans) place_terminals(rnd, k, s);
+  }
+  return sc;
+}
+
+// Runs of one carrier through the block model
+
+struct Variant {
+  std::string name;
+  bool noise = true;
+  bool zero_freq = false;
+  std::vector<int> drop;  // terminal indices left out
+  std::vector<int> keep;  // when not empty, the only terminals kept
+};
+
+CarrierConfig held_config(CarrierConfig cfg, uint16_t nearfar) {
+  cfg.nearfar = nearfar;
+  return CarrierConfig::from_regs(cfg.cfg0(), cfg.cfg1(), cfg.cfg2(), cfg.cfg3());
+}
+
+bool kept(const Variant& v, int index) {
+  if (std::find(v.drop.begin(), v.drop.end(), index) != v.drop.end()) return false;
+  return v.keep.empty() || std::find(v.keep.begin(), v.keep.end(), index) != v.keep.end();
+}
+
+// Block model of one carrier, with the beat at which each word record appeared
+struct Run {
+  nd::Model model;
+  std::vector<uint64_t> word_beat;
+};
+
+// Drive one carrier of a scenario alone, as the testbench streams it
+void run_carrier(const Scenario& sc, const ScenarioCarrier& k, const Variant& v, Run& run) {
+  nd::Model& model = run.model;
+  nd::GlobalConfig glb;
+  glb.capacity = static_cast<uint16_t>(sc.capacity);
+  glb.gold_code = kFirstGoldCode;
+  model.set_global(glb);
+  model.commit(k.number, held_config(k.cfg, tb::recommended_nearfar(k.cfg)));
+  glb.enable = true;
+  model.set_global(glb);
+
+  const uint64_t split = sc.code_change ? k.code_beat : k.beats;
+  uint64_t beat = 0;
+  size_t next_commit = 0;
+  for (int part = 0; part < (sc.code_change ? 2 : 1); ++part) {
+    const uint64_t begin = part ? split : 0;
+    const uint64_t end = part ? k.beats : split;
+    nd::ChannelConfig ch;
+    ch.chip_rate = 1.28e6 * (1 << k.cfg.rate);
+    ch.noise_rms = kNoiseRms;
+    ch.noise = v.noise;
+    ch.gold_code = part ? kSecondGoldCode : kFirstGoldCode;
+    ch.nw = k.cfg.nw();
+    ch.seed = sc.seed * 1000 + static_cast<uint64_t>(k.number) * 10 + part;
+    nd::Channel channel(ch);
+    for (size_t i = 0; i < k.terminals.size(); ++i) {
+      Terminal t = k.terminals[i];
+      if (t.start_half < begin || t.start_half >= end || !kept(v, int(i))) continue;
+      t.start_half -= static_cast<double>(begin);
+      if (v.zero_freq) t.freq_hz = 0.0;
+      channel.add(t);
+    }
+    const std::vector<nd::Iq> samples = channel.next(end - begin);
+
+    // Apply the code change and the planned commits at their beats
+    for (const nd::Iq& x : samples) {
+      if (part == 1 && beat == split) {
+        glb.gold_code = kSecondGoldCode;
+        model.set_global(glb);
+      }
+      while (next_commit < k.commits.size() && k.commits[next_commit].beat <= beat) {
+        const CarrierConfig& c = k.commits[next_commit].cfg;
+        model.commit(k.number, held_config(c, tb::recommended_nearfar(c)));
+        ++next_commit;
+      }
+      model.beat(k.number, x);
+      ++beat;
+      run.word_beat.resize(model.words.size(), beat);
+    }
+  }
+}
+
+// Restart of the carrier in force at a beat
+const nd::Model::Restart* restart_at(const nd::Model& model, int carrier, uint64_t beat) {
+  const nd::Model::Restart* at = nullptr;
+  for (const nd::Model::Restart& r : model.restarts[carrier]) {
+    if (r.running && r.beat <= beat) at = &r;
+  }
+  return at;
+}
+
+uint64_t restart_beat(const nd::Model& model, int carrier, uint64_t beat) {
+  const nd::Model::Restart* r = restart_at(model, carrier, beat);
+  return r ? r->beat : 0;
+}
+
+// Report of a terminal by the rule of Pmd: its signature, a position within two half-chips of
+// its first chip and a search slot inside its preamble. base is the beat of the carrier's restart.
+bool owns_report(const Terminal& t, const nd::ReportFields& f, const CarrierConfig& cfg,
+                 uint64_t base) {
+  const int nw = cfg.nw();
+  const double local = t.start_half - double(base);
+  if (f.sig != t.sig || local < 0) return false;
+  const uint32_t pos = uint32_t(std::llround(std::floor(local))) % uint32_t(2 * nw);
+  if (nd::pos_distance(pos, f.pos, nw) > 2) return false;
+  const double slot_half = 2.0 * (double(cfg.window_offset) + double(f.slot) * nw);
+  return slot_half >= local - 2.0 * nd::kWindowChips && slot_half < local + 2.0 * nw * t.words;
+}
+
+// Signed circular distance b - a of two positions modulo 2 N_W
+double pos_offset(double a, double b, int nw) {
+  const double span = 2.0 * nw;
+  double d = std::fmod(b - a, span);
+  if (d < -span / 2) d += span;
+  if (d >= span / 2) d -= span;
+  return d;
+}
+
+const char* ending_name(nd::Ending e) {
+  return e == nd::Ending::kPti ? "PTI" : (e == nd::Ending::kMdp ? "MDP" : "reject");
+}
+
+const char* reason_name(nd::Reason r) {
+  static const char* names[] = {"none",         "missed",    "timeout",   "reconfigured",
+                                "disabled",     "duplicate", "displaced", "near-far"};
+  return names[static_cast<int>(r)];
+}
+
+// Job that created a context, in the frame of its ending
+const nd::JobRecord* creating_job(const Run& run, const nd::EndingRecord& e, uint32_t& level) {
+  const nd::Model& model = run.model;
+  const uint64_t frame = restart_beat(model, e.carrier, e.beat);
+  for (const nd::JobRecord& j : model.jobs) {
+    if (j.carrier != e.carrier || j.slot != e.context.slot || j.beat > e.beat) continue;
+    if (restart_beat(model, e.carrier, j.beat) != frame) continue;
+    for (const nd::Candidate& c : j.peaks.released) {
+      if (c.sig == e.sig && c.pos == e.pos) {
+        level = c.t;
+        return &j;
+      }
+    }
+  }
+  level = 0;
+  return nullptr;
+}
+
+// Word records of an ended context, in order
+std::vector<size_t> words_of(const Run& run, const nd::EndingRecord& e) {
+  const nd::Model& model = run.model;
+  uint64_t after = 0;
+  for (const nd::EndingRecord& y : model.endings) {
+    if (&y == &e) break;
+    if (y.ctx == e.ctx) after = y.beat;
+  }
+  std::vector<size_t> out;
+  for (size_t i = 0; i < model.words.size(); ++i) {
+    const nd::WordRecord& w = model.words[i];
+    if (w.ctx == e.ctx && w.carrier == e.carrier && run.word_beat[i] > after &&
+        run.word_beat[i] <= e.beat)
+      out.push_back(i);
+  }
+  return out;
+}
+
+// Cpre level of a context once the word ends up to a beat have been taken
+uint32_t level_at(const Run& run, const nd::EndingRecord& e, uint64_t beat) {
+  uint32_t level = 0;
+  creating_job(run, e, level);
+  for (size_t i : words_of(run, e)) {
+    const nd::WordRecord& w = run.model.words[i];
+    if (run.word_beat[i] <= beat && w.decision.passed) level = w.stats.cpre();
+  }
+  return level;
+}
+
+// Terminal, in the carrier's restart frame, whose cell a context holds
+int terminal_near(const ScenarioCarrier& k, const Variant& v, const nd::EndingRecord& y,
+                  uint64_t base) {
+  for (size_t i = 0; i < k.terminals.size(); ++i) {
+    const Terminal& t = k.terminals[i];
+    if (!kept(v, int(i))) continue;
+    nd::ReportFields f;
+    f.sig = y.sig;
+    f.pos = y.pos;
+    f.slot = uint16_t(y.context.slot);
+    if (owns_report(t, f, k.cfg, base)) return int(i);
+  }
+  return -1;
+}
+
+std::string terminal_text(const Terminal& t) {
+  char buf[200];
+  std::snprintf(buf, sizeof(buf), "sig %2d at beat %.1f, %.2f dB, %.0f Hz, phase %.3f, %s", t.sig,
+                t.start_half, t.ec_n0_db, t.freq_hz, t.phase, t.cuw ? "CUW" : "no CUW");
+  return buf;
+}
+
+// Cell of a false report
+struct FalseCell {
+  bool found = false;
+  int sig = 0;
+  uint32_t pos = 0;
+  uint32_t slot = 0;
+  int h = 0;
+  uint64_t base = 0;
+};
+
+void explain_context(const Run& run, const ScenarioCarrier& k, const Variant& v,
+                     const nd::EndingRecord& e, uint64_t base) {
+  const nd::Model& model = run.model;
+  const int nw = k.cfg.nw();
+  const uint16_t nearfar = tb::recommended_nearfar(k.cfg);
+  const nd::Context& x = e.context;
+  std::printf("  context %d: sig %d, h %d of slot %u, pos %u, ended %s (%s) at chip %llu, PW %d "
+              "MD %d\n",
+              e.ctx, e.sig, x.h, x.slot, x.pos, ending_name(e.ending), reason_name(e.reason),
+              (unsigned long long)e.chip, x.pw, x.md);
+  uint32_t created_level = 0;
+  const nd::JobRecord* j = creating_job(run, e, created_level);
+  if (j && j->t.size() == size_t(nd::kNumHyps)) {
+    std::printf("    created by the job of slot %u: T %u (%.2f %% of Tjob), Th_Cpre %u, Tprev %u, "
+                "Lmax %u, Th_search %u (NEARFAR value of the reference %u), Tjob %u\n",
+                j->slot, j->t[x.h][x.sig], 100.0 * j->t[x.h][x.sig] / std::max(1u, j->tjob),
+                j->th_cpre, j->tprev, j->lmax, j->th_search,
+                nd::nearfar_scale(std::max(j->tprev, j->lmax), nearfar), j->tjob);
+  }
+  for (size_t i : words_of(run, e)) {
+    const nd::WordRecord& w = model.words[i];
+    const uint64_t at = run.word_beat[i];
+    const uint32_t level = level_at(run, e, at - 1);
+    std::printf("    word %d at chip %llu: Cpre %u (E %u, O %u, L %u), CUW %u, level before %u, "
+                "Th_Cpre %u, Th_ver %u, Th_CUW %u, %s\n",
+                w.word, (unsigned long long)w.end_chip, w.stats.cpre(), w.stats.t_early,
+                w.stats.t_ontime, w.stats.t_late, w.stats.cuw(), level, w.th_cpre, w.th_ver,
+                w.th_cuw, w.decision.passed ? "passed" : "missed");
+
+    // Live neighbours at this word end
+    for (const nd::EndingRecord& y : model.endings) {
+      if (&y == &e || y.carrier != e.carrier || y.beat < at) continue;
+      uint32_t ignored = 0;
+      const nd::JobRecord* yj = creating_job(run, y, ignored);
+      if (!yj || yj->beat > at) continue;
+      if (nd::pos_distance(y.pos, x.pos, nw) > nd::kNearFarSpan) continue;
+      const uint32_t ylevel = level_at(run, y, at);
+      const uint32_t yvalue = nd::nearfar_scale(ylevel, nearfar);
+      const int owner = terminal_near(k, v, y, base);
+      std::printf("      beside: context %d sig %d pos %u (%+.0f half-chips), level %u, near-far "
+                  "value %u, this Cpre %.2f %% of its level, %s%s, ended %s (%s) at chip %llu\n",
+                  y.ctx, y.sig, y.pos, pos_offset(x.pos, y.pos, nw), ylevel, yvalue,
+                  ylevel ? 100.0 * w.stats.cpre() / ylevel : 0.0,
+                  owner >= 0 ? "terminal " : "no terminal",
+                  owner >= 0 ? std::to_string(owner).c_str() : "", ending_name(y.ending),
+                  reason_name(y.reason), (unsigned long long)y.chip);
+    }
+  }
+}
+
+// Reports of one run of a carrier, and the false ones explained
+std::vector<FalseCell> list_reports(const Run& run, const ScenarioCarrier& k, const Variant& v,
+                                    bool explain) {
+  const nd::Model& model = run.model;
+  std::vector<FalseCell> falses;
+  for (const nd::ReportRecord& r : model.reports) {
+    const nd::ReportFields& f = r.fields;
+    if (f.carrier != k.number) continue;
+    const nd::Model::Restart* restart = restart_at(model, k.number, r.beat);
+    const uint64_t base = restart ? restart->beat : 0;
+    const CarrierConfig& cfg = restart ? restart->cfg : k.cfg;
+    int owner = -1;
+    for (size_t i = 0; i < k.terminals.size() && owner < 0; ++i) {
+      if (kept(v, int(i)) && owns_report(k.terminals[i], f, cfg, base)) owner = int(i);
+    }
+    std::printf("  report: sig %d slot %u pos %u %s PW %d MD %d, Cpre level %u, CUW level %u, "
+                "noise %u, frame from beat %llu: %s%s\n",
+                f.sig, f.slot, f.pos, ending_name(f.ending), f.pw, f.md, f.cpre, f.cuw, f.noise,
+                (unsigned long long)base, owner >= 0 ? "terminal " : "FALSE",
+                owner >= 0 ? std::to_string(owner).c_str() : "");
+    if (owner >= 0) continue;
+    FalseCell cell;
+    cell.found = true;
+    cell.sig = f.sig;
+    cell.pos = f.pos;
+    cell.slot = f.slot;
+    cell.base = base;
+    for (const nd::EndingRecord& e : model.endings) {
+      if (e.ctx != r.ctx || e.chip != r.chip || e.carrier != k.number || e.beat != r.beat)
+        continue;
+      cell.h = e.context.h;
+      if (explain) explain_context(run, k, v, e, base);
+    }
+    falses.push_back(cell);
+  }
+  return falses;
+}
+
+// What a variant does at the cell of the first run's false report
+void follow_cell(const Run& run, const ScenarioCarrier& k, const Variant& v,
+                 const FalseCell& cell) {
+  const nd::Model& model = run.model;
+  const uint16_t nearfar = tb::recommended_nearfar(k.cfg);
+  for (const nd::JobRecord& j : model.jobs) {
+    if (j.carrier != k.number || j.slot + 2 < cell.slot || j.slot > cell.slot + 1 ||
+        j.t.size() != size_t(nd::kNumHyps) ||
+        restart_beat(model, k.number, j.beat) != cell.base)
+      continue;
+    bool released = false;
+    for (const nd::Candidate& c : j.peaks.released) released |= c.sig == cell.sig && c.h == cell.h;
+    const uint32_t t = j.t[cell.h][cell.sig];
+    std::printf("  cell sig %d h %d in the job of slot %u: T %u (%.2f %% of Tjob %u), Th_Cpre %u, "
+                "NEARFAR value of the reference %u, Th_search %u, %s\n",
+                cell.sig, cell.h, j.slot, t, 100.0 * t / std::max(1u, j.tjob), j.tjob, j.th_cpre,
+                nd::nearfar_scale(std::max(j.tprev, j.lmax), nearfar), j.th_search,
+                released ? "released" : "not released");
+  }
+  for (const nd::EndingRecord& e : model.endings) {
+    if (e.carrier != k.number || e.sig != cell.sig || e.context.slot != cell.slot ||
+        nd::pos_distance(e.pos, cell.pos, k.cfg.nw()) > 2 ||
+        restart_beat(model, k.number, e.beat) != cell.base)
+      continue;
+    explain_context(run, k, v, e, cell.base);
+  }
+}
+
+// Noise-free floating-point samples of some terminals of a carrier, from its restart at base
+std::vector<nd::Cdouble> quiet_samples(const ScenarioCarrier& k, const std::vector<int>& set,
+                                       bool zero_freq, uint64_t base, size_t count) {
+  const CarrierConfig& c = k.cfg;
+  nd::ChannelConfig ch;
+  ch.chip_rate = 1.28e6 * (1 << c.rate);
+  ch.noise_rms = kNoiseRms;
+  ch.noise = false;
+  ch.gold_code = kFirstGoldCode;
+  ch.nw = c.nw();
+  nd::Channel channel(ch);
+  for (int i : set) {
+    Terminal t = k.terminals[size_t(i)];
+    t.start_half -= double(base);
+    if (zero_freq) t.freq_hz = 0.0;
+    channel.add(t);
+  }
+  return channel.next_float(count);
+}
+
+// Largest of the early, on-time and late statistics
+double cpre_float(const nd::WordStatsFloat& w) {
+  return std::max(w.t_early, std::max(w.t_ontime, w.t_late));
+}
+
+// Noise-free floating-point Cpre statistic of the false cell in each data slot, against the
+// largest own statistic of the terminals near it, each alone at its own offset
+void float_profile(const ScenarioCarrier& k, const std::vector<int>& set, bool zero_freq,
+                   const FalseCell& cell, const std::vector<int>& references, const char* name) {
+  const CarrierConfig& c = k.cfg;
+  const int nw = c.nw();
+  const nd::Codes codes = nd::make_codes(kFirstGoldCode);
+  const int last = int(cell.slot) + c.r;
+  const size_t count = size_t(2 * (uint64_t(c.window_offset) + uint64_t(last + 2) * nw));
+  const std::vector<nd::Cdouble> r = quiet_samples(k, set, zero_freq, cell.base, count);
+  std::vector<std::vector<nd::Cdouble>> alone;
+  for (int i : references) alone.push_back(quiet_samples(k, {i}, false, cell.base, count));
+  std::printf("  %-44s", name);
+  for (int slot = int(cell.slot) - 2; slot <= last; ++slot) {
+    const size_t first = size_t(2 * (uint64_t(c.window_offset) + uint64_t(slot) * nw));
+    const double x =
+        cpre_float(nd::word_stats_float(r, first, cell.h, cell.sig, nw, c.m(), codes));
+    double peak = 0;
+    for (size_t n = 0; n < references.size(); ++n) {
+      const Terminal& t = k.terminals[size_t(references[n])];
+      const double local = t.start_half - double(cell.base);
+      const int own_slot = int(std::floor((local / 2.0 - c.window_offset) / nw));
+      const double h = local - 2.0 * (c.window_offset + double(own_slot) * nw);
+      if (slot < own_slot || slot >= own_slot + t.words || h < 1) continue;
+      const int hi = int(std::lround(h));
+      for (int d = -1; d <= 1; ++d) {
+        peak = std::max(peak, cpre_float(nd::word_stats_float(alone[n], first, hi + d, t.sig, nw,
+                                                              c.m(), codes)));
+      }
+    }
+    if (peak > 0) std::printf(" %d:%.2f", slot, 100.0 * x / peak);
+  }
+  std::printf("\n");
+}
+
+int run_scenario(int test, int top_seed, int carrier) {
+  const uint64_t seed = uint64_t(test) + 4 * (uint64_t(top_seed) - 1);
+  std::printf("scenario of top_random_%d TOP_SEED=%d (seed %llu), carrier %d\n", test, top_seed,
+              (unsigned long long)seed, carrier);
+  const Scenario sc = draw_scenario(seed);
+  const ScenarioCarrier* found = nullptr;
+  for (const ScenarioCarrier& k : sc.carriers) {
+    if (k.number == carrier) found = &k;
+  }
+  if (!found) {
+    std::printf("FAIL: carrier %d is not in the scenario\n", carrier);
+    return 1;
+  }
+  const ScenarioCarrier& k = *found;
+  const CarrierConfig& c = k.cfg;
+  std::printf("carrier %d: %.2f Mcps, N_W %d, M %d, R %d, N_MD %d, offset %d, xi 0x%02x 0x%02x "
+              "0x%02x, NEARFAR %u, capacity %u, %llu beats%s\n",
+              k.number, 1.28 * (1 << c.rate), c.nw(), c.m(), c.r, c.nmd, c.window_offset,
+              c.xi_cpre, c.xi_ver, c.xi_cuw, tb::recommended_nearfar(c), sc.capacity,
+              (unsigned long long)k.beats, k.noise_only ? ", noise only" : "");
+  if (sc.code_change)
+    std::printf("gateway code 0x%x from beat %llu\n", kSecondGoldCode,
+                (unsigned long long)k.code_beat);
+  for (const Commit& a : k.commits)
+    std::printf("commit at beat %llu: enable %d, R %d, N_MD %d, offset %d\n",
+                (unsigned long long)a.beat, a.cfg.enable, a.cfg.r, a.cfg.nmd, a.cfg.window_offset);
+  for (size_t i = 0; i < k.terminals.size(); ++i)
+    std::printf("terminal %zu: %s\n", i, terminal_text(k.terminals[i]).c_str());
+
+  // Reproduce the run and explain its false reports
+  Variant drawn;
+  drawn.name = "as drawn";
+  std::printf("\nrun: %s\n", drawn.name.c_str());
+  Run first;
+  run_carrier(sc, k, drawn, first);
+  const std::vector<FalseCell> falses = list_reports(first, k, drawn, true);
+  if (falses.empty()) {
+    std::printf("FAIL: no false report on carrier %d, the scenario is not reproduced\n", carrier);
+    return 1;
+  }
+
+  // Terminals within the near-far span of the false cell, and the signature they share
+  const FalseCell& cell = falses.front();
+  std::vector<int> related;
+  for (size_t i = 0; i < k.terminals.size(); ++i) {
+    const Terminal& t = k.terminals[i];
+    const double local = t.start_half - double(cell.base);
+    if (local < 0) continue;
+    const double d = pos_offset(std::fmod(local, 2.0 * c.nw()), cell.pos, c.nw());
+    if (std::fabs(d) > nd::kNearFarSpan) continue;
+    related.push_back(int(i));
+    std::printf("terminal %zu lies %+.1f half-chips from the false cell\n", i, -d);
+  }
+  std::vector<int> pair;
+  for (int i : related) {
+    for (int j : related) {
+      if (i != j && k.terminals[size_t(i)].sig == k.terminals[size_t(j)].sig) {
+        pair.push_back(i);
+        break;
+      }
+    }
+  }
+
+  // Variants of the same run
+  std::vector<Variant> variants;
+  Variant quiet;
+  quiet.name = "noise off";
+  quiet.noise = false;
+  variants.push_back(quiet);
+  for (int i : related) {
+    Variant without;
+    without.name = "without terminal " + std::to_string(i);
+    without.drop.push_back(i);
+    variants.push_back(without);
+  }
+  Variant still;
+  still.name = "every offset at 0 Hz";
+  still.zero_freq = true;
+  variants.push_back(still);
+  if (!pair.empty()) {
+    Variant only;
+    only.name = "only the terminals of one signature near the cell";
+    only.keep = pair;
+    variants.push_back(only);
+    Variant only_still = only;
+    only_still.name = only.name + ", at 0 Hz";
+    only_still.zero_freq = true;
+    variants.push_back(only_still);
+    for (int i : pair) {
+      Variant single;
+      single.name = "terminal " + std::to_string(i) + " alone";
+      single.keep.push_back(i);
+      variants.push_back(single);
+    }
+  }
+
+  for (const Variant& v : variants) {
+    std::printf("\nrun: %s\n", v.name.c_str());
+    Run run;
+    run_carrier(sc, k, v, run);
+    const std::vector<FalseCell> f = list_reports(run, k, v, false);
+    bool same = false;
+    for (const FalseCell& x : f) {
+      same |= x.sig == cell.sig && x.slot == cell.slot && x.base == cell.base &&
+              nd::pos_distance(x.pos, cell.pos, c.nw()) <= 2;
+    }
+    std::printf("  %zu false reports, the one of the first run %s\n", f.size(),
+                same ? "remains" : "is gone");
+    follow_cell(run, k, v, cell);
+  }
+
+  // Noise-free statistics of the cell against the strongest terminal near it
+  std::printf("\nnoise-free floating point, cell sig %d h %d from slot %u, %% of the largest own "
+              "Cpre of the terminals near it, each alone, by data slot\n",
+              cell.sig, cell.h, cell.slot);
+  float_profile(k, related, false, cell, related, "every terminal near the cell");
+  float_profile(k, related, true, cell, related, "every terminal near the cell, at 0 Hz");
+  if (!pair.empty()) {
+    float_profile(k, pair, false, cell, related, "terminals of one signature");
+    float_profile(k, pair, true, cell, related, "terminals of one signature, at 0 Hz");
+  }
+  for (int i : related) {
+    const std::string name = "terminal " + std::to_string(i) + " alone";
+    float_profile(k, {i}, false, cell, related, name.c_str());
+  }
+  for (int i : related) {
+    std::vector<int> rest;
+    for (int j : related) {
+      if (j != i) rest.push_back(j);
+    }
+    const std::string name = "without terminal " + std::to_string(i);
+    float_profile(k, rest, false, cell, related, name.c_str());
+  }
+  return 0;
+}
+
+// Monte Carlo of two terminals of one signature
+
+struct PairOptions {
+  int trials = 3000;
+  unsigned threads = 2;
+  uint64_t seed = 2027;
+  double max_offset_hz = 3000.0;
+  double min_chips = 10.0;
+  double max_chips = 60.0;
+  double low_db = -3.0;
+  double high_db = 0.0;
+  int examples = 8;
+  bool third = false;   // a third terminal of another signature in the window
+  bool single = false;  // the earlier terminal alone
+  bool none = false;    // noise alone
+};
+
+constexpr int kPairSlot = 3;
+constexpr int kSeparationBins = 5;
+
+CarrierConfig pair_config() {
+  CarrierConfig c = carrier_config(2, 1, 0, 5, 3);
+  const CarrierConfig op = tb::operating_point();
+  c.xi_cpre = op.xi_cpre;
+  c.xi_ver = op.xi_ver;
+  c.xi_cuw = op.xi_cuw;
+  return c;
+}
+
+struct PairFalse {
+  nd::ReportFields f;
+  double from_first = 0;   // half-chips from the earlier terminal
+  double from_second = 0;
+  uint32_t own_level = 0;  // largest Cpre level of the terminals' own reports
+};
+
+struct PairTrial {
+  Terminal a;
+  Terminal b;
+  Terminal c;
+  double chips = 0;
+  int own_a = 0;
+  int own_b = 0;
+  int own_c = 0;
+  int lost = 0;  // terminals whose only reports are MDP endings with PW <= MD
+  std::vector<PairFalse> falses;
+};
+
+// MDP ending that a rule of at least as many passed words as missed ones would reject
+bool weak_mdp(const nd::ReportFields& f) { return f.ending == nd::Ending::kMdp && f.pw - 1 < f.md; }
+
+// Terminals of one trial, and the block model run on them
+PairTrial draw_pair(const PairOptions& opt, int index, Run& run) {
+  std::mt19937_64 rng(nd::mix(opt.seed, uint64_t(index), 0));
+  std::uniform_real_distribution<double> unit(0.0, 1.0);
+  const CarrierConfig cfg = pair_config();
+  const int nw = cfg.nw();
+  PairTrial out;
+
+  // Place the pair inside one window, the second one the drawn distance later
+  out.chips = opt.min_chips + (opt.max_chips - opt.min_chips) * unit(rng);
+  const double room = double(nd::kNumHyps - 1) - 2.0 * out.chips;
+  const double h = room * unit(rng);
+  out.a.sig = int(rng() % nd::kNumSigs);
+  out.a.start_half = 2.0 * double(cfg.window_offset + kPairSlot * nw) + h;
+  out.b = out.a;
+  out.b.start_half += 2.0 * out.chips;
+  out.c = out.a;
+  out.c.sig = (out.a.sig + 1 + int(rng() % (nd::kNumSigs - 1))) % nd::kNumSigs;
+  out.c.start_half = 2.0 * double(cfg.window_offset + kPairSlot * nw) +
+                     double(nd::kNumHyps - 1) * unit(rng);
+  for (Terminal* t : {&out.a, &out.b, &out.c}) {
+    t->ec_n0_db = opt.low_db + (opt.high_db - opt.low_db) * unit(rng);
+    t->freq_hz = opt.max_offset_hz * (2.0 * unit(rng) - 1.0);
+    t->phase = 2.0 * nd::kPi * unit(rng);
+    t->words = cfg.r;
+    t->cuw = true;
+  }
+
+  nd::Model& model = run.model;
+  nd::GlobalConfig glb;
+  glb.capacity = kCapacityReal;
+  model.set_global(glb);
+  const uint16_t nearfar = tb::recommended_nearfar(cfg);
+  model.commit(0, held_config(cfg, nearfar));
+  glb.enable = true;
+  model.set_global(glb);
+
+  nd::ChannelConfig ch;
+  ch.chip_rate = 1.28e6 * (1 << cfg.rate);
+  ch.noise_rms = kNoiseRms;
+  ch.nw = nw;
+  ch.seed = nd::mix(opt.seed, uint64_t(index), 1);
+  nd::Channel channel(ch);
+  if (!opt.none) channel.add(out.a);
+  if (!opt.none && !opt.single) channel.add(out.b);
+  if (!opt.none && opt.third) channel.add(out.c);
+  const size_t beats = size_t(2 * ((kPairSlot + cfg.r + 5) * nw + 400));
+  uint64_t beat = 0;
+  for (const nd::Iq& x : channel.next(beats)) {
+    model.beat(0, x);
+    ++beat;
+    if (run.word_beat.size() != model.words.size()) run.word_beat.resize(model.words.size(), beat);
+  }
+  return out;
+}
+
+// Words and neighbours of each false report of one trial
+int explain_trial(const PairOptions& opt, int index) {
+  Run run;
+  const PairTrial t = draw_pair(opt, index, run);
+  ScenarioCarrier k;
+  k.number = 0;
+  k.cfg = pair_config();
+  k.terminals.push_back(t.a);
+  if (!opt.single) k.terminals.push_back(t.b);
+  if (opt.third) k.terminals.push_back(t.c);
+  std::printf("trial %d\n", index);
+  for (size_t i = 0; i < k.terminals.size(); ++i)
+    std::printf("terminal %zu: %s\n", i, terminal_text(k.terminals[i]).c_str());
+  list_reports(run, k, Variant(), true);
+  return 0;
+}
+
+PairTrial pair_trial(const PairOptions& opt, int index) {
+  Run run;
+  run.model.keep_job_stats = false;
+  PairTrial out = draw_pair(opt, index, run);
+  const nd::Model& model = run.model;
+  const CarrierConfig cfg = pair_config();
+  const int nw = cfg.nw();
+
+  // Sort the reports into the terminals' own and false ones
+  uint32_t own_level = 0;
+  int kept_a = 0;
+  int kept_b = 0;
+  int kept_c = 0;
+  std::vector<const nd::ReportFields*> others;
+  for (const nd::ReportRecord& r : model.reports) {
+    const bool is_a = !opt.none && owns_report(out.a, r.fields, cfg, 0);
+    const bool is_b = !opt.none && !opt.single && owns_report(out.b, r.fields, cfg, 0);
+    const bool is_c = !opt.none && opt.third && owns_report(out.c, r.fields, cfg, 0);
+    out.own_a += is_a ? 1 : 0;
+    out.own_b += is_b ? 1 : 0;
+    out.own_c += is_c ? 1 : 0;
+    const int keep = weak_mdp(r.fields) ? 0 : 1;
+    kept_a += is_a ? keep : 0;
+    kept_b += is_b ? keep : 0;
+    kept_c += is_c ? keep : 0;
+    if (is_a || is_b || is_c) {
+      own_level = std::max(own_level, r.fields.cpre);
+    } else {
+      others.push_back(&r.fields);
+    }
+  }
+  out.lost = (out.own_a && !kept_a ? 1 : 0) + (out.own_b && !kept_b ? 1 : 0) +
+             (out.own_c && !kept_c ? 1 : 0);
+  for (const nd::ReportFields* r : others) {
+    PairFalse f;
+    f.f = *r;
+    f.from_first = pos_offset(std::fmod(out.a.start_half, 2.0 * nw), r->pos, nw);
+    f.from_second = pos_offset(std::fmod(out.b.start_half, 2.0 * nw), r->pos, nw);
+    f.own_level = own_level;
+    out.falses.push_back(f);
+  }
+  return out;
+}
+
+bool arg_value(int& i, int argc, char** argv, const char* name, std::string& value) {
+  if (std::strcmp(argv[i], name) != 0) return false;
+  if (i + 1 >= argc) {
+    std::printf("FAIL: %s needs a value\n", name);
+    std::exit(2);
+  }
+  value = argv[++i];
+  return true;
+}
+
+int run_pairs(const PairOptions& opt) {
+  const CarrierConfig cfg = pair_config();
+  const int periods = cfg.r + 1;
+  std::printf("pairs: %d trials, %s%s, %.1f to %.1f dB, offsets within +-%.0f Hz, N_W %d, M %d, "
+              "R %d, N_MD %d, 5.12 Mcps, NEARFAR %u, %u threads\n",
+              opt.trials,
+              opt.none     ? "noise alone"
+              : opt.single ? "one terminal"
+                         : ("two terminals of one signature " + std::to_string(int(opt.min_chips)) +
+                            " to " + std::to_string(int(opt.max_chips)) + " chips apart")
+                               .c_str(),
+              opt.third ? " and a third of another signature in the window" : "", opt.low_db,
+              opt.high_db, opt.max_offset_hz, cfg.nw(), cfg.m(), cfg.r, cfg.nmd,
+              tb::recommended_nearfar(cfg), opt.threads);
+  std::fflush(stdout);
+  std::vector<PairTrial> results(size_t(opt.trials));
+  std::atomic<int> next{0};
+  std::atomic<int> done{0};
+  const auto t0 = std::chrono::steady_clock::now();
+  std::vector<std::thread> pool;
+  for (unsigned w = 0; w < opt.threads; ++w) {
+    pool.emplace_back([&]() {
+      for (int i = next++; i < opt.trials; i = next++) {
+        results[size_t(i)] = pair_trial(opt, i);
+        const int d = ++done;
+        if (d % std::max(1, opt.trials / 10) == 0) {
+          std::printf("pairs: %d of %d trials, %.0f s\n", d, opt.trials, nd::seconds_since(t0));
+          std::fflush(stdout);
+        }
+      }
+    });
+  }
+  for (std::thread& t : pool) t.join();
+
+  // Totals, and the false reports by separation
+  uint64_t falses = 0;
+  uint64_t false_trials = 0;
+  uint64_t missed_a = 0;
+  uint64_t missed_b = 0;
+  uint64_t twice = 0;
+  uint64_t mdp = 0;
+  uint64_t between = 0;
+  uint64_t weak = 0;
+  uint64_t lost = 0;
+  uint64_t missed_c = 0;
+  std::vector<std::string> shapes;
+  uint64_t bin_trials[kSeparationBins] = {};
+  uint64_t bin_falses[kSeparationBins] = {};
+  std::vector<double> ratios;
+  int shown = 0;
+  for (int i = 0; i < opt.trials; ++i) {
+    const PairTrial& t = results[size_t(i)];
+    const int bin = std::min(kSeparationBins - 1,
+                             int((t.chips - opt.min_chips) * kSeparationBins /
+                                 (opt.max_chips - opt.min_chips)));
+    ++bin_trials[bin];
+    bin_falses[bin] += t.falses.size();
+    falses += t.falses.size();
+    false_trials += t.falses.empty() ? 0 : 1;
+    missed_a += !opt.none && t.own_a == 0 ? 1 : 0;
+    missed_b += !opt.none && !opt.single && t.own_b == 0 ? 1 : 0;
+    twice += (t.own_a > 1 || t.own_b > 1 || t.own_c > 1) ? 1 : 0;
+    missed_c += opt.third && t.own_c == 0 ? 1 : 0;
+    lost += uint64_t(t.lost);
+    for (const PairFalse& f : t.falses) {
+      weak += weak_mdp(f.f) ? 1 : 0;
+      char shape[64];
+      std::snprintf(shape, sizeof(shape), "%s PW %d MD %d", ending_name(f.f.ending), f.f.pw,
+                    f.f.md);
+      shapes.push_back(shape);
+      mdp += f.f.ending == nd::Ending::kMdp ? 1 : 0;
+      between += (f.from_first > 0 && f.from_second < 0) ? 1 : 0;
+      if (f.own_level) ratios.push_back(double(f.f.cpre) / double(f.own_level));
+      if (shown < opt.examples) {
+        ++shown;
+        std::printf("  trial %d: terminals sig %d at %.2f and %.2f dB, %.0f and %.0f Hz, %.1f "
+                    "chips apart; false %s sig %d slot %u, %+.1f half-chips from the first and "
+                    "%+.1f from the second, PW %d MD %d, Cpre level %u (%.2f %% of the "
+                    "terminals' own), CUW level %u\n",
+                    i, t.a.sig, t.a.ec_n0_db, t.b.ec_n0_db, t.a.freq_hz, t.b.freq_hz, t.chips,
+                    ending_name(f.f.ending), f.f.sig, f.f.slot, f.from_first, f.from_second,
+                    f.f.pw, f.f.md, f.f.cpre,
+                    f.own_level ? 100.0 * f.f.cpre / f.own_level : 0.0, f.f.cuw);
+      }
+    }
+  }
+  const uint64_t word_periods = uint64_t(opt.trials) * uint64_t(periods);
+  double low = 0;
+  double high = 0;
+  nd::clopper_pearson(falses, word_periods, 0.99, low, high);
+  const double rate = double(falses) / double(word_periods);
+  std::printf("pairs: %llu false reports (%llu MDP, %llu between the two terminals) in %llu "
+              "trials of %d word periods\n",
+              (unsigned long long)falses, (unsigned long long)mdp, (unsigned long long)between,
+              (unsigned long long)opt.trials, periods);
+  std::printf("pairs: %llu trials with a false report, %llu with a terminal reported twice, "
+              "earlier terminal missed in %llu, later one in %llu\n",
+              (unsigned long long)false_trials, (unsigned long long)twice,
+              (unsigned long long)missed_a, (unsigned long long)missed_b);
+  if (opt.third)
+    std::printf("pairs: third terminal missed in %llu trials\n", (unsigned long long)missed_c);
+  std::sort(shapes.begin(), shapes.end());
+  for (size_t i = 0; i < shapes.size();) {
+    size_t j = i;
+    while (j < shapes.size() && shapes[j] == shapes[i]) ++j;
+    std::printf("pairs: %zu false reports of %s\n", j - i, shapes[i].c_str());
+    i = j;
+  }
+  std::printf("pairs: an MDP ending that needs PW - 1 >= MD would remove %llu of the false "
+              "reports and leave %llu terminals without a report (tombstones not modelled)\n",
+              (unsigned long long)weak, (unsigned long long)lost);
+  for (int b = 0; b < kSeparationBins; ++b) {
+    const double lo = opt.min_chips + (opt.max_chips - opt.min_chips) * b / kSeparationBins;
+    const double hi = opt.min_chips + (opt.max_chips - opt.min_chips) * (b + 1) / kSeparationBins;
+    std::printf("pairs: %.0f to %.0f chips apart: %llu false reports in %llu trials\n", lo, hi,
+                (unsigned long long)bin_falses[b], (unsigned long long)bin_trials[b]);
+  }
+  if (!ratios.empty()) {
+    std::sort(ratios.begin(), ratios.end());
+    std::printf("pairs: false Cpre level against the terminals' own, median %.2f %%, largest "
+                "%.2f %%\n",
+                100.0 * ratios[ratios.size() / 2], 100.0 * ratios.back());
+  }
+  std::printf("pairs: %.2e false reports a word period, 99 %% upper limit %.2e, against the "
+              "limit of %.0e: %s (%.0f s)\n",
+              rate, high, kTargetRate, high <= kTargetRate ? "within" : "above",
+              nd::seconds_since(t0));
+  return 0;
+}
+
+}  // namespace
+
+int main(int argc, char** argv) {
+  std::setvbuf(stdout, nullptr, _IOLBF, 0);
+  PairOptions opt;
+  bool pairs = false;
+  int test = 2;
+  int top_seed = 0;
+  int carrier = -1;
+  int explain = -1;
+  for (int i = 1; i < argc; ++i) {
+    std::string value;
+    if (std::strcmp(argv[i], "--pairs") == 0) {
+      pairs = true;
+    } else if (std::strcmp(argv[i], "--third") == 0) {
+      opt.third = true;
+    } else if (std::strcmp(argv[i], "--single") == 0) {
+      opt.single = true;
+    } else if (std::strcmp(argv[i], "--noise-only") == 0) {
+      opt.none = true;
+    } else if (arg_value(i, argc, argv, "--low-db", value)) {
+      opt.low_db = std::atof(value.c_str());
+    } else if (arg_value(i, argc, argv, "--high-db", value)) {
+      opt.high_db = std::atof(value.c_str());
+    } else if (arg_value(i, argc, argv, "--scenario", value)) {
+      top_seed = std::atoi(value.c_str());
+    } else if (arg_value(i, argc, argv, "--test", value)) {
+      test = std::atoi(value.c_str());
+    } else if (arg_value(i, argc, argv, "--explain", value)) {
+      explain = std::atoi(value.c_str());
+    } else if (arg_value(i, argc, argv, "--carrier", value)) {
+      carrier = std::atoi(value.c_str());
+    } else if (arg_value(i, argc, argv, "--trials", value)) {
+      opt.trials = std::atoi(value.c_str());
+    } else if (arg_value(i, argc, argv, "--threads", value)) {
+      opt.threads = unsigned(std::max(1, std::atoi(value.c_str())));
+    } else if (arg_value(i, argc, argv, "--seed", value)) {
+      opt.seed = std::strtoull(value.c_str(), nullptr, 0);
+    } else if (arg_value(i, argc, argv, "--max-offset", value)) {
+      opt.max_offset_hz = std::atof(value.c_str());
+    } else if (arg_value(i, argc, argv, "--examples", value)) {
+      opt.examples = std::atoi(value.c_str());
+    } else {
+      std::printf("FAIL: unknown option %s\n", argv[i]);
+      return 2;
+    }
+  }
+  if (pairs && explain >= 0) return explain_trial(opt, explain);
+  if (pairs) return run_pairs(opt);
+  if (top_seed > 0 && carrier >= 0 && test >= 1 && test <= 4)
+    return run_scenario(test, top_seed, carrier);
+  std::printf("FAIL: give --pairs, or --scenario TOP_SEED --carrier C [--test N]\n");
+  return 2;
+}
