@@ -858,12 +858,16 @@ struct PairTrial {
   int own_a = 0;
   int own_b = 0;
   int own_c = 0;
-  int lost = 0;  // terminals whose only reports are MDP endings with PW <= MD
+  int lost[2] = {};  // terminals left without a report under each MDP rule
   std::vector<PairFalse> falses;
 };
 
-// MDP ending that a rule of at least as many passed words as missed ones would reject
-bool weak_mdp(const nd::ReportFields& f) { return f.ending == nd::Ending::kMdp && f.pw - 1 < f.md; }
+// MDP ending that a rule would reject: fewer passed words than missed ones (rule 0), or not
+// more (rule 1)
+bool weak_mdp(const nd::ReportFields& f, int rule) {
+  if (f.ending != nd::Ending::kMdp) return false;
+  return rule == 0 ? f.pw - 1 < f.md : f.pw - 1 <= f.md;
+}
 
 // Terminals of one trial, and the block model run on them
 PairTrial draw_pair(const PairOptions& opt, int index, Run& run) {
@@ -948,9 +952,7 @@ PairTrial pair_trial(const PairOptions& opt, int index) {
 
   // Sort the reports into the terminals' own and false ones
   uint32_t own_level = 0;
-  int kept_a = 0;
-  int kept_b = 0;
-  int kept_c = 0;
+  int kept[2][3] = {};
   std::vector<const nd::ReportFields*> others;
   for (const nd::ReportRecord& r : model.reports) {
     const bool is_a = !opt.none && owns_report(out.a, r.fields, cfg, 0);
@@ -959,18 +961,22 @@ PairTrial pair_trial(const PairOptions& opt, int index) {
     out.own_a += is_a ? 1 : 0;
     out.own_b += is_b ? 1 : 0;
     out.own_c += is_c ? 1 : 0;
-    const int keep = weak_mdp(r.fields) ? 0 : 1;
-    kept_a += is_a ? keep : 0;
-    kept_b += is_b ? keep : 0;
-    kept_c += is_c ? keep : 0;
+    for (int rule = 0; rule < 2; ++rule) {
+      const int keep = weak_mdp(r.fields, rule) ? 0 : 1;
+      kept[rule][0] += is_a ? keep : 0;
+      kept[rule][1] += is_b ? keep : 0;
+      kept[rule][2] += is_c ? keep : 0;
+    }
     if (is_a || is_b || is_c) {
       own_level = std::max(own_level, r.fields.cpre);
     } else {
       others.push_back(&r.fields);
     }
   }
-  out.lost = (out.own_a && !kept_a ? 1 : 0) + (out.own_b && !kept_b ? 1 : 0) +
-             (out.own_c && !kept_c ? 1 : 0);
+  for (int rule = 0; rule < 2; ++rule) {
+    out.lost[rule] = (out.own_a && !kept[rule][0] ? 1 : 0) +
+                     (out.own_b && !kept[rule][1] ? 1 : 0) + (out.own_c && !kept[rule][2] ? 1 : 0);
+  }
   for (const nd::ReportFields* r : others) {
     PairFalse f;
     f.f = *r;
@@ -994,7 +1000,6 @@ bool arg_value(int& i, int argc, char** argv, const char* name, std::string& val
 
 int run_pairs(const PairOptions& opt) {
   const CarrierConfig cfg = pair_config();
-  const int periods = cfg.r + 1;
   std::printf("pairs: %d trials, %s%s, %.1f to %.1f dB, offsets within +-%.0f Hz, N_W %d, M %d, "
               "R %d, N_MD %d, 5.12 Mcps, NEARFAR %u, %u threads\n",
               opt.trials,
@@ -1026,20 +1031,19 @@ int run_pairs(const PairOptions& opt) {
   }
   for (std::thread& t : pool) t.join();
 
-  // Totals, and the false reports by separation
+  // Totals, and the false reports by separation and by the slot that created them
+  const int slots = kPairSlot + 4;
   uint64_t falses = 0;
+  uint64_t during = 0;
   uint64_t false_trials = 0;
-  uint64_t missed_a = 0;
-  uint64_t missed_b = 0;
+  uint64_t missed[3] = {};
   uint64_t twice = 0;
-  uint64_t mdp = 0;
-  uint64_t between = 0;
-  uint64_t weak = 0;
-  uint64_t lost = 0;
-  uint64_t missed_c = 0;
-  std::vector<std::string> shapes;
+  uint64_t removed[2] = {};
+  uint64_t lost[2] = {};
   uint64_t bin_trials[kSeparationBins] = {};
   uint64_t bin_falses[kSeparationBins] = {};
+  std::vector<uint64_t> by_slot(size_t(slots + 2), 0);
+  std::vector<std::string> shapes;
   std::vector<double> ratios;
   int shown = 0;
   for (int i = 0; i < opt.trials; ++i) {
@@ -1051,19 +1055,19 @@ int run_pairs(const PairOptions& opt) {
     bin_falses[bin] += t.falses.size();
     falses += t.falses.size();
     false_trials += t.falses.empty() ? 0 : 1;
-    missed_a += !opt.none && t.own_a == 0 ? 1 : 0;
-    missed_b += !opt.none && !opt.single && t.own_b == 0 ? 1 : 0;
+    missed[0] += !opt.none && t.own_a == 0 ? 1 : 0;
+    missed[1] += !opt.none && !opt.single && t.own_b == 0 ? 1 : 0;
+    missed[2] += !opt.none && opt.third && t.own_c == 0 ? 1 : 0;
     twice += (t.own_a > 1 || t.own_b > 1 || t.own_c > 1) ? 1 : 0;
-    missed_c += opt.third && t.own_c == 0 ? 1 : 0;
-    lost += uint64_t(t.lost);
+    for (int rule = 0; rule < 2; ++rule) lost[rule] += uint64_t(t.lost[rule]);
     for (const PairFalse& f : t.falses) {
-      weak += weak_mdp(f.f) ? 1 : 0;
+      for (int rule = 0; rule < 2; ++rule) removed[rule] += weak_mdp(f.f, rule) ? 1 : 0;
+      ++by_slot[std::min(size_t(f.f.slot), by_slot.size() - 1)];
+      during += int(f.f.slot) >= kPairSlot ? 1 : 0;
       char shape[64];
       std::snprintf(shape, sizeof(shape), "%s PW %d MD %d", ending_name(f.f.ending), f.f.pw,
                     f.f.md);
       shapes.push_back(shape);
-      mdp += f.f.ending == nd::Ending::kMdp ? 1 : 0;
-      between += (f.from_first > 0 && f.from_second < 0) ? 1 : 0;
       if (f.own_level) ratios.push_back(double(f.f.cpre) / double(f.own_level));
       if (shown < opt.examples) {
         ++shown;
@@ -1078,21 +1082,26 @@ int run_pairs(const PairOptions& opt) {
       }
     }
   }
-  const uint64_t word_periods = uint64_t(opt.trials) * uint64_t(periods);
-  double low = 0;
-  double high = 0;
-  nd::clopper_pearson(falses, word_periods, 0.99, low, high);
-  const double rate = double(falses) / double(word_periods);
-  std::printf("pairs: %llu false reports (%llu MDP, %llu between the two terminals) in %llu "
-              "trials of %d word periods\n",
-              (unsigned long long)falses, (unsigned long long)mdp, (unsigned long long)between,
-              (unsigned long long)opt.trials, periods);
+
+  // Rate per word period whose contexts can end in the trial, slots 1 to kPairSlot + 4
+  auto rate_text = [&](uint64_t count, uint64_t periods) {
+    double low = 0;
+    double high = 0;
+    nd::clopper_pearson(count, periods, 0.99, low, high);
+    char buf[160];
+    std::snprintf(buf, sizeof(buf), "%llu in %llu word periods, %.2e a word period, 99 %% upper "
+                  "limit %.2e, %s the limit of %.0e",
+                  (unsigned long long)count, (unsigned long long)periods,
+                  double(count) / double(periods), high, high <= kTargetRate ? "within" : "above",
+                  kTargetRate);
+    return std::string(buf);
+  };
+  const uint64_t trials = uint64_t(opt.trials);
   std::printf("pairs: %llu trials with a false report, %llu with a terminal reported twice, "
-              "earlier terminal missed in %llu, later one in %llu\n",
+              "terminals missed: earlier %llu, later %llu, third %llu\n",
               (unsigned long long)false_trials, (unsigned long long)twice,
-              (unsigned long long)missed_a, (unsigned long long)missed_b);
-  if (opt.third)
-    std::printf("pairs: third terminal missed in %llu trials\n", (unsigned long long)missed_c);
+              (unsigned long long)missed[0], (unsigned long long)missed[1],
+              (unsigned long long)missed[2]);
   std::sort(shapes.begin(), shapes.end());
   for (size_t i = 0; i < shapes.size();) {
     size_t j = i;
@@ -1100,9 +1109,12 @@ int run_pairs(const PairOptions& opt) {
     std::printf("pairs: %zu false reports of %s\n", j - i, shapes[i].c_str());
     i = j;
   }
-  std::printf("pairs: an MDP ending that needs PW - 1 >= MD would remove %llu of the false "
-              "reports and leave %llu terminals without a report (tombstones not modelled)\n",
-              (unsigned long long)weak, (unsigned long long)lost);
+  for (size_t k = 1; k < by_slot.size(); ++k) {
+    std::printf("pairs: %llu false reports created in slot %zu%s\n",
+                (unsigned long long)by_slot[k], k,
+                k + 1 == by_slot.size() ? " or later" : (int(k) >= kPairSlot ? ", in the preamble"
+                                                                            : ""));
+  }
   for (int b = 0; b < kSeparationBins; ++b) {
     const double lo = opt.min_chips + (opt.max_chips - opt.min_chips) * b / kSeparationBins;
     const double hi = opt.min_chips + (opt.max_chips - opt.min_chips) * (b + 1) / kSeparationBins;
@@ -1115,10 +1127,18 @@ int run_pairs(const PairOptions& opt) {
                 "%.2f %%\n",
                 100.0 * ratios[ratios.size() / 2], 100.0 * ratios.back());
   }
-  std::printf("pairs: %.2e false reports a word period, 99 %% upper limit %.2e, against the "
-              "limit of %.0e: %s (%.0f s)\n",
-              rate, high, kTargetRate, high <= kTargetRate ? "within" : "above",
-              nd::seconds_since(t0));
+  std::printf("pairs: false reports, slots 1 to %d: %s\n", slots,
+              rate_text(falses, trials * uint64_t(slots)).c_str());
+  std::printf("pairs: false reports created in slots %d to %d: %s\n", kPairSlot, slots,
+              rate_text(during, trials * uint64_t(slots - kPairSlot + 1)).c_str());
+  static const char* rules[2] = {"PW - 1 >= MD", "PW - 1 > MD"};
+  for (int rule = 0; rule < 2; ++rule) {
+    std::printf("pairs: an MDP ending that needs %s, applied to the reports (tombstones not "
+                "modelled): %llu terminals without a report, false reports %s\n",
+                rules[rule], (unsigned long long)lost[rule],
+                rate_text(falses - removed[rule], trials * uint64_t(slots)).c_str());
+  }
+  std::printf("pairs: done in %.0f s\n", nd::seconds_since(t0));
   return 0;
 }
 
