@@ -829,13 +829,14 @@ struct PairOptions {
   bool third = false;   // a third terminal of another signature in the window
   bool single = false;  // the earlier terminal alone
   bool none = false;    // noise alone
+  int nmd = 3;
 };
 
 constexpr int kPairSlot = 3;
 constexpr int kSeparationBins = 5;
 
-CarrierConfig pair_config() {
-  CarrierConfig c = carrier_config(2, 1, 0, 5, 3);
+CarrierConfig pair_config(int nmd) {
+  CarrierConfig c = carrier_config(2, 1, 0, 5, nmd);
   const CarrierConfig op = tb::operating_point();
   c.xi_cpre = op.xi_cpre;
   c.xi_ver = op.xi_ver;
@@ -873,7 +874,7 @@ bool weak_mdp(const nd::ReportFields& f, int rule) {
 PairTrial draw_pair(const PairOptions& opt, int index, Run& run) {
   std::mt19937_64 rng(nd::mix(opt.seed, uint64_t(index), 0));
   std::uniform_real_distribution<double> unit(0.0, 1.0);
-  const CarrierConfig cfg = pair_config();
+  const CarrierConfig cfg = pair_config(opt.nmd);
   const int nw = cfg.nw();
   PairTrial out;
 
@@ -931,7 +932,7 @@ int explain_trial(const PairOptions& opt, int index) {
   const PairTrial t = draw_pair(opt, index, run);
   ScenarioCarrier k;
   k.number = 0;
-  k.cfg = pair_config();
+  k.cfg = pair_config(opt.nmd);
   k.terminals.push_back(t.a);
   if (!opt.single) k.terminals.push_back(t.b);
   if (opt.third) k.terminals.push_back(t.c);
@@ -947,7 +948,7 @@ PairTrial pair_trial(const PairOptions& opt, int index) {
   run.model.keep_job_stats = false;
   PairTrial out = draw_pair(opt, index, run);
   const nd::Model& model = run.model;
-  const CarrierConfig cfg = pair_config();
+  const CarrierConfig cfg = pair_config(opt.nmd);
   const int nw = cfg.nw();
 
   // Sort the reports into the terminals' own and false ones
@@ -999,7 +1000,7 @@ bool arg_value(int& i, int argc, char** argv, const char* name, std::string& val
 }
 
 int run_pairs(const PairOptions& opt) {
-  const CarrierConfig cfg = pair_config();
+  const CarrierConfig cfg = pair_config(opt.nmd);
   std::printf("pairs: %d trials, %s%s, %.1f to %.1f dB, offsets within +-%.0f Hz, N_W %d, M %d, "
               "R %d, N_MD %d, 5.12 Mcps, NEARFAR %u, %u threads\n",
               opt.trials,
@@ -1162,6 +1163,8 @@ int main(int argc, char** argv) {
       opt.single = true;
     } else if (std::strcmp(argv[i], "--noise-only") == 0) {
       opt.none = true;
+    } else if (arg_value(i, argc, argv, "--nmd", value)) {
+      opt.nmd = std::atoi(value.c_str());
     } else if (arg_value(i, argc, argv, "--low-db", value)) {
       opt.low_db = std::atof(value.c_str());
     } else if (arg_value(i, argc, argv, "--high-db", value)) {

@@ -148,7 +148,7 @@ mc-guard: $(MODEL_BUILD)/nd_mc
 # case target replays carrier 8 of top_random_2 at TOP_SEED=13 in the model, as drawn and with
 # noise, terminals or offsets taken away. The pair target measures the false reports near two
 # terminals 10 to 60 chips apart, and the context target the same near a third terminal of
-# another signature, on noise alone, and at one terminal near the threshold.
+# another signature, on noise alone at N_MD 3, 2 and 1, and at one terminal near the threshold.
 PAIR_MC := $(MODEL_BUILD)/nd_pair_mc
 PAIR_THREADS ?= 2
 PAIR_TRIALS ?= 2400
@@ -171,4 +171,7 @@ mc-same-sig-pair: $(PAIR_MC)
 mc-same-sig-context: $(PAIR_MC)
 	$(PAIR_RUN) --trials 1200 --third
 	$(PAIR_RUN) --trials 1200 --noise-only
-	$(PAIR_RUN) --trials 1200 --single --low-db -19 --high-db -16
+	$(PAIR_RUN) --trials 1200 --noise-only --nmd 2
+	$(PAIR_RUN) --trials 1200 --noise-only --nmd 1
+	$(PAIR_RUN) --trials 1000 --single --low-db -19 --high-db -16
+	$(PAIR_RUN) --trials 1000 --single --low-db -19 --high-db -16 --nmd 1
