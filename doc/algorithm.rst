@@ -835,3 +835,135 @@ raises that bound to 1.4e-3.
 
 Beyond ±1/(2·M·Tc), 2.5 kHz at 2.56 Mcps, the peak of an M 512 carrier falls,
 which sets its Pmd at 2.56 Mcps with offsets up to 3 kHz.
+
+Several strong terminals near one cell
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The recommended NEARFAR is twice the largest sidelobe of one terminal. When
+several strong terminals lie in one window, their sidelobes at a cell add as
+complex amplitudes, and with different frequency offsets the sum changes from
+word to word. ``make mc-same-sig-case`` replays carrier 8 of ``make
+run-top_random_2 TOP_SEED=13`` (N_W 2048, M 128, R 5, N_MD 3, NEARFAR 127,
+5.12 Mcps) in the model with the samples of that test, and gives the same false
+MDP as the block. Four terminals lie within 192 half-chips of its cell
+(signature 2, h 176 of slot 6): two of signature 9 at 0 dB and 14.7 and -6.2
+kHz, 31 chips apart, one of signature 15 at 0 dB and -18.2 kHz, and one of
+signature 12 at -7 dB. The table gives the noise-free floating-point Cpre
+statistic of the cell in each word as a share of the largest own statistic of
+the terminals, each taken alone. NEARFAR 127 is 3.10 %.
+
+.. list-table:: Noise-free statistic of the false cell (make mc-same-sig-case)
+   :header-rows: 1
+
+   * - Terminals
+     - Slot 4
+     - Slot 5
+     - Slot 6
+     - Slot 7
+     - Slot 8
+   * - All four
+     - 1.56 %
+     - 0.77 %
+     - 2.05 %
+     - 2.59 %
+     - 0.81 %
+   * - All four at 0 Hz
+     - 0.87 %
+     - 0.87 %
+     - 0.86 %
+     - 0.97 %
+     - 0.88 %
+   * - The two of signature 9
+     - 1.16 %
+     - 0.38 %
+     - 1.13 %
+     - 0.72 %
+     - 0.20 %
+   * - Largest single terminal (signature 15)
+     - 0.54 %
+     - 0.54 %
+     - 0.54 %
+     - 0.60 %
+     - 0.29 %
+
+With noise the cell's search statistic in slot 6 was 91,685, 3.67 % of Tjob.
+It passed Th_Cpre (90,835) by 0.9 %, and the search threshold was Th_Cpre
+because the NEARFAR value of the reference (77,527) lay below it. The
+context's first word passed Th_ver with 109,892, which is 4.95 % of the level
+of the strongest live context (2,221,307) and above every near-far value, so
+the near-far check kept it. Its four later words missed Th_ver, and a missed
+word leaves the level unchanged. The strong contexts ended in PTI before its
+third word, and at R 5 and N_MD 3 one passed word among words 1 to 4 is
+enough for an MDP ending at word 5 (PW 2, MD 3). In the same run the report
+goes away without noise, without either terminal of signature 9, without the
+terminal of signature 15, or with every offset at 0 Hz. It stays without the
+terminal of signature 12. The two terminals of signature 9 alone give no false
+report. Without noise the carrier's first noise estimate is 811, and two
+other false reports appear in slot 1.
+
+``make mc-same-sig-pair`` and ``make mc-same-sig-context`` measure the rate
+on the same carrier settings with the block model. A trial streams 13 word
+periods, the terminals start in slot 3 with their CUW, levels are drawn from
+-3 to 0 dB and offsets within ±3 kHz, and the contexts created in slots 1 to
+7 end inside the trial, so a trial counts seven word periods. A report is a
+terminal's own by the rule of Pmd, and every other PTI or MDP report is false.
+
+.. list-table:: False reports at N_W 2048, M 128, R 5 (make mc-same-sig-pair, make mc-same-sig-context)
+   :header-rows: 1
+
+   * - Run
+     - N_MD
+     - False reports
+     - Per word period
+     - 99 % upper limit
+   * - Two terminals of one signature 10 to 60 chips apart
+     - 3
+     - 41 in 2,400 trials (39 MDP with PW 2 and MD 3)
+     - 2.4e-3
+     - 3.6e-3
+   * - The same and a third terminal of another signature
+     - 3
+     - 78 in 1,200 trials (68 MDP with PW 2 and MD 3, 6 PTI)
+     - 9.3e-3
+     - 1.2e-2
+   * - Noise alone
+     - 3
+     - 94 in 1,200 trials (83 MDP with PW 2 and MD 3)
+     - 1.1e-2
+     - 1.5e-2
+   * - Noise alone
+     - 2
+     - 11 in 1,200 trials
+     - 1.3e-3
+     - 2.7e-3
+   * - Noise alone
+     - 1
+     - 1 in 1,200 trials
+     - 1.2e-4
+     - 8.8e-4
+   * - One terminal at -19 to -16 dB
+     - 3
+     - 89 in 1,000 trials
+     - 1.3e-2
+     - 1.7e-2
+
+The false reports of the pairs are not made by the pairs alone. At R 5 and
+N_MD 3 the carrier gives ten times the limit of 1e-3 on noise alone, because
+an MDP ending needs only one word above Th_ver among words 1 to 4. A live
+strong context ends such contexts near-far while it lasts, so the pairs give
+fewer false reports than noise alone. Half of theirs (20 of 41) come from the
+job of the preamble's last word, whose contexts outlive the strong ones. The
+limit of 1e-3 is stated for the operating point's R 8, where an MDP ending
+needs at least four passed words. At R 5 it was met with N_MD 1 (three passed
+words) and missed with N_MD 2 and 3. The lower N_MD costs misses of a weak
+terminal.
+
+.. list-table:: One terminal at -19 to -16 dB, R 5 (make mc-same-sig-context)
+   :header-rows: 1
+
+   * - N_MD
+     - Missed
+   * - 3
+     - 1 in 1,000
+   * - 1
+     - 14 in 1,000
