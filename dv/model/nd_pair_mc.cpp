@@ -203,7 +203,7 @@ Scenario draw_scenario(uint64_t seed) {
   sc.seed = seed;
   Random rnd(seed * 7919 + 17);
 
-  // Ring, coalescing and AXI slave draws, unused here
+  // Skip the ring, coalescing and AXI draws
   rnd.below(3);
   rnd.range(1, 4);
   rnd.chance(0.5);
@@ -213,7 +213,7 @@ Scenario draw_scenario(uint64_t seed) {
   rnd.range(0, 50);
   sc.capacity = seed % 2 ? kCapacityReal : kCapacityReal / 2;
 
-  // Carriers and their first configurations
+  // Draw carriers and first configurations
   sc.code_change = seed % 4 >= 2;
   double code_cycle = kStreamCycles * rnd.uniform(0.45, 0.6);
   double budget = sc.code_change ? kStreamCycles * 0.45 : kStreamCycles;
@@ -251,7 +251,7 @@ Scenario draw_scenario(uint64_t seed) {
     }
   }
 
-  // Reconfiguration and disable of one carrier each
+  // Plan a reconfiguration and a disable
   for (int kind = 0; kind < 2; ++kind) {
     ScenarioCarrier& k = carriers[rnd.below(carriers.size())];
     Span& s = k.spans.front();
@@ -291,7 +291,7 @@ Scenario draw_scenario(uint64_t seed) {
     }
   }
 
-  // Terminals in every span that stays configured long enough
+  // Place terminals in each span
   for (ScenarioCarrier& k : carriers) {
     if (k.noise_only) continue;
     for (const Span& s : k.spans) place_terminals(rnd, k, s);
@@ -531,7 +531,7 @@ void explain_context(const Run& run, const ScenarioCarrier& k, const Variant& v,
                 w.stats.t_ontime, w.stats.t_late, w.stats.cuw(), level, w.th_cpre, w.th_ver,
                 w.th_cuw, w.decision.passed ? "passed" : "missed");
 
-    // Live neighbours at this word end
+    // List the live neighbours
     for (const nd::EndingRecord& y : model.endings) {
       if (&y == &e || y.carrier != e.carrier || y.beat < at) continue;
       uint32_t ignored = 0;
@@ -719,7 +719,7 @@ int run_scenario(int test, int top_seed, int carrier) {
     return 1;
   }
 
-  // Terminals within the near-far span of the false cell, and the signature they share
+  // Find the terminals near the false cell
   const FalseCell& cell = falses.front();
   std::vector<int> related;
   for (size_t i = 0; i < k.terminals.size(); ++i) {
@@ -741,7 +741,7 @@ int run_scenario(int test, int top_seed, int carrier) {
     }
   }
 
-  // Variants of the same run
+  // Rerun without noise, terminals or offsets
   std::vector<Variant> variants;
   Variant quiet;
   quiet.name = "noise off";
@@ -789,7 +789,7 @@ int run_scenario(int test, int top_seed, int carrier) {
     follow_cell(run, k, v, cell);
   }
 
-  // Noise-free statistics of the cell against the strongest terminal near it
+  // Compare the noise-free cell with the terminals
   std::printf("\nnoise-free floating point, cell sig %d h %d from slot %u, %% of the largest own "
               "Cpre of the terminals near it, each alone, by data slot\n",
               cell.sig, cell.h, cell.slot);
@@ -1032,7 +1032,7 @@ int run_pairs(const PairOptions& opt) {
   }
   for (std::thread& t : pool) t.join();
 
-  // Totals, and the false reports by separation and by the slot that created them
+  // Sum the trials
   const int slots = kPairSlot + 4;
   uint64_t falses = 0;
   uint64_t during = 0;
@@ -1084,7 +1084,7 @@ int run_pairs(const PairOptions& opt) {
     }
   }
 
-  // Rate per word period whose contexts can end in the trial, slots 1 to kPairSlot + 4
+  // Count slots 1 to kPairSlot + 4, whose contexts end in the trial
   auto rate_text = [&](uint64_t count, uint64_t periods) {
     double low = 0;
     double high = 0;
