@@ -921,7 +921,12 @@ terminal's own by the rule of Pmd, and every other PTI or MDP report is false.
      - 41 in 2,400 trials (39 MDP with PW 2 and MD 3)
      - 2.4e-3
      - 3.6e-3
-   * - The same and a third terminal of another signature
+   * - The same with offsets within ±18 kHz
+     - 3
+     - 95 in 1,200 trials (87 MDP with PW 2 and MD 3, 7 PTI)
+     - 1.1e-2
+     - 1.5e-2
+   * - The same within ±3 kHz and a third terminal of another signature
      - 3
      - 78 in 1,200 trials (68 MDP with PW 2 and MD 3, 6 PTI)
      - 9.3e-3
@@ -952,7 +957,9 @@ N_MD 3 the carrier gives ten times the limit of 1e-3 on noise alone, because
 an MDP ending needs only one word above Th_ver among words 1 to 4. A live
 strong context ends such contexts near-far while it lasts, so the pairs give
 fewer false reports than noise alone. Half of theirs (20 of 41) come from the
-job of the preamble's last word, whose contexts outlive the strong ones. The
+job of the preamble's last word, whose contexts outlive the strong ones. With
+offsets up to ±18 kHz, as in the random top-level tests, the sidelobe sums
+grow and the pairs give as many false reports as noise alone. The
 limit of 1e-3 is stated for the operating point's R 8, where an MDP ending
 needs at least four passed words. At R 5 it was met with N_MD 1 (three passed
 words) and missed with N_MD 2 and 3. The lower N_MD costs misses of a weak

@@ -147,8 +147,9 @@ mc-guard: $(MODEL_BUILD)/nd_mc
 # Strong terminals of one signature on an N_W 2048, M 128, R 5, N_MD 3 carrier, outside CI. The
 # case target replays carrier 8 of top_random_2 at TOP_SEED=13 in the model, as drawn and with
 # noise, terminals or offsets taken away. The pair target measures the false reports near two
-# terminals 10 to 60 chips apart, and the context target the same near a third terminal of
-# another signature, on noise alone at N_MD 3, 2 and 1, and at one terminal near the threshold.
+# terminals 10 to 60 chips apart, and the context target the same with offsets up to 18 kHz,
+# near a third terminal of another signature, on noise alone at N_MD 3, 2 and 1, and at one
+# terminal near the threshold.
 PAIR_MC := $(MODEL_BUILD)/nd_pair_mc
 PAIR_THREADS ?= 2
 PAIR_TRIALS ?= 2400
@@ -169,6 +170,7 @@ mc-same-sig-pair: $(PAIR_MC)
 	$(PAIR_RUN) --trials $(PAIR_TRIALS)
 
 mc-same-sig-context: $(PAIR_MC)
+	$(PAIR_RUN) --trials 1200 --max-offset 18000
 	$(PAIR_RUN) --trials 1200 --third
 	$(PAIR_RUN) --trials 1200 --noise-only
 	$(PAIR_RUN) --trials 1200 --noise-only --nmd 2
