@@ -958,7 +958,7 @@ an MDP ending needs only one word above Th_ver among words 1 to 4. A live
 strong context ends such contexts near-far while it lasts, so the pairs give
 fewer false reports than noise alone. Half of theirs (20 of 41) come from the
 job of the preamble's last word, whose contexts outlive the strong ones. With
-offsets up to ±18 kHz, as in the random top-level tests, the sidelobe sums
+offsets up to ±18 kHz, close to those of the random top-level tests, the sidelobe sums
 grow and the pairs give as many false reports as noise alone. The
 limit of 1e-3 is stated for the operating point's R 8, where an MDP ending
 needs at least four passed words. At R 5 it was met with N_MD 1 (three passed

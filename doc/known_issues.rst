@@ -140,9 +140,24 @@ Weaknesses
        Tprev and then its CUW statistic passed Th_CUW by 1.8 %. In the second
        the near-far values of the strong contexts lay below Th_Cpre. The
        terminals there are at 4.1 to 18.2 kHz, past the 0 to 3 kHz over which
-       the recommended NEARFAR is measured, and how much of each false
-       statistic comes from each terminal's sidelobes and how much from noise
-       has not been established.
+       the recommended NEARFAR is measured. ``make mc-same-sig-case`` replays
+       the second in the model. The sidelobes of both sig 9 terminals and of a
+       0 dB sig 15 terminal add at the cell to 2.6 % of the strongest
+       terminal's statistic without noise, noise lifts its one passed word to
+       4.95 %, and the report goes away without any one of the three, without
+       noise or at 0 Hz (algorithm specification, "Several strong terminals
+       near one cell"). How much of the first comes from each terminal and
+       from noise has not been established.
+   * - False reports at R 5 with N_MD 3
+     - With the operating point's thresholds on N_W 2048, M 128, R 5 and
+       N_MD 3, an MDP ending needs one passed word among words 1 to 4. The
+       model gives 1.1e-2 false reports a word period on noise alone (99 %
+       limit 1.5e-2), ten times the limit that holds at R 8. N_MD 1 meets the
+       limit (1.2e-4, 99 % limit 8.8e-4) and raises the misses of a terminal
+       at -19 to -16 dB from 1 to 14 in 1,000 (``make mc-same-sig-context``).
+       The random top-level tests give carriers of L 16 N_MD 3 with R from 4
+       to 7, and the false MDP of ``top_random_2`` at TOP_SEED=13 is of this
+       kind (PW 2, MD 3).
    * - False context holding a preamble's position
      - With N_MD >= R - 1 a false context cannot be rejected, so it holds its
        position for R words. A preamble that starts at that position after
