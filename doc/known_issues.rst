@@ -122,32 +122,45 @@ Weaknesses
        quarter of its peak or less (``make mc-strong-edge``).
    * - Several strong terminals on one carrier
      - The recommended NEARFAR is twice the largest sidelobe ratio of one
-       terminal, and the study has no case of more than one strong terminal
-       on a carrier. Two random scenarios outside ``make test``, each with
-       several strong terminals on one carrier, give one false report each,
-       in the block and in the model alike. ``make run-top_random_1 TOP_SEED=12``
-       gives a PTI at word 1 (CUW statistic 202,626, no passing word) on
-       carrier 10 (N_W 2048, M 512, R 7, N_MD 1, NEARFAR 104), 59.5 chips from
-       a -1.7 dB terminal that starts in slot 1 with four others on the carrier
-       within 82 chips of it.
+       terminal at offsets up to 3 kHz. Over the estimator's range of
+       ±1/(2·M·Tc) the ratio grows to 1.21 % on N_W 4096 with M 256 and to
+       2.68 % on N_W 2048 with M 128. The recommended values still lie above
+       it, with a margin of 1.44 and 1.16 instead of 2, and of 1.07 on N_W
+       1024 with M 256 (``make mc-sidelobes-range``, ``make
+       mc-sidelobes-range-other``). At R 8, two or three terminals at -6 to
+       0 dB with offsets over that range give 5.7e-4 false reports a word
+       period with three terminals on 4096/256 (99 % upper limit 1.2e-3), and
+       on 2048/128 8.0e-4 with two and 1.4e-3 with three (upper limits 1.5e-3
+       and 2.3e-3), against the limit of 1e-3 (``make mc-strong-multi-long``).
+       With offsets within ±3 kHz three terminals give upper limits of 8.0e-4
+       and 1.2e-3 (``make mc-strong-multi-3k``). The same trials without noise
+       give none at any NEARFAR above 0, so it is noise that lifts cells of
+       the terminals' sidelobes and cross-correlations past the near-far
+       rules. Most of these reports end in PTI within four words, with no
+       passed word and a CUW statistic that noise has lifted as well. NEARFAR
+       99 and 220, twice the ratio over the whole range, bring the upper
+       limits with three terminals to 6.2e-4 and 1.1e-3, and raise the miss
+       rate of a terminal at -12 dB near them from 0.04 to 0.05 on 4096/256
+       and from 0.08 to 0.20 to 0.25 on 2048/128 (``make mc-strong-multi
+       MULTI_WEAK=-12``). About half of the reports that remain are contexts
+       at a later terminal's position (see the row below).
+       Two random scenarios outside ``make test`` give one false report each,
+       in the block and in the model alike. ``make run-top_random_1
+       TOP_SEED=12`` gives a PTI at word 1 (CUW statistic 202,626, no passing
+       word) on carrier 10 (N_W 2048, M 512, R 7, N_MD 1, NEARFAR 104), 59.5
+       chips from a -1.7 dB terminal that starts in slot 1 with four others on
+       the carrier within 82 chips of it. It has the pattern of most false
+       reports of the study, a PTI with no passed word.
        ``make run-top_random_2 TOP_SEED=13`` gives an MDP (PW 2, MD 3, Cpre
        level 109,892) on carrier 8 (N_W 2048, M 128, R 5, N_MD 3, NEARFAR
-       127), 21.2 chips from a 0 dB terminal of sig 9 with a second sig 9
-       terminal 31 chips from it. In both the false context's statistic was
-       3.5 to 4.9 % of the level of the strongest live context in reach, above
-       NEARFAR/4096 (2.5 % and 3.1 %), and every near-far rule ran as
-       specified. In the first the candidate passed a search threshold set by
-       Tprev and then its CUW statistic passed Th_CUW by 1.8 %. In the second
-       the near-far values of the strong contexts lay below Th_Cpre. The
-       terminals there are at 4.1 to 18.2 kHz, past the 0 to 3 kHz over which
-       the recommended NEARFAR is measured. ``make mc-same-sig-case`` replays
-       the second in the model. The sidelobes of both sig 9 terminals and of a
-       0 dB sig 15 terminal add at the cell to 2.6 % of the strongest
-       terminal's statistic without noise, noise lifts its one passed word to
-       4.95 %, and the report goes away without any one of the three, without
-       noise or at 0 Hz (algorithm specification, "Several strong terminals
-       near one cell"). How much of the first comes from each terminal and
-       from noise has not been established.
+       127). ``make mc-same-sig-case`` replays it in the model. The sidelobes
+       of both sig 9 terminals and of a 0 dB sig 15 terminal add at the cell
+       to 2.6 % of the strongest terminal's statistic without noise, noise
+       lifts its one passed word to 4.95 %, and the report goes away without
+       any one of the three, without noise or at 0 Hz (algorithm
+       specification, "Several strong terminals near one cell"). The first
+       scenario has not been replayed, so how much of its statistic comes from
+       each terminal and from noise has not been established.
    * - False reports at R 5 with N_MD 3
      - With the operating point's thresholds on N_W 2048, M 128, R 5 and
        N_MD 3, an MDP ending needs one passed word among words 1 to 4. The
