@@ -691,7 +691,7 @@ class Model {
   uint32_t level_at(int c, uint64_t chip) const;
   uint64_t job_begin(int c, const PendingJob& job) const;
   void search_race(int c, const StatGrid& t, JobRecord& job);
-  uint32_t nearfar_race(int i, const WordStats& s, uint32_t th_ver, bool ending);
+  uint32_t nearfar_race(int i, uint32_t old_level, bool ending);
   bool nearfar_turned(int i) const;
   void run_nearfar(int i, uint32_t race);
   void allocate(int c, const Candidate& cand, JobRecord& job);

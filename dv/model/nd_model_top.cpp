@@ -562,20 +562,25 @@ void Model::run_word(int i) {
   rec.th_cuw = k.noise.th_cuw(params);
   rec.th_ver = k.noise.th_ver(params);
 
-  // Decide with the thresholds before the latest update when it is close
-  if (k.noise_updated && now <= k.last_noise_chip + margin) {
+  // Decide with the thresholds before the latest update too when it is close. Those rules run
+  // on a copy, because only the decision under the thresholds in force updates the context.
+  const bool update_close = k.noise_updated && now <= k.last_noise_chip + margin;
+  WordDecision other;
+  if (update_close) {
     Context alt = x;
-    const WordDecision other =
-        apply_word_rules(alt, w, rec.stats, k.prev_noise.th_ver(params),
-                         k.prev_noise.th_cuw(params), glb_.sidelobe, k.cfg.nearfar);
+    other = apply_word_rules(alt, w, rec.stats, k.prev_noise.th_ver(params),
+                             k.prev_noise.th_cuw(params), glb_.sidelobe, k.cfg.nearfar);
+  }
+
+  // Apply the word rules
+  const uint32_t old_level = x.live_cpre;
+  rec.decision = apply_word_rules(x, w, rec.stats, rec.th_ver, rec.th_cuw, glb_.sidelobe,
+                                  k.cfg.nearfar);
+  const WordDecision& mine = rec.decision;
+  const bool ending = mine.ended && mine.ending != Ending::kReject;
+  if (update_close && (mine.ended != other.ended || mine.ending != other.ending ||
+                       mine.passed != other.passed)) {
     rec.race |= kRaceThreshold;
-    Context probe = x;
-    const WordDecision mine = apply_word_rules(probe, w, rec.stats, rec.th_ver, rec.th_cuw,
-                                               glb_.sidelobe, k.cfg.nearfar);
-    if (mine.ended == other.ended && mine.ending == other.ending &&
-        mine.passed == other.passed) {
-      rec.race &= ~uint32_t(kRaceThreshold);
-    }
   }
   if (!k.jobs.empty() && job_due(c, k.jobs.front()) <= now + margin) rec.race |= kRaceThreshold;
   if (uint64_t(x.created_chip) + uint64_t(x.r + 1) * uint64_t(x.nw) <= now + margin) {
@@ -584,7 +589,7 @@ void Model::run_word(int i) {
 
   // A weaker or stronger neighbour of another signature whose word end is near can meet the
   // convergence check in either order
-  const uint64_t mine = rec.stats.cpre();
+  const uint64_t cpre = rec.stats.cpre();
   for (int j = 0; j < kNumCtx; ++j) {
     const Context& y = ctx_[j];
     if (j == i || !y.live || y.carrier != c || y.sig == x.sig) continue;
@@ -593,8 +598,8 @@ void Model::run_word(int i) {
     const uint64_t last = next - uint64_t(y.nw);
     if (next > now + margin && (y.words_done == 0 || last + margin < now)) continue;
     const uint64_t theirs = y.last_cpre;
-    const bool apart = y.words_done == 0 ? mine <= rec.th_ver
-                                         : 2 * std::min(mine, theirs) < std::max(mine, theirs);
+    const bool apart = y.words_done == 0 ? cpre <= rec.th_ver
+                                         : 2 * std::min(cpre, theirs) < std::max(cpre, theirs);
     if (!apart) continue;
 
     // Either context may survive or end by the order, so both reports inherit the flag
@@ -603,15 +608,8 @@ void Model::run_word(int i) {
     ctx_[j].race |= kRaceConverge;
   }
 
-  // Check the neighbours with the level an ending word leaves unchanged
-  Context probe = x;
-  const WordDecision rules = apply_word_rules(probe, w, rec.stats, rec.th_ver, rec.th_cuw,
-                                              glb_.sidelobe, k.cfg.nearfar);
-  const bool ending = rules.ended && rules.ending != Ending::kReject;
-  rec.race |= nearfar_race(i, rec.stats, rec.th_ver, ending);
-
-  rec.decision = apply_word_rules(x, w, rec.stats, rec.th_ver, rec.th_cuw, glb_.sidelobe,
-                                  k.cfg.nearfar);
+  // Check the neighbours with the levels before and after the word
+  rec.race |= nearfar_race(i, old_level, ending);
 
   // Turn a PTI or MDP ending below a neighbour's near-far value into a near-far reject
   if (ending && k.cfg.nearfar != 0 && nearfar_turned(i)) {
@@ -658,15 +656,17 @@ bool Model::nearfar_turned(int i) const {
   return false;
 }
 
-uint32_t Model::nearfar_race(int i, const WordStats& s, uint32_t th_ver, bool ending) {
+uint32_t Model::nearfar_race(int i, uint32_t old_level, bool ending) {
   Context& x = ctx_[i];
   const int c = x.carrier;
   const uint16_t nearfar = carrier_[c].cfg.nearfar;
   if (nearfar == 0) return kRaceNone;
   const uint64_t now = carrier_[c].ingress.chips();
   const uint64_t margin = margin_chips(c);
-  const uint32_t old_level = x.live_cpre;
-  const uint32_t new_level = !ending && s.cpre() > th_ver ? s.cpre() : old_level;
+
+  // The word rules have run, so the context holds the level after the word. An ending word
+  // leaves it unchanged.
+  const uint32_t new_level = x.live_cpre;
 
   // A check between two levels that a change by half either way could turn
   auto rejects = [&](uint64_t a, uint64_t b) {
