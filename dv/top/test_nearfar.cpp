@@ -2,6 +2,7 @@
 
 #include <cmath>
 #include <functional>
+#include <string>
 #include <vector>
 
 #include "tb_counts.h"
@@ -21,16 +22,22 @@ const Placed* find_placed(const Env& env, int carrier, int sig) {
   return nullptr;
 }
 
-// Reports of a placed terminal: its carrier and signature and a pos within 2 half-chips of its
-// first chip. The carriers of these tests restart at beat 0 and never again.
+// A report or context belongs to a placed terminal with its carrier and signature and a pos
+// within 2 half-chips of its first chip. The carriers of these tests restart at beat 0 and never
+// again.
+bool belongs(const Env& env, const Placed& p, int carrier, int sig, uint32_t pos) {
+  if (p.carrier != carrier || p.terminal.sig != sig) return false;
+  int nw = env.cfg[p.carrier].nw();
+  uint32_t first = static_cast<uint32_t>(std::lround(p.terminal.start_half)) % (2 * nw);
+  return nd::pos_distance(pos, first, nw) <= 2;
+}
+
+// Reports of a placed terminal
 std::vector<Report> reports_of(const Env& env, const Placed& p) {
   std::vector<Report> list;
-  int nw = env.cfg[p.carrier].nw();
-  uint32_t pos = static_cast<uint32_t>(std::lround(p.terminal.start_half)) % (2 * nw);
   for (const SeenReport& s : env.ring.seen) {
     Report d = decode(s.words);
-    if (d.carrier == p.carrier && d.sig == p.terminal.sig && nd::pos_distance(d.pos, pos, nw) <= 2)
-      list.push_back(d);
+    if (belongs(env, p, d.carrier, d.sig, d.pos)) list.push_back(d);
   }
   return list;
 }
@@ -53,12 +60,7 @@ void check_one_each(const Env& env, const std::vector<Lane>& lanes) {
     for (const SeenReport& s : env.ring.seen) {
       Report d = decode(s.words);
       bool known = false;
-      for (const Placed& p : env.placed) {
-        if (p.carrier != d.carrier || p.terminal.sig != d.sig) continue;
-        int nw = env.cfg[p.carrier].nw();
-        uint32_t pos = static_cast<uint32_t>(std::lround(p.terminal.start_half)) % (2 * nw);
-        known = known || nd::pos_distance(d.pos, pos, nw) <= 2;
-      }
+      for (const Placed& p : env.placed) known = known || belongs(env, p, d.carrier, d.sig, d.pos);
       if (d.carrier == lane.carrier && !known)
         error("false report near a strong terminal: %s", describe(s.words).c_str());
     }
@@ -91,16 +93,11 @@ void lower_capacity(Env& env, const std::vector<Lane>& lanes) {
 // Contexts of a lane's carrier that belong to no placed terminal: each must end as a reject by
 // its first word end, so no sidelobe of a strong terminal is verified past one word
 void check_sidelobe_contexts(const Env& env, const Lane& lane) {
-  int nw = env.cfg[lane.carrier].nw();
   size_t count = 0;
   for (const nd::EndingRecord& e : env.model.endings) {
     if (e.carrier != lane.carrier) continue;
     bool placed = false;
-    for (const Placed& p : env.placed) {
-      uint32_t pos = static_cast<uint32_t>(std::lround(p.terminal.start_half)) % (2 * nw);
-      placed = placed || (p.carrier == e.carrier && p.terminal.sig == e.sig &&
-                          nd::pos_distance(e.pos, pos, nw) <= 2);
-    }
+    for (const Placed& p : env.placed) placed = placed || belongs(env, p, e.carrier, e.sig, e.pos);
     if (placed) continue;
     ++count;
     expect(e.ending == nd::Ending::kReject && e.context.words_done <= 1,
@@ -141,6 +138,18 @@ std::vector<Report> first_reports(const Env& env, const std::vector<Lane>& lanes
   return list;
 }
 
+// The first terminal of every lane ends in PTI at its CUW after eight words, in slot 1 unless
+// a frame tick has renumbered the slots
+void expect_pti_after_eight(const Env& env, const std::vector<Lane>& lanes, const char* what,
+                            bool slot_one = true) {
+  const std::string name(what);
+  for (const Report& d : first_reports(env, lanes)) {
+    expect_eq(d.ending, 1, ("ending of " + name).c_str());
+    if (slot_one) expect_eq(d.slot, 1, ("slot of " + name).c_str());
+    expect_eq(d.pw + d.md, 8, ("PW + MD of " + name).c_str());
+  }
+}
+
 }  // namespace
 
 TB_TEST(nearfar_edge, 2500000) {
@@ -163,11 +172,7 @@ TB_TEST(nearfar_edge, 2500000) {
   run_scenario(env, lanes, 41);
 
   // The report names hypothesis 191 of slot 1, and the terminal ends in PTI at its CUW
-  for (const Report& d : first_reports(env, lanes)) {
-    expect_eq(d.ending, 1, "ending of the terminal at the window edge");
-    expect_eq(d.slot, 1, "slot of the terminal at the window edge");
-    expect_eq(d.pw + d.md, 8, "PW + MD of the terminal at the window edge");
-  }
+  expect_pti_after_eight(env, lanes, "the terminal at the window edge");
 }
 
 TB_TEST(nearfar_weak, 2500000) {
@@ -314,11 +319,7 @@ TB_TEST(nearfar_strong, 2500000) {
   run_scenario(env, lanes, 44);
 
   // One PTI at the CUW each, and every sidelobe context gone by its first word end
-  for (const Report& d : first_reports(env, lanes)) {
-    expect_eq(d.ending, 1, "ending of a strong terminal");
-    expect_eq(d.slot, 1, "slot of a strong terminal");
-    expect_eq(d.pw + d.md, 8, "PW + MD of a strong terminal");
-  }
+  expect_pti_after_eight(env, lanes, "a strong terminal");
   for (const Lane& lane : lanes) check_sidelobe_contexts(env, lane);
 }
 
@@ -359,9 +360,6 @@ TB_TEST(nearfar_drop, 2500000) {
     }
   expect(lmax_alone, "no model job with Tprev 0 and a live context");
 
-  for (const Report& d : first_reports(env, lanes)) {
-    expect_eq(d.ending, 1, "ending of the terminal across the frame tick");
-    expect_eq(d.pw + d.md, 8, "PW + MD of the terminal across the frame tick");
-  }
+  expect_pti_after_eight(env, lanes, "the terminal across the frame tick", false);
   check_sidelobe_contexts(env, lane);
 }
