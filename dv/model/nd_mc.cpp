@@ -23,6 +23,21 @@
 
 using namespace nd;
 
+// Gain that the AGC settles at on noise for a target
+uint16_t nd::settled_gain(uint8_t target, uint64_t seed) {
+  ChannelConfig cc;
+  cc.noise_rms = kNoiseRms;
+  cc.seed = seed;
+  Channel ch(cc);
+  Agc agc;
+  agc.restart(0x1000, target, false);
+  const std::vector<Iq> x = ch.next(kAgcBlock * 600);
+  int ui = 0;
+  int uq = 0;
+  for (const Iq& s : x) agc.take(s, ui, uq);
+  return agc.gain();
+}
+
 namespace {
 
 constexpr int kNw = 4096;
@@ -526,21 +541,6 @@ std::string xi_text(uint8_t x) {
   return buf;
 }
 
-// Gain that the AGC settles at on noise for a target
-uint16_t settled_gain(uint8_t target, uint64_t seed) {
-  ChannelConfig cc;
-  cc.noise_rms = kNoiseRms;
-  cc.seed = seed;
-  Channel ch(cc);
-  Agc agc;
-  agc.restart(0x1000, target, false);
-  const std::vector<Iq> x = ch.next(kAgcBlock * 600);
-  int ui = 0;
-  int uq = 0;
-  for (const Iq& s : x) agc.take(s, ui, uq);
-  return agc.gain();
-}
-
 // Statistic variants of the loss breakdown, each on the samples of one word
 enum Variant {
   kFloat,       // float
@@ -821,20 +821,7 @@ int main(int argc, char** argv) {
               kNumSettings, opt.threads, (unsigned long long)opt.seed);
 
   // Settle the AGC on noise, then freeze it
-  uint16_t gain = 0;
-  {
-    ChannelConfig cc;
-    cc.noise_rms = kNoiseRms;
-    cc.seed = opt.seed;
-    Channel ch(cc);
-    Agc agc;
-    agc.restart(0x1000, kAgcTarget, false);
-    const std::vector<Iq> x = ch.next(kAgcBlock * 600);
-    int ui = 0;
-    int uq = 0;
-    for (const Iq& s : x) agc.take(s, ui, uq);
-    gain = agc.gain();
-  }
+  const uint16_t gain = settled_gain(kAgcTarget, opt.seed);
   std::printf("mc: AGC gain settled at 0x%04x on noise (target %s)\n", gain,
               xi_text(kAgcTarget).c_str());
 

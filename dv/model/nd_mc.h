@@ -12,6 +12,9 @@ namespace nd {
 void clopper_pearson(uint64_t hits, uint64_t trials, double confidence, double& low,
                      double& high);
 
+// Gain that the AGC settles at on noise for a target
+uint16_t settled_gain(uint8_t target, uint64_t seed);
+
 // Strong-terminal study, nd_mc --strong
 int run_strong_study(int argc, char** argv);
 

@@ -93,21 +93,6 @@ ChannelConfig channel_config(const StrongOptions& opt, uint64_t seed) {
   return cc;
 }
 
-// Gain that the AGC settles at on noise
-uint16_t settled_gain(uint64_t seed) {
-  ChannelConfig cc;
-  cc.noise_rms = kNoiseRms;
-  cc.seed = seed;
-  Channel ch(cc);
-  Agc agc;
-  agc.restart(0x1000, kAgcTarget, false);
-  const std::vector<Iq> x = ch.next(kAgcBlock * 600);
-  int ui = 0;
-  int uq = 0;
-  for (const Iq& s : x) agc.take(s, ui, uq);
-  return agc.gain();
-}
-
 // Estimates of a noise-only carrier after the warm-up, one per search job
 std::vector<uint32_t> noise_estimates(const StrongOptions& opt, const StudyCarrier& carrier,
                                       const Codes& codes, uint16_t gain) {
@@ -743,7 +728,7 @@ int run_strong_study(int argc, char** argv) {
   if (opt.trials == 0) return 0;
 
   // Settle the AGC and the noise estimate on noise alone
-  const uint16_t gain = settled_gain(opt.seed);
+  const uint16_t gain = settled_gain(kAgcTarget, opt.seed);
   const std::vector<uint32_t> estimates = noise_estimates(opt, carrier, codes, gain);
   double mean_noise = 0;
   for (uint32_t e : estimates) mean_noise += double(e) / double(estimates.size());
