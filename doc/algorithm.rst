@@ -682,7 +682,7 @@ You set NEARFAR for each carrier to keep these sidelobes out.
   candidates. A strong terminal's sidelobes therefore become candidates only
   in the job in which the terminal is first found.
 * The near-far check ends the sidelobe contexts of that first job, and any
-  context created before the strong terminal arrived near it, at their first
+  context created before the strong terminal arrived near it, by their first
   word end after the strong context exists. A sidelobe context whose word end
   comes first, and would end it in PTI or MDP, is compared with the strong
   context's search statistic and ends near-far instead.

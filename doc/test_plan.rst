@@ -723,8 +723,9 @@ duplicate reason wins over near-far. ``model_nearfar_ending`` turns a PTI ending
 first-word context and an MDP ending below a context with a completed word into near-far
 rejects (REJECTS, no report, no tombstone), keeps both endings at a level equal to the near-far
 value and with NEARFAR 0, and checks that the comparison ends neither neighbour, not even one
-below the ending context's own near-far value. ``model_cuw_rule`` and ``controller_cuw_cpre`` check PTI on
-an ordinary word whose CUW statistic passes Th_CUW but is not above its Cpre statistic.
+below the ending context's own near-far value. ``model_cuw_rule`` and ``controller_cuw_cpre``
+check that an ordinary word whose CUW statistic passes Th_CUW, but is not above its Cpre
+statistic, gives no PTI.
 ``model_nearfar_off`` runs a strong and a weak terminal 90 half-chips apart with NEARFAR 0, where
 Th_search equals Th_Cpre and both terminals end in PTI as before the change, and with NEARFAR
 0x400, where the weak one ends near-far. The ``controller_nearfar_*`` tests check the
