@@ -38,6 +38,15 @@ uint16_t nd::settled_gain(uint8_t target, uint64_t seed) {
   return agc.gain();
 }
 
+void nd::trial_progress(const char* study, uint64_t done, uint64_t total,
+                        const std::chrono::steady_clock::time_point& start, std::mutex& lock) {
+  if (done % (total / 20 + 1) != 0) return;
+  std::lock_guard<std::mutex> guard(lock);
+  std::printf("%s: trials %llu of %llu, %.0f s\n", study, (unsigned long long)done,
+              (unsigned long long)total, seconds_since(start));
+  std::fflush(stdout);
+}
+
 namespace {
 
 constexpr int kNw = 4096;
@@ -937,13 +946,7 @@ int main(int argc, char** argv) {
             run_trial_mode(t, false, fnoise.scale, nl, miss, words);
             for (int i = 0; i < kNumSettings; ++i) ml[p][i] += miss[i];
           }
-          const uint64_t d = ++done;
-          if (d % (total / 20 + 1) == 0) {
-            std::lock_guard<std::mutex> g(lock);
-            std::printf("mc: trials %llu of %llu, %.0f s\n", (unsigned long long)d,
-                        (unsigned long long)total, seconds_since(t0));
-            std::fflush(stdout);
-          }
+          trial_progress("mc", ++done, total, t0, lock);
         }
         std::lock_guard<std::mutex> g(lock);
         for (size_t p = 0; p < points; ++p) {

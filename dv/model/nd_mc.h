@@ -3,7 +3,9 @@
 #ifndef ND_MC_H
 #define ND_MC_H
 
+#include <chrono>
 #include <cstdint>
+#include <mutex>
 #include <string>
 
 namespace nd {
@@ -14,6 +16,10 @@ void clopper_pearson(uint64_t hits, uint64_t trials, double confidence, double& 
 
 // Gain that the AGC settles at on noise for a target
 uint16_t settled_gain(uint8_t target, uint64_t seed);
+
+// Progress line at every twentieth of a study's trials
+void trial_progress(const char* study, uint64_t done, uint64_t total,
+                    const std::chrono::steady_clock::time_point& start, std::mutex& lock);
 
 // Strong-terminal study, nd_mc --strong
 int run_strong_study(int argc, char** argv);

@@ -758,13 +758,7 @@ int run_strong_study(int argc, char** argv) {
             mine[p][i].add(res[i], !std::isnan(opt.levels[p]), opt.weak,
                            i == 0, trial);
           }
-          const uint64_t d = ++done;
-          if (d % (total / 20 + 1) == 0) {
-            std::lock_guard<std::mutex> g(lock);
-            std::printf("strong: trials %llu of %llu, %.0f s\n", (unsigned long long)d,
-                        (unsigned long long)total, seconds_since(t0));
-            std::fflush(stdout);
-          }
+          trial_progress("strong", ++done, total, t0, lock);
         }
         std::lock_guard<std::mutex> g(lock);
         for (size_t p = 0; p < nl; ++p) {
