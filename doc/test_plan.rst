@@ -292,7 +292,7 @@ within 4,000 cycles of each other, and the comparison is loose in exactly these 
        ends near the ending and the field can hold the estimate before or after it.
    * - Other report words
      - A mismatch on a report flagged ``kRaceThreshold`` is printed and not counted, because a
-       noise update of the carrier falls near one of its word ends and changes the decision.
+       noise update of the carrier falls near one of its word ends and can change the decision.
    * - A report that the model did not predict
      - Printed, not counted, when its carrier has a ``kRaceContext``, ``kRaceOwnership`` or
        ``kRaceConverge`` flag. The first is set when the model has no free context once the
