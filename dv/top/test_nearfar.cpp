@@ -138,6 +138,17 @@ std::vector<Report> first_reports(const Env& env, const std::vector<Lane>& lanes
   return list;
 }
 
+// A carrier at the operating point with one terminal of eight words and its CUW from slot 1
+Lane lane_alone(int carrier, double h, int sig, double level, double freq) {
+  Lane lane;
+  lane.carrier = carrier;
+  lane.cfg = operating_point();
+  lane.cfg.agc_gain_init = kGainInit;
+  lane.terminals.push_back(terminal_at(lane.cfg, 1, h, sig, level, freq, 8, true));
+  info("carrier %d: sig %d at %.0f dB starting at h %.1f of slot 1", carrier, sig, level, h);
+  return lane;
+}
+
 // The first terminal of every lane ends in PTI at its CUW after eight words, in slot 1 unless
 // a frame tick has renumbered the slots
 void expect_pti_after_eight(const Env& env, const std::vector<Lane>& lanes, const char* what,
@@ -157,17 +168,8 @@ TB_TEST(nearfar_edge, 2500000) {
 
   // One terminal starts at half-chip 192, just past the window, so hypothesis 191 sees a quarter
   // of its peak; the other has its peak at hypothesis 191
-  std::vector<Lane> lanes(2);
-  const double h[2] = {192.0, 191.0};
-  const int sig[2] = {5, 9};
-  const double freq[2] = {1200.0, -2500.0};
-  for (int c = 0; c < 2; ++c) {
-    lanes[c].carrier = c;
-    lanes[c].cfg = operating_point();
-    lanes[c].cfg.agc_gain_init = kGainInit;
-    lanes[c].terminals.push_back(terminal_at(lanes[c].cfg, 1, h[c], sig[c], 0.0, freq[c], 8, true));
-    info("carrier %d: sig %d at 0 dB starting at h %.0f of slot 1", c, sig[c], h[c]);
-  }
+  std::vector<Lane> lanes = {lane_alone(0, 192.0, 5, 0.0, 1200.0),
+                             lane_alone(1, 191.0, 9, 0.0, -2500.0)};
   recommend_nearfar(lanes);
   run_scenario(env, lanes, 41);
 
@@ -301,20 +303,8 @@ TB_TEST(nearfar_strong, 2500000) {
   setup_block(env, 16, 1);
 
   // One terminal at 0 dB and one at -1 dB, each alone on a carrier at the operating point
-  std::vector<Lane> lanes(2);
-  const double level[2] = {0.0, -1.0};
-  const double h[2] = {97.0, 40.5};
-  const int sig[2] = {6, 14};
-  const double freq[2] = {700.0, -1800.0};
-  for (int k = 0; k < 2; ++k) {
-    lanes[k].carrier = 4 + k;
-    lanes[k].cfg = operating_point();
-    lanes[k].cfg.agc_gain_init = kGainInit;
-    lanes[k].terminals.push_back(
-        terminal_at(lanes[k].cfg, 1, h[k], sig[k], level[k], freq[k], 8, true));
-    info("carrier %d: sig %d at %.0f dB starting at h %.1f of slot 1", lanes[k].carrier, sig[k],
-         level[k], h[k]);
-  }
+  std::vector<Lane> lanes = {lane_alone(4, 97.0, 6, 0.0, 700.0),
+                             lane_alone(5, 40.5, 14, -1.0, -1800.0)};
   recommend_nearfar(lanes);
   run_scenario(env, lanes, 44);
 
