@@ -23,6 +23,30 @@
 
 using namespace nd;
 
+// Gain that the AGC settles at on noise for a target
+uint16_t nd::settled_gain(uint8_t target, uint64_t seed) {
+  ChannelConfig cc;
+  cc.noise_rms = kNoiseRms;
+  cc.seed = seed;
+  Channel ch(cc);
+  Agc agc;
+  agc.restart(0x1000, target, false);
+  const std::vector<Iq> x = ch.next(kAgcBlock * 600);
+  int ui = 0;
+  int uq = 0;
+  for (const Iq& s : x) agc.take(s, ui, uq);
+  return agc.gain();
+}
+
+void nd::trial_progress(const char* study, uint64_t done, uint64_t total,
+                        const std::chrono::steady_clock::time_point& start, std::mutex& lock) {
+  if (done % (total / 20 + 1) != 0) return;
+  std::lock_guard<std::mutex> guard(lock);
+  std::printf("%s: trials %llu of %llu, %.0f s\n", study, (unsigned long long)done,
+              (unsigned long long)total, seconds_since(start));
+  std::fflush(stdout);
+}
+
 namespace {
 
 constexpr int kNw = 4096;
@@ -526,21 +550,6 @@ std::string xi_text(uint8_t x) {
   return buf;
 }
 
-// Gain that the AGC settles at on noise for a target
-uint16_t settled_gain(uint8_t target, uint64_t seed) {
-  ChannelConfig cc;
-  cc.noise_rms = kNoiseRms;
-  cc.seed = seed;
-  Channel ch(cc);
-  Agc agc;
-  agc.restart(0x1000, target, false);
-  const std::vector<Iq> x = ch.next(kAgcBlock * 600);
-  int ui = 0;
-  int uq = 0;
-  for (const Iq& s : x) agc.take(s, ui, uq);
-  return agc.gain();
-}
-
 // Statistic variants of the loss breakdown, each on the samples of one word
 enum Variant {
   kFloat,       // float
@@ -821,20 +830,7 @@ int main(int argc, char** argv) {
               kNumSettings, opt.threads, (unsigned long long)opt.seed);
 
   // Settle the AGC on noise, then freeze it
-  uint16_t gain = 0;
-  {
-    ChannelConfig cc;
-    cc.noise_rms = kNoiseRms;
-    cc.seed = opt.seed;
-    Channel ch(cc);
-    Agc agc;
-    agc.restart(0x1000, kAgcTarget, false);
-    const std::vector<Iq> x = ch.next(kAgcBlock * 600);
-    int ui = 0;
-    int uq = 0;
-    for (const Iq& s : x) agc.take(s, ui, uq);
-    gain = agc.gain();
-  }
+  const uint16_t gain = settled_gain(kAgcTarget, opt.seed);
   std::printf("mc: AGC gain settled at 0x%04x on noise (target %s)\n", gain,
               xi_text(kAgcTarget).c_str());
 
@@ -950,13 +946,7 @@ int main(int argc, char** argv) {
             run_trial_mode(t, false, fnoise.scale, nl, miss, words);
             for (int i = 0; i < kNumSettings; ++i) ml[p][i] += miss[i];
           }
-          const uint64_t d = ++done;
-          if (d % (total / 20 + 1) == 0) {
-            std::lock_guard<std::mutex> g(lock);
-            std::printf("mc: trials %llu of %llu, %.0f s\n", (unsigned long long)d,
-                        (unsigned long long)total, seconds_since(t0));
-            std::fflush(stdout);
-          }
+          trial_progress("mc", ++done, total, t0, lock);
         }
         std::lock_guard<std::mutex> g(lock);
         for (size_t p = 0; p < points; ++p) {

@@ -144,21 +144,6 @@ ChannelConfig channel_config(const StrongOptions& opt, uint64_t seed) {
   return cc;
 }
 
-// Gain that the AGC settles at on noise
-uint16_t settled_gain(uint64_t seed) {
-  ChannelConfig cc;
-  cc.noise_rms = kNoiseRms;
-  cc.seed = seed;
-  Channel ch(cc);
-  Agc agc;
-  agc.restart(0x1000, kAgcTarget, false);
-  const std::vector<Iq> x = ch.next(kAgcBlock * 600);
-  int ui = 0;
-  int uq = 0;
-  for (const Iq& s : x) agc.take(s, ui, uq);
-  return agc.gain();
-}
-
 // Median of a job's statistics
 double median_stat(const StatGrid& grid) {
   std::vector<uint32_t> all;
@@ -1151,7 +1136,7 @@ int run_strong_study(int argc, char** argv) {
   if (opt.trials == 0) return 0;
 
   // Settle the AGC and the noise estimate on noise alone
-  const uint16_t gain = settled_gain(opt.seed);
+  const uint16_t gain = settled_gain(kAgcTarget, opt.seed);
   double quiet_floor = 0;
   const std::vector<uint32_t> estimates =
       noise_estimates(opt, carrier, codes, gain, &quiet_floor,
@@ -1191,13 +1176,7 @@ int run_strong_study(int argc, char** argv) {
             mine[p][i].add(res[i], !std::isnan(opt.levels[p]), opt.weak,
                            i == 0, trial);
           }
-          const uint64_t d = ++done;
-          if (d % (total / 20 + 1) == 0) {
-            std::lock_guard<std::mutex> g(lock);
-            std::printf("strong: trials %llu of %llu, %.0f s\n", (unsigned long long)d,
-                        (unsigned long long)total, seconds_since(t0));
-            std::fflush(stdout);
-          }
+          trial_progress("strong", ++done, total, t0, lock);
         }
         std::lock_guard<std::mutex> g(lock);
         for (size_t p = 0; p < nl; ++p) {
