@@ -640,6 +640,16 @@ synthesis and in the global-route pass.
      - +1,032.2
      - +17.7
      - Passed
+   * - nd_verify
+     - 6d304a0
+     - 35,976 at ``LANES 2 CONTEXTS 2 CARRIERS 2 STATE_ROWS 64``
+     - 5,145 and 911
+     - 0
+     - +415.2
+     - +51.9
+     - +868.5
+     - +11.9
+     - Passed
 
 With 50 ps of hold uncertainty and a 30 ps margin, nd_codegen took 2,123 hold
 buffers. The RTL of nd_estimator has not changed since commit 241a036. Its
@@ -656,6 +666,11 @@ with five threads and at most 12.2 GB on a machine that was also running the
 simulations and a synthesis. Its detailed route went through seven passes
 (9,986, 1,357, 957, 26, 2, 2 and 0 violations), and the layout holds 36,898
 cells in 5,001 um2 (42 % utilization).
+nd_verify, at its reduced size, took 1 h 57 min with six threads on a machine
+that was also running a whole-block synthesis and the simulations. Its detailed
+route took 1 h 2 min and at most 15.3 GB, the most of any unit so far, through
+eight passes (11,501, 1,952, 1,258, 54, 12, 1, 1 and 0 violations), and the
+layout holds 8,295 um2 at 44 % utilization.
 
 The other units have no finished layout with these constraints.
 
@@ -1297,8 +1312,8 @@ Not run
 
 * Layout of the whole block.
 * A finished layout with the separate hold uncertainty of every unit except
-  nd_codegen, nd_report_dma, nd_estimator, nd_ingress, nd_noise and
-  nd_scheduler. Where each of the
+  nd_codegen, nd_report_dma, nd_estimator, nd_ingress, nd_noise,
+  nd_scheduler and nd_verify. Where each of the
   others stopped is under Layout.
 * The layout of the controller with its area cuts and of the peak manager with
   the placed pulse. Synthesized alone with ``scripts/orfs.sh synth`` at commit

@@ -39,22 +39,45 @@ Missed targets and checks not yet met
      - Reason
    * - Layout
      - ``make pnr`` lays the block out unit by unit. With hold at its own
-       20 ps uncertainty, nd_codegen, nd_report_dma, nd_estimator, nd_ingress,
-       nd_noise and nd_scheduler pass with no router violation, no unrouted
-       net and no negative setup or hold slack at WC and BC. The other seven
-       units have no finished layout with these constraints
-       (doc/implementation.rst gives where each stopped). nd_fht_dpdi was
-       stopped in the second pass of its detailed route, after 7,194
-       violations in the first. nd_sample_mem, placed from the macro array of
-       syn/sample_mem_macros.tcl, finished its global route with no overflow
-       and was stopped in the repair that follows it. Its ring access is now
-       registered ahead of the macros, which took it from -127.5 ps to
-       +303.3 ps synthesized alone (``scripts/orfs.sh synth nd_sample_mem``),
-       and that RTL has not been laid out. nd_controller, nd_search,
-       nd_verify, nd_peak and nd_regs were not started with these
-       constraints. Their earlier attempts, under the 50 ps hold uncertainty,
-       stopped in hold repair or in the global route, and the RTL of nd_controller and nd_peak has
-       changed since.
+       20 ps uncertainty, seven units pass with no router violation, no
+       unrouted net and no negative setup or hold slack at WC and BC:
+       nd_codegen, nd_report_dma, nd_estimator, nd_ingress, nd_noise,
+       nd_scheduler and nd_verify. Six units have had two attempts or more
+       and have no finished layout. This miss stands for release 1.0. Where
+       each unit's layout stopped is below, with its best figure, the worst
+       slack of the unit at WC in the whole-block synthesis (``make synth``)
+       where it has no routed layout. doc/implementation.rst gives the
+       details.
+
+       * nd_controller: no routed layout. Two attempts with the 50 ps hold
+         uncertainty stopped at clock tree synthesis (18,187 hold buffers
+         that detailed placement could not fit at 40 % utilization) and in
+         the global route at 25 %. Best figure: +330.3 ps.
+       * nd_search: no routed layout. Two attempts with the 50 ps hold
+         uncertainty stopped in the global-route hold repair (4,600 of about
+         8,000 passes) and at the end of the global route. Best figure:
+         +1,157.9 ps.
+       * nd_peak: no routed layout. Two attempts with the 50 ps hold
+         uncertainty stopped in the global-route hold repair (2,820 passes)
+         and in the global route, on RTL older than the present one. Best
+         figure: +218.7 ps.
+       * nd_regs: no routed layout. Two attempts with the 50 ps hold
+         uncertainty stopped in the global-route hold repair (3,780 passes)
+         and in the global route. Best figure: +270.4 ps.
+       * nd_fht_dpdi: the global route passed in every attempt. With the
+         50 ps hold uncertainty the detailed route was stopped by the kernel
+         at 6.8 GB and then at 10 % of its first pass. With 20 ps it was
+         stopped twice in its second pass, after 7,194 violations in the
+         first. Best figure: +260.7 ps.
+       * nd_sample_mem: the first two attempts stopped in the power grid
+         (PDN-0179 at a 2 um halo) and in global placement (no convergence at
+         10 um). The third, placed from the macro array of
+         syn/sample_mem_macros.tcl, finished its global route with no
+         overflow and was stopped in the repair that follows it. Its ring
+         access has since been registered ahead of the macros, which took it
+         from -127.5 ps to +303.3 ps synthesized alone (``scripts/orfs.sh
+         synth nd_sample_mem``), and that RTL has not been laid out. Best
+         figure: +1,089.5 ps.
    * - Gate-level check
      - The gate-level builds flatten each netlist onto the cell functions of
        the ASAP7 Liberty files with Yosys. With this flow the netlists of

@@ -104,7 +104,7 @@ Acquisition figures are for the operating point of doc/algorithm.rst: XI_CPRE
 | CORDIC angle error, magnitudes 1 to 2^35 | at most 4 LSB of pi/32768 (model), 3.53 LSB (RTL test) | 4 LSB | `make run-model_cordic_norm`, `make run-back_est_cordic` |
 | SRAM in macros | 2,347,648 bits | 2.5 Mbit | `make run-front_ram_macros`, doc/implementation.rst |
 | Whole-block synthesis at WC, 2,350 ps | no negative slack, worst +181.5 ps, 783,351 cells, 202,319 um2 with 70 macros (commits 6d304a0 and e48626a, whose RTL differs only in comments) | no negative slack | `make synth` |
-| Unit layouts at WC and BC, with hold at its own 20 ps uncertainty | nd_codegen, nd_report_dma, nd_estimator, nd_ingress, nd_noise and nd_scheduler pass with no DRC and no negative slack; the other seven have no finished layout with these constraints (missed, see known issues) | every unit | `make pnr` |
+| Unit layouts at WC and BC, with hold at its own 20 ps uncertainty | nd_codegen, nd_report_dma, nd_estimator, nd_ingress, nd_noise, nd_scheduler and nd_verify pass with no DRC and no negative slack; the other six have no finished layout after two attempts or more (missed, see known issues) | every unit | `make pnr` |
 | Top-level test top_single with one unit netlist in the RTL top, netlists flattened by Yosys | passes with nd_verify and nd_search (netlists of the RTL of commit df7de67) and nd_controller (netlist of commit c1d31ba); not yet run on the other ten with this flow | every unit | `make gate-top-units` |
 | Reset from unknown state in Icarus, netlists flattened by Yosys | every unit leaves reset with every control output known, on netlists of the RTL of df7de67 or earlier and nd_controller also at c1d31ba (nd_sample_mem and nd_peak from before their latest RTL change); the whole block not yet run with this flow | every unit and the block | `make gate` |
 | Line and branch coverage of the RTL | 99.1 % and 97.7 %, 28 of 28 cover points (commit 8f27c74) | 90 % | `make coverage` |
@@ -112,7 +112,7 @@ Acquisition figures are for the operating point of doc/algorithm.rst: XI_CPRE
 | Proofs of ownership, displacement and the controller bound (4 contexts) | 4 of 4 tasks pass, two of them unbounded (commit 8f27c74) | pass | `make formal` |
 
 Release 1.0 is not claimed. Its criteria that are unmet are the layout of
-every unit at both corners (six of thirteen pass), the gate-level reset and
+every unit at both corners (seven of thirteen pass), the gate-level reset and
 top_single on every unit netlist of the current RTL and on the whole-block
 netlist, and the failing top-level tests listed in doc/known_issues.rst.
 
