@@ -1034,8 +1034,8 @@ run.
      - 256
      - Passed
    * - nd_sample_mem
-     - 57c1b25
-     - 19,007
+     - 6d304a0
+     - 19,021
      - 268
      - 256
      - Passed
@@ -1070,8 +1070,8 @@ run.
      - 31
      - Passed
    * - nd_peak
-     - 1a69d8c
-     - 91,923
+     - 6d304a0
+     - 92,313
      - 131
      - 116
      - Passed
@@ -1101,17 +1101,38 @@ run.
      - Passed
 
 Each netlist was synthesized with ``scripts/orfs.sh synth <unit>`` at the
-commit given. The RTL of every unit above is the same at that commit as at
-df7de67 (9e4756d and 57c1b25 hold the same RTL, and the later commits change
-only testbenches, make files and documents). The check of nd_verify took 18.6
+commit given. The RTL of every unit checked at an earlier commit is the same
+there as at df7de67 (9e4756d and 57c1b25 hold the same RTL, and the later
+commits change only testbenches, make files and documents). The nd_sample_mem
+and nd_peak netlists are those of the registered ring access and of the reset
+of the near-far state. Their checks ran beside a layout, a whole-block
+synthesis and other simulations, with the load near 15 on 8 cores:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Synthesis
+     - Flattening
+     - ``make gate-<unit>``
+   * - nd_sample_mem
+     - 1 min 43 s, 0.35 GB
+     - 19 s, 0.25 GB, 47,999 cells after flattening
+     - 46 s
+   * - nd_peak
+     - 16 min 4 s, 0.52 GB
+     - 1 min 32 s, 0.97 GB, 204,015 cells after flattening
+     - 12 min 0 s
+
+The synthesis figures are those of ``scripts/orfs.sh synth <unit>``, and the
+time of ``make gate-<unit>`` includes the flattening. The largest process of
+each make target was the flattening. The check of nd_verify took 18.6
 minutes and 0.84 GB in Icarus on the loaded machine, most of it in the Icarus
 compile, that of nd_search 13.8 minutes, and that of nd_controller 16.2
-minutes and 1.27 GB. Since df7de67 the ring access of nd_sample_mem has been
-registered and nd_peak's near-far state has been given a reset, and those two
-netlists have not been checked again. The second nd_controller netlist holds
-the comparison of an ending with the near-far values, and its check took
-57 minutes and 1.87 GB beside the CI run. The whole block has not been checked on a flattened netlist. The last results of
-both, with the vendor cell models, were passes.
+minutes and 1.27 GB. The second nd_controller netlist holds the comparison of
+an ending with the near-far values, and its check took 57 minutes and 1.87 GB
+beside the CI run. The whole block has not been checked on a flattened
+netlist.
 
 Unit testbenches on netlists
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -60,11 +60,10 @@ Missed targets and checks not yet met
        the ASAP7 Liberty files with Yosys. With this flow the netlists of
        every unit leave reset from unknown state with every control output
        known (``make gate-<unit>``): nd_report_dma, nd_codegen, nd_estimator,
-       nd_sample_mem, nd_fht_dpdi, nd_noise and nd_verify from commit 9e4756d,
-       and nd_regs, nd_ingress, nd_scheduler, nd_peak and nd_search from
-       netlists of the RTL of commit df7de67. Since then the ring access of
-       nd_sample_mem has been registered and nd_peak's near-far state given a
-       reset, and those netlists have not been made again. nd_controller
+       nd_fht_dpdi, nd_noise and nd_verify from commit 9e4756d, nd_regs,
+       nd_ingress, nd_scheduler and nd_search from netlists of the RTL of
+       commit df7de67, and nd_sample_mem and nd_peak, with the registered ring
+       access and the reset of the near-far state, from commit 6d304a0. nd_controller
        passes on netlists of df7de67 and of c1d31ba, which compares an ending
        with the near-far values. The whole block has not been run.
        top_single passes with the nd_verify and nd_search netlists and with
