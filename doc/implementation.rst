@@ -1295,6 +1295,13 @@ what is left beside a layout. These are estimates, not measurements.
        38 s, 0.59 GB
      - 736,882 cycles
      - Passed
+   * - nd_codegen, nd_estimator, nd_report_dma, nd_noise and nd_regs
+       together at 6d304a0
+     - 106,689
+     - Verilator 8 min 6 s (1.8 min of CPU), 1.38 GB; C++ compile 25 min 2 s
+       (12.4 min of CPU), 0.68 GB
+     - 736,882 cycles in 774 s
+     - Passed, one report seen and one predicted
 
 The nd_verify and nd_search netlists were synthesized from the RTL of commit
 9e4756d, which is also their RTL at commit df7de67, and the nd_controller
@@ -1307,9 +1314,21 @@ machine less loaded for the second. With the vendor cell models neither build go
 conversion in 40 minutes, because Verilator inlined each of the 125,000 to
 136,000 cell instances into the unit. On the flattened netlist the conversion
 takes 2.5 minutes of CPU, and the slow step is now the C++ compile of the 69 MB
-that Verilator writes for it. top_single was not run on the netlists of the
-other ten units with this flow. Their last results, with the cells written
-by the Python script or the vendor models, were all passes.
+that Verilator writes for it.
+
+The other ten unit netlists were synthesized from commit 6d304a0 and run in
+two groups of five, each group in one build with the RTL top of the same
+commit:
+
+.. code-block:: sh
+
+   make gate-top-mixed GATE_MIXED_UNITS="nd_codegen nd_estimator nd_report_dma nd_noise nd_regs" GATE_MIXED_BUILD=build/gate/group1
+   make gate-top-mixed GATE_MIXED_UNITS="nd_ingress nd_sample_mem nd_fht_dpdi nd_peak nd_scheduler" GATE_MIXED_BUILD=build/gate/group2
+
+Both used two jobs (``GATE_JOBS``) beside a layout of 11 GB, a whole-block
+synthesis and other simulations, with the load between 14 and 17 on 8 cores,
+so the CPU times compare better than the elapsed times. The cells of a group
+are the sum of its netlists after synthesis.
 
 Not run
 -------

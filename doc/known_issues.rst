@@ -68,7 +68,10 @@ Missed targets and checks not yet met
        with the near-far values. The whole block has not been run.
        top_single passes with the nd_verify and nd_search netlists and with
        both nd_controller netlists, each alone in the RTL top (``make
-       gate-top-units``), and has not been run with the other ten unit
+       gate-top-units``), and with the nd_codegen, nd_estimator,
+       nd_report_dma, nd_noise and nd_regs netlists of 6d304a0 together in
+       the RTL top (``make gate-top-mixed``). It has not been run with the
+       nd_ingress, nd_sample_mem, nd_fht_dpdi, nd_peak and nd_scheduler
        netlists with this flow, nor with the whole-block netlist, which has
        not been flattened (doc/implementation.rst gives the figures).
        ``make gate-back`` passes on the nd_estimator and nd_report_dma
