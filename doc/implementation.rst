@@ -1302,6 +1302,13 @@ what is left beside a layout. These are estimates, not measurements.
        (12.4 min of CPU), 0.68 GB
      - 736,882 cycles in 774 s
      - Passed, one report seen and one predicted
+   * - nd_ingress, nd_sample_mem, nd_fht_dpdi, nd_peak and nd_scheduler
+       together at 6d304a0
+     - 256,206
+     - Verilator 21 min 20 s (4.5 min of CPU), 3.19 GB; C++ compile 29 min 41 s
+       (19.2 min of CPU), 0.73 GB
+     - 736,882 cycles in 631 s
+     - Passed, one report seen and one predicted
 
 The nd_verify and nd_search netlists were synthesized from the RTL of commit
 9e4756d, which is also their RTL at commit df7de67, and the nd_controller
@@ -1328,7 +1335,11 @@ commit:
 Both used two jobs (``GATE_JOBS``) beside a layout of 11 GB, a whole-block
 synthesis and other simulations, with the load between 14 and 17 on 8 cores,
 so the CPU times compare better than the elapsed times. The cells of a group
-are the sum of its netlists after synthesis.
+are the sum of its netlists after synthesis. The conversion of the second
+group, the larger process of the two builds, stayed under ``GATE_MEM_LIMIT``,
+so neither group was split. Both runs gave the same report as each other at
+cycle 601,665 (carrier 0, signature 5, timing 2366, frequency 5210), and the
+harness compared it with the model's prediction.
 
 Not run
 -------

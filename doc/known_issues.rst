@@ -70,10 +70,11 @@ Missed targets and checks not yet met
        both nd_controller netlists, each alone in the RTL top (``make
        gate-top-units``), and with the nd_codegen, nd_estimator,
        nd_report_dma, nd_noise and nd_regs netlists of 6d304a0 together in
-       the RTL top (``make gate-top-mixed``). It has not been run with the
-       nd_ingress, nd_sample_mem, nd_fht_dpdi, nd_peak and nd_scheduler
-       netlists with this flow, nor with the whole-block netlist, which has
-       not been flattened (doc/implementation.rst gives the figures).
+       the RTL top (``make gate-top-mixed``), and with the nd_ingress,
+       nd_sample_mem, nd_fht_dpdi, nd_peak and nd_scheduler netlists of
+       6d304a0 together. It has not been run with the whole-block netlist,
+       which has not been flattened (doc/implementation.rst gives the
+       figures).
        ``make gate-back`` passes on the nd_estimator and nd_report_dma
        netlists, without the bench's check of the CORDIC input, which reads
        an instance that a netlist does not have.
