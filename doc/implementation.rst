@@ -1016,19 +1016,19 @@ run.
      - Excused while valid is 0
      - Result
    * - nd_report_dma
-     - 9e4756d
+     - 6d304a0
      - 2,799
      - 267
      - 168
      - Passed
    * - nd_codegen
-     - 57c1b25
+     - 6d304a0
      - 4,545
      - 1,249
      - 1,248
      - Passed
    * - nd_estimator
-     - 57c1b25
+     - 6d304a0
      - 13,562
      - 258
      - 256
@@ -1040,31 +1040,31 @@ run.
      - 256
      - Passed
    * - nd_fht_dpdi
-     - 57c1b25
+     - 6d304a0
      - 29,518
      - 142
      - 140
      - Passed
    * - nd_noise
-     - 57c1b25
+     - 6d304a0
      - 30,239
      - 2,066
      - 1
      - Passed
    * - nd_ingress
-     - a1cfa07
+     - 6d304a0
      - 49,476
      - 1,407
      - 330
      - Passed
    * - nd_regs
-     - df7de67
+     - 6d304a0
      - 55,544
      - 1,679
      - 0
      - Passed
    * - nd_scheduler
-     - a1cfa07
+     - 6d304a0
      - 65,878
      - 741
      - 31
@@ -1101,12 +1101,14 @@ run.
      - Passed
 
 Each netlist was synthesized with ``scripts/orfs.sh synth <unit>`` at the
-commit given. The RTL of every unit checked at an earlier commit is the same
-there as at df7de67 (9e4756d and 57c1b25 hold the same RTL, and the later
-commits change only testbenches, make files and documents). The nd_sample_mem
-and nd_peak netlists are those of the registered ring access and of the reset
-of the near-far state. Their checks ran beside a layout, a whole-block
-synthesis and other simulations, with the load near 15 on 8 cores:
+commit given. The RTL of nd_verify and nd_search is the same at 9e4756d as at
+6d304a0 apart from a comment in nd_pkg, and that of nd_controller is the same
+at c1d31ba as at 6d304a0. The nd_sample_mem and nd_peak netlists of 6d304a0
+have the registered ring access and the reset of the near-far state. The other
+eight netlists of 6d304a0 have the same cell counts, output bits and results
+as those of the same RTL at the earlier commits 9e4756d, 57c1b25, a1cfa07 and
+df7de67. The checks of nd_sample_mem and nd_peak ran beside a layout, a
+whole-block synthesis and other simulations, with the load near 15 on 8 cores:
 
 .. list-table::
    :header-rows: 1
@@ -1125,8 +1127,8 @@ synthesis and other simulations, with the load near 15 on 8 cores:
      - 12 min 0 s
 
 The synthesis figures are those of ``scripts/orfs.sh synth <unit>``, and the
-time of ``make gate-<unit>`` includes the flattening. The largest process of
-each make target was the flattening. The check of nd_verify took 18.6
+time of ``make gate-<unit>`` includes the flattening, which was also its
+largest process. The check of nd_verify took 18.6
 minutes and 0.84 GB in Icarus on the loaded machine, most of it in the Icarus
 compile, that of nd_search 13.8 minutes, and that of nd_controller 16.2
 minutes and 1.27 GB. The second nd_controller netlist holds the comparison of

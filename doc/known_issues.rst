@@ -59,13 +59,12 @@ Missed targets and checks not yet met
      - The gate-level builds flatten each netlist onto the cell functions of
        the ASAP7 Liberty files with Yosys. With this flow the netlists of
        every unit leave reset from unknown state with every control output
-       known (``make gate-<unit>``): nd_report_dma, nd_codegen, nd_estimator,
-       nd_fht_dpdi, nd_noise and nd_verify from commit 9e4756d, nd_regs,
-       nd_ingress, nd_scheduler and nd_search from netlists of the RTL of
-       commit df7de67, and nd_sample_mem and nd_peak, with the registered ring
-       access and the reset of the near-far state, from commit 6d304a0. nd_controller
-       passes on netlists of df7de67 and of c1d31ba, which compares an ending
-       with the near-far values. The whole block has not been run.
+       known (``make gate-<unit>``): nd_verify and nd_search from commit
+       9e4756d, and the other ten units from commit 6d304a0, which includes the
+       registered ring access of nd_sample_mem and the reset of nd_peak's
+       near-far state. nd_controller passes on netlists of df7de67 and of
+       c1d31ba, which compares an ending with the near-far values. The whole
+       block has not been run.
        top_single passes with the nd_verify and nd_search netlists and with
        both nd_controller netlists, each alone in the RTL top (``make
        gate-top-units``), and with the nd_codegen, nd_estimator,
