@@ -1162,11 +1162,11 @@ check above.
    * - ``make gate-front``
      - nd_sample_mem
      - front_smem, front_chain
-     - Not run
+     - Passed, both
    * - ``make gate-search``
      - nd_fht_dpdi
      - search_m256, search_restart
-     - Not run
+     - Passed, both
 
 The estimator testbench (dv/back/tb_back_est.sv) compares the normalized sum at
 the CORDIC input with its own model through ``u_dut.u_cordic_first``, an
@@ -1181,7 +1181,12 @@ nd_report_dma (commit 9e4756d), the RTL of both unchanged since. Its Verilator
 conversion took 45 s and 0.37 GB, and the C++ compile 11 min 50 s and 1.58 GB,
 most of it in the estimator testbench's coroutine at -O1. The same four
 estimator tests also passed on the RTL with the probe in place.
-``make gate-front`` and ``make gate-search`` were not run again.
+``make gate-front`` and ``make gate-search`` passed with the nd_sample_mem and
+nd_fht_dpdi netlists of 6d304a0, the first with the registered ring access,
+each with one job (``GATE_JOBS=1``) while the other ran. The front-end build
+took 27 s and 0.59 GB to convert and 3 min 16 s and 0.85 GB to compile, and
+the search build 23 s and 0.45 GB, then 3 min 7 s and 0.41 GB. All four
+tests ran in under 5 s each.
 
 Top-level test on the netlists
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
