@@ -1177,10 +1177,12 @@ model and the reference model. Every other check of the four estimator tests
 runs on both builds.
 
 ``make gate-back`` passed with the netlists of nd_estimator (commit 57c1b25) and
-nd_report_dma (commit 9e4756d), the RTL of both unchanged since. Its Verilator
-conversion took 45 s and 0.37 GB, and the C++ compile 11 min 50 s and 1.58 GB,
-most of it in the estimator testbench's coroutine at -O1. The same four
-estimator tests also passed on the RTL with the probe in place.
+nd_report_dma (commit 9e4756d), and again with both netlists of 6d304a0, whose
+RTL is the same. The first Verilator conversion took 45 s and 0.37 GB, and the
+C++ compile 11 min 50 s and 1.58 GB, most of it in the estimator testbench's
+coroutine at -O1. On the less loaded machine the second took 27 s and 0.37 GB
+to convert and 3 min 35 s (6.3 min of CPU) and 1.58 GB to compile. The same
+four estimator tests also passed on the RTL with the probe in place.
 ``make gate-front`` and ``make gate-search`` passed with the nd_sample_mem and
 nd_fht_dpdi netlists of 6d304a0, the first with the registered ring access,
 each with one job (``GATE_JOBS=1``) while the other ran. The front-end build

@@ -75,7 +75,7 @@ Missed targets and checks not yet met
        which has not been flattened (doc/implementation.rst gives the
        figures).
        ``make gate-back`` passes on the nd_estimator and nd_report_dma
-       netlists, without the bench's check of the CORDIC input, which reads
+       netlists of 6d304a0, without the bench's check of the CORDIC input, which reads
        an instance that a netlist does not have. ``make gate-front`` and
        ``make gate-search`` pass on the nd_sample_mem and nd_fht_dpdi
        netlists of 6d304a0.
