@@ -1367,3 +1367,7 @@ Not run
   of the whole block, and timing of the ports between units, which are only
   modelled by the port delays.
 * top_single on the whole-block netlist.
+* top_single with each of nd_codegen, nd_estimator, nd_report_dma, nd_noise,
+  nd_regs, nd_ingress, nd_sample_mem, nd_fht_dpdi, nd_peak and nd_scheduler
+  alone in the RTL top (``make gate-top-units``), and any other top-level test
+  on a netlist. These ten netlists were run only in the two groups above.
