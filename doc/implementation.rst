@@ -1033,62 +1033,62 @@ run.
      - Excused while valid is 0
      - Result
    * - nd_report_dma
-     - 9e4756d
+     - 6d304a0
      - 2,799
      - 267
      - 168
      - Passed
    * - nd_codegen
-     - 57c1b25
+     - 6d304a0
      - 4,545
      - 1,249
      - 1,248
      - Passed
    * - nd_estimator
-     - 57c1b25
+     - 6d304a0
      - 13,562
      - 258
      - 256
      - Passed
    * - nd_sample_mem
-     - 57c1b25
-     - 19,007
+     - 6d304a0
+     - 19,021
      - 268
      - 256
      - Passed
    * - nd_fht_dpdi
-     - 57c1b25
+     - 6d304a0
      - 29,518
      - 142
      - 140
      - Passed
    * - nd_noise
-     - 57c1b25
+     - 6d304a0
      - 30,239
      - 2,066
      - 1
      - Passed
    * - nd_ingress
-     - a1cfa07
+     - 6d304a0
      - 49,476
      - 1,407
      - 330
      - Passed
    * - nd_regs
-     - df7de67
+     - 6d304a0
      - 55,544
      - 1,679
      - 0
      - Passed
    * - nd_scheduler
-     - a1cfa07
+     - 6d304a0
      - 65,878
      - 741
      - 31
      - Passed
    * - nd_peak
-     - 1a69d8c
-     - 91,923
+     - 6d304a0
+     - 92,313
      - 131
      - 116
      - Passed
@@ -1118,17 +1118,40 @@ run.
      - Passed
 
 Each netlist was synthesized with ``scripts/orfs.sh synth <unit>`` at the
-commit given. The RTL of every unit above is the same at that commit as at
-df7de67 (9e4756d and 57c1b25 hold the same RTL, and the later commits change
-only testbenches, make files and documents). The check of nd_verify took 18.6
+commit given. The RTL of nd_verify and nd_search is the same at 9e4756d as at
+6d304a0 apart from a comment in nd_pkg, and that of nd_controller is the same
+at c1d31ba as at 6d304a0. The nd_sample_mem and nd_peak netlists of 6d304a0
+have the registered ring access and the reset of the near-far state. The other
+eight netlists of 6d304a0 have the same cell counts, output bits and results
+as those of the same RTL at the earlier commits 9e4756d, 57c1b25, a1cfa07 and
+df7de67. The checks of nd_sample_mem and nd_peak ran beside a layout, a
+whole-block synthesis and other simulations, with the load near 15 on 8 cores:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Synthesis
+     - Flattening
+     - ``make gate-<unit>``
+   * - nd_sample_mem
+     - 1 min 43 s, 0.35 GB
+     - 19 s, 0.25 GB, 47,999 cells after flattening
+     - 46 s
+   * - nd_peak
+     - 16 min 4 s, 0.52 GB
+     - 1 min 32 s, 0.97 GB, 204,015 cells after flattening
+     - 12 min 0 s
+
+The synthesis figures are those of ``scripts/orfs.sh synth <unit>``, and the
+time of ``make gate-<unit>`` includes the flattening, which was also its
+largest process. The check of nd_verify took 18.6
 minutes and 0.84 GB in Icarus on the loaded machine, most of it in the Icarus
 compile, that of nd_search 13.8 minutes, and that of nd_controller 16.2
-minutes and 1.27 GB. Since df7de67 the ring access of nd_sample_mem has been
-registered and nd_peak's near-far state has been given a reset, and those two
-netlists have not been checked again. The second nd_controller netlist holds
-the comparison of an ending with the near-far values, and its check took
-57 minutes and 1.87 GB beside the CI run. The whole block has not been checked on a flattened netlist. The last results of
-both, with the vendor cell models, were passes.
+minutes and 1.27 GB. The second nd_controller netlist holds the comparison of
+an ending with the near-far values, and its check took 57 minutes and 1.87 GB
+beside the CI run. The whole block has not been checked on a flattened
+netlist.
 
 Unit testbenches on netlists
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1156,11 +1179,11 @@ check above.
    * - ``make gate-front``
      - nd_sample_mem
      - front_smem, front_chain
-     - Not run
+     - Passed, both
    * - ``make gate-search``
      - nd_fht_dpdi
      - search_m256, search_restart
-     - Not run
+     - Passed, both
 
 The estimator testbench (dv/back/tb_back_est.sv) compares the normalized sum at
 the CORDIC input with its own model through ``u_dut.u_cordic_first``, an
@@ -1171,11 +1194,18 @@ model and the reference model. Every other check of the four estimator tests
 runs on both builds.
 
 ``make gate-back`` passed with the netlists of nd_estimator (commit 57c1b25) and
-nd_report_dma (commit 9e4756d), the RTL of both unchanged since. Its Verilator
-conversion took 45 s and 0.37 GB, and the C++ compile 11 min 50 s and 1.58 GB,
-most of it in the estimator testbench's coroutine at -O1. The same four
-estimator tests also passed on the RTL with the probe in place.
-``make gate-front`` and ``make gate-search`` were not run again.
+nd_report_dma (commit 9e4756d), and again with both netlists of 6d304a0, whose
+RTL is the same. The first Verilator conversion took 45 s and 0.37 GB, and the
+C++ compile 11 min 50 s and 1.58 GB, most of it in the estimator testbench's
+coroutine at -O1. On the less loaded machine the second took 27 s and 0.37 GB
+to convert and 3 min 35 s (6.3 min of CPU) and 1.58 GB to compile. The same
+four estimator tests also passed on the RTL with the probe in place.
+``make gate-front`` and ``make gate-search`` passed with the nd_sample_mem and
+nd_fht_dpdi netlists of 6d304a0, the first with the registered ring access,
+each with one job (``GATE_JOBS=1``) while the other ran. The front-end build
+took 27 s and 0.59 GB to convert and 3 min 16 s and 0.85 GB to compile, and
+the search build 23 s and 0.45 GB, then 3 min 7 s and 0.41 GB. All four
+tests ran in under 5 s each.
 
 Top-level test on the netlists
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1291,6 +1321,20 @@ what is left beside a layout. These are estimates, not measurements.
        38 s, 0.59 GB
      - 736,882 cycles
      - Passed
+   * - nd_codegen, nd_estimator, nd_report_dma, nd_noise and nd_regs
+       together at 6d304a0
+     - 106,689
+     - Verilator 8 min 6 s (1.8 min of CPU), 1.38 GB; C++ compile 25 min 2 s
+       (12.4 min of CPU), 0.68 GB
+     - 736,882 cycles in 774 s
+     - Passed, one report seen and one predicted
+   * - nd_ingress, nd_sample_mem, nd_fht_dpdi, nd_peak and nd_scheduler
+       together at 6d304a0
+     - 256,206
+     - Verilator 21 min 20 s (4.5 min of CPU), 3.19 GB; C++ compile 29 min 41 s
+       (19.2 min of CPU), 0.73 GB
+     - 736,882 cycles in 631 s
+     - Passed, one report seen and one predicted
 
 The nd_verify and nd_search netlists were synthesized from the RTL of commit
 9e4756d, which is also their RTL at commit df7de67, and the nd_controller
@@ -1303,9 +1347,25 @@ machine less loaded for the second. With the vendor cell models neither build go
 conversion in 40 minutes, because Verilator inlined each of the 125,000 to
 136,000 cell instances into the unit. On the flattened netlist the conversion
 takes 2.5 minutes of CPU, and the slow step is now the C++ compile of the 69 MB
-that Verilator writes for it. top_single was not run on the netlists of the
-other ten units with this flow. Their last results, with the cells written
-by the Python script or the vendor models, were all passes.
+that Verilator writes for it.
+
+The other ten unit netlists were synthesized from commit 6d304a0 and run in
+two groups of five, each group in one build with the RTL top of the same
+commit:
+
+.. code-block:: sh
+
+   make gate-top-mixed GATE_MIXED_UNITS="nd_codegen nd_estimator nd_report_dma nd_noise nd_regs" GATE_MIXED_BUILD=build/gate/group1
+   make gate-top-mixed GATE_MIXED_UNITS="nd_ingress nd_sample_mem nd_fht_dpdi nd_peak nd_scheduler" GATE_MIXED_BUILD=build/gate/group2
+
+Both used two jobs (``GATE_JOBS``) beside a layout of 11 GB, a whole-block
+synthesis and other simulations, with the load between 14 and 17 on 8 cores,
+so the CPU times compare better than the elapsed times. The cells of a group
+are the sum of its netlists after synthesis. The conversion of the second
+group, the larger process of the two builds, stayed under ``GATE_MEM_LIMIT``,
+so neither group was split. Both runs gave the same report as each other at
+cycle 601,665 (carrier 0, signature 5, timing 2366, frequency 5210), and the
+harness compared it with the model's prediction.
 
 Not run
 -------
@@ -1324,3 +1384,7 @@ Not run
   of the whole block, and timing of the ports between units, which are only
   modelled by the port delays.
 * top_single on the whole-block netlist.
+* top_single with each of nd_codegen, nd_estimator, nd_report_dma, nd_noise,
+  nd_regs, nd_ingress, nd_sample_mem, nd_fht_dpdi, nd_peak and nd_scheduler
+  alone in the RTL top (``make gate-top-units``), and any other top-level test
+  on a netlist. These ten netlists were run only in the two groups above.

@@ -82,22 +82,26 @@ Missed targets and checks not yet met
      - The gate-level builds flatten each netlist onto the cell functions of
        the ASAP7 Liberty files with Yosys. With this flow the netlists of
        every unit leave reset from unknown state with every control output
-       known (``make gate-<unit>``): nd_report_dma, nd_codegen, nd_estimator,
-       nd_sample_mem, nd_fht_dpdi, nd_noise and nd_verify from commit 9e4756d,
-       and nd_regs, nd_ingress, nd_scheduler, nd_peak and nd_search from
-       netlists of the RTL of commit df7de67. Since then the ring access of
-       nd_sample_mem has been registered and nd_peak's near-far state given a
-       reset, and those netlists have not been made again. nd_controller
-       passes on netlists of df7de67 and of c1d31ba, which compares an ending
-       with the near-far values. The whole block has not been run.
+       known (``make gate-<unit>``): nd_verify and nd_search from commit
+       9e4756d, and the other ten units from commit 6d304a0, which includes the
+       registered ring access of nd_sample_mem and the reset of nd_peak's
+       near-far state. nd_controller passes on netlists of df7de67 and of
+       c1d31ba, which compares an ending with the near-far values. The whole
+       block has not been run.
        top_single passes with the nd_verify and nd_search netlists and with
        both nd_controller netlists, each alone in the RTL top (``make
-       gate-top-units``), and has not been run with the other ten unit
-       netlists with this flow, nor with the whole-block netlist, which has
-       not been flattened (doc/implementation.rst gives the figures).
+       gate-top-units``), and with the nd_codegen, nd_estimator,
+       nd_report_dma, nd_noise and nd_regs netlists of 6d304a0 together in
+       the RTL top (``make gate-top-mixed``), and with the nd_ingress,
+       nd_sample_mem, nd_fht_dpdi, nd_peak and nd_scheduler netlists of
+       6d304a0 together. It has not been run with the whole-block netlist,
+       which has not been flattened (doc/implementation.rst gives the
+       figures).
        ``make gate-back`` passes on the nd_estimator and nd_report_dma
-       netlists, without the bench's check of the CORDIC input, which reads
-       an instance that a netlist does not have.
+       netlists of 6d304a0, without the bench's check of the CORDIC input, which reads
+       an instance that a netlist does not have. ``make gate-front`` and
+       ``make gate-search`` pass on the nd_sample_mem and nd_fht_dpdi
+       netlists of 6d304a0.
 
 Weaknesses
 ----------
