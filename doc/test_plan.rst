@@ -33,7 +33,7 @@ which registers its tests and builds its model into ``build/<area>/``.
        it.
    * - ``make run-top_churn``, ``make run-top_renew_evict_long``, ``make run-top_renew_scan``,
        ``make run-top_renew_scan_pass1``, ``make run-top_sidelobe_write``,
-       ``make run-top_slow_long``
+       ``make run-top_slow_long``, ``make run-top_stall_full``
      - Runs one of the top-level tests that take longer than three minutes and are left out of
        ``make test`` (``TOP_ALONE_TESTS`` in ``dv/top/tests.mk``).
    * - ``make mc``
@@ -159,6 +159,15 @@ exists in its area's ``tests.mk``.
      - ``back_dma_burst``, ``back_dma_backpressure``, ``back_dma_drop``, ``back_dma_error``,
        ``back_dma_coalesce``, ``back_dma_disable``, ``top_ring_full``, ``top_axi_error``,
        ``top_coalesce``
+   * - AXI errors on both sides of a ring wrap, and a commit while the DMA is halted
+     - ``top_error_wrap``
+   * - Reports waiting on stalled write channels while their carrier is disabled, and
+       DMA_ENABLE cleared with a burst waiting
+     - ``top_stall_disable``
+   * - More reports than the block holds, and a commit while they wait
+     - ``top_stall_full`` (run alone)
+   * - GOLD_CODE written with live contexts and reports waiting on a stalled AW channel
+     - ``top_code_live``
    * - Registers, shadowed configuration and counters
      - ``back_regs_apb``, ``back_regs_events``, ``back_regs_commit`` (among its cases, a
        commit that the ingress allows in the cycle of a restart waits for the next cycle),
@@ -543,6 +552,50 @@ ownership race), that every report comes within 4,250 cycles, and that a preambl
 carriers stop is reported, so that no context is left held. REJECTS counts every reason
 together, so the displacements are counted in the model.
 
+Errors, stalls and resets on the report path
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+These tests run fast_config carriers at the least CAPACITY that admits them, so the search jobs
+of carriers with one window timing queue behind each other for up to about 17,000 cycles. Each
+test gives the model that wait (``set_search_latency``), because otherwise the noise field of a
+report ending in the wait can hold the estimate before the job where the model has the one
+after it.
+
+``top_error_wrap`` runs two carriers whose reports end in pairs, once a slot, and a noise
+carrier into a ring of four slots. The testbench answers SLVERR in place of the slave's OKAY to
+the first write of slots 3 and 0 in a lap (twice each) and to a fifth of the other writes (four
+at most), and fills each failed slot with the poison pattern again. A RING_WR that moved over a
+failed report therefore shows a slot that was never written. Software polls every 1,000 cycles
+and checks that RING_WR holds while ERROR.AXI is set. 2,500 cycles into each halt it commits the
+noise carrier without touching ERROR, checks that ERROR.AXI, STATUS.DMA_HALTED and RING_WR are
+unchanged, and then clears ERROR.AXI. All eight reports must arrive once and in order, equal to
+the model's, with REPORT_DROPS at zero.
+
+``top_stall_disable`` holds AW and W ready low while fifteen reports of three carriers end. It
+commits a disable of carrier 2 while its five reports wait, and the commit must take effect at
+the carrier's next slot boundary. It then clears DMA_ENABLE with a burst waiting and releases
+the slave, and at most that burst may complete. Carrier 2 is enabled again with one more
+preamble and DMA_ENABLE is set, and all sixteen reports must arrive, equal to the model's.
+
+``top_stall_full`` keeps DMA_ENABLE clear while seven carriers end thirty-five reports within a
+few chips, more than the 32 that the block holds, so the estimator and then the controller
+stall. A commit of carrier 6 must take effect at its next slot boundary within one word period
+while the reports wait. Once DMA_ENABLE is set, all thirty-five reports must arrive, equal to the
+model's, and
+DROPPED_CANDS must stay within the range of the model's value, so that a candidate release cut
+short by the stall would show.
+
+``top_code_live`` holds the AW channel while three carriers each end a preamble from slot 1 and
+verify a second one from slot 3, and writes GOLD_CODE in the middle of slot 6. The three earlier
+reports must arrive and none from slot 3, whose contexts end as rejects. Two of the restarted
+carriers then find a preamble of the new code.
+
+``top_reset_burst`` holds AW and W until the first report burst is presented, lets one W beat
+through, and resets the block with the AW and the second beat waiting. In the first cycle after
+the reset the testbench drives BVALID with SLVERR, though no burst is outstanding, and the block
+must take and ignore it (ERROR, STATUS.DMA_HALTED and RING_WR stay zero). Two preambles after
+the reset must take ring slots 0 and 1 with sequence numbers 0 and 1.
+
 Resets
 ------
 
@@ -564,6 +617,9 @@ access or a beat.
        ``top_random_1`` to ``top_random_4``, ``top_code_in_job``
    * - Carrier stop by CTRL.ENABLE while a search job runs
      - ``top_stop_in_job``
+   * - Block reset between the two W beats of a report burst with its AW waiting, and a write
+       response with no burst outstanding in the first cycle after it
+     - ``top_reset_burst``
 
 Architecture cases
 ------------------

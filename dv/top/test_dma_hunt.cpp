@@ -1,0 +1,603 @@
+// Report path under errors, stalls, restarts and resets
+
+#include <algorithm>
+#include <cstdint>
+#include <deque>
+#include <map>
+#include <random>
+#include <vector>
+
+#include "tb_counts.h"
+#include "tb_scenario.h"
+#include "tb_tests.h"
+
+using namespace tb;
+
+namespace {
+
+constexpr double kLevel = -6.0;
+const std::vector<uint32_t> kCapacities = {48, 56, 64, 72, 80, 88, 96, 112, 128, 166, 332};
+
+void finish(Env& env, const std::vector<Truth>& truth) {
+  env.compare_reports();
+  env.check_counters();
+  check_truth(env, truth);
+}
+
+// Commit through the registers without the write to ERROR that Env::commit makes first
+uint32_t commit_keep_error(Env& env, int carrier, const nd::CarrierConfig& config) {
+  uint32_t cfg3 = env.cfg3_value(carrier, config);
+  env.bench.write(reg::carrier(carrier, reg::kCfg0), config.cfg0());
+  env.bench.write(reg::carrier(carrier, reg::kCfg1), config.cfg1());
+  env.bench.write(reg::carrier(carrier, reg::kCfg2), config.cfg2());
+  env.bench.write(reg::carrier(carrier, reg::kCfg3), cfg3);
+  ApbResponse r = env.bench.access(true, reg::carrier(carrier, reg::kCommit), 1);
+  expect(!r.slverr, "commit of carrier %d: PSLVERR", carrier);
+  uint32_t errors = env.bench.read(reg::kError) & (reg::kErrorConfig | reg::kErrorAdmission);
+  if (errors == 0) {
+    nd::CarrierConfig held =
+        nd::CarrierConfig::from_regs(config.cfg0(), config.cfg1(), config.cfg2(), cfg3);
+    env.cfg[carrier] = held;
+    env.model.commit(carrier, held);
+  }
+  info("commit carrier %d cfg0 0x%08x, ERROR left as it was: refusal bits 0x%x", carrier,
+       config.cfg0(), errors);
+  return errors;
+}
+
+// Commit with the sample source held, so that no beat is taken in the cycle of a write
+uint32_t commit_held(Env& env, int carrier, const nd::CarrierConfig& config) {
+  env.bench.axis.hold = true;
+  uint32_t errors = env.commit(carrier, config);
+  env.bench.axis.hold = false;
+  return errors;
+}
+
+// Answers SLVERR instead of the slave's OKAY to chosen ring slots. Each such slot fails its
+// first write after an OKAY, up to a limit, and any other write fails at a given rate, up to a
+// total. A failed slot is poisoned again, so that a RING_WR that moved over it shows a slot that
+// was never written.
+class BrespFault {
+ public:
+  BrespFault(Env& env, std::vector<uint32_t> slots, int limit, uint32_t random_pct,
+             int random_limit)
+      : env_(env), slots_(std::move(slots)), limit_(limit), random_pct_(random_pct),
+        random_limit_(random_limit), rng_(env.seed * 11 + 5) {
+    env_.bench.monitors.push_back([this] { watch(); });
+  }
+
+  ~BrespFault() { env_.bench.monitors.pop_back(); }
+
+  struct Fault {
+    uint64_t cycle;
+    uint32_t slot;
+  };
+  std::vector<Fault> faults;
+
+ private:
+  void watch() {
+    Dut* dut = env_.dut.get();
+    if (!dut->i_rst_n) {
+      addresses_.clear();
+      return;
+    }
+    if (dut->i_m_axi_bvalid && dut->o_m_axi_bready && !addresses_.empty()) {
+      uint64_t addr = addresses_.front();
+      addresses_.pop_front();
+      uint32_t slot = static_cast<uint32_t>((addr - env_.ring.base) / kReportBytes);
+      bool chosen = std::find(slots_.begin(), slots_.end(), slot) != slots_.end();
+      bool wrap = chosen && !last_failed_[slot] && failed_[slot] < limit_;
+      bool random = !chosen && random_failed_ < random_limit_ && rng_() % 100 < random_pct_;
+      random_failed_ += random ? 1 : 0;
+      if (wrap || random) {
+        dut->i_m_axi_bresp = 2;
+        env_.bench.axi.poison(addr);
+        ++failed_[slot];
+        last_failed_[slot] = true;
+        faults.push_back({env_.bench.now(), slot});
+        info("SLVERR to the write of ring slot %u, %zu later bursts outstanding", slot,
+             addresses_.size());
+      } else {
+        last_failed_[slot] = false;
+      }
+    }
+    if (dut->o_m_axi_awvalid && dut->i_m_axi_awready) addresses_.push_back(dut->o_m_axi_awaddr);
+  }
+
+  Env& env_;
+  std::vector<uint32_t> slots_;
+  int limit_;
+  uint32_t random_pct_;
+  int random_limit_;
+  int random_failed_ = 0;
+  std::mt19937_64 rng_;
+  std::deque<uint64_t> addresses_;
+  std::map<uint32_t, int> failed_;
+  std::map<uint32_t, bool> last_failed_;
+};
+
+// Software that reads the ring and, on an AXI error, waits, commits a carrier with ERROR.AXI
+// still set and then clears it
+class ErrorHandler {
+ public:
+  ErrorHandler(Env& env, int commit_carrier, nd::CarrierConfig commit_cfg)
+      : env_(env), carrier_(commit_carrier), cfg_(commit_cfg) {}
+
+  int halts = 0;
+
+  void serve(uint64_t cycles) {
+    uint64_t end = env_.bench.now() + cycles;
+    while (env_.bench.now() < end) step();
+  }
+
+  void serve_stream() {
+    while (!env_.bench.axis.idle()) step();
+  }
+
+  bool halted() const { return halted_at_ != 0; }
+
+ private:
+  void step() {
+    env_.bench.step();
+    if (env_.bench.now() < next_) return;
+    next_ = env_.bench.now() + 1000;
+    uint32_t error_bits = env_.bench.read(reg::kError);
+    uint32_t wr = env_.bench.read(reg::kRingWr);
+    if ((error_bits & reg::kErrorAxi) && !halted()) {
+      halted_at_ = env_.bench.now();
+      halted_wr_ = wr;
+      ++halts;
+      info("ERROR.AXI set, RING_WR %u", wr);
+      expect(env_.bench.read(reg::kStatus) & reg::kStatusDmaHalted,
+             "STATUS.DMA_HALTED clear with ERROR.AXI set");
+    }
+    if (halted()) {
+      expect_eq(wr, halted_wr_, "RING_WR while the DMA is halted");
+      if (env_.bench.now() - halted_at_ >= 2500) release();
+    }
+    env_.ring.service();
+  }
+
+  // Commit a carrier during the halt, unless its last commit is still pending, then clear the
+  // error
+  void release() {
+    if (env_.read_carrier(carrier_, reg::kCStatus) & reg::kCStatusPending) {
+      info("carrier %d commit still pending, no commit in this halt", carrier_);
+    } else {
+      cfg_.r = cfg_.r == 4 ? 5 : 4;
+      env_.bench.axis.hold = true;
+      expect_eq(commit_keep_error(env_, carrier_, cfg_), 0, "commit while the DMA is halted");
+      env_.bench.axis.hold = false;
+    }
+    expect(env_.bench.read(reg::kError) & reg::kErrorAxi, "ERROR.AXI lost across a commit");
+    expect(env_.bench.read(reg::kStatus) & reg::kStatusDmaHalted,
+           "DMA left its halt across a commit");
+    expect_eq(env_.bench.read(reg::kRingWr), halted_wr_, "RING_WR after a commit in the halt");
+    env_.bench.write(reg::kError, reg::kErrorAxi);
+    info("ERROR.AXI cleared after %llu cycles halted",
+         static_cast<unsigned long long>(env_.bench.now() - halted_at_));
+    halted_at_ = 0;
+  }
+
+  Env& env_;
+  int carrier_;
+  nd::CarrierConfig cfg_;
+  uint64_t halted_at_ = 0;
+  uint32_t halted_wr_ = 0;
+  uint64_t next_ = 0;
+};
+
+// Give the model the wait of each carrier's search job behind the jobs of carriers whose samples
+// are ready earlier, so that noise updates fall on the block's side of the endings. Every lane
+// must have the same chip rate and word length.
+void set_queue_latency(Env& env, const std::vector<Lane>& lanes) {
+  const nd::CarrierConfig& cfg = lanes.front().cfg;
+  const uint64_t chip_cycles = env.capacity >> cfg.rate;
+  const uint64_t job_cycles = (cfg.m() == 128 ? 6 : 4) * static_cast<uint64_t>(cfg.nw() + 25);
+  std::vector<std::pair<uint64_t, int>> ready;
+  for (const Lane& lane : lanes)
+    ready.push_back({lane.cfg.window_offset * chip_cycles + 3 * lane.carrier, lane.carrier});
+  std::sort(ready.begin(), ready.end());
+  uint64_t done = 0;
+  for (const auto& r : ready) {
+    done = std::max(done, r.first) + job_cycles;
+    uint64_t chips = (done - r.first + chip_cycles - 1) / chip_cycles;
+    env.model.set_search_latency(r.second, static_cast<uint32_t>(chips));
+    info("model: carrier %d search completes %llu chips after its samples", r.second,
+         static_cast<unsigned long long>(chips));
+  }
+}
+
+// Reports of a carrier in the ring so far
+int reports_of(const Env& env, int carrier) {
+  int count = 0;
+  for (const SeenReport& s : env.ring.seen) count += decode(s.words).carrier == carrier ? 1 : 0;
+  return count;
+}
+
+}  // namespace
+
+TB_TEST(error_wrap, 1500000) {
+  setup_block(env, 4, 1);
+  env.bench.write(reg::kIntEnable, reg::kIntError | reg::kIntDrop);
+  env.bench.axi.cfg.aw_ready_pct = 70;
+  env.bench.axi.cfg.w_ready_pct = 60;
+  env.bench.axi.cfg.latency = 1200;
+
+  // Carriers 0 and 1 end in pairs, a slot apart, so that a failed write has another one
+  // outstanding and the ring of four never fills
+  std::vector<Lane> lanes(3);
+  std::vector<Truth> truth;
+  for (int c = 0; c < 2; ++c) {
+    lanes[c].carrier = c;
+    lanes[c].cfg = fast_config(4, 1);
+    for (int k = 0; k < 4; ++k) {
+      uint32_t slot = 1 + k;
+      double h = 30 + 40 * k + 4 * c;
+      int sig = 4 * k + c;
+      double freq = k % 2 ? -500.0 : 300.0;
+      lanes[c].terminals.push_back(terminal_at(lanes[c].cfg, slot, h, sig, kLevel, freq, 4, true));
+      truth.push_back({c, sig, slot, h, freq, 1});
+    }
+  }
+
+  // Carrier 8 carries noise and takes a commit in every halt
+  lanes[2].carrier = 8;
+  lanes[2].cfg = fast_config(4, 1);
+  lanes[2].cfg.window_offset = 450;
+  uint32_t capacity = admitting_capacity(lanes, kCapacities);
+  expect(capacity != 0, "no capacity admits the carriers");
+  env.set_capacity(capacity);
+  info("capacity %u, ring of 4 slots, SLVERR to the first write of slots 3 and 0 in a lap and "
+       "to a fifth of the others", capacity);
+
+  BrespFault fault(env, {3, 0}, 2, 20, 4);
+  ErrorHandler handler(env, 8, lanes[2].cfg);
+  set_queue_latency(env, lanes);
+  start_lanes(env, lanes, 10, 51);
+  handler.serve_stream();
+  uint64_t tail = word_cycles(env, lanes[0].cfg) / 4 + 20000;
+  handler.serve(tail);
+  while (handler.halted()) handler.serve(1000);
+  env.set_ctrl(false, true);
+  handler.serve(8000);
+  env.ring.service();
+  info("traffic done: %zu SLVERR responses, %d halts", fault.faults.size(), handler.halts);
+
+  bool wrap_end = false, wrap_start = false;
+  for (const BrespFault::Fault& f : fault.faults) {
+    wrap_end = wrap_end || f.slot == 3;
+    wrap_start = wrap_start || (f.slot == 0 && f.cycle > fault.faults.front().cycle);
+  }
+  expect(wrap_end && wrap_start, "no SLVERR on both sides of the ring wrap");
+  expect(handler.halts >= 3, "only %d halts", handler.halts);
+  expect_eq(env.bench.read(reg::kReportDrops), 0, "REPORT_DROPS");
+  finish(env, truth);
+  expect_eq(env.ring.seen.size(), 8, "reports read");
+}
+
+TB_TEST(stall_disable, 1500000) {
+  setup_block(env, 32, 1);
+
+  // Five reports on each of three carriers end within a few chips of each other
+  std::vector<Lane> lanes(3);
+  std::vector<Truth> truth;
+  for (int c = 0; c < 3; ++c) {
+    lanes[c].carrier = c;
+    lanes[c].cfg = fast_config(4, 1);
+    for (int k = 0; k < 5; ++k) {
+      int sig = (5 * c + 3 * k) % 16;
+      double h = 8 + 36 * k + 2 * c;
+      lanes[c].terminals.push_back(terminal_at(lanes[c].cfg, 1, h, sig, kLevel, 200.0, 4, true));
+      truth.push_back({c, sig, 1, h, 200.0, 1});
+    }
+  }
+  uint32_t capacity = admitting_capacity(lanes, kCapacities);
+  expect(capacity != 0, "no capacity admits the carriers");
+  env.set_capacity(capacity);
+  set_queue_latency(env, lanes);
+  info("capacity %u, AXI slave takes no AW and no W", capacity);
+
+  // Stall the write channels and let the fifteen reports queue in the block
+  env.bench.axi.cfg.aw_ready_pct = 0;
+  env.bench.axi.cfg.w_ready_pct = 0;
+  start_lanes(env, lanes, 8, 52);
+  env.bench.wait_until([&] { return env.model.reports.size() >= 15; }, 1200000,
+                       "fifteen reports in the model");
+  env.run(5000, 3000);
+  expect_eq(env.bench.read(reg::kRingWr), 0, "RING_WR with the write channels stalled");
+  expect(env.dut->o_m_axi_awvalid || env.dut->o_m_axi_wvalid, "no burst waits on the stall");
+  info("%zu reports in the model, none written", env.model.reports.size());
+
+  // Disable carrier 2 while its five reports wait. The commit takes effect at its next slot
+  // boundary, so its samples run on until the end of its stream.
+  info("disable carrier 2");
+  nd::CarrierConfig off = lanes[2].cfg;
+  off.enable = false;
+  expect_eq(commit_held(env, 2, off), 0, "disabling commit of carrier 2");
+  env.bench.wait_until([&] { return !env.bench.axis.streams[2].pending(); }, 200000,
+                       "end of the carrier 2 stream");
+  env.run(200, 3000);
+  expect_eq(env.read_carrier(2, reg::kCStatus) & (reg::kCStatusActive | reg::kCStatusPending), 0,
+            "carrier 2 active or pending after its disabling commit and slot boundary");
+  expect(env.read_carrier(2, reg::kDiscards) > 0, "no beat of carrier 2 discarded");
+  expect_eq(env.bench.read(reg::kRingWr), 0, "RING_WR with the write channels stalled");
+
+  // Clear DMA_ENABLE with a burst waiting, then release the slave
+  info("clear DMA_ENABLE and release the write channels");
+  env.set_ctrl(true, false);
+  env.bench.axi.cfg.aw_ready_pct = 100;
+  env.bench.axi.cfg.w_ready_pct = 100;
+  env.run(20000, 3000);
+  size_t answered = env.bench.axi.bursts.size();
+  info("%zu bursts answered with DMA_ENABLE clear", answered);
+  expect(answered <= 1, "%zu bursts after DMA_ENABLE was cleared, the current one at most",
+         answered);
+  expect_eq(env.bench.axi.outstanding(), 0, "bursts outstanding with DMA_ENABLE clear");
+
+  // Enable carrier 2 again with a new preamble, which sets DMA_ENABLE
+  info("enable carrier 2 again");
+  std::vector<Lane> again(1);
+  again[0] = lanes[2];
+  again[0].terminals.clear();
+  again[0].terminals.push_back(terminal_at(again[0].cfg, 1, 99, 7, kLevel, -700.0, 4, true));
+  start_lanes(env, again, 7, 53);
+  run_lanes(env, lanes);
+  finish(env, truth);
+  check_truth(env, {{2, 7, 1, 99, -700.0, 1}});
+  expect_eq(env.ring.seen.size(), 16, "reports read");
+  expect_eq(reports_of(env, 2), 6, "reports of carrier 2");
+}
+
+TB_TEST(reset_burst, 1000000) {
+  setup_block(env, 16, 1);
+  std::vector<Lane> lanes(1);
+  lanes[0].carrier = 4;
+  lanes[0].cfg = fast_config(4, 1);
+  lanes[0].terminals.push_back(terminal_at(lanes[0].cfg, 1, 70, 11, kLevel, 0.0, 4, true));
+  uint32_t capacity = admitting_capacity(lanes, kCapacities);
+  expect(capacity != 0, "no capacity admits the carrier");
+  env.set_capacity(capacity);
+  env.bench.axi.cfg.aw_ready_pct = 0;
+  env.bench.axi.cfg.w_ready_pct = 0;
+  start_lanes(env, lanes, 7, 54);
+
+  // Take the first W beat of the first report and hold its AW and second beat
+  env.bench.wait_until([&] { return env.dut->o_m_axi_wvalid && env.dut->o_m_axi_awvalid; },
+                       1000000, "first report burst");
+  env.bench.axi.cfg.w_ready_pct = 100;
+  env.bench.step();
+  env.bench.axi.cfg.w_ready_pct = 0;
+  env.bench.run(50);
+  expect(env.dut->o_m_axi_wvalid && env.dut->o_m_axi_wlast, "second W beat not presented");
+  expect(env.dut->o_m_axi_awvalid, "AW not held");
+
+  // Stop the samples first, so that no beat is taken between the reset and the model's restart
+  env.bench.axis.stop(4);
+  env.bench.wait_until([&] { return env.bench.axis.idle(); }, 1000, "last beat taken");
+  expect(env.dut->o_m_axi_wvalid && env.dut->o_m_axi_awvalid, "burst no longer waiting");
+
+  // Reset between the beats, then answer a burst that no longer exists in the first cycle
+  info("reset between the two W beats of a burst, AW waiting");
+  bool injected = false;
+  env.bench.monitors.push_back([&] {
+    if (injected || env.bench.clock.in_reset || env.bench.clock.since_reset != 0) return;
+    env.dut->i_m_axi_bvalid = 1;
+    env.dut->i_m_axi_bresp = 2;
+    env.dut->i_m_axi_bid = 0;
+    injected = true;
+  });
+  env.bench.reset(5);
+  env.bench.axi.cfg.aw_ready_pct = 100;
+  env.bench.axi.cfg.w_ready_pct = 100;
+  env.bench.run(1);
+  env.bench.monitors.pop_back();
+  expect(injected, "stray response not driven");
+  env.bench.run(4100);
+  expect_eq(env.bench.read(reg::kError), 0, "ERROR after a stray SLVERR response");
+  expect_eq(env.bench.read(reg::kStatus) & reg::kStatusDmaHalted, 0, "STATUS.DMA_HALTED");
+  expect_eq(env.bench.read(reg::kRingWr), 0, "RING_WR after reset");
+  expect_eq(env.bench.axi.bursts.size(), 0, "responses before the reset");
+
+  // Two preambles after the reset must take ring slots 0 and 1 in order
+  info("run again from reset");
+  env.reset_model();
+  env.ring.seen.clear();
+  env.set_capacity(capacity);
+  env.ring.setup(env.ring.base, 16);
+  lanes[0].terminals.clear();
+  lanes[0].terminals.push_back(terminal_at(lanes[0].cfg, 1, 30, 3, kLevel, 100.0, 4, true));
+  lanes[0].terminals.push_back(terminal_at(lanes[0].cfg, 2, 140, 12, kLevel, -100.0, 4, true));
+  start_lanes(env, lanes, 8, 55);
+  run_lanes(env, lanes);
+  finish(env, {{4, 3, 1, 30, 100.0, 1}, {4, 12, 2, 140, -100.0, 1}});
+  expect_eq(env.ring.seen.size(), 2, "reports after reset");
+  for (size_t i = 0; i < env.ring.seen.size(); ++i) {
+    expect_eq(env.ring.seen[i].slot, i, "ring slot after reset");
+    expect_eq(decode(env.ring.seen[i].words).seq, i, "sequence after reset");
+  }
+  expect_eq(env.bench.read(reg::kError), 0, "ERROR at the end");
+}
+
+TB_TEST(code_live, 1500000) {
+  setup_block(env, 32, 1);
+
+  // A preamble from slot 1 ends before the code write and one from slot 3 is live across it
+  std::vector<Lane> lanes(3);
+  std::vector<Truth> truth;
+  for (int c = 0; c < 3; ++c) {
+    lanes[c].carrier = 2 * c + 1;
+    lanes[c].cfg = fast_config(4, 1);
+    lanes[c].cfg.window_offset = static_cast<uint16_t>(40 * c);
+    int sig = 3 * c + 1;
+    double h = 20 + 40 * c;
+    lanes[c].terminals.push_back(terminal_at(lanes[c].cfg, 1, h, sig, kLevel, 500.0, 4, true));
+    lanes[c].terminals.push_back(
+        terminal_at(lanes[c].cfg, 3, h + 60, sig + 1, kLevel, -500.0, 4, true));
+    truth.push_back({lanes[c].carrier, sig, 1, h, 500.0, 1});
+    truth.push_back({lanes[c].carrier, sig + 1, 3, h + 60, -500.0, 0});
+  }
+  uint32_t capacity = admitting_capacity(lanes, kCapacities);
+  expect(capacity != 0, "no capacity admits the carriers");
+  env.set_capacity(capacity);
+  set_queue_latency(env, lanes);
+  info("capacity %u, AW channel stalled", capacity);
+  env.bench.axi.cfg.aw_ready_pct = 0;
+  start_lanes(env, lanes, 8, 56);
+
+  // Write the gateway code in the middle of slot 6, with the first reports waiting
+  uint64_t mid = 2 * (slot_start(lanes[0].cfg, 6) + 500);
+  env.bench.wait_until([&] { return env.bench.axis.streams[1].next >= mid; }, 1200000,
+                       "slot 6 of carrier 1");
+  int live = 0;
+  for (const nd::Context& x : env.model.contexts()) live += x.live ? 1 : 0;
+  info("model: %d live contexts, %zu reports, before the code write", live,
+       env.model.reports.size());
+  expect(live >= 3, "only %d live contexts at the code write", live);
+  expect_eq(env.bench.read(reg::kRingWr), 0, "RING_WR with the AW channel stalled");
+  env.bench.axis.hold = true;
+  env.bench.write(reg::kGoldCode, 0x0b5d);
+  env.glb.gold_code = 0x0b5d;
+  env.model.set_global(env.glb);
+  env.bench.axis.hold = false;
+  env.bench.run(8);
+  expect(env.bench.read(reg::kStatus) & reg::kStatusTableBuilding,
+         "STATUS.TABLE_BUILDING clear after the code write");
+  env.run(6000, 3000);
+  env.bench.axi.cfg.aw_ready_pct = 100;
+  info("AW channel released");
+  env.drain(3000);
+  env.run(30000, 3000);
+  env.ring.service();
+  env.compare_reports();
+  env.check_counters();
+  check_truth(env, truth);
+  expect_eq(env.ring.seen.size(), 3, "reports of the preambles that ended before the write");
+
+  // Two of the restarted carriers find a preamble of the new code
+  info("send a preamble of the new code on carriers 1 and 5");
+  env.set_ctrl(false, true);
+  lanes = {lanes[0], lanes[2]};
+  set_queue_latency(env, lanes);
+  std::vector<Truth> fresh;
+  for (Lane& lane : lanes) {
+    lane.terminals.clear();
+    int sig = (lane.carrier + 7) % 16;
+    lane.terminals.push_back(terminal_at(lane.cfg, 1, 77, sig, kLevel, 0.0, 4, true));
+    fresh.push_back({lane.carrier, sig, 1, 77, 0.0, 1});
+  }
+  start_lanes(env, lanes, 7, 57);
+  run_lanes(env, lanes);
+  finish(env, fresh);
+  expect_eq(env.ring.seen.size(), 5, "reports read");
+}
+
+TB_TEST(stall_full, 1500000) {
+  setup_block(env, 64, 1);
+
+  // Thirty-five reports end within a few chips, past the 32 that the block holds
+  std::vector<Lane> lanes(7);
+  std::vector<Truth> truth;
+  for (int c = 0; c < 7; ++c) {
+    lanes[c].carrier = c;
+    lanes[c].cfg = fast_config(4, 1);
+    for (int k = 0; k < 5; ++k) {
+      int sig = (c + 3 * k) % 16;
+      double h = 8 + 36 * k + (c % 3);
+      lanes[c].terminals.push_back(terminal_at(lanes[c].cfg, 1, h, sig, kLevel, -300.0, 4, true));
+      truth.push_back({c, sig, 1, h, -300.0, 1});
+    }
+  }
+  uint32_t capacity = admitting_capacity(lanes, kCapacities);
+  expect(capacity != 0, "no capacity admits the carriers");
+  env.set_capacity(capacity);
+  set_queue_latency(env, lanes);
+  info("capacity %u, DMA_ENABLE clear until every ending is due", capacity);
+  start_lanes(env, lanes, 7, 58);
+  env.set_ctrl(true, false);
+  env.bench.wait_until([&] { return env.model.reports.size() >= 35; }, 1200000,
+                       "thirty-five reports in the model");
+  env.run(10000, 3000);
+  expect_eq(env.bench.read(reg::kRingWr), 0, "RING_WR with DMA_ENABLE clear");
+  expect_eq(env.bench.axi.bursts.size(), 0, "bursts with DMA_ENABLE clear");
+
+  // Reconfigure carrier 6 with the block full of reports, and see the commit take effect
+  info("commit carrier 6 with the report queue full");
+  nd::CarrierConfig next = lanes[6].cfg;
+  next.r = 5;
+  expect_eq(commit_held(env, 6, next), 0, "carrier 6 commit");
+  uint64_t limit = word_cycles(env, next) + 2000;
+  env.bench.wait_until(
+      [&] { return (env.read_carrier(6, reg::kCStatus) & reg::kCStatusPending) == 0; }, limit,
+      "carrier 6 commit taking effect with the report queue full");
+  expect_eq(env.read_carrier(6, reg::kActiveCfg0), next.cfg0(), "carrier 6 ACTIVE_CFG0");
+  lanes[6].cfg = next;
+
+  info("set DMA_ENABLE");
+  env.set_ctrl(true, true);
+  run_lanes(env, lanes);
+  finish(env, truth);
+  expect_eq(env.ring.seen.size(), 35, "reports read");
+
+  // A stall that cut a candidate release short would show as drops the model does not have
+  check_counter_ranges(env);
+}
+
+TB_TEST(stop_full, 1500000) {
+  setup_block(env, 64, 1);
+
+  // Thirty-five reports end within a few chips with DMA_ENABLE clear
+  std::vector<Lane> lanes(7);
+  std::vector<Truth> truth;
+  for (int c = 0; c < 7; ++c) {
+    lanes[c].carrier = c;
+    lanes[c].cfg = fast_config(4, 1);
+    for (int k = 0; k < 5; ++k) {
+      int sig = (2 * c + 5 * k) % 16;
+      double h = 12 + 35 * k + (c % 4);
+      lanes[c].terminals.push_back(terminal_at(lanes[c].cfg, 1, h, sig, kLevel, 600.0, 4, true));
+      truth.push_back({c, sig, 1, h, 600.0, 1});
+    }
+  }
+  uint32_t capacity = admitting_capacity(lanes, kCapacities);
+  expect(capacity != 0, "no capacity admits the carriers");
+  env.set_capacity(capacity);
+  set_queue_latency(env, lanes);
+  info("capacity %u, DMA_ENABLE clear until every ending is due", capacity);
+  start_lanes(env, lanes, 7, 59);
+  env.set_ctrl(true, false);
+  env.bench.wait_until([&] { return env.model.reports.size() >= 35; }, 1200000,
+                       "thirty-five reports in the model");
+  env.run(10000, 3000);
+  expect_eq(env.bench.axi.bursts.size(), 0, "bursts with DMA_ENABLE clear");
+
+  // Stop every carrier with the report queue full, then let the DMA run
+  info("clear CTRL.ENABLE with the report queue full");
+  for (const Lane& lane : lanes) env.bench.axis.stop(lane.carrier);
+  env.bench.wait_until([&] { return env.bench.axis.idle(); }, 1000, "last beat taken");
+  env.set_ctrl(false, false);
+  env.run(5000, 3000);
+  for (const Lane& lane : lanes)
+    expect_eq(env.read_carrier(lane.carrier, reg::kCStatus) & reg::kCStatusActive, 0,
+              "carrier active after CTRL.ENABLE was cleared");
+  info("set DMA_ENABLE");
+  env.set_ctrl(false, true);
+  env.run(60000, 3000);
+  env.ring.service();
+  env.compare_reports();
+  env.check_counters();
+  check_truth(env, truth);
+  expect_eq(env.ring.seen.size(), 35, "reports read after the stop");
+
+  // The block runs again after the stop
+  info("enable carrier 0 again with one more preamble");
+  std::vector<Lane> again(1);
+  again[0] = lanes[0];
+  again[0].terminals.clear();
+  again[0].terminals.push_back(terminal_at(again[0].cfg, 1, 140, 1, kLevel, 0.0, 4, true));
+  set_queue_latency(env, again);
+  start_lanes(env, again, 7, 60);
+  run_lanes(env, again);
+  finish(env, {{0, 1, 1, 140, 0.0, 1}});
+  expect_eq(env.ring.seen.size(), 36, "reports read");
+}
