@@ -33,8 +33,8 @@ which registers its tests and builds its model into ``build/<area>/``.
        it.
    * - ``make run-top_churn``, ``make run-top_renew_evict_long``, ``make run-top_renew_scan``,
        ``make run-top_renew_scan_pass1``, ``make run-top_sidelobe_write``,
-       ``make run-top_slow_long``, ``make run-top_stall_full``
-     - Runs one of the top-level tests that take longer than three minutes and are left out of
+       ``make run-top_slow_long``, ``make run-top_stall_full``, ``make run-top_stop_full``
+     - Runs one of the top-level tests that take longer than a minute and are left out of
        ``make test`` (``TOP_ALONE_TESTS`` in ``dv/top/tests.mk``).
    * - ``make mc``
      - Runs the reference model's Monte Carlo study of fixed point against floating point.
@@ -166,6 +166,8 @@ exists in its area's ``tests.mk``.
      - ``top_stall_disable``
    * - More reports than the block holds, and a commit while they wait
      - ``top_stall_full`` (run alone)
+   * - CTRL.ENABLE cleared with more reports waiting than the block holds
+     - ``top_stop_full`` (run alone)
    * - GOLD_CODE written with live contexts and reports waiting on a stalled AW channel
      - ``top_code_live``
    * - Registers, shadowed configuration and counters
@@ -584,6 +586,12 @@ while the reports wait. Once DMA_ENABLE is set, all thirty-five reports must arr
 model's, and
 DROPPED_CANDS must stay within the range of the model's value, so that a candidate release cut
 short by the stall would show.
+
+``top_stop_full`` ends thirty-five reports of seven carriers with DMA_ENABLE clear, as
+``top_stall_full`` does, then stops the samples and clears CTRL.ENABLE while the estimator and
+the controller are stalled. Every carrier must stop. The endings came before the stop, so once
+DMA_ENABLE is set all thirty-five reports must arrive, equal to the model's. Carrier 0 is then
+enabled again and must report one more preamble.
 
 ``top_code_live`` holds the AW channel while three carriers each end a preamble from slot 1 and
 verify a second one from slot 3, and writes GOLD_CODE in the middle of slot 6. The three earlier
