@@ -166,6 +166,8 @@ exists in its area's ``tests.mk``.
      - ``top_stall_disable``
    * - More reports than the block holds, and a commit while they wait
      - ``top_stall_full`` (run alone)
+   * - ERROR.AXI cleared while DMA_ENABLE is clear
+     - ``top_error_disabled``
    * - CTRL.ENABLE cleared with more reports waiting than the block holds
      - ``top_stop_full`` (run alone)
    * - GOLD_CODE written with live contexts and reports waiting on a stalled AW channel
@@ -572,6 +574,12 @@ and checks that RING_WR holds while ERROR.AXI is set. 2,500 cycles into each hal
 noise carrier without touching ERROR, checks that ERROR.AXI, STATUS.DMA_HALTED and RING_WR are
 unchanged, and then clears ERROR.AXI. All eight reports must arrive once and in order, equal to
 the model's, with REPORT_DROPS at zero.
+
+``top_error_disabled`` answers the first report's write with SLVERR 3,000 cycles after it and
+clears DMA_ENABLE while that burst is outstanding. Software clears ERROR.AXI with DMA_ENABLE
+still clear, and for the next 20,000 cycles, while a second report ends, neither AWVALID nor
+WVALID may rise and RING_WR must stay at 0. Once DMA_ENABLE is set, both reports must arrive in
+order, equal to the model's.
 
 ``top_stall_disable`` holds AW and W ready low while fifteen reports of three carriers end. It
 commits a disable of carrier 2 while its five reports wait, and the commit must take effect at

@@ -601,3 +601,52 @@ TB_TEST(stop_full, 1500000) {
   finish(env, {{0, 1, 1, 140, 0.0, 1}});
   expect_eq(env.ring.seen.size(), 36, "reports read");
 }
+
+TB_TEST(error_disabled, 1000000) {
+  setup_block(env, 16, 1);
+  env.bench.axi.cfg.latency = 3000;
+
+  // Two reports of one carrier a slot apart, the first one's write answered with SLVERR
+  std::vector<Lane> lanes(1);
+  lanes[0].carrier = 6;
+  lanes[0].cfg = fast_config(4, 1);
+  lanes[0].terminals.push_back(terminal_at(lanes[0].cfg, 1, 60, 2, kLevel, 800.0, 4, true));
+  lanes[0].terminals.push_back(terminal_at(lanes[0].cfg, 2, 120, 9, kLevel, -800.0, 4, true));
+  uint32_t capacity = admitting_capacity(lanes, kCapacities);
+  expect(capacity != 0, "no capacity admits the carrier");
+  env.set_capacity(capacity);
+  BrespFault fault(env, {0}, 1, 0, 0);
+  start_lanes(env, lanes, 8, 61);
+
+  // Clear DMA_ENABLE while the failing burst waits for its response
+  env.bench.wait_until([&] { return env.bench.axi.outstanding() > 0; }, 1000000,
+                       "first report burst");
+  info("clear DMA_ENABLE with the first burst outstanding");
+  env.set_ctrl(true, false);
+  env.bench.wait_until([&] { return !fault.faults.empty(); }, 5000, "SLVERR response");
+  env.run(100, 3000);
+  expect(env.bench.read(reg::kError) & reg::kErrorAxi, "ERROR.AXI clear after SLVERR");
+
+  // Clear the error with DMA_ENABLE still clear, and expect no burst
+  info("clear ERROR.AXI with DMA_ENABLE clear");
+  env.bench.write(reg::kError, reg::kErrorAxi);
+  size_t before = env.bench.axi.bursts.size();
+  uint64_t quiet_from = env.bench.now();
+  bool issued = false;
+  env.bench.monitors.push_back(
+      [&] { issued = issued || env.dut->o_m_axi_awvalid || env.dut->o_m_axi_wvalid; });
+  env.run(20000, 3000);
+  env.bench.monitors.pop_back();
+  expect(!issued, "AW or W issued with DMA_ENABLE clear after the error was cleared");
+  expect_eq(env.bench.axi.bursts.size(), before, "bursts answered with DMA_ENABLE clear");
+  expect_eq(env.bench.read(reg::kRingWr), 0, "RING_WR with the first report failed");
+  info("no burst in %llu cycles", static_cast<unsigned long long>(env.bench.now() - quiet_from));
+
+  // Set DMA_ENABLE, and both reports must arrive in order
+  info("set DMA_ENABLE");
+  env.set_ctrl(true, true);
+  run_lanes(env, lanes);
+  finish(env, {{6, 2, 1, 60, 800.0, 1}, {6, 9, 2, 120, -800.0, 1}});
+  expect_eq(env.ring.seen.size(), 2, "reports read");
+  expect_eq(fault.faults.size(), 1, "SLVERR responses");
+}
