@@ -168,6 +168,8 @@ exists in its area's ``tests.mk``.
      - ``top_stall_full`` (run alone)
    * - ERROR.AXI cleared while DMA_ENABLE is clear
      - ``top_error_disabled``
+   * - RING_BASE and RING_SIZE written while reports wait with DMA_ENABLE clear
+     - ``top_resize_waiting``
    * - CTRL.ENABLE cleared with more reports waiting than the block holds
      - ``top_stop_full`` (run alone)
    * - GOLD_CODE written with live contexts and reports waiting on a stalled AW channel
@@ -580,6 +582,11 @@ clears DMA_ENABLE while that burst is outstanding. Software clears ERROR.AXI wit
 still clear, and for the next 20,000 cycles, while a second report ends, neither AWVALID nor
 WVALID may rise and RING_WR must stay at 0. Once DMA_ENABLE is set, both reports must arrive in
 order, equal to the model's.
+
+``top_resize_waiting`` lets four reports of one carrier end with DMA_ENABLE clear, then moves
+RING_BASE and shrinks RING_SIZE from 16 to 5 slots. Once DMA_ENABLE is set, the four reports
+must take slots 0 to 3 of the new ring, with no write outside it and no drop, equal to the
+model's.
 
 ``top_stall_disable`` holds AW and W ready low while fifteen reports of three carriers end. It
 commits a disable of carrier 2 while its five reports wait, and the commit must take effect at

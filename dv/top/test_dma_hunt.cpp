@@ -650,3 +650,44 @@ TB_TEST(error_disabled, 1000000) {
   expect_eq(env.ring.seen.size(), 2, "reports read");
   expect_eq(fault.faults.size(), 1, "SLVERR responses");
 }
+
+TB_TEST(resize_waiting, 1000000) {
+  setup_block(env, 16, 1);
+
+  // Four reports of one carrier end with DMA_ENABLE clear
+  std::vector<Lane> lanes(1);
+  lanes[0].carrier = 11;
+  lanes[0].cfg = fast_config(4, 1);
+  std::vector<Truth> truth;
+  for (int k = 0; k < 4; ++k) {
+    int sig = 4 * k + 3;
+    double h = 20 + 45 * k;
+    lanes[0].terminals.push_back(terminal_at(lanes[0].cfg, 1, h, sig, kLevel, 100.0, 4, true));
+    truth.push_back({11, sig, 1, h, 100.0, 1});
+  }
+  uint32_t capacity = admitting_capacity(lanes, kCapacities);
+  expect(capacity != 0, "no capacity admits the carrier");
+  env.set_capacity(capacity);
+  start_lanes(env, lanes, 7, 62);
+  env.set_ctrl(true, false);
+  env.bench.wait_until([&] { return env.model.reports.size() >= 4; }, 1000000,
+                       "four reports in the model");
+  env.run(5000, 3000);
+  expect_eq(env.bench.axi.bursts.size(), 0, "bursts with DMA_ENABLE clear");
+
+  // Move and shrink the ring while the reports wait, so that a write to the old ring shows
+  info("move the ring and shrink it to five slots with four reports waiting");
+  env.ring.setup(0x0000001200008000ull, 5);
+  expect_eq(env.bench.read(reg::kRingSize), 5, "RING_SIZE");
+  info("set DMA_ENABLE");
+  env.set_ctrl(true, true);
+  run_lanes(env, lanes);
+  finish(env, truth);
+  expect_eq(env.ring.seen.size(), 4, "reports read");
+  for (size_t i = 0; i < env.ring.seen.size(); ++i)
+    expect_eq(env.ring.seen[i].slot, i, "ring slot of a waiting report");
+  for (const AxiBurst& b : env.bench.axi.bursts)
+    expect(b.addr >= env.ring.base && b.addr < env.ring.addr(5), "write at 0x%llx outside the ring",
+           static_cast<unsigned long long>(b.addr));
+  expect_eq(env.bench.read(reg::kReportDrops), 0, "REPORT_DROPS");
+}
