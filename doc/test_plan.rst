@@ -33,7 +33,8 @@ which registers its tests and builds its model into ``build/<area>/``.
        it.
    * - ``make run-top_churn``, ``make run-top_renew_evict_long``, ``make run-top_renew_scan``,
        ``make run-top_renew_scan_pass1``, ``make run-top_sidelobe_write``,
-       ``make run-top_slow_long``, ``make run-top_stall_full``, ``make run-top_stop_full``
+       ``make run-top_slow_long``, ``make run-top_stall_full``, ``make run-top_stop_full``,
+       ``make run-top_reset_full``
      - Runs one of the top-level tests that take longer than a minute and are left out of
        ``make test`` (``TOP_ALONE_TESTS`` in ``dv/top/tests.mk``).
    * - ``make mc``
@@ -619,6 +620,11 @@ the reset the testbench drives BVALID with SLVERR, though no burst is outstandin
 must take and ignore it (ERROR, STATUS.DMA_HALTED and RING_WR stay zero). Two preambles after
 the reset must take ring slots 0 and 1 with sequence numbers 0 and 1.
 
+``top_reset_full`` lets four carriers end thirty-six reports in two slots with DMA_ENABLE
+clear, stops the samples and resets the block. After the reset one carrier gets one preamble,
+and its report must be the only burst, in ring slot 0 with sequence number 0, so that no report
+held before the reset comes out after it.
+
 Resets
 ------
 
@@ -643,6 +649,8 @@ access or a beat.
    * - Block reset between the two W beats of a report burst with its AW waiting, and a write
        response with no burst outstanding in the first cycle after it
      - ``top_reset_burst``
+   * - Block reset with more reports waiting than the block holds and the controller stalled
+     - ``top_reset_full`` (run alone)
 
 Architecture cases
 ------------------

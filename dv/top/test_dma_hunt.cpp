@@ -691,3 +691,59 @@ TB_TEST(resize_waiting, 1000000) {
            static_cast<unsigned long long>(b.addr));
   expect_eq(env.bench.read(reg::kReportDrops), 0, "REPORT_DROPS");
 }
+
+TB_TEST(reset_full, 1500000) {
+  setup_block(env, 64, 1);
+
+  // Thirty-six reports of four carriers end in two slots with DMA_ENABLE clear
+  std::vector<Lane> lanes(4);
+  for (int c = 0; c < 4; ++c) {
+    lanes[c].carrier = 4 * c;
+    lanes[c].cfg = fast_config(4, 1);
+    for (int k = 0; k < 9; ++k) {
+      uint32_t slot = k < 5 ? 1 : 2;
+      int sig = (3 * c + 7 * k) % 16;
+      double h = k < 5 ? 10 + 38 * k : 30 + 38 * (k - 5);
+      lanes[c].terminals.push_back(terminal_at(lanes[c].cfg, slot, h, sig, kLevel, 0.0, 4, true));
+    }
+  }
+  uint32_t capacity = admitting_capacity(lanes, kCapacities);
+  expect(capacity != 0, "no capacity admits the carriers");
+  env.set_capacity(capacity);
+  set_queue_latency(env, lanes);
+  info("capacity %u, DMA_ENABLE clear", capacity);
+  start_lanes(env, lanes, 8, 63);
+  env.set_ctrl(true, false);
+  env.bench.wait_until([&] { return env.model.reports.size() >= 36; }, 1400000,
+                       "thirty-six reports in the model");
+  env.run(5000, 3000);
+  expect_eq(env.bench.axi.bursts.size(), 0, "bursts with DMA_ENABLE clear");
+
+  // Reset with the report queue full and the controller stalled
+  info("reset with %zu reports due in the model and none written", env.model.reports.size());
+  for (const Lane& lane : lanes) env.bench.axis.stop(lane.carrier);
+  env.bench.wait_until([&] { return env.bench.axis.idle(); }, 1000, "last beat taken");
+  env.bench.reset(5);
+  env.bench.run(4100);
+  expect_eq(env.bench.read(reg::kRingWr), 0, "RING_WR after reset");
+  expect_eq(env.bench.read(reg::kReports), 0, "REPORTS after reset");
+
+  // Only the one preamble sent after the reset may be reported
+  info("run one carrier again from reset");
+  env.reset_model();
+  env.ring.seen.clear();
+  std::vector<Lane> again(1);
+  again[0] = lanes[1];
+  again[0].terminals.clear();
+  again[0].terminals.push_back(terminal_at(again[0].cfg, 1, 88, 13, kLevel, 0.0, 4, true));
+  capacity = admitting_capacity(again, kCapacities);
+  env.set_capacity(capacity);
+  env.ring.setup(env.ring.base, 16);
+  start_lanes(env, again, 7, 64);
+  run_lanes(env, again);
+  finish(env, {{4, 13, 1, 88, 0.0, 1}});
+  expect_eq(env.ring.seen.size(), 1, "reports after reset");
+  expect_eq(env.bench.axi.bursts.size(), 1, "bursts after reset");
+  if (!env.ring.seen.empty())
+    expect_eq(decode(env.ring.seen[0].words).seq, 0, "sequence after reset");
+}

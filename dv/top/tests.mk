@@ -23,7 +23,7 @@ TOP_TESTS := regs reset discards single timings noise_only endings nmd0 quarter_
 
 # Tests past a minute, run only by make run-top_<name>
 TOP_ALONE_TESTS := churn renew_evict_long renew_scan renew_scan_pass1 sidelobe_write slow_long \
-    stall_full stop_full
+    stall_full stop_full reset_full
 
 TESTS += $(addprefix top_,$(TOP_TESTS)) top_harness top_levels
 
