@@ -569,9 +569,10 @@ report ending in the wait can hold the estimate before the job where the model h
 after it.
 
 ``top_error_wrap`` runs two carriers whose reports end in pairs, once a slot, and a noise
-carrier into a ring of four slots. The testbench answers SLVERR in place of the slave's OKAY to
-the first write of slots 3 and 0 in a lap (twice each) and to a fifth of the other writes (four
-at most), and fills each failed slot with the poison pattern again. A RING_WR that moved over a
+carrier into a ring of four slots. The testbench answers an error in place of the slave's OKAY
+(SLVERR, DECERR and EXOKAY in turn) to the first write of slots 3 and 0 in a lap (twice each)
+and to a fifth of the other writes (four at most), and fills each failed slot with the poison
+pattern again. A RING_WR that moved over a
 failed report therefore shows a slot that was never written. Software polls every 1,000 cycles
 and checks that RING_WR holds while ERROR.AXI is set. 2,500 cycles into each halt it commits the
 noise carrier without touching ERROR, checks that ERROR.AXI, STATUS.DMA_HALTED and RING_WR are

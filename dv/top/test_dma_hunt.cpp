@@ -53,7 +53,8 @@ uint32_t commit_held(Env& env, int carrier, const nd::CarrierConfig& config) {
   return errors;
 }
 
-// Answers SLVERR instead of the slave's OKAY to chosen ring slots. Each such slot fails its
+// Answers an error instead of the slave's OKAY to chosen ring slots, SLVERR, DECERR and EXOKAY
+// in turn. Each such slot fails its
 // first write after an OKAY, up to a limit, and any other write fails at a given rate, up to a
 // total. A failed slot is poisoned again, so that a RING_WR that moved over it shows a slot that
 // was never written.
@@ -90,13 +91,14 @@ class BrespFault {
       bool random = !chosen && random_failed_ < random_limit_ && rng_() % 100 < random_pct_;
       random_failed_ += random ? 1 : 0;
       if (wrap || random) {
-        dut->i_m_axi_bresp = 2;
+        static const uint8_t kResponses[] = {2, 3, 1};
+        dut->i_m_axi_bresp = kResponses[faults.size() % 3];
         env_.bench.axi.poison(addr);
         ++failed_[slot];
         last_failed_[slot] = true;
         faults.push_back({env_.bench.now(), slot});
-        info("SLVERR to the write of ring slot %u, %zu later bursts outstanding", slot,
-             addresses_.size());
+        info("response %u to the write of ring slot %u, %zu later bursts outstanding",
+             dut->i_m_axi_bresp, slot, addresses_.size());
       } else {
         last_failed_[slot] = false;
       }
