@@ -169,6 +169,8 @@ exists in its area's ``tests.mk``.
      - ``top_stall_full`` (run alone)
    * - ERROR.AXI cleared while DMA_ENABLE is clear
      - ``top_error_disabled``
+   * - AXI errors while W bursts run ahead of their AW
+     - ``top_error_w_ahead``
    * - RING_BASE and RING_SIZE written while reports wait with DMA_ENABLE clear
      - ``top_resize_waiting``
    * - CTRL.ENABLE cleared with more reports waiting than the block holds
@@ -589,6 +591,12 @@ order, equal to the model's.
 RING_BASE and shrinks RING_SIZE from 16 to 5 slots. Once DMA_ENABLE is set, the four reports
 must take slots 0 to 3 of the new ring, with no write outside it and no drop, equal to the
 model's.
+
+``top_error_w_ahead`` takes AW in 8 % of cycles and W in every cycle, answers in 40 cycles, and
+fails the first writes of ring slots 0 and 5, while fifteen reports of three carriers end
+together, so that an error response comes while a W burst is ahead of its AW (at most one
+burst ahead in this test). Every W burst must get its AW, so that the slave pairs no rewrite
+with stale data, and all fifteen reports must arrive once and in order, equal to the model's.
 
 ``top_stall_disable`` holds AW and W ready low while fifteen reports of three carriers end. It
 commits a disable of carrier 2 while its five reports wait, and the commit must take effect at

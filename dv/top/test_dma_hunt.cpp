@@ -749,3 +749,64 @@ TB_TEST(reset_full, 1500000) {
   if (!env.ring.seen.empty())
     expect_eq(decode(env.ring.seen[0].words).seq, 0, "sequence after reset");
 }
+
+TB_TEST(error_w_ahead, 1000000) {
+  setup_block(env, 32, 1);
+
+  // AW is taken rarely and W always, so that W bursts run ahead of their AW
+  env.bench.axi.cfg.aw_ready_pct = 8;
+  env.bench.axi.cfg.w_ready_pct = 100;
+  env.bench.axi.cfg.latency = 40;
+  std::vector<Lane> lanes(3);
+  std::vector<Truth> truth;
+  for (int c = 0; c < 3; ++c) {
+    lanes[c].carrier = c + 12;
+    lanes[c].cfg = fast_config(4, 1);
+    for (int k = 0; k < 5; ++k) {
+      int sig = (7 * c + 3 * k) % 16;
+      double h = 14 + 36 * k + 2 * c;
+      lanes[c].terminals.push_back(terminal_at(lanes[c].cfg, 1, h, sig, kLevel, -900.0, 4, true));
+      truth.push_back({c + 12, sig, 1, h, -900.0, 1});
+    }
+  }
+  uint32_t capacity = admitting_capacity(lanes, kCapacities);
+  expect(capacity != 0, "no capacity admits the carriers");
+  env.set_capacity(capacity);
+  set_queue_latency(env, lanes);
+
+  // Count AW and complete W bursts, and note how far W ran ahead at each error response
+  uint64_t aw_count = 0, w_count = 0, most_ahead = 0;
+  std::vector<uint64_t> ahead_at_error;
+  BrespFault fault(env, {0, 5}, 1, 0, 0);
+  env.bench.monitors.push_back([&] {
+    Dut* dut = env.dut.get();
+    if (!dut->i_rst_n) return;
+    if (dut->i_m_axi_bvalid && dut->o_m_axi_bready && dut->i_m_axi_bresp != 0)
+      ahead_at_error.push_back(w_count > aw_count ? w_count - aw_count : 0);
+    if (dut->o_m_axi_awvalid && dut->i_m_axi_awready) ++aw_count;
+    if (dut->o_m_axi_wvalid && dut->i_m_axi_wready && dut->o_m_axi_wlast) ++w_count;
+    if (w_count > aw_count) most_ahead = std::max(most_ahead, w_count - aw_count);
+  });
+  ErrorHandler handler(env, 14, lanes[2].cfg);
+  start_lanes(env, lanes, 7, 65);
+  handler.serve_stream();
+  handler.serve(word_cycles(env, lanes[0].cfg) / 4 + 20000);
+  while (handler.halted()) handler.serve(1000);
+  env.set_ctrl(false, true);
+  handler.serve(8000);
+  env.ring.service();
+  env.bench.monitors.pop_back();
+
+  info("%llu AW and %llu W bursts, W at most %llu bursts ahead of AW",
+       static_cast<unsigned long long>(aw_count), static_cast<unsigned long long>(w_count),
+       static_cast<unsigned long long>(most_ahead));
+  for (uint64_t a : ahead_at_error)
+    info("error response with W %llu bursts ahead of AW", static_cast<unsigned long long>(a));
+  expect(!ahead_at_error.empty() && *std::max_element(ahead_at_error.begin(),
+                                                      ahead_at_error.end()) >= 1,
+         "no error response came with a W burst ahead of its AW");
+  expect_eq(w_count, aw_count, "W bursts against AW bursts at the end");
+  expect_eq(fault.faults.size(), 2, "error responses");
+  finish(env, truth);
+  expect_eq(env.ring.seen.size(), 15, "reports read");
+}
