@@ -564,22 +564,21 @@ together, so the displacements are counted in the model.
 Errors, stalls and resets on the report path
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-These tests run fast_config carriers at the least CAPACITY that admits them, so the search jobs
-of carriers with one window timing queue behind each other for up to about 17,000 cycles. Each
-test gives the model that wait (``set_search_latency``), because otherwise the noise field of a
-report ending in the wait can hold the estimate before the job where the model has the one
-after it.
+These tests run carriers at 5.12 Mcps with N_W 1024, M 256 and R 4 at the least CAPACITY that
+admits them, so the search jobs of carriers with one window timing queue behind each other for
+up to about 17,000 cycles. Each test gives the model that wait (``set_search_latency``), because
+otherwise the noise field of a report ending in the wait can hold the estimate before the job
+where the model has the one after it.
 
 ``top_error_wrap`` runs two carriers whose reports end in pairs, once a slot, and a noise
 carrier into a ring of four slots. The testbench answers an error in place of the slave's OKAY
 (SLVERR, DECERR and EXOKAY in turn) to the first write of slots 3 and 0 in a lap (twice each)
 and to a fifth of the other writes (four at most), and fills each failed slot with the poison
-pattern again. A RING_WR that moved over a
-failed report therefore shows a slot that was never written. Software polls every 1,000 cycles
-and checks that RING_WR holds while ERROR.AXI is set. 2,500 cycles into each halt it commits the
-noise carrier without touching ERROR, checks that ERROR.AXI, STATUS.DMA_HALTED and RING_WR are
-unchanged, and then clears ERROR.AXI. All eight reports must arrive once and in order, equal to
-the model's, with REPORT_DROPS at zero.
+pattern again. A RING_WR that moved over a failed report therefore shows a slot that was never
+written. Software polls every 1,000 cycles and checks that RING_WR holds while ERROR.AXI is set.
+2,500 cycles into each halt it commits the noise carrier without touching ERROR, checks that
+ERROR.AXI, STATUS.DMA_HALTED and RING_WR are unchanged, and then clears ERROR.AXI. All eight
+reports must arrive once and in order, equal to the model's, with REPORT_DROPS at zero.
 
 ``top_error_disabled`` answers the first report's write with SLVERR 3,000 cycles after it and
 clears DMA_ENABLE while that burst is outstanding. Software clears ERROR.AXI with DMA_ENABLE
@@ -608,9 +607,8 @@ preamble and DMA_ENABLE is set, and all sixteen reports must arrive, equal to th
 few chips, more than the 32 that the block holds, so the estimator and then the controller
 stall. A commit of carrier 6 must take effect at its next slot boundary within one word period
 while the reports wait. Once DMA_ENABLE is set, all thirty-five reports must arrive, equal to the
-model's, and
-DROPPED_CANDS must stay within the range of the model's value, so that a candidate release cut
-short by the stall would show.
+model's, and DROPPED_CANDS must stay within the range of the model's value, so that a candidate
+release cut short by the stall would show.
 
 ``top_stop_full`` ends thirty-five reports of seven carriers with DMA_ENABLE clear, as
 ``top_stall_full`` does, then stops the samples and clears CTRL.ENABLE while the estimator and
