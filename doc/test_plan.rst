@@ -177,6 +177,8 @@ exists in its area's ``tests.mk``.
      - ``top_stop_full`` (run alone)
    * - GOLD_CODE written with live contexts and reports waiting on a stalled AW channel
      - ``top_code_live``
+   * - GOLD_CODE written after a reconfiguration has taken effect, the restart keeping it
+     - ``top_code_after_commit``
    * - Registers, shadowed configuration and counters
      - ``back_regs_apb``, ``back_regs_events``, ``back_regs_commit`` (among its cases, a
        commit that the ingress allows in the cycle of a restart waits for the next cycle),
@@ -620,6 +622,12 @@ enabled again and must report one more preamble.
 verify a second one from slot 3, and writes GOLD_CODE in the middle of slot 6. The three earlier
 reports must arrive and none from slot 3, whose contexts end as rejects. Two of the restarted
 carriers then find a preamble of the new code.
+
+``top_code_after_commit`` reconfigures a running carrier (R 4 to 5, N_MD 1 to 2,
+WINDOW_OFFSET 100 to 300), lets the commit take effect, stops the samples and writes GOLD_CODE.
+With no further commit, a preamble of the new code is placed by the new configuration. Its
+report must name slot 1 and its position under WINDOW_OFFSET 300, with PW + MD equal to 5, equal
+to the model's.
 
 ``top_reset_burst`` holds AW and W until the first report burst is presented, lets one W beat
 through, and resets the block with the AW and the second beat waiting. In the first cycle after

@@ -810,3 +810,55 @@ TB_TEST(error_w_ahead, 1000000) {
   finish(env, truth);
   expect_eq(env.ring.seen.size(), 15, "reports read");
 }
+
+TB_TEST(code_after_commit, 1000000) {
+  setup_block(env, 16, 1);
+
+  // Reconfigure a running carrier, then write GOLD_CODE after the commit has taken effect
+  std::vector<Lane> lanes(1);
+  lanes[0].carrier = 3;
+  lanes[0].cfg = fast_config(4, 1);
+  lanes[0].cfg.window_offset = 100;
+  uint32_t capacity = admitting_capacity(lanes, kCapacities);
+  expect(capacity != 0, "no capacity admits the carrier");
+  env.set_capacity(capacity);
+  start_lanes(env, lanes, 3, 66, 500);
+  nd::CarrierConfig next = lanes[0].cfg;
+  next.r = 5;
+  next.nmd = 2;
+  next.window_offset = 300;
+  uint64_t mid = 2 * (slot_start(lanes[0].cfg, 1) + 400);
+  env.bench.wait_until([&] { return env.bench.axis.streams[3].next >= mid; }, 200000,
+                       "slot 1 of carrier 3");
+  info("reconfigure carrier 3 to R 5, N_MD 2, WINDOW_OFFSET 300");
+  expect_eq(commit_held(env, 3, next), 0, "carrier 3 commit");
+  env.drain(3000);
+  expect_eq(env.read_carrier(3, reg::kActiveCfg0), next.cfg0(), "ACTIVE_CFG0 after the boundary");
+
+  // Write the code with the stream stopped, so that the restart falls between two beats
+  info("write GOLD_CODE");
+  env.set_gold_code(0x0b5d);
+  expect_eq(env.read_carrier(3, reg::kActiveCfg0), next.cfg0(), "ACTIVE_CFG0 after the code");
+
+  // Stream a preamble of the new code placed by the configuration in force, with no new commit
+  const uint64_t base = env.bench.axis.streams[3].tdata.size();
+  nd::ChannelConfig ch;
+  ch.chip_rate = 5.12e6;
+  ch.noise_rms = kNoiseRms;
+  ch.gold_code = env.glb.gold_code;
+  ch.nw = next.nw();
+  ch.seed = 67000;
+  nd::Channel channel(ch);
+  nd::Terminal t = terminal_at(next, 1, 133, 10, kLevel, -400.0, 5, true);
+  channel.add(t);
+  t.start_half += static_cast<double>(base);
+  env.placed.push_back({3, t});
+  env.stream(3, channel.next(2 * (slot_start(next, 8) + 40)), env.bench.now() + 10);
+  run_lanes(env, {lanes[0]});
+  finish(env, {{3, 10, 1, 133, -400.0, 1}});
+  expect_eq(env.ring.seen.size(), 1, "reports read");
+  if (!env.ring.seen.empty()) {
+    Report d = decode(env.ring.seen[0].words);
+    expect_eq(d.pw + d.md, 5, "PW + MD of the report, R of the committed configuration");
+  }
+}
