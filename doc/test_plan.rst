@@ -179,6 +179,8 @@ exists in its area's ``tests.mk``.
      - ``top_code_live``
    * - GOLD_CODE written after a reconfiguration has taken effect, the restart keeping it
      - ``top_code_after_commit``
+   * - GOLD_CODE written while a commit of an enabled carrier is pending
+     - ``top_code_pending``
    * - Registers, shadowed configuration and counters
      - ``back_regs_apb``, ``back_regs_events``, ``back_regs_commit`` (among its cases, a
        commit that the ingress allows in the cycle of a restart waits for the next cycle),
@@ -628,6 +630,12 @@ WINDOW_OFFSET 100 to 300), lets the commit take effect, stops the samples and wr
 With no further commit, a preamble of the new code is placed by the new configuration. Its
 report must name slot 1 and its position under WINDOW_OFFSET 300, with PW + MD equal to 5, equal
 to the model's.
+
+``top_code_pending`` commits a new configuration of a running carrier (R 5, WINDOW_OFFSET 100
+to 300) with its samples stopped, so that the commit stays pending, and writes GOLD_CODE. The
+specification does not list this meeting. The model keeps the commit pending across the code
+restart and applies it at the restarted carrier's first slot boundary, 100 chips later, and the
+test places a preamble of the new code by that reading. Its report must equal the model's.
 
 ``top_reset_burst`` holds AW and W until the first report burst is presented, lets one W beat
 through, and resets the block with the AW and the second beat waiting. In the first cycle after

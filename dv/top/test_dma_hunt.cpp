@@ -862,3 +862,48 @@ TB_TEST(code_after_commit, 1000000) {
     expect_eq(d.pw + d.md, 5, "PW + MD of the report, R of the committed configuration");
   }
 }
+
+TB_TEST(code_pending, 1000000) {
+  setup_block(env, 16, 1);
+
+  // Commit a new configuration mid-slot and write GOLD_CODE before the slot boundary comes
+  std::vector<Lane> lanes(1);
+  lanes[0].carrier = 9;
+  lanes[0].cfg = fast_config(4, 1);
+  lanes[0].cfg.window_offset = 100;
+  uint32_t capacity = admitting_capacity(lanes, kCapacities);
+  expect(capacity != 0, "no capacity admits the carrier");
+  env.set_capacity(capacity);
+  start_lanes(env, lanes, 1, 68, 400);
+  env.drain(3000);
+  nd::CarrierConfig next = lanes[0].cfg;
+  next.r = 5;
+  next.window_offset = 300;
+  info("commit carrier 9 to R 5, WINDOW_OFFSET 300, then write GOLD_CODE while it is pending");
+  expect_eq(env.commit(9, next), 0, "carrier 9 commit");
+  expect(env.read_carrier(9, reg::kCStatus) & reg::kCStatusPending, "commit not pending");
+  env.set_gold_code(0x0b5d);
+  bool pending = env.read_carrier(9, reg::kCStatus) & reg::kCStatusPending;
+  info("after the code write the commit is %s", pending ? "still pending" : "in force");
+
+  // The model applies the commit at slot 0 of the restarted carrier, 100 chips after the write
+  const uint64_t base = env.bench.axis.streams[9].tdata.size();
+  nd::ChannelConfig ch;
+  ch.chip_rate = 5.12e6;
+  ch.noise_rms = kNoiseRms;
+  ch.gold_code = env.glb.gold_code;
+  ch.nw = next.nw();
+  ch.seed = 69000;
+  nd::Channel channel(ch);
+  const double shift = 2.0 * lanes[0].cfg.window_offset;
+  nd::Terminal t = terminal_at(next, 1, 61, 14, kLevel, 700.0, 5, true);
+  t.start_half += shift;
+  channel.add(t);
+  t.start_half += static_cast<double>(base);
+  env.placed.push_back({9, t});
+  env.stream(9, channel.next(2 * (slot_start(next, 8) + 140)), env.bench.now() + 10);
+  run_lanes(env, {lanes[0]});
+  expect_eq(env.read_carrier(9, reg::kActiveCfg0), next.cfg0(), "ACTIVE_CFG0 at the end");
+  finish(env, {{9, 14, 1, 61, 700.0, 1}});
+  expect_eq(env.ring.seen.size(), 1, "reports read");
+}
