@@ -33,8 +33,9 @@ which registers its tests and builds its model into ``build/<area>/``.
        it.
    * - ``make run-top_churn``, ``make run-top_renew_evict_long``, ``make run-top_renew_scan``,
        ``make run-top_renew_scan_pass1``, ``make run-top_sidelobe_write``,
-       ``make run-top_slow_long``
-     - Runs one of the top-level tests that take longer than three minutes and are left out of
+       ``make run-top_slow_long``, ``make run-top_stall_full``, ``make run-top_stop_full``,
+       ``make run-top_reset_full``
+     - Runs one of the top-level tests that take longer than a minute and are left out of
        ``make test`` (``TOP_ALONE_TESTS`` in ``dv/top/tests.mk``).
    * - ``make mc``
      - Runs the reference model's Monte Carlo study of fixed point against floating point.
@@ -159,6 +160,27 @@ exists in its area's ``tests.mk``.
      - ``back_dma_burst``, ``back_dma_backpressure``, ``back_dma_drop``, ``back_dma_error``,
        ``back_dma_coalesce``, ``back_dma_disable``, ``top_ring_full``, ``top_axi_error``,
        ``top_coalesce``
+   * - AXI errors on both sides of a ring wrap, and a commit while the DMA is halted
+     - ``top_error_wrap``
+   * - Reports waiting on stalled write channels while their carrier is disabled, and
+       DMA_ENABLE cleared with a burst waiting
+     - ``top_stall_disable``
+   * - More reports than the block holds, and a commit while they wait
+     - ``top_stall_full`` (run alone)
+   * - ERROR.AXI cleared while DMA_ENABLE is clear
+     - ``top_error_disabled``
+   * - AXI errors while W bursts run ahead of their AW
+     - ``top_error_w_ahead``
+   * - RING_BASE and RING_SIZE written while reports wait with DMA_ENABLE clear
+     - ``top_resize_waiting``
+   * - CTRL.ENABLE cleared with more reports waiting than the block holds
+     - ``top_stop_full`` (run alone)
+   * - GOLD_CODE written with live contexts and reports waiting on a stalled AW channel
+     - ``top_code_live``
+   * - GOLD_CODE written after a reconfiguration has taken effect, the restart keeping it
+     - ``top_code_after_commit``
+   * - GOLD_CODE written while a commit of an enabled carrier is pending
+     - ``top_code_pending``
    * - Registers, shadowed configuration and counters
      - ``back_regs_apb``, ``back_regs_events``, ``back_regs_commit`` (among its cases, a
        commit that the ingress allows in the cycle of a restart waits for the next cycle),
@@ -543,6 +565,89 @@ ownership race), that every report comes within 4,250 cycles, and that a preambl
 carriers stop is reported, so that no context is left held. REJECTS counts every reason
 together, so the displacements are counted in the model.
 
+Errors, stalls and resets on the report path
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+These tests run carriers at 5.12 Mcps with N_W 1024, M 256 and R 4 at the least CAPACITY that
+admits them, so the search jobs of carriers with one window timing queue behind each other for
+up to about 17,000 cycles. Each test gives the model that wait (``set_search_latency``), because
+otherwise the noise field of a report ending in the wait can hold the estimate before the job
+where the model has the one after it.
+
+``top_error_wrap`` runs two carriers whose reports end in pairs, once a slot, and a noise
+carrier into a ring of four slots. The testbench answers an error in place of the slave's OKAY
+(SLVERR, DECERR and EXOKAY in turn) to the first write of slots 3 and 0 in a lap (twice each)
+and to a fifth of the other writes (four at most), and fills each failed slot with the poison
+pattern again. A RING_WR that moved over a failed report therefore shows a slot that was never
+written. Software polls every 1,000 cycles and checks that RING_WR holds while ERROR.AXI is set.
+2,500 cycles into each halt it commits the noise carrier without touching ERROR, checks that
+ERROR.AXI, STATUS.DMA_HALTED and RING_WR are unchanged, and then clears ERROR.AXI. All eight
+reports must arrive once and in order, equal to the model's, with REPORT_DROPS at zero.
+
+``top_error_disabled`` answers the first report's write with SLVERR 3,000 cycles after it and
+clears DMA_ENABLE while that burst is outstanding. Software clears ERROR.AXI with DMA_ENABLE
+still clear, and for the next 20,000 cycles, while a second report ends, neither AWVALID nor
+WVALID may rise and RING_WR must stay at 0. Once DMA_ENABLE is set, both reports must arrive in
+order, equal to the model's.
+
+``top_resize_waiting`` lets four reports of one carrier end with DMA_ENABLE clear, then moves
+RING_BASE and shrinks RING_SIZE from 16 to 5 slots. Once DMA_ENABLE is set, the four reports
+must take slots 0 to 3 of the new ring, with no write outside it and no drop, equal to the
+model's.
+
+``top_error_w_ahead`` takes AW in 8 % of cycles and W in every cycle, answers in 40 cycles, and
+fails the first writes of ring slots 0 and 5, while fifteen reports of three carriers end
+together, so that an error response comes while a W burst is ahead of its AW (at most one
+burst ahead in this test). Every W burst must get its AW, so that the slave pairs no rewrite
+with stale data, and all fifteen reports must arrive once and in order, equal to the model's.
+
+``top_stall_disable`` holds AW and W ready low while fifteen reports of three carriers end. It
+commits a disable of carrier 2 while its five reports wait, and the commit must take effect at
+the carrier's next slot boundary. It then clears DMA_ENABLE with a burst waiting and releases
+the slave, and at most that burst may complete. Carrier 2 is enabled again with one more
+preamble and DMA_ENABLE is set, and all sixteen reports must arrive, equal to the model's.
+
+``top_stall_full`` keeps DMA_ENABLE clear while seven carriers end thirty-five reports within a
+few chips, more than the 32 that the block holds, so the estimator and then the controller
+stall. A commit of carrier 6 must take effect at its next slot boundary within one word period
+while the reports wait. Once DMA_ENABLE is set, all thirty-five reports must arrive, equal to the
+model's, and DROPPED_CANDS must stay within the range of the model's value, so that a candidate
+release cut short by the stall would show.
+
+``top_stop_full`` ends thirty-five reports of seven carriers with DMA_ENABLE clear, as
+``top_stall_full`` does, then stops the samples and clears CTRL.ENABLE while the estimator and
+the controller are stalled. Every carrier must stop. The endings came before the stop, so once
+DMA_ENABLE is set all thirty-five reports must arrive, equal to the model's. Carrier 0 is then
+enabled again and must report one more preamble.
+
+``top_code_live`` holds the AW channel while three carriers each end a preamble from slot 1 and
+verify a second one from slot 3, and writes GOLD_CODE in the middle of slot 6. The three earlier
+reports must arrive and none from slot 3, whose contexts end as rejects. Two of the restarted
+carriers then find a preamble of the new code.
+
+``top_code_after_commit`` reconfigures a running carrier (R 4 to 5, N_MD 1 to 2,
+WINDOW_OFFSET 100 to 300), lets the commit take effect, stops the samples and writes GOLD_CODE.
+With no further commit, a preamble of the new code is placed by the new configuration. Its
+report must name slot 1 and its position under WINDOW_OFFSET 300, with PW + MD equal to 5, equal
+to the model's.
+
+``top_code_pending`` commits a new configuration of a running carrier (R 5, WINDOW_OFFSET 100
+to 300) with its samples stopped, so that the commit stays pending, and writes GOLD_CODE. The
+specification does not list this meeting. The model keeps the commit pending across the code
+restart and applies it at the restarted carrier's first slot boundary, 100 chips later, and the
+test places a preamble of the new code by that reading. Its report must equal the model's.
+
+``top_reset_burst`` holds AW and W until the first report burst is presented, lets one W beat
+through, and resets the block with the AW and the second beat waiting. In the first cycle after
+the reset the testbench drives BVALID with SLVERR, though no burst is outstanding, and the block
+must take and ignore it (ERROR, STATUS.DMA_HALTED and RING_WR stay zero). Two preambles after
+the reset must take ring slots 0 and 1 with sequence numbers 0 and 1.
+
+``top_reset_full`` lets four carriers end thirty-six reports in two slots with DMA_ENABLE
+clear, stops the samples and resets the block. After the reset one carrier gets one preamble,
+and its report must be the only burst, in ring slot 0 with sequence number 0, so that no report
+held before the reset comes out after it.
+
 Resets
 ------
 
@@ -564,6 +669,11 @@ access or a beat.
        ``top_random_1`` to ``top_random_4``, ``top_code_in_job``
    * - Carrier stop by CTRL.ENABLE while a search job runs
      - ``top_stop_in_job``
+   * - Block reset between the two W beats of a report burst with its AW waiting, and a write
+       response with no burst outstanding in the first cycle after it
+     - ``top_reset_burst``
+   * - Block reset with more reports waiting than the block holds and the controller stalled
+     - ``top_reset_full`` (run alone)
 
 Architecture cases
 ------------------
