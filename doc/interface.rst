@@ -571,6 +571,9 @@ Requests that meet
    * - Frame tick and a pending commit's slot boundary in one cycle
      - The commit takes effect, and the tick anchors the restarted carrier:
        slot 0 starts WINDOW_OFFSET chips later.
+   * - GOLD_CODE write while an enabled carrier has a commit pending
+     - The code restart keeps the commit pending, and it takes effect at the
+       restarted carrier's first slot boundary (``top_code_pending``).
    * - RING_RD write and a report issue in one cycle
      - The full check uses RING_RD before the write.
    * - Ingress write, verification fetch and search fetch to the sample

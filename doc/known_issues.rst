@@ -205,6 +205,41 @@ Weaknesses
        the context was created is verified by the false context and reported
        with the false context's slot, which names no word of the preamble
        (``top_random_2``, carrier 1).
+   * - Random seeds outside ``make test``
+     - Of 27 runs of the random top-level tests at TOP_SEED 20 to 27, 19
+       passed. random_2 at 25, random_3 at 24 and 26 and the second error of
+       random_2 at 27 are false reports near strong terminals, in the block
+       and in the model alike (the row above). random_3 at 24 is on an L 2
+       carrier, which the near-far study does not cover, and random_3 at 26
+       is 2.4 half-chips from a terminal of another signature, just outside
+       the reach of the convergence check. random_2 at 20 and 22 and random_3
+       at 25 failed because the benches placed the terminals of a
+       reconfigured carrier after a gateway code change with the old R and
+       WINDOW_OFFSET, so that they were never expected. That bench fault is
+       fixed (it also hid carrier 12's terminals at the default seed of
+       ``top_random_2``), and those seeds have not been run again.
+       random_4 at 24 counts one REJECTS more than the model on a carrier
+       without a terminal. The model runs no search job after the last beat,
+       while the block runs the last one and rejects its context when the
+       test clears CTRL.ENABLE. This is the likely cause, not a proven one.
+       random_2 at 27 counts one DROPPED_HYPS on carrier 2 where the model
+       has none. One count is one verification block lost on a very busy
+       carrier (120 REJECTS), and the model does not model drops. It has not
+       been analysed, so a lost word statistic on an admitted configuration
+       is not ruled out.
+   * - Noise field and queued search jobs
+     - The model completes a search job once its samples are in and flags a
+       noise race only within 4,000 cycles. At the least admitted CAPACITY
+       the jobs of carriers with one window timing can wait about 17,000
+       cycles, and a report that ends in that wait holds the earlier noise
+       estimate. The report-path tests give the model that wait
+       (set_search_latency).
+   * - Disable committed to a stopped carrier
+     - A commit of an enabled carrier takes effect at its next slot boundary,
+       so a commit (a disable too) of a carrier whose samples have stopped
+       stays pending, and every later CFG0 to CFG3 write to it is refused
+       with PSLVERR. Clearing CTRL.ENABLE or resuming its samples releases
+       it.
    * - Tombstone expiry scan
      - Expiry is found by a scan, up to 67 cycles after the chip count passes
        it.

@@ -123,13 +123,14 @@ syn/layout_sizes.txt: nd_controller (`CONTEXTS`, `TOMBSTONES`), nd_search
 `STATE_ROWS`) and nd_ingress (`CARRIERS`). The others are laid out at full
 size. doc/implementation.rst gives the state of every layout.
 
-Six top-level tests take longer than three minutes and are left out of `make
-test`. Run them with `make run-top_<name>`: top_churn, top_renew_evict_long,
+Nine top-level tests are left out of `make test` to keep CI near its time.
+Run them with `make run-top_<name>`: top_churn, top_renew_evict_long,
 top_renew_scan and top_renew_scan_pass1 (3.0 million cycles, about 14 minutes
-each), top_sidelobe_write (5.0 million cycles, about 9 minutes) and
-top_slow_long (N_W 2048 and 4096 at 1.28 Mcps and R 16 at the full CAPACITY,
-8.6 million cycles, about 32 minutes). The times are from a shared 8-core
-machine.
+each), top_sidelobe_write (5.0 million cycles, about 9 minutes), top_slow_long
+(N_W 2048 and 4096 at 1.28 Mcps and R 16 at the full CAPACITY, 8.6 million
+cycles, about 32 minutes), and top_stall_full, top_stop_full and
+top_reset_full (0.26 to 0.55 million cycles, one to five minutes). The times
+are from a shared 8-core machine.
 
 ## Documents
 
