@@ -22,10 +22,12 @@ GATE_MACRO_MODELS := dv/front/models/tb_macro_pkg.sv \
 gate: $(addprefix gate-,$(GATE_UNITS) nd_rach_top)
 
 # Synthesize a missing or old netlist, flatten it onto the Liberty functions of the flow with the
-# macros left as instances, and reset it from X
+# macros left as instances, and reset it from X. A netlist missing from another GATE_SYNTH stops
+# the target, because orfs.sh would synthesize into build/synth and never write it.
 define GATE_UNIT_RULE
 $(call GATE_NETLIST,$(1)): $(if $(filter build/synth,$(GATE_SYNTH)),$(GATE_RTL) syn/config.mk)
-	scripts/orfs.sh synth $(1)
+	$(if $(filter build/synth,$(GATE_SYNTH)),scripts/orfs.sh synth $(1),\
+	    @echo "gate: FAIL, no netlist $$@ (GATE_SYNTH is not build/synth)"; exit 1)
 
 $(call GATE_FLAT,$(1)): $(call GATE_NETLIST,$(1)) dv/gate/flatten.tcl
 	@mkdir -p $$(@D)
