@@ -21,6 +21,11 @@ GATE_MACRO_MODELS := dv/front/models/tb_macro_pkg.sv \
 # Reset from X of every unit and of the whole block in Icarus
 gate: $(addprefix gate-,$(GATE_UNITS) nd_rach_top)
 
+# Hold every process of a flatten, an Icarus check or a Verilator build to GATE_MEM_LIMIT MB of
+# virtual memory
+GATE_MEM_LIMIT ?= 8192
+GATE_LIMIT = ulimit -v $$(( $(GATE_MEM_LIMIT) * 1024 ))
+
 # Synthesize a missing or old netlist, flatten it onto the Liberty functions of the flow with the
 # macros left as instances, and reset it from X. A netlist missing from another GATE_SYNTH stops
 # the target, because orfs.sh would synthesize into build/synth and never write it.
@@ -31,12 +36,12 @@ $(call GATE_NETLIST,$(1)): $(if $(filter build/synth,$(GATE_SYNTH)),$(GATE_RTL) 
 
 $(call GATE_FLAT,$(1)): $(call GATE_NETLIST,$(1)) dv/gate/flatten.tcl
 	@mkdir -p $$(@D)
-	GATE_TOP=$(1) GATE_NETLIST=$$< GATE_OUT=$$@ GATE_LIBERTY="$$(GATE_LIBERTY)" \
+	$$(GATE_LIMIT); GATE_TOP=$(1) GATE_NETLIST=$$< GATE_OUT=$$@ GATE_LIBERTY="$$(GATE_LIBERTY)" \
 	    GATE_MACROS="$$(GATE_MACROS)" /usr/bin/time -f "gate: flattened $(1) in %e s, %M kB" \
 	    $$(YOSYS) -q -l $$@.log -c dv/gate/flatten.tcl
 
 gate-$(1): $(call GATE_FLAT,$(1))
-	scripts/gate_sim.sh $(1) $(call GATE_FLAT,$(1))
+	$$(GATE_LIMIT); scripts/gate_sim.sh $(1) $(call GATE_FLAT,$(1))
 endef
 
 $(foreach unit,$(GATE_UNITS) nd_rach_top,$(eval $(call GATE_UNIT_RULE,$(unit))))
@@ -50,11 +55,9 @@ gate-cells:
 
 # Verilator build in folder $(1) of top $(2), with the RTL of the units $(3) replaced by their
 # netlists behind adapters, from the sources $(4) and with the options $(5). The conversion and
-# the C++ compile are timed apart, and each process is limited to GATE_MEM_LIMIT MB.
+# the C++ compile are timed apart.
 GATE_JOBS ?= 2
-GATE_MEM_LIMIT ?= 8192
 GATE_GROUPS ?= 16
-GATE_LIMIT = ulimit -v $$(( $(GATE_MEM_LIMIT) * 1024 ))
 GATE_TIMES = awk -F': ' '/Elapsed/ {time = $$NF} /Maximum resident/ {size = $$NF} \
     END {printf "%s %s, %.2f GB", "$(1)", time, size / 1048576}' $(2)
 define GATE_BUILD
