@@ -28,7 +28,8 @@ GATE_LIMIT = ulimit -v $$(( $(GATE_MEM_LIMIT) * 1024 ))
 
 # Synthesize a missing or old netlist, flatten it onto the Liberty functions of the flow with the
 # macros left as instances, and reset it from X. A netlist missing from another GATE_SYNTH stops
-# the target, because orfs.sh would synthesize into build/synth and never write it.
+# the target, because orfs.sh would synthesize into build/synth and never write it. A flatten
+# stopped in its write removes the part written, so that no later target takes it as done.
 define GATE_UNIT_RULE
 $(call GATE_NETLIST,$(1)): $(if $(filter build/synth,$(GATE_SYNTH)),$(GATE_RTL) syn/config.mk)
 	$(if $(filter build/synth,$(GATE_SYNTH)),scripts/orfs.sh synth $(1),\
@@ -38,7 +39,7 @@ $(call GATE_FLAT,$(1)): $(call GATE_NETLIST,$(1)) dv/gate/flatten.tcl
 	@mkdir -p $$(@D)
 	$$(GATE_LIMIT); GATE_TOP=$(1) GATE_NETLIST=$$< GATE_OUT=$$@ GATE_LIBERTY="$$(GATE_LIBERTY)" \
 	    GATE_MACROS="$$(GATE_MACROS)" /usr/bin/time -f "gate: flattened $(1) in %e s, %M kB" \
-	    $$(YOSYS) -q -l $$@.log -c dv/gate/flatten.tcl
+	    $$(YOSYS) -q -l $$@.log -c dv/gate/flatten.tcl || { rm -f $$@ $$@.ports; exit 1; }
 
 gate-$(1): $(call GATE_FLAT,$(1))
 	$$(GATE_LIMIT); scripts/gate_sim.sh $(1) $(call GATE_FLAT,$(1))
