@@ -24,23 +24,20 @@ for model in "$models"/fake*.sv; do
   grep -v "tb_macro_pkg::add" "$model" > "$work/models/$(basename "$model")"
 done
 
-# Move every flop of the netlist into an instance of its own. Icarus looks up the signals of each
-# procedural assignment in a linear list of their scope, so flops left in the flat scope make the
-# compile time grow with flops times signals.
+# Gather the flops of the netlist into banks of 256. Icarus looks up the signals of a procedural
+# assignment in a linear list of its scope and compares the edge events of one clock pair by pair,
+# so one process per flop makes the compile grow with the square of the netlist size.
 echo "gate: writing the Icarus copy of the netlist"
 flops=$work/flops_netlist.v
-perl -0777 -pe 's/^  always \@\(posedge (\S+)\)\n    (.+?) <= (.+?);\n/sprintf("  gate_flop flop_%d (.i_clk(%s), .i_d(%s), .o_q(%s));\n", $n++, $1, $3, $2)/gme' \
-  "$netlist" > "$flops"
-if grep -q "^ *always" "$flops"; then
-  echo "gate: FAIL, $netlist has a process other than a rising-edge flop"
+python3 "$root/dv/gate/icarus_flops.py" "$netlist" "$flops" || {
+  echo "gate: FAIL, no Icarus copy of $netlist"
   exit 1
-fi
-echo "gate: $(grep -c "^  gate_flop " "$flops") flops"
+}
 
 # Compile one bench with the netlist and the macro models
 compile() {
   local bench=$1 name=$2 image=$3
-  iverilog -g2012 -o "$image" -s "$name" "$bench" "$flops" "$root/dv/gate/gate_flop.sv" \
+  iverilog -g2012 -o "$image" -s "$name" "$bench" "$flops" "$root/dv/gate/gate_flops.sv" \
     "$work"/models/fake*.sv \
     > "$work/compile_$name.log" 2>&1 || {
     tail -n 20 "$work/compile_$name.log"
