@@ -24,10 +24,21 @@ for model in "$models"/fake*.sv; do
   grep -v "tb_macro_pkg::add" "$model" > "$work/models/$(basename "$model")"
 done
 
+# Gather the flops of the netlist into banks of 256. Icarus looks up the signals of a procedural
+# assignment in a linear list of its scope and compares the edge events of one clock pair by pair,
+# so one process per flop makes the compile grow with the square of the netlist size.
+echo "gate: writing the Icarus copy of the netlist"
+flops=$work/flops_netlist.v
+python3 "$root/dv/gate/icarus_flops.py" "$netlist" "$flops" || {
+  echo "gate: FAIL, no Icarus copy of $netlist"
+  exit 1
+}
+
 # Compile one bench with the netlist and the macro models
 compile() {
   local bench=$1 name=$2 image=$3
-  iverilog -g2012 -o "$image" -s "$name" "$bench" "$netlist" "$work"/models/fake*.sv \
+  iverilog -g2012 -o "$image" -s "$name" "$bench" "$flops" "$root/dv/gate/gate_flops.sv" \
+    "$work"/models/fake*.sv \
     > "$work/compile_$name.log" 2>&1 || {
     tail -n 20 "$work/compile_$name.log"
     echo "gate: FAIL, $name does not compile"
