@@ -989,8 +989,20 @@ Reset from unknown state
 
 ``make gate-<unit>`` runs ``scripts/gate_sim.sh <unit> <netlist>`` on the
 flattened netlist. The script writes a testbench from the port list
-(dv/gate/gate_bench.py) and compiles it in Icarus 13 with the netlist and the
-macro models of dv/front/models. Every flop and every macro row starts unknown.
+(dv/gate/gate_bench.py) and compiles it in Icarus 13 with a copy of the netlist
+and the macro models of dv/front/models. In that copy dv/gate/icarus_flops.py
+gathers the flops, which Yosys writes one process each, into banks of 256 flops
+of one clock (dv/gate/gate_flops.sv). You need this for netlists past about
+50,000 cells, because Icarus looks up the signals of each process in a linear
+list of the one flat scope and compares the clock events of the processes pair
+by pair, so its compile time grew with the square of the netlist. The script
+refuses a netlist with any process other than a rising-edge flop. The banks
+cut the compile of nd_regs from 93 s to 19 s and the check of nd_controller
+from 245 s (one instance a flop) to 53 s. The script is a rewrite of the
+netlist text of the project's own, checked three ways: the nd_regs register
+bench gave the same log on the banked and unbanked copies, a copy of
+nd_codegen with ``o_table_ready`` held unknown still failed, and a netlist with
+a falling-edge process was refused. Every flop and every macro row starts unknown.
 The testbench drives every input to 0, holds ``i_rst_n`` low for four cycles and
 then runs 16 idle cycles. It fails if no output bit is unknown before the first
 edge, and if any output bit is unknown after the fourth reset edge or in any
@@ -1150,8 +1162,19 @@ minutes and 0.84 GB in Icarus on the loaded machine, most of it in the Icarus
 compile, that of nd_search 13.8 minutes, and that of nd_controller 16.2
 minutes and 1.27 GB. The second nd_controller netlist holds the comparison of
 an ending with the near-far values, and its check took 57 minutes and 1.87 GB
-beside the CI run. The whole block has not been checked on a flattened
-netlist.
+beside the CI run. These Icarus times are from before the flop banks.
+
+``make gate-nd_rach_top``, with ``GATE_SYNTH`` set to the build of ``make
+synth`` at commit 6d304a0 and ``GATE_MEM_LIMIT=11264``, passes. The flattened
+netlist has 1,770,081 cells, 110,474 of them flops. 196 output bits are
+unknown before the first edge, and every one of the 249 output bits in 19
+ports is known after the fourth reset edge and in the 16 idle cycles, with 168
+excused (``o_m_axi_awaddr`` while ``o_m_axi_awvalid`` is low and
+``o_m_axi_wdata`` while ``o_m_axi_wvalid`` is low). The flattening took 5 min
+49 s and 7.4 GB, and the Icarus check 2 min 0 s and 4.8 GB. Two earlier
+flattenings were stopped by the kernel while Yosys read the netlist, at 6.9
+and 7.7 GB, beside a detailed route of 15 GB, so the whole-block flattening
+needs about 8 GB free.
 
 Unit testbenches on netlists
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1231,8 +1254,8 @@ the build on a port whose width differs.
 
 Each build converts the design in Verilator and compiles the C++ in two timed
 steps, and prints the time and the largest process of each. Every process of
-a step is held to ``GATE_MEM_LIMIT`` (8,192 MB of virtual memory) with
-``ulimit``. Verilator writes 16 groups of C++ (``GATE_GROUPS``) and both steps
+a step, and of the flattening and the Icarus check as well, is held to
+``GATE_MEM_LIMIT`` (8,192 MB of virtual memory by default) with ``ulimit``. Verilator writes 16 groups of C++ (``GATE_GROUPS``) and both steps
 use two jobs (``GATE_JOBS``), because one group of the nd_search build took
 1.2 GB to compile.
 
@@ -1272,24 +1295,23 @@ time and memory for them.
      - 38 s, 0.55 GB
      - 17.8 min (8.6 min of CPU), 5.02 GB
      - Stopped by the kernel, then 7.5 min by hand with six jobs
-   * - nd_rach_top, flattened by Yosys
-     - Not run
-     - Not run
-     - Not run
-     - Not run
+   * - nd_rach_top, flattened by Yosys (commit 6d304a0)
+     - 783,351
+     - 5 min 49 s, 7.4 GB
+     - 10 min 13 s (10.3 min of CPU), 9.04 GB
+     - 29 min 26 s, 1.78 GB
 
 Both nd_verify builds used the netlist synthesized from commit 9e4756d, two
 jobs and -O1, on a machine loaded to about 25 jobs on 8 cores, so the elapsed
 times are long and the CPU times compare better. The build of the Python
 rewrite is the flow before this change, stopped after the conversion. The
-whole-block netlist was not flattened or built. Its synthesis (``make synth``,
-783,351 cells at e48626a) took 1 h 35 min and 3.8 GB and ended beside the CI
-run, with a layout of up to 12 GB before it, so its flattening was not
-started. Scaled linearly from nd_search (136,176 cells,
-flattened in 4.4 minutes with 1.37 GB, converted with 1.62 GB), the whole block
-would take about 25 minutes and 8 GB to flatten and about 9 GB to convert. That
-is past ``GATE_MEM_LIMIT`` (8,192 MB), which must be raised for it, and past
-what is left beside a layout. These are estimates, not measurements.
+whole-block build (``make gate-top`` with ``GATE_SYNTH`` set to the build of
+``make synth`` at commit 6d304a0, ``GATE_MEM_LIMIT=11264`` and two jobs) ran
+beside a unit layout. Its conversion needs ``GATE_MEM_LIMIT`` raised past the
+default of 8,192 MB. top_single on it was started and stopped after 293 s at
+cycle 4,068 of 736,882, when the codegen table was built and carrier 0
+committed. At that rate the test would take about 15 hours, past what a
+session here can give, so it has no result.
 
 .. list-table::
    :header-rows: 1
@@ -1383,7 +1405,8 @@ Not run
 * Setup and hold at the fast and slow corners with the parasitics of a layout
   of the whole block, and timing of the ports between units, which are only
   modelled by the port delays.
-* top_single on the whole-block netlist.
+* top_single on the whole-block netlist, which was built and started and would
+  take about 15 hours (Build figures above).
 * top_single with each of nd_codegen, nd_estimator, nd_report_dma, nd_noise,
   nd_regs, nd_ingress, nd_sample_mem, nd_fht_dpdi, nd_peak and nd_scheduler
   alone in the RTL top (``make gate-top-units``), and any other top-level test

@@ -86,17 +86,23 @@ Missed targets and checks not yet met
        9e4756d, and the other ten units from commit 6d304a0, which includes the
        registered ring access of nd_sample_mem and the reset of nd_peak's
        near-far state. nd_controller passes on netlists of df7de67 and of
-       c1d31ba, which compares an ending with the near-far values. The whole
-       block has not been run.
+       c1d31ba, which compares an ending with the near-far values. The
+       whole-block netlist of 6d304a0 leaves reset the same way (``make
+       gate-nd_rach_top``). The Icarus checks run on a copy of each netlist
+       whose flops dv/gate/icarus_flops.py, a text rewrite of the project's
+       own, gathers into banks, because Icarus compiles a flat netlist in a
+       time that grows with its square. That script is checked only by the
+       three runs that doc/implementation.rst names.
        top_single passes with the nd_verify and nd_search netlists and with
        both nd_controller netlists, each alone in the RTL top (``make
        gate-top-units``), and with the nd_codegen, nd_estimator,
        nd_report_dma, nd_noise and nd_regs netlists of 6d304a0 together in
        the RTL top (``make gate-top-mixed``), and with the nd_ingress,
        nd_sample_mem, nd_fht_dpdi, nd_peak and nd_scheduler netlists of
-       6d304a0 together. It has not been run with the whole-block netlist,
-       which has not been flattened (doc/implementation.rst gives the
-       figures).
+       6d304a0 together. With the whole-block netlist it converts in
+       Verilator (10 min 13 s, 9.04 GB) and compiles, but it reached cycle
+       4,068 of 736,882 in 293 s and was stopped, so it has no result. At that
+       rate it needs about 15 hours.
        ``make gate-back`` passes on the nd_estimator and nd_report_dma
        netlists of 6d304a0, without the bench's check of the CORDIC input, which reads
        an instance that a netlist does not have. ``make gate-front`` and

@@ -105,16 +105,16 @@ Acquisition figures are for the operating point of doc/algorithm.rst: XI_CPRE
 | SRAM in macros | 2,347,648 bits | 2.5 Mbit | `make run-front_ram_macros`, doc/implementation.rst |
 | Whole-block synthesis at WC, 2,350 ps | no negative slack, worst +181.5 ps, 783,351 cells, 202,319 um2 with 70 macros (commits 6d304a0 and e48626a, whose RTL differs only in comments) | no negative slack | `make synth` |
 | Unit layouts at WC and BC, with hold at its own 20 ps uncertainty | nd_codegen, nd_report_dma, nd_estimator, nd_ingress, nd_noise, nd_scheduler and nd_verify pass with no DRC and no negative slack; the other six have no finished layout after two attempts or more (missed, see known issues) | every unit | `make pnr` |
-| Top-level test top_single with unit netlists in the RTL top, netlists flattened by Yosys | passes with nd_verify and nd_search (netlists of the RTL of commit df7de67) and nd_controller (netlist of commit c1d31ba), each alone, and with the other ten in two groups of five (netlists of commit 6d304a0) | every unit | `make gate-top-units`, `make gate-top-mixed` |
-| Reset from unknown state in Icarus, netlists flattened by Yosys | every unit leaves reset with every control output known, ten units on netlists of commit 6d304a0, nd_verify and nd_search of 9e4756d and nd_controller of c1d31ba, whose RTL is unchanged since; the whole block not yet run with this flow | every unit and the block | `make gate` |
+| Top-level test top_single with unit netlists in the RTL top, netlists flattened by Yosys | passes with nd_verify and nd_search (netlists of the RTL of commit df7de67) and nd_controller (netlist of commit c1d31ba), each alone, and with the other ten in two groups of five (netlists of commit 6d304a0); the whole-block netlist builds but top_single on it would take about 15 hours and has no result | every unit and the block | `make gate-top-units`, `make gate-top-mixed` |
+| Reset from unknown state in Icarus, netlists flattened by Yosys | every unit leaves reset with every control output known, ten units on netlists of commit 6d304a0, nd_verify and nd_search of 9e4756d and nd_controller of c1d31ba, whose RTL is unchanged since, and the whole block on its netlist of 6d304a0 | every unit and the block | `make gate` |
 | Line and branch coverage of the RTL | 99.1 % and 97.7 %, 28 of 28 cover points (commit 8f27c74) | 90 % | `make coverage` |
 | Mutants | 27 killed and m17 proved equivalent by eqy, none survived, m23 and m29 waived (commit 8f27c74) | every one caught or proved, at most two waived | `make mutants` |
 | Proofs of ownership, displacement and the controller bound (4 contexts) | 4 of 4 tasks pass, two of them unbounded (commit 8f27c74) | pass | `make formal` |
 
 Release 1.0 is not claimed. Its criteria that are unmet are the layout of
-every unit at both corners (seven of thirteen pass), the gate-level reset and
-top_single on every unit netlist of the current RTL and on the whole-block
-netlist, and the failing top-level tests listed in doc/known_issues.rst.
+every unit at both corners (seven of thirteen pass), top_single on the
+whole-block netlist, the failing top-level test and the open case of a lost
+verification block listed in doc/known_issues.rst.
 
 `make pnr` lays six units out at a reduced size, set by the parameters in
 syn/layout_sizes.txt: nd_controller (`CONTEXTS`, `TOMBSTONES`), nd_search
