@@ -558,6 +558,11 @@ The mask that drops a tombstone hit placed anew after the ownership scan read
 it brings nd_peak at its layout size from 39,485 to 40,041 cells, with no
 negative slack at WC.
 
+At commit 6d304a0 the near-far rules have grown the two units past these
+figures at their layout sizes: nd_controller has 48,613 cells and nd_peak
+50,276 (``scripts/orfs.sh pnr``, cells after synthesis), past the 40,000 or
+so that route in about an hour.
+
 Layouts with the separate hold uncertainty
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -687,6 +692,12 @@ The other units have no finished layout with these constraints.
        pass with 7,194 violations after 48 minutes with six threads (11.8 GB
        at most), and was stopped in its second pass to leave the machine to
        the CI run. An earlier run stopped at the same point.
+   * - nd_controller
+     - 6d304a0
+     - 48,613 cells after synthesis at ``CONTEXTS 4 TOMBSTONES 4``. The pin
+       placer stopped the layout (PPL-0024), because at 40 % utilization the
+       die edge held 5,524 places for the 6,065 pins. syn/config.mk now sets
+       30 % for nd_controller, and that has not been run.
    * - nd_sample_mem
      - f3fef7e (the unit's RTL is unchanged since 3db772c)
      - Placed from syn/sample_mem_macros.tcl (19,007 cells after synthesis). The

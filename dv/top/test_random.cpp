@@ -279,6 +279,9 @@ void run_random(Env& env, uint64_t seed) {
       next.cfg = a.cfg;
       s.end = boundary;
       k.spans.insert(k.spans.begin() + 1, next);
+
+      // Keep the new configuration past a gateway code change, which restarts the carrier
+      for (size_t later = 2; later < k.spans.size(); ++later) k.spans[later].cfg = a.cfg;
       info("carrier %d: reconfiguration at beat %llu, R %d, N_MD %d, offset %d, xi 0x%02x 0x%02x",
            k.number, static_cast<unsigned long long>(beat), a.cfg.r, a.cfg.nmd,
            a.cfg.window_offset, a.cfg.xi_cpre, a.cfg.xi_ver);
