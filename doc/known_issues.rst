@@ -52,7 +52,10 @@ Missed targets and checks not yet met
        * nd_controller: no routed layout. Two attempts with the 50 ps hold
          uncertainty stopped at clock tree synthesis (18,187 hold buffers
          that detailed placement could not fit at 40 % utilization) and in
-         the global route at 25 %. Best figure: +330.3 ps.
+         the global route at 25 %. A third, with the 20 ps hold uncertainty
+         at 48,613 cells, stopped at pin placement, because at 40 %
+         utilization the die edge held 5,524 places for its 6,065 pins.
+         Best figure: +330.3 ps.
        * nd_search: no routed layout. Two attempts with the 50 ps hold
          uncertainty stopped in the global-route hold repair (4,600 of about
          8,000 passes) and at the end of the global route. Best figure:
