@@ -224,9 +224,10 @@ Weaknesses
        the reach of the convergence check. random_2 at 20 and 22 and random_3
        at 25 failed because the benches placed the terminals of a
        reconfigured carrier after a gateway code change with the old R and
-       WINDOW_OFFSET, so that they were never expected. That bench fault is
-       fixed (it also hid carrier 12's terminals at the default seed of
-       ``top_random_2``), and those seeds have not been run again.
+       WINDOW_OFFSET, so that they were never expected. With that bench fault
+       fixed, the three pass, and ``top_random_2`` at its default seed, whose
+       carrier 12 had the same fault, now expects and finds those terminals
+       and still fails only on carrier 1 (the failing test listed above).
        random_4 at 24 counts one REJECTS more than the model on a carrier
        without a terminal. The model runs no search job after the last beat,
        while the block runs the last one and rejects its context when the
