@@ -698,6 +698,13 @@ The other units have no finished layout with these constraints.
        placer stopped the layout (PPL-0024), because at 40 % utilization the
        die edge held 5,524 places for the 6,065 pins. syn/config.mk now sets
        30 % for nd_controller, and that has not been run.
+   * - nd_peak
+     - 6d304a0
+     - 50,276 cells after synthesis at ``CANDIDATES 8 CONTEXTS 16 TOMBSTONES
+       16 STAT_LANES 2``. Clock tree synthesis found 670 endpoints with hold
+       violations (worst -128.1 ps), and its repair had inserted 1,108 hold
+       buffers when the layout was stopped to leave the machine to the CI
+       run.
    * - nd_sample_mem
      - f3fef7e (the unit's RTL is unchanged since 3db772c)
      - Placed from syn/sample_mem_macros.tcl (19,007 cells after synthesis). The

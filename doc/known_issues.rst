@@ -62,8 +62,11 @@ Missed targets and checks not yet met
          +1,157.9 ps.
        * nd_peak: no routed layout. Two attempts with the 50 ps hold
          uncertainty stopped in the global-route hold repair (2,820 passes)
-         and in the global route, on RTL older than the present one. Best
-         figure: +218.7 ps.
+         and in the global route, on RTL older than the present one. A
+         third, with the 20 ps hold uncertainty at 50,276 cells, was stopped
+         in the hold repair of clock tree synthesis (670 endpoints, worst
+         -128.1 ps, 1,108 buffers inserted) to leave the machine to the CI
+         run. Best figure: +218.7 ps.
        * nd_regs: no routed layout. Two attempts with the 50 ps hold
          uncertainty stopped in the global-route hold repair (3,780 passes)
          and in the global route. Best figure: +270.4 ps.
