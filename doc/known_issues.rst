@@ -235,11 +235,15 @@ Weaknesses
        without a terminal. The model runs no search job after the last beat,
        while the block runs the last one and rejects its context when the
        test clears CTRL.ENABLE. This is the likely cause, not a proven one.
-       random_2 at 27 counts one DROPPED_HYPS on carrier 2 where the model
-       has none. One count is one verification block lost on a very busy
-       carrier (120 REJECTS), and the model does not model drops. It has not
-       been analysed, so a lost word statistic on an admitted configuration
-       is not ruled out.
+       random_2 at 27 counts one DROPPED_HYPS on carrier 2 (5.12 Mcps, N_W
+       1024, R 13, 120 REJECTS) where the model has none, also on a second
+       run. The model does not model drops. One count is one verification
+       block, which the algorithm specification drops only when its ring
+       word has been reopened, so that carrier's verification fell a ring
+       behind on an admitted configuration. The block adds nothing to its
+       context's sums. Every report and every other counter equals the
+       model's, so the lost block belonged to a context that ended in a
+       reject. Why verification fell behind has not been analysed.
    * - Noise field and queued search jobs
      - The model completes a search job once its samples are in and flags a
        noise race only within 4,000 cycles. At the least admitted CAPACITY
