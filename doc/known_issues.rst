@@ -242,7 +242,7 @@ Weaknesses
        word has been reopened, so that carrier's verification fell a ring
        behind on an admitted configuration. The block adds nothing to its
        context's sums. Every report and every other counter equals the
-       model's, so the lost block belonged to a context that ended in a
+       model's, so the lost block most likely belonged to a context that ended in a
        reject. Why verification fell behind has not been analysed.
    * - Noise field and queued search jobs
      - The model completes a search job once its samples are in and flags a
