@@ -54,10 +54,9 @@ uint32_t commit_held(Env& env, int carrier, const nd::CarrierConfig& config) {
 }
 
 // Answers an error instead of the slave's OKAY to chosen ring slots, SLVERR, DECERR and EXOKAY
-// in turn. Each such slot fails its
-// first write after an OKAY, up to a limit, and any other write fails at a given rate, up to a
-// total. A failed slot is poisoned again, so that a RING_WR that moved over it shows a slot that
-// was never written.
+// in turn. Each such slot fails its first write after an OKAY, up to a limit, and any other
+// write fails at a given rate, up to a total. A failed slot is poisoned again, so that a RING_WR
+// that moved over it shows a slot that was never written.
 class BrespFault {
  public:
   BrespFault(Env& env, std::vector<uint32_t> slots, int limit, uint32_t random_pct,
