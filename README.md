@@ -107,9 +107,9 @@ Acquisition figures are for the operating point of doc/algorithm.rst: XI_CPRE
 | Unit layouts at WC and BC, with hold at its own 20 ps uncertainty | nd_codegen, nd_report_dma, nd_estimator, nd_ingress, nd_noise, nd_scheduler and nd_verify pass with no DRC and no negative slack; the other six have no finished layout after two attempts or more (missed, see known issues) | every unit | `make pnr` |
 | Top-level test top_single with unit netlists in the RTL top, netlists flattened by Yosys | passes with nd_verify and nd_search (netlists of the RTL of commit df7de67) and nd_controller (netlist of commit c1d31ba), each alone, and with the other ten in two groups of five (netlists of commit 6d304a0); the whole-block netlist builds but top_single on it would take about 15 hours and has no result | every unit and the block | `make gate-top-units`, `make gate-top-mixed` |
 | Reset from unknown state in Icarus, netlists flattened by Yosys | every unit leaves reset with every control output known, ten units on netlists of commit 6d304a0, nd_verify and nd_search of 9e4756d and nd_controller of c1d31ba, whose RTL is unchanged since, and the whole block on its netlist of 6d304a0 | every unit and the block | `make gate` |
-| Line and branch coverage of the RTL | 99.1 % and 97.7 %, 28 of 28 cover points (commit 8f27c74) | 90 % | `make coverage` |
-| Mutants | 27 killed and m17 proved equivalent by eqy, none survived, m23 and m29 waived (commit 8f27c74) | every one caught or proved, at most two waived | `make mutants` |
-| Proofs of ownership, displacement and the controller bound (4 contexts) | 4 of 4 tasks pass, two of them unbounded (commit 8f27c74) | pass | `make formal` |
+| Line and branch coverage of the RTL | 99.1 % and 97.7 %, 28 of 28 cover points (commit 9e13a15) | 90 % | `make coverage` |
+| Mutants | 27 killed and m17 proved equivalent by eqy, none survived, m23 and m29 waived (commit 9e13a15) | every one caught or proved, at most two waived | `make mutants` |
+| Proofs of ownership, displacement and the controller bound (4 contexts) | 4 of 4 tasks pass, two of them unbounded (commit 9e13a15) | pass | `make formal` |
 
 Release 1.0 is not claimed. Its criteria that are unmet are the layout of
 every unit at both corners (seven of thirteen pass), top_single on the
@@ -185,7 +185,9 @@ builds its simulator without coverage and with one compile job, and ccache
 shares the Verilator runtime and the bench C++ among the copies. A check that
 fails, does not finish, or cannot find its tool fails `make ci`. In CI on a fresh 8-core machine, with an empty HOME,
 `.ci/run` took 1,551 s at commit 62648b9, within the half hour that CI aims
-at. With the earlier schedule, which chained the area builds behind the
+at. With the nine report-path tests added to `make test`, it took 1,570 s
+(`make ci` 1,562 s) at commit 9e13a15 in a clean clone with an empty HOME on
+an 8-core machine here. With the earlier schedule, which chained the area builds behind the
 top-level build, it took 2,055 s at commit adc75ac.
 
 Run alone, `make test`, `make coverage`, `make formal` and `make mutants` take
