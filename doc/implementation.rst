@@ -1328,8 +1328,8 @@ whole-block build (``make gate-top`` with ``GATE_SYNTH`` set to the build of
 beside a unit layout. Its conversion needs ``GATE_MEM_LIMIT`` raised past the
 default of 8,192 MB. top_single on it was started and stopped after 293 s at
 cycle 4,068 of 736,882, when the codegen table was built and carrier 0
-committed. At that rate the test would take about 15 hours, past what a
-session here can give, so it has no result.
+committed. At that rate the test would take about 15 hours, so it
+has no result.
 
 .. list-table::
    :header-rows: 1
