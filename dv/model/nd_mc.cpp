@@ -38,6 +38,24 @@ uint16_t nd::settled_gain(uint8_t target, uint64_t seed) {
   return agc.gain();
 }
 
+// Float statistics in the integer units of the rules, kFloatUnit per float noise mean
+uint32_t nd::to_units(double t, double scale) {
+  return sat_u32(uint64_t(std::llround(std::max(0.0, t * scale))));
+}
+
+WordStats nd::scale_word(const WordStatsFloat& f, double scale) {
+  WordStats w;
+  w.t_early = to_units(f.t_early, scale);
+  w.t_ontime = to_units(f.t_ontime, scale);
+  w.t_late = to_units(f.t_late, scale);
+  w.u_early = to_units(f.u_early, scale);
+  w.u_ontime = to_units(f.u_ontime, scale);
+  w.u_late = to_units(f.u_late, scale);
+  w.s_ontime = Cint{int64_t(f.s_ontime.real() * scale), int64_t(f.s_ontime.imag() * scale)};
+  w.su_ontime = Cint{int64_t(f.su_ontime.real() * scale), int64_t(f.su_ontime.imag() * scale)};
+  return w;
+}
+
 void nd::trial_progress(const char* study, uint64_t done, uint64_t total,
                         const std::chrono::steady_clock::time_point& start, std::mutex& lock) {
   if (done % (total / 20 + 1) != 0) return;
@@ -129,24 +147,6 @@ struct Options {
 };
 
 uint64_t slot_chip(int slot) { return kBaseChip + uint64_t(slot) * kNw; }
-
-// Float statistics in the integer units of the rules, kFloatUnit per float noise mean
-uint32_t to_units(double t, double scale) {
-  return sat_u32(uint64_t(std::llround(std::max(0.0, t * scale))));
-}
-
-WordStats scale_word(const WordStatsFloat& f, double scale) {
-  WordStats w;
-  w.t_early = to_units(f.t_early, scale);
-  w.t_ontime = to_units(f.t_ontime, scale);
-  w.t_late = to_units(f.t_late, scale);
-  w.u_early = to_units(f.u_early, scale);
-  w.u_ontime = to_units(f.u_ontime, scale);
-  w.u_late = to_units(f.u_late, scale);
-  w.s_ontime = Cint{int64_t(f.s_ontime.real() * scale), int64_t(f.s_ontime.imag() * scale)};
-  w.su_ontime = Cint{int64_t(f.su_ontime.real() * scale), int64_t(f.su_ontime.imag() * scale)};
-  return w;
-}
 
 std::vector<Cint> quantize(const std::vector<Cdouble>& raw, size_t from, uint16_t gain) {
   const std::vector<Iq> x =

@@ -8,6 +8,8 @@
 #include <mutex>
 #include <string>
 
+#include "nd_model.h"
+
 namespace nd {
 
 // Two-sided Clopper-Pearson interval of a binomial proportion
@@ -16,6 +18,10 @@ void clopper_pearson(uint64_t hits, uint64_t trials, double confidence, double& 
 
 // Gain that the AGC settles at on noise for a target
 uint16_t settled_gain(uint8_t target, uint64_t seed);
+
+// Float statistics in the integer units of the rules, at scale units per float statistic
+uint32_t to_units(double t, double scale);
+WordStats scale_word(const WordStatsFloat& f, double scale);
 
 // Progress line at every twentieth of a study's trials
 void trial_progress(const char* study, uint64_t done, uint64_t total,

@@ -75,29 +75,12 @@ struct StrongOptions {
 };
 
 // Float statistics in the integer units of the rules
-uint32_t to_units(double t, double scale) {
-  return sat_u32(uint64_t(std::llround(std::max(0.0, t * scale))));
-}
-
 StatGrid grid_units(const StatGridFloat& f, double scale) {
   StatGrid g(f.size());
   for (size_t h = 0; h < f.size(); ++h) {
     for (int s = 0; s < kNumSigs; ++s) g[h][size_t(s)] = to_units(f[h][size_t(s)], scale);
   }
   return g;
-}
-
-WordStats word_units(const WordStatsFloat& f, double scale) {
-  WordStats w;
-  w.t_early = to_units(f.t_early, scale);
-  w.t_ontime = to_units(f.t_ontime, scale);
-  w.t_late = to_units(f.t_late, scale);
-  w.u_early = to_units(f.u_early, scale);
-  w.u_ontime = to_units(f.u_ontime, scale);
-  w.u_late = to_units(f.u_late, scale);
-  w.s_ontime = Cint{int64_t(f.s_ontime.real() * scale), int64_t(f.s_ontime.imag() * scale)};
-  w.su_ontime = Cint{int64_t(f.su_ontime.real() * scale), int64_t(f.su_ontime.imag() * scale)};
-  return w;
 }
 
 // Quantized levels of one carrier with its AGC running, generated as far as they are read
@@ -461,7 +444,7 @@ std::vector<VariantResult> run_trial(const StrongOptions& opt, const StudyCarrie
       if (it != cache.end()) return it->second;
       const WordStats w =
           fixed ? word_stats(v, first, h, sig, opt.nw, opt.m, codes)
-                : word_units(word_stats_float(raw, first, h, sig, opt.nw, opt.m, codes),
+                : scale_word(word_stats_float(raw, first, h, sig, opt.nw, opt.m, codes),
                              opt.float_scale);
       return cache.emplace(h * kNumSigs + sig, w).first->second;
     };
