@@ -277,6 +277,9 @@ Scenario draw_scenario(uint64_t seed) {
       next.cfg = a.cfg;
       s.end = boundary;
       k.spans.insert(k.spans.begin() + 1, next);
+
+      // Keep the new configuration past a gateway code change, which restarts the carrier
+      for (size_t later = 2; later < k.spans.size(); ++later) k.spans[later].cfg = a.cfg;
       k.commits.push_back(a);
     } else {
       a.cfg.enable = false;
