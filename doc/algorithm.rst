@@ -339,19 +339,31 @@ end of each verification word w it applies these rules in order.
 
 1. If the CUW statistic > Th_CUW and the CUW statistic > the word's Cpre
    statistic, the context ends in PTI.
-2. Otherwise, if w = R, it ends in MDP.
-3. Otherwise, if the Cpre statistic > Th_ver, PW is incremented.
-4. Otherwise MD is incremented, and if MD > N_MD the context ends as a reject
+2. Otherwise, if w = R and the Cpre statistic > Th_ver, the context ends as a
+   reject (running).
+3. Otherwise, if w = R, it ends in MDP.
+4. Otherwise, if the Cpre statistic > Th_ver, PW is incremented.
+5. Otherwise MD is incremented, and if MD > N_MD the context ends as a reject
    (missed).
 
-When the Cpre statistic passes under rule 3, and on the final word of a PTI
+Rule 2 covers a context that was created at a cell before a preamble started
+there. With N_MD >= R - 1 such a context is never rejected as missed, and a
+preamble that starts at its cell later is still running when the context
+reaches word R. Its last word then passes Cpre without passing CUW. A real
+preamble that was found in its first word reaches word R on its unique word,
+whose Cpre statistic is that of noise. The running reject gives no report and
+places no tombstone, so the search of the same word period finds the rest of
+the preamble, and its unique word ends that new context in PTI with a slot
+inside the preamble.
+
+When the Cpre statistic passes under rule 4, and on the final word of a PTI
 ending, the context adds the word's early, on-time and late statistics and its
 on-time DPDI sum to its accumulators (unsigned 32-bit saturating for the
 magnitudes, signed 36-bit for the sum). Each word's sum lies in [-2^31,
 2^31 - 1] in each part, and only verification words 1 to R (R at most 16) add
 to it, so the 36-bit sum never overflows. On the PTI word these are the CUW-code
 values U_E, U_O, U_L and the CUW on-time sum. The report's Cpre level is the
-Cpre statistic of the last word that passed rule 3 (zero if none), and its
+Cpre statistic of the last word that passed rule 4 (zero if none), and its
 CUW level is the CUW statistic of the final word.
 
 After the rules, two live contexts of one carrier converge when their
@@ -371,7 +383,7 @@ taken just before it is discarded.
 
 Every context also keeps a Cpre level. It is set to the candidate's search
 statistic T when the context is created, and replaced by the word's Cpre
-statistic at every word end that passes rule 3. A word that fails rule 3
+statistic at every word end that passes rule 4. A word that fails rule 4
 leaves it unchanged, so one missed word does not decide the near-far check
 below and the N_MD tolerance is kept. Once a word has passed, the level
 equals the report's Cpre level. Whenever the level is set, the context forms
@@ -400,7 +412,7 @@ the same chip can be taken in either order, as for the convergence check, so
 the near-far check between them can also go either way. With NEARFAR = 0 no
 context ends near-far.
 
-A word end that would end X in PTI (rule 1) or MDP (rule 2) first compares X
+A word end that would end X in PTI (rule 1) or MDP (rule 3) first compares X
 with the same contexts Y, with X's level as it stands before that word, since
 an ending word does not change it. If X's level is below the near-far value of
 any such Y, X ends as a reject (near-far) instead, with no report and no
@@ -430,8 +442,8 @@ A context also ends as a reject when its timeout expires (``(R+1) * N_W``
 chip periods of clock cycles, less 64 cycles, after its creation), when its
 carrier is reconfigured or the gateway code is written (reconfigured), and
 when its carrier is disabled (disabled). Rejects produce no report. With
-the missed, duplicate, near-far and displaced rejects above, a reject has one
-of seven reasons, and REJECTS counts them all.
+the missed, running, duplicate, near-far and displaced rejects above, a reject
+has one of eight reasons, and REJECTS counts them all.
 
 A PTI or MDP ending leaves a tombstone at the context's position that expires
 when the carrier's chip count passes ``end + 2*N_W``, where end is the chip

@@ -275,7 +275,7 @@ Review of chip-matched correlation and the verification threshold
 ------------------------------------------------------------------
 
 The change to correlate each chip with the mean of its two samples, and to
-give controller rule 3 a threshold of its own (XI_VER), was reviewed in the
+give controller rule 4 a threshold of its own (XI_VER), was reviewed in the
 same way, from the requirements, the plan of the change and the specification.
 
 .. list-table::
@@ -373,7 +373,7 @@ statistic and were not simulated.
        ``make mc-strong`` with delays of 96 to 110 chips
    * - 3
      - R 8, N_MD 3, NEARFAR 51. Terminal A at -6 dB and terminal B at -20 dB
-       on one carrier. B misses word 3 and rule 4 keeps it with MD = 1, but
+       on one carrier. B misses word 3 and rule 5 keeps it with MD = 1, but
        a near-far check on its latest Cpre statistic would reject it, so the
        N_MD tolerance would be lost on every carrier that holds a strong
        terminal.

@@ -519,8 +519,8 @@ Carrier c has a block of registers at ``0x100 + 0x40*c``.
      - REJECTS
      - RW
      - 0
-     - Reject endings of every reason (missed, timeout, reconfigured,
-       disabled, duplicate, displaced and near-far)
+     - Reject endings of every reason (missed, running, timeout,
+       reconfigured, disabled, duplicate, displaced and near-far)
    * - 0x2C
      - DROPPED_HYPS
      - RW

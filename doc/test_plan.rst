@@ -206,7 +206,7 @@ exists in its area's ``tests.mk``.
      - ``top_sidelobe_write`` (run alone)
    * - Word lengths of 2,048 and 4,096 chips at 1.28 Mcps, and R = 16 at the reset CAPACITY
      - ``top_slow_long`` (run alone)
-   * - XI_VER (CFG3) reset, read-back, refusals and rule 3 at Th_ver
+   * - XI_VER (CFG3) reset, read-back, refusals and rule 4 at Th_ver
      - ``top_regs``, and every top-level test, whose carriers get XI_VER equal to XI_CPRE
        unless the test sets its own
    * - Displacement under churn, noise on the 16 envelope carriers at XI_CPRE 3.5

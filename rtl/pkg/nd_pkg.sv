@@ -122,15 +122,16 @@ package nd_pkg;
     END_MDP    = 2'd2
   } ending_e;
 
-  typedef enum logic [2:0] {
-    REASON_NONE         = 3'd0,
-    REASON_MISSED       = 3'd1,
-    REASON_TIMEOUT      = 3'd2,
-    REASON_RECONFIGURED = 3'd3,
-    REASON_DISABLED     = 3'd4,
-    REASON_DUPLICATE    = 3'd5,
-    REASON_DISPLACED    = 3'd6,
-    REASON_NEARFAR      = 3'd7
+  typedef enum logic [3:0] {
+    REASON_NONE         = 4'd0,
+    REASON_MISSED       = 4'd1,
+    REASON_TIMEOUT      = 4'd2,
+    REASON_RECONFIGURED = 4'd3,
+    REASON_DISABLED     = 4'd4,
+    REASON_DUPLICATE    = 4'd5,
+    REASON_DISPLACED    = 4'd6,
+    REASON_NEARFAR      = 4'd7,
+    REASON_RUNNING      = 4'd8
   } reason_e;
 
   // Active configuration of one carrier
