@@ -204,7 +204,7 @@ module tb_controller;
   int exp_mdp = 0;
   int exp_reject = 0;
   int reports = 0;
-  int reasons[8];
+  int reasons[2**$bits(reason_e)];
   int suppressed = 0;
   int allocated = 0;
   int late_words = 0;
@@ -308,6 +308,9 @@ module tb_controller;
       s.t_early  = 32'hF000_0000;
     end else if (code == "X") begin
       s.u_ontime = 32'hF000_0000;
+    end else if (code == "B") begin
+      s.t_ontime = STAT_W'(1500 + rnd(100));
+      s.u_ontime = STAT_W'(5000 + rnd(100));
     end else if (code == "U") begin
       s.t_ontime = STAT_W'(8000 + rnd(100));
       s.u_ontime = STAT_W'(5000 + rnd(100));
@@ -492,6 +495,8 @@ module tb_controller;
     longint scaled_x;
     longint level_before;
     bit far_self;
+    bit pti;
+    bit running;
     int far_q[$];
     c = int'(s.ctx);
     w = int'(s.word);
@@ -513,8 +518,12 @@ module tb_controller;
       m[c].far_scaled = far_scale(m[c].carrier, cpre);
     end
 
+    // Find a PTI ending, or a running reject on a last word that passes Cpre
+    pti = cuw > TH_CUW && cuw > cpre;
+    running = !pti && w == m[c].r && cpre > longint'(thr[m[c].carrier].ver);
+
     // Turn a PTI or MDP ending into a near-far reject on the level before this word
-    if ((cuw > TH_CUW && cuw > cpre) || w == m[c].r) begin
+    if (!running && (pti || w == m[c].r)) begin
       for (int j = 0; j < NCTX; j++) begin
         if (j != c && m[j].live && m[j].carrier == m[c].carrier && within_span(
                 m[j].pos, m[c].pos, m[c].nw
@@ -525,13 +534,15 @@ module tb_controller;
         end
       end
     end
-    if (cuw > TH_CUW && cuw > cpre) begin
+    if (pti) begin
       m[c].acc_e  = sat_u(m[c].acc_e + s.u_early);
       m[c].acc_o  = sat_u(m[c].acc_o + s.u_ontime);
       m[c].acc_l  = sat_u(m[c].acc_l + s.u_late);
       m[c].acc_re = add_dp(m[c].acc_re, longint'(s.su_re));
       m[c].acc_im = add_dp(m[c].acc_im, longint'(s.su_im));
       model_end(c, END_PTI, REASON_NONE);
+    end else if (running) begin
+      model_end(c, END_REJECT, REASON_RUNNING);
     end else if (w == m[c].r) begin
       model_end(c, END_MDP, REASON_NONE);
     end else if (cpre > longint'(thr[m[c].carrier].ver)) begin

@@ -45,6 +45,11 @@ task automatic configure_test();
       cfg[8].nearfar = 12'd51;
       cfg[8].nmd = NMD_W'(3);
     end
+    "running": begin
+      cfg[4].nearfar = 12'd410;
+      sig_latency[3] = 30;
+      sig_latency[4] = 120;
+    end
     "live_cpre": begin
       cfg[2].nearfar = 12'd410;
       cfg[3].nmd = NMD_W'(0);
@@ -137,7 +142,7 @@ task automatic run_test();
       expect_reason(REASON_DUPLICATE, 1);
     end
     "ver_rule": begin
-      // Cpre statistics between Th_ver 700 and Th_Cpre 1000 pass rule 3
+      // Cpre statistics between Th_ver 700 and Th_Cpre 1000 pass rule 4
       push_cand(0, 3, 40, 1, "PPPPPPPC", 850);
 
       // Above Th_Cpre 1000 but not above Th_ver 1500 they are misses
@@ -488,8 +493,9 @@ task automatic run_test();
       shift_last(180);
 
       // On carrier 4 the weak context's MDP word ends after the strong one (slot 8) is created
-      // and before the strong one's first word ends
-      push_cand(4, 3, 20, 1, "PPPPPPPP", 1500);
+      // and before the strong one's first word ends. The word fails Cpre, because a last word
+      // that passes it ends as a running reject with no near-far check.
+      push_cand(4, 3, 20, 1, "PPPPPPPM", 1500);
 
       // On carrier 5 the weak context (slot 3) is created after the strong one has passed two
       // words, and its PTI word is its first word end
@@ -508,7 +514,7 @@ task automatic run_test();
     end
     "cuw_cpre": begin
       // Ordinary words whose CUW statistic passes Th_CUW but does not beat the Cpre statistic,
-      // above it (U) and equal to it (E), pass rule 3 and the context goes on
+      // above it (U) and equal to it (E), pass rule 4 and the context goes on
       push_cand(0, 3, 40, 1, "PUPEPPPC");
       drain();
       expect_counts(1, 0, 0, 0);
@@ -519,6 +525,31 @@ task automatic run_test();
              last_ending.pw
              ));
       end
+    end
+    "running": begin
+      // Last words that pass Cpre without the CUW test end as running rejects, on carrier 0
+      // with a plain word and on carrier 3 with a CUW statistic above Th_CUW but below the Cpre
+      // statistic. A last word that fails Cpre ends in MDP (carrier 1), and one that passes
+      // both tests ends in PTI (carrier 2).
+      push_cand(0, 3, 40, 1, "PPPPPPPP");
+      push_cand(1, 3, 40, 1, "PPPPPPPM");
+      push_cand(2, 3, 40, 1, "PPPPPPPB");
+      push_cand(3, 3, 40, 1, "PPPPPPPU");
+
+      // On carrier 4 the weak context's last word ends after the strong one is created and
+      // before the strong one's first word ends, and is still a running reject
+      push_cand(4, 3, 20, 1, "PPPPPPPP", 1500);
+      push_cand(4, 4, 100, 8, "PPPPPPPC", 20000);
+
+      // Probe each position after its ending. Only PTI and MDP endings leave a tombstone.
+      for (int c = 0; c <= 3; c++) push_cand(c, 3, 40, 9, "PPPPPPPC", 3000, 0, 10, 0, 300);
+      drain();
+      expect_counts(4, 1, 3, 0);
+      expect_reason(REASON_RUNNING, 3);
+      expect_reason(REASON_NEARFAR, 0);
+      if (turned != 0) fail($sformatf("%0d endings turned near-far, the case needs none", turned));
+      if (suppressed != 2) fail($sformatf("%0d probes suppressed, the case needs 2", suppressed));
+      if (reports != 5) fail($sformatf("%0d reports, the case needs 5", reports));
     end
     "live_cpre": begin
       // Create, pass, miss, end and restart contexts on several carriers, and follow the

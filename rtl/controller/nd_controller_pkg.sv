@@ -53,11 +53,12 @@ package nd_controller_pkg;
 
   // Outcome of one word end
   typedef enum logic [2:0] {
-    DWELL_PASS   = 3'd0,
-    DWELL_MISS   = 3'd1,
-    DWELL_PTI    = 3'd2,
-    DWELL_MDP    = 3'd3,
-    DWELL_REJECT = 3'd4
+    DWELL_PASS    = 3'd0,
+    DWELL_MISS    = 3'd1,
+    DWELL_PTI     = 3'd2,
+    DWELL_MDP     = 3'd3,
+    DWELL_REJECT  = 3'd4,
+    DWELL_RUNNING = 3'd5
   } dwell_e;
 
   // Unsigned saturating add

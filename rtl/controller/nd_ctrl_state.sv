@@ -141,7 +141,8 @@ module nd_ctrl_state
         end else if (i_rule_hit[i]) begin
           end_kind_r[i]   <= (i_word_dwell == DWELL_PTI) ? END_PTI :
               (i_word_dwell == DWELL_MDP) ? END_MDP : END_REJECT;
-          end_reason_r[i] <= i_word_ending ? REASON_NONE : REASON_MISSED;
+          end_reason_r[i] <= i_word_ending ? REASON_NONE :
+              (i_word_dwell == DWELL_RUNNING) ? REASON_RUNNING : REASON_MISSED;
         end else if (i_dup_hit[i]) begin
           end_kind_r[i]   <= END_REJECT;
           end_reason_r[i] <= REASON_DUPLICATE;

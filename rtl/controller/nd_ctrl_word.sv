@@ -237,10 +237,14 @@ module nd_ctrl_word
     word4_level_scaled_r <= i_level_scaled[CTX_BITS'(word3_r.ctx)];
   end
 
-  // Apply the dwell rules and accumulate
+  // Apply the dwell rules and accumulate. A last word that passes Cpre but not the CUW test ends
+  // the context as a running reject, with no report or tombstone, so that the search can still
+  // find the rest of the preamble.
   always_comb begin
     if (word4_cuw_pass_r) begin
       word4_dwell = DWELL_PTI;
+    end else if (word4_last_r && word4_cpre_pass_r) begin
+      word4_dwell = DWELL_RUNNING;
     end else if (word4_last_r) begin
       word4_dwell = DWELL_MDP;
     end else if (word4_cpre_pass_r) begin
@@ -356,7 +360,8 @@ module nd_ctrl_word
 
   always_comb begin
     o_rule_hit = '0;
-    if (word5_apply && (word5_ending || word5_dwell_r == DWELL_REJECT)) begin
+    if (word5_apply && (word5_ending || word5_dwell_r == DWELL_REJECT ||
+                        word5_dwell_r == DWELL_RUNNING)) begin
       o_rule_hit[word5_ctx_r] = 1'b1;
     end
   end
