@@ -55,7 +55,7 @@ uint64_t run_seed(uint64_t seed, int run, int carrier) {
 struct RunCount {
   std::array<uint32_t, 3> candidates{};
   std::array<uint32_t, 3> reports{};
-  std::array<uint32_t, 3> passed{};   // verification words that passed rule 3
+  std::array<uint32_t, 3> passed{};   // verification words that passed rule 4
   std::array<uint32_t, 3> words{};
 };
 
@@ -235,7 +235,7 @@ int write_false_alarm_case(const std::string& path, unsigned threads, int runs, 
                 "%u to %u (mean %.1f)\n",
                 kRunXi[x], mean / per, (mean - half) / per, (mean + half) / per, low, high, mean);
     std::printf("fa: XI_CPRE 0x%02x, %llu reports in %d runs, %llu of %llu verification words "
-                "passed rule 3\n",
+                "passed rule 4\n",
                 kRunXi[x], (unsigned long long)reports, runs, (unsigned long long)passed,
                 (unsigned long long)words);
     if (high == 0 || low == high) status = 1;

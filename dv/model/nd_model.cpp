@@ -716,6 +716,12 @@ WordDecision apply_word_rules(Context& c, int w, const WordStats& s, uint32_t th
     add(s.u_early, s.u_ontime, s.u_late, s.su_ontime);
     d.ended = true;
     d.ending = Ending::kPti;
+  } else if (w >= c.r && cpre > th_ver) {
+    // A last word that passes Cpre without its unique word belongs to a preamble still running,
+    // so end with no report and no tombstone and let the search find the rest of it
+    d.ended = true;
+    d.ending = Ending::kReject;
+    d.reason = Reason::kRunning;
   } else if (w >= c.r) {
     d.ended = true;
     d.ending = Ending::kMdp;

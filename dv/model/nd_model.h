@@ -315,7 +315,8 @@ enum class Reason : uint8_t {
   kDisabled = 4,
   kDuplicate = 5,
   kDisplaced = 6,
-  kNearFar = 7
+  kNearFar = 7,
+  kRunning = 8
 };
 
 struct ReportFields {
@@ -373,11 +374,11 @@ struct WordDecision {
   bool ended = false;
   Ending ending = Ending::kReject;
   Reason reason = Reason::kNone;
-  bool passed = false;        // rule 3
+  bool passed = false;        // rule 4
 };
 
-// Apply rules 1 to 4 for verification word w, update the accumulators and scale the word's
-// Cpre statistic by the SIDELOBE in force at the word end. A word that passes rule 3 also sets
+// Apply rules 1 to 5 for verification word w, update the accumulators and scale the word's
+// Cpre statistic by the SIDELOBE in force at the word end. A word that passes rule 4 also sets
 // the context's Cpre level, scaled by the NEARFAR in force.
 WordDecision apply_word_rules(Context& c, int w, const WordStats& s, uint32_t th_ver,
                               uint32_t th_cuw, uint8_t sidelobe, uint16_t nearfar = 0);
@@ -544,7 +545,7 @@ struct WordRecord {
   WordStats stats;
   uint32_t th_cpre = 0;
   uint32_t th_cuw = 0;
-  uint32_t th_ver = 0;        // rule 3
+  uint32_t th_ver = 0;        // rule 4
   WordDecision decision;
   uint32_t race = 0;
 };

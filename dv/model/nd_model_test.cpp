@@ -591,7 +591,7 @@ void test_controller() {
   apply_word_rules(m, 1, hit, 300, 300, 0x40);
   apply_word_rules(m, 2, hit, 300, 300, 0x40);
   apply_word_rules(m, 3, hit, 300, 300, 0x40);
-  d = apply_word_rules(m, 4, hit, 300, 300, 0x40);
+  d = apply_word_rules(m, 4, miss, 300, 300, 0x40);
   check(d.ended && d.ending == Ending::kMdp && m.pw == 4 && m.md == 0, "word R miss ends in MDP");
 
   Context z;
@@ -611,7 +611,7 @@ void test_controller() {
   d = apply_word_rules(y, 3, miss, 300, 300, 0x40);
   check(d.ended && y.md == 3, "reject once MD exceeds N_MD");
 
-  std::printf("controller: rule 3 compares with Th_ver\n");
+  std::printf("controller: rule 4 compares with Th_ver\n");
   NoiseEstimator est;
   StatGrid flat(kNumHyps);
   for (auto& row : flat) row.fill(1000);
@@ -770,14 +770,14 @@ void test_model_pti() {
     std::printf("  job slot %u: th %u quiet %d released %zu\n", j.slot, j.th_cpre, j.quiet,
                 j.peaks.released.size());
   }
-  bool rule3 = !m.words.empty();
+  bool rule4 = !m.words.empty();
   for (const WordRecord& w : m.words) {
     std::printf("  ctx %d word %d: Cpre %u CUW %u th %u/%u/%u ended %d\n", w.ctx, w.word,
                 w.stats.cpre(), w.stats.cuw(), w.th_cpre, w.th_ver, w.th_cuw, w.decision.ended);
-    rule3 = rule3 && w.th_ver == (uint64_t(w.th_cpre) * 0x60) / 0x80 &&
+    rule4 = rule4 && w.th_ver == (uint64_t(w.th_cpre) * 0x60) / 0x80 &&
             (w.decision.ended || w.decision.passed == (w.stats.cpre() > w.th_ver));
   }
-  check(rule3, "rule 3 against Th_ver from XI_VER 0x60");
+  check(rule4, "rule 4 against Th_ver from XI_VER 0x60");
   check(m.reports.size() == 1, "exactly one report");
   if (m.reports.empty()) return;
   const ReportFields& f = m.reports[0].fields;
@@ -1500,7 +1500,7 @@ void test_cuw_rule() {
   w.t_ontime = 900;
   w.u_ontime = 500;
   WordDecision d = apply_word_rules(c, 1, w, 300, 300, 0x40, 0x100);
-  check(!d.ended && d.passed && c.pw == 2, "ordinary word passes rule 3, no PTI");
+  check(!d.ended && d.passed && c.pw == 2, "ordinary word passes rule 4, no PTI");
   check(c.live_cpre == 900 && c.near_cpre == 56, "level 900, scaled (256 * 900) >> 12 = 56");
   w.u_ontime = 900;
   d = apply_word_rules(c, 2, w, 300, 300, 0x40, 0x100);
@@ -1941,6 +1941,146 @@ void test_nearfar_ending() {
   check(!nearfar_turns_ending(0.5, 1e12, 0), "NEARFAR 0");
 }
 
+void test_running_rule() {
+  std::printf("running_rule: word rules at w = R\n");
+  WordStats hit;
+  hit.t_early = 50;
+  hit.t_ontime = 900;
+  hit.t_late = 60;
+  hit.s_ontime = Cint{800, 100};
+  WordStats miss;
+  miss.t_ontime = 50;
+  WordStats cuw = hit;
+  cuw.u_early = 70;
+  cuw.u_ontime = 1000;
+  cuw.u_late = 90;
+  cuw.su_ontime = Cint{700, -50};
+
+  // Run words 1 to R-1 on a pass and give the last word
+  auto last_word = [&](const WordStats& s, Context& c) {
+    c.live = true;
+    c.r = 4;
+    c.nmd = 3;
+    for (int w = 1; w < c.r; ++w) apply_word_rules(c, w, hit, 300, 300, 0x40, 0x100);
+    return apply_word_rules(c, c.r, s, 300, 300, 0x40, 0x100);
+  };
+
+  Context run;
+  WordDecision d = last_word(hit, run);
+  check(d.ended && d.ending == Ending::kReject && d.reason == Reason::kRunning && !d.passed,
+        "Cpre pass without CUW at w = R ends as a running reject");
+  check(run.pw == 4 && run.md == 0 && run.acc_ontime == 2700 && run.acc_re == 2400,
+        "PW, MD and the accumulators left as after word R-1");
+  check(run.cpre_level == 900 && run.live_cpre == 900 && run.near_cpre == 56,
+        "Cpre level left as after word R-1");
+
+  Context mdp;
+  d = last_word(miss, mdp);
+  check(d.ended && d.ending == Ending::kMdp && d.reason == Reason::kNone, "Cpre fail ends in MDP");
+  Context edge;
+  WordStats at = miss;
+  at.t_ontime = 300;
+  d = last_word(at, edge);
+  check(d.ended && d.ending == Ending::kMdp, "Cpre equal to Th_ver ends in MDP");
+
+  Context pti;
+  d = last_word(cuw, pti);
+  check(d.ended && d.ending == Ending::kPti && pti.acc_ontime == 3700 && pti.cuw_level == 1000,
+        "PTI at w = R stays PTI with the CUW values");
+  Context under;
+  WordStats below = cuw;
+  below.u_ontime = 900;
+  d = last_word(below, under);
+  check(d.ended && d.reason == Reason::kRunning, "CUW equal to the word's Cpre is a running reject");
+
+  // Last word on noise with Th_ver a sixteenth of the noise, a neighbour whose near-far value
+  // would turn an MDP, one below the context's own near-far value and a weak one of another
+  // signature beside it
+  std::printf("running_rule: block model, last word passes Cpre, NEARFAR 0x100\n");
+  auto bench = [](uint8_t xi_ver) {
+    Bench b(97, 6, 8, 7, [xi_ver](CarrierConfig& c) {
+      c.nearfar = 0x100;
+      c.xi_cpre = 0xff;
+      c.xi_ver = xi_ver;
+      c.xi_cuw = 0xff;
+    });
+    b.feed(2 * 1024 * 12);
+    b.model.load_context(50, last_word_soon(b, 1, 1000, 1000));
+    b.model.load_context(51, parked(b, 2, 1192, 1, 16016));
+    b.model.load_context(52, parked(b, 3, 900, 1, 61));
+    Context weak = parked(b, 4, 1001, 1, 1000);
+    weak.last_cpre = 5;
+    weak.side_cpre = 1;
+    b.model.load_context(53, weak);
+    return b;
+  };
+  {
+    Bench b = bench(0x01);
+    const uint32_t rejects = b.model.counters(6).rejects;
+    b.feed(2 * 100);
+    b.print();
+    const WordRecord* w = word_of(b.model, 50);
+    const EndingRecord* e = ending_of(b.model, 50);
+    check(w && w->word == 8 && w->stats.cpre() > w->th_ver && !w->decision.passed,
+          "the last word passes Cpre and is not counted as a pass");
+    check(e && e->ending == Ending::kReject && e->reason == Reason::kRunning,
+          "running reject, not turned near-far");
+    check(b.model.counters(6).rejects == rejects + 1 && b.model.counters(6).mdps == 0 &&
+              b.model.counters(6).detects == 0,
+          "counted in REJECTS");
+    check(b.model.reports.empty() && !carrier_tomb(b.model, 6), "no report, no tombstone");
+    check(b.model.contexts()[51].live && b.model.contexts()[52].live &&
+              b.model.contexts()[53].live,
+          "no convergence or near-far check after it");
+  }
+  {
+    Bench b = bench(0xff);
+    b.feed(2 * 100);
+    b.print();
+    const EndingRecord* e = ending_of(b.model, 50);
+    check(e && e->ending == Ending::kReject && e->reason == Reason::kNearFar,
+          "with Cpre failing, the MDP ending is compared and turned near-far");
+  }
+
+  // A context at a preamble's cell, created from slot 1 while the preamble starts in slot 3.
+  // N_MD 3 = R - 1 keeps it past the missed word of slot 2, and its last word (slot 5) falls in
+  // the preamble.
+  std::printf("running_rule: context created before a preamble at its cell, R 4, N_MD 3\n");
+  Bench b(98, 5, 4, 3);
+  const int h = 80;
+  b.preamble(6, 3, h, -8.0, true, 4);
+  const uint64_t slot1 = 40 + 1024;
+  b.feed(2 * (slot1 + 1024 + 200));
+  Context x = context_at(5, 6, uint32_t((2 * slot1 + h) % 2048), 0, 1, 0);
+  x.h = h;
+  x.slot = 1;
+  x.r = 4;
+  x.nmd = 3;
+  x.start_chip = slot1;
+  x.created_chip = b.model.chips(5);
+  set_cpre_level(x, 1, 0);
+  b.model.load_context(0, x);
+  b.feed(2 * 1024 * 8);
+  b.print();
+  for (const WordRecord& w : b.model.words) {
+    std::printf("  ctx %d word %d: Cpre %u CUW %u th %u/%u ended %d reason %d\n", w.ctx, w.word,
+                w.stats.cpre(), w.stats.cuw(), w.th_ver, w.th_cuw, w.decision.ended,
+                int(w.decision.reason));
+  }
+  const EndingRecord* first = ending_of(b.model, 0);
+  check(first && first->reason == Reason::kRunning && first->context.md == 1 &&
+            first->context.words_done == 4,
+        "the early context ends as a running reject at word 4");
+  check(b.model.reports.size() == 1, "exactly one report");
+  for (const ReportRecord& r : b.model.reports) {
+    std::printf("  report: sig %d slot %u ending %d PW %d MD %d\n", r.fields.sig, r.fields.slot,
+                int(r.fields.ending), r.fields.pw, r.fields.md);
+    check(r.fields.sig == 6 && r.fields.ending == Ending::kPti && r.fields.slot >= 3 &&
+              r.fields.slot <= 7,
+          "PTI with its slot inside the preamble");
+  }
+}
+
 void test_search_race() {
   std::printf("search_race: a context loaded 5 chips before a job starts, NEARFAR 0x800\n");
   Bench b(87, 4, 4, 1, [](CarrierConfig& c) {
@@ -2027,6 +2167,7 @@ int main(int argc, char** argv) {
       {"nearfar_off", test_nearfar_off},
       {"search_race", test_search_race},
       {"nearfar_ending", test_nearfar_ending},
+      {"running_rule", test_running_rule},
   };
   std::vector<std::string> names;
   for (int i = 1; i < argc; ++i) names.push_back(argv[i]);

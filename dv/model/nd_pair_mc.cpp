@@ -422,7 +422,8 @@ const char* ending_name(nd::Ending e) {
 
 const char* reason_name(nd::Reason r) {
   static const char* names[] = {"none",         "missed",    "timeout",   "reconfigured",
-                                "disabled",     "duplicate", "displaced", "near-far"};
+                                "disabled",     "duplicate", "displaced", "near-far",
+                                "running"};
   return names[static_cast<int>(r)];
 }
 

@@ -14,8 +14,10 @@ namespace {
 
 const char* reason_name(nd::Reason r) {
   static const char* names[] = {"none",     "missed",    "timeout",  "reconfigured",
-                                "disabled", "duplicate", "displaced", "near-far"};
-  return names[static_cast<int>(r) & 7];
+                                "disabled", "duplicate", "displaced", "near-far",
+                                "running"};
+  const int i = static_cast<int>(r);
+  return i <= 8 ? names[i] : "unknown";
 }
 
 // Print what the model did with a terminal's signature and position: the search statistic and
