@@ -14,13 +14,6 @@ Failing tests and surviving mutants
 
    * - Item
      - Reason
-   * - ``top_random_2``
-     - On carrier 1 (N_W 2048, M 128, R 4, N_MD 3) a sig 8 context created in slot 1, 13
-       chips from a 0 dB terminal and above that terminal's near-far value, verifies the
-       sig 8 terminal that starts in slot 3 at its position and ends in MDP with slot 1 in
-       its report. No report names a slot inside that preamble, so the expected terminal is
-       missed. With N_MD >= R - 1 a false context cannot be rejected and holds its position
-       for R words. The model gives the same report.
    * - Two mutants waived
      - m23 (the reset value of a peak job's quiet flag, which is cleared at
        every job start before it is read) and m29 (a loop in nd_ingress that
@@ -211,12 +204,6 @@ Weaknesses
        The random top-level tests give carriers of L 16 N_MD 3 with R from 4
        to 7, and the false MDP of ``top_random_2`` at TOP_SEED=13 is of this
        kind (PW 2, MD 3).
-   * - False context holding a preamble's position
-     - With N_MD >= R - 1 a false context cannot be rejected, so it holds its
-       position for R words. A preamble that starts at that position after
-       the context was created is verified by the false context and reported
-       with the false context's slot, which names no word of the preamble
-       (``top_random_2``, carrier 1).
    * - Random seeds outside ``make test``
      - Of 27 runs of the random top-level tests at TOP_SEED 20 to 27, 19
        passed. random_2 at 25, random_3 at 24 and 26 and the second error of
@@ -229,8 +216,9 @@ Weaknesses
        reconfigured carrier after a gateway code change with the old R and
        WINDOW_OFFSET, so that they were never expected. With that bench fault
        fixed, the three pass, and ``top_random_2`` at its default seed, whose
-       carrier 12 had the same fault, now expects and finds those terminals
-       and still fails only on carrier 1 (the failing test listed above).
+       carrier 12 had the same fault, now expects and finds those terminals.
+       Its carrier 1 failed while a false context could hold a preamble's
+       position, and passes with the running reject of the controller rules.
        random_4 at 24 counts one REJECTS more than the model on a carrier
        without a terminal. The model runs no search job after the last beat,
        while the block runs the last one and rejects its context when the
