@@ -90,6 +90,45 @@ unit of more than 40,000 cells after synthesis (``ND_MAX_CELLS``) is stopped
 before floorplanning and counted as not laid out, because the router would need
 far more memory and time than one layout can have.
 
+Continuous integration
+----------------------
+
+``make ci`` is the test command that CI runs, through ``.ci/run``, which
+installs what the checks need on a fresh machine, checks that every tool is on
+the path and then runs ``make ci``.
+
+Each target also runs alone. ``make ci`` puts lint, test, elab, formal and
+coverage in one make schedule of ``CI_JOBS`` jobs, the number of cores by
+default, and runs the mutants in a second make of ``CI_MUTANT_JOBS`` jobs (as
+many by default). Each test area's simulators are built once, with assertions
+and with line, branch and cover-point coverage, and shared by its tests. Every
+test runs once, and its run gives both its result for ``make test`` and its
+coverage data (build/cov/data) for ``make coverage``. Run alone, ``make coverage``
+runs the tests it scores, those of the areas in ``COV_AREAS`` (every area by
+default) less the exclusions of dv/cov/exclusions.txt. An area's simulators are
+the variables ``<AREA>_SIM`` and ``<AREA>_<NAME>_SIM`` of its tests.mk, built with
+the ``verilate`` function of the Makefile, and the tests first check that every
+file two tests need is one of them. Every area build starts at once, the top
+level first, except that the back-end and peak builds, whose compilers take 2
+to 3 GB each, take turns. The top-level tests start longest first. The mutants
+start once the top-level build is done and run at a lower priority, so they
+take the cores that the other checks leave idle. The eqy proofs start first,
+then the mutants of the units whose mutants take longest. Each mutant copy
+builds its simulator without coverage and with one compile job, and ccache
+shares the Verilator runtime and the bench C++ among the copies. A check that
+fails, does not finish, or cannot find its tool fails ``make ci``. In CI on a fresh 8-core machine, with an empty HOME,
+``.ci/run`` took 1,551 s at commit 62648b9, within the half hour that CI aims
+at. With the nine report-path tests added to ``make test``, it took 1,570 s
+(``make ci`` 1,562 s) at commit 9e13a15 in a clean clone with an empty HOME on
+an 8-core machine here. With the earlier schedule, which chained the area builds behind the
+top-level build, it took 2,055 s at commit adc75ac.
+
+Run alone, ``make test``, ``make coverage``, ``make formal`` and ``make mutants`` take
+``TEST_JOBS``, ``COV_JOBS``, ``FORMAL_JOBS`` and ``MUTANT_JOBS`` jobs. A test that runs
+past ``TEST_TIMEOUT`` seconds (1,800 by default) counts as failed. The logs are
+in build/logs, build/cov, build/formal and build/mutants, and build/ci keeps the
+output of each check of the last ``make ci``.
+
 Memories
 --------
 
