@@ -16,6 +16,7 @@
 #include "nd_mc.h"
 #include "nd_mc_acquisition.h"
 #include "nd_model.h"
+#include "tb_draw.h"
 #include "tb_levels.h"
 #include "tb_nearfar.h"
 
@@ -23,283 +24,29 @@ namespace {
 
 using nd::CarrierConfig;
 using nd::Terminal;
+using tb::carrier_config;
+using tb::kNoiseRms;
+using tb::kSecondGoldCode;
+using tb::Scenario;
+using tb::ScenarioCarrier;
 
-constexpr uint64_t kStreamCycles = 2000000;
 constexpr uint16_t kFirstGoldCode = 1;
-constexpr uint16_t kSecondGoldCode = 0x0b5d;
 constexpr uint32_t kCapacityReal = 332;
-constexpr uint16_t kGainInit = 0x190;
-constexpr double kNoiseRms = 64.0;
 constexpr double kTargetRate = 1e-3;
 
-// Scenario of top_random_N
-//
-// The draws below repeat those of run_random in dv/top/test_random.cpp call for call, because
-// the scenario of a seed is only reproduced when every draw before it is. Keep them in step with
-// that file.
-
-class Random {
- public:
-  explicit Random(uint64_t seed) : rng_(seed) {}
-  uint64_t below(uint64_t n) { return n ? rng_() % n : 0; }
-  int range(int low, int high) { return low + static_cast<int>(below(high - low + 1)); }
-  double uniform(double low, double high) {
-    return low + (high - low) * std::uniform_real_distribution<double>(0.0, 1.0)(rng_);
-  }
-  bool chance(double p) { return uniform(0.0, 1.0) < p; }
-
- private:
-  std::mt19937_64 rng_;
-};
-
-struct Span {
-  uint64_t begin = 0;
-  uint64_t end = 0;
-  CarrierConfig cfg;
-  bool exact = true;
-};
-
-struct Commit {
-  uint64_t beat = 0;
-  CarrierConfig cfg;
-};
-
-struct ScenarioCarrier {
-  int number = 0;
-  CarrierConfig cfg;
-  bool noise_only = false;
-  uint64_t beats = 0;
-  std::vector<Span> spans;
-  std::vector<Terminal> terminals;
-  uint64_t code_beat = 0;
-  std::vector<Commit> commits;  // planned commits of this carrier after the first
-};
-
-struct Scenario {
-  uint64_t seed = 0;
-  uint32_t capacity = kCapacityReal;
-  bool code_change = false;
-  std::vector<ScenarioCarrier> carriers;
-};
-
-double cycles_per_beat(uint32_t capacity, int rate) {
-  return static_cast<double>(capacity) / (2 << rate);
-}
-
-CarrierConfig carrier_config(int rate, int nw_code, int m_code, int r, int nmd) {
-  CarrierConfig c;
-  c.enable = true;
-  c.rate = rate;
-  c.nw_code = nw_code;
-  c.m_code = m_code;
-  c.r = r;
-  c.nmd = nmd;
-  c.agc_gain_init = kGainInit;
-  c.xi_cpre = 0x80;
-  c.xi_cuw = 0x80;
-  c.xi_ver = 0x80;
-  return c;
-}
-
-CarrierConfig draw_config(Random& rnd, uint32_t capacity, double cycles) {
-  const CarrierConfig op = tb::operating_point();
-  int wide_tries = rnd.chance(0.5) ? 40 : 0;
-  for (;;) {
-    bool wide = wide_tries > 0;
-    int nw_code = wide ? rnd.range(1, 2) : rnd.range(0, 2);
-    int m_code = wide ? rnd.range(0, nw_code - 1) : rnd.range(0, 2);
-    CarrierConfig c = carrier_config(rnd.range(0, 2), nw_code, m_code, 4, op.nmd);
-    c.window_offset = static_cast<uint16_t>(rnd.below(c.nw()));
-    c.xi_cpre = op.xi_cpre;
-    c.xi_ver = op.xi_ver;
-    c.xi_cuw = op.xi_cuw;
-    if (c.nw() / c.m() < op.nw() / op.m()) {
-      c.nmd = rnd.range(0, 3);
-      c.xi_cpre = static_cast<uint8_t>(rnd.range(0x50, 0xa0));
-      c.xi_ver = static_cast<uint8_t>(rnd.range(0x28, c.xi_cpre));
-      c.xi_cuw = static_cast<uint8_t>(rnd.range(0x50, 0xa0));
-    }
-    double chip = 2 * cycles_per_beat(capacity, c.rate);
-    int longest = static_cast<int>((cycles - c.window_offset * chip) / (c.nw() * chip)) - 3;
-    if (wide) --wide_tries;
-    if (wide) longest -= 2;
-    if (longest < (wide ? op.r : 4)) continue;
-    c.r = rnd.range(wide ? op.r : 4, std::min(16, longest));
-    return c;
-  }
-}
-
-bool admits(const std::vector<ScenarioCarrier>& carriers, uint32_t capacity) {
-  std::vector<CarrierConfig> set(nd::kNumCarriers);
-  for (CarrierConfig& c : set) c.enable = false;
-  for (const ScenarioCarrier& k : carriers) set[k.number] = k.cfg;
-  return nd::admission_check(set, static_cast<uint16_t>(capacity));
-}
-
-double span_slot(const Span& s, int slot) {
-  return static_cast<double>(s.begin) + 2.0 * (s.cfg.window_offset + double(slot) * s.cfg.nw());
-}
-
-void place_terminals(Random& rnd, ScenarioCarrier& k, const Span& s) {
-  const CarrierConfig& cfg = s.cfg;
-  int nw = cfg.nw();
-  double words_beats = 2.0 * nw * (cfg.r + 1);
-  int last_slot = 0;
-  while (span_slot(s, last_slot + 1) + words_beats + 4.0 * nw + 400 <= static_cast<double>(s.end))
-    ++last_slot;
-  if (last_slot < 1) return;
-  int count = rnd.range(2, 5);
-  double edge = 1.28e6 * (1 << cfg.rate) / (2.0 * cfg.m());
-  std::vector<int> used;
-  for (int n = 0; n < count; ++n) {
-    Terminal t;
-    int slot = rnd.range(1, last_slot);
-    double h;
-    if (rnd.chance(0.2)) {
-      static const double edges[] = {0, 0.5, 1, 190, 190.5, 191};
-      h = edges[rnd.below(6)];
-      if (!s.exact) h = h < 95 ? h + 3 : h - 3;
-    } else {
-      h = s.exact ? 0.5 * static_cast<double>(rnd.below(383)) : rnd.range(6, 370) * 0.5;
-    }
-    do {
-      t.sig = rnd.range(0, 15);
-    } while (std::find(used.begin(), used.end(), t.sig) != used.end());
-    used.push_back(t.sig);
-    t.start_half = span_slot(s, slot) + h;
-    t.freq_hz = rnd.chance(0.25) ? (rnd.chance(0.5) ? 1 : -1) * rnd.uniform(0.9, 0.97) * edge
-                                 : rnd.uniform(-0.9, 0.9) * edge;
-    double crossing = tb::crossing_db(cfg, t.freq_hz);
-    double sure = tb::sure_level(cfg, t.freq_hz);
-    double margin = rnd.chance(0.25) ? rnd.uniform(-3.0, 7.0) : rnd.uniform(8.0, 17.0);
-    t.ec_n0_db = std::min(0.0, crossing + margin);
-    if (std::isfinite(sure) && rnd.chance(0.4)) t.ec_n0_db = sure;
-    t.phase = rnd.uniform(0.0, 6.28);
-    t.words = cfg.r;
-    t.cuw = rnd.chance(0.85);
-    k.terminals.push_back(t);
-    if (n == 0 && rnd.chance(0.4)) {
-      Terminal u = t;
-      if (rnd.chance(0.5) && h <= 180) {
-        int chips = rnd.range(4, std::min(95, static_cast<int>((191 - h) / 2)));
-        u.start_half += 2.0 * chips;
-        u.freq_hz = rnd.uniform(-0.8, 0.8) * edge;
-      } else {
-        do {
-          u.sig = rnd.range(0, 15);
-        } while (std::find(used.begin(), used.end(), u.sig) != used.end());
-        used.push_back(u.sig);
-        u.ec_n0_db = std::min(0.0, t.ec_n0_db + rnd.uniform(-2.0, 2.0));
-        u.freq_hz = rnd.uniform(-0.8, 0.8) * edge;
-      }
-      u.phase = rnd.uniform(0.0, 6.28);
-      k.terminals.push_back(u);
-    }
-  }
-}
-
+// Scenario of top_random_N, drawn as the testbench draws it
 Scenario draw_scenario(uint64_t seed) {
-  Scenario sc;
-  sc.seed = seed;
-  Random rnd(seed * 7919 + 17);
+  tb::Random rnd = tb::scenario_random(seed);
+  tb::draw_block(rnd);
+  return tb::draw_scenario(rnd, seed, tb::scenario_capacity(seed, kCapacityReal), nullptr);
+}
 
-  // Skip the ring, coalescing and AXI draws
-  rnd.below(3);
-  rnd.range(1, 4);
-  rnd.chance(0.5);
-  rnd.range(30, 100);
-  rnd.range(30, 100);
-  rnd.range(40, 1500);
-  rnd.range(0, 50);
-  sc.capacity = seed % 2 ? kCapacityReal : kCapacityReal / 2;
-
-  // Draw carriers and first configurations
-  sc.code_change = seed % 4 >= 2;
-  double code_cycle = kStreamCycles * rnd.uniform(0.45, 0.6);
-  double budget = sc.code_change ? kStreamCycles * 0.45 : kStreamCycles;
-  std::vector<ScenarioCarrier>& carriers = sc.carriers;
-  std::vector<int> numbers(nd::kNumCarriers);
-  for (int c = 0; c < nd::kNumCarriers; ++c) numbers[c] = c;
-  int active = rnd.range(4, 8);
-  for (int n = 0; n < active; ++n) {
-    int pick = static_cast<int>(rnd.below(numbers.size()));
-    ScenarioCarrier k;
-    k.number = numbers[pick];
-    numbers.erase(numbers.begin() + pick);
-    k.cfg = draw_config(rnd, sc.capacity, budget);
-    carriers.push_back(k);
-    for (int tries = 0; tries < 20 && !admits(carriers, sc.capacity); ++tries)
-      carriers.back().cfg = draw_config(rnd, sc.capacity, budget);
-    if (!admits(carriers, sc.capacity)) carriers.pop_back();
-  }
-  for (size_t n = 0; n < carriers.size(); ++n) carriers[n].noise_only = n < 2 && rnd.chance(0.5);
-  for (ScenarioCarrier& k : carriers) {
-    k.beats =
-        static_cast<uint64_t>(kStreamCycles / cycles_per_beat(sc.capacity, k.cfg.rate)) & ~1ull;
-    Span first;
-    first.begin = 0;
-    first.end = k.beats;
-    first.cfg = k.cfg;
-    k.spans.push_back(first);
-    if (sc.code_change) {
-      k.code_beat = static_cast<uint64_t>(code_cycle / cycles_per_beat(sc.capacity, k.cfg.rate));
-      k.spans.back().end = k.code_beat;
-      Span after = first;
-      after.begin = k.code_beat;
-      after.exact = false;
-      k.spans.push_back(after);
-    }
-  }
-
-  // Plan a reconfiguration and a disable
-  for (int kind = 0; kind < 2; ++kind) {
-    ScenarioCarrier& k = carriers[rnd.below(carriers.size())];
-    Span& s = k.spans.front();
-    if (k.spans.size() > (sc.code_change ? 2u : 1u)) continue;
-    int nw = s.cfg.nw();
-    int slot = 0;
-    double at = rnd.uniform(0.15, 0.35) * static_cast<double>(s.end);
-    while (span_slot(s, slot + 1) <= at) ++slot;
-    uint64_t beat = static_cast<uint64_t>(span_slot(s, slot)) + nw;
-    uint64_t boundary = static_cast<uint64_t>(span_slot(s, slot + 1));
-    if (boundary + 4ull * nw >= s.end) continue;
-    Commit a;
-    a.beat = beat;
-    a.cfg = s.cfg;
-    Span next = s;
-    next.begin = boundary;
-    if (kind == 0) {
-      a.cfg.r = std::max(4, std::min(16, a.cfg.r + rnd.range(-3, 3)));
-      a.cfg.nmd = rnd.range(0, 3);
-      a.cfg.window_offset = static_cast<uint16_t>(rnd.below(nw));
-      a.cfg.xi_cpre = static_cast<uint8_t>(rnd.range(0x50, 0xa0));
-      a.cfg.xi_ver = static_cast<uint8_t>(rnd.range(0x20, 0x50));
-      next.cfg = a.cfg;
-      s.end = boundary;
-      k.spans.insert(k.spans.begin() + 1, next);
-
-      // Keep the new configuration past a gateway code change, which restarts the carrier
-      for (size_t later = 2; later < k.spans.size(); ++later) k.spans[later].cfg = a.cfg;
-      k.commits.push_back(a);
-    } else {
-      a.cfg.enable = false;
-      Commit on;
-      on.cfg = s.cfg;
-      on.beat = boundary + static_cast<uint64_t>(rnd.range(1, 3)) * nw + 2 * rnd.below(nw / 2);
-      next.begin = on.beat;
-      s.end = boundary;
-      k.spans.insert(k.spans.begin() + 1, next);
-      k.commits.push_back(a);
-      k.commits.push_back(on);
-    }
-  }
-
-  // Place terminals in each span
-  for (ScenarioCarrier& k : carriers) {
-    if (k.noise_only) continue;
-    for (const Span& s : k.spans) place_terminals(rnd, k, s);
-  }
-  return sc;
+// Planned commits of a carrier after its first, in their order
+std::vector<tb::Action> commits_of(const Scenario& sc, int carrier) {
+  std::vector<tb::Action> commits;
+  for (const tb::Action& a : sc.actions)
+    if (a.carrier == carrier && a.kind != tb::Action::kGoldCode) commits.push_back(a);
+  return commits;
 }
 
 // Runs of one carrier through the block model
@@ -340,6 +87,7 @@ void run_carrier(const Scenario& sc, const ScenarioCarrier& k, const Variant& v,
   model.set_global(glb);
 
   const uint64_t split = sc.code_change ? k.code_beat : k.beats;
+  const std::vector<tb::Action> commits = commits_of(sc, k.number);
   uint64_t beat = 0;
   size_t next_commit = 0;
   for (int part = 0; part < (sc.code_change ? 2 : 1); ++part) {
@@ -368,8 +116,8 @@ void run_carrier(const Scenario& sc, const ScenarioCarrier& k, const Variant& v,
         glb.gold_code = kSecondGoldCode;
         model.set_global(glb);
       }
-      while (next_commit < k.commits.size() && k.commits[next_commit].beat <= beat) {
-        const CarrierConfig& c = k.commits[next_commit].cfg;
+      while (next_commit < commits.size() && commits[next_commit].beat <= beat) {
+        const CarrierConfig& c = commits[next_commit].cfg;
         model.commit(k.number, held_config(c, tb::recommended_nearfar(c)));
         ++next_commit;
       }
@@ -704,7 +452,7 @@ int run_scenario(int test, int top_seed, int carrier) {
   if (sc.code_change)
     std::printf("gateway code 0x%x from beat %llu\n", kSecondGoldCode,
                 (unsigned long long)k.code_beat);
-  for (const Commit& a : k.commits)
+  for (const tb::Action& a : commits_of(sc, k.number))
     std::printf("commit at beat %llu: enable %d, R %d, N_MD %d, offset %d\n",
                 (unsigned long long)a.beat, a.cfg.enable, a.cfg.r, a.cfg.nmd, a.cfg.window_offset);
   for (size_t i = 0; i < k.terminals.size(); ++i)

@@ -221,10 +221,10 @@ PAIR_RUN = $(PAIR_MC) --pairs --threads $(PAIR_THREADS)
 
 $(PAIR_MC): $(MODEL_LIB_SRCS) $(MODEL_HDRS) $(MODEL_DIR)/nd_pair_mc.cpp \
     $(MODEL_DIR)/nd_false_alarm_mc.cpp $(MODEL_DIR)/nd_mc.h $(MODEL_DIR)/nd_mc_acquisition.h \
-    dv/top/tb_levels.h dv/top/tb_nearfar.h
+    dv/top/tb_levels.h dv/top/tb_nearfar.h dv/top/tb_draw.h dv/top/tb_draw.cpp
 	@mkdir -p $(MODEL_BUILD)
 	$(MODEL_CXX) $(MODEL_CXXFLAGS) -pthread -I$(MODEL_DIR) -Idv/top -o $@ $(MODEL_LIB_SRCS) \
-	    $(MODEL_DIR)/nd_false_alarm_mc.cpp $(MODEL_DIR)/nd_pair_mc.cpp
+	    $(MODEL_DIR)/nd_false_alarm_mc.cpp $(MODEL_DIR)/nd_pair_mc.cpp dv/top/tb_draw.cpp
 
 mc-same-sig-case: $(PAIR_MC)
 	$(PAIR_MC) --scenario 13 --test 2 --carrier 8

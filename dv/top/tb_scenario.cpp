@@ -8,30 +8,6 @@
 
 namespace tb {
 
-nd::CarrierConfig fast_config(int r, int nmd) {
-  nd::CarrierConfig c;
-  c.enable = true;
-  c.rate = 2;
-  c.nw_code = 0;
-  c.m_code = 1;
-  c.r = r;
-  c.nmd = nmd;
-  c.agc_gain_init = kGainInit;
-  c.window_offset = 0;
-  c.xi_cpre = 0x80;
-  c.xi_cuw = 0x80;
-  c.xi_ver = 0x80;
-  return c;
-}
-
-nd::CarrierConfig carrier_config(int rate, int nw_code, int m_code, int r, int nmd) {
-  nd::CarrierConfig c = fast_config(r, nmd);
-  c.rate = rate;
-  c.nw_code = nw_code;
-  c.m_code = m_code;
-  return c;
-}
-
 uint32_t admitting_capacity(const std::vector<Lane>& lanes, const std::vector<uint32_t>& list) {
   std::vector<nd::CarrierConfig> set(kCarriers);
   for (nd::CarrierConfig& c : set) c.enable = false;

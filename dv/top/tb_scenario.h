@@ -8,13 +8,11 @@
 #include <vector>
 
 #include "nd_channel.h"
+#include "tb_draw.h"
 #include "tb_env.h"
 #include "tb_nearfar.h"
 
 namespace tb {
-
-constexpr double kNoiseRms = 64.0;
-constexpr uint16_t kGainInit = 0x190;  // mean |v| near the AGC target at this noise level
 
 // One carrier's configuration and the terminals on it
 struct Lane {
@@ -37,9 +35,6 @@ struct Truth {
   int ending = 1;       // 0 for no report
 };
 
-// Carrier at 5.12 Mcps, N_W 1024, M 256, XI_CPRE, XI_VER and XI_CUW at 8 times the noise
-nd::CarrierConfig fast_config(int r, int nmd);
-
 // Slot start in chips from the restart, anchor at the restart
 uint64_t slot_start(const nd::CarrierConfig& cfg, uint32_t slot);
 
@@ -49,9 +44,6 @@ nd::Terminal terminal_at(const nd::CarrierConfig& cfg, uint32_t slot, double h, 
 
 // Reset the block and program the ring, AXI slave and capacity
 void setup_block(Env& env, uint32_t ring_size, uint32_t coal_count);
-
-// Carrier with every rate and size field given, thresholds at 8 times the noise
-nd::CarrierConfig carrier_config(int rate, int nw_code, int m_code, int r, int nmd);
 
 // Give every lane the recommended NEARFAR of its configuration
 void recommend_nearfar(std::vector<Lane>& lanes);
