@@ -209,6 +209,32 @@ void set_queue_latency(Env& env, const std::vector<Lane>& lanes) {
   }
 }
 
+// Carriers at R 4 and N_MD 1
+std::vector<Lane> fast_lanes(const std::vector<int>& carriers) {
+  std::vector<Lane> lanes(carriers.size());
+  for (size_t i = 0; i < carriers.size(); ++i) {
+    lanes[i].carrier = carriers[i];
+    lanes[i].cfg = fast_config(4, 1);
+  }
+  return lanes;
+}
+
+// Place four words and a CUW at the test level, and return the truth row they give
+Truth place(Lane& lane, uint32_t slot, double h, int sig, double freq_hz, int ending = 1) {
+  lane.terminals.push_back(terminal_at(lane.cfg, slot, h, sig, kLevel, freq_hz, 4, true));
+  return {lane.carrier, sig, slot, h, freq_hz, ending};
+}
+
+// Set the least listed capacity that admits the lanes, and the model's search queue wait when
+// asked
+uint32_t admit(Env& env, const std::vector<Lane>& lanes, bool queue) {
+  uint32_t capacity = admitting_capacity(lanes, kCapacities);
+  expect(capacity != 0, "no capacity admits the carriers");
+  env.set_capacity(capacity);
+  if (queue) set_queue_latency(env, lanes);
+  return capacity;
+}
+
 // Reports of a carrier in the ring so far
 int reports_of(const Env& env, int carrier) {
   int count = 0;
@@ -227,28 +253,18 @@ TB_TEST(error_wrap, 1500000) {
 
   // Carriers 0 and 1 end in pairs, a slot apart, so that a failed write has another one
   // outstanding and the ring of four never fills
-  std::vector<Lane> lanes(3);
+  std::vector<Lane> lanes = fast_lanes({0, 1, 8});
   std::vector<Truth> truth;
   for (int c = 0; c < 2; ++c) {
-    lanes[c].carrier = c;
-    lanes[c].cfg = fast_config(4, 1);
     for (int k = 0; k < 4; ++k) {
-      uint32_t slot = 1 + k;
-      double h = 30 + 40 * k + 4 * c;
-      int sig = 4 * k + c;
       double freq = k % 2 ? -500.0 : 300.0;
-      lanes[c].terminals.push_back(terminal_at(lanes[c].cfg, slot, h, sig, kLevel, freq, 4, true));
-      truth.push_back({c, sig, slot, h, freq, 1});
+      truth.push_back(place(lanes[c], 1 + k, 30 + 40 * k + 4 * c, 4 * k + c, freq));
     }
   }
 
   // Carrier 8 carries noise and takes a commit in every halt
-  lanes[2].carrier = 8;
-  lanes[2].cfg = fast_config(4, 1);
   lanes[2].cfg.window_offset = 450;
-  uint32_t capacity = admitting_capacity(lanes, kCapacities);
-  expect(capacity != 0, "no capacity admits the carriers");
-  env.set_capacity(capacity);
+  uint32_t capacity = admit(env, lanes, false);
   info("capacity %u, ring of 4 slots, SLVERR to the first write of slots 3 and 0 in a lap and "
        "to a fifth of the others", capacity);
 
@@ -281,22 +297,13 @@ TB_TEST(stall_disable, 1500000) {
   setup_block(env, 32, 1);
 
   // Five reports on each of three carriers end within a few chips of each other
-  std::vector<Lane> lanes(3);
+  std::vector<Lane> lanes = fast_lanes({0, 1, 2});
   std::vector<Truth> truth;
   for (int c = 0; c < 3; ++c) {
-    lanes[c].carrier = c;
-    lanes[c].cfg = fast_config(4, 1);
-    for (int k = 0; k < 5; ++k) {
-      int sig = (5 * c + 3 * k) % 16;
-      double h = 8 + 36 * k + 2 * c;
-      lanes[c].terminals.push_back(terminal_at(lanes[c].cfg, 1, h, sig, kLevel, 200.0, 4, true));
-      truth.push_back({c, sig, 1, h, 200.0, 1});
-    }
+    for (int k = 0; k < 5; ++k)
+      truth.push_back(place(lanes[c], 1, 8 + 36 * k + 2 * c, (5 * c + 3 * k) % 16, 200.0));
   }
-  uint32_t capacity = admitting_capacity(lanes, kCapacities);
-  expect(capacity != 0, "no capacity admits the carriers");
-  env.set_capacity(capacity);
-  set_queue_latency(env, lanes);
+  uint32_t capacity = admit(env, lanes, true);
   info("capacity %u, AXI slave takes no AW and no W", capacity);
 
   // Stall the write channels and let the fifteen reports queue in the block
@@ -341,24 +348,20 @@ TB_TEST(stall_disable, 1500000) {
   std::vector<Lane> again(1);
   again[0] = lanes[2];
   again[0].terminals.clear();
-  again[0].terminals.push_back(terminal_at(again[0].cfg, 1, 99, 7, kLevel, -700.0, 4, true));
+  Truth fresh = place(again[0], 1, 99, 7, -700.0);
   start_lanes(env, again, 7, 53);
   run_lanes(env, lanes);
   finish(env, truth);
-  check_truth(env, {{2, 7, 1, 99, -700.0, 1}});
+  check_truth(env, {fresh});
   expect_eq(env.ring.seen.size(), 16, "reports read");
   expect_eq(reports_of(env, 2), 6, "reports of carrier 2");
 }
 
 TB_TEST(reset_burst, 1000000) {
   setup_block(env, 16, 1);
-  std::vector<Lane> lanes(1);
-  lanes[0].carrier = 4;
-  lanes[0].cfg = fast_config(4, 1);
-  lanes[0].terminals.push_back(terminal_at(lanes[0].cfg, 1, 70, 11, kLevel, 0.0, 4, true));
-  uint32_t capacity = admitting_capacity(lanes, kCapacities);
-  expect(capacity != 0, "no capacity admits the carrier");
-  env.set_capacity(capacity);
+  std::vector<Lane> lanes = fast_lanes({4});
+  place(lanes[0], 1, 70, 11, 0.0);
+  uint32_t capacity = admit(env, lanes, false);
   env.bench.axi.cfg.aw_ready_pct = 0;
   env.bench.axi.cfg.w_ready_pct = 0;
   start_lanes(env, lanes, 7, 54);
@@ -407,11 +410,11 @@ TB_TEST(reset_burst, 1000000) {
   env.set_capacity(capacity);
   env.ring.setup(env.ring.base, 16);
   lanes[0].terminals.clear();
-  lanes[0].terminals.push_back(terminal_at(lanes[0].cfg, 1, 30, 3, kLevel, 100.0, 4, true));
-  lanes[0].terminals.push_back(terminal_at(lanes[0].cfg, 2, 140, 12, kLevel, -100.0, 4, true));
+  std::vector<Truth> truth = {place(lanes[0], 1, 30, 3, 100.0),
+                             place(lanes[0], 2, 140, 12, -100.0)};
   start_lanes(env, lanes, 8, 55);
   run_lanes(env, lanes);
-  finish(env, {{4, 3, 1, 30, 100.0, 1}, {4, 12, 2, 140, -100.0, 1}});
+  finish(env, truth);
   expect_eq(env.ring.seen.size(), 2, "reports after reset");
   for (size_t i = 0; i < env.ring.seen.size(); ++i) {
     expect_eq(env.ring.seen[i].slot, i, "ring slot after reset");
@@ -424,24 +427,16 @@ TB_TEST(code_live, 1500000) {
   setup_block(env, 32, 1);
 
   // A preamble from slot 1 ends before the code write and one from slot 3 is live across it
-  std::vector<Lane> lanes(3);
+  std::vector<Lane> lanes = fast_lanes({1, 3, 5});
   std::vector<Truth> truth;
   for (int c = 0; c < 3; ++c) {
-    lanes[c].carrier = 2 * c + 1;
-    lanes[c].cfg = fast_config(4, 1);
     lanes[c].cfg.window_offset = static_cast<uint16_t>(40 * c);
     int sig = 3 * c + 1;
     double h = 20 + 40 * c;
-    lanes[c].terminals.push_back(terminal_at(lanes[c].cfg, 1, h, sig, kLevel, 500.0, 4, true));
-    lanes[c].terminals.push_back(
-        terminal_at(lanes[c].cfg, 3, h + 60, sig + 1, kLevel, -500.0, 4, true));
-    truth.push_back({lanes[c].carrier, sig, 1, h, 500.0, 1});
-    truth.push_back({lanes[c].carrier, sig + 1, 3, h + 60, -500.0, 0});
+    truth.push_back(place(lanes[c], 1, h, sig, 500.0));
+    truth.push_back(place(lanes[c], 3, h + 60, sig + 1, -500.0, 0));
   }
-  uint32_t capacity = admitting_capacity(lanes, kCapacities);
-  expect(capacity != 0, "no capacity admits the carriers");
-  env.set_capacity(capacity);
-  set_queue_latency(env, lanes);
+  uint32_t capacity = admit(env, lanes, true);
   info("capacity %u, AW channel stalled", capacity);
   env.bench.axi.cfg.aw_ready_pct = 0;
   start_lanes(env, lanes, 8, 56);
@@ -483,9 +478,7 @@ TB_TEST(code_live, 1500000) {
   std::vector<Truth> fresh;
   for (Lane& lane : lanes) {
     lane.terminals.clear();
-    int sig = (lane.carrier + 7) % 16;
-    lane.terminals.push_back(terminal_at(lane.cfg, 1, 77, sig, kLevel, 0.0, 4, true));
-    fresh.push_back({lane.carrier, sig, 1, 77, 0.0, 1});
+    fresh.push_back(place(lane, 1, 77, (lane.carrier + 7) % 16, 0.0));
   }
   start_lanes(env, lanes, 7, 57);
   run_lanes(env, lanes);
@@ -497,22 +490,13 @@ TB_TEST(stall_full, 1500000) {
   setup_block(env, 64, 1);
 
   // Thirty-five reports end within a few chips, past the 32 that the block holds
-  std::vector<Lane> lanes(7);
+  std::vector<Lane> lanes = fast_lanes({0, 1, 2, 3, 4, 5, 6});
   std::vector<Truth> truth;
   for (int c = 0; c < 7; ++c) {
-    lanes[c].carrier = c;
-    lanes[c].cfg = fast_config(4, 1);
-    for (int k = 0; k < 5; ++k) {
-      int sig = (c + 3 * k) % 16;
-      double h = 8 + 36 * k + (c % 3);
-      lanes[c].terminals.push_back(terminal_at(lanes[c].cfg, 1, h, sig, kLevel, -300.0, 4, true));
-      truth.push_back({c, sig, 1, h, -300.0, 1});
-    }
+    for (int k = 0; k < 5; ++k)
+      truth.push_back(place(lanes[c], 1, 8 + 36 * k + (c % 3), (c + 3 * k) % 16, -300.0));
   }
-  uint32_t capacity = admitting_capacity(lanes, kCapacities);
-  expect(capacity != 0, "no capacity admits the carriers");
-  env.set_capacity(capacity);
-  set_queue_latency(env, lanes);
+  uint32_t capacity = admit(env, lanes, true);
   info("capacity %u, DMA_ENABLE clear until every ending is due", capacity);
   start_lanes(env, lanes, 7, 58);
   env.set_ctrl(true, false);
@@ -548,22 +532,13 @@ TB_TEST(stop_full, 1500000) {
   setup_block(env, 64, 1);
 
   // Thirty-five reports end within a few chips with DMA_ENABLE clear
-  std::vector<Lane> lanes(7);
+  std::vector<Lane> lanes = fast_lanes({0, 1, 2, 3, 4, 5, 6});
   std::vector<Truth> truth;
   for (int c = 0; c < 7; ++c) {
-    lanes[c].carrier = c;
-    lanes[c].cfg = fast_config(4, 1);
-    for (int k = 0; k < 5; ++k) {
-      int sig = (2 * c + 5 * k) % 16;
-      double h = 12 + 35 * k + (c % 4);
-      lanes[c].terminals.push_back(terminal_at(lanes[c].cfg, 1, h, sig, kLevel, 600.0, 4, true));
-      truth.push_back({c, sig, 1, h, 600.0, 1});
-    }
+    for (int k = 0; k < 5; ++k)
+      truth.push_back(place(lanes[c], 1, 12 + 35 * k + (c % 4), (2 * c + 5 * k) % 16, 600.0));
   }
-  uint32_t capacity = admitting_capacity(lanes, kCapacities);
-  expect(capacity != 0, "no capacity admits the carriers");
-  env.set_capacity(capacity);
-  set_queue_latency(env, lanes);
+  uint32_t capacity = admit(env, lanes, true);
   info("capacity %u, DMA_ENABLE clear until every ending is due", capacity);
   start_lanes(env, lanes, 7, 59);
   env.set_ctrl(true, false);
@@ -595,11 +570,11 @@ TB_TEST(stop_full, 1500000) {
   std::vector<Lane> again(1);
   again[0] = lanes[0];
   again[0].terminals.clear();
-  again[0].terminals.push_back(terminal_at(again[0].cfg, 1, 140, 1, kLevel, 0.0, 4, true));
+  Truth fresh = place(again[0], 1, 140, 1, 0.0);
   set_queue_latency(env, again);
   start_lanes(env, again, 7, 60);
   run_lanes(env, again);
-  finish(env, {{0, 1, 1, 140, 0.0, 1}});
+  finish(env, {fresh});
   expect_eq(env.ring.seen.size(), 36, "reports read");
 }
 
@@ -608,14 +583,9 @@ TB_TEST(error_disabled, 1000000) {
   env.bench.axi.cfg.latency = 3000;
 
   // Two reports of one carrier a slot apart, the first one's write answered with SLVERR
-  std::vector<Lane> lanes(1);
-  lanes[0].carrier = 6;
-  lanes[0].cfg = fast_config(4, 1);
-  lanes[0].terminals.push_back(terminal_at(lanes[0].cfg, 1, 60, 2, kLevel, 800.0, 4, true));
-  lanes[0].terminals.push_back(terminal_at(lanes[0].cfg, 2, 120, 9, kLevel, -800.0, 4, true));
-  uint32_t capacity = admitting_capacity(lanes, kCapacities);
-  expect(capacity != 0, "no capacity admits the carrier");
-  env.set_capacity(capacity);
+  std::vector<Lane> lanes = fast_lanes({6});
+  std::vector<Truth> truth = {place(lanes[0], 1, 60, 2, 800.0), place(lanes[0], 2, 120, 9, -800.0)};
+  admit(env, lanes, false);
   BrespFault fault(env, {0}, 1, 0, 0);
   start_lanes(env, lanes, 8, 61);
 
@@ -647,7 +617,7 @@ TB_TEST(error_disabled, 1000000) {
   info("set DMA_ENABLE");
   env.set_ctrl(true, true);
   run_lanes(env, lanes);
-  finish(env, {{6, 2, 1, 60, 800.0, 1}, {6, 9, 2, 120, -800.0, 1}});
+  finish(env, truth);
   expect_eq(env.ring.seen.size(), 2, "reports read");
   expect_eq(fault.faults.size(), 1, "SLVERR responses");
 }
@@ -656,19 +626,10 @@ TB_TEST(resize_waiting, 1000000) {
   setup_block(env, 16, 1);
 
   // Four reports of one carrier end with DMA_ENABLE clear
-  std::vector<Lane> lanes(1);
-  lanes[0].carrier = 11;
-  lanes[0].cfg = fast_config(4, 1);
+  std::vector<Lane> lanes = fast_lanes({11});
   std::vector<Truth> truth;
-  for (int k = 0; k < 4; ++k) {
-    int sig = 4 * k + 3;
-    double h = 20 + 45 * k;
-    lanes[0].terminals.push_back(terminal_at(lanes[0].cfg, 1, h, sig, kLevel, 100.0, 4, true));
-    truth.push_back({11, sig, 1, h, 100.0, 1});
-  }
-  uint32_t capacity = admitting_capacity(lanes, kCapacities);
-  expect(capacity != 0, "no capacity admits the carrier");
-  env.set_capacity(capacity);
+  for (int k = 0; k < 4; ++k) truth.push_back(place(lanes[0], 1, 20 + 45 * k, 4 * k + 3, 100.0));
+  admit(env, lanes, false);
   start_lanes(env, lanes, 7, 62);
   env.set_ctrl(true, false);
   env.bench.wait_until([&] { return env.model.reports.size() >= 4; }, 1000000,
@@ -697,21 +658,14 @@ TB_TEST(reset_full, 1500000) {
   setup_block(env, 64, 1);
 
   // Thirty-six reports of four carriers end in two slots with DMA_ENABLE clear
-  std::vector<Lane> lanes(4);
+  std::vector<Lane> lanes = fast_lanes({0, 4, 8, 12});
   for (int c = 0; c < 4; ++c) {
-    lanes[c].carrier = 4 * c;
-    lanes[c].cfg = fast_config(4, 1);
     for (int k = 0; k < 9; ++k) {
-      uint32_t slot = k < 5 ? 1 : 2;
-      int sig = (3 * c + 7 * k) % 16;
       double h = k < 5 ? 10 + 38 * k : 30 + 38 * (k - 5);
-      lanes[c].terminals.push_back(terminal_at(lanes[c].cfg, slot, h, sig, kLevel, 0.0, 4, true));
+      place(lanes[c], k < 5 ? 1 : 2, h, (3 * c + 7 * k) % 16, 0.0);
     }
   }
-  uint32_t capacity = admitting_capacity(lanes, kCapacities);
-  expect(capacity != 0, "no capacity admits the carriers");
-  env.set_capacity(capacity);
-  set_queue_latency(env, lanes);
+  uint32_t capacity = admit(env, lanes, true);
   info("capacity %u, DMA_ENABLE clear", capacity);
   start_lanes(env, lanes, 8, 63);
   env.set_ctrl(true, false);
@@ -736,13 +690,12 @@ TB_TEST(reset_full, 1500000) {
   std::vector<Lane> again(1);
   again[0] = lanes[1];
   again[0].terminals.clear();
-  again[0].terminals.push_back(terminal_at(again[0].cfg, 1, 88, 13, kLevel, 0.0, 4, true));
-  capacity = admitting_capacity(again, kCapacities);
-  env.set_capacity(capacity);
+  Truth fresh = place(again[0], 1, 88, 13, 0.0);
+  admit(env, again, false);
   env.ring.setup(env.ring.base, 16);
   start_lanes(env, again, 7, 64);
   run_lanes(env, again);
-  finish(env, {{4, 13, 1, 88, 0.0, 1}});
+  finish(env, {fresh});
   expect_eq(env.ring.seen.size(), 1, "reports after reset");
   expect_eq(env.bench.axi.bursts.size(), 1, "bursts after reset");
   if (!env.ring.seen.empty())
@@ -756,22 +709,13 @@ TB_TEST(error_w_ahead, 1000000) {
   env.bench.axi.cfg.aw_ready_pct = 8;
   env.bench.axi.cfg.w_ready_pct = 100;
   env.bench.axi.cfg.latency = 40;
-  std::vector<Lane> lanes(3);
+  std::vector<Lane> lanes = fast_lanes({12, 13, 14});
   std::vector<Truth> truth;
   for (int c = 0; c < 3; ++c) {
-    lanes[c].carrier = c + 12;
-    lanes[c].cfg = fast_config(4, 1);
-    for (int k = 0; k < 5; ++k) {
-      int sig = (7 * c + 3 * k) % 16;
-      double h = 14 + 36 * k + 2 * c;
-      lanes[c].terminals.push_back(terminal_at(lanes[c].cfg, 1, h, sig, kLevel, -900.0, 4, true));
-      truth.push_back({c + 12, sig, 1, h, -900.0, 1});
-    }
+    for (int k = 0; k < 5; ++k)
+      truth.push_back(place(lanes[c], 1, 14 + 36 * k + 2 * c, (7 * c + 3 * k) % 16, -900.0));
   }
-  uint32_t capacity = admitting_capacity(lanes, kCapacities);
-  expect(capacity != 0, "no capacity admits the carriers");
-  env.set_capacity(capacity);
-  set_queue_latency(env, lanes);
+  admit(env, lanes, true);
 
   // Count AW and complete W bursts, and note how far W ran ahead at each error response
   uint64_t aw_count = 0, w_count = 0, most_ahead = 0;
@@ -814,13 +758,9 @@ TB_TEST(code_after_commit, 1000000) {
   setup_block(env, 16, 1);
 
   // Reconfigure a running carrier, then write GOLD_CODE after the commit has taken effect
-  std::vector<Lane> lanes(1);
-  lanes[0].carrier = 3;
-  lanes[0].cfg = fast_config(4, 1);
+  std::vector<Lane> lanes = fast_lanes({3});
   lanes[0].cfg.window_offset = 100;
-  uint32_t capacity = admitting_capacity(lanes, kCapacities);
-  expect(capacity != 0, "no capacity admits the carrier");
-  env.set_capacity(capacity);
+  admit(env, lanes, false);
   start_lanes(env, lanes, 3, 66, 500);
   nd::CarrierConfig next = lanes[0].cfg;
   next.r = 5;
@@ -866,13 +806,9 @@ TB_TEST(code_pending, 1000000) {
   setup_block(env, 16, 1);
 
   // Commit a new configuration mid-slot and write GOLD_CODE before the slot boundary comes
-  std::vector<Lane> lanes(1);
-  lanes[0].carrier = 9;
-  lanes[0].cfg = fast_config(4, 1);
+  std::vector<Lane> lanes = fast_lanes({9});
   lanes[0].cfg.window_offset = 100;
-  uint32_t capacity = admitting_capacity(lanes, kCapacities);
-  expect(capacity != 0, "no capacity admits the carrier");
-  env.set_capacity(capacity);
+  admit(env, lanes, false);
   start_lanes(env, lanes, 1, 68, 400);
   env.drain(3000);
   nd::CarrierConfig next = lanes[0].cfg;
