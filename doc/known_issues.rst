@@ -21,6 +21,13 @@ Failing tests and surviving mutants
        its report. No report names a slot inside that preamble, so the expected terminal is
        missed. With N_MD >= R - 1 a false context cannot be rejected and holds its position
        for R words. The model gives the same report.
+   * - ``top_late_start``
+     - Controller rule 2 of doc/algorithm.rst (the running reject) is not yet
+       in the RTL or the model. On both carriers the context that the one-word
+       burst creates in slot 1 verifies the preamble that starts at its cell
+       and ends in MDP with slot 1, in the block and in the model alike, so no
+       report names a slot inside the preamble and REJECTS stays 0. The test
+       is expected to pass once the rule is in both.
    * - Two mutants waived
      - m23 (the reset value of a peak job's quiet flag, which is cleared at
        every job start before it is read) and m29 (a loop in nd_ingress that

@@ -279,6 +279,8 @@ Corner cases
    * - Reconfiguration of a carrier with live contexts
      - ``controller_kill_reconfig``, ``top_reconfig``, ``top_random_1`` to ``top_random_4``,
        ``search_restart``, ``peak_restart``
+   * - A preamble that starts at the cell of a context created before it, with N_MD >= R - 1
+     - ``top_late_start``
    * - Frequency offset near ±1/(2·M·Tc)
      - ``top_freq_edge`` (0.96 of the range at M of 128, 256 and 512 and each chip rate, the
        report within 1,600/32,768 of the range of the truth and equal to the model's),
@@ -647,6 +649,18 @@ the reset must take ring slots 0 and 1 with sequence numbers 0 and 1.
 clear, stops the samples and resets the block. After the reset one carrier gets one preamble,
 and its report must be the only burst, in ring slot 0 with sequence number 0, so that no report
 held before the reset comes out after it.
+
+Running reject
+~~~~~~~~~~~~~~
+
+``top_late_start`` runs two carriers at 5.12 Mcps with N_W 2048, M 128, R 4 and N_MD 3 at
+CAPACITY 166. A one-word burst at -6 dB in slot 1 creates a context at one cell, and a preamble
+of the same signature starts at that cell in slot 3 on carrier 1 (as in the known case of
+``top_random_2``) and in slot 2 on carrier 5. The context reaches word R while the preamble
+runs, so by controller rule 2 it must end as a running reject, and the search of slot 5 must
+find the rest of the preamble. On each carrier the test expects exactly one report, of the
+preamble's signature, from a slot inside the preamble (slot 5, with its timing and frequency),
+no report from slot 1, REJECTS of at least 1, DETECTS 1 and MDPS 0, all equal to the model's.
 
 Resets
 ------
