@@ -28,6 +28,17 @@ Failing tests and surviving mutants
        and ends in MDP with slot 1, in the block and in the model alike, so no
        report names a slot inside the preamble and REJECTS stays 0. The test
        is expected to pass once the rule is in both.
+   * - ``top_verify_load``
+     - The first of its three gateway code writes, with 64 contexts live and
+       14 chips before a slot boundary of carrier 2, counts one DROPPED_HYPS
+       on carrier 0 where the model has none. The writes 150 and 600 chips
+       before a boundary count none, and so do the same load with no restart
+       (``top_verify_load_aligned``) and with a commit that restarts carrier 2
+       alone (``top_verify_load_commit``). One count is one verification
+       block, which the specification drops only when its ring word has been
+       reopened. ``top_random_2`` at TOP_SEED=27 has the same symptom at its
+       own code write (see Random seeds outside make test). The cause inside
+       the block has not been found.
    * - Two mutants waived
      - m23 (the reset value of a peak job's quiet flag, which is cleared at
        every job start before it is read) and m29 (a loop in nd_ingress that
@@ -246,11 +257,15 @@ Weaknesses
        1024, R 13, 120 REJECTS) where the model has none, also on a second
        run. The model does not model drops. One count is one verification
        block, which the algorithm specification drops only when its ring
-       word has been reopened, so that carrier's verification fell a ring
-       behind on an admitted configuration. The block adds nothing to its
-       context's sums. Every report and every other counter equals the
-       model's, so the lost block most likely belonged to a context that ended in a
-       reject. Why verification fell behind has not been analysed.
+       word has been reopened. The block adds nothing to its context's sums.
+       Every report and every other counter equals the model's, so the lost
+       block most likely belonged to a context that ended in a reject. A
+       replay of the scenario in a test that is not kept, polling
+       DROPPED_HYPS every 4,000 cycles, saw the count rise within 4,000 cycles
+       of the gateway code write at cycle 1,141,773, and the same replay
+       without the write counted none, so the loss comes with the restart and
+       not with verification falling a ring behind. ``top_verify_load``
+       reproduces a lost block at a code write.
    * - Noise field and queued search jobs
      - The model completes a search job once its samples are in and flags a
        noise race only within 4,000 cycles. At the least admitted CAPACITY

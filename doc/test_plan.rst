@@ -281,6 +281,10 @@ Corner cases
        ``search_restart``, ``peak_restart``
    * - A preamble that starts at the cell of a context created before it, with N_MD >= R - 1
      - ``top_late_start``
+   * - All 64 contexts live on carriers at 5.12 Mcps with N_W 1024 at CAPACITY 166, and restarts
+       with blocks waiting
+     - ``top_verify_load``, ``top_verify_load_aligned`` and ``top_verify_load_commit`` (both
+       run alone)
    * - Frequency offset near ±1/(2·M·Tc)
      - ``top_freq_edge`` (0.96 of the range at M of 128, 256 and 512 and each chip rate, the
        report within 1,600/32,768 of the range of the truth and equal to the model's),
@@ -650,8 +654,8 @@ clear, stops the samples and resets the block. After the reset one carrier gets 
 and its report must be the only burst, in ring slot 0 with sequence number 0, so that no report
 held before the reset comes out after it.
 
-Running reject
-~~~~~~~~~~~~~~
+Running reject and verification load
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 ``top_late_start`` runs two carriers at 5.12 Mcps with N_W 2048, M 128, R 4 and N_MD 3 at
 CAPACITY 166. A one-word burst at -6 dB in slot 1 creates a context at one cell, and a preamble
@@ -661,6 +665,21 @@ runs, so by controller rule 2 it must end as a running reject, and the search of
 find the rest of the preamble. On each carrier the test expects exactly one report, of the
 preamble's signature, from a slot inside the preamble (slot 5, with its timing and frequency),
 no report from slot 1, REJECTS of at least 1, DETECTS 1 and MDPS 0, all equal to the model's.
+
+``top_verify_load`` runs nine carriers at 5.12 Mcps with N_W 1024 and M 256, the most that
+admission accepts at CAPACITY 166. Carrier 2 takes the configuration of the known case of
+``top_random_2`` at TOP_SEED=27 (R 13, N_MD 2, XI_CPRE 0x52, XI_VER 0x40, XI_CUW 0x66), so that
+noise creates contexts there too. Eight carriers get three one-word bursts at -6 dB in every
+slot, each creating a context that ends as a missed reject, so that all 64 contexts are live
+for about a third of the run, and carrier 8 carries one preamble of R 8. The gateway code is
+written three times with 48 to 64 contexts live, 14, 150 and 600 chips before a slot boundary
+of carrier 2, and each stretch of the streams carries the code in force. Verification must lose no block, so
+DROPPED_HYPS of every carrier must equal the model's, which has none from verification, and
+the test fails if the model never holds 64 live contexts. ``top_verify_load_aligned`` runs the
+same load with no restart, every carrier at WINDOW_OFFSET 796 and the bursts at even
+hypotheses, so that the search jobs of a slot queue behind each other and their contexts start
+with the longest backlog of ready blocks. ``top_verify_load_commit`` commits carrier 2 14 chips
+before its slot 13 instead, so that it restarts alone.
 
 Resets
 ------
