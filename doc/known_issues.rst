@@ -31,7 +31,7 @@ Failing tests and surviving mutants
    * - ``top_verify_load``
      - The first of its three gateway code writes, with 64 contexts live and
        14 chips before a slot boundary of carrier 2, counts one DROPPED_HYPS
-       on carrier 0 where the model has none. The writes 150 and 600 chips
+       on carrier 0, within 280 cycles of the write, where the model has none. The writes 150 and 600 chips
        before a boundary count none, and so do the same load with no restart
        (``top_verify_load_aligned``) and with a commit that restarts carrier 2
        alone (``top_verify_load_commit``). One count is one verification

@@ -673,9 +673,11 @@ noise creates contexts there too. Eight carriers get three one-word bursts at -6
 slot, each creating a context that ends as a missed reject, so that all 64 contexts are live
 for about a third of the run, and carrier 8 carries one preamble of R 8. The gateway code is
 written three times with 48 to 64 contexts live, 14, 150 and 600 chips before a slot boundary
-of carrier 2, and each stretch of the streams carries the code in force. Verification must lose no block, so
-DROPPED_HYPS of every carrier must equal the model's, which has none from verification, and
-the test fails if the model never holds 64 live contexts. ``top_verify_load_aligned`` runs the
+of carrier 2, and each stretch of the streams carries the code in force. For 8,000 cycles
+after each restart the test reads DROPPED_HYPS every 250 cycles and prints when a count
+appears. Verification must lose no block, so DROPPED_HYPS of every carrier must equal the
+model's, which has none from verification, and the test fails if the model never holds 64 live
+contexts. ``top_verify_load_aligned`` runs the
 same load with no restart, every carrier at WINDOW_OFFSET 796 and the bursts at even
 hypotheses, so that the search jobs of a slot queue behind each other and their contexts start
 with the longest backlog of ready blocks. ``top_verify_load_commit`` commits carrier 2 14 chips

@@ -158,6 +158,21 @@ void run_verify_load(Env& env, Stress stress) {
       expect_eq(env.commit(2, next), 0, "carrier 2 commit");
     }
     env.bench.axis.hold = false;
+
+    // Poll DROPPED_HYPS after the restart, so that a lost block is placed in time
+    uint64_t restart_cycle = env.bench.now();
+    std::vector<uint32_t> before(kLoadCarriers);
+    for (int c = 0; c < kLoadCarriers; ++c) before[c] = env.read_carrier(c, reg::kDroppedHyps);
+    while (env.bench.now() < restart_cycle + 8000) {
+      env.run(250, 3000);
+      for (int c = 0; c < kLoadCarriers; ++c) {
+        uint32_t value = env.read_carrier(c, reg::kDroppedHyps);
+        if (value != before[c])
+          info("carrier %d: DROPPED_HYPS %u to %u within %llu cycles of the restart", c,
+               before[c], value, static_cast<unsigned long long>(env.bench.now() - restart_cycle));
+        before[c] = value;
+      }
+    }
   }
   info("model: at most %d live contexts, all %d live for about %llu cycles", most, nd::kNumCtx,
        static_cast<unsigned long long>(full_cycles));
