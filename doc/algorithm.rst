@@ -467,6 +467,15 @@ word has been reopened by a later lap: at dispatch when
 dropped block adds nothing to its sums and counts one dropped hypothesis, and
 the word's statistics are still delivered.
 
+A restart discards the blocks of the carrier's contexts, and a discarded block
+counts nothing. The carrier's chip count starts again from zero in the cycle
+after the restart, and its contexts end one a cycle after that, so a lane can
+still take a block of such a context in between. That block is discarded
+(processed as a dropped block, with no count) when the context's carrier has
+restarted since the context was created, or restarts in the cycle the block is
+dispatched. Its first chip lies ahead of the new W, so the dispatch check
+would otherwise drop and count it.
+
 A lane that falls free takes one block. Contexts with exactly one ready
 block are served first, in round-robin order of context number, from the
 context after the one last served this way (context 0 after reset), wrapping

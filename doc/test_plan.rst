@@ -128,7 +128,9 @@ exists in its area's ``tests.mk``.
        same at 21 cycles a chip, where lanes fall free in consecutive cycles),
        ``verify_chipmatch`` (even and odd h at 1.28 Mcps on idle lanes, every block
        dispatched within 100 cycles of its last chip being written, blocks that read three
-       ring words)
+       ring words), ``verify_restart`` (a carrier restarts in word 1 of its 32 contexts at 21
+       cycles a chip and their kills follow one a cycle, so that lanes take blocks of those
+       contexts after the restart, with no dropped block and a second carrier unaffected)
    * - Verification engine at its reduced layout counts
      - ``verify_small_backlog``, ``verify_small_kill``, ``verify_small_drop``,
        ``verify_small_chipmatch``, ``verify_small_kill_smem`` (nd_verify built with

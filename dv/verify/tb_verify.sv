@@ -72,6 +72,8 @@ module tb_verify
   localparam int RR_ZERO_TEST = 12;
   localparam int RR_TOGETHER_TEST = 13;
   localparam int IDLE_TEST = 11;
+  localparam int RESTART_TEST = 14;
+  localparam longint RESTART_CHIP = 2600;
   localparam longint IDLE_BOUND = 100;
   localparam longint WAIT_BOUND = 960;
   localparam longint SCAN_LAG = 80;
@@ -176,6 +178,8 @@ module tb_verify
   logic [RING_WORD_W-1:0] open_word[NUM_CARRIERS];
   longint chips_done[NUM_CARRIERS];
   longint chip_time[NUM_CARRIERS][MAX_CHIPS];
+  longint chip_shift[NUM_CARRIERS];
+  longint restart_cycle;
   logic write_now;
   int write_carrier;
   logic [CARRIER_W-1:0] write_rr;
@@ -217,6 +221,9 @@ module tb_verify
   bit order_checked;
   int idle_checked;
   longint idle_wait_max;
+  longint ready_wait_max;
+  longint caught_wait_max;
+  longint margin_min;
 
   function automatic int ring_len(int nw_code);
     return 2 * (1024 << nw_code) + 96;
@@ -240,7 +247,7 @@ module tb_verify
   function automatic int words_expected(int i);
     if (ctx_kill_mode[i] == 2) return 1;
     if (ctx_kill_mode[i] == 1) return 1;
-    if (ctx_kill_mode[i] == 3) return 0;
+    if (ctx_kill_mode[i] == 3 || ctx_kill_mode[i] == 4) return 0;
     return ctx_r[i];
   endfunction
 
@@ -313,7 +320,6 @@ module tb_verify
       cfg[c].enable = c < num_carriers;
       cfg[c].rate = rate_e'(car_rate[c]);
       cfg[c].nw = nw_e'(car_nw[c]);
-      restart[c] = 1'b0;
     end
     glb = '0;
     $display(
@@ -353,7 +359,11 @@ module tb_verify
     rr_checked = 0;
     idle_checked = 0;
     idle_wait_max = 0;
+    ready_wait_max = 0;
+    caught_wait_max = 0;
+    margin_min = 1 << 30;
     late_drops = 0;
+    restart_cycle = -1;
     table_ready = 1'b0;
     for (int g = 0; g < 2; g++) begin
       latency_max[g]   = 0;
@@ -369,8 +379,10 @@ module tb_verify
       write_rr  <= '0;
       for (int c = 0; c < NUM_CARRIERS; c++) begin
         chips_done[c] = 0;
+        chip_shift[c] = 0;
         wr_pos[c] <= '0;
         open_word[c] = '0;
+        restart[c] <= 1'b0;
       end
     end else begin
       // Complete the chip presented this cycle
@@ -385,6 +397,21 @@ module tb_verify
         wr_pos[c].ring   <= RING_CHIP_W'((a + 1) % longint'(ring_len(car_nw[c])));
       end
 
+      // Restart carrier 0 in the restart test, its write position from the cycle after the pulse
+      restart[0] <= 1'b0;
+      if (restart[0]) begin
+        chips_done[0] = 0;
+        chip_shift[0] = cycle - epoch - longint'(car_start[0]) - 16 + longint'(car_period[0]);
+        wr_pos[0] <= '0;
+        wr_pos[0].active <= 1'b1;
+        open_word[0] = '0;
+      end else if (test_id == RESTART_TEST && restart_cycle < 0 && chips_done[0] >= RESTART_CHIP)
+      begin
+        restart[0] <= 1'b1;
+        restart_cycle = cycle + 1;
+        $display("tb_verify: cycle %0d, carrier 0 restarts", restart_cycle);
+      end
+
       // Present the next due chip, two beats a chip at most one beat a cycle
       write_now <= 1'b0;
       if (!write_now)
@@ -392,9 +419,9 @@ module tb_verify
           automatic int c = (int'(write_rr) + k) % NUM_CARRIERS;
           automatic
           longint
-          due = epoch + longint'(car_start[c]) + 16 + chips_done[c] * car_period[c];
+          due = epoch + chip_shift[c] + longint'(car_start[c]) + 16 + chips_done[c] * car_period[c];
           if (c < num_carriers && chips_done[c] < car_length[c] && due <= cycle
-            && !(write_now && write_carrier == c)) begin
+            && !(write_now && write_carrier == c) && !(restart[0] && c == 0)) begin
             automatic longint a = chips_done[c];
             automatic int ring_chip = int'(a % longint'(ring_len(car_nw[c])));
             if (a % 16 == 0) open_word[c] = '0;
@@ -546,6 +573,16 @@ module tb_verify
         end
       end
 
+      // Kill the restarted carrier's contexts in number order from the cycle after the restart
+      if (restart[0]) begin
+        for (int i = 0; i < num_ctx; i++) begin
+          if (ctx_kill_mode[i] == 4 && started[i] && !kill_queued[i]) begin
+            kill_queued[i] = 1'b1;
+            kill_at[i] = cycle;
+          end
+        end
+      end
+
       for (int i = 0; i < num_ctx; i++) begin
         if (kill_queued[i] && !kill_sent[i] && kill_at[i] <= cycle) begin
           kill_sent[i] = 1'b1;
@@ -590,6 +627,12 @@ module tb_verify
           if (lane_run[k] > block_max) block_max = lane_run[k];
           lane_run[k] = 0;
         end
+      end
+      // Measure the ring margin left at the dispatch check, ring - 16 less W - (c0 & ~15)
+      if (dut.u_dispatch.d3_valid_r && !dut.u_dispatch.d3_discard_r) begin
+        automatic longint margin = longint'(ring_len(int'(dut.u_dispatch.d3_nw_r))) - 16
+            - longint'(dut.u_dispatch.d3_word_dist_r);
+        if (margin < margin_min) margin_min = margin;
       end
       if (dut.u_dispatch.fire) begin
         automatic int i = index_of[dut.u_dispatch.pick];
@@ -663,7 +706,8 @@ module tb_verify
         $display("tb_verify: cycle %0d, every context caught up, order checked from cycle %0d",
                  cycle, settled_at);
       end
-      if (ip >= 0 && ready < 0 && block_last(ip) < MAX_CHIPS) begin
+      if (ip >= 0 && ready < 0 && block_last(ip) < MAX_CHIPS
+          && !(ctx_kill_mode[ip] == 4 && restart_cycle >= 0)) begin
         $display("ERROR: context %0d dispatched before its block %0d was ready", p, dispatched[ip]);
         errors++;
       end
@@ -706,6 +750,11 @@ module tb_verify
           errors++;
         end
       end
+      // Measure the wait of every dispatched block from the write of its last chip
+      if (ip >= 0 && ready >= 0) begin
+        if (cycle - ready > ready_wait_max) ready_wait_max = cycle - ready;
+        if (caught && cycle - ready > caught_wait_max) caught_wait_max = cycle - ready;
+      end
       if (ip >= 0) begin
         dispatched[ip]++;
         last_dispatch[ip] = cycle;
@@ -715,7 +764,7 @@ module tb_verify
 
   // Check that a granted read never needs a chip before the carrier's pin
   always @(posedge clk) begin
-    if (rst_n && vgnt) begin
+    if (rst_n && vgnt && !(restart_cycle >= 0 && vreq.carrier == '0)) begin
       automatic int c = int'(vreq.carrier);
       automatic longint len = longint'(ring_len(car_nw[c]));
       automatic longint newest = chips_done[c] - 1;
@@ -763,7 +812,13 @@ module tb_verify
       end else if (need >= car_length[ctx_carrier[i]]) begin
         unfinished++;
       end else begin
-        if (ctx_kill_mode[i] == 3) begin
+        if (ctx_kill_mode[i] == 4) begin
+          if (retire_count[i] != 1 || words_seen[i] != 0) begin
+            $display("ERROR: context %0d of the restarted carrier saw %0d words and %0d retires",
+                     ctx_id[i], words_seen[i], retire_count[i]);
+            errors++;
+          end
+        end else if (ctx_kill_mode[i] == 3) begin
           if (retire_count[i] != 1) begin
             $display("ERROR: context %0d killed at random saw %0d retires", ctx_id[i],
                      retire_count[i]);
@@ -807,6 +862,9 @@ module tb_verify
       end
     end
     if (catch_up_max != 0) $display("tb_verify: longest catch-up %0d cycles", catch_up_max);
+    $display(
+        "tb_verify: longest wait of a ready block %0d cycles, %0d with one ready block, least ring margin at dispatch %0d chips",
+        ready_wait_max, caught_wait_max, margin_min);
     if (test_id == IDLE_TEST) begin
       $display(
           "tb_verify: %0d blocks dispatched from idle lanes, longest wait %0d cycles (bound %0d)",

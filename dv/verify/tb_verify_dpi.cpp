@@ -39,7 +39,8 @@ struct Context {
   int64_t base = 0;
   int r = 4;
   int64_t init_chip = 0;
-  int kill_mode = 0;   // 0 after word R, 1 in mid-block of word 2, 2 after word 1
+  int kill_mode = 0;   // 0 after word R, 1 in mid-block of word 2, 2 after word 1, 3 at random,
+                       // 4 after its carrier's restart
   int check_from = 1;  // first word compared with the model
   int group = 0;       // measurement group
 };
@@ -317,6 +318,22 @@ void build(int test) {
       const int hyps[] = {0, 1, 32, 33, 100, 191};
       for (int k = 0; k < 6; ++k) {
         add_context(k, 0, (3 * k + 1) & 15, hyps[k], 1200, 4, (k - 2) / 16384.0, 40 + 3 * k, 0);
+      }
+      break;
+    }
+    case 14: {
+      // Restart of carrier 0 in word 1 of its 32 contexts, which the testbench kills one a
+      // cycle afterwards as the controller does. The chips come every 21 cycles, so that blocks
+      // of the carrier wait on busy lanes when it restarts. Carrier 1 runs on.
+      g_scn.carriers.push_back(make_carrier(0, 1, 21, 6, 3400));
+      g_scn.carriers.push_back(make_carrier(0, 1, 40, 9, 7400));
+      for (int k = 0; k < 32; ++k) {
+        add_context(k, 0, k & 15, (k * 37 + 5) % 192, 1000, 4, 0.0, 100, 0);
+        g_scn.contexts.back().kill_mode = 4;
+        g_scn.contexts.back().check_from = 99;
+      }
+      for (int k = 32; k < 40; ++k) {
+        add_context(k, 1, k & 15, (k * 29 + 3) % 192, 1100, 4, 1.0 / 8192.0, 100 + k, 0);
       }
       break;
     }

@@ -17,6 +17,7 @@ module nd_vdispatch
 
     // Carrier state
     input carrier_cfg_t i_cfg        [NUM_CARRIERS],
+    input logic         i_restart    [NUM_CARRIERS],
     input wr_pos_t      i_wr_pos     [NUM_CARRIERS],
     input logic         i_table_ready,
 
@@ -62,6 +63,7 @@ module nd_vdispatch
   logic [CONTEXTS-1:0] live_r;
   logic [CONTEXTS-1:0] killed_r;
   logic [CONTEXTS-1:0] busy_r;
+  logic [CONTEXTS-1:0] restarted_r;
   logic [CARRIER_BITS-1:0] carrier_r[CONTEXTS];
   logic [HYP_W-1:0] h_r[CONTEXTS];
   nw_e nw_r[CONTEXTS];
@@ -161,6 +163,7 @@ module nd_vdispatch
   logic [CHIP_POS_W-1:0] d2_first_r;
   logic [CHIP_POS_W-1:0] d2_wr_chip_r;
   logic [RING_CHIP_W-1:0] d2_wr_ring_r;
+  logic d2_discard_r;
   logic d3_valid_r;
   logic [LANE_BITS-1:0] d3_lane_r;
   logic [CTX_BITS-1:0] d3_ctx_r;
@@ -172,6 +175,7 @@ module nd_vdispatch
   logic [CHIP_POS_W-1:0] d3_limit_r;
   logic [CHIP_POS_W-1:0] d3_drop_limit_r;
   logic [RING_CHIP_W-1:0] d3_wr_ring_r;
+  logic d3_discard_r;
   logic d4_valid_r;
   logic [LANE_BITS-1:0] d4_lane_r;
   logic [CTX_BITS-1:0] d4_ctx_r;
@@ -179,6 +183,7 @@ module nd_vdispatch
   logic d4_phase_r;
   nw_e d4_nw_r;
   logic d4_drop_r;
+  logic d4_discard_r;
   logic signed [SIGNED_RING_W-1:0] d4_ring_r;
   logic [CHIP_POS_W-1:0] d4_limit_r;
   logic [RING_CHIP_W-1:0] d4_ring;
@@ -361,6 +366,22 @@ module nd_vdispatch
         busy_r[init_ctx]   <= 1'b0;
         pend_r[init_ctx]   <= '0;
         left_r[init_ctx]   <= word_blocks(i_ctx_init.nw, i_ctx_init.r);
+      end
+    end
+  end
+
+  // Mark the contexts of a restarted carrier, whose kills arrive one a cycle afterwards
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      restarted_r <= '0;
+    end else begin
+      for (int i = 0; i < CONTEXTS; i++) begin
+        if (i_restart[CARRIER_W'(carrier_r[i])]) begin
+          restarted_r[i] <= 1'b1;
+        end
+      end
+      if (i_ctx_init_valid) begin
+        restarted_r[init_ctx] <= i_restart[CARRIER_W'(i_ctx_init.carrier)];
       end
     end
   end
@@ -628,7 +649,8 @@ module nd_vdispatch
     d1_nw_r <= nw_r[pick_r];
   end
 
-  // Find the first chip and sample the write position
+  // Find the first chip and sample the write position. A block of a restarted carrier is
+  // discarded, because the write position sampled with it has started again from zero.
   assign d1_early = early_offset(d1_h_r);
 
   always_ff @(posedge i_clk) begin
@@ -640,6 +662,7 @@ module nd_vdispatch
     d2_first_r <= d1_chip_r + CHIP_POS_W'(d1_early);
     d2_wr_chip_r <= i_wr_pos[CARRIER_W'(d1_carrier_r)].chip;
     d2_wr_ring_r <= i_wr_pos[CARRIER_W'(d1_carrier_r)].ring;
+    d2_discard_r <= restarted_r[d1_ctx_r];
   end
 
   // Measure the distance behind the write position
@@ -654,6 +677,7 @@ module nd_vdispatch
     d3_limit_r <= {d2_first_r[CHIP_POS_W-1:4], 4'b0000} + CHIP_POS_W'(ring_chips(d2_nw_r));
     d3_wr_ring_r <= d2_wr_ring_r;
     d3_drop_limit_r <= CHIP_POS_W'(ring_chips(d2_nw_r) - RING_CHIP_W'(DROP_MARGIN));
+    d3_discard_r <= d2_discard_r;
   end
 
   // Place the first chip in the ring, or drop an overwritten block
@@ -664,7 +688,8 @@ module nd_vdispatch
     d4_phase_r <= d3_phase_r;
     d4_nw_r <= d3_nw_r;
     d4_limit_r <= d3_limit_r;
-    d4_drop_r <= d3_word_dist_r > d3_drop_limit_r;
+    d4_drop_r <= d3_word_dist_r > d3_drop_limit_r && !d3_discard_r;
+    d4_discard_r <= d3_discard_r;
     d4_ring_r <= $signed({1'b0, d3_wr_ring_r}) - $signed({1'b0, d3_dist_r});
   end
 
@@ -684,7 +709,7 @@ module nd_vdispatch
     cmd_lane_r <= d4_lane_r;
     cmd_r.ctx <= CTX_W'(d4_ctx_r);
     cmd_r.carrier <= CARRIER_W'(d4_carrier_r);
-    cmd_r.drop <= d4_drop_r;
+    cmd_r.drop <= d4_drop_r || d4_discard_r;
     cmd_r.phase <= d4_phase_r;
     cmd_r.nw <= d4_nw_r;
     cmd_r.ring <= d4_ring;
@@ -724,6 +749,11 @@ module nd_vdispatch
   a_fire_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       fire |-> !busy_r[pick_r] && !lane_busy_r[pick_lane_r] && live_r[pick_r] && !killed_r[pick_r]);
+
+  // Check every block that is not discarded against a write position at or past its first word
+  a_block_behind :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      d3_valid_r && !d3_discard_r |-> !d3_word_dist_r[CHIP_POS_W-1]);
 
   // Start only free context numbers
   a_init_free :

@@ -18,11 +18,11 @@ module nd_verify
 
     // Configuration and carrier state
     input carrier_cfg_t i_cfg        [   NUM_CARRIERS],
-    // The controller kills a restarted carrier's contexts, so the engine needs neither
+    // The controller kills a restarted carrier's contexts, so the engine needs no enable
     /* verilator lint_off UNUSEDSIGNAL */
     input global_cfg_t  i_glb,
-    input logic         i_restart    [   NUM_CARRIERS],
     /* verilator lint_on UNUSEDSIGNAL */
+    input logic         i_restart    [   NUM_CARRIERS],
     input wr_pos_t      i_wr_pos     [   NUM_CARRIERS],
     input code_state_t  i_table      [SEG_TABLE_DEPTH],
     input logic         i_table_ready,
@@ -202,6 +202,7 @@ module nd_verify
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
       .i_cfg           (i_cfg),
+      .i_restart       (i_restart),
       .i_wr_pos        (i_wr_pos),
       .i_table_ready   (i_table_ready),
       .i_ctx_init_valid(i_ctx_init_valid),
