@@ -483,12 +483,120 @@ from 63 to 0. Only when none waits does the lane go to a context with more
 ready blocks, the one whose oldest ready block has waited longest. The
 dispatcher sees a block as ready up to 70 cycles after it is. A context with
 one ready block is therefore dispatched before any other such context is
-served twice, and at the envelope (64 contexts, 120 lane cycles a block and 8
-lanes) within 960 cycles of becoming ready.
+served twice. With 64 contexts the 63 others take at most eight turns of the
+8 lanes, so it waits at most ``70 + 8 * C`` cycles, where C is the longest
+block (1,254 cycles with the C of 148 below).
 
 A context number is reused only after every lane block of the context has
 retired and, for PTI and MDP, after the estimator has taken its ending. Lane
 results that arrive for a context that has ended are discarded.
+
+Verification worst case
+~~~~~~~~~~~~~~~~~~~~~~~
+
+A block runs 48 cycles on its lane, the 16 chips at three offsets with the
+word and CUW codes on two accumulators, and was sized at 72 lane cycles with
+its fetch, context load and store. The lane cycles measured per block are:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 36 12 12
+
+   * - Make target
+     - Load
+     - Mean
+     - Longest
+   * - ``make run-verify_full64``
+     - 64 contexts on 16 carriers, a chip every 40 cycles
+     - 58.6
+     - 73
+   * - ``make run-verify_full64_seed2``
+     - the same, second seed
+     - 58.6
+     - 76
+   * - ``make run-verify_modes``
+     - nine carriers, ring writes about every other cycle
+     - 70.9
+     - 103
+   * - ``make run-verify_rr_together``
+     - 20 contexts of one carrier, a chip every 21 cycles
+     - 65.5
+     - 148
+   * - ``make run-verify_rr_zero``
+     - the same, a chip every 41 cycles
+     - 65.2
+     - 147
+
+The blocks past 120 cycles are those of contexts whose segments end in the same
+block. They spend about 80 cycles in the lane's finish state, where each
+segment end queues for the one segment-end stage. At the envelope (CAPACITY
+332, 83 cycles a chip at 5.12 Mcps), 64 contexts make 64 blocks every 16 chips
+(1,328 cycles), and 8 lanes serve 64 blocks of 148 cycles in 1,184 cycles, so
+the lanes keep up even if every block costs the most measured.
+
+A block is ready once ``W >= n0 + 17 + floor(h/2)``, and ``c0 & ~15 >= n0 -
+16``. A block dispatched D chips after it became ready therefore has ``W -
+(c0 & ~15) <= D + 128``, and it can be dropped only when ``D > 2 * N_W - 48``.
+The block that waits longest is the first block of word 1 of a context
+created late. Its search job has its samples in 96 chips after that block
+starts and completes, or loses its remaining passes, by its deadline one word
+period later. A pass under way at the deadline ends within ``N_W + 25``
+cycles, and the candidates reach the controller within the peak manager's
+release limit of N_W cycles, ``2 * N_W + 25`` cycles in all, which is δ chips
+at T cycles a chip. When the context is created, that block
+has therefore waited at most ``N_W + 79 + δ`` chips. Oldest-first dispatch
+then serves it within one block period of 16 chips, because 8 lanes serve 64
+blocks within that period, and every later block of the context is 16 chips
+younger. The margin left on the ring is ``(2 * N_W - 48) - (N_W + 95 + δ) =
+N_W - 143 - δ`` chips:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 14 14 14 14 14 14
+
+   * - N_W
+     - 5.12 Mcps (δ)
+     - margin
+     - 2.56 Mcps (δ)
+     - margin
+     - 1.28 Mcps (δ)
+     - margin
+   * - 1024
+     - 25
+     - 856
+     - 13
+     - 868
+     - 7
+     - 874
+   * - 2048
+     - 50
+     - 1,855
+     - 25
+     - 1,880
+     - 13
+     - 1,892
+   * - 4096
+     - 99
+     - 3,854
+     - 50
+     - 3,903
+     - 25
+     - 3,928
+
+The margin is positive at every N_W and chip rate, so no block of an admitted
+configuration is dropped at CAPACITY 332. It is 71,048 cycles at N_W 1024 and
+5.12 Mcps, against the longest wait of a ready block measured with 64
+contexts, 4,235 cycles in ``make run-verify_full64`` and 4,241 in ``make
+run-verify_full64_seed2`` (contexts created 100 to 121 chips late), and the
+bound of 1,254 cycles for a context that has caught up. In ``make
+run-verify_lastword`` (N_W 4096, eight contexts created 0.8 word late at 83
+cycles a chip) the least margin measured at dispatch is 4,988 chips, with
+``ring - 16 - (W - (c0 & ~15))``. A CAPACITY below 332 brings the chips
+faster. At 166, the value that the random top-level tests use on even seeds,
+T is 41 at 5.12 Mcps, δ doubles, and 64 blocks of 148 cycles no longer fit in
+a block period (656 cycles). The mean costs above still fit, so only rounds
+of segment ends are late, each by at most 1,184 cycles (29 chips), which the
+margin covers.
 
 Estimator
 ---------

@@ -162,8 +162,9 @@ Second review
        over 100 µs late.
      - High
      - Each lane has two accumulators, so the word and CUW codes are
-       correlated in the same cycle, and a block costs at most 72 lane
-       cycles.
+       correlated in the same cycle, and a block was sized at 72 lane cycles
+       (measured costs in the algorithm specification, "Verification worst
+       case").
      - verify_full64, verify_lastword, top_late_find (worst report latency
        1.39 µs)
    * - 6

@@ -231,19 +231,8 @@ Weaknesses
        fixed, the three pass, and ``top_random_2`` at its default seed, whose
        carrier 12 had the same fault, now expects and finds those terminals
        and still fails only on carrier 1 (the failing test listed above).
-       random_4 at 24 counts one REJECTS more than the model on a carrier
-       without a terminal. The model runs no search job after the last beat,
-       while the block runs the last one and rejects its context when the
-       test clears CTRL.ENABLE. This is the likely cause, not a proven one.
-       random_2 at 27 counts one DROPPED_HYPS on carrier 2 (5.12 Mcps, N_W
-       1024, R 13, 120 REJECTS) where the model has none, also on a second
-       run. The model does not model drops. One count is one verification
-       block, which the algorithm specification drops only when its ring
-       word has been reopened, so that carrier's verification fell a ring
-       behind on an admitted configuration. The block adds nothing to its
-       context's sums. Every report and every other counter equals the
-       model's, so the lost block most likely belonged to a context that ended in a
-       reject. Why verification fell behind has not been analysed.
+       Two of the 27 runs have been fixed since. random_4 at 24 now passes,
+       and random_2 at 27 fails only on its false report.
    * - Noise field and queued search jobs
      - The model completes a search job once its samples are in and flags a
        noise race only within 4,000 cycles. At the least admitted CAPACITY
@@ -272,12 +261,27 @@ Weaknesses
        every reason together.
    * - Verification block cost
      - With chip-matched correlation a block at an even hypothesis reads a
-       third ring word more often. A block costs 58.6 lane cycles on average
-       and at most 73 in ``make run-verify_full64`` (76 with
-       ``verify_full64_seed2``), past the 72 cycles that the design was sized
-       for. The verification budget of 120 lane cycles a block still holds.
-       With ring writes every other cycle (``make run-verify_modes``) the
-       maximum was 103 cycles.
+       third ring word more often, and blocks whose segments end together
+       queue for the one segment-end stage. A block costs 58.6 lane cycles on
+       average and at most 76 with 64 contexts, 103 with ring writes about
+       every other cycle and 148 where the segment ends of 20 contexts meet
+       (algorithm specification, "Verification worst case"). That is past
+       the 72 cycles that the design was sized for and past 120, so a
+       caught-up block can wait up to 1,254 cycles. The ring margin left at
+       every N_W and chip rate is still positive at CAPACITY 332. Below CAPACITY 332 a round of 64 segment
+       ends no longer fits in a block period and is late by up to 1,184
+       cycles. The longest wait of a ready block has been measured only in
+       the unit bench, which creates contexts at most 0.8 word late, not at
+       the worst creation lag that the specification derives.
+   * - End of a stream in a search job
+     - The model completes a search job a fixed number of chips after its
+       samples are in (``set_search_latency``), while the block completes it
+       in cycles. When a carrier's samples stop in between, only the block
+       runs that job, and a context that it creates is rejected when
+       CTRL.ENABLE is cleared, one REJECTS more than the model. The random
+       tests extend such a stream with noise to the chip where the model
+       completes the job. The other tests that end with the shared run end
+       are not extended, and pass only while that job releases no candidate.
    * - Model and races
      - The model counts its timeout in chips and does not model scheduler
        drops. It flags events within 4,000 cycles of each other whose order

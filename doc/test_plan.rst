@@ -122,7 +122,7 @@ exists in its area's ``tests.mk``.
    * - Verification engine, 64 contexts and 8 lanes
      - ``verify_basic``, ``verify_modes``, ``verify_full64``, ``verify_backlog``,
        ``verify_basic_smem``, ``verify_full64_smem``, ``verify_rr`` (round-robin order of
-       caught-up contexts across the wrap to context 0, and the 960-cycle wait bound),
+       caught-up contexts across the wrap to context 0, and the 1,254-cycle wait bound),
        ``verify_rr_zero`` (contexts 0 and 1 ready with the others at 41 cycles a chip, so
        that the pointer comes back to 0 while context 0 waits), ``verify_rr_together`` (the
        same at 21 cycles a chip, where lanes fall free in consecutive cycles),
@@ -737,7 +737,8 @@ each fix has a test.
        each suppression, up to R+1 word periods after it was created.
      - ``controller_tomb_renew``, ``controller_tomb_race``
    * - Late detections missed the report deadline when 64 contexts started late. Each lane has
-       two accumulators, so a block costs at most 72 lane cycles.
+       two accumulators, so a block was sized at 72 lane cycles (measured costs in the
+       algorithm specification, "Verification worst case").
      - ``verify_lastword``, ``verify_lastword_smem``, ``verify_full64``, ``top_late_find``
    * - Admission charged one pass of blocking although a whole job can block. It now charges
        the complete jobs that the two-job limit can put ahead, plus one pass, counting only

@@ -75,7 +75,7 @@ module tb_verify
   localparam int RESTART_TEST = 14;
   localparam longint RESTART_CHIP = 2600;
   localparam longint IDLE_BOUND = 100;
-  localparam longint WAIT_BOUND = 960;
+  localparam longint WAIT_BOUND = 1254;
   localparam longint SCAN_LAG = 80;
   localparam longint BUSY_LAG = 300;
   localparam longint SETTLE = 1000;
@@ -630,8 +630,8 @@ module tb_verify
       end
       // Measure the ring margin left at the dispatch check, ring - 16 less W - (c0 & ~15)
       if (dut.u_dispatch.d3_valid_r && !dut.u_dispatch.d3_discard_r) begin
-        automatic longint margin = longint'(ring_len(int'(dut.u_dispatch.d3_nw_r))) - 16
-            - longint'(dut.u_dispatch.d3_word_dist_r);
+        automatic longint ring = longint'(ring_len(int'(dut.u_dispatch.d3_nw_r)));
+        automatic longint margin = ring - 16 - longint'(dut.u_dispatch.d3_word_dist_r);
         if (margin < margin_min) margin_min = margin;
       end
       if (dut.u_dispatch.fire) begin
@@ -697,6 +697,7 @@ module tb_verify
       automatic int ip = index_of[p];
       automatic longint ready = (ip >= 0) ? ready_cycle(ip, 0) : -1;
       automatic bit caught = ready >= 0 && ready_cycle(ip, 1) < 0;
+      automatic bit restarted = ip >= 0 && ctx_kill_mode[ip] == 4 && restart_cycle >= 0;
       automatic bit all_caught = 1'b1;
       for (int i = 0; i < num_ctx; i++) begin
         if (!started[i] || !caught_up[i]) all_caught = 1'b0;
@@ -706,8 +707,7 @@ module tb_verify
         $display("tb_verify: cycle %0d, every context caught up, order checked from cycle %0d",
                  cycle, settled_at);
       end
-      if (ip >= 0 && ready < 0 && block_last(ip) < MAX_CHIPS
-          && !(ctx_kill_mode[ip] == 4 && restart_cycle >= 0)) begin
+      if (ip >= 0 && ready < 0 && block_last(ip) < MAX_CHIPS && !restarted) begin
         $display("ERROR: context %0d dispatched before its block %0d was ready", p, dispatched[ip]);
         errors++;
       end
