@@ -122,13 +122,15 @@ exists in its area's ``tests.mk``.
    * - Verification engine, 64 contexts and 8 lanes
      - ``verify_basic``, ``verify_modes``, ``verify_full64``, ``verify_backlog``,
        ``verify_basic_smem``, ``verify_full64_smem``, ``verify_rr`` (round-robin order of
-       caught-up contexts across the wrap to context 0, and the 960-cycle wait bound),
+       caught-up contexts across the wrap to context 0, and the 1,254-cycle wait bound),
        ``verify_rr_zero`` (contexts 0 and 1 ready with the others at 41 cycles a chip, so
        that the pointer comes back to 0 while context 0 waits), ``verify_rr_together`` (the
        same at 21 cycles a chip, where lanes fall free in consecutive cycles),
        ``verify_chipmatch`` (even and odd h at 1.28 Mcps on idle lanes, every block
        dispatched within 100 cycles of its last chip being written, blocks that read three
-       ring words)
+       ring words), ``verify_restart`` (a carrier restarts in word 1 of its 32 contexts at 21
+       cycles a chip and their kills follow one a cycle, so that lanes take blocks of those
+       contexts after the restart, with no dropped block and a second carrier unaffected)
    * - Verification engine at its reduced layout counts
      - ``verify_small_backlog``, ``verify_small_kill``, ``verify_small_drop``,
        ``verify_small_chipmatch``, ``verify_small_kill_smem`` (nd_verify built with
@@ -770,7 +772,8 @@ each fix has a test.
        each suppression, up to R+1 word periods after it was created.
      - ``controller_tomb_renew``, ``controller_tomb_race``
    * - Late detections missed the report deadline when 64 contexts started late. Each lane has
-       two accumulators, so a block costs at most 72 lane cycles.
+       two accumulators, so a block was sized at 72 lane cycles (measured costs in the
+       algorithm specification, "Verification worst case").
      - ``verify_lastword``, ``verify_lastword_smem``, ``verify_full64``, ``top_late_find``
    * - Admission charged one pass of blocking although a whole job can block. It now charges
        the complete jobs that the two-job limit can put ahead, plus one pass, counting only
