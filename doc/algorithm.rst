@@ -339,7 +339,7 @@ end of each verification word w it applies these rules in order.
 
 1. If the CUW statistic > Th_CUW and the CUW statistic > the word's Cpre
    statistic, the context ends in PTI.
-2. Otherwise, if w = R and the Cpre statistic > Th_ver, the context ends as a
+2. Otherwise, if w = R and the Cpre statistic > Th_Cpre, the context ends as a
    reject (running).
 3. Otherwise, if w = R, it ends in MDP.
 4. Otherwise, if the Cpre statistic > Th_ver, PW is incremented.
@@ -354,7 +354,26 @@ preamble that was found in its first word reaches word R on its unique word,
 whose Cpre statistic is that of noise. The running reject gives no report and
 places no tombstone, so the search of the same word period finds the rest of
 the preamble, and its unique word ends that new context in PTI with a slot
-inside the preamble.
+inside the preamble. Rule 2 compares with Th_Cpre, the search threshold before
+any near-far raise, because only a word that the search can find again is
+worth giving up the report for. With Th_ver, the noise of a missed unique word
+would end about one real preamble in twelve of those that miss their CUW with
+no report.
+
+A running reject reaches the controller before the search of the same word
+period checks a candidate at its cell for ownership. The context's last block
+is ready once chip ``S + N_W + floor(h/2)`` is written (S the first chip of
+the word, so at most ``S + N_W + 95``), and a context that has caught up is served within the
+wait bound of the verification worst case below, about 1,500 cycles with its
+lane and the controller pipeline. The search job of that word period starts
+only once the window's last chip, ``S + N_W + 96``, is written, and a
+statistic at h leaves the search at the end of the pass that holds h, N_W + 25
+cycles a pass after the job starts. The later h is, the less the job start
+trails the context's last chip and the more passes precede h's statistic, so
+at 5.12 Mcps and N_W 1024 the check of a candidate at h comes at least 4,279
+cycles after the chip that makes the context's last block ready (one chip and
+four passes at h 190 and 191), and later at every other N_W and chip rate. A candidate at
+the cell of a running reject is therefore never suppressed by that context.
 
 When the Cpre statistic passes under rule 4, and on the final word of a PTI
 ending, the context adds the word's early, on-time and late statistics and its

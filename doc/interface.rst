@@ -584,7 +584,10 @@ Requests that meet
        of reports from endings in the same cycle is free.
    * - A candidate and a context ending at the same position in one cycle
      - Order free: the candidate is suppressed either by the live context or by
-       its tombstone.
+       its tombstone. A running reject (controller rule 2) leaves no
+       tombstone, and its ending always comes before the ownership check of a
+       candidate at its cell from the search of the same word period (see
+       the controller rules of doc/algorithm.rst).
    * - A context created, ended or given a new Cpre level within 256 cycles
        before a search job of its carrier takes its thresholds (at its first
        statistic)
