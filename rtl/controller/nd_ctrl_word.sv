@@ -91,6 +91,7 @@ module nd_ctrl_word
   logic [STAT_W-1:0] word4_scaled_r;
   logic word4_cuw_pass_r;
   logic word4_cpre_pass_r;
+  logic word4_running_r;
   logic word4_last_r;
   logic word4_md_over_r;
   logic [SIG_W-1:0] word4_sig_r;
@@ -224,6 +225,7 @@ module nd_ctrl_word
     word4_scaled_r    <= STAT_W'((40'(sidelobe_r) * 40'(word3_cpre_r)) >> 8);
     word4_cuw_pass_r  <= (word3_cuw_r > word3_thr_r.cuw) && (word3_cuw_r > word3_cpre_r);
     word4_cpre_pass_r <= word3_cpre_r > word3_thr_r.ver;
+    word4_running_r   <= word3_cpre_r > word3_thr_r.cpre;
     word4_last_r      <= word3_r.word == word3_static_r.r;
     word4_md_over_r   <= (word3_dynamic_r.md + 1'b1) > PW_W'(word3_static_r.nmd);
     word4_sig_r       <= i_sig[CTX_BITS'(word3_r.ctx)];
@@ -237,13 +239,13 @@ module nd_ctrl_word
     word4_level_scaled_r <= i_level_scaled[CTX_BITS'(word3_r.ctx)];
   end
 
-  // Apply the dwell rules and accumulate. A last word that passes Cpre but not the CUW test ends
+  // Apply the dwell rules and accumulate. A last word above Th_Cpre that fails the CUW test ends
   // the context as a running reject, with no report or tombstone, so that the search can still
-  // find the rest of the preamble.
+  // find the rest of the preamble. Th_ver would also end on the noise of a missed unique word.
   always_comb begin
     if (word4_cuw_pass_r) begin
       word4_dwell = DWELL_PTI;
-    end else if (word4_last_r && word4_cpre_pass_r) begin
+    end else if (word4_last_r && word4_running_r) begin
       word4_dwell = DWELL_RUNNING;
     end else if (word4_last_r) begin
       word4_dwell = DWELL_MDP;
