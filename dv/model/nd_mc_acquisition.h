@@ -229,7 +229,8 @@ class Acquisition {
       const WordStats& ws = stats(e.ctx.h, e.ctx.sig);
 
       const WordDecision d =
-          apply_word_rules(e.ctx, w, ws, th_ver_, th_cuw_, carrier_.sidelobe, setting_.nearfar);
+          apply_word_rules(e.ctx, w, ws, th_ver_, th_cuw_, th_cpre_, carrier_.sidelobe,
+                           setting_.nearfar);
       ++context_words;
       note_reach(i);
       if (d.ended) {

@@ -693,7 +693,8 @@ ReportFields unpack_report(const std::array<uint32_t, 8>& w) {
 // Controller rules
 
 WordDecision apply_word_rules(Context& c, int w, const WordStats& s, uint32_t th_ver,
-                              uint32_t th_cuw, uint8_t sidelobe, uint16_t nearfar) {
+                              uint32_t th_cuw, uint32_t th_cpre, uint8_t sidelobe,
+                              uint16_t nearfar) {
   WordDecision d;
   const uint32_t cpre = s.cpre();
   const uint32_t cuw = s.cuw();
@@ -716,9 +717,10 @@ WordDecision apply_word_rules(Context& c, int w, const WordStats& s, uint32_t th
     add(s.u_early, s.u_ontime, s.u_late, s.su_ontime);
     d.ended = true;
     d.ending = Ending::kPti;
-  } else if (w >= c.r && cpre > th_ver) {
-    // A last word that passes Cpre without its unique word belongs to a preamble still running,
-    // so end with no report and no tombstone and let the search find the rest of it
+  } else if (w >= c.r && cpre > th_cpre) {
+    // A last word that passes Th_Cpre without its unique word belongs to a preamble still
+    // running, so end with no report and no tombstone and let the search find the rest of it.
+    // Th_ver would also take the noise of a missed unique word.
     d.ended = true;
     d.ending = Ending::kReject;
     d.reason = Reason::kRunning;

@@ -381,7 +381,8 @@ struct WordDecision {
 // Cpre statistic by the SIDELOBE in force at the word end. A word that passes rule 4 also sets
 // the context's Cpre level, scaled by the NEARFAR in force.
 WordDecision apply_word_rules(Context& c, int w, const WordStats& s, uint32_t th_ver,
-                              uint32_t th_cuw, uint8_t sidelobe, uint16_t nearfar = 0);
+                              uint32_t th_cuw, uint32_t th_cpre, uint8_t sidelobe,
+                              uint16_t nearfar = 0);
 
 // Near-far ratio, (NEARFAR * x) >> 12 in fixed point and NEARFAR * x / 4096 in floating point
 uint32_t nearfar_scale(uint32_t x, uint16_t nearfar);

@@ -571,12 +571,12 @@ void test_controller() {
   c.live = true;
   c.r = 4;
   c.nmd = 1;
-  WordDecision d = apply_word_rules(c, 1, hit, 300, 300, 0x40);
+  WordDecision d = apply_word_rules(c, 1, hit, 300, 300, 300, 0x40);
   check(!d.ended && d.passed && c.pw == 2 && c.cpre_level == 900, "pass increments PW");
   check(c.acc_ontime == 900 && c.acc_re == 800, "pass accumulates");
-  d = apply_word_rules(c, 2, miss, 300, 300, 0x40);
+  d = apply_word_rules(c, 2, miss, 300, 300, 300, 0x40);
   check(!d.ended && c.md == 1, "miss increments MD");
-  d = apply_word_rules(c, 3, cuw, 300, 300, 0x40);
+  d = apply_word_rules(c, 3, cuw, 300, 300, 300, 0x40);
   check(d.ended && d.ending == Ending::kPti, "CUW with MD = N_MD ends in PTI");
   check(c.acc_ontime == 1700 && c.acc_early == 120 && c.acc_re == 1500 && c.cuw_level == 800,
         "PTI word adds the CUW values");
@@ -588,17 +588,17 @@ void test_controller() {
   m.live = true;
   m.r = 4;
   m.nmd = 0;
-  apply_word_rules(m, 1, hit, 300, 300, 0x40);
-  apply_word_rules(m, 2, hit, 300, 300, 0x40);
-  apply_word_rules(m, 3, hit, 300, 300, 0x40);
-  d = apply_word_rules(m, 4, miss, 300, 300, 0x40);
+  apply_word_rules(m, 1, hit, 300, 300, 300, 0x40);
+  apply_word_rules(m, 2, hit, 300, 300, 300, 0x40);
+  apply_word_rules(m, 3, hit, 300, 300, 300, 0x40);
+  d = apply_word_rules(m, 4, miss, 300, 300, 300, 0x40);
   check(d.ended && d.ending == Ending::kMdp && m.pw == 4 && m.md == 0, "word R miss ends in MDP");
 
   Context z;
   z.live = true;
   z.r = 4;
   z.nmd = 0;
-  d = apply_word_rules(z, 1, miss, 300, 300, 0x40);
+  d = apply_word_rules(z, 1, miss, 300, 300, 300, 0x40);
   check(d.ended && d.ending == Ending::kReject && d.reason == Reason::kMissed,
         "N_MD = 0 rejects at the first miss");
 
@@ -606,9 +606,9 @@ void test_controller() {
   y.live = true;
   y.r = 8;
   y.nmd = 2;
-  apply_word_rules(y, 1, miss, 300, 300, 0x40);
-  apply_word_rules(y, 2, miss, 300, 300, 0x40);
-  d = apply_word_rules(y, 3, miss, 300, 300, 0x40);
+  apply_word_rules(y, 1, miss, 300, 300, 300, 0x40);
+  apply_word_rules(y, 2, miss, 300, 300, 300, 0x40);
+  d = apply_word_rules(y, 3, miss, 300, 300, 300, 0x40);
   check(d.ended && y.md == 3, "reject once MD exceeds N_MD");
 
   std::printf("controller: rule 4 compares with Th_ver\n");
@@ -629,10 +629,10 @@ void test_controller() {
   v.live = true;
   v.r = 8;
   v.nmd = 0;
-  d = apply_word_rules(v, 1, mid, est.th_ver(np), est.th_cuw(np), 0x40);
+  d = apply_word_rules(v, 1, mid, est.th_ver(np), est.th_cuw(np), est.th_cpre(np), 0x40);
   check(d.passed && !d.ended && v.pw == 2, "3000 passes Th_ver 2500 although below Th_Cpre");
   mid.t_ontime = 2500;
-  d = apply_word_rules(v, 2, mid, est.th_ver(np), est.th_cuw(np), 0x40);
+  d = apply_word_rules(v, 2, mid, est.th_ver(np), est.th_cuw(np), est.th_cpre(np), 0x40);
   check(!d.passed && d.ended && d.reason == Reason::kMissed, "equal to Th_ver misses");
   NoiseEstimator top;
   for (auto& row : flat) row.fill(0xffffffffu);
@@ -651,8 +651,8 @@ void test_controller() {
   wide.live = true;
   wide.r = 16;
   wide.nmd = 0;
-  for (int w = 1; w <= 15; ++w) apply_word_rules(wide, w, strong, 300, 8000, 0x40);
-  d = apply_word_rules(wide, 16, strong_cuw, 300, 8000, 0x40);
+  for (int w = 1; w <= 15; ++w) apply_word_rules(wide, w, strong, 300, 8000, 300, 0x40);
+  d = apply_word_rules(wide, 16, strong_cuw, 300, 8000, 300, 0x40);
   const int64_t most_re = 16 * ((int64_t(1) << 31) - 1);
   check(d.ending == Ending::kPti && wide.acc_re == most_re &&
             wide.acc_im == -16 * (int64_t(1) << 30),
@@ -674,14 +674,14 @@ void test_controller() {
   a.nmd = 7;
   WordStats word_a;
   word_a.t_ontime = 1000;
-  apply_word_rules(a, 1, word_a, 300, 300, 0x40);
+  apply_word_rules(a, 1, word_a, 300, 300, 300, 0x40);
   check(a.last_cpre == 1000 && a.side_cpre == 250, "scaled value 250 at the word end");
   Context b = a;
   b.sig = 3;
   b.pos = 102;
   WordStats word_b;
   word_b.t_ontime = 249;
-  apply_word_rules(b, 1, word_b, 300, 300, 0x40);
+  apply_word_rules(b, 1, word_b, 300, 300, 300, 0x40);
   check(converge(a, 0, b, 1) == 1, "weaker ends as duplicate");
   b.last_cpre = 250;
   check(converge(a, 0, b, 1) == -1, "at the fraction both stay");
@@ -703,11 +703,11 @@ void test_controller() {
   b.pos = 101;
   b.words_done = 1;
   word_b.t_ontime = 400;
-  apply_word_rules(b, 2, word_b, 300, 300, 0x80);
+  apply_word_rules(b, 2, word_b, 300, 300, 300, 0x80);
   check(b.side_cpre == 200, "b scaled with the new SIDELOBE 0x80");
   check(converge(a, 0, b, 1) == -1, "400 is not below a's 250 from SIDELOBE 0x40");
   word_a.t_ontime = 1000;
-  apply_word_rules(a, 2, word_a, 300, 300, 0x80);
+  apply_word_rules(a, 2, word_a, 300, 300, 300, 0x80);
   check(a.side_cpre == 500 && converge(a, 0, b, 1) == 1,
         "a's next word end scales with 0x80, and 400 is below 500");
 }
@@ -1499,14 +1499,14 @@ void test_cuw_rule() {
   WordStats w;
   w.t_ontime = 900;
   w.u_ontime = 500;
-  WordDecision d = apply_word_rules(c, 1, w, 300, 300, 0x40, 0x100);
+  WordDecision d = apply_word_rules(c, 1, w, 300, 300, 300, 0x40, 0x100);
   check(!d.ended && d.passed && c.pw == 2, "ordinary word passes rule 4, no PTI");
   check(c.live_cpre == 900 && c.near_cpre == 56, "level 900, scaled (256 * 900) >> 12 = 56");
   w.u_ontime = 900;
-  d = apply_word_rules(c, 2, w, 300, 300, 0x40, 0x100);
+  d = apply_word_rules(c, 2, w, 300, 300, 300, 0x40, 0x100);
   check(!d.ended && d.passed && c.pw == 3, "CUW equal to Cpre is no PTI");
   w.u_ontime = 901;
-  d = apply_word_rules(c, 3, w, 300, 300, 0x40, 0x100);
+  d = apply_word_rules(c, 3, w, 300, 300, 300, 0x40, 0x100);
   check(d.ended && d.ending == Ending::kPti, "CUW above both ends in PTI");
   check(c.cuw_level == 901 && c.pw == 3, "PTI keeps PW");
 
@@ -1518,7 +1518,7 @@ void test_cuw_rule() {
   set_cpre_level(m, 4000, 0x100);
   WordStats low;
   low.t_ontime = 200;
-  d = apply_word_rules(m, 1, low, 300, 300, 0x40, 0x100);
+  d = apply_word_rules(m, 1, low, 300, 300, 300, 0x40, 0x100);
   check(!d.ended && !d.passed && m.md == 1, "miss within N_MD");
   check(m.live_cpre == 4000 && m.near_cpre == 250 && m.last_cpre == 200,
         "level and scaled value kept, latest Cpre 200");
@@ -1961,8 +1961,8 @@ void test_running_rule() {
     c.live = true;
     c.r = 4;
     c.nmd = 3;
-    for (int w = 1; w < c.r; ++w) apply_word_rules(c, w, hit, 300, 300, 0x40, 0x100);
-    return apply_word_rules(c, c.r, s, 300, 300, 0x40, 0x100);
+    for (int w = 1; w < c.r; ++w) apply_word_rules(c, w, hit, 300, 300, 300, 0x40, 0x100);
+    return apply_word_rules(c, c.r, s, 300, 300, 300, 0x40, 0x100);
   };
 
   Context run;
@@ -1983,6 +1983,16 @@ void test_running_rule() {
   d = last_word(at, edge);
   check(d.ended && d.ending == Ending::kMdp, "Cpre equal to Th_ver ends in MDP");
 
+  Context between;
+  between.live = true;
+  between.r = 4;
+  between.nmd = 3;
+  for (int w = 1; w < between.r; ++w) {
+    apply_word_rules(between, w, hit, 300, 300, 1000, 0x40, 0x100);
+  }
+  d = apply_word_rules(between, between.r, hit, 300, 300, 1000, 0x40, 0x100);
+  check(d.ended && d.ending == Ending::kMdp, "Cpre above Th_ver and below Th_Cpre ends in MDP");
+
   Context pti;
   d = last_word(cuw, pti);
   check(d.ended && d.ending == Ending::kPti && pti.acc_ontime == 3700 && pti.cuw_level == 1000,
@@ -1993,17 +2003,22 @@ void test_running_rule() {
   d = last_word(below, under);
   check(d.ended && d.reason == Reason::kRunning, "CUW equal to the word's Cpre is a running reject");
 
-  // Last word on noise with Th_ver a sixteenth of the noise, a neighbour whose near-far value
-  // would turn an MDP, one below the context's own near-far value and a weak one of another
-  // signature beside it
-  std::printf("running_rule: block model, last word passes Cpre, NEARFAR 0x100\n");
-  auto bench = [](uint8_t xi_ver) {
-    Bench b(97, 6, 8, 7, [xi_ver](CarrierConfig& c) {
+  // Last word on noise with Th_ver and Th_Cpre a sixteenth of the noise, a neighbour whose
+  // near-far value would turn an MDP, one below the context's own near-far value and a weak one
+  // of another signature beside it. A strong context far from them, loaded before the first job,
+  // raises Th_search well above the noise, so the search releases nothing although Th_Cpre is
+  // low. Its R of 16 keeps it past the timeout.
+  std::printf("running_rule: block model, last word passes Th_Cpre, NEARFAR 0x100\n");
+  auto bench = [](uint8_t xi) {
+    Bench b(97, 6, 8, 7, [xi](CarrierConfig& c) {
       c.nearfar = 0x100;
-      c.xi_cpre = 0xff;
-      c.xi_ver = xi_ver;
+      c.xi_cpre = xi;
+      c.xi_ver = xi;
       c.xi_cuw = 0xff;
     });
+    Context strong = parked(b, 5, 1600, 1, 4000000000u);
+    strong.r = 16;
+    b.model.load_context(54, strong);
     b.feed(2 * 1024 * 12);
     b.model.load_context(50, last_word_soon(b, 1, 1000, 1000));
     b.model.load_context(51, parked(b, 2, 1192, 1, 16016));
@@ -2017,12 +2032,26 @@ void test_running_rule() {
   {
     Bench b = bench(0x01);
     const uint32_t rejects = b.model.counters(6).rejects;
+    const size_t endings = b.model.endings.size();
     b.feed(2 * 100);
     b.print();
     const WordRecord* w = word_of(b.model, 50);
     const EndingRecord* e = ending_of(b.model, 50);
-    check(w && w->word == 8 && w->stats.cpre() > w->th_ver && !w->decision.passed,
-          "the last word passes Cpre and is not counted as a pass");
+    size_t released = 0;
+    for (const JobRecord& j : b.model.jobs) released += j.peaks.released.size();
+    if (!b.model.jobs.empty()) {
+      const JobRecord& j = b.model.jobs.back();
+      std::printf("  jobs %zu, released %zu, last Th_Cpre %u Th_search %u\n", b.model.jobs.size(),
+                  released, j.th_cpre, j.th_search);
+    }
+    if (w) {
+      std::printf("  word %d: Cpre %u Th_ver %u Th_Cpre %u\n", w->word, w->stats.cpre(), w->th_ver,
+                  w->th_cpre);
+    }
+    check(!b.model.jobs.empty() && released == 0, "the search releases nothing");
+    check(endings == 0 && b.model.endings.size() == 1, "no context but 50 ends");
+    check(w && w->word == 8 && w->stats.cpre() > w->th_cpre && !w->decision.passed,
+          "the last word passes Th_Cpre and is not counted as a pass");
     check(e && e->ending == Ending::kReject && e->reason == Reason::kRunning,
           "running reject, not turned near-far");
     check(b.model.counters(6).rejects == rejects + 1 && b.model.counters(6).mdps == 0 &&
@@ -2030,7 +2059,7 @@ void test_running_rule() {
           "counted in REJECTS");
     check(b.model.reports.empty() && !carrier_tomb(b.model, 6), "no report, no tombstone");
     check(b.model.contexts()[51].live && b.model.contexts()[52].live &&
-              b.model.contexts()[53].live,
+              b.model.contexts()[53].live && b.model.contexts()[54].live,
           "no convergence or near-far check after it");
   }
   {

@@ -569,13 +569,14 @@ void Model::run_word(int i) {
   if (update_close) {
     Context alt = x;
     other = apply_word_rules(alt, w, rec.stats, k.prev_noise.th_ver(params),
-                             k.prev_noise.th_cuw(params), glb_.sidelobe, k.cfg.nearfar);
+                             k.prev_noise.th_cuw(params), k.prev_noise.th_cpre(params),
+                             glb_.sidelobe, k.cfg.nearfar);
   }
 
   // Apply the word rules
   const uint32_t old_level = x.live_cpre;
-  rec.decision = apply_word_rules(x, w, rec.stats, rec.th_ver, rec.th_cuw, glb_.sidelobe,
-                                  k.cfg.nearfar);
+  rec.decision = apply_word_rules(x, w, rec.stats, rec.th_ver, rec.th_cuw, rec.th_cpre,
+                                  glb_.sidelobe, k.cfg.nearfar);
   const WordDecision& mine = rec.decision;
   const bool ending = mine.ended && mine.ending != Ending::kReject;
   if (update_close && (mine.ended != other.ended || mine.ending != other.ending ||
