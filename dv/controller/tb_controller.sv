@@ -518,9 +518,9 @@ module tb_controller;
       m[c].far_scaled = far_scale(m[c].carrier, cpre);
     end
 
-    // Find a PTI ending, or a running reject on a last word that passes Cpre
+    // Find a PTI ending, or a running reject on a last word that passes Th_Cpre
     pti = cuw > TH_CUW && cuw > cpre;
-    running = !pti && w == m[c].r && cpre > longint'(thr[m[c].carrier].ver);
+    running = !pti && w == m[c].r && cpre > longint'(thr[m[c].carrier].cpre);
 
     // Turn a PTI or MDP ending into a near-far reject on the level before this word
     if (!running && (pti || w == m[c].r)) begin

@@ -527,14 +527,18 @@ task automatic run_test();
       end
     end
     "running": begin
-      // Last words that pass Cpre without the CUW test end as running rejects, on carrier 0
+      // Last words that pass Th_Cpre without the CUW test end as running rejects, on carrier 0
       // with a plain word and on carrier 3 with a CUW statistic above Th_CUW but below the Cpre
-      // statistic. A last word that fails Cpre ends in MDP (carrier 1), and one that passes
+      // statistic. A last word that fails Th_ver ends in MDP (carrier 1), and one that passes
       // both tests ends in PTI (carrier 2).
       push_cand(0, 3, 40, 1, "PPPPPPPP");
       push_cand(1, 3, 40, 1, "PPPPPPPM");
       push_cand(2, 3, 40, 1, "PPPPPPPB");
       push_cand(3, 3, 40, 1, "PPPPPPPU");
+
+      // Words of 800 to 899 pass Th_ver (700) but not Th_Cpre (1000), so the last one ends in
+      // MDP on carrier 5
+      push_cand(5, 3, 40, 1, "PPPPPPPP", 800);
 
       // On carrier 4 the weak context's last word ends after the strong one is created and
       // before the strong one's first word ends, and is still a running reject
@@ -544,12 +548,12 @@ task automatic run_test();
       // Probe each position after its ending. Only PTI and MDP endings leave a tombstone.
       for (int c = 0; c <= 3; c++) push_cand(c, 3, 40, 9, "PPPPPPPC", 3000, 0, 10, 0, 300);
       drain();
-      expect_counts(4, 1, 3, 0);
+      expect_counts(4, 2, 3, 0);
       expect_reason(REASON_RUNNING, 3);
       expect_reason(REASON_NEARFAR, 0);
       if (turned != 0) fail($sformatf("%0d endings turned near-far, the case needs none", turned));
       if (suppressed != 2) fail($sformatf("%0d probes suppressed, the case needs 2", suppressed));
-      if (reports != 5) fail($sformatf("%0d reports, the case needs 5", reports));
+      if (reports != 6) fail($sformatf("%0d reports, the case needs 6", reports));
     end
     "live_cpre": begin
       // Create, pass, miss, end and restart contexts on several carriers, and follow the
