@@ -811,6 +811,16 @@ that is white over the two-sample-a-chip bandwidth.
 The 53 contexts that remain at the 99.9th percentile carry almost seven new
 preambles a word period across the 16 carriers.
 
+These figures were measured with controller rule 2 comparing the last word
+with Th_Cpre, and they equal those measured before the rule existed. Rule 2
+was first specified with Th_ver, and ``make mc`` then gave -20.59 dB fixed
+point, -20.67 dB floating point and a Pmd of 1.6e-2 at -21 dB (32 misses in
+2,000 trials), about 1.2 dB worse. A weak preamble whose CUW fails rule 1
+reaches word R on its unique word, whose Cpre statistic is that of noise, and
+one statistic on noise exceeds 2.5 times the noise estimate with probability
+2.0e-2 but 5.0 times with probability 1.9e-5. For that reason rule 2 compares
+with Th_Cpre.
+
 Strong preambles
 ----------------
 
@@ -1234,24 +1244,24 @@ terminal's own by the rule of Pmd, and every other PTI or MDP report is false.
      - 99 % upper limit
    * - Two terminals of one signature 10 to 60 chips apart
      - 3
-     - 41 in 2,400 trials (39 MDP with PW 2 and MD 3)
+     - 40 in 2,400 trials (39 MDP with PW 2 and MD 3)
      - 2.4e-3
-     - 3.6e-3
+     - 3.5e-3
    * - The same with offsets within ±18 kHz
      - 3
-     - 95 in 1,200 trials (87 MDP with PW 2 and MD 3, 7 PTI)
+     - 94 in 1,200 trials (87 MDP with PW 2 and MD 3, 7 PTI)
      - 1.1e-2
-     - 1.5e-2
+     - 1.4e-2
    * - The same within ±3 kHz and a third terminal of another signature
      - 3
-     - 78 in 1,200 trials (68 MDP with PW 2 and MD 3, 6 PTI)
-     - 9.3e-3
+     - 77 in 1,200 trials (68 MDP with PW 2 and MD 3, 6 PTI)
+     - 9.2e-3
      - 1.2e-2
    * - Noise alone
      - 3
      - 94 in 1,200 trials (83 MDP with PW 2 and MD 3)
      - 1.1e-2
-     - 1.5e-2
+     - 1.4e-2
    * - Noise alone
      - 2
      - 11 in 1,200 trials
@@ -1272,7 +1282,7 @@ The false reports of the pairs are not made by the pairs alone. At R 5 and
 N_MD 3 the carrier gives ten times the limit of 1e-3 on noise alone, because
 an MDP ending needs only one word above Th_ver among words 1 to 4. A live
 strong context ends such contexts near-far while it lasts, so the pairs give
-fewer false reports than noise alone. Half of theirs (20 of 41) come from the
+fewer false reports than noise alone. Half of theirs (20 of 40) come from the
 job of the preamble's last word, whose contexts outlive the strong ones. With
 offsets up to ±18 kHz, close to those of the random top-level tests, the sidelobe sums
 grow and the pairs give as many false reports as noise alone. The

@@ -75,7 +75,10 @@ Every feature below runs end to end through the ports in the top-level tests
 
 Acquisition figures are for the operating point of doc/algorithm.rst: XI_CPRE
 5.0, XI_VER 2.5, XI_CUW 5.0, N_MD 3 and NEARFAR 71 at M 256, L 16, R 8 and
-5.12 Mcps, with frequency offsets up to 3 kHz.
+5.12 Mcps, with frequency offsets up to 3 kHz. The rows of `make mc`, `make
+mc-deep` and `make mc-same-sig-context` ran with the running reject of
+controller rule 2, which compares the last word with Th_Cpre. The other rows
+ran before that rule and have not been run again.
 
 | Figure | Result | Target | Make target |
 |---|---|---|---|
