@@ -390,3 +390,118 @@ statistic and were not simulated.
      - NEARFAR is a per-carrier CFG3 field, shadowed and committed like
        XI_VER, so a write never meets live contexts.
      - back_regs_nearfar, top_nearfar_carriers
+
+Review of the running reject
+----------------------------
+
+For controller rule 2 (the running reject at word R), the requirements, the
+change to the specification and the whole of the algorithm and interface
+specifications were read. Cases were worked through the codes, the
+statistics, the peak rules, the search threshold and the controller rules at
+the operating point, at R 4 with N_MD 3 and at R 16 with N_MD 15. The miss
+rate was taken from ``model_mc_quick`` (150 trials at each of -22, -21 and
+-20 dB) and from the same run on two copies of the model that are not kept,
+one without rule 2 and one that prints every word end of the operating
+point.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 27 25
+
+   * - Case
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - 1
+     - Operating point. A preamble at -21 dB is found in its first word,
+       passes words 1 to 7, and its CUW statistic at word 8 stays below
+       Th_CUW. Before the change the context ended in MDP with a slot inside
+       the preamble, which is a detection. The Cpre statistic of the CUW word
+       is noise, and it passed Th_ver in 35 of 453 CUW words of the run (one
+       statistic exceeds 2.5 times the estimate with probability 1.95e-2, and
+       the Cpre statistic is the largest of three). The context then ends
+       running, and no later search can find the preamble, because only its
+       unique word is left. The same holds for a preamble found in words 2 to
+       N_MD + 1, whose word R follows a missed CUW, and at N_MD >= R - 1 for
+       one found in any word. The added miss rate is the CUW miss rate times
+       about 0.077. At -21 dB 31 of 151 CUWs missed, which gives about
+       1.6e-2 against the 5e-4 of ``make mc``. For the miss rate below 1e-4
+       at -19.5 dB (``make mc-deep``) to hold, at most about 1 CUW in 800
+       may miss there. This partly reopens case 1 of the first review, since
+       a noise Cpre statistic at word R again decides between a report and a
+       reject.
+     - High
+     - None yet. Rule 2 needs a test that noise passes far more rarely.
+       The rest of the preamble is found only if the search of the same word
+       passes it at Th_search, which is at least Th_Cpre, so comparing the
+       Cpre statistic of word R with Th_Cpre instead of Th_ver keeps most of
+       the rule's benefit. Noise passes Th_Cpre with a probability below
+       1e-4. The cost of that change has not been measured. The acquisition
+       figures of doc/algorithm.rst and the sure level of the top-level tests
+       were measured before the rule and must be measured again.
+     - ``model_mc_quick`` at the operating point gives 8, 4 and 2 misses at
+       -22, -21 and -20 dB, against 4, 1 and 0 on the same samples without
+       rule 2. All 9 added misses ended running. ``make mc`` and ``make
+       mc-deep`` have not been run since the change. No top-level test covers
+       it yet.
+   * - 2
+     - Two terminals A and B of one signature at one cell (within 2
+       half-chips), B starting 3 words after A and at least as strong. At
+       A's word R the Cpre statistic (B's word 6) exceeds A's CUW statistic,
+       so rule 1 fails and rule 2 ends A running. B is found in the same word
+       period and reported, and A is never reported. Before the change A
+       ended in MDP and was reported, its tombstone expired two word periods
+       later, and B was found in its word 8 and reported too. The
+       requirements list two terminals of one signature less than a segment
+       apart as a corner case.
+     - Low
+     - None. The fix of case 1 does not help, because B passes Th_Cpre.
+       With B starting 1 or 2 words after A, one of the two was lost before
+       the change as well.
+     - None yet
+   * - 3
+     - A running reject at word R and the ownership check of a candidate at
+       the same position, from the search job of the same slot, in one cycle.
+       doc/interface.rst gives the outcome as suppression by the live context
+       or by its tombstone, but a running reject places no tombstone. If the
+       check comes after the ending, the candidate takes a context, which is
+       what rule 2 relies on. If it comes before, a preamble that started in
+       the slot after the context's search slot is lost, because only its
+       unique word is left. The specification does not state the order. By
+       its timing the word end comes first. The last block of word R at h
+       needs chip ``B_R + N_W + floor(h/2)`` and the search job of the same
+       slot needs chip ``B_R + N_W + 95``. Hypothesis h leaves the search at
+       least one pass (N_W + 25 cycles) after the job starts, and three
+       passes for h of 144 or more, while a block of a context that is not
+       behind is dispatched within 960 cycles at the envelope.
+     - Low
+     - None yet. The row of doc/interface.rst should give the outcome after
+       a reject (not suppressed, and a new context), and the controller rules
+       should state that the running reject is taken before the ownership
+       check of the same slot's search at that position, with the reason
+       above.
+     - ``top_late_start`` (h 69 and 121 at M 128, in the third and fourth
+       passes). No test runs a cell near h 191.
+
+The other cases worked showed no fault. A preamble that starts at the
+context's cell in the slot after the context's search slot fills the
+context's words 1 to R. The context ends running, the search of the same word
+period is owned by nothing and finds the preamble's word R, and the new
+context ends in PTI on the CUW at its word 1 with a slot inside the
+preamble. The job's Th_search comes from Tprev or Lmax, both near the
+preamble's own statistic and scaled by NEARFAR/4096, so it does not hold the
+candidate back. That search is the preamble's last chance, and before the
+change the preamble was always lost and a false MDP reported. A preamble that
+starts later leaves the search more words.
+At the operating point a preamble found in word R - 1 or R whose CUW misses
+is rejected as missed, as before. With R 4 and N_MD 3, or R 16 and N_MD 15,
+every false context still reaches word R, and rule 2 turns about 8 % of
+their false MDP reports into rejects. A sidelobe context of a strong terminal
+ends near-far before word R at the recommended NEARFAR, and at NEARFAR 0 it
+ends running instead of in MDP while the terminal lasts. A reconfiguration,
+a disable or the timeout that meets word R ends the context once as a
+reject, and the timeout expires about one word period after word R. A context
+that ends running is no longer live, so it takes no part in the convergence
+or near-far check of that word end. In every case worked each context ended
+once within R+1 word periods, and no preamble was reported twice.

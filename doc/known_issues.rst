@@ -215,6 +215,20 @@ Weaknesses
        The random top-level tests give carriers of L 16 N_MD 3 with R from 4
        to 7, and the false MDP of ``top_random_2`` at TOP_SEED=13 is of this
        kind (PW 2, MD 3).
+   * - Running reject after a missed CUW
+     - Controller rule 2 ends a context as a running reject when its word R
+       passes Th_ver without the CUW rule. A preamble found in one of its
+       first N_MD + 1 words whose CUW misses Th_CUW reaches word R on noise,
+       which passes Th_ver in about 8 % of words, and is then lost where it
+       used to end in MDP. ``model_mc_quick`` at the operating point gives
+       8, 4 and 2 misses in 150 trials at -22, -21 and -20 dB, against 4, 1
+       and 0 on the same samples without the rule. The acquisition figures
+       of doc/algorithm.rst (``make mc``) and the miss rate below 1e-4 at
+       -19.5 dB behind the sure level of the top-level tests (``make
+       mc-deep``) were measured before the rule and have not been run since.
+       The rule also loses a terminal when a second one of its signature
+       starts at its cell a few words later and is at least as strong
+       (doc/design_review.rst, "Review of the running reject").
    * - Random seeds outside ``make test``
      - Of 27 runs of the random top-level tests at TOP_SEED 20 to 27, 19
        passed. random_2 at 25, random_3 at 24 and 26 and the second error of
@@ -270,8 +284,9 @@ Weaknesses
        about one word (N_W cycles), the peak manager cuts the release short
        and counts the rest as dropped candidates.
    * - Reject reason not visible
-     - The reason of a reject (missed, timeout, reconfigured, disabled,
-       duplicate, near-far, displaced) is kept inside the controller. REJECTS counts
+     - The reason of a reject (missed, running, timeout, reconfigured,
+       disabled, duplicate, near-far, displaced) is kept inside the
+       controller. REJECTS counts
        every reason together.
    * - Verification block cost
      - With chip-matched correlation a block at an even hypothesis reads a
