@@ -137,7 +137,9 @@ exists in its area's ``tests.mk``.
      - ``controller_pti``, ``controller_mdp``, ``controller_reject``, ``controller_nmd0``,
        ``controller_timeout``, ``controller_random``, ``controller_ver_rule`` (a Cpre statistic
        between Th_ver and Th_Cpre), ``controller_dp_full`` (16 full-scale words in the 36-bit
-       on-time sum), ``top_endings``
+       on-time sum), ``controller_running`` (last words that pass Cpre but not the CUW test end
+       as running rejects with no report, tombstone or near-far comparison, and last words end
+       in MDP when they fail Cpre and in PTI when they pass both tests), ``top_endings``
    * - Displacement of a context that missed a word and never passed one
      - ``controller_displace``, ``controller_displace_wait``, ``controller_displace_guard``,
        ``controller_displace_race``, ``controller_displace_restart``, ``controller_random``,
@@ -928,6 +930,9 @@ The results are written to ``build/cov/summary.txt``, the merged data to
    * - ``c_ctrl_pti``, ``c_ctrl_mdp``, ``c_ctrl_reject``
      - ``nd_controller``
      - A context ends in PTI, MDP or reject.
+   * - ``c_ctrl_running``
+     - ``nd_controller``
+     - A context ends as a running reject.
    * - ``c_ctrl_all_busy``
      - ``nd_controller``
      - A candidate is dropped because every context is busy.

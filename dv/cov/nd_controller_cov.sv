@@ -6,6 +6,7 @@ module nd_controller_cov (
     input logic i_pti,
     input logic i_mdp,
     input logic i_reject,
+    input logic i_running,
     input logic i_drop_cand,
     input logic i_kill,
     input logic i_ending_stall
@@ -17,6 +18,8 @@ module nd_controller_cov (
   cover property (@(posedge i_clk) disable iff (!i_rst_n) i_mdp);
   c_ctrl_reject :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) i_reject);
+  c_ctrl_running :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_running);
   c_ctrl_all_busy :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) i_drop_cand);
   c_ctrl_kill :
@@ -34,6 +37,7 @@ bind nd_controller nd_controller_cov u_cov (
     .i_pti(o_evt_pti.valid),
     .i_mdp(o_evt_mdp.valid),
     .i_reject(o_evt_reject.valid),
+    .i_running(word_apply && word_dwell == DWELL_RUNNING),
     .i_drop_cand(o_evt_drop_cand.valid),
     .i_kill(o_ctx_kill_valid),
     .i_ending_stall(o_ending_valid && !i_ending_ready)
