@@ -83,7 +83,7 @@ void run_random(Env& env, uint64_t seed) {
   // that job. The block completes it in cycles and the model in chips, so without more chips
   // only the block would release its candidates.
   std::vector<bool> end_checked(carriers.size(), false);
-  auto extend_end = [&](const Carrier& k) {
+  auto extend_end = [&](const ScenarioCarrier& k) {
     const int c = k.number;
     const nd::Model::Restart& last = env.model.restarts[c].back();
     if (!last.running) return;
