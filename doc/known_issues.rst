@@ -14,17 +14,6 @@ Failing tests and surviving mutants
 
    * - Item
      - Reason
-   * - ``top_verify_load``
-     - The first of its three gateway code writes, with 64 contexts live and
-       14 chips before a slot boundary of carrier 2, counts one DROPPED_HYPS
-       on carrier 0, within 280 cycles of the write, where the model has none. The writes 150 and 600 chips
-       before a boundary count none, and so do the same load with no restart
-       (``top_verify_load_aligned``) and with a commit that restarts carrier 2
-       alone (``top_verify_load_commit``). One count is one verification
-       block, which the specification drops only when its ring word has been
-       reopened. ``top_random_2`` at TOP_SEED=27 has the same symptom at its
-       own code write (see Random seeds outside make test). The cause inside
-       the block has not been found.
    * - Two mutants waived
      - m23 (the reset value of a peak job's quiet flag, which is cleared at
        every job start before it is read) and m29 (a loop in nd_ingress that
