@@ -25,15 +25,18 @@ Constraints
    * - Clock uncertainty, hold
      - 20 ps
      - A margin for the clock tree estimate only
-   * - Input and output delay, max
+   * - Input delay, max
+     - 940 ps (40 % of the period) after the clock at a register of the unit
+     - Logic of the neighbouring unit, whose flop is on the same tree
+   * - Output delay, max
      - 940 ps (40 % of the period)
      - Logic of the neighbouring unit
    * - Input delay, min
-     - 141 ps (6 % of the period)
-     - Clock insertion delay of the launching flop plus clock-to-Q
+     - 41 ps after the clock at a register of the unit
+     - Clock-to-Q of the launching flop, which is on the same tree
    * - Output delay, min
      - -94 ps (-4 % of the period)
-     - Clock insertion delay of the capturing flop
+     - Clock insertion delay of the capturing flop, taken as 100 ps
 
 Hold has its own uncertainty because a hold check compares the launch and the
 capture on the same clock edge, so the cycle jitter that the setup figure holds
@@ -41,14 +44,93 @@ does not apply, and after clock tree synthesis the real skew is propagated.
 With 50 ps on hold as well, every short register-to-register path at the fast
 corner had to arrive 50 ps after the skew, and hold repair padded nearly every
 path (18,187 buffers in nd_controller at clock tree synthesis). The clock, the
-setup uncertainty and the port delays are unchanged.
+setup uncertainty and the port delays stayed as they were in that change.
 
-The minimum delays model a port that faces a flop of another unit on the same
-clock tree. The unit trees measured about 100 ps of insertion delay at the fast
-corner. With a 30 ps minimum input delay the flow had to repair up to 180 ps of
-hold on the inputs of nd_estimator and nd_noise, and both layouts stopped at the
-hold buffer limit. The only exception in the synthesis timing is the false path
+The input delays model a port that is driven by a flop of another unit on the
+same clock tree, so they are referred to the clock pin of one register of the
+unit (``-reference_pin``, the first register that ``all_registers`` returns),
+and the neighbour's flop is taken to be as late as that register at each
+corner. OpenSTA keeps one reference pin for the minimum and the maximum delay
+of a port, so the input maximum is referred as well. Its setup check is then
+stricter than with an absolute delay by the insertion delay of that register,
+and it is the check that synthesis makes with ideal clocks. The outputs keep
+absolute delays, because a referred maximum would relax their setup check by
+the same amount. The only exception in the synthesis timing is the false path
 from ``i_rst_n``, because the reset net is not buffered before placement.
+
+The earlier constraint gave the input delays as 141 ps (minimum) and 940 ps
+(maximum) after the ideal clock edge. The minimum assumed 100 ps of insertion
+delay at the fast corner, which the trees of the small units had, and the
+present minimum is that figure less 100 ps. With a 30 ps minimum input delay
+before that, the flow had to repair up to 180 ps of hold on the inputs of
+nd_estimator and nd_noise, and both layouts stopped at the hold buffer limit.
+The absolute minimum did not follow the tree of a larger unit. nd_peak at
+``CANDIDATES 8 CONTEXTS 4 TOMBSTONES 4 STAT_LANES 2`` (47,182 cells) was laid
+out through clock tree synthesis without its hold repair
+(``SKIP_CTS_REPAIR_TIMING=1``) and timed on that database with placement
+parasitics, once with each constraint. The referred run was timed with the
+outputs absolute as they are now.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Absolute, WC
+     - Absolute, BC
+     - Referred, WC
+     - Referred, BC
+   * - Clock insertion delay, earliest and latest register (ps)
+     - 296.6 and 350.0
+     - 198.8 and 242.6
+     - 297.4 and 347.2
+     - 198.4 and 240.1
+   * - Hold endpoints below zero
+     - 314, all from inputs
+     - 329, 321 from inputs
+     - 0
+     - 21, all between registers
+   * - Worst hold slack from an input (ps)
+     - -193.0
+     - -97.7
+     - +17.8
+     - +13.2
+   * - Worst hold slack between registers (ps)
+     - +23.3
+     - -9.6
+     - +26.1
+     - -5.8
+   * - Worst hold slack at an output (ps)
+     - +326.2
+     - +162.8
+     - +324.7
+     - +161.7
+   * - Worst setup slack from an input (ps)
+     - +436.9
+     - +971.6
+     - +104.0
+     - +756.5
+
+Every failing input is registered directly (``i_stat`` to ``stat_r`` was the
+worst). Its data left the port at 141 ps, while the capturing flop took its
+clock 231 ps (BC) to 341 ps (WC) after the edge, so the check asked the
+neighbour's flop to launch 100 to 250 ps ahead of every flop of the unit on the
+same tree. The few register pairs below zero are the skew between two branches
+of the tree, which is what the hold repair of clock tree synthesis is for. The
+referred input minimum is looser than the absolute one by the insertion delay
+of the reference register less 100 ps, which is 112 ps at BC and 212 ps at WC
+in this unit (the register takes its clock at 211.6 and 312.1 ps). It is
+tighter than before wherever the tree is faster than 100 ps.
+
+The seven units that pass below (nd_codegen, nd_report_dma, nd_estimator,
+nd_ingress, nd_noise, nd_scheduler and nd_verify) were laid out under the
+absolute input delays and have not been laid out again. Their outputs and
+their paths between registers are checked as they are now. At their inputs,
+the hold check asked the data to arrive 141 ps after the ideal edge at both
+corners, which is stricter than the referred check wherever their tree is
+slower than 100 ps, so hold repair added buffers there that the referred check
+does not need. Their input setup check allowed the insertion
+delay of the capturing flop more than the referred check does, so their input
+setup slack under the present constraint is not measured.
 
 Commands
 --------

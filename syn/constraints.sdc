@@ -8,13 +8,23 @@ create_clock -name core_clock -period $clk_period $clk_port
 set_clock_uncertainty -setup 50 [get_clocks core_clock]
 set_clock_uncertainty -hold 20 [get_clocks core_clock]
 
-# Ports take 40 percent of the period outside
+# Every input comes from a flop of a neighbouring unit on the same clock tree. Refer the input
+# delays to the clock pin of one register of this unit, which is as late as that flop at either
+# corner. Absolute minimum delays failed hold on every directly registered input of a large
+# unit, whose flops take the clock 200 to 350 ps after the edge. OpenSTA keeps one reference pin
+# for the minimum and the maximum of a port, so the input maximum is referred as well, which
+# makes its setup check stricter by the insertion delay.
 set inputs [delete_from_list [all_inputs] $clk_port]
-set_input_delay -max [expr {$clk_period * 0.4}] -clock core_clock $inputs
+set reference [lindex [all_registers -clock_pins] 0]
+
+# Ports take 40 percent of the period outside
+set_input_delay -max [expr {$clk_period * 0.4}] -clock core_clock -reference_pin $reference $inputs
 set_output_delay -max [expr {$clk_period * 0.4}] -clock core_clock [all_outputs]
 
-# Every port meets a flop of a neighbouring unit on the same clock tree, whose insertion
-# delay is about 100 ps at the fast corner. It delays the earliest input by that much plus
-# clock-to-Q, and it delays the capture of an output, hence the negative minimum.
-set_input_delay -min [expr {$clk_period * 0.06}] -clock core_clock $inputs
+# The input minimum is clock-to-Q of the neighbour's flop, the earlier absolute 141 ps less the
+# 100 ps of fast-corner insertion delay that it held. Outputs stay absolute, with the capturing
+# flop at 100 ps, because a reference pin would move their maximum as well and relax its setup
+# check by the insertion delay.
+set_input_delay -min [expr {$clk_period * 0.06 - 100}] -clock core_clock -reference_pin $reference \
+    $inputs
 set_output_delay -min [expr {-$clk_period * 0.04}] -clock core_clock [all_outputs]
