@@ -606,14 +606,14 @@ not be a power of two.
      - ``CONTEXTS 4 TOMBSTONES 4``
      - 137,062 and 35,849
    * - nd_search
-     - ``LANES 12``
-     - 133,656 and 38,106
+     - ``LANES 6``
+     - 133,656 and 22,485
    * - nd_scheduler
      - ``CARRIERS 8``
      - 67,031 and 35,793
    * - nd_peak
-     - ``CANDIDATES 8 CONTEXTS 16 TOMBSTONES 16 STAT_LANES 2``
-     - 74,788 and 39,199
+     - ``CANDIDATES 2 CONTEXTS 2 TOMBSTONES 2 STAT_LANES 2``
+     - 74,788 and 36,281
    * - nd_verify
      - ``LANES 2 CONTEXTS 2 CARRIERS 2 STATE_ROWS 64``
      - 124,956 and 35,687
@@ -635,6 +635,18 @@ hour, so its open ring words, AGC, slot timing and write positions are laid
 out for nine carriers (27,139 cells at ``CARRIERS 8``, 36,611 at ``CARRIERS
 10``). nd_controller is laid out at 4 contexts and 4 tombstones (35,849 cells;
 49,865 at 8 and 8).
+
+The reduced figures of nd_search and nd_peak are from commit 0595055, and
+their full-size figures from earlier runs. nd_search had 17,162 cells at
+``LANES 4``. Six lanes keep the sample and code lines, the feed, the lane
+accumulators, the offer merge and the pass control at full width. They hold
+no lane above 31, whose only difference is that its valid bit also needs a
+pass wider than M = 128. nd_peak is at the smallest size that its size check
+allows (two candidates, two contexts and two tombstones, two statistic lanes),
+and it stays above 36,000 cells because the job states, the rule history, the
+near-far rules and the per-carrier thresholds do not depend on these counts. It
+had 40,325 cells at ``CANDIDATES 4 CONTEXTS 4 TOMBSTONES 4`` and 47,182 at
+``CANDIDATES 8 CONTEXTS 4 TOMBSTONES 4``, both with two statistic lanes.
 
 The mask that drops a tombstone hit placed anew after the ownership scan read
 it brings nd_peak at its layout size from 39,485 to 40,041 cells, with no
