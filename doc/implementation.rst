@@ -643,8 +643,9 @@ accumulators, the offer merge and the pass control at full width. They hold
 no lane above 31, whose only difference is that its valid bit also needs a
 pass wider than M = 128. nd_peak is at the smallest size that its size check
 allows (two candidates, two contexts and two tombstones, two statistic lanes),
-and it stays above 36,000 cells because the job states, the rule history, the
-near-far rules and the per-carrier thresholds do not depend on these counts. It
+and it stays above 36,000 cells because much of it does not depend on these
+counts, for example the near-far state and threshold select of each of the 16
+carriers and the two job states. It
 had 40,325 cells at ``CANDIDATES 4 CONTEXTS 4 TOMBSTONES 4`` and 47,182 at
 ``CANDIDATES 8 CONTEXTS 4 TOMBSTONES 4``, both with two statistic lanes.
 
