@@ -3,9 +3,11 @@
 module nd_carrier_counters
   import nd_pkg::*;
 #(
-    parameter int unsigned NUM_COUNTERS = 7,
-    parameter int unsigned COUNT_W = 32,
-    parameter int unsigned INDEX_W = 3
+    parameter  int unsigned CARRIERS     = NUM_CARRIERS,
+    parameter  int unsigned NUM_COUNTERS = 7,
+    parameter  int unsigned COUNT_W      = 32,
+    parameter  int unsigned INDEX_W      = 3,
+    localparam int unsigned CARRIER_BITS = $clog2(CARRIERS)
 ) (
     input  logic                 i_clk,
     input  logic                 i_rst_n,
@@ -21,7 +23,7 @@ module nd_carrier_counters
     input  logic                 i_clear,
     input  logic [CARRIER_W-1:0] i_clear_carrier,
     input  logic [  INDEX_W-1:0] i_clear_index,
-    output logic [  COUNT_W-1:0] o_count          [NUM_CARRIERS][NUM_COUNTERS]
+    output logic [  COUNT_W-1:0] o_count          [CARRIERS][NUM_COUNTERS]
 );
 
   localparam int unsigned AMOUNT_W = 9;
@@ -37,36 +39,48 @@ module nd_carrier_counters
     CNT_OVERFLOWS
   } counter_e;
 
-  logic [COUNT_W-1:0] count_r[NUM_CARRIERS][NUM_COUNTERS];
+  logic [COUNT_W-1:0] count_r[CARRIERS][NUM_COUNTERS];
+
+  // Index of a carrier's own counters. A reduced build folds the carriers above its size onto
+  // the lower ones.
+  function automatic logic [CARRIER_BITS-1:0] state_index(logic [CARRIER_W-1:0] carrier);
+    if ((CARRIERS & (CARRIERS - 1)) == 0) return CARRIER_BITS'(carrier);
+    return CARRIER_BITS'(32'(carrier) % CARRIERS);
+  endfunction
 
   // Amount of one event for one carrier
   function automatic logic [AMOUNT_W-1:0] event_amount(evt_t event_in,
-                                                       logic [CARRIER_W-1:0] carrier);
-    return (event_in.valid && event_in.carrier == carrier) ? AMOUNT_W'(event_in.amount) : '0;
+                                                       logic [CARRIER_BITS-1:0] carrier);
+    return (event_in.valid && state_index(event_in.carrier) == carrier) ?
+        AMOUNT_W'(event_in.amount) : '0;
   endfunction
+
+  // Fold the carrier of a clear
+  logic [CARRIER_BITS-1:0] clear_carrier;
+  assign clear_carrier = state_index(i_clear_carrier);
 
   // Add every source, a clear that meets an increment keeps the increment
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      for (int c = 0; c < NUM_CARRIERS; c++) begin
+      for (int c = 0; c < CARRIERS; c++) begin
         for (int k = 0; k < NUM_COUNTERS; k++) begin
           count_r[c][k] <= '0;
         end
       end
     end else begin
-      for (int c = 0; c < NUM_CARRIERS; c++) begin
+      for (int c = 0; c < CARRIERS; c++) begin
         logic [AMOUNT_W-1:0] amount[NUM_COUNTERS];
-        amount[CNT_DETECTS] = event_amount(i_evt_pti, CARRIER_W'(c));
-        amount[CNT_MDPS] = event_amount(i_evt_mdp, CARRIER_W'(c));
-        amount[CNT_REJECTS] = event_amount(i_evt_reject, CARRIER_W'(c));
-        amount[CNT_DROPPED_HYPS] = event_amount(i_evt_drop_hyp_s, CARRIER_W'(c)) +
-            event_amount(i_evt_drop_hyp_v, CARRIER_W'(c));
-        amount[CNT_DROPPED_CANDS] = event_amount(i_evt_drop_cand_p, CARRIER_W'(c)) +
-            event_amount(i_evt_drop_cand_c, CARRIER_W'(c));
-        amount[CNT_DISCARDS] = event_amount(i_evt_discard, CARRIER_W'(c));
-        amount[CNT_OVERFLOWS] = event_amount(i_evt_overflow, CARRIER_W'(c));
+        amount[CNT_DETECTS] = event_amount(i_evt_pti, CARRIER_BITS'(c));
+        amount[CNT_MDPS] = event_amount(i_evt_mdp, CARRIER_BITS'(c));
+        amount[CNT_REJECTS] = event_amount(i_evt_reject, CARRIER_BITS'(c));
+        amount[CNT_DROPPED_HYPS] = event_amount(i_evt_drop_hyp_s, CARRIER_BITS'(c)) +
+            event_amount(i_evt_drop_hyp_v, CARRIER_BITS'(c));
+        amount[CNT_DROPPED_CANDS] = event_amount(i_evt_drop_cand_p, CARRIER_BITS'(c)) +
+            event_amount(i_evt_drop_cand_c, CARRIER_BITS'(c));
+        amount[CNT_DISCARDS] = event_amount(i_evt_discard, CARRIER_BITS'(c));
+        amount[CNT_OVERFLOWS] = event_amount(i_evt_overflow, CARRIER_BITS'(c));
         for (int k = 0; k < NUM_COUNTERS; k++) begin
-          if (i_clear && i_clear_carrier == CARRIER_W'(c) && i_clear_index == INDEX_W'(k)) begin
+          if (i_clear && clear_carrier == CARRIER_BITS'(c) && i_clear_index == INDEX_W'(k)) begin
             count_r[c][k] <= COUNT_W'(amount[k]);
           end else begin
             count_r[c][k] <= count_r[c][k] + COUNT_W'(amount[k]);

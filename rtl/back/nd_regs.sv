@@ -3,7 +3,10 @@
 module nd_regs
   import nd_pkg::*;
   import nd_regs_pkg::*;
-(
+#(
+    parameter  int unsigned CARRIERS     = NUM_CARRIERS,
+    localparam int unsigned CARRIER_BITS = $clog2(CARRIERS)
+) (
     input logic i_clk,
     input logic i_rst_n,
 
@@ -128,6 +131,7 @@ module nd_regs
   logic pslverr_r;
   logic [APB_DATA_W-1:0] prdata_r;
   logic [CARRIER_W-1:0] commit_carrier_r;
+  logic [CARRIER_BITS-1:0] commit_index;
   logic commit_bad_fields_r;
 
   // Global registers
@@ -151,19 +155,19 @@ module nd_regs
   logic [COUNT_W-1:0] report_drops_r;
 
   // Carrier registers
-  logic [CFG0_W-1:0] shadow0_r[NUM_CARRIERS];
-  logic [CFG1_W-1:0] shadow1_r[NUM_CARRIERS];
-  logic [CFG2_W-1:0] shadow2_r[NUM_CARRIERS];
-  logic [CFG3_W-1:0] shadow3_r[NUM_CARRIERS];
-  logic [CFG0_W-1:0] active0_r[NUM_CARRIERS];
-  logic [CFG1_W-1:0] active1_r[NUM_CARRIERS];
-  logic [CFG2_W-1:0] active2_r[NUM_CARRIERS];
-  logic [CFG3_W-1:0] active3_r[NUM_CARRIERS];
-  logic pending_r[NUM_CARRIERS];
-  logic [COUNT_W-1:0] counter_r[NUM_CARRIERS][NUM_COUNTERS];
+  logic [CFG0_W-1:0] shadow0_r[CARRIERS];
+  logic [CFG1_W-1:0] shadow1_r[CARRIERS];
+  logic [CFG2_W-1:0] shadow2_r[CARRIERS];
+  logic [CFG3_W-1:0] shadow3_r[CARRIERS];
+  logic [CFG0_W-1:0] active0_r[CARRIERS];
+  logic [CFG1_W-1:0] active1_r[CARRIERS];
+  logic [CFG2_W-1:0] active2_r[CARRIERS];
+  logic [CFG3_W-1:0] active3_r[CARRIERS];
+  logic pending_r[CARRIERS];
+  logic [COUNT_W-1:0] counter_r[CARRIERS][NUM_COUNTERS];
 
   // Control outputs
-  logic restart_r[NUM_CARRIERS];
+  logic restart_r[CARRIERS];
   logic build_r;
   logic build_after_reset_r;
   logic axi_err_clear_r;
@@ -171,6 +175,7 @@ module nd_regs
 
   // Transfer decode
   decode_t access;
+  logic [CARRIER_BITS-1:0] access_index;
   logic access_first;
   logic access_done;
   logic write_fire;
@@ -195,11 +200,18 @@ module nd_regs
   // Write events
   logic gold_write;
   logic enable_change;
-  logic apply[NUM_CARRIERS];
+  logic apply[CARRIERS];
   logic [ERROR_W-1:0] error_set;
   logic [ERROR_W-1:0] error_clear;
   logic [INT_W-1:0] int_status;
   logic [INT_W-1:0] int_status_nxt;
+
+  // Index of a carrier's own registers. A reduced build folds the carriers above its size onto
+  // the lower ones.
+  function automatic logic [CARRIER_BITS-1:0] state_index(logic [CARRIER_W-1:0] carrier);
+    if ((CARRIERS & (CARRIERS - 1)) == 0) return CARRIER_BITS'(carrier);
+    return CARRIER_BITS'(32'(carrier) % CARRIERS);
+  endfunction
 
   // Split an address into register kind, carrier and counter
   function automatic decode_t decode(logic [APB_ADDR_W-1:2] addr);
@@ -331,6 +343,8 @@ module nd_regs
 
   // Decode the transfer on the bus
   assign access = decode(i_apb_paddr[APB_ADDR_W-1:2]);
+  assign access_index = state_index(access.carrier);
+  assign commit_index = state_index(commit_carrier_r);
   assign access_first = i_apb_psel && i_apb_penable && (apb_state_r == APB_IDLE);
   assign access_done = i_apb_psel && i_apb_penable && pready_r;
   assign write_fire = access_done && i_apb_pwrite && !pslverr_r;
@@ -355,7 +369,7 @@ module nd_regs
         refuse = refuse || (i_apb_pwdata[15:0] < RING_SIZE_MIN) || ctrl_dma_enable_r ||
             (i_apb_pwdata[15:0] <= i_dma_status.wr_index) || (i_apb_pwdata[15:0] <= ring_rd_r);
         REG_G_RING_RD: refuse = refuse || (i_apb_pwdata[15:0] >= ring_size_r);
-        REG_CFG0, REG_CFG1, REG_CFG2, REG_CFG3: refuse = refuse || pending_r[access.carrier];
+        REG_CFG0, REG_CFG1, REG_CFG2, REG_CFG3: refuse = refuse || pending_r[access_index];
         default: ;
       endcase
     end
@@ -385,25 +399,25 @@ module nd_regs
       REG_G_COAL_TIMER: read_value = coal_timer_r;
       REG_G_REPORTS: read_value = i_dma_status.reports;
       REG_G_REPORT_DROPS: read_value = report_drops_r;
-      REG_CFG0: read_value = 32'(shadow0_r[access.carrier]);
-      REG_CFG1: read_value = 32'(shadow1_r[access.carrier]);
-      REG_CFG2: read_value = 32'(shadow2_r[access.carrier]);
-      REG_CFG3: read_value = 32'(shadow3_r[access.carrier]);
+      REG_CFG0: read_value = 32'(shadow0_r[access_index]);
+      REG_CFG1: read_value = 32'(shadow1_r[access_index]);
+      REG_CFG2: read_value = 32'(shadow2_r[access_index]);
+      REG_CFG3: read_value = 32'(shadow3_r[access_index]);
       REG_CSTATUS:
       read_value = 32'({
-        i_thr[access.carrier].valid, pending_r[access.carrier], i_active[access.carrier]
+        i_thr[access.carrier].valid, pending_r[access_index], i_active[access.carrier]
       });
       REG_NOISE: read_value = i_thr[access.carrier].noise;
       REG_GAIN: read_value = 32'(i_gain[access.carrier]);
-      REG_ACTIVE_CFG0: read_value = 32'(active0_r[access.carrier]);
-      REG_COUNTER: read_value = counter_r[access.carrier][access.counter];
+      REG_ACTIVE_CFG0: read_value = 32'(active0_r[access_index]);
+      REG_COUNTER: read_value = counter_r[access_index][access.counter];
       default: read_value = '0;
     endcase
   end
 
   // Start the check on a COMMIT write of a carrier with no commit pending
   assign admission_start = access_first && i_apb_pwrite && (access.kind == REG_COMMIT) &&
-      !refuse && i_apb_pwdata[0] && !pending_r[access.carrier];
+      !refuse && i_apb_pwdata[0] && !pending_r[access_index];
 
   // Sequence the APB transfer, one wait state or the commit check
   always_ff @(posedge i_clk) begin
@@ -420,10 +434,10 @@ module nd_regs
             apb_state_r <= APB_COMMIT;
             commit_carrier_r <= access.carrier;
             commit_bad_fields_r <= !fields_legal(
-                shadow0_r[access.carrier],
-                shadow1_r[access.carrier],
-                shadow2_r[access.carrier],
-                shadow3_r[access.carrier]
+                shadow0_r[access_index],
+                shadow1_r[access_index],
+                shadow2_r[access_index],
+                shadow3_r[access_index]
             );
           end else if (access_first) begin
             apb_state_r <= APB_DONE;
@@ -462,8 +476,11 @@ module nd_regs
   // Offer each carrier its new, pending or active configuration
   always_comb begin
     for (int c = 0; c < NUM_CARRIERS; c++) begin
+      logic [CARRIER_BITS-1:0] index;
       logic [CFG0_W-1:0] cfg0;
-      cfg0 = (pending_r[c] || (c == int'(commit_carrier_r))) ? shadow0_r[c] : active0_r[c];
+      index = state_index(CARRIER_W'(c));
+      cfg0 = (pending_r[index] || (c == int'(commit_carrier_r))) ? shadow0_r[index] :
+          active0_r[index];
       candidate_enable[c] = cfg0[CFG0_ENABLE];
       candidate_rate[c] = rate_e'(cfg0[CFG0_RATE_LSB+:2]);
       candidate_nw[c] = nw_e'(cfg0[CFG0_NW_LSB+:2]);
@@ -498,7 +515,7 @@ module nd_regs
   // Decide the commit outcome
   logic commit_admitted;
   logic commit_disables;
-  assign commit_disables = !shadow0_r[commit_carrier_r][CFG0_ENABLE];
+  assign commit_disables = !shadow0_r[commit_index][CFG0_ENABLE];
   assign commit_admitted = (apb_state_r == APB_COMMIT) && admission_done && !commit_bad_fields_r &&
       (admission_ok || commit_disables);
 
@@ -609,7 +626,7 @@ module nd_regs
   // Write shadows, apply pending commits and restart carriers
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      for (int c = 0; c < NUM_CARRIERS; c++) begin
+      for (int c = 0; c < CARRIERS; c++) begin
         shadow0_r[c] <= CFG0_RESET;
         shadow1_r[c] <= CFG1_RESET;
         shadow2_r[c] <= CFG2_RESET;
@@ -622,8 +639,8 @@ module nd_regs
         restart_r[c] <= 1'b0;
       end
     end else begin
-      for (int c = 0; c < NUM_CARRIERS; c++) begin
-        if (write_fire && access.carrier == CARRIER_W'(c)) begin
+      for (int c = 0; c < CARRIERS; c++) begin
+        if (write_fire && access_index == CARRIER_BITS'(c)) begin
           unique case (access.kind)
             REG_CFG0: shadow0_r[c] <= wdata0;
             REG_CFG1: shadow1_r[c] <= wdata1;
@@ -640,7 +657,7 @@ module nd_regs
         end
         if (apply[c]) begin
           pending_r[c] <= 1'b0;
-        end else if (commit_admitted && commit_carrier_r == CARRIER_W'(c)) begin
+        end else if (commit_admitted && commit_index == CARRIER_BITS'(c)) begin
           pending_r[c] <= 1'b1;
         end
         restart_r[c] <= apply[c] || gold_write || enable_change;
@@ -650,7 +667,7 @@ module nd_regs
 
   // Apply a pending commit where the ingress allows it, unless the carrier restarts
   always_comb begin
-    for (int c = 0; c < NUM_CARRIERS; c++) begin
+    for (int c = 0; c < CARRIERS; c++) begin
       apply[c] = i_commit_ready[c] && pending_r[c] && !restart_r[c];
     end
   end
@@ -668,6 +685,7 @@ module nd_regs
 
   // Count carrier events
   nd_carrier_counters #(
+      .CARRIERS    (CARRIERS),
       .NUM_COUNTERS(NUM_COUNTERS),
       .COUNT_W     (COUNT_W),
       .INDEX_W     (3)
@@ -692,9 +710,11 @@ module nd_regs
   // Drive the outputs
   always_comb begin
     for (int c = 0; c < NUM_CARRIERS; c++) begin
-      o_cfg[c] = unpack_cfg(active0_r[c], active1_r[c], active2_r[c], active3_r[c]);
-      o_cfg[c].enable = active0_r[c][CFG0_ENABLE] && ctrl_enable_r;
-      o_restart[c] = restart_r[c];
+      logic [CARRIER_BITS-1:0] index;
+      index = state_index(CARRIER_W'(c));
+      o_cfg[c] = unpack_cfg(active0_r[index], active1_r[index], active2_r[index], active3_r[index]);
+      o_cfg[c].enable = active0_r[index][CFG0_ENABLE] && ctrl_enable_r;
+      o_restart[c] = restart_r[index];
     end
   end
 
@@ -724,6 +744,11 @@ module nd_regs
   // Protection and byte-offset bits carry no meaning here
   logic unused_inputs;
   assign unused_inputs = ^{i_apb_pprot, i_apb_paddr[1:0]};
+
+  // Check the size of the carrier registers
+  if (CARRIERS < 2 || CARRIERS > NUM_CARRIERS) begin : g_carriers_check
+    $error("nd_regs: CARRIERS must be from 2 to %0d", NUM_CARRIERS);
+  end
 
 `ifndef SYNTHESIS
   // Check the APB handshake and the commit bound
