@@ -39,25 +39,16 @@ module nd_carrier_counters
     CNT_OVERFLOWS
   } counter_e;
 
+  // Index the counters by the low bits of the carrier, which folds the carriers above a reduced
+  // size onto the lower ones
   logic [COUNT_W-1:0] count_r[CARRIERS][NUM_COUNTERS];
-
-  // Index of a carrier's own counters. A reduced build folds the carriers above its size onto
-  // the lower ones.
-  function automatic logic [CARRIER_BITS-1:0] state_index(logic [CARRIER_W-1:0] carrier);
-    if ((CARRIERS & (CARRIERS - 1)) == 0) return CARRIER_BITS'(carrier);
-    return CARRIER_BITS'(32'(carrier) % CARRIERS);
-  endfunction
 
   // Amount of one event for one carrier
   function automatic logic [AMOUNT_W-1:0] event_amount(evt_t event_in,
                                                        logic [CARRIER_BITS-1:0] carrier);
-    return (event_in.valid && state_index(event_in.carrier) == carrier) ?
+    return (event_in.valid && event_in.carrier[CARRIER_BITS-1:0] == carrier) ?
         AMOUNT_W'(event_in.amount) : '0;
   endfunction
-
-  // Fold the carrier of a clear
-  logic [CARRIER_BITS-1:0] clear_carrier;
-  assign clear_carrier = state_index(i_clear_carrier);
 
   // Add every source, a clear that meets an increment keeps the increment
   always_ff @(posedge i_clk) begin
@@ -80,7 +71,7 @@ module nd_carrier_counters
         amount[CNT_DISCARDS] = event_amount(i_evt_discard, CARRIER_BITS'(c));
         amount[CNT_OVERFLOWS] = event_amount(i_evt_overflow, CARRIER_BITS'(c));
         for (int k = 0; k < NUM_COUNTERS; k++) begin
-          if (i_clear && clear_carrier == CARRIER_BITS'(c) && i_clear_index == INDEX_W'(k)) begin
+          if (i_clear && i_clear_carrier[CARRIER_BITS-1:0] == CARRIER_BITS'(c) && i_clear_index == INDEX_W'(k)) begin
             count_r[c][k] <= COUNT_W'(amount[k]);
           end else begin
             count_r[c][k] <= count_r[c][k] + COUNT_W'(amount[k]);

@@ -131,7 +131,6 @@ module nd_regs
   logic pslverr_r;
   logic [APB_DATA_W-1:0] prdata_r;
   logic [CARRIER_W-1:0] commit_carrier_r;
-  logic [CARRIER_BITS-1:0] commit_index;
   logic commit_bad_fields_r;
 
   // Global registers
@@ -154,7 +153,8 @@ module nd_regs
   logic [31:0] coal_timer_r;
   logic [COUNT_W-1:0] report_drops_r;
 
-  // Carrier registers
+  // Carrier registers. A reduced build keeps CARRIERS of each and indexes them by the low bits
+  // of the carrier number, so the carriers above its size share the registers of lower ones.
   logic [CFG0_W-1:0] shadow0_r[CARRIERS];
   logic [CFG1_W-1:0] shadow1_r[CARRIERS];
   logic [CFG2_W-1:0] shadow2_r[CARRIERS];
@@ -175,7 +175,6 @@ module nd_regs
 
   // Transfer decode
   decode_t access;
-  logic [CARRIER_BITS-1:0] access_index;
   logic access_first;
   logic access_done;
   logic write_fire;
@@ -205,13 +204,6 @@ module nd_regs
   logic [ERROR_W-1:0] error_clear;
   logic [INT_W-1:0] int_status;
   logic [INT_W-1:0] int_status_nxt;
-
-  // Index of a carrier's own registers. A reduced build folds the carriers above its size onto
-  // the lower ones.
-  function automatic logic [CARRIER_BITS-1:0] state_index(logic [CARRIER_W-1:0] carrier);
-    if ((CARRIERS & (CARRIERS - 1)) == 0) return CARRIER_BITS'(carrier);
-    return CARRIER_BITS'(32'(carrier) % CARRIERS);
-  endfunction
 
   // Split an address into register kind, carrier and counter
   function automatic decode_t decode(logic [APB_ADDR_W-1:2] addr);
@@ -343,8 +335,6 @@ module nd_regs
 
   // Decode the transfer on the bus
   assign access = decode(i_apb_paddr[APB_ADDR_W-1:2]);
-  assign access_index = state_index(access.carrier);
-  assign commit_index = state_index(commit_carrier_r);
   assign access_first = i_apb_psel && i_apb_penable && (apb_state_r == APB_IDLE);
   assign access_done = i_apb_psel && i_apb_penable && pready_r;
   assign write_fire = access_done && i_apb_pwrite && !pslverr_r;
@@ -369,7 +359,8 @@ module nd_regs
         refuse = refuse || (i_apb_pwdata[15:0] < RING_SIZE_MIN) || ctrl_dma_enable_r ||
             (i_apb_pwdata[15:0] <= i_dma_status.wr_index) || (i_apb_pwdata[15:0] <= ring_rd_r);
         REG_G_RING_RD: refuse = refuse || (i_apb_pwdata[15:0] >= ring_size_r);
-        REG_CFG0, REG_CFG1, REG_CFG2, REG_CFG3: refuse = refuse || pending_r[access_index];
+        REG_CFG0, REG_CFG1, REG_CFG2, REG_CFG3:
+        refuse = refuse || pending_r[access.carrier[CARRIER_BITS-1:0]];
         default: ;
       endcase
     end
@@ -399,25 +390,27 @@ module nd_regs
       REG_G_COAL_TIMER: read_value = coal_timer_r;
       REG_G_REPORTS: read_value = i_dma_status.reports;
       REG_G_REPORT_DROPS: read_value = report_drops_r;
-      REG_CFG0: read_value = 32'(shadow0_r[access_index]);
-      REG_CFG1: read_value = 32'(shadow1_r[access_index]);
-      REG_CFG2: read_value = 32'(shadow2_r[access_index]);
-      REG_CFG3: read_value = 32'(shadow3_r[access_index]);
+      REG_CFG0: read_value = 32'(shadow0_r[access.carrier[CARRIER_BITS-1:0]]);
+      REG_CFG1: read_value = 32'(shadow1_r[access.carrier[CARRIER_BITS-1:0]]);
+      REG_CFG2: read_value = 32'(shadow2_r[access.carrier[CARRIER_BITS-1:0]]);
+      REG_CFG3: read_value = 32'(shadow3_r[access.carrier[CARRIER_BITS-1:0]]);
       REG_CSTATUS:
       read_value = 32'({
-        i_thr[access.carrier].valid, pending_r[access_index], i_active[access.carrier]
+        i_thr[access.carrier].valid,
+        pending_r[access.carrier[CARRIER_BITS-1:0]],
+        i_active[access.carrier]
       });
       REG_NOISE: read_value = i_thr[access.carrier].noise;
       REG_GAIN: read_value = 32'(i_gain[access.carrier]);
-      REG_ACTIVE_CFG0: read_value = 32'(active0_r[access_index]);
-      REG_COUNTER: read_value = counter_r[access_index][access.counter];
+      REG_ACTIVE_CFG0: read_value = 32'(active0_r[access.carrier[CARRIER_BITS-1:0]]);
+      REG_COUNTER: read_value = counter_r[access.carrier[CARRIER_BITS-1:0]][access.counter];
       default: read_value = '0;
     endcase
   end
 
   // Start the check on a COMMIT write of a carrier with no commit pending
   assign admission_start = access_first && i_apb_pwrite && (access.kind == REG_COMMIT) &&
-      !refuse && i_apb_pwdata[0] && !pending_r[access_index];
+      !refuse && i_apb_pwdata[0] && !pending_r[access.carrier[CARRIER_BITS-1:0]];
 
   // Sequence the APB transfer, one wait state or the commit check
   always_ff @(posedge i_clk) begin
@@ -434,10 +427,10 @@ module nd_regs
             apb_state_r <= APB_COMMIT;
             commit_carrier_r <= access.carrier;
             commit_bad_fields_r <= !fields_legal(
-                shadow0_r[access_index],
-                shadow1_r[access_index],
-                shadow2_r[access_index],
-                shadow3_r[access_index]
+                shadow0_r[access.carrier[CARRIER_BITS-1:0]],
+                shadow1_r[access.carrier[CARRIER_BITS-1:0]],
+                shadow2_r[access.carrier[CARRIER_BITS-1:0]],
+                shadow3_r[access.carrier[CARRIER_BITS-1:0]]
             );
           end else if (access_first) begin
             apb_state_r <= APB_DONE;
@@ -476,11 +469,9 @@ module nd_regs
   // Offer each carrier its new, pending or active configuration
   always_comb begin
     for (int c = 0; c < NUM_CARRIERS; c++) begin
-      logic [CARRIER_BITS-1:0] index;
       logic [CFG0_W-1:0] cfg0;
-      index = state_index(CARRIER_W'(c));
-      cfg0 = (pending_r[index] || (c == int'(commit_carrier_r))) ? shadow0_r[index] :
-          active0_r[index];
+      cfg0 = (pending_r[c%CARRIERS] || (c == int'(commit_carrier_r))) ? shadow0_r[c%CARRIERS] :
+          active0_r[c%CARRIERS];
       candidate_enable[c] = cfg0[CFG0_ENABLE];
       candidate_rate[c] = rate_e'(cfg0[CFG0_RATE_LSB+:2]);
       candidate_nw[c] = nw_e'(cfg0[CFG0_NW_LSB+:2]);
@@ -515,7 +506,7 @@ module nd_regs
   // Decide the commit outcome
   logic commit_admitted;
   logic commit_disables;
-  assign commit_disables = !shadow0_r[commit_index][CFG0_ENABLE];
+  assign commit_disables = !shadow0_r[commit_carrier_r[CARRIER_BITS-1:0]][CFG0_ENABLE];
   assign commit_admitted = (apb_state_r == APB_COMMIT) && admission_done && !commit_bad_fields_r &&
       (admission_ok || commit_disables);
 
@@ -640,7 +631,7 @@ module nd_regs
       end
     end else begin
       for (int c = 0; c < CARRIERS; c++) begin
-        if (write_fire && access_index == CARRIER_BITS'(c)) begin
+        if (write_fire && access.carrier[CARRIER_BITS-1:0] == CARRIER_BITS'(c)) begin
           unique case (access.kind)
             REG_CFG0: shadow0_r[c] <= wdata0;
             REG_CFG1: shadow1_r[c] <= wdata1;
@@ -657,7 +648,7 @@ module nd_regs
         end
         if (apply[c]) begin
           pending_r[c] <= 1'b0;
-        end else if (commit_admitted && commit_index == CARRIER_BITS'(c)) begin
+        end else if (commit_admitted && commit_carrier_r[CARRIER_BITS-1:0] == CARRIER_BITS'(c)) begin
           pending_r[c] <= 1'b1;
         end
         restart_r[c] <= apply[c] || gold_write || enable_change;
@@ -710,11 +701,10 @@ module nd_regs
   // Drive the outputs
   always_comb begin
     for (int c = 0; c < NUM_CARRIERS; c++) begin
-      logic [CARRIER_BITS-1:0] index;
-      index = state_index(CARRIER_W'(c));
-      o_cfg[c] = unpack_cfg(active0_r[index], active1_r[index], active2_r[index], active3_r[index]);
-      o_cfg[c].enable = active0_r[index][CFG0_ENABLE] && ctrl_enable_r;
-      o_restart[c] = restart_r[index];
+      o_cfg[c] = unpack_cfg(active0_r[c%CARRIERS], active1_r[c%CARRIERS], active2_r[c%CARRIERS],
+                            active3_r[c%CARRIERS]);
+      o_cfg[c].enable = active0_r[c%CARRIERS][CFG0_ENABLE] && ctrl_enable_r;
+      o_restart[c] = restart_r[c%CARRIERS];
     end
   end
 
@@ -746,8 +736,9 @@ module nd_regs
   assign unused_inputs = ^{i_apb_pprot, i_apb_paddr[1:0]};
 
   // Check the size of the carrier registers
-  if (CARRIERS < 2 || CARRIERS > NUM_CARRIERS) begin : g_carriers_check
-    $error("nd_regs: CARRIERS must be from 2 to %0d", NUM_CARRIERS);
+  if ((CARRIERS < 2) || (CARRIERS > NUM_CARRIERS) || ((CARRIERS & (CARRIERS - 1)) != 0))
+  begin : g_carriers_check
+    $error("nd_regs: CARRIERS must be a power of two from 2 to %0d", NUM_CARRIERS);
   end
 
 `ifndef SYNTHESIS
