@@ -53,6 +53,10 @@ else ifeq ($(DESIGN_NAME),nd_controller)
 # Give the 6,065 pins of the controller a die whose edge holds them. At 40 % utilization the
 # pin placer found 5,524 places for them and asked for an edge of 582 um instead of 536 um.
 export CORE_UTILIZATION ?= 30
+else ifeq ($(DESIGN_NAME),nd_regs)
+# Give the 4,258 pins of nd_regs at four carriers a die whose edge holds them. At 40 %
+# utilization its 2,505 um2 of cells would give an edge of about 330 um, about 3,400 places.
+export CORE_UTILIZATION ?= 15
 else ifeq ($(DESIGN_NAME),nd_fht_dpdi)
 # Spread the cells of nd_fht_dpdi to ease its detailed route. At 40 % utilization and a
 # placement density of 0.55 the first pass ended with 7,194 violations after 48 minutes.
