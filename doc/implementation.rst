@@ -505,7 +505,7 @@ Layout
 The whole block is far past the cell limit, so ``make pnr`` lays it out unit
 by unit, each unit as its own top with the shared configuration and
 constraints. A unit of more than 60,000 cells after synthesis
-(``ND_MAX_CELLS``) is refused before floorplanning. Six units are
+(``ND_MAX_CELLS``) is refused before floorplanning. Seven units are
 laid out at a reduced size, set by their count parameters from
 syn/layout_sizes.txt, which scripts/orfs.sh passes to Yosys as
 ``VERILOG_TOP_PARAMS``. ``make lint`` checks every unit at that size. A reduced
@@ -538,6 +538,9 @@ not be a power of two.
    * - nd_ingress
      - ``CARRIERS 9``
      - 49,235 and 31,719
+   * - nd_regs
+     - ``CARRIERS 4``
+     - 55,544 and 19,939
 
 The cells were counted with ``scripts/orfs.sh synth <unit>``, the reduced size
 with its parameters in ``VERILOG_TOP_PARAMS``. nd_verify needs two counts
@@ -547,12 +550,25 @@ DPDI RAMs keep ``STATE_ROWS`` rows, so that at two contexts they still map to
 the twelve fakeregfile_64x64 of the full size instead of becoming about 2,200
 flops. Both figures of nd_verify are from commit 9046a12, and the reduced one
 has no negative slack at WC (worst +726.7 ps). With ``LANES 2 CONTEXTS 2``
-alone it had 60,061 cells at commit 65d158a. nd_regs (49,721 cells) is laid
-out at full size. nd_ingress is past the 40,000 cells or so that route in an
+alone it had 60,061 cells at commit 65d158a. nd_ingress is past the 40,000 cells or so that route in an
 hour, so its open ring words, AGC, slot timing and write positions are laid
 out for nine carriers (27,139 cells at ``CARRIERS 8``, 36,611 at ``CARRIERS
 10``). nd_controller is laid out at 4 contexts and 4 tombstones (35,849 cells;
 49,865 at 8 and 8).
+
+nd_regs keeps ``CARRIERS`` sets of its carrier registers (the shadowed and
+active configuration, the pending and restart flags and the seven event
+counters) and indexes them by the low bits of the carrier number, so the count
+must be a power of two. Its address map, the unit status that it reads back and
+its admission check still serve 16 carriers. With the default of 16 the
+synthesized netlist is that of the unit before the parameter, apart from
+source-line attributes, with the same 55,544 cells and +455.0 ps at WC (commit
+5b7bd47). Four carriers give 19,939 cells and +630.5 ps.
+The reduced nd_regs is laid out at 15 % utilization (syn/config.mk), because
+at 40 % its 2,505 um2 of cells would give a die edge of about 330 um, which
+holds about 3,400 of its 4,258 pins. nd_fht_dpdi has no count parameter and is
+laid out at full size, at 30 % utilization and a placement density of 0.45, to
+ease its detailed route.
 
 The mask that drops a tombstone hit placed anew after the ownership scan read
 it brings nd_peak at its layout size from 39,485 to 40,041 cells, with no
