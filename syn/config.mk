@@ -49,10 +49,6 @@ export MACRO_PLACEMENT_TCL = $(ND_ROOT)/syn/sample_mem_macros.tcl
 export DIE_AREA = 0 0 598.32 297.54
 export CORE_AREA = 1.08 1.08 597.24 296.46
 export CORE_UTILIZATION =
-else ifeq ($(DESIGN_NAME),nd_controller)
-# Give the 6,065 pins of the controller a die whose edge holds them. At 40 % utilization the
-# pin placer found 5,524 places for them and asked for an edge of 582 um instead of 536 um.
-export CORE_UTILIZATION ?= 30
 else
 export CORE_UTILIZATION ?= 40
 endif

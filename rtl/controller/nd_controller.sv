@@ -7,23 +7,24 @@ module nd_controller
 #(
     parameter  int unsigned CONTEXTS   = NUM_CTX,
     parameter  int unsigned TOMBSTONES = NUM_TOMBS,
+    parameter  int unsigned CARRIERS   = NUM_CARRIERS,
     localparam int unsigned CTX_BITS   = $clog2(CONTEXTS),
     localparam int unsigned TOMB_BITS  = $clog2(TOMBSTONES)
 ) (
     input  logic                      i_clk,
     input  logic                      i_rst_n,
-    input  carrier_cfg_t              i_cfg           [         NUM_CARRIERS],
+    input  carrier_cfg_t              i_cfg           [             CARRIERS],
     // Only the enable, capacity and sidelobe fields are read
     /* verilator lint_off UNUSEDSIGNAL */
     input  global_cfg_t               i_glb,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic                      i_restart       [         NUM_CARRIERS],
+    input  logic                      i_restart       [             CARRIERS],
     input  cand_t                     i_cand,
     output logic                      o_cand_ready,
-    input  thr_t                      i_thr           [         NUM_CARRIERS],
-    input  wr_pos_t                   i_wr_pos        [         NUM_CARRIERS],
+    input  thr_t                      i_thr           [             CARRIERS],
+    input  wr_pos_t                   i_wr_pos        [             CARRIERS],
     input  own_hit_t                  i_own_hit,
-    output logic         [STAT_W-1:0] o_live_cpre     [         NUM_CARRIERS],
+    output logic         [STAT_W-1:0] o_live_cpre     [             CARRIERS],
     output own_t                      o_own           [CONTEXTS + TOMBSTONES],
     output logic                      o_tomb_placed   [           TOMBSTONES],
     output ctx_init_t                 o_ctx_init,
@@ -47,6 +48,27 @@ module nd_controller
   localparam int unsigned STATIC_W = $bits(ctx_static_t);
   localparam int unsigned DYNAMIC_W = $bits(ctx_dynamic_t);
   localparam int unsigned NW_SHIFT_MIN = 10;
+
+  // Carrier inputs on the full carrier range, and their folding from the ports
+  carrier_cfg_t cfg[NUM_CARRIERS];
+  logic restart[NUM_CARRIERS];
+  thr_t thr[NUM_CARRIERS];
+  wr_pos_t wr_pos[NUM_CARRIERS];
+  logic [STAT_W-1:0] live_cpre[NUM_CARRIERS];
+
+  // A build for layout can serve fewer carriers, so fold the carrier numbers past its size onto
+  // the lower ones. At full size the fold is a straight connection.
+  always_comb begin
+    for (int c = 0; c < NUM_CARRIERS; c++) begin
+      cfg[c]     = i_cfg[c%CARRIERS];
+      restart[c] = i_restart[c%CARRIERS];
+      thr[c]     = i_thr[c%CARRIERS];
+      wr_pos[c]  = i_wr_pos[c%CARRIERS];
+    end
+    for (int c = 0; c < CARRIERS; c++) begin
+      o_live_cpre[c] = live_cpre[c];
+    end
+  end
 
   // Context state
   logic run_r;
@@ -167,9 +189,9 @@ module nd_controller
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
       .i_run           (run_r),
-      .i_cfg           (i_cfg),
-      .i_restart       (i_restart),
-      .i_wr_pos        (i_wr_pos),
+      .i_cfg           (cfg),
+      .i_restart       (restart),
+      .i_wr_pos        (wr_pos),
       .i_cand          (i_cand),
       .o_cand_ready    (o_cand_ready),
       .i_own           (o_own),
@@ -266,7 +288,7 @@ module nd_controller
   // Decide the dwell of each word
   always_comb begin
     for (int c = 0; c < NUM_CARRIERS; c++) begin
-      nearfar[c] = i_cfg[c].nearfar;
+      nearfar[c] = cfg[c].nearfar;
     end
   end
 
@@ -282,8 +304,8 @@ module nd_controller
       .o_busy         (word_stages_busy),
       .i_sidelobe     (i_glb.sidelobe),
       .i_nearfar      (nearfar),
-      .i_thr          (i_thr),
-      .i_wr_pos       (i_wr_pos),
+      .i_thr          (thr),
+      .i_wr_pos       (wr_pos),
       .i_static_rdata (ctx_static_t'(static_rdata)),
       .i_dynamic_rdata(ctx_dynamic_t'(dynamic_rdata)),
       .i_live         (live),
@@ -346,7 +368,7 @@ module nd_controller
       .i_live     (live),
       .i_carrier  (carrier),
       .i_level    (level_r),
-      .o_live_cpre(o_live_cpre)
+      .o_live_cpre(live_cpre)
   );
 
   // Endings
@@ -357,9 +379,9 @@ module nd_controller
   ) u_state (
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
-      .i_cfg           (i_cfg),
+      .i_cfg           (cfg),
       .i_glb_enable    (i_glb.enable),
-      .i_restart       (i_restart),
+      .i_restart       (restart),
       .i_alloc_commit  (alloc_commit),
       .i_alloc_ctx     (alloc_ctx),
       .i_alloc_cand    (alloc_cand),
@@ -484,8 +506,8 @@ module nd_controller
   ) u_tombs (
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
-      .i_restart      (i_restart),
-      .i_wr_pos       (i_wr_pos),
+      .i_restart      (restart),
+      .i_wr_pos       (wr_pos),
       .i_insert_valid (tomb_insert),
       .i_insert_own   (tomb_insert_own),
       .i_insert_nw    (word_static.nw),
