@@ -41,13 +41,24 @@ endif
 export PRE_CTS_TCL = $(ND_ROOT)/syn/grt_hold.tcl
 export PRE_GLOBAL_ROUTE_TCL = $(ND_ROOT)/syn/grt_hold.tcl
 
-# Place the 33 ring macros of nd_sample_mem as a fixed array on a die of its own. The automatic
+# Place the ring macros of nd_sample_mem as a fixed array on a die of its own. The automatic
 # placer left channels that the power grid could not reach at a 2 um halo, and global placement
 # did not converge at 10 um.
 ifeq ($(DESIGN_NAME),nd_sample_mem)
 export MACRO_PLACEMENT_TCL = $(ND_ROOT)/syn/sample_mem_macros.tcl
-export DIE_AREA = 0 0 598.32 297.54
-export CORE_AREA = 1.08 1.08 597.24 296.46
+
+# Stack the banks (33 at full size) in rows of at most 11, and shrink the die of the full
+# array by one column pitch (53.298 um) per missing column and one row pitch (95.04 um) per
+# missing row
+ND_SMEM_BANKS := $(shell echo "$(VERILOG_TOP_PARAMS)" | \
+  awk '{n = 33; for (i = 1; i < NF; i += 2) if ($$i == "BANKS") n = $$(i + 1); print n}')
+export ND_SMEM_ROWS := $(shell echo $$(( ($(ND_SMEM_BANKS) + 10) / 11 )))
+export ND_SMEM_COLUMNS := $(shell echo $$(( ($(ND_SMEM_BANKS) + $(ND_SMEM_ROWS) - 1) / $(ND_SMEM_ROWS) )))
+ND_SMEM_DIE := $(shell awk -v c=$(ND_SMEM_COLUMNS) -v r=$(ND_SMEM_ROWS) \
+  'BEGIN {printf "%g %g", 598.32 - (11 - c) * 53.298, 297.54 - (3 - r) * 95.04}')
+export DIE_AREA = 0 0 $(ND_SMEM_DIE)
+export CORE_AREA = 1.08 1.08 $(shell echo $(ND_SMEM_DIE) | \
+  awk '{printf "%g %g", $$1 - 1.08, $$2 - 1.08}')
 export CORE_UTILIZATION =
 else
 export CORE_UTILIZATION ?= 40

@@ -1,8 +1,8 @@
 # Ring macro array of nd_sample_mem
 
-# Array shape and spacing in microns
-set columns 11
-set rows 3
+# Array shape from syn/config.mk, and spacing in microns
+set columns $::env(ND_SMEM_COLUMNS)
+set rows $::env(ND_SMEM_ROWS)
 set pin_channel 20.0
 set row_channel 10.8
 set bottom_margin 10.8
@@ -35,9 +35,9 @@ foreach inst [$block getInsts] {
   lappend macros [list $bank $inst]
 }
 set macros [lsort -integer -index 0 $macros]
-if {[llength $macros] != $columns * $rows} {
-  set slots [expr {$columns * $rows}]
-  utl::error FLW 902 "found [llength $macros] ring macros for an array of $slots"
+set slots [expr {$columns * $rows}]
+if {[llength $macros] > $slots || [llength $macros] <= $slots - $columns} {
+  utl::error FLW 902 "found [llength $macros] ring macros for $rows rows of $columns"
 }
 
 # Space the columns and rows on the site and row grid

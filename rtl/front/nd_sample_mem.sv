@@ -2,7 +2,10 @@
 
 module nd_sample_mem
   import nd_pkg::*;
-(
+#(
+    parameter  int unsigned BANKS     = SMEM_BANKS,
+    localparam int unsigned BANK_BITS = $clog2(BANKS)
+) (
     input  logic      i_clk,
     input  logic      i_rst_n,
     input  smem_wr_t  i_wr,
@@ -22,10 +25,10 @@ module nd_sample_mem
   logic                        access_valid;
   logic      [SMEM_BANK_W-1:0] access_bank;
   logic      [ SMEM_ROW_W-1:0] access_row;
-  logic      [RING_WORD_W-1:0] bank_rdata    [SMEM_BANKS];
+  logic      [RING_WORD_W-1:0] bank_rdata    [BANKS];
 
   // Bank access, one cycle after the ports
-  logic      [ SMEM_BANKS-1:0] bank_en_r;
+  logic      [      BANKS-1:0] bank_en_r;
   logic                        bank_we_r;
   logic      [ SMEM_ROW_W-1:0] bank_row_r;
   logic      [RING_WORD_W-1:0] bank_wdata_r;
@@ -34,11 +37,11 @@ module nd_sample_mem
   logic                        read_valid_r;
   smem_src_e                   read_src_r;
   logic      [            7:0] read_tag_r;
-  logic      [SMEM_BANK_W-1:0] read_bank_r;
+  logic      [  BANK_BITS-1:0] read_bank_r;
   logic                        rd_valid_r;
   smem_src_e                   rd_src_r;
   logic      [            7:0] rd_tag_r;
-  logic      [SMEM_BANK_W-1:0] rd_bank_r;
+  logic      [  BANK_BITS-1:0] rd_bank_r;
 
   // Map a carrier's ring word to its global word, c * 518 + word
   function automatic logic [GLOBAL_W-1:0] global_word(logic [CARRIER_W-1:0] carrier,
@@ -78,7 +81,7 @@ module nd_sample_mem
       bank_en_r <= '0;
       bank_we_r <= 1'b0;
     end else begin
-      for (int bank = 0; bank < SMEM_BANKS; bank++) begin
+      for (int bank = 0; bank < BANKS; bank++) begin
         bank_en_r[bank] <= access_valid && (access_bank == SMEM_BANK_W'(bank));
       end
       bank_we_r <= i_wr.valid;
@@ -91,7 +94,7 @@ module nd_sample_mem
   end
 
   // Drive the banks
-  for (genvar bank = 0; bank < SMEM_BANKS; bank++) begin : g_bank
+  for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank
     nd_ram_sp #(
         .DEPTH(SMEM_ROWS),
         .WIDTH(RING_WORD_W)
@@ -119,7 +122,7 @@ module nd_sample_mem
   always_ff @(posedge i_clk) begin
     read_src_r  <= o_vgnt ? SRC_VERIFY : SRC_SEARCH;
     read_tag_r  <= o_vgnt ? i_vreq.tag : i_sreq.tag;
-    read_bank_r <= access_bank;
+    read_bank_r <= access_bank[BANK_BITS-1:0];
     rd_src_r    <= read_src_r;
     rd_tag_r    <= read_tag_r;
     rd_bank_r   <= read_bank_r;
