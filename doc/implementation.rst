@@ -505,7 +505,7 @@ Layout
 The whole block is far past the cell limit, so ``make pnr`` lays it out unit
 by unit, each unit as its own top with the shared configuration and
 constraints. A unit of more than 60,000 cells after synthesis
-(``ND_MAX_CELLS``) is refused before floorplanning. Six units are
+(``ND_MAX_CELLS``) is refused before floorplanning. Seven units are
 laid out at a reduced size, set by their count parameters from
 syn/layout_sizes.txt, which scripts/orfs.sh passes to Yosys as
 ``VERILOG_TOP_PARAMS``. ``make lint`` checks every unit at that size. A reduced
@@ -521,8 +521,8 @@ not be a power of two.
      - Parameters of the layout
      - Cells after synthesis, full size and reduced
    * - nd_controller
-     - ``CONTEXTS 4 TOMBSTONES 4``
-     - 137,062 and 35,849
+     - ``CONTEXTS 2 TOMBSTONES 2 CARRIERS 2``
+     - 185,969 and 30,789
    * - nd_search
      - ``LANES 12``
      - 133,656 and 38,106
@@ -538,6 +538,9 @@ not be a power of two.
    * - nd_ingress
      - ``CARRIERS 9``
      - 49,235 and 31,719
+   * - nd_sample_mem
+     - ``BANKS 12``
+     - 19,021 and 7,012 (33 and 12 ring macros)
 
 The cells were counted with ``scripts/orfs.sh synth <unit>``, the reduced size
 with its parameters in ``VERILOG_TOP_PARAMS``. nd_verify needs two counts
@@ -551,17 +554,40 @@ alone it had 60,061 cells at commit 65d158a. nd_regs (49,721 cells) is laid
 out at full size. nd_ingress is past the 40,000 cells or so that route in an
 hour, so its open ring words, AGC, slot timing and write positions are laid
 out for nine carriers (27,139 cells at ``CARRIERS 8``, 36,611 at ``CARRIERS
-10``). nd_controller is laid out at 4 contexts and 4 tombstones (35,849 cells;
-49,865 at 8 and 8).
+10``).
 
 The mask that drops a tombstone hit placed anew after the ownership scan read
 it brings nd_peak at its layout size from 39,485 to 40,041 cells, with no
 negative slack at WC.
 
 At commit 6d304a0 the near-far rules have grown the two units past these
-figures at their layout sizes: nd_controller has 48,613 cells and nd_peak
-50,276 (``scripts/orfs.sh pnr``, cells after synthesis), past the 40,000 or
-so that route in about an hour.
+figures at their layout sizes: nd_controller had 48,613 cells at ``CONTEXTS 4
+TOMBSTONES 4`` and nd_peak 50,276 (``scripts/orfs.sh pnr``, cells after
+synthesis), past the 40,000 or so that route in about an hour.
+
+nd_controller now has a carrier count beside its contexts and tombstones. Its
+configuration, threshold, write-position, restart and live-level ports are
+per carrier and took 4,768 of its 6,065 pins at 4 contexts and 4 tombstones.
+A build with fewer carriers (``CARRIERS``) folds the carrier numbers above its
+size onto the lower ones at the top of the unit, so the carrier selects inside
+keep their 16 entries and the default of 16 connects the ports straight
+through. At ``CONTEXTS 2 TOMBSTONES 2 CARRIERS 2`` the unit has 30,789 cells
+and 1,803 pins after synthesis (commit 4b0eb24), with no negative slack at WC
+(worst +603.9 ps). This is the smallest size that the counts give. The five
+word stages carry the word, the context records and the thresholds at full
+width whatever the counts, and hold 13,330 of those cells (split by
+scripts/unit_split.py). With 16 carriers the unit had 40,788 cells at 2
+contexts and 2 tombstones, and at ``CONTEXTS 4 TOMBSTONES 4 CARRIERS 4`` it has
+40,633.
+
+nd_sample_mem is laid out at 12 of its 33 ring banks (``BANKS``). The
+global-word add, the arbiter, the registered bank decode and the bank
+multiplexer stay at full width, and the carrier regions above the twelfth bank
+are dropped. An access there enables no bank and reads undefined data, so this
+size is meant for layout only. It has 7,012 cells and 12 macros after
+synthesis, with no negative slack at WC (worst +252.6 ps, commit ee80d26).
+With the default of 33 banks it gives the figures of commit e3bd01e (19,021
+cells, 92,494.7 um2 and +303.3 ps).
 
 Layouts with the separate hold uncertainty
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -888,11 +914,16 @@ Sample memory floorplan
 ~~~~~~~~~~~~~~~~~~~~~~~
 
 nd_sample_mem has a die of its own and a fixed macro array, both set in
-syn/config.mk. syn/sample_mem_macros.tcl places the 33 ring macros
+syn/config.mk. syn/sample_mem_macros.tcl places the ring macros
 (fakeram7_256x256, 33.25 by 84 um) and the flow reads it as
 ``MACRO_PLACEMENT_TCL``, so the automatic macro placer finds every macro fixed
-and skips its own placement. The macros stand in 3 rows of 11 in bank order,
-bank 0 at the lower left, all in R0. Every signal pin of the macro (256 read
+and skips its own placement. The macros stand in rows of at most 11 in bank
+order, bank 0 at the lower left, all in R0. The 33 banks of the full size
+take 3 rows of 11, and the 12 of the layout size 2 rows of 6. syn/config.mk
+takes the bank count from ``VERILOG_TOP_PARAMS`` and gives the script the
+shape of the array (``ND_SMEM_ROWS``, ``ND_SMEM_COLUMNS``). The die is that of
+the full array less one column pitch for each missing column and one row
+pitch for each missing row. Every signal pin of the macro (256 read
 data bits, 256 write data bits, the address and the controls) is on M4 on its
 left edge, 523 pins at a pitch of 0.144 um along its whole height, so each
 macro faces a channel of its own on its left. The other units keep the
@@ -904,7 +935,8 @@ automatic macro placer with a 2 um halo.
    * - Item
      - Value
    * - Die (``DIE_AREA``)
-     - 598.32 by 297.54 um, core inset by 1.08 um (``CORE_AREA``)
+     - 598.32 by 297.54 um at 33 banks and 331.83 by 202.5 um at 12, core
+       inset by 1.08 um (``CORE_AREA``)
    * - Column pitch and pin channel
      - 53.298 um, a 20.05 um channel on the pin side of every macro
    * - Row pitch and channel between rows
@@ -915,7 +947,8 @@ automatic macro placer with a 2 um halo.
      - 2 or 3 VDD and VSS pairs on M5 (5.4 um pitch), with M6 straps across
        the macros every 5.4 um
    * - Design area and utilization after floorplan
-     - 93,837 um2 (92,169 um2 of it macros), 53 % of the core
+     - 93,837 um2 (92,169 um2 of it macros), 53 % of the core at 33 banks,
+       and 34,204 um2, 52 % at 12
    * - Power grid
      - No warning from pdngen. ``check_power_grid`` finds every VDD and VSS
        shape connected.
@@ -930,15 +963,16 @@ automatic macro placer with a 2 um halo.
    * - Run time and memory of global placement
      - 48.6 min (24.5 min of CPU) and 1.56 GB with ``NUM_CORES=2``
 
-The figures were measured with ``NUM_CORES=2 scripts/orfs.sh place
-nd_sample_mem``, which runs the flow through global placement only, in the
+The figures of the 33-bank array were measured with ``NUM_CORES=2
+scripts/orfs.sh place nd_sample_mem``, which runs the flow through global placement only, in the
 folder of the layout, and prints the design area and the last placement
 iteration. The RTL was that of commit 65d158a. The pin channels carry the
 multiplexer of the read data and the buffers of the write data, 19,000 cells
 in all, so their width is set by the 523 pin wires of each macro and by the
 straps, not by cell area. The routability mode did not reach its target
-congestion and kept the placement of the least congestion it saw. The full
-layout of this floorplan has not been run.
+congestion and kept the placement of the least congestion it saw. The layout
+of the 33-bank array has not been run. The design area at 12 banks is that of
+the floorplan step of the flow (2_2_floorplan_macro) at commit ee80d26.
 
 Gate-level check
 ----------------

@@ -116,11 +116,11 @@ every unit at both corners (seven of thirteen pass), top_single on the
 whole-block netlist, the failing top-level test and the open case of a lost
 verification block listed in doc/known_issues.rst.
 
-`make pnr` lays six units out at a reduced size, set by the parameters in
-syn/layout_sizes.txt: nd_controller (`CONTEXTS`, `TOMBSTONES`), nd_search
+`make pnr` lays seven units out at a reduced size, set by the parameters in
+syn/layout_sizes.txt: nd_controller (`CONTEXTS`, `TOMBSTONES`, `CARRIERS`), nd_search
 (`LANES`), nd_scheduler (`CARRIERS`), nd_peak (`CANDIDATES`, `CONTEXTS`,
 `TOMBSTONES`, `STAT_LANES`), nd_verify (`LANES`, `CONTEXTS`, `CARRIERS`,
-`STATE_ROWS`) and nd_ingress (`CARRIERS`). The others are laid out at full
+`STATE_ROWS`), nd_ingress (`CARRIERS`) and nd_sample_mem (`BANKS`). The others are laid out at full
 size. doc/implementation.rst gives the state of every layout.
 
 Nine top-level tests are left out of `make test` to keep CI near its time.
