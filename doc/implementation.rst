@@ -522,7 +522,7 @@ not be a power of two.
      - Cells after synthesis, full size and reduced
    * - nd_controller
      - ``CONTEXTS 2 TOMBSTONES 2 CARRIERS 2``
-     - 185,969 and 30,789
+     - 185,969 and 31,163
    * - nd_search
      - ``LANES 12``
      - 133,656 and 38,106
@@ -571,12 +571,13 @@ per carrier and took 4,768 of its 6,065 pins at 4 contexts and 4 tombstones.
 A build with fewer carriers (``CARRIERS``) folds the carrier numbers above its
 size onto the lower ones at the top of the unit, so the carrier selects inside
 keep their 16 entries and the default of 16 connects the ports straight
-through. At ``CONTEXTS 2 TOMBSTONES 2 CARRIERS 2`` the unit has 30,789 cells
-and 1,803 pins after synthesis (commit 4b0eb24), with no negative slack at WC
-(worst +603.9 ps). This is the smallest size that the counts give. The five
-word stages carry the word, the context records and the thresholds at full
-width whatever the counts, and hold 13,330 of those cells (split by
-scripts/unit_split.py). With 16 carriers the unit had 40,788 cells at 2
+through. At ``CONTEXTS 2 TOMBSTONES 2 CARRIERS 2`` the unit has 31,163 cells
+and 1,803 pins after synthesis at commit a9abfc8, which holds the running
+reject, with no negative slack at WC (worst +628.1 ps). It had 30,789 cells
+before the running reject (commit 4b0eb24). This is the smallest size that the
+counts give. The five word stages carry the word, the context records and the
+thresholds at full width whatever the counts, and hold 13,565 of the cells
+(split by scripts/unit_split.py). With 16 carriers the unit had 40,788 cells at 2
 contexts and 2 tombstones, and at ``CONTEXTS 4 TOMBSTONES 4 CARRIERS 4`` it has
 40,633.
 
