@@ -366,13 +366,14 @@ is ready once chip ``S + N_W + floor(h/2)`` is written (S the first chip of
 the word, so at most ``S + N_W + 95``), and a context that has caught up is served within the
 wait bound of the verification worst case below, about 1,500 cycles with its
 lane and the controller pipeline. The search job of that word period starts
-only once the window's last chip, ``S + N_W + 96``, is written, and a
+only once the last chip of its window, ``S + N_W + 95`` at h 191, is
+written, and a
 statistic at h leaves the search at the end of the pass that holds h, N_W + 25
 cycles a pass after the job starts. The later h is, the less the job start
 trails the context's last chip and the more passes precede h's statistic, so
-at 5.12 Mcps and N_W 1024 the check of a candidate at h comes at least 4,279
-cycles after the chip that makes the context's last block ready (one chip and
-four passes at h 190 and 191), and later at every other N_W and chip rate. A candidate at
+at 5.12 Mcps and N_W 1024 the check of a candidate at h comes at least 4,196
+cycles after the chip that makes the context's last block ready (four passes
+at h 190 and 191), and later at every other N_W and chip rate. A candidate at
 the cell of a running reject is therefore never suppressed by that context.
 
 When the Cpre statistic passes under rule 4, and on the final word of a PTI

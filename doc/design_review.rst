@@ -433,19 +433,15 @@ point.
        a noise Cpre statistic at word R again decides between a report and a
        reject.
      - High
-     - None yet. Rule 2 needs a test that noise passes far more rarely.
-       The rest of the preamble is found only if the search of the same word
-       passes it at Th_search, which is at least Th_Cpre, so comparing the
-       Cpre statistic of word R with Th_Cpre instead of Th_ver keeps most of
-       the rule's benefit. Noise passes Th_Cpre with a probability below
-       1e-4. The cost of that change has not been measured. The acquisition
-       figures of doc/algorithm.rst and the sure level of the top-level tests
-       were measured before the rule and must be measured again.
-     - ``model_mc_quick`` at the operating point gives 8, 4 and 2 misses at
-       -22, -21 and -20 dB, against 4, 1 and 0 on the same samples without
-       rule 2. All 9 added misses ended running. ``make mc`` and ``make
-       mc-deep`` have not been run since the change. No top-level test covers
-       it yet.
+     - Rule 2 compares the Cpre statistic of word R with Th_Cpre instead of
+       Th_ver. The rest of the preamble is found only if the search of the
+       same word passes it at Th_search, which is at least Th_Cpre, so the
+       rule keeps its purpose, and noise passes Th_Cpre with a probability
+       below 1e-4.
+     - ``model_running_rule`` (a last word between Th_ver and Th_Cpre ends in
+       MDP), ``controller_running`` and ``make mc`` at the operating point
+       (doc/algorithm.rst, "Operating point"). ``make mc-deep`` has not been
+       run with the rule.
    * - 2
      - Two terminals A and B of one signature at one cell (within 2
        half-chips), B starting 3 words after A and at least as strong. At
@@ -477,11 +473,10 @@ point.
        passes for h of 144 or more, while a block of a context that is not
        behind is dispatched within 960 cycles at the envelope.
      - Low
-     - None yet. The row of doc/interface.rst should give the outcome after
-       a reject (not suppressed, and a new context), and the controller rules
-       should state that the running reject is taken before the ownership
-       check of the same slot's search at that position, with the reason
-       above.
+     - The controller rules state that a running reject reaches the
+       controller before the search of the same word period checks a
+       candidate at its cell, with the timing above, and the row of
+       doc/interface.rst gives that outcome.
      - ``top_late_start`` (h 69 and 121 at M 128, in the third and fourth
        passes). No test runs a cell near h 191.
 
