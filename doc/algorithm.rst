@@ -615,8 +615,10 @@ the settings below. Two limits hold at these settings. The false reports stay
 at or below 1e-3 a word period and carrier at the 99 % upper confidence
 limit, and the false contexts of 16 carriers stay at or below 30 of the 64
 contexts at the 99.9th percentile, so that real preambles always find one.
-Among the settings that meet both limits, these give the lowest Ec/N0 for
-Pmd = 1e-2.
+These settings were chosen as the ones with the lowest Ec/N0 for Pmd = 1e-2
+among those that meet both limits, before the running reject (controller
+rule 2) was specified. With that rule a higher XI_VER does better, as the
+figures below show.
 
 .. list-table::
    :header-rows: 1
@@ -656,13 +658,13 @@ that is white over the two-sample-a-chip bandwidth.
    * - Figure
      - Result
    * - Ec/N0 for Pmd = 1e-2, fixed point
-     - -21.75 dB
+     - -20.59 dB
    * - Ec/N0 for Pmd = 1e-2, floating point
-     - -21.80 dB
+     - -20.67 dB
    * - Fixed-point loss at Pmd = 1e-2
-     - 0.05 dB
+     - 0.08 dB
    * - Pmd at Ec/N0 = -21 dB, fixed point
-     - 5e-4 (1 miss in 2,000 trials)
+     - 1.6e-2 (32 misses in 2,000 trials)
    * - Pfa (false reports per word period and carrier)
      - none in 12,000 word periods, below 4.4e-4 at 99 % confidence
    * - False candidates per word period and carrier
@@ -674,6 +676,33 @@ that is white over the two-sample-a-chip bandwidth.
 
 The 53 contexts that remain at the 99.9th percentile carry almost seven new
 preambles a word period across the 16 carriers.
+
+The running reject costs these settings about 1.2 dB. Before it, ``make mc``
+gave -21.75 dB fixed point, -21.80 dB floating point and a Pmd of 5e-4 at -21
+dB. A weak preamble whose CUW fails rule 1 reaches word R on its CUW, whose
+Cpre statistic is that of noise. When that statistic passes Th_ver the
+context now ends as a running reject with no report, where it used to end in
+MDP with a slot inside the preamble. One statistic on noise exceeds 2.5 times
+the noise estimate with probability 2.0e-2, and the Cpre statistic is the
+largest of three. In the same sweep, XI_VER 0x30 (3.0) with the other fields
+above gives the lowest Ec/N0 of the settings that meet both limits.
+
+.. list-table:: XI_VER 0x30 with the other fields of the operating point (make mc)
+   :header-rows: 1
+
+   * - Figure
+     - Result
+   * - Ec/N0 for Pmd = 1e-2, fixed and floating point
+     - -21.55 dB and -21.64 dB
+   * - Pmd at Ec/N0 = -21 dB, fixed point
+     - 5.0e-3 (10 misses in 2,000 trials)
+   * - Pfa
+     - none in 12,000 word periods, below 4.4e-4 at 99 % confidence
+   * - Live false contexts at 16 carriers, mean and 99.9th percentile
+     - 3.8 and 11 of 64
+
+The operating point has not been moved to XI_VER 0x30, and every study below
+runs at XI_VER 0x28.
 
 Strong preambles
 ----------------
@@ -1103,24 +1132,24 @@ terminal's own by the rule of Pmd, and every other PTI or MDP report is false.
      - 3.6e-3
    * - The same with offsets within ±18 kHz
      - 3
-     - 95 in 1,200 trials (87 MDP with PW 2 and MD 3, 7 PTI)
+     - 93 in 1,200 trials (86 MDP with PW 2 and MD 3, 7 PTI)
      - 1.1e-2
-     - 1.5e-2
+     - 1.4e-2
    * - The same within ±3 kHz and a third terminal of another signature
      - 3
-     - 78 in 1,200 trials (68 MDP with PW 2 and MD 3, 6 PTI)
-     - 9.3e-3
+     - 77 in 1,200 trials (68 MDP with PW 2 and MD 3, 6 PTI)
+     - 9.2e-3
      - 1.2e-2
    * - Noise alone
      - 3
-     - 94 in 1,200 trials (83 MDP with PW 2 and MD 3)
-     - 1.1e-2
-     - 1.5e-2
+     - 88 in 1,200 trials (78 MDP with PW 2 and MD 3)
+     - 1.0e-2
+     - 1.4e-2
    * - Noise alone
      - 2
-     - 11 in 1,200 trials
-     - 1.3e-3
-     - 2.7e-3
+     - 10 in 1,200 trials
+     - 1.2e-3
+     - 2.6e-3
    * - Noise alone
      - 1
      - 1 in 1,200 trials
@@ -1128,9 +1157,9 @@ terminal's own by the rule of Pmd, and every other PTI or MDP report is false.
      - 8.8e-4
    * - One terminal at -19 to -16 dB
      - 3
-     - 89 in 1,000 trials
-     - 1.3e-2
-     - 1.7e-2
+     - 80 in 1,000 trials
+     - 1.1e-2
+     - 1.5e-2
 
 The false reports of the pairs are not made by the pairs alone. At R 5 and
 N_MD 3 the carrier gives ten times the limit of 1e-3 on noise alone, because
@@ -1143,7 +1172,9 @@ grow and the pairs give as many false reports as noise alone. The
 limit of 1e-3 is stated for the operating point's R 8, where an MDP ending
 needs at least four passed words. At R 5 it was met with N_MD 1 (three passed
 words) and missed with N_MD 2 and 3. The lower N_MD costs misses of a weak
-terminal.
+terminal. The first row comes from ``make mc-same-sig-pair`` before the
+running reject and has not been run again. The other rows are with it, and
+before it the misses below were 1 and 14 in 1,000.
 
 .. list-table:: One terminal at -19 to -16 dB, R 5 (make mc-same-sig-context)
    :header-rows: 1
@@ -1151,9 +1182,9 @@ terminal.
    * - N_MD
      - Missed
    * - 3
-     - 1 in 1,000
+     - 11 in 1,000
    * - 1
-     - 14 in 1,000
+     - 23 in 1,000
 
 Several strong terminals on one carrier
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

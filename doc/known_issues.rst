@@ -203,11 +203,13 @@ Weaknesses
    * - False reports at R 5 with N_MD 3
      - With the operating point's thresholds on N_W 2048, M 128, R 5 and
        N_MD 3, an MDP ending needs one passed word among words 1 to 4. The
-       model gives 1.1e-2 false reports a word period on noise alone (upper
-       99 % confidence limit 1.5e-2), ten times the limit of 1e-3 that holds
+       model gives 1.0e-2 false reports a word period on noise alone (upper
+       99 % confidence limit 1.4e-2), ten times the limit of 1e-3 that holds
        at R 8. N_MD 1 meets it (1.2e-4, upper 99 % confidence limit 8.8e-4)
        and raises the misses of a terminal
-       at -19 to -16 dB from 1 to 14 in 1,000 (``make mc-same-sig-context``).
+       at -19 to -16 dB from 11 to 23 in 1,000 (``make mc-same-sig-context``).
+       N_MD 3 at R 5 lies outside the recommended configurations of the
+       algorithm specification.
        The random top-level tests give carriers of L 16 N_MD 3 with R from 4
        to 7, and the false MDP of ``top_random_2`` at TOP_SEED=13 is of this
        kind (PW 2, MD 3).
@@ -217,6 +219,17 @@ Weaknesses
        the context was created is verified by the false context and reported
        with the false context's slot, which names no word of the preamble
        (``top_random_2``, carrier 1).
+       Controller rule 2 (the running reject) is specified for this case,
+       and the model gives the preamble one report with a slot inside it
+       (``model_running_rule``).
+   * - Misses from the running reject
+     - A weak preamble whose CUW fails rule 1 reaches word R on its CUW, whose
+       Cpre statistic is that of noise. When that statistic passes Th_ver
+       the context ends as a running reject with no report. At the operating
+       point (XI_VER 2.5) this moves Ec/N0 at Pmd = 1e-2 from -21.75 dB to
+       -20.59 dB and Pmd at -21 dB from 5e-4 to 1.6e-2 (``make mc``, 2,000
+       trials a point). XI_VER 3.0 gives -21.55 dB in the same sweep, but the
+       operating point has not been moved.
    * - Random seeds outside ``make test``
      - Of 27 runs of the random top-level tests at TOP_SEED 20 to 27, 19
        passed. random_2 at 25, random_3 at 24 and 26 and the second error of

@@ -138,6 +138,9 @@ exists in its area's ``tests.mk``.
        ``controller_timeout``, ``controller_random``, ``controller_ver_rule`` (a Cpre statistic
        between Th_ver and Th_Cpre), ``controller_dp_full`` (16 full-scale words in the 36-bit
        on-time sum), ``top_endings``
+   * - Running reject at word R (controller rule 2), and a context created before a preamble
+       at its cell
+     - ``model_running_rule``
    * - Displacement of a context that missed a word and never passed one
      - ``controller_displace``, ``controller_displace_wait``, ``controller_displace_guard``,
        ``controller_displace_race``, ``controller_displace_restart``, ``controller_random``,
