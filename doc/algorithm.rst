@@ -701,8 +701,254 @@ above gives the lowest Ec/N0 of the settings that meet both limits.
    * - Live false contexts at 16 carriers, mean and 99.9th percentile
      - 3.8 and 11 of 64
 
-The operating point has not been moved to XI_VER 0x30, and every study below
-runs at XI_VER 0x28.
+The operating point has not been moved to XI_VER 0x30, and the studies below
+keep its XI_VER 0x28 on carriers of L 8 and more.
+
+Recommended configurations
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The operating point covers L 16 and R 8. For other carriers you set N_MD by
+R and the thresholds by L from the tables below, and NEARFAR by N_W, M and
+chip rate from the table under "Strong preambles". Each value keeps the false
+reports on noise alone at or below 1e-3 a word period and carrier at the 99 %
+upper confidence limit. N_MD was measured with the operating point's
+thresholds on N_W 4096 and M 256, and the thresholds at R 8 with N_MD 3, so
+other pairs of L and R have not been measured.
+
+A false context ends in MDP or PTI only when it passes at least R - 1 - N_MD
+of words 1 to R - 1, and a noise word passes Th_ver at XI_VER 2.5 with a
+probability of a few per cent. The recommended N_MD therefore needs three
+passed words at R 4 to 7, four at R 8 to 13 and five at R 14 to 16. Each
+trial of the study covers R + 1 word periods of one carrier on noise alone, so
+the recommended value runs for about 13,500 word periods and one more N_MD
+for about 4,500 (20,000 at R 4).
+
+.. list-table:: Recommended N_MD of each R at L 16 (make mc-noise-nmd)
+   :header-rows: 1
+
+   * - R
+     - N_MD
+     - False reports on noise alone
+     - 99 % upper limit
+     - One more N_MD
+     - Its false reports
+     - Its 99 % upper limit
+   * - 4
+     - 0
+     - none in 2,700 trials
+     - 3.9e-4
+     - 1
+     - 12 in 4,000 trials
+     - 1.2e-3
+   * - 5
+     - 1
+     - none in 2,250 trials
+     - 3.9e-4
+     - 2
+     - 5 in 750 trials
+     - 3.1e-3
+   * - 6
+     - 2
+     - none in 1,929 trials
+     - 3.9e-4
+     - 3
+     - 11 in 643 trials
+     - 5.0e-3
+   * - 7
+     - 3
+     - none in 1,688 trials
+     - 3.9e-4
+     - 4
+     - 12 in 563 trials
+     - 5.3e-3
+   * - 8
+     - 3
+     - none in 1,500 trials
+     - 3.9e-4
+     - 4
+     - none in 500 trials
+     - 1.2e-3
+   * - 9
+     - 4
+     - none in 1,350 trials
+     - 3.9e-4
+     - 5
+     - 1 in 450 trials
+     - 1.6e-3
+   * - 10
+     - 5
+     - none in 1,228 trials
+     - 3.9e-4
+     - 6
+     - 3 in 410 trials
+     - 2.4e-3
+   * - 11
+     - 6
+     - none in 1,125 trials
+     - 3.9e-4
+     - 7
+     - 5 in 375 trials
+     - 3.1e-3
+   * - 12
+     - 7
+     - none in 1,039 trials
+     - 3.9e-4
+     - 8
+     - 6 in 347 trials
+     - 3.4e-3
+   * - 13
+     - 8
+     - none in 965 trials
+     - 3.9e-4
+     - 9
+     - 5 in 322 trials
+     - 3.1e-3
+   * - 14
+     - 8
+     - none in 900 trials
+     - 3.9e-4
+     - 9
+     - 2 in 300 trials
+     - 2.0e-3
+   * - 15
+     - 9
+     - none in 844 trials
+     - 3.9e-4
+     - 10
+     - 2 in 282 trials
+     - 2.0e-3
+   * - 16
+     - 10
+     - none in 795 trials
+     - 3.9e-4
+     - 11
+     - 2 in 265 trials
+     - 2.0e-3
+
+A configuration with a higher N_MD needs fewer passed words. R 5 with N_MD 3
+needs one and gives 1.0e-2 false reports a word period on noise alone
+(``make mc-same-sig-context``), and it is listed in doc/known_issues.rst.
+
+The statistic of a word with fewer segments spreads further about its mean on
+noise, so a lower L needs higher thresholds. A carrier of L 32 (N_W 4096, M
+128) takes those of L 16.
+
+.. list-table:: Recommended thresholds of each L
+   :header-rows: 1
+
+   * - L
+     - XI_CPRE
+     - XI_VER
+     - XI_CUW
+   * - 32 and 16
+     - 0x50 (5.0)
+     - 0x28 (2.5)
+     - 0x50 (5.0)
+   * - 8
+     - 0x60 (6.0)
+     - 0x28 (2.5)
+     - 0x60 (6.0)
+   * - 4
+     - 0x70 (7.0)
+     - 0x40 (4.0)
+     - 0x70 (7.0)
+   * - 2
+     - 0x80 (8.0)
+     - 0x40 (4.0)
+     - 0x90 (9.0)
+
+Each combination of N_W and M was run at R 8 and N_MD 3, at 5.12 Mcps with
+its recommended NEARFAR, for 1,500 trials of nine word periods (13,500 word
+periods) unless the table says otherwise.
+
+.. list-table:: False reports on noise alone with the recommended thresholds, R 8, N_MD 3
+   :header-rows: 1
+
+   * - L
+     - N_W, M
+     - False reports
+     - 99 % upper limit
+     - Make target
+   * - 32
+     - 4096, 128
+     - none
+     - 3.9e-4
+     - ``make mc-noise-thresholds``
+   * - 16
+     - 4096, 256
+     - none in 12,000 word periods
+     - 4.4e-4
+     - ``make mc``
+   * - 16
+     - 2048, 128
+     - none
+     - 3.9e-4
+     - ``make mc-noise-thresholds``
+   * - 8
+     - 4096, 512
+     - none
+     - 3.9e-4
+     - ``make mc-strong-4096-512-l8``
+   * - 8
+     - 2048, 256
+     - none
+     - 3.9e-4
+     - ``make mc-noise-thresholds``
+   * - 8
+     - 1024, 128
+     - 1 (PTI)
+     - 5.5e-4
+     - ``make mc-noise-thresholds``
+   * - 4
+     - 2048, 512
+     - 3 (PTI)
+     - 8.1e-4
+     - ``make mc-noise-thresholds``
+   * - 4
+     - 1024, 256
+     - 1 (PTI)
+     - 5.5e-4
+     - ``make mc-noise-thresholds``
+   * - 2
+     - 1024, 512
+     - none
+     - 3.9e-4
+     - ``make mc-noise-thresholds``
+
+The L 4 and L 2 thresholds were chosen from short runs on N_W 1024, on noise
+alone and with one terminal, that no make target repeats. In those runs an
+XI_CPRE or XI_CUW 0.5 lower gave more false PTI reports, and an XI_VER of
+0x50 gave more misses. The miss rate of one terminal with these thresholds
+(600 trials a level, offsets within ±3 kHz) is below, with the L 8 rate of
+``make mc-strong-4096-512-l8`` for comparison.
+
+.. list-table:: Miss rate of one terminal with the recommended thresholds, R 8, N_MD 3
+   :header-rows: 1
+
+   * - L
+     - N_W, M
+     - Pmd by Ec/N0
+     - Make target
+   * - 8
+     - 4096, 512
+     - 0.13 at -23 dB, 1.0e-2 at -21 dB
+     - ``make mc-strong-4096-512-l8``
+   * - 4
+     - 2048, 512
+     - 0.19 at -21 dB, 4.2e-2 at -20 dB, 6.7e-3 at -19 dB
+     - ``make mc-noise-thresholds``
+   * - 4
+     - 1024, 256
+     - 9.5e-2 at -18 dB, 8.3e-3 at -17 dB, 1.7e-3 at -16 dB
+     - ``make mc-noise-thresholds``
+   * - 2
+     - 1024, 512
+     - 0.21 at -19 dB, 8.5e-2 at -18 dB, 1.3e-2 at -17 dB, 8.3e-3 at -16 dB
+     - ``make mc-noise-thresholds``
+
+The same runs gave up to two false reports in 600 trials a level on N_W
+2048 and M 512 and on N_W 1024 and M 256 (99 % upper limit 1.7e-3 a word
+period), each a PTI, and none on N_W 1024 and M 512.
 
 Strong preambles
 ----------------
@@ -988,25 +1234,9 @@ spreads further about its mean. At the operating point's thresholds it gives
 6 false reports in 300 trials of nine word periods on noise alone (99 %
 upper limit 5.7e-3 a word period), and 8 to 19 in 600 trials near one
 terminal at -21 and -6 dB (``make mc-strong-4096-512``). You therefore set
-an L 8 carrier's thresholds from the table below, together with its NEARFAR
-from the table above. N_MD, EXCLUSION and the other fields stay at the
-operating point.
-
-.. list-table:: Thresholds of a carrier of L 8 (make mc-strong-4096-512-l8)
-   :header-rows: 1
-
-   * - Field
-     - L 16 (operating point)
-     - L 8
-   * - XI_CPRE
-     - 0x50 (5.0)
-     - 0x60 (6.0)
-   * - XI_VER
-     - 0x28 (2.5)
-     - 0x28 (2.5)
-   * - XI_CUW
-     - 0x50 (5.0)
-     - 0x60 (6.0)
+an L 8 carrier's thresholds from the recommended configurations above,
+together with its NEARFAR from the table above. N_MD, EXCLUSION and the
+other fields stay at the operating point.
 
 With these thresholds the study of one terminal (R 8, offsets within ±3 kHz,
 and within ±1.25 kHz at 1.28 Mcps, 600 trials a level) gives the figures
@@ -1030,11 +1260,11 @@ raises that bound to 1.4e-3.
      - none (below 9.8e-4)
      - one MDP at -6 dB (bound 1.4e-3), none at the other levels
    * - Pmd at -21 dB
-     - 3.3e-3 (2 in 600)
-     - 0.15 (91 in 600)
-     - 4.8e-2 (29 in 600)
+     - 1.0e-2 (6 in 600)
+     - 0.17 (103 in 600)
+     - 7.2e-2 (43 in 600)
    * - Pmd at -23 dB
-     - 9.3e-2 (56 in 600)
+     - 0.13 (75 in 600)
      - not run
      - not run
    * - Live false contexts, mean over the jobs
@@ -1044,6 +1274,9 @@ raises that bound to 1.4e-3.
 
 Beyond ±1/(2·M·Tc), 2.5 kHz at 2.56 Mcps, the peak of an M 512 carrier falls,
 which sets its Pmd at 2.56 Mcps with offsets up to 3 kHz.
+The table comes from a run with the running reject. Before it the same
+target gave a Pmd at -21 dB of 3.3e-3, 0.15 and 4.8e-2 and at -23 dB of
+9.3e-2, and the same false reports and live false contexts.
 
 Several strong terminals near one cell
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -153,9 +153,9 @@ Weaknesses
        thresholds of doc/algorithm.rst it gives none at 5.12 and 2.56 Mcps and one
        MDP at -6 dB at 1.28 Mcps (1.4e-3 at 99 %), a context of the terminal's own
        signature created after the strong context had ended, so nothing is left to
-       compare it with. Those thresholds raise the miss rate at -21 dB to 3.3e-3,
-       0.15 and 4.8e-2 at 5.12, 2.56 and 1.28 Mcps (``make
-       mc-strong-4096-512-l8``). A terminal at or past the window edge (96 to 110
+       compare it with. Those thresholds raise the miss rate at -21 dB to 1.0e-2,
+       0.17 and 7.2e-2 at 5.12, 2.56 and 1.28 Mcps with the running reject
+       (``make mc-strong-4096-512-l8``). A terminal at or past the window edge (96 to 110
        chips) gives 296 and 602 false reports in 300 trials at -1 and 0 dB, and
        one at exactly 96 chips 53 and 100, because its context at h 191 holds a
        quarter of its peak or less (``make mc-strong-edge``).
@@ -334,6 +334,16 @@ Weaknesses
        average over timing fractions, and half of the random terminals lie
        half a half-chip off the grid, the worst fraction, where the search
        statistic is lower.
+   * - Sure level after the running reject
+     - ``kSureEcN0Db`` in ``dv/top/tb_levels.h`` is -19.5 dB, where ``make
+       mc-deep`` gave no miss in 30,000 trials before the running reject. With
+       it the same target gives 45 misses in 30,000 at -19.5 dB (1.5e-3), and
+       ``make mc-deep-high`` gives 2.0e-4 at -18.5 dB, 6.7e-5 at -18 dB, 3.3e-5
+       at -17.5 dB and none in 30,000 at -17 dB, the first level below 1e-4 at
+       95 % confidence. The constant has not been
+       changed, so a top-level test can expect a terminal at the sure level
+       that the model and the block miss, and ``top_envelope`` holds 32
+       terminals at -19.5 dB.
    * - Top-level configurations outside ``make test``
      - N_W 2048 and 4096 at 1.28 Mcps and R 16 at the full CAPACITY of 332
        run only in ``top_slow_long`` (8.6 million cycles, about 32 minutes),

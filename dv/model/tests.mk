@@ -51,6 +51,16 @@ mc-deep: $(MODEL_BUILD)/nd_mc
 	$(MODEL_BUILD)/nd_mc --threads $(MC_THREADS) --operating --fixed --trials 30000 \
 	    --noise-slots 1200 --ec -19.5 -19.5 1 --nearfar $(MC_NEARFAR)
 
+# Miss rate of the operating point from -18.5 to -17 dB, outside CI
+DEEP_RUN = $(MODEL_BUILD)/nd_mc --threads $(MC_THREADS) --operating --fixed --trials 30000 \
+    --noise-slots 1200 --nearfar $(MC_NEARFAR)
+.PHONY: mc-deep-high
+mc-deep-high: $(MODEL_BUILD)/nd_mc
+	$(DEEP_RUN) --ec -18.5 -18.5 1
+	$(DEEP_RUN) --ec -18 -18 1
+	$(DEEP_RUN) --ec -17.5 -17.5 1
+	$(DEEP_RUN) --ec -17 -17 1
+
 # Limits of top_false_alarm, committed in dv/tests/cases
 fa-case: $(MODEL_BUILD)/nd_mc
 	@mkdir -p dv/tests/cases
@@ -240,3 +250,59 @@ mc-same-sig-context: $(PAIR_MC)
 	$(PAIR_RUN) --trials 1200 --noise-only --nmd 1
 	$(PAIR_RUN) --trials 1000 --single --low-db -19 --high-db -16
 	$(PAIR_RUN) --trials 1000 --single --low-db -19 --high-db -16 --nmd 1
+
+# Recommended N_MD of each R on noise alone, outside CI, with the operating point's thresholds
+# (L 16): the recommended value for about 13,500 word periods and one more for about 4,500
+# (20,000 at R 4)
+NOISE_RUN = $(MODEL_BUILD)/nd_mc --strong --threads $(MC_THREADS) --examples 0
+NMD_RUN = $(NOISE_RUN) --levels none --nw 4096 --m 256 --rate 5.12 --nearfar 71
+.PHONY: mc-noise-nmd
+mc-noise-nmd: $(MODEL_BUILD)/nd_mc
+	$(NMD_RUN) --r 4 --nmd 0 --trials 2700
+	$(NMD_RUN) --r 4 --nmd 1 --trials 4000
+	$(NMD_RUN) --r 5 --nmd 1 --trials 2250
+	$(NMD_RUN) --r 5 --nmd 2 --trials 750
+	$(NMD_RUN) --r 6 --nmd 2 --trials 1929
+	$(NMD_RUN) --r 6 --nmd 3 --trials 643
+	$(NMD_RUN) --r 7 --nmd 3 --trials 1688
+	$(NMD_RUN) --r 7 --nmd 4 --trials 563
+	$(NMD_RUN) --r 8 --nmd 3 --trials 1500
+	$(NMD_RUN) --r 8 --nmd 4 --trials 500
+	$(NMD_RUN) --r 9 --nmd 4 --trials 1350
+	$(NMD_RUN) --r 9 --nmd 5 --trials 450
+	$(NMD_RUN) --r 10 --nmd 5 --trials 1228
+	$(NMD_RUN) --r 10 --nmd 6 --trials 410
+	$(NMD_RUN) --r 11 --nmd 6 --trials 1125
+	$(NMD_RUN) --r 11 --nmd 7 --trials 375
+	$(NMD_RUN) --r 12 --nmd 7 --trials 1039
+	$(NMD_RUN) --r 12 --nmd 8 --trials 347
+	$(NMD_RUN) --r 13 --nmd 8 --trials 965
+	$(NMD_RUN) --r 13 --nmd 9 --trials 322
+	$(NMD_RUN) --r 14 --nmd 8 --trials 900
+	$(NMD_RUN) --r 14 --nmd 9 --trials 300
+	$(NMD_RUN) --r 15 --nmd 9 --trials 844
+	$(NMD_RUN) --r 15 --nmd 10 --trials 282
+	$(NMD_RUN) --r 16 --nmd 10 --trials 795
+	$(NMD_RUN) --r 16 --nmd 11 --trials 265
+
+# Noise alone at R 8 and N_MD 3 with the recommended thresholds of each L on the combinations
+# that make mc and make mc-strong-4096-512-l8 leave out, at 5.12 Mcps and the recommended
+# NEARFAR, and the miss rate of one terminal at L 4 and L 2
+L4_THRESHOLDS = --xi-cpre 0x70 --xi-ver 0x40 --xi-cuw 0x70
+L2_THRESHOLDS = --xi-cpre 0x80 --xi-ver 0x40 --xi-cuw 0x90
+THRESHOLD_RUN = $(NOISE_RUN) --r 8 --nmd 3 --rate 5.12
+.PHONY: mc-noise-thresholds
+mc-noise-thresholds: $(MODEL_BUILD)/nd_mc
+	$(THRESHOLD_RUN) --nw 4096 --m 128 --nearfar 81 --levels none --trials 1500
+	$(THRESHOLD_RUN) --nw 2048 --m 128 --nearfar 127 --levels none --trials 1500
+	$(THRESHOLD_RUN) --nw 2048 --m 256 --nearfar 128 --levels none --trials 1500 $(L8_THRESHOLDS)
+	$(THRESHOLD_RUN) --nw 1024 --m 128 --nearfar 209 --levels none --trials 1500 $(L8_THRESHOLDS)
+	$(THRESHOLD_RUN) --nw 2048 --m 512 --nearfar 104 --levels none --trials 1500 $(L4_THRESHOLDS)
+	$(THRESHOLD_RUN) --nw 1024 --m 256 --nearfar 178 --levels none --trials 1500 $(L4_THRESHOLDS)
+	$(THRESHOLD_RUN) --nw 1024 --m 512 --nearfar 204 --levels none --trials 1500 $(L2_THRESHOLDS)
+	$(THRESHOLD_RUN) --nw 2048 --m 512 --nearfar 104 --levels -21,-20,-19 --trials 600 \
+	    $(L4_THRESHOLDS)
+	$(THRESHOLD_RUN) --nw 1024 --m 256 --nearfar 178 --levels -18,-17,-16 --trials 600 \
+	    $(L4_THRESHOLDS)
+	$(THRESHOLD_RUN) --nw 1024 --m 512 --nearfar 204 --levels -19,-18,-17,-16 --trials 600 \
+	    $(L2_THRESHOLDS)
