@@ -1232,7 +1232,7 @@ The thresholds of the operating point are sized for L 16. A carrier of N_W
 4096 and M 512 (L 8) sums half as many DPDI terms, so its noise statistic
 spreads further about its mean. At the operating point's thresholds it gives
 6 false reports in 300 trials of nine word periods on noise alone (99 %
-upper limit 5.7e-3 a word period), and 8 to 19 in 600 trials near one
+upper limit 5.7e-3 a word period), and 8 to 18 in 600 trials near one
 terminal at -21 and -6 dB (``make mc-strong-4096-512``). You therefore set
 an L 8 carrier's thresholds from the recommended configurations above,
 together with its NEARFAR from the table above. N_MD, EXCLUSION and the
@@ -1360,9 +1360,9 @@ terminal's own by the rule of Pmd, and every other PTI or MDP report is false.
      - 99 % upper limit
    * - Two terminals of one signature 10 to 60 chips apart
      - 3
-     - 41 in 2,400 trials (39 MDP with PW 2 and MD 3)
+     - 40 in 2,400 trials (39 MDP with PW 2 and MD 3)
      - 2.4e-3
-     - 3.6e-3
+     - 3.5e-3
    * - The same with offsets within ±18 kHz
      - 3
      - 93 in 1,200 trials (86 MDP with PW 2 and MD 3, 7 PTI)
@@ -1398,16 +1398,15 @@ The false reports of the pairs are not made by the pairs alone. At R 5 and
 N_MD 3 the carrier gives ten times the limit of 1e-3 on noise alone, because
 an MDP ending needs only one word above Th_ver among words 1 to 4. A live
 strong context ends such contexts near-far while it lasts, so the pairs give
-fewer false reports than noise alone. Half of theirs (20 of 41) come from the
+fewer false reports than noise alone. Half of theirs (20 of 40) come from the
 job of the preamble's last word, whose contexts outlive the strong ones. With
 offsets up to ±18 kHz, close to those of the random top-level tests, the sidelobe sums
 grow and the pairs give as many false reports as noise alone. The
 limit of 1e-3 is stated for the operating point's R 8, where an MDP ending
 needs at least four passed words. At R 5 it was met with N_MD 1 (three passed
 words) and missed with N_MD 2 and 3. The lower N_MD costs misses of a weak
-terminal. The first row comes from ``make mc-same-sig-pair`` before the
-running reject and has not been run again. The other rows are with it, and
-before it the misses below were 1 and 14 in 1,000.
+terminal. Every row comes from a run with the running reject, and before it
+the misses below were 1 and 14 in 1,000.
 
 .. list-table:: One terminal at -19 to -16 dB, R 5 (make mc-same-sig-context)
    :header-rows: 1

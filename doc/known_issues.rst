@@ -148,7 +148,7 @@ Weaknesses
        nor a tombstone (2 half-chips) ends, and sidelobes at 0.04 to 0.06 of its
        level on 2048/128, above the NEARFAR scale. N_W 4096 with M 512 (L 8) misses
        1e-3 at -21 and -6 dB at the operating point's thresholds, which are sized
-       for L 16 (8 to 19 false reports in 600 trials, up to 5.9e-3 a word period,
+       for L 16 (8 to 18 false reports in 600 trials, up to 5.9e-3 a word period,
        and 6 in 300 on noise alone, ``make mc-strong-4096-512``). With the L 8
        thresholds of doc/algorithm.rst it gives none at 5.12 and 2.56 Mcps and one
        MDP at -6 dB at 1.28 Mcps (1.4e-3 at 99 %), a context of the terminal's own

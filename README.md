@@ -79,10 +79,10 @@ Acquisition figures are for the operating point of doc/algorithm.rst: XI_CPRE
 mc-deep`, `make mc-deep-high`, `make mc-same-sig-context`, `make
 mc-noise-nmd`, `make mc-noise-thresholds` and `make mc-strong-4096-512-l8`
 ran with the running reject (controller rule 2). So did `make
-mc-strong-4096-256`, `make mc-strong-2048-128` and `make mc-strong-long`,
-whose false reports and live false contexts at the recommended NEARFAR did
-not change. The other `make mc-strong-*` rows ran before it and have not been
-run again.
+mc-strong-4096-256`, `make mc-strong-2048-128`, `make mc-strong-4096-512` and
+`make mc-strong-long`, whose false reports at the recommended NEARFAR changed
+by one report at most and whose live false contexts did not change. The
+other `make mc-strong-*` rows ran before it and have not been run again.
 
 | Figure | Result | Target | Make target |
 |---|---|---|---|
@@ -92,7 +92,7 @@ run again.
 | False reports on noise alone | none in 12,000 word periods (below 4.4e-4 a word and carrier at 99 %) | 1e-3 a word and carrier | `make mc` |
 | False reports near one strong terminal at -6, -1 and 0 dB, N_W 4096, M 256, 5.12 Mcps | none in 600 trials a level (below 9.8e-4 a word period at 99 %); 409 and 1,046 at -1 and 0 dB with NEARFAR 0 | 1e-3 a word period and carrier | `make mc-strong-4096-256` |
 | False reports near one strong terminal, N_W 4096 M 256 at 2.56 and 1.28 Mcps and N_W 2048 M 128, -6 to 0 dB | none at -1 and 0 dB in 600 trials a level; at -6 dB 3 in 2,400 trials for 4096/256 at 2.56 Mcps and for 2048/128 at 5.12 Mcps (below 5.1e-4 a word period at 99 %) | 1e-3 a word period and carrier | `make mc-strong-4096-256`, `make mc-strong-2048-128`, `make mc-strong-long` |
-| False reports near one strong terminal, N_W 4096, M 512, operating thresholds | 8 to 19 in 600 trials at -21 and -6 dB (up to 5.9e-3 a word period at 99 %), none at -1 and 0 dB; 6 in 300 on noise alone | 1e-3 (missed at these thresholds, see known issues) | `make mc-strong-4096-512` |
+| False reports near one strong terminal, N_W 4096, M 512, operating thresholds | 8 to 18 in 600 trials at -21 and -6 dB (up to 5.9e-3 a word period at 99 %), none at -1 and 0 dB; 6 in 300 on noise alone | 1e-3 (missed at these thresholds, see known issues) | `make mc-strong-4096-512` |
 | The same with the L 8 thresholds of doc/algorithm.rst (XI_CPRE 6.0, XI_VER 2.5, XI_CUW 6.0) | none at -21 to 0 dB at 5.12 and 2.56 Mcps, one MDP at -6 dB at 1.28 Mcps (1.4e-3 at 99 %), none in 1,500 trials on noise alone; miss rate at -21 dB 1.0e-2, 0.17 and 7.2e-2 at 5.12, 2.56 and 1.28 Mcps | 1e-3 a word period and carrier | `make mc-strong-4096-512-l8` |
 | False reports near two or three strong terminals at -6 to 0 dB, R 8, 5.12 Mcps, offsets up to the estimator's range, recommended NEARFAR | 4096/256: 2.3e-4 with two and 5.7e-4 with three (99 % upper limits 7.1e-4 and 1.2e-3); 2048/128: 8.0e-4 and 1.4e-3 (1.5e-3 and 2.3e-3); none without noise | 1e-3 a word period and carrier (missed on 2048/128 and at the upper limit with three terminals, see known issues) | `make mc-strong-multi-long` |
 | False reports on noise alone at N_W 2048, M 128, R 5 with the operating point's thresholds | 1.0e-2 at N_MD 3, 1.2e-3 at N_MD 2, 1.2e-4 at N_MD 1 a word period | 1e-3 a word period and carrier (missed at N_MD 2 and 3, see known issues) | `make mc-same-sig-context` |
