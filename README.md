@@ -81,8 +81,8 @@ mc-noise-nmd`, `make mc-noise-thresholds` and `make mc-strong-4096-512-l8`
 ran with the running reject (controller rule 2). So did `make
 mc-strong-4096-256`, `make mc-strong-2048-128`, `make mc-strong-4096-512` and
 `make mc-strong-long`, whose false reports at the recommended NEARFAR changed
-by one report at most and whose live false contexts did not change. The
-other `make mc-strong-*` rows ran before it and have not been run again.
+by one report at most. The other `make mc-strong-*` rows ran before it and
+have not been run again.
 
 | Figure | Result | Target | Make target |
 |---|---|---|---|
