@@ -1443,185 +1443,166 @@ a word period (99 %).
      - NEARFAR
      - False reports in 1,600 trials
      - A word period, mean and 99 % upper limit
-     - Of them at a later terminal's position
      - Without noise, 400 trials
      - Pmd at -21 dB
      - Live false contexts, mean over the jobs
    * - 4096, 256
      - 2
      - 71
-     - 4
-     - 2.3e-4, 7.1e-4
-     - 1
+     - 3
+     - 1.7e-4, 6.2e-4
      - 0
      - 0.85
      - 0.70
    * - 4096, 256
      - 2
      - 99
-     - 2
-     - 1.1e-4, 5.3e-4
      - 1
+     - 5.7e-5, 4.2e-4
      - 0
      - 0.93
      - 0.29
    * - 4096, 256
      - 2
      - 142
-     - 1
-     - 5.7e-5, 4.2e-4
-     - 1
+     - 0
+     - 0, 3.0e-4
      - 0
      - 0.98
      - 0.13
    * - 4096, 256
      - 2
      - 0
-     - 409
-     - 2.3e-2, 2.7e-2
-     - 2
+     - 388
+     - 2.2e-2, 2.5e-2
      - 5
-     - 0.34
+     - 0.38
      - 2.30
    * - 4096, 256
      - 3
      - 71
-     - 10
-     - 5.7e-4, 1.2e-3
-     - 3
+     - 5
+     - 2.8e-4, 8.0e-4
      - 0
      - 0.91
      - 1.03
    * - 4096, 256
      - 3
      - 99
-     - 3
-     - 1.7e-4, 6.2e-4
-     - 2
+     - 0
+     - 0, 3.0e-4
      - 0
      - 0.97
      - 0.37
    * - 4096, 256
      - 3
      - 142
-     - 2
-     - 1.1e-4, 5.3e-4
-     - 1
+     - 0
+     - 0, 3.0e-4
      - 0
      - 0.99
      - 0.15
    * - 4096, 256
      - 3
      - 0
-     - 535
-     - 3.0e-2, 3.4e-2
-     - 4
+     - 490
+     - 2.8e-2, 3.2e-2
      - 3
-     - 0.45
+     - 0.50
      - 3.42
    * - 2048, 128
      - 2
      - 127
-     - 14
-     - 8.0e-4, 1.5e-3
-     - 3
+     - 11
+     - 6.3e-4, 1.3e-3
      - 0
      - 0.98
      - 0.98
    * - 2048, 128
      - 2
      - 220
-     - 1
-     - 5.7e-5, 4.2e-4
-     - 1
+     - 0
+     - 0, 3.0e-4
      - 0
      - 1.00
      - 0.25
    * - 2048, 128
      - 2
      - 254
-     - 1
-     - 5.7e-5, 4.2e-4
-     - 1
+     - 0
+     - 0, 3.0e-4
      - 0
      - 1.00
      - 0.19
    * - 2048, 128
      - 2
      - 0
-     - 503
-     - 2.9e-2, 3.3e-2
-     - 3
+     - 470
+     - 2.7e-2, 3.1e-2
      - 2
-     - 0.88
+     - 0.89
      - 2.73
    * - 2048, 128
      - 3
      - 127
-     - 25
-     - 1.4e-3, 2.3e-3
-     - 4
+     - 19
+     - 1.1e-3, 1.9e-3
      - 0
      - 0.99
      - 1.51
    * - 2048, 128
      - 3
      - 220
-     - 9
-     - 5.1e-4, 1.1e-3
      - 4
+     - 2.3e-4, 7.1e-4
      - 0
      - 1.00
      - 0.30
    * - 2048, 128
      - 3
      - 254
-     - 7
-     - 4.0e-4, 9.7e-4
      - 3
+     - 1.7e-4, 6.2e-4
      - 0
      - 1.00
      - 0.22
    * - 2048, 128
      - 3
      - 0
-     - 682
-     - 3.9e-2, 4.3e-2
-     - 4
+     - 634
+     - 3.6e-2, 4.0e-2
      - 6
-     - 0.92
+     - 0.93
      - 4.03
 
 Without noise the near-far rules leave no false report at any NEARFAR above 0.
 At NEARFAR 0 the run without noise gives 2 to 6 false reports in 400 trials
-where the run with noise gives 110 to 173 (``make mc-strong-multi``). The
+where the run with noise gives 105 to 162 (``make mc-strong-multi``). The
 sidelobes and cross-correlations of the terminals alone therefore stay below
 the near-far values, and it is noise that lifts a few of their cells past the
-rules. Of a false report at the recommended NEARFAR that does not lie at a
-later terminal's position, the level without noise is a median of 0.18 to 0.40
-of its level with noise, so noise supplies most of the false statistic. The
-false reports that the runs list lie at 1.7 to 6.6 % of the report level of
-the strongest terminal, a range that includes the 3.5 to 4.9 % of the two
-random top-level scenarios in doc/known_issues.rst. Of the 42 such reports at
-the recommended NEARFAR, 33 end in PTI. Each listed one does so within its
-first four words, with a CUW statistic that noise has lifted as well and with
-its search statistic still as its level, because no word has passed. The other
-false reports are contexts created at the signature of a terminal, and within
-two half-chips of its position, before it starts. The terminal then passes its
-words in that context, which reports the earlier slot (see
-doc/known_issues.rst). NEARFAR changes these little.
+rules. Of a false report at the recommended NEARFAR, the level without noise
+is a median of 0.18 to 0.37 of its level with noise, so noise supplies most of
+the false statistic. The false reports that the runs list lie at 1.7 to 6.6 %
+of the report level of the strongest terminal, a range that includes the 3.5
+to 4.9 % of the two random top-level scenarios in doc/known_issues.rst. Of the
+38 such reports at the recommended NEARFAR, 33 end in PTI. Each listed one does
+so within its first four words, with a CUW statistic that noise has lifted as
+well and with its search statistic still as its level, because no word has
+passed. Before the running reject, 1 to 4 false reports in each run were
+contexts created at a terminal's signature and position before the terminal
+started, which reported the earlier slot. With it the runs give none.
 
 At the recommended NEARFAR the rate on N_W 4096 with M 256 stays within 1e-3 a
-word period with two terminals, and with three its 99 % upper limit reaches
-1.2e-3. On N_W 2048 with M 128 the upper limit is 1.5e-3 with two terminals,
-and with three the mean is 1.4e-3. With offsets within ±3 kHz, the range over
-which the recommended values are measured, three terminals give fewer false
-reports on the two carriers, 2.8e-4 and 5.7e-4 a word period with upper limits
-of 8.0e-4 and 1.2e-3 (``make mc-strong-multi-3k``). Twice the largest sidelobe
-ratio over the whole offset range, 99 and 220, brings the upper limits with
-three terminals to 6.2e-4 and 1.1e-3, and the reports at a later terminal's
-position make up about half of what remains. The live false contexts stay
-below one per strong terminal on average at every NEARFAR above 0.
+word period with two and three terminals (99 % upper limits 6.2e-4 and
+8.0e-4). On N_W 2048 with M 128 the upper limit is 1.3e-3 with two terminals,
+and with three the mean is 1.1e-3. With offsets within ±3 kHz, the range over
+which the recommended values are measured, three terminals gave 2.8e-4 and
+5.7e-4 a word period on the two carriers, with upper limits of 8.0e-4 and
+1.2e-3, before the running reject (``make mc-strong-multi-3k``, not run again).
+Twice the largest sidelobe ratio over the whole offset range, 99 and 220,
+brings the upper limits with three terminals to 3.0e-4 and 7.1e-4. The live
+false contexts stay below one per strong terminal on average at every NEARFAR
+above 0.
 
 The cost of a larger NEARFAR is the level difference beyond which a weaker
 preamble is not acquired, 10·log10(4096/NEARFAR). It falls from 17.6 to
@@ -1629,7 +1610,7 @@ preamble is not acquired, 10·log10(4096/NEARFAR). It falls from 17.6 to
 M 128. A terminal at -21 dB is missed in most trials at every NEARFAR above
 0, and on N_W 2048 with M 128 also at NEARFAR 0, so the table shows that cost
 only in part. A terminal at -12 dB shows it better (``make mc-strong-multi
-MULTI_WEAK=-12``, 400 trials with noise).
+MULTI_WEAK=-12``, 400 trials with noise, run before the running reject).
 
 .. list-table:: Pmd of a terminal at -12 dB near two or three strong terminals (make mc-strong-multi MULTI_WEAK=-12)
    :header-rows: 1

@@ -167,22 +167,23 @@ Weaknesses
        it, with a margin of 1.44 and 1.16 instead of 2, and of 1.07 on N_W
        1024 with M 256 (``make mc-sidelobes-range``, ``make
        mc-sidelobes-range-other``). At R 8, two or three terminals at -6 to
-       0 dB with offsets over that range give 5.7e-4 false reports a word
-       period with three terminals on 4096/256 (99 % upper limit 1.2e-3), and
-       on 2048/128 8.0e-4 with two and 1.4e-3 with three (upper limits 1.5e-3
-       and 2.3e-3), against the limit of 1e-3 (``make mc-strong-multi-long``).
-       With offsets within ±3 kHz three terminals give upper limits of 8.0e-4
-       and 1.2e-3 (``make mc-strong-multi-3k``). The same trials without noise
+       0 dB with offsets over that range give 2.8e-4 false reports a word
+       period with three terminals on 4096/256 (99 % upper limit 8.0e-4), and
+       on 2048/128 6.3e-4 with two and 1.1e-3 with three (upper limits 1.3e-3
+       and 1.9e-3), against the limit of 1e-3 (``make mc-strong-multi-long``,
+       with the running reject). Before the running reject, offsets within
+       ±3 kHz gave three terminals upper limits of 8.0e-4 and 1.2e-3 (``make
+       mc-strong-multi-3k``). The same trials without noise
        give none at any NEARFAR above 0, so it is noise that lifts cells of
        the terminals' sidelobes and cross-correlations past the near-far
        rules. Most of these reports end in PTI within four words, with no
        passed word and a CUW statistic that noise has lifted as well. NEARFAR
        99 and 220, twice the ratio over the whole range, bring the upper
-       limits with three terminals to 6.2e-4 and 1.1e-3, and raise the miss
+       limits with three terminals to 3.0e-4 and 7.1e-4, and raised the miss
        rate of a terminal at -12 dB near them from 0.04 to 0.05 on 4096/256
-       and from 0.08 to 0.20 to 0.25 on 2048/128 (``make mc-strong-multi
-       MULTI_WEAK=-12``). About half of the reports that remain are contexts
-       at a later terminal's position (see the row below).
+       and from 0.08 to 0.20 to 0.25 on 2048/128 before the running reject
+       (``make mc-strong-multi MULTI_WEAK=-12``). With the running reject no
+       false report is a context at a later terminal's position.
        Two random scenarios outside ``make test`` give one false report each,
        in the block and in the model alike. ``make run-top_random_1
        TOP_SEED=12`` gives a PTI at word 1 (CUW statistic 202,626, no passing
@@ -221,7 +222,9 @@ Weaknesses
        (``top_random_2``, carrier 1).
        Controller rule 2 (the running reject) is specified for this case,
        and the model gives the preamble one report with a slot inside it
-       (``model_running_rule``).
+       (``model_running_rule``). With it ``make mc-strong-multi-long`` gives
+       no false report at a later terminal's position, where it gave 1 to 4
+       in each run before.
    * - Misses from the running reject
      - A weak preamble whose CUW fails rule 1 reaches word R on its CUW, whose
        Cpre statistic is that of noise. When that statistic passes Th_ver

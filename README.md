@@ -81,7 +81,8 @@ mc-noise-nmd`, `make mc-noise-thresholds` and `make mc-strong-4096-512-l8`
 ran with the running reject (controller rule 2). So did `make
 mc-strong-4096-256`, `make mc-strong-2048-128`, `make mc-strong-4096-512` and
 `make mc-strong-long`, whose false reports at the recommended NEARFAR changed
-by one report at most. The other `make mc-strong-*` rows ran before it and
+by one report at most, and `make mc-strong-multi`, `make mc-strong-multi-long`
+and `make mc-strong-weak`. The other `make mc-strong-*` rows ran before it and
 have not been run again.
 
 | Figure | Result | Target | Make target |
@@ -94,12 +95,12 @@ have not been run again.
 | False reports near one strong terminal, N_W 4096 M 256 at 2.56 and 1.28 Mcps and N_W 2048 M 128, -6 to 0 dB | none at -1 and 0 dB in 600 trials a level; at -6 dB 3 in 2,400 trials for 4096/256 at 2.56 Mcps and for 2048/128 at 5.12 Mcps (below 5.1e-4 a word period at 99 %) | 1e-3 a word period and carrier | `make mc-strong-4096-256`, `make mc-strong-2048-128`, `make mc-strong-long` |
 | False reports near one strong terminal, N_W 4096, M 512, operating thresholds | 8 to 18 in 600 trials at -21 and -6 dB (up to 5.9e-3 a word period at 99 %), none at -1 and 0 dB; 6 in 300 on noise alone | 1e-3 (missed at these thresholds, see known issues) | `make mc-strong-4096-512` |
 | The same with the L 8 thresholds of doc/algorithm.rst (XI_CPRE 6.0, XI_VER 2.5, XI_CUW 6.0) | none at -21 to 0 dB at 5.12 and 2.56 Mcps, one MDP at -6 dB at 1.28 Mcps (1.4e-3 at 99 %), none in 1,500 trials on noise alone; miss rate at -21 dB 1.0e-2, 0.17 and 7.2e-2 at 5.12, 2.56 and 1.28 Mcps | 1e-3 a word period and carrier | `make mc-strong-4096-512-l8` |
-| False reports near two or three strong terminals at -6 to 0 dB, R 8, 5.12 Mcps, offsets up to the estimator's range, recommended NEARFAR | 4096/256: 2.3e-4 with two and 5.7e-4 with three (99 % upper limits 7.1e-4 and 1.2e-3); 2048/128: 8.0e-4 and 1.4e-3 (1.5e-3 and 2.3e-3); none without noise | 1e-3 a word period and carrier (missed on 2048/128 and at the upper limit with three terminals, see known issues) | `make mc-strong-multi-long` |
+| False reports near two or three strong terminals at -6 to 0 dB, R 8, 5.12 Mcps, offsets up to the estimator's range, recommended NEARFAR | 4096/256: 1.7e-4 with two and 2.8e-4 with three (99 % upper limits 6.2e-4 and 8.0e-4); 2048/128: 6.3e-4 and 1.1e-3 (1.3e-3 and 1.9e-3); none without noise | 1e-3 a word period and carrier (missed on 2048/128, see known issues) | `make mc-strong-multi-long`, `make mc-strong-multi` |
 | False reports on noise alone at N_W 2048, M 128, R 5 with the operating point's thresholds | 1.0e-2 at N_MD 3, 1.2e-3 at N_MD 2, 1.2e-4 at N_MD 1 a word period | 1e-3 a word period and carrier (missed at N_MD 2 and 3, see known issues) | `make mc-same-sig-context` |
 | False reports on noise alone at L 16 for R 4 to 16, each at its recommended N_MD (doc/algorithm.rst) | none in about 13,500 word periods at each R (below 3.9e-4 a word period at 99 %) | 1e-3 a word period and carrier | `make mc-noise-nmd` |
 | False reports on noise alone with the recommended thresholds of L 32, 16, 8, 4 and 2, R 8, N_MD 3 | at most 3 in 1,500 trials of nine word periods on each combination of N_W and M (below 8.1e-4 a word period at 99 %) | 1e-3 a word period and carrier | `make mc-noise-thresholds`, `make mc-strong-4096-512-l8` |
 | Live false contexts per strong terminal | 0.16 to 0.54 on average at L 16, 0.12 to 0.38 at L 8 with its thresholds | at most 1 | `make mc-strong-4096-256`, `make mc-strong-2048-128`, `make mc-strong-4096-512-l8` |
-| Miss rate of a terminal at -21 dB near a stronger one on its carrier, NEARFAR 71 | 2e-2 at 9 to 11 dB apart, 0.17 at 15 dB, 0.96 at 20 dB (2.5e-3 alone) | none set | `make mc-strong-weak` |
+| Miss rate of a terminal at -21 dB near a stronger one on its carrier, NEARFAR 71 | 3.0e-2 to 3.5e-2 at 9 to 11 dB apart, 0.19 at 15 dB, 0.96 at 20 dB (1.25e-2 alone) | none set | `make mc-strong-weak` |
 | Live false contexts, 16 carriers of N_W 4096, R 8 | mean 3.9, 99.9th percentile 11 of 64 | well inside 64 | `make mc` |
 | Preamble miss rate at Ec/N0 = -19.5 dB | 1.5e-3 (45 in 30,000 trials), 3.3e-3 at -20 dB; none in 30,000 trials at -17 dB (below 1e-4 at 95 %) | | `make mc-deep`, `make mc-deep-high` |
 | Search cycles per carrier-slot (N_W 1024, M 256) | 4,196 | 4 x (N_W + 25) = 4,196 | `make run-search_cycles` |
