@@ -1596,9 +1596,9 @@ At the recommended NEARFAR the rate on N_W 4096 with M 256 stays within 1e-3 a
 word period with two and three terminals (99 % upper limits 6.2e-4 and
 8.0e-4). On N_W 2048 with M 128 the upper limit is 1.3e-3 with two terminals,
 and with three the mean is 1.1e-3. With offsets within ±3 kHz, the range over
-which the recommended values are measured, three terminals gave 2.8e-4 and
-5.7e-4 a word period on the two carriers, with upper limits of 8.0e-4 and
-1.2e-3, before the running reject (``make mc-strong-multi-3k``, not run again).
+which the recommended values are measured, three terminals give 1.1e-4 and
+4.0e-4 a word period on the two carriers, with upper limits of 5.3e-4 and
+9.7e-4 (``make mc-strong-multi-3k``).
 Twice the largest sidelobe ratio over the whole offset range, 99 and 220,
 brings the upper limits with three terminals to 3.0e-4 and 7.1e-4. The live
 false contexts stay below one per strong terminal on average at every NEARFAR

@@ -156,8 +156,8 @@ Weaknesses
        compare it with. Those thresholds raise the miss rate at -21 dB to 1.0e-2,
        0.17 and 7.2e-2 at 5.12, 2.56 and 1.28 Mcps with the running reject
        (``make mc-strong-4096-512-l8``). A terminal at or past the window edge (96 to 110
-       chips) gives 296 and 602 false reports in 300 trials at -1 and 0 dB, and
-       one at exactly 96 chips 53 and 100, because its context at h 191 holds a
+       chips) gives 283 and 563 false reports in 300 trials at -1 and 0 dB, and
+       one at exactly 96 chips 49 and 94, because its context at h 191 holds a
        quarter of its peak or less (``make mc-strong-edge``).
    * - Several strong terminals on one carrier
      - The recommended NEARFAR is twice the largest sidelobe ratio of one
@@ -171,9 +171,8 @@ Weaknesses
        period with three terminals on 4096/256 (99 % upper limit 8.0e-4), and
        on 2048/128 6.3e-4 with two and 1.1e-3 with three (upper limits 1.3e-3
        and 1.9e-3), against the limit of 1e-3 (``make mc-strong-multi-long``,
-       with the running reject). Before the running reject, offsets within
-       ±3 kHz gave three terminals upper limits of 8.0e-4 and 1.2e-3 (``make
-       mc-strong-multi-3k``). The same trials without noise
+       with the running reject). With offsets within ±3 kHz three terminals
+       give upper limits of 5.3e-4 and 9.7e-4 (``make mc-strong-multi-3k``). The same trials without noise
        give none at any NEARFAR above 0, so it is noise that lifts cells of
        the terminals' sidelobes and cross-correlations past the near-far
        rules. Most of these reports end in PTI within four words, with no
