@@ -1610,7 +1610,7 @@ preamble is not acquired, 10·log10(4096/NEARFAR). It falls from 17.6 to
 M 128. A terminal at -21 dB is missed in most trials at every NEARFAR above
 0, and on N_W 2048 with M 128 also at NEARFAR 0, so the table shows that cost
 only in part. A terminal at -12 dB shows it better (``make mc-strong-multi
-MULTI_WEAK=-12``, 400 trials with noise, run before the running reject).
+MULTI_WEAK=-12``, 400 trials with noise).
 
 .. list-table:: Pmd of a terminal at -12 dB near two or three strong terminals (make mc-strong-multi MULTI_WEAK=-12)
    :header-rows: 1
@@ -1626,7 +1626,7 @@ MULTI_WEAK=-12``, 400 trials with noise, run before the running reject).
      - 0.043 to 0.053 (99)
      - 0.068 to 0.085 (142)
    * - 2048, 128
-     - 0.033 to 0.035
-     - 0.078 to 0.080 (127)
+     - 0.038 to 0.045
+     - 0.078 to 0.085 (127)
      - 0.20 to 0.25 (220)
      - 0.26 to 0.33 (254)

@@ -178,10 +178,10 @@ Weaknesses
        rules. Most of these reports end in PTI within four words, with no
        passed word and a CUW statistic that noise has lifted as well. NEARFAR
        99 and 220, twice the ratio over the whole range, bring the upper
-       limits with three terminals to 3.0e-4 and 7.1e-4, and raised the miss
+       limits with three terminals to 3.0e-4 and 7.1e-4, and raise the miss
        rate of a terminal at -12 dB near them from 0.04 to 0.05 on 4096/256
-       and from 0.08 to 0.20 to 0.25 on 2048/128 before the running reject
-       (``make mc-strong-multi MULTI_WEAK=-12``). With the running reject no
+       and from 0.08 to 0.20 to 0.25 on 2048/128 (``make mc-strong-multi
+       MULTI_WEAK=-12``). With the running reject no
        false report is a context at a later terminal's position.
        Two random scenarios outside ``make test`` give one false report each,
        in the block and in the model alike. ``make run-top_random_1

@@ -82,7 +82,7 @@ ran with the running reject (controller rule 2). So did `make
 mc-strong-4096-256`, `make mc-strong-2048-128`, `make mc-strong-4096-512` and
 `make mc-strong-long`, whose false reports at the recommended NEARFAR changed
 by one report at most, and `make mc-strong-multi`, `make mc-strong-multi-long`,
-`make mc-strong-multi-3k`, `make mc-strong-weak` and `make mc-strong-edge`.
+`make mc-strong-multi-3k`, `make mc-strong-weak`, `make mc-strong-edge` and `make mc-guard`.
 `make mc-same-sig-pair` and `make mc-same-sig-case` also ran with it.
 
 | Figure | Result | Target | Make target |
