@@ -75,15 +75,10 @@ Every feature below runs end to end through the ports in the top-level tests
 
 Acquisition figures are for the operating point of doc/algorithm.rst: XI_CPRE
 5.0, XI_VER 2.5, XI_CUW 5.0, N_MD 3 and NEARFAR 71 at M 256, L 16, R 8 and
-5.12 Mcps, with frequency offsets up to 3 kHz. The rows of `make mc`, `make
-mc-deep`, `make mc-deep-high`, `make mc-same-sig-context`, `make
-mc-noise-nmd`, `make mc-noise-thresholds` and `make mc-strong-4096-512-l8`
-ran with the running reject (controller rule 2). So did `make
-mc-strong-4096-256`, `make mc-strong-2048-128`, `make mc-strong-4096-512` and
-`make mc-strong-long`, whose false reports at the recommended NEARFAR changed
-by one report at most, and `make mc-strong-multi`, `make mc-strong-multi-long`,
-`make mc-strong-multi-3k`, `make mc-strong-weak`, `make mc-strong-edge` and `make mc-guard`.
-`make mc-same-sig-pair` and `make mc-same-sig-case` also ran with it.
+5.12 Mcps, with frequency offsets up to 3 kHz. Every Monte Carlo figure below
+comes from a run with the running reject (controller rule 2). The noise-free
+sidelobe profiles of `make mc-sidelobes` and `make mc-sidelobes-range` do not
+depend on the controller and have not been run again.
 
 | Figure | Result | Target | Make target |
 |---|---|---|---|
