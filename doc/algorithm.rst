@@ -752,8 +752,10 @@ the settings below. Two limits hold at these settings. The false reports stay
 at or below 1e-3 a word period and carrier at the 99 % upper confidence
 limit, and the false contexts of 16 carriers stay at or below 30 of the 64
 contexts at the 99.9th percentile, so that real preambles always find one.
-Among the settings that meet both limits, these give the lowest Ec/N0 for
-Pmd = 1e-2.
+These settings were chosen as the ones with the lowest Ec/N0 for Pmd = 1e-2
+among those that meet both limits, before the running reject (controller
+rule 2) was specified. With that rule a higher XI_VER does better, as the
+figures below show.
 
 .. list-table::
    :header-rows: 1
@@ -793,13 +795,13 @@ that is white over the two-sample-a-chip bandwidth.
    * - Figure
      - Result
    * - Ec/N0 for Pmd = 1e-2, fixed point
-     - -21.75 dB
+     - -20.59 dB
    * - Ec/N0 for Pmd = 1e-2, floating point
-     - -21.80 dB
+     - -20.67 dB
    * - Fixed-point loss at Pmd = 1e-2
-     - 0.05 dB
+     - 0.08 dB
    * - Pmd at Ec/N0 = -21 dB, fixed point
-     - 5e-4 (1 miss in 2,000 trials)
+     - 1.6e-2 (32 misses in 2,000 trials)
    * - Pfa (false reports per word period and carrier)
      - none in 12,000 word periods, below 4.4e-4 at 99 % confidence
    * - False candidates per word period and carrier
@@ -811,6 +813,279 @@ that is white over the two-sample-a-chip bandwidth.
 
 The 53 contexts that remain at the 99.9th percentile carry almost seven new
 preambles a word period across the 16 carriers.
+
+The running reject costs these settings about 1.2 dB. Before it, ``make mc``
+gave -21.75 dB fixed point, -21.80 dB floating point and a Pmd of 5e-4 at -21
+dB. A weak preamble whose CUW fails rule 1 reaches word R on its CUW, whose
+Cpre statistic is that of noise. When that statistic passes Th_ver the
+context now ends as a running reject with no report, where it used to end in
+MDP with a slot inside the preamble. One statistic on noise exceeds 2.5 times
+the noise estimate with probability 2.0e-2, and the Cpre statistic is the
+largest of three. In the same sweep, XI_VER 0x30 (3.0) with the other fields
+above gives the lowest Ec/N0 of the settings that meet both limits.
+
+.. list-table:: XI_VER 0x30 with the other fields of the operating point (make mc)
+   :header-rows: 1
+
+   * - Figure
+     - Result
+   * - Ec/N0 for Pmd = 1e-2, fixed and floating point
+     - -21.55 dB and -21.64 dB
+   * - Pmd at Ec/N0 = -21 dB, fixed point
+     - 5.0e-3 (10 misses in 2,000 trials)
+   * - Pfa
+     - none in 12,000 word periods, below 4.4e-4 at 99 % confidence
+   * - Live false contexts at 16 carriers, mean and 99.9th percentile
+     - 3.8 and 11 of 64
+
+The operating point has not been moved to XI_VER 0x30, and the studies below
+keep its XI_VER 0x28 on carriers of L 8 and more.
+
+Recommended configurations
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The operating point covers L 16 and R 8. For other carriers you set N_MD by
+R and the thresholds by L from the tables below, and NEARFAR by N_W, M and
+chip rate from the table under "Strong preambles". Each value keeps the false
+reports on noise alone at or below 1e-3 a word period and carrier at the 99 %
+upper confidence limit. N_MD was measured with the operating point's
+thresholds on N_W 4096 and M 256, and the thresholds at R 8 with N_MD 3, so
+other pairs of L and R have not been measured.
+
+A false context ends in MDP or PTI only when it passes at least R - 1 - N_MD
+of words 1 to R - 1, and a noise word passes Th_ver at XI_VER 2.5 with a
+probability of a few per cent. The recommended N_MD therefore needs three
+passed words at R 4 to 7, four at R 8 to 13 and five at R 14 to 16. Each
+trial of the study covers R + 1 word periods of one carrier on noise alone, so
+the recommended value runs for about 13,500 word periods and one more N_MD
+for about 4,500 (20,000 at R 4).
+
+.. list-table:: Recommended N_MD of each R at L 16 (make mc-noise-nmd)
+   :header-rows: 1
+
+   * - R
+     - N_MD
+     - False reports on noise alone
+     - 99 % upper limit
+     - One more N_MD
+     - Its false reports
+     - Its 99 % upper limit
+   * - 4
+     - 0
+     - none in 2,700 trials
+     - 3.9e-4
+     - 1
+     - 12 in 4,000 trials
+     - 1.2e-3
+   * - 5
+     - 1
+     - none in 2,250 trials
+     - 3.9e-4
+     - 2
+     - 5 in 750 trials
+     - 3.1e-3
+   * - 6
+     - 2
+     - none in 1,929 trials
+     - 3.9e-4
+     - 3
+     - 11 in 643 trials
+     - 5.0e-3
+   * - 7
+     - 3
+     - none in 1,688 trials
+     - 3.9e-4
+     - 4
+     - 12 in 563 trials
+     - 5.3e-3
+   * - 8
+     - 3
+     - none in 1,500 trials
+     - 3.9e-4
+     - 4
+     - none in 500 trials
+     - 1.2e-3
+   * - 9
+     - 4
+     - none in 1,350 trials
+     - 3.9e-4
+     - 5
+     - 1 in 450 trials
+     - 1.6e-3
+   * - 10
+     - 5
+     - none in 1,228 trials
+     - 3.9e-4
+     - 6
+     - 3 in 410 trials
+     - 2.4e-3
+   * - 11
+     - 6
+     - none in 1,125 trials
+     - 3.9e-4
+     - 7
+     - 5 in 375 trials
+     - 3.1e-3
+   * - 12
+     - 7
+     - none in 1,039 trials
+     - 3.9e-4
+     - 8
+     - 6 in 347 trials
+     - 3.4e-3
+   * - 13
+     - 8
+     - none in 965 trials
+     - 3.9e-4
+     - 9
+     - 5 in 322 trials
+     - 3.1e-3
+   * - 14
+     - 8
+     - none in 900 trials
+     - 3.9e-4
+     - 9
+     - 2 in 300 trials
+     - 2.0e-3
+   * - 15
+     - 9
+     - none in 844 trials
+     - 3.9e-4
+     - 10
+     - 2 in 282 trials
+     - 2.0e-3
+   * - 16
+     - 10
+     - none in 795 trials
+     - 3.9e-4
+     - 11
+     - 2 in 265 trials
+     - 2.0e-3
+
+A configuration with a higher N_MD needs fewer passed words. R 5 with N_MD 3
+needs one and gives 1.0e-2 false reports a word period on noise alone
+(``make mc-same-sig-context``), and it is listed in doc/known_issues.rst.
+
+The statistic of a word with fewer segments spreads further about its mean on
+noise, so a lower L needs higher thresholds. A carrier of L 32 (N_W 4096, M
+128) takes those of L 16.
+
+.. list-table:: Recommended thresholds of each L
+   :header-rows: 1
+
+   * - L
+     - XI_CPRE
+     - XI_VER
+     - XI_CUW
+   * - 32 and 16
+     - 0x50 (5.0)
+     - 0x28 (2.5)
+     - 0x50 (5.0)
+   * - 8
+     - 0x60 (6.0)
+     - 0x28 (2.5)
+     - 0x60 (6.0)
+   * - 4
+     - 0x70 (7.0)
+     - 0x40 (4.0)
+     - 0x70 (7.0)
+   * - 2
+     - 0x80 (8.0)
+     - 0x40 (4.0)
+     - 0x90 (9.0)
+
+Each combination of N_W and M was run at R 8 and N_MD 3, at 5.12 Mcps with
+its recommended NEARFAR, for 1,500 trials of nine word periods (13,500 word
+periods) unless the table says otherwise.
+
+.. list-table:: False reports on noise alone with the recommended thresholds, R 8, N_MD 3
+   :header-rows: 1
+
+   * - L
+     - N_W, M
+     - False reports
+     - 99 % upper limit
+     - Make target
+   * - 32
+     - 4096, 128
+     - none
+     - 3.9e-4
+     - ``make mc-noise-thresholds``
+   * - 16
+     - 4096, 256
+     - none in 12,000 word periods
+     - 4.4e-4
+     - ``make mc``
+   * - 16
+     - 2048, 128
+     - none
+     - 3.9e-4
+     - ``make mc-noise-thresholds``
+   * - 8
+     - 4096, 512
+     - none
+     - 3.9e-4
+     - ``make mc-strong-4096-512-l8``
+   * - 8
+     - 2048, 256
+     - none
+     - 3.9e-4
+     - ``make mc-noise-thresholds``
+   * - 8
+     - 1024, 128
+     - 1 (PTI)
+     - 5.5e-4
+     - ``make mc-noise-thresholds``
+   * - 4
+     - 2048, 512
+     - 3 (PTI)
+     - 8.1e-4
+     - ``make mc-noise-thresholds``
+   * - 4
+     - 1024, 256
+     - 1 (PTI)
+     - 5.5e-4
+     - ``make mc-noise-thresholds``
+   * - 2
+     - 1024, 512
+     - none
+     - 3.9e-4
+     - ``make mc-noise-thresholds``
+
+The L 4 and L 2 thresholds were chosen from short runs on N_W 1024, on noise
+alone and with one terminal, that no make target repeats. In those runs an
+XI_CPRE or XI_CUW 0.5 lower gave more false PTI reports, and an XI_VER of
+0x50 gave more misses. The miss rate of one terminal with these thresholds
+(600 trials a level, offsets within ±3 kHz) is below, with the L 8 rate of
+``make mc-strong-4096-512-l8`` for comparison.
+
+.. list-table:: Miss rate of one terminal with the recommended thresholds, R 8, N_MD 3
+   :header-rows: 1
+
+   * - L
+     - N_W, M
+     - Pmd by Ec/N0
+     - Make target
+   * - 8
+     - 4096, 512
+     - 0.13 at -23 dB, 1.0e-2 at -21 dB
+     - ``make mc-strong-4096-512-l8``
+   * - 4
+     - 2048, 512
+     - 0.19 at -21 dB, 4.2e-2 at -20 dB, 6.7e-3 at -19 dB
+     - ``make mc-noise-thresholds``
+   * - 4
+     - 1024, 256
+     - 9.5e-2 at -18 dB, 8.3e-3 at -17 dB, 1.7e-3 at -16 dB
+     - ``make mc-noise-thresholds``
+   * - 2
+     - 1024, 512
+     - 0.21 at -19 dB, 8.5e-2 at -18 dB, 1.3e-2 at -17 dB, 8.3e-3 at -16 dB
+     - ``make mc-noise-thresholds``
+
+The same runs gave up to two false reports in 600 trials a level on N_W
+2048 and M 512 and on N_W 1024 and M 256 (99 % upper limit 1.7e-3 a word
+period), each a PTI, and none on N_W 1024 and M 512.
 
 Strong preambles
 ----------------
@@ -1094,27 +1369,11 @@ The thresholds of the operating point are sized for L 16. A carrier of N_W
 4096 and M 512 (L 8) sums half as many DPDI terms, so its noise statistic
 spreads further about its mean. At the operating point's thresholds it gives
 6 false reports in 300 trials of nine word periods on noise alone (99 %
-upper limit 5.7e-3 a word period), and 8 to 19 in 600 trials near one
+upper limit 5.7e-3 a word period), and 8 to 18 in 600 trials near one
 terminal at -21 and -6 dB (``make mc-strong-4096-512``). You therefore set
-an L 8 carrier's thresholds from the table below, together with its NEARFAR
-from the table above. N_MD, EXCLUSION and the other fields stay at the
-operating point.
-
-.. list-table:: Thresholds of a carrier of L 8 (make mc-strong-4096-512-l8)
-   :header-rows: 1
-
-   * - Field
-     - L 16 (operating point)
-     - L 8
-   * - XI_CPRE
-     - 0x50 (5.0)
-     - 0x60 (6.0)
-   * - XI_VER
-     - 0x28 (2.5)
-     - 0x28 (2.5)
-   * - XI_CUW
-     - 0x50 (5.0)
-     - 0x60 (6.0)
+an L 8 carrier's thresholds from the recommended configurations above,
+together with its NEARFAR from the table above. N_MD, EXCLUSION and the
+other fields stay at the operating point.
 
 With these thresholds the study of one terminal (R 8, offsets within ±3 kHz,
 and within ±1.25 kHz at 1.28 Mcps, 600 trials a level) gives the figures
@@ -1138,11 +1397,11 @@ raises that bound to 1.4e-3.
      - none (below 9.8e-4)
      - one MDP at -6 dB (bound 1.4e-3), none at the other levels
    * - Pmd at -21 dB
-     - 3.3e-3 (2 in 600)
-     - 0.15 (91 in 600)
-     - 4.8e-2 (29 in 600)
+     - 1.0e-2 (6 in 600)
+     - 0.17 (103 in 600)
+     - 7.2e-2 (43 in 600)
    * - Pmd at -23 dB
-     - 9.3e-2 (56 in 600)
+     - 0.13 (75 in 600)
      - not run
      - not run
    * - Live false contexts, mean over the jobs
@@ -1152,6 +1411,9 @@ raises that bound to 1.4e-3.
 
 Beyond ±1/(2·M·Tc), 2.5 kHz at 2.56 Mcps, the peak of an M 512 carrier falls,
 which sets its Pmd at 2.56 Mcps with offsets up to 3 kHz.
+The table comes from a run with the running reject. Before it the same
+target gave a Pmd at -21 dB of 3.3e-3, 0.15 and 4.8e-2 and at -23 dB of
+9.3e-2, and the same false reports and live false contexts.
 
 Several strong terminals near one cell
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1235,29 +1497,29 @@ terminal's own by the rule of Pmd, and every other PTI or MDP report is false.
      - 99 % upper limit
    * - Two terminals of one signature 10 to 60 chips apart
      - 3
-     - 41 in 2,400 trials (39 MDP with PW 2 and MD 3)
+     - 40 in 2,400 trials (39 MDP with PW 2 and MD 3)
      - 2.4e-3
-     - 3.6e-3
+     - 3.5e-3
    * - The same with offsets within ±18 kHz
      - 3
-     - 95 in 1,200 trials (87 MDP with PW 2 and MD 3, 7 PTI)
+     - 93 in 1,200 trials (86 MDP with PW 2 and MD 3, 7 PTI)
      - 1.1e-2
-     - 1.5e-2
+     - 1.4e-2
    * - The same within ±3 kHz and a third terminal of another signature
      - 3
-     - 78 in 1,200 trials (68 MDP with PW 2 and MD 3, 6 PTI)
-     - 9.3e-3
+     - 77 in 1,200 trials (68 MDP with PW 2 and MD 3, 6 PTI)
+     - 9.2e-3
      - 1.2e-2
    * - Noise alone
      - 3
-     - 94 in 1,200 trials (83 MDP with PW 2 and MD 3)
-     - 1.1e-2
-     - 1.5e-2
+     - 88 in 1,200 trials (78 MDP with PW 2 and MD 3)
+     - 1.0e-2
+     - 1.4e-2
    * - Noise alone
      - 2
-     - 11 in 1,200 trials
-     - 1.3e-3
-     - 2.7e-3
+     - 10 in 1,200 trials
+     - 1.2e-3
+     - 2.6e-3
    * - Noise alone
      - 1
      - 1 in 1,200 trials
@@ -1265,22 +1527,23 @@ terminal's own by the rule of Pmd, and every other PTI or MDP report is false.
      - 8.8e-4
    * - One terminal at -19 to -16 dB
      - 3
-     - 89 in 1,000 trials
-     - 1.3e-2
-     - 1.7e-2
+     - 80 in 1,000 trials
+     - 1.1e-2
+     - 1.5e-2
 
 The false reports of the pairs are not made by the pairs alone. At R 5 and
 N_MD 3 the carrier gives ten times the limit of 1e-3 on noise alone, because
 an MDP ending needs only one word above Th_ver among words 1 to 4. A live
 strong context ends such contexts near-far while it lasts, so the pairs give
-fewer false reports than noise alone. Half of theirs (20 of 41) come from the
+fewer false reports than noise alone. Half of theirs (20 of 40) come from the
 job of the preamble's last word, whose contexts outlive the strong ones. With
 offsets up to ±18 kHz, close to those of the random top-level tests, the sidelobe sums
 grow and the pairs give as many false reports as noise alone. The
 limit of 1e-3 is stated for the operating point's R 8, where an MDP ending
 needs at least four passed words. At R 5 it was met with N_MD 1 (three passed
 words) and missed with N_MD 2 and 3. The lower N_MD costs misses of a weak
-terminal.
+terminal. Every row comes from a run with the running reject, and before it
+the misses below were 1 and 14 in 1,000.
 
 .. list-table:: One terminal at -19 to -16 dB, R 5 (make mc-same-sig-context)
    :header-rows: 1
@@ -1288,9 +1551,9 @@ terminal.
    * - N_MD
      - Missed
    * - 3
-     - 1 in 1,000
+     - 11 in 1,000
    * - 1
-     - 14 in 1,000
+     - 23 in 1,000
 
 Several strong terminals on one carrier
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1317,185 +1580,166 @@ a word period (99 %).
      - NEARFAR
      - False reports in 1,600 trials
      - A word period, mean and 99 % upper limit
-     - Of them at a later terminal's position
      - Without noise, 400 trials
      - Pmd at -21 dB
      - Live false contexts, mean over the jobs
    * - 4096, 256
      - 2
      - 71
-     - 4
-     - 2.3e-4, 7.1e-4
-     - 1
+     - 3
+     - 1.7e-4, 6.2e-4
      - 0
      - 0.85
      - 0.70
    * - 4096, 256
      - 2
      - 99
-     - 2
-     - 1.1e-4, 5.3e-4
      - 1
+     - 5.7e-5, 4.2e-4
      - 0
      - 0.93
      - 0.29
    * - 4096, 256
      - 2
      - 142
-     - 1
-     - 5.7e-5, 4.2e-4
-     - 1
+     - 0
+     - 0, 3.0e-4
      - 0
      - 0.98
      - 0.13
    * - 4096, 256
      - 2
      - 0
-     - 409
-     - 2.3e-2, 2.7e-2
-     - 2
+     - 388
+     - 2.2e-2, 2.5e-2
      - 5
-     - 0.34
+     - 0.38
      - 2.30
    * - 4096, 256
      - 3
      - 71
-     - 10
-     - 5.7e-4, 1.2e-3
-     - 3
+     - 5
+     - 2.8e-4, 8.0e-4
      - 0
      - 0.91
      - 1.03
    * - 4096, 256
      - 3
      - 99
-     - 3
-     - 1.7e-4, 6.2e-4
-     - 2
+     - 0
+     - 0, 3.0e-4
      - 0
      - 0.97
      - 0.37
    * - 4096, 256
      - 3
      - 142
-     - 2
-     - 1.1e-4, 5.3e-4
-     - 1
+     - 0
+     - 0, 3.0e-4
      - 0
      - 0.99
      - 0.15
    * - 4096, 256
      - 3
      - 0
-     - 535
-     - 3.0e-2, 3.4e-2
-     - 4
+     - 490
+     - 2.8e-2, 3.2e-2
      - 3
-     - 0.45
+     - 0.50
      - 3.42
    * - 2048, 128
      - 2
      - 127
-     - 14
-     - 8.0e-4, 1.5e-3
-     - 3
+     - 11
+     - 6.3e-4, 1.3e-3
      - 0
      - 0.98
      - 0.98
    * - 2048, 128
      - 2
      - 220
-     - 1
-     - 5.7e-5, 4.2e-4
-     - 1
+     - 0
+     - 0, 3.0e-4
      - 0
      - 1.00
      - 0.25
    * - 2048, 128
      - 2
      - 254
-     - 1
-     - 5.7e-5, 4.2e-4
-     - 1
+     - 0
+     - 0, 3.0e-4
      - 0
      - 1.00
      - 0.19
    * - 2048, 128
      - 2
      - 0
-     - 503
-     - 2.9e-2, 3.3e-2
-     - 3
+     - 470
+     - 2.7e-2, 3.1e-2
      - 2
-     - 0.88
+     - 0.89
      - 2.73
    * - 2048, 128
      - 3
      - 127
-     - 25
-     - 1.4e-3, 2.3e-3
-     - 4
+     - 19
+     - 1.1e-3, 1.9e-3
      - 0
      - 0.99
      - 1.51
    * - 2048, 128
      - 3
      - 220
-     - 9
-     - 5.1e-4, 1.1e-3
      - 4
+     - 2.3e-4, 7.1e-4
      - 0
      - 1.00
      - 0.30
    * - 2048, 128
      - 3
      - 254
-     - 7
-     - 4.0e-4, 9.7e-4
      - 3
+     - 1.7e-4, 6.2e-4
      - 0
      - 1.00
      - 0.22
    * - 2048, 128
      - 3
      - 0
-     - 682
-     - 3.9e-2, 4.3e-2
-     - 4
+     - 634
+     - 3.6e-2, 4.0e-2
      - 6
-     - 0.92
+     - 0.93
      - 4.03
 
 Without noise the near-far rules leave no false report at any NEARFAR above 0.
 At NEARFAR 0 the run without noise gives 2 to 6 false reports in 400 trials
-where the run with noise gives 110 to 173 (``make mc-strong-multi``). The
+where the run with noise gives 105 to 162 (``make mc-strong-multi``). The
 sidelobes and cross-correlations of the terminals alone therefore stay below
 the near-far values, and it is noise that lifts a few of their cells past the
-rules. Of a false report at the recommended NEARFAR that does not lie at a
-later terminal's position, the level without noise is a median of 0.18 to 0.40
-of its level with noise, so noise supplies most of the false statistic. The
-false reports that the runs list lie at 1.7 to 6.6 % of the report level of
-the strongest terminal, a range that includes the 3.5 to 4.9 % of the two
-random top-level scenarios in doc/known_issues.rst. Of the 42 such reports at
-the recommended NEARFAR, 33 end in PTI. Each listed one does so within its
-first four words, with a CUW statistic that noise has lifted as well and with
-its search statistic still as its level, because no word has passed. The other
-false reports are contexts created at the signature of a terminal, and within
-two half-chips of its position, before it starts. The terminal then passes its
-words in that context, which reports the earlier slot (see
-doc/known_issues.rst). NEARFAR changes these little.
+rules. Of a false report at the recommended NEARFAR, the level without noise
+is a median of 0.18 to 0.37 of its level with noise, so noise supplies most of
+the false statistic. The false reports that the runs list lie at 1.7 to 6.6 %
+of the report level of the strongest terminal, a range that includes the 3.5
+to 4.9 % of the two random top-level scenarios in doc/known_issues.rst. Of the
+38 such reports at the recommended NEARFAR, 33 end in PTI. Each listed one does
+so within its first four words, with a CUW statistic that noise has lifted as
+well and with its search statistic still as its level, because no word has
+passed. Before the running reject, 1 to 4 false reports in each run were
+contexts created at a terminal's signature and position before the terminal
+started, which reported the earlier slot. With it the runs give none.
 
 At the recommended NEARFAR the rate on N_W 4096 with M 256 stays within 1e-3 a
-word period with two terminals, and with three its 99 % upper limit reaches
-1.2e-3. On N_W 2048 with M 128 the upper limit is 1.5e-3 with two terminals,
-and with three the mean is 1.4e-3. With offsets within ±3 kHz, the range over
-which the recommended values are measured, three terminals give fewer false
-reports on the two carriers, 2.8e-4 and 5.7e-4 a word period with upper limits
-of 8.0e-4 and 1.2e-3 (``make mc-strong-multi-3k``). Twice the largest sidelobe
-ratio over the whole offset range, 99 and 220, brings the upper limits with
-three terminals to 6.2e-4 and 1.1e-3, and the reports at a later terminal's
-position make up about half of what remains. The live false contexts stay
-below one per strong terminal on average at every NEARFAR above 0.
+word period with two and three terminals (99 % upper limits 6.2e-4 and
+8.0e-4). On N_W 2048 with M 128 the upper limit is 1.3e-3 with two terminals,
+and with three the mean is 1.1e-3. With offsets within ±3 kHz, the range over
+which the recommended values are measured, three terminals give 1.1e-4 and
+4.0e-4 a word period on the two carriers, with upper limits of 5.3e-4 and
+9.7e-4 (``make mc-strong-multi-3k``).
+Twice the largest sidelobe ratio over the whole offset range, 99 and 220,
+brings the upper limits with three terminals to 3.0e-4 and 7.1e-4. The live
+false contexts stay below one per strong terminal on average at every NEARFAR
+above 0.
 
 The cost of a larger NEARFAR is the level difference beyond which a weaker
 preamble is not acquired, 10·log10(4096/NEARFAR). It falls from 17.6 to
@@ -1519,7 +1763,7 @@ MULTI_WEAK=-12``, 400 trials with noise).
      - 0.043 to 0.053 (99)
      - 0.068 to 0.085 (142)
    * - 2048, 128
-     - 0.033 to 0.035
-     - 0.078 to 0.080 (127)
+     - 0.038 to 0.045
+     - 0.078 to 0.085 (127)
      - 0.20 to 0.25 (220)
      - 0.26 to 0.33 (254)

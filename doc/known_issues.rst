@@ -141,16 +141,16 @@ Weaknesses
        nor a tombstone (2 half-chips) ends, and sidelobes at 0.04 to 0.06 of its
        level on 2048/128, above the NEARFAR scale. N_W 4096 with M 512 (L 8) misses
        1e-3 at -21 and -6 dB at the operating point's thresholds, which are sized
-       for L 16 (8 to 19 false reports in 600 trials, up to 5.9e-3 a word period,
+       for L 16 (8 to 18 false reports in 600 trials, up to 5.9e-3 a word period,
        and 6 in 300 on noise alone, ``make mc-strong-4096-512``). With the L 8
        thresholds of doc/algorithm.rst it gives none at 5.12 and 2.56 Mcps and one
        MDP at -6 dB at 1.28 Mcps (1.4e-3 at 99 %), a context of the terminal's own
        signature created after the strong context had ended, so nothing is left to
-       compare it with. Those thresholds raise the miss rate at -21 dB to 3.3e-3,
-       0.15 and 4.8e-2 at 5.12, 2.56 and 1.28 Mcps (``make
-       mc-strong-4096-512-l8``). A terminal at or past the window edge (96 to 110
-       chips) gives 296 and 602 false reports in 300 trials at -1 and 0 dB, and
-       one at exactly 96 chips 53 and 100, because its context at h 191 holds a
+       compare it with. Those thresholds raise the miss rate at -21 dB to 1.0e-2,
+       0.17 and 7.2e-2 at 5.12, 2.56 and 1.28 Mcps with the running reject
+       (``make mc-strong-4096-512-l8``). A terminal at or past the window edge (96 to 110
+       chips) gives 283 and 563 false reports in 300 trials at -1 and 0 dB, and
+       one at exactly 96 chips 49 and 94, because its context at h 191 holds a
        quarter of its peak or less (``make mc-strong-edge``).
    * - Several strong terminals on one carrier
      - The recommended NEARFAR is twice the largest sidelobe ratio of one
@@ -160,22 +160,22 @@ Weaknesses
        it, with a margin of 1.44 and 1.16 instead of 2, and of 1.07 on N_W
        1024 with M 256 (``make mc-sidelobes-range``, ``make
        mc-sidelobes-range-other``). At R 8, two or three terminals at -6 to
-       0 dB with offsets over that range give 5.7e-4 false reports a word
-       period with three terminals on 4096/256 (99 % upper limit 1.2e-3), and
-       on 2048/128 8.0e-4 with two and 1.4e-3 with three (upper limits 1.5e-3
-       and 2.3e-3), against the limit of 1e-3 (``make mc-strong-multi-long``).
-       With offsets within ±3 kHz three terminals give upper limits of 8.0e-4
-       and 1.2e-3 (``make mc-strong-multi-3k``). The same trials without noise
+       0 dB with offsets over that range give 2.8e-4 false reports a word
+       period with three terminals on 4096/256 (99 % upper limit 8.0e-4), and
+       on 2048/128 6.3e-4 with two and 1.1e-3 with three (upper limits 1.3e-3
+       and 1.9e-3), against the limit of 1e-3 (``make mc-strong-multi-long``,
+       with the running reject). With offsets within ±3 kHz three terminals
+       give upper limits of 5.3e-4 and 9.7e-4 (``make mc-strong-multi-3k``). The same trials without noise
        give none at any NEARFAR above 0, so it is noise that lifts cells of
        the terminals' sidelobes and cross-correlations past the near-far
        rules. Most of these reports end in PTI within four words, with no
        passed word and a CUW statistic that noise has lifted as well. NEARFAR
        99 and 220, twice the ratio over the whole range, bring the upper
-       limits with three terminals to 6.2e-4 and 1.1e-3, and raise the miss
+       limits with three terminals to 3.0e-4 and 7.1e-4, and raise the miss
        rate of a terminal at -12 dB near them from 0.04 to 0.05 on 4096/256
        and from 0.08 to 0.20 to 0.25 on 2048/128 (``make mc-strong-multi
-       MULTI_WEAK=-12``). About half of the reports that remain are contexts
-       at a later terminal's position (see the row below).
+       MULTI_WEAK=-12``). With the running reject no
+       false report is a context at a later terminal's position.
        Two random scenarios outside ``make test`` give one false report each,
        in the block and in the model alike. ``make run-top_random_1
        TOP_SEED=12`` gives a PTI at word 1 (CUW statistic 202,626, no passing
@@ -196,28 +196,25 @@ Weaknesses
    * - False reports at R 5 with N_MD 3
      - With the operating point's thresholds on N_W 2048, M 128, R 5 and
        N_MD 3, an MDP ending needs one passed word among words 1 to 4. The
-       model gives 1.1e-2 false reports a word period on noise alone (upper
-       99 % confidence limit 1.5e-2), ten times the limit of 1e-3 that holds
+       model gives 1.0e-2 false reports a word period on noise alone (upper
+       99 % confidence limit 1.4e-2), ten times the limit of 1e-3 that holds
        at R 8. N_MD 1 meets it (1.2e-4, upper 99 % confidence limit 8.8e-4)
        and raises the misses of a terminal
-       at -19 to -16 dB from 1 to 14 in 1,000 (``make mc-same-sig-context``).
+       at -19 to -16 dB from 11 to 23 in 1,000 (``make mc-same-sig-context``).
+       N_MD 3 at R 5 lies outside the recommended configurations of the
+       algorithm specification.
        The random top-level tests give carriers of L 16 N_MD 3 with R from 4
        to 7, and the false MDP of ``top_random_2`` at TOP_SEED=13 is of this
        kind (PW 2, MD 3).
-   * - Running reject after a missed CUW
+   * - Running reject and a second terminal at one cell
      - Controller rule 2 ends a context as a running reject when its word R
-       passes Th_ver without the CUW rule. A preamble found in one of its
-       first N_MD + 1 words whose CUW misses Th_CUW reaches word R on noise,
-       which passes Th_ver in about 8 % of words, and is then lost where it
-       used to end in MDP. ``model_mc_quick`` at the operating point gives
-       8, 4 and 2 misses in 150 trials at -22, -21 and -20 dB, against 4, 1
-       and 0 on the same samples without the rule. The acquisition figures
-       of doc/algorithm.rst (``make mc``) and the miss rate below 1e-4 at
-       -19.5 dB behind the sure level of the top-level tests (``make
-       mc-deep``) were measured before the rule and have not been run since.
-       The rule also loses a terminal when a second one of its signature
-       starts at its cell a few words later and is at least as strong
-       (doc/design_review.rst, "Review of the running reject").
+       passes Th_Cpre without the CUW rule. Two terminals of one signature at
+       one cell, the second starting about three words after the first and
+       at least as strong, give one report where they gave two before the
+       rule, because the second terminal's word ends the first one's context
+       running (doc/design_review.rst, "Review of the running reject"). No
+       test covers this case.
+@@RUNNING_MC@@
    * - Random seeds outside ``make test``
      - Of 27 runs of the random top-level tests at TOP_SEED 20 to 27, 19
        passed. random_2 at 25, random_3 at 24 and 26 and the second error of
@@ -328,6 +325,16 @@ Weaknesses
        average over timing fractions, and half of the random terminals lie
        half a half-chip off the grid, the worst fraction, where the search
        statistic is lower.
+   * - Sure level after the running reject
+     - ``kSureEcN0Db`` in ``dv/top/tb_levels.h`` is -19.5 dB, where ``make
+       mc-deep`` gave no miss in 30,000 trials before the running reject. With
+       it the same target gives 45 misses in 30,000 at -19.5 dB (1.5e-3), and
+       ``make mc-deep-high`` gives 2.0e-4 at -18.5 dB, 6.7e-5 at -18 dB, 3.3e-5
+       at -17.5 dB and none in 30,000 at -17 dB, the first level below 1e-4 at
+       95 % confidence. The constant has not been
+       changed, so a top-level test can expect a terminal at the sure level
+       that the model and the block miss, and ``top_envelope`` holds 32
+       terminals at -19.5 dB.
    * - Top-level configurations outside ``make test``
      - N_W 2048 and 4096 at 1.28 Mcps and R 16 at the full CAPACITY of 332
        run only in ``top_slow_long`` (8.6 million cycles, about 32 minutes),
