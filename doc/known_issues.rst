@@ -14,17 +14,6 @@ Failing tests and surviving mutants
 
    * - Item
      - Reason
-   * - ``top_verify_load``
-     - The first of its three gateway code writes, with 64 contexts live and
-       14 chips before a slot boundary of carrier 2, counts one DROPPED_HYPS
-       on carrier 0, within 280 cycles of the write, where the model has none. The writes 150 and 600 chips
-       before a boundary count none, and so do the same load with no restart
-       (``top_verify_load_aligned``) and with a commit that restarts carrier 2
-       alone (``top_verify_load_commit``). One count is one verification
-       block, which the specification drops only when its ring word has been
-       reopened. ``top_random_2`` at TOP_SEED=27 has the same symptom at its
-       own code write (see Random seeds outside make test). The cause inside
-       the block has not been found.
    * - Two mutants waived
      - m23 (the reset value of a peak job's quiet flag, which is cleared at
        every job start before it is read) and m29 (a loop in nd_ingress that
@@ -152,16 +141,16 @@ Weaknesses
        nor a tombstone (2 half-chips) ends, and sidelobes at 0.04 to 0.06 of its
        level on 2048/128, above the NEARFAR scale. N_W 4096 with M 512 (L 8) misses
        1e-3 at -21 and -6 dB at the operating point's thresholds, which are sized
-       for L 16 (8 to 19 false reports in 600 trials, up to 5.9e-3 a word period,
+       for L 16 (8 to 18 false reports in 600 trials, up to 5.9e-3 a word period,
        and 6 in 300 on noise alone, ``make mc-strong-4096-512``). With the L 8
        thresholds of doc/algorithm.rst it gives none at 5.12 and 2.56 Mcps and one
        MDP at -6 dB at 1.28 Mcps (1.4e-3 at 99 %), a context of the terminal's own
        signature created after the strong context had ended, so nothing is left to
-       compare it with. Those thresholds raise the miss rate at -21 dB to 3.3e-3,
-       0.15 and 4.8e-2 at 5.12, 2.56 and 1.28 Mcps (``make
-       mc-strong-4096-512-l8``). A terminal at or past the window edge (96 to 110
-       chips) gives 296 and 602 false reports in 300 trials at -1 and 0 dB, and
-       one at exactly 96 chips 53 and 100, because its context at h 191 holds a
+       compare it with. Those thresholds raise the miss rate at -21 dB to 1.0e-2,
+       0.17 and 7.2e-2 at 5.12, 2.56 and 1.28 Mcps with rule 2 on Th_ver
+       (``make mc-strong-4096-512-l8``). A terminal at or past the window edge (96 to 110
+       chips) gives 283 and 563 false reports in 300 trials at -1 and 0 dB, and
+       one at exactly 96 chips 49 and 94, because its context at h 191 holds a
        quarter of its peak or less (``make mc-strong-edge``).
    * - Several strong terminals on one carrier
      - The recommended NEARFAR is twice the largest sidelobe ratio of one
@@ -171,22 +160,22 @@ Weaknesses
        it, with a margin of 1.44 and 1.16 instead of 2, and of 1.07 on N_W
        1024 with M 256 (``make mc-sidelobes-range``, ``make
        mc-sidelobes-range-other``). At R 8, two or three terminals at -6 to
-       0 dB with offsets over that range give 5.7e-4 false reports a word
-       period with three terminals on 4096/256 (99 % upper limit 1.2e-3), and
-       on 2048/128 8.0e-4 with two and 1.4e-3 with three (upper limits 1.5e-3
-       and 2.3e-3), against the limit of 1e-3 (``make mc-strong-multi-long``).
-       With offsets within ±3 kHz three terminals give upper limits of 8.0e-4
-       and 1.2e-3 (``make mc-strong-multi-3k``). The same trials without noise
+       0 dB with offsets over that range give 2.8e-4 false reports a word
+       period with three terminals on 4096/256 (99 % upper limit 8.0e-4), and
+       on 2048/128 6.3e-4 with two and 1.1e-3 with three (upper limits 1.3e-3
+       and 1.9e-3), against the limit of 1e-3 (``make mc-strong-multi-long``,
+       with rule 2 on Th_ver). With offsets within ±3 kHz three terminals
+       give upper limits of 5.3e-4 and 9.7e-4 (``make mc-strong-multi-3k``). The same trials without noise
        give none at any NEARFAR above 0, so it is noise that lifts cells of
        the terminals' sidelobes and cross-correlations past the near-far
        rules. Most of these reports end in PTI within four words, with no
        passed word and a CUW statistic that noise has lifted as well. NEARFAR
        99 and 220, twice the ratio over the whole range, bring the upper
-       limits with three terminals to 6.2e-4 and 1.1e-3, and raise the miss
+       limits with three terminals to 3.0e-4 and 7.1e-4, and raise the miss
        rate of a terminal at -12 dB near them from 0.04 to 0.05 on 4096/256
        and from 0.08 to 0.20 to 0.25 on 2048/128 (``make mc-strong-multi
-       MULTI_WEAK=-12``). About half of the reports that remain are contexts
-       at a later terminal's position (see the row below).
+       MULTI_WEAK=-12``). With rule 2 on Th_ver no
+       false report is a context at a later terminal's position.
        Two random scenarios outside ``make test`` give one false report each,
        in the block and in the model alike. ``make run-top_random_1
        TOP_SEED=12`` gives a PTI at word 1 (CUW statistic 202,626, no passing
@@ -212,9 +201,29 @@ Weaknesses
        at R 8. N_MD 1 meets it (1.2e-4, upper 99 % confidence limit 8.8e-4)
        and raises the misses of a terminal
        at -19 to -16 dB from 1 to 14 in 1,000 (``make mc-same-sig-context``).
+       N_MD 3 at R 5 lies outside the recommended configurations of the
+       algorithm specification.
        The random top-level tests give carriers of L 16 N_MD 3 with R from 4
        to 7, and the false MDP of ``top_random_2`` at TOP_SEED=13 is of this
        kind (PW 2, MD 3).
+   * - Running reject and a second terminal at one cell
+     - Controller rule 2 ends a context as a running reject when its word R
+       passes Th_Cpre without the CUW rule. Two terminals of one signature at
+       one cell, the second starting about three words after the first and
+       at least as strong, give one report where they gave two before the
+       rule, because the second terminal's word ends the first one's context
+       running (doc/design_review.rst, "Review of the running reject"). No
+       test covers this case.
+   * - Studies run with the first form of rule 2
+     - Controller rule 2 was first specified with Th_ver. ``make mc``,
+       ``make mc-deep``, ``make mc-noise-nmd``, ``make mc-noise-thresholds``,
+       ``make mc-same-sig-pair`` and ``make mc-same-sig-context`` have been
+       run again with Th_Cpre. The figures of the ``make mc-strong`` targets,
+       ``make mc-guard`` and ``make mc-deep-high`` in the README and the
+       algorithm specification still come from runs with Th_ver. Th_ver raised
+       the misses of weak terminals (in ``make mc`` from 5e-4 to 1.6e-2 at
+       -21 dB), so those targets' miss rates have not been measured with the
+       rule as specified.
    * - Random seeds outside ``make test``
      - Of 27 runs of the random top-level tests at TOP_SEED 20 to 27, 19
        passed. random_2 at 25, random_3 at 24 and 26 and the second error of
@@ -255,8 +264,9 @@ Weaknesses
        about one word (N_W cycles), the peak manager cuts the release short
        and counts the rest as dropped candidates.
    * - Reject reason not visible
-     - The reason of a reject (missed, timeout, reconfigured, disabled,
-       duplicate, near-far, displaced) is kept inside the controller. REJECTS counts
+     - The reason of a reject (missed, running, timeout, reconfigured,
+       disabled, duplicate, near-far, displaced) is kept inside the
+       controller. REJECTS counts
        every reason together.
    * - Verification block cost
      - With chip-matched correlation a block at an even hypothesis reads a

@@ -139,7 +139,13 @@ exists in its area's ``tests.mk``.
      - ``controller_pti``, ``controller_mdp``, ``controller_reject``, ``controller_nmd0``,
        ``controller_timeout``, ``controller_random``, ``controller_ver_rule`` (a Cpre statistic
        between Th_ver and Th_Cpre), ``controller_dp_full`` (16 full-scale words in the 36-bit
-       on-time sum), ``top_endings``
+       on-time sum), ``controller_running`` (last words that pass Th_Cpre but not the CUW test
+       end as running rejects with no report, tombstone or near-far comparison, and last words
+       end in MDP when they fail Th_ver or lie between Th_ver and Th_Cpre, and in PTI when they
+       pass both tests), ``top_endings``
+   * - Running reject at word R (controller rule 2), and a context created before a preamble
+       at its cell
+     - ``model_running_rule``, ``controller_running``, ``top_late_start``
    * - Displacement of a context that missed a word and never passed one
      - ``controller_displace``, ``controller_displace_wait``, ``controller_displace_guard``,
        ``controller_displace_race``, ``controller_displace_restart``, ``controller_random``,
@@ -429,7 +435,8 @@ MDP with PW 1 must give frequency 0.
 The level of a sure report is the Ec/N0 at which the preamble Monte Carlo study of ``make mc``
 gives a miss rate below 10\ :sup:`-4` at the operating point of doc/algorithm.rst (N_W 4096,
 M 256, R 8, N_MD 3 and its thresholds), -19.5 dB with no miss in 30,000 trials (``make
-mc-deep``). It is one constant, ``kSureEcN0Db`` in ``dv/top/tb_levels.h``, which cites its
+mc-deep``, with controller rule 2 on Th_Cpre). It is one
+constant, ``kSureEcN0Db`` in ``dv/top/tb_levels.h``, which cites its
 source, and the study's Ec/N0 is the testbench's ``Terminal::ec_n0_db``. On another carrier it moves by the difference
 of E\ :sub:`0` from the study's, computed with the operating point's thresholds. A carrier has
 no such level unless its words hold at least 16 segments (L >= 16), R is at least 8, N_MD at
@@ -966,6 +973,9 @@ The results are written to ``build/cov/summary.txt``, the merged data to
    * - ``c_ctrl_pti``, ``c_ctrl_mdp``, ``c_ctrl_reject``
      - ``nd_controller``
      - A context ends in PTI, MDP or reject.
+   * - ``c_ctrl_running``
+     - ``nd_controller``
+     - A context ends as a running reject.
    * - ``c_ctrl_all_busy``
      - ``nd_controller``
      - A candidate is dropped because every context is busy.
