@@ -818,9 +818,9 @@ specified above. Its figures equal those measured before rule 2 existed.
 Rule 2 was first specified with Th_ver, and ``make mc`` then gave -20.59 dB
 fixed point, -20.67 dB floating point and a Pmd of 1.6e-2 at -21 dB (32
 misses in 2,000 trials), about 1.2 dB worse. A weak preamble whose CUW fails
-rule 1 reaches word R on its unique word, whose Cpre statistic is that of
-noise, the largest of three statistics. One statistic on noise exceeds 2.5
-times the noise estimate with probability 2.0e-2 but 5.0 times with
+rule 1 reaches word R on its unique word, and the Cpre statistic of that word
+is the largest of three statistics on noise. One statistic on noise exceeds
+2.5 times the noise estimate with probability 2.0e-2 but 5.0 times with
 probability 1.9e-5, so with Th_ver such a preamble often ended as a running
 reject with no report. For that reason rule 2 compares with Th_Cpre.
 
