@@ -3,8 +3,7 @@
 module nd_sample_mem
   import nd_pkg::*;
 #(
-    parameter  int unsigned BANKS     = SMEM_BANKS,
-    localparam int unsigned BANK_BITS = $clog2(BANKS)
+    parameter int unsigned BANKS = SMEM_BANKS
 ) (
     input  logic      i_clk,
     input  logic      i_rst_n,
@@ -37,11 +36,11 @@ module nd_sample_mem
   logic                        read_valid_r;
   smem_src_e                   read_src_r;
   logic      [            7:0] read_tag_r;
-  logic      [  BANK_BITS-1:0] read_bank_r;
   logic                        rd_valid_r;
   smem_src_e                   rd_src_r;
   logic      [            7:0] rd_tag_r;
-  logic      [  BANK_BITS-1:0] rd_bank_r;
+  logic      [      BANKS-1:0] rd_sel_r;
+  logic      [RING_WORD_W-1:0] rd_data;
 
   // Map a carrier's ring word to its global word, c * 518 + word
   function automatic logic [GLOBAL_W-1:0] global_word(logic [CARRIER_W-1:0] carrier,
@@ -120,19 +119,27 @@ module nd_sample_mem
   end
 
   always_ff @(posedge i_clk) begin
-    read_src_r  <= o_vgnt ? SRC_VERIFY : SRC_SEARCH;
-    read_tag_r  <= o_vgnt ? i_vreq.tag : i_sreq.tag;
-    read_bank_r <= access_bank[BANK_BITS-1:0];
-    rd_src_r    <= read_src_r;
-    rd_tag_r    <= read_tag_r;
-    rd_bank_r   <= read_bank_r;
+    read_src_r <= o_vgnt ? SRC_VERIFY : SRC_SEARCH;
+    read_tag_r <= o_vgnt ? i_vreq.tag : i_sreq.tag;
+    rd_src_r   <= read_src_r;
+    rd_tag_r   <= read_tag_r;
+    rd_sel_r   <= bank_en_r;
   end
 
-  // Select the bank read at the last edge
+  // Select the bank read at the last edge. An AND-OR on a registered copy of the one-hot bank
+  // enables replaces a mux tree on the bank number, whose select fanout to every data bit left
+  // the read data 78 ps late at the output of a unit layout.
+  always_comb begin
+    rd_data = '0;
+    for (int bank = 0; bank < BANKS; bank++) begin
+      rd_data |= bank_rdata[bank] & {RING_WORD_W{rd_sel_r[bank]}};
+    end
+  end
+
   assign o_rd.valid = rd_valid_r;
   assign o_rd.src   = rd_src_r;
   assign o_rd.tag   = rd_tag_r;
-  assign o_rd.data  = bank_rdata[rd_bank_r];
+  assign o_rd.data  = rd_data;
 
 `ifndef SYNTHESIS
   // Check grants
@@ -158,9 +165,11 @@ module nd_sample_mem
   a_one_bank :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(bank_en_r));
 
-  // Check read data two cycles after a grant
+  // Check read data two cycles after a grant, from exactly one bank
   a_read_latency :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_vgnt || o_sgnt) |-> ##2 o_rd.valid);
+  a_read_bank :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_rd.valid |-> $onehot(rd_sel_r));
 `endif
 
 endmodule
