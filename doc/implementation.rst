@@ -403,6 +403,18 @@ after it at commit e3bd01e.
      - +1,262.0
      - +801.3
 
+The first layout of nd_sample_mem at 12 banks (commit a9abfc8) then failed
+setup at WC after clock tree synthesis, on the read data at ``o_rd``. The bank
+number left ``rd_bank_r`` at 529 ps (396 ps of clock insertion and the
+clock-to-Q), went through six buffers to the 256 data bits and through a mux
+tree of five cells, and arrived 77.7 ps after the 940 ps output delay allowed
+(71 endpoints). From the macros, whose clock arrives at 557 ps, the data was
+11.3 ps late. The read data is now an AND-OR of the macro outputs with a
+registered copy of the one-hot bank enables (``rd_sel_r``), which selects the
+same bank with the same latency. The unit fell to 6,581 cells at 33 banks and
+2,865 at 12 (``scripts/orfs.sh synth nd_sample_mem``, commit e77e112). This
+change is not in the whole-block runs above.
+
 An earlier whole-block run had failing paths from the fetch pointer of
 nd_verify to the ring macro addresses. They were fixed by registering the fetch
 arbiter's pick a cycle ahead in nd_vfetch, so that the ring address leaves a
@@ -540,7 +552,7 @@ not be a power of two.
      - 49,235 and 31,719
    * - nd_sample_mem
      - ``BANKS 12``
-     - 19,021 and 7,012 (33 and 12 ring macros)
+     - 6,581 and 2,865 (33 and 12 ring macros)
 
 The cells were counted with ``scripts/orfs.sh synth <unit>``, the reduced size
 with its parameters in ``VERILOG_TOP_PARAMS``. nd_verify needs two counts
@@ -584,11 +596,13 @@ contexts and 2 tombstones, and at ``CONTEXTS 4 TOMBSTONES 4 CARRIERS 4`` it has
 nd_sample_mem is laid out at 12 of its 33 ring banks (``BANKS``). The
 global-word add, the arbiter, the registered bank decode and the bank
 multiplexer stay at full width, and the carrier regions above the twelfth bank
-are dropped. An access there enables no bank and reads undefined data, so this
-size is meant for layout only. It has 7,012 cells and 12 macros after
-synthesis, with no negative slack at WC (worst +252.6 ps, commit ee80d26).
-With the default of 33 banks it gives the figures of commit e3bd01e (19,021
-cells, 92,494.7 um2 and +303.3 ps).
+are dropped. An access there enables no bank and reads zero, so this size is
+meant for layout only. The parameter alone left the full size as it was
+(19,021 cells, 92,494.7 um2 and +303.3 ps at commit ee80d26, as at e3bd01e).
+The read data is now selected by an AND-OR on a registered copy of the
+one-hot bank enables (commit e77e112, under Timing fixes), and the unit has
+6,581 cells and 91,704.9 um2 at 33 banks and 2,865 cells at 12, with no
+negative slack at WC (worst +268.7 ps and +291.9 ps, both at a grant output).
 
 Layouts with the separate hold uncertainty
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
