@@ -737,8 +737,12 @@ The other units have no finished layout with these constraints.
      - 6d304a0
      - 48,613 cells after synthesis at ``CONTEXTS 4 TOMBSTONES 4``. The pin
        placer stopped the layout (PPL-0024), because at 40 % utilization the
-       die edge held 5,524 places for the 6,065 pins. syn/config.mk now sets
-       30 % for nd_controller, and that has not been run.
+       die edge held 5,524 places for the 6,065 pins. The unit is now laid out
+       at ``CONTEXTS 2 TOMBSTONES 2 CARRIERS 2`` (31,163 cells and 1,803 pins
+       after synthesis at commit a9abfc8, which holds the running reject) at
+       the shared 40 % utilization. That layout has not been run, because the
+       machine had memory for only two layouts of 10 to 12 GB at once and the
+       time left did not allow it after them.
    * - nd_peak
      - 6d304a0
      - 50,276 cells after synthesis at ``CANDIDATES 8 CONTEXTS 16 TOMBSTONES
@@ -746,6 +750,20 @@ The other units have no finished layout with these constraints.
        violations (worst -128.1 ps), and its repair had inserted 1,108 hold
        buffers when the layout was stopped to leave the machine to the CI
        run.
+   * - nd_sample_mem
+     - a9abfc8, with the input delays referred to a register clock pin
+       (commit 50bc730)
+     - 7,012 cells after synthesis at ``BANKS 12``. Clock tree synthesis
+       inserted 2,454 hold buffers and the global route 1,456, and the global
+       route ended with no overflow. On global-route parasitics, setup was
+       -75.1 ps at WC (total -570.7 ps) and +90.2 ps at BC, and hold +61.7 ps
+       at WC and +11.4 ps at BC. The detailed route reached 20 % of its first
+       pass with no violation in 8.6 minutes and 10.5 GB. It was then stopped
+       to leave memory to another layout, and the kernel ended it out of
+       memory at 12.2 GB, so there are no router violation or unrouted net
+       figures. The run took 39 min 35 s with ``NUM_CORES=3`` and at most
+       12.2 GB (``/usr/bin/time -v``), and was not run again in the time
+       left. The failing paths are described below the table.
    * - nd_sample_mem
      - f3fef7e (the unit's RTL is unchanged since 3db772c)
      - Placed from syn/sample_mem_macros.tcl (19,007 cells after synthesis). The
@@ -755,6 +773,19 @@ The other units have no finished layout with these constraints.
        the layout with two threads, and was stopped to leave memory to the CI
        run. This is the RTL before the ring access was registered ahead of the
        macros (commit e3bd01e).
+
+The 12-bank layout of nd_sample_mem failed setup at WC on two kinds of path.
+The grants (``o_vgnt`` and ``o_sgnt``) are formed in the cycle of the request
+from the valid bits of the requests and the write, so they run from input
+port to output port. With 940 ps of input delay after a register clock pin,
+which the clock reached 397 ps after its edge at WC, and 940 ps of output
+delay, such a path has 23 ps. Its input and output buffers alone took about
+43 ps, and the path had -75.1 ps. The unit cannot meet this at its ports
+unless the grants leave flops, which changes the request protocol of nd_search
+and nd_verify. The read data at ``o_rd`` was up to 77.7 ps late after clock
+tree synthesis and 30.6 ps after the global route. Commit e77e112 replaces the
+mux on those paths with the one-hot select described under Timing fixes, and
+it has not been laid out.
 
 With the earlier constraints, which gave hold the 50 ps uncertainty of setup,
 these layouts passed.

@@ -48,7 +48,10 @@ Missed targets and checks not yet met
          the global route at 25 %. A third, with the 20 ps hold uncertainty
          at 48,613 cells, stopped at pin placement, because at 40 %
          utilization the die edge held 5,524 places for its 6,065 pins.
-         Best figure: +330.3 ps.
+         Its layout size is now ``CONTEXTS 2 TOMBSTONES 2 CARRIERS 2`` (31,163
+         cells and 1,803 pins after synthesis), whose layout has not been run
+         for lack of memory and time on the shared machine. Best figure:
+         +330.3 ps.
        * nd_search: no routed layout. Two attempts with the 50 ps hold
          uncertainty stopped in the global-route hold repair (4,600 of about
          8,000 passes) and at the end of the global route. Best figure:
@@ -75,8 +78,15 @@ Missed targets and checks not yet met
          overflow and was stopped in the repair that follows it. Its ring
          access has since been registered ahead of the macros, which took it
          from -127.5 ps to +303.3 ps synthesized alone (``scripts/orfs.sh
-         synth nd_sample_mem``), and that RTL has not been laid out. Best
-         figure: +1,089.5 ps.
+         synth nd_sample_mem``). The fourth, at 12 banks with the input
+         delays referred to a register clock pin, passed the global route
+         with no overflow and -75.1 ps of setup at WC, and its detailed route
+         was ended by the kernel out of memory at 12.2 GB. The worst paths
+         were the grants, which run from input port to output port and have
+         23 ps at the unit's ports under those delays, so the unit cannot
+         pass a layout alone while its grants are combinational. The read
+         data, also late, has a new select (commit e77e112) that has not
+         been laid out. Best figure: +1,089.5 ps.
    * - Gate-level check
      - The gate-level builds flatten each netlist onto the cell functions of
        the ASAP7 Liberty files with Yosys. With this flow the netlists of
