@@ -524,6 +524,18 @@ after it at commit e3bd01e.
      - +1,262.0
      - +801.3
 
+The first layout of nd_sample_mem at 12 banks (commit a9abfc8) then failed
+setup at WC after clock tree synthesis, on the read data at ``o_rd``. The bank
+number left ``rd_bank_r`` at 529 ps (396 ps of clock insertion and the
+clock-to-Q), went through six buffers to the 256 data bits and through a mux
+tree of five cells, and arrived 77.7 ps after the 940 ps output delay allowed
+(71 endpoints). From the macros, whose clock arrives at 557 ps, the data was
+11.3 ps late. The read data is now an AND-OR of the macro outputs with a
+registered copy of the one-hot bank enables (``rd_sel_r``), which selects the
+same bank with the same latency. The unit fell to 6,581 cells at 33 banks and
+2,865 at 12 (``scripts/orfs.sh synth nd_sample_mem``, commit e77e112). This
+change is not in the whole-block runs above.
+
 An earlier whole-block run had failing paths from the fetch pointer of
 nd_verify to the ring macro addresses. They were fixed by registering the fetch
 arbiter's pick a cycle ahead in nd_vfetch, so that the ring address leaves a
@@ -664,7 +676,7 @@ not be a power of two.
      - 55,544 and 19,939
    * - nd_sample_mem
      - ``BANKS 12``
-     - 19,021 and 7,012 (33 and 12 ring macros)
+     - 6,581 and 2,865 (33 and 12 ring macros)
 
 The cells were counted with ``scripts/orfs.sh synth <unit>``, the reduced size
 with its parameters in ``VERILOG_TOP_PARAMS``. nd_verify needs two counts
@@ -734,11 +746,13 @@ contexts and 2 tombstones, and at ``CONTEXTS 4 TOMBSTONES 4 CARRIERS 4`` it has
 nd_sample_mem is laid out at 12 of its 33 ring banks (``BANKS``). The
 global-word add, the arbiter, the registered bank decode and the bank
 multiplexer stay at full width, and the carrier regions above the twelfth bank
-are dropped. An access there enables no bank and reads undefined data, so this
-size is meant for layout only. It has 7,012 cells and 12 macros after
-synthesis, with no negative slack at WC (worst +252.6 ps, commit ee80d26).
-With the default of 33 banks it gives the figures of commit e3bd01e (19,021
-cells, 92,494.7 um2 and +303.3 ps).
+are dropped. An access there enables no bank and reads zero, so this size is
+meant for layout only. The parameter alone left the full size as it was
+(19,021 cells, 92,494.7 um2 and +303.3 ps at commit ee80d26, as at e3bd01e).
+The read data is now selected by an AND-OR on a registered copy of the
+one-hot bank enables (commit e77e112, under Timing fixes), and the unit has
+6,581 cells and 91,704.9 um2 at 33 banks and 2,865 cells at 12, with no
+negative slack at WC (worst +268.7 ps and +291.9 ps, both at a grant output).
 
 Layouts with the separate hold uncertainty
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -873,8 +887,12 @@ The other units have no finished layout with these constraints.
      - 6d304a0
      - 48,613 cells after synthesis at ``CONTEXTS 4 TOMBSTONES 4``. The pin
        placer stopped the layout (PPL-0024), because at 40 % utilization the
-       die edge held 5,524 places for the 6,065 pins. syn/config.mk now sets
-       30 % for nd_controller, and that has not been run.
+       die edge held 5,524 places for the 6,065 pins. The unit is now laid out
+       at ``CONTEXTS 2 TOMBSTONES 2 CARRIERS 2`` (31,163 cells and 1,803 pins
+       after synthesis at commit a9abfc8, which holds the running reject) at
+       the shared 40 % utilization. That layout has not been run, because the
+       machine had memory for only two layouts of 10 to 12 GB at once and the
+       time left did not allow it after them.
    * - nd_peak
      - 6d304a0
      - 50,276 cells after synthesis at ``CANDIDATES 8 CONTEXTS 16 TOMBSTONES
@@ -882,6 +900,20 @@ The other units have no finished layout with these constraints.
        violations (worst -128.1 ps), and its repair had inserted 1,108 hold
        buffers when the layout was stopped to leave the machine to the CI
        run.
+   * - nd_sample_mem
+     - a9abfc8, with the input delays referred to a register clock pin
+       (commit 50bc730)
+     - 7,012 cells after synthesis at ``BANKS 12``. Clock tree synthesis
+       inserted 2,454 hold buffers and the global route 1,456, and the global
+       route ended with no overflow. On global-route parasitics, setup was
+       -75.1 ps at WC (total -570.7 ps) and +90.2 ps at BC, and hold +61.7 ps
+       at WC and +11.4 ps at BC. The detailed route reached 20 % of its first
+       pass with no violation in 8.6 minutes and 10.5 GB. It was then stopped
+       to leave memory to another layout, and the kernel ended it out of
+       memory at 12.2 GB, so there are no router violation or unrouted net
+       figures. The run took 39 min 35 s with ``NUM_CORES=3`` and at most
+       12.2 GB (``/usr/bin/time -v``), and was not run again in the time
+       left. The failing paths are described below the table.
    * - nd_sample_mem
      - f3fef7e (the unit's RTL is unchanged since 3db772c)
      - Placed from syn/sample_mem_macros.tcl (19,007 cells after synthesis). The
@@ -891,6 +923,19 @@ The other units have no finished layout with these constraints.
        the layout with two threads, and was stopped to leave memory to the CI
        run. This is the RTL before the ring access was registered ahead of the
        macros (commit e3bd01e).
+
+The 12-bank layout of nd_sample_mem failed setup at WC on two kinds of path.
+The grants (``o_vgnt`` and ``o_sgnt``) are formed in the cycle of the request
+from the valid bits of the requests and the write, so they run from input
+port to output port. With 940 ps of input delay after a register clock pin,
+which the clock reached 397 ps after its edge at WC, and 940 ps of output
+delay, such a path has 23 ps. Its input and output buffers alone took about
+43 ps, and the path had -75.1 ps. The unit cannot meet this at its ports
+unless the grants leave flops, which changes the request protocol of nd_search
+and nd_verify. The read data at ``o_rd`` was up to 77.7 ps late after clock
+tree synthesis and 30.6 ps after the global route. Commit e77e112 replaces the
+mux on those paths with the one-hot select described under Timing fixes, and
+it has not been laid out.
 
 With the earlier constraints, which gave hold the 50 ps uncertainty of setup,
 these layouts passed.
