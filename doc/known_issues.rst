@@ -229,8 +229,8 @@ Weaknesses
        ``make mc-deep``, ``make mc-noise-nmd``, ``make mc-noise-thresholds``,
        ``make mc-same-sig-pair`` and ``make mc-same-sig-context`` have been
        run again with Th_Cpre. The figures of the ``make mc-strong`` targets,
-       ``make mc-guard`` and ``make mc-deep-high`` in the README and the
-       algorithm specification still come from runs with Th_ver. Th_ver raised
+       ``make mc-guard`` and ``make mc-deep-high`` in the README, the model's
+       README and the algorithm specification still come from runs with Th_ver. Th_ver raised
        the misses of weak terminals (in ``make mc`` from 5e-4 to 1.6e-2 at
        -21 dB), so those targets' miss rates have not been measured with the
        rule as specified.
