@@ -214,7 +214,20 @@ Weaknesses
        rule, because the second terminal's word ends the first one's context
        running (doc/design_review.rst, "Review of the running reject"). No
        test covers this case.
-@@RUNNING_MC@@
+   * - Misses from the running reject
+     - A weak preamble whose CUW fails rule 1 reaches word R on its CUW, whose
+       Cpre statistic is that of noise. When that statistic passes Th_Cpre
+       the context ends as a running reject with no report, where it would
+       otherwise end in MDP with a slot inside the preamble. One noise
+       statistic passes 5 times the estimate with a probability of 1.6e-5 at
+       the operating point, so the cost is too small for ``make mc-deep`` to
+       show. With rule 2 comparing with Th_Cpre it gives 1 miss in 30,000
+       trials at -20 dB and none in 30,000 at -19.5 dB (95 % upper limits
+       1.6e-4 and 1.0e-4), the same counts as before rule 2. The figures of
+       ``make mc`` with this form of the rule are those of the algorithm
+       specification, "Operating point". With the earlier Th_ver form of
+       rule 2, which the Cpre statistic of a noise word passes about 8 % of
+       the time, ``make mc-deep`` gave 98 and 45 misses at those levels.
    * - Random seeds outside ``make test``
      - Of 27 runs of the random top-level tests at TOP_SEED 20 to 27, 19
        passed. random_2 at 25, random_3 at 24 and 26 and the second error of
@@ -325,16 +338,6 @@ Weaknesses
        average over timing fractions, and half of the random terminals lie
        half a half-chip off the grid, the worst fraction, where the search
        statistic is lower.
-   * - Sure level after the running reject
-     - ``kSureEcN0Db`` in ``dv/top/tb_levels.h`` is -19.5 dB, where ``make
-       mc-deep`` gave no miss in 30,000 trials before the running reject. With
-       it the same target gives 45 misses in 30,000 at -19.5 dB (1.5e-3), and
-       ``make mc-deep-high`` gives 2.0e-4 at -18.5 dB, 6.7e-5 at -18 dB, 3.3e-5
-       at -17.5 dB and none in 30,000 at -17 dB, the first level below 1e-4 at
-       95 % confidence. The constant has not been
-       changed, so a top-level test can expect a terminal at the sure level
-       that the model and the block miss, and ``top_envelope`` holds 32
-       terminals at -19.5 dB.
    * - Top-level configurations outside ``make test``
      - N_W 2048 and 4096 at 1.28 Mcps and R 16 at the full CAPACITY of 332
        run only in ``top_slow_long`` (8.6 million cycles, about 32 minutes),

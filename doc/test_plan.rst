@@ -434,7 +434,7 @@ MDP with PW 1 must give frequency 0.
 The level of a sure report is the Ec/N0 at which the preamble Monte Carlo study of ``make mc``
 gives a miss rate below 10\ :sup:`-4` at the operating point of doc/algorithm.rst (N_W 4096,
 M 256, R 8, N_MD 3 and its thresholds), -19.5 dB with no miss in 30,000 trials (``make
-mc-deep``) before the running reject, which no longer holds (doc/known_issues.rst). It is one
+mc-deep``, with controller rule 2 comparing with Th_Cpre). It is one
 constant, ``kSureEcN0Db`` in ``dv/top/tb_levels.h``, which cites its
 source, and the study's Ec/N0 is the testbench's ``Terminal::ec_n0_db``. On another carrier it moves by the difference
 of E\ :sub:`0` from the study's, computed with the operating point's thresholds. A carrier has
