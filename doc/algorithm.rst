@@ -1068,19 +1068,19 @@ XI_CPRE or XI_CUW 0.5 lower gave more false PTI reports, and an XI_VER of
      - Make target
    * - 8
      - 4096, 512
-     - 0.13 at -23 dB, 1.0e-2 at -21 dB
+     - 9.3e-2 at -23 dB, 3.3e-3 at -21 dB
      - ``make mc-strong-4096-512-l8``
    * - 4
      - 2048, 512
-     - 0.19 at -21 dB, 4.2e-2 at -20 dB, 6.7e-3 at -19 dB
+     - 0.18 at -21 dB, 3.5e-2 at -20 dB, 1.7e-3 at -19 dB
      - ``make mc-noise-thresholds``
    * - 4
      - 1024, 256
-     - 9.5e-2 at -18 dB, 8.3e-3 at -17 dB, 1.7e-3 at -16 dB
+     - 8.5e-2 at -18 dB, 8.3e-3 at -17 dB, none at -16 dB
      - ``make mc-noise-thresholds``
    * - 2
      - 1024, 512
-     - 0.21 at -19 dB, 8.5e-2 at -18 dB, 1.3e-2 at -17 dB, 8.3e-3 at -16 dB
+     - 0.20 at -19 dB, 6.2e-2 at -18 dB, 3.3e-3 at -17 dB, none at -16 dB
      - ``make mc-noise-thresholds``
 
 The same runs gave up to two false reports in 600 trials a level on N_W
@@ -1397,11 +1397,11 @@ raises that bound to 1.4e-3.
      - none (below 9.8e-4)
      - one MDP at -6 dB (bound 1.4e-3), none at the other levels
    * - Pmd at -21 dB
-     - 1.0e-2 (6 in 600)
-     - 0.17 (103 in 600)
-     - 7.2e-2 (43 in 600)
+     - 3.3e-3 (2 in 600)
+     - 0.15 (91 in 600)
+     - 4.8e-2 (29 in 600)
    * - Pmd at -23 dB
-     - 0.13 (75 in 600)
+     - 9.3e-2 (56 in 600)
      - not run
      - not run
    * - Live false contexts, mean over the jobs
@@ -1411,9 +1411,10 @@ raises that bound to 1.4e-3.
 
 Beyond ±1/(2·M·Tc), 2.5 kHz at 2.56 Mcps, the peak of an M 512 carrier falls,
 which sets its Pmd at 2.56 Mcps with offsets up to 3 kHz.
-The table comes from a run with the running reject. Before it the same
-target gave a Pmd at -21 dB of 3.3e-3, 0.15 and 4.8e-2 and at -23 dB of
-9.3e-2, and the same false reports and live false contexts.
+The table comes from a run with controller rule 2 comparing with Th_Cpre,
+which gives the miss rates of the run before rule 2. With the earlier Th_ver
+form of rule 2 the same target gave a Pmd at -21 dB of 1.0e-2, 0.17 and
+7.2e-2 and at -23 dB of 0.13.
 
 Several strong terminals near one cell
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

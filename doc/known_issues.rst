@@ -146,9 +146,9 @@ Weaknesses
        thresholds of doc/algorithm.rst it gives none at 5.12 and 2.56 Mcps and one
        MDP at -6 dB at 1.28 Mcps (1.4e-3 at 99 %), a context of the terminal's own
        signature created after the strong context had ended, so nothing is left to
-       compare it with. Those thresholds raise the miss rate at -21 dB to 1.0e-2,
-       0.17 and 7.2e-2 at 5.12, 2.56 and 1.28 Mcps with the running reject
-       (``make mc-strong-4096-512-l8``). A terminal at or past the window edge (96 to 110
+       compare it with. Those thresholds raise the miss rate at -21 dB to 3.3e-3,
+       0.15 and 4.8e-2 at 5.12, 2.56 and 1.28 Mcps, with rule 2 comparing with
+       Th_Cpre (``make mc-strong-4096-512-l8``). A terminal at or past the window edge (96 to 110
        chips) gives 283 and 563 false reports in 300 trials at -1 and 0 dB, and
        one at exactly 96 chips 49 and 94, because its context at h 191 holds a
        quarter of its peak or less (``make mc-strong-edge``).
