@@ -850,7 +850,9 @@ chip rate from the table under "Strong preambles". Each value keeps the false
 reports on noise alone at or below 1e-3 a word period and carrier at the 99 %
 upper confidence limit. N_MD was measured with the operating point's
 thresholds on N_W 4096 and M 256, and the thresholds at R 8 with N_MD 3, so
-other pairs of L and R have not been measured.
+other pairs of L and R have not been measured. Every figure of this section
+comes from a run with controller rule 2 comparing the Cpre statistic of word
+R with Th_Cpre, unless it says otherwise.
 
 A false context ends in MDP or PTI only when it passes at least R - 1 - N_MD
 of words 1 to R - 1, and a noise word passes Th_ver at XI_VER 2.5 with a
@@ -938,8 +940,8 @@ for about 4,500 (20,000 at R 4).
      - none in 965 trials
      - 3.9e-4
      - 9
-     - 5 in 322 trials
-     - 3.1e-3
+     - 7 in 322 trials
+     - 3.7e-3
    * - 14
      - 8
      - none in 900 trials
@@ -959,11 +961,11 @@ for about 4,500 (20,000 at R 4).
      - none in 795 trials
      - 3.9e-4
      - 11
-     - 2 in 265 trials
-     - 2.0e-3
+     - 3 in 265 trials
+     - 2.4e-3
 
 A configuration with a higher N_MD needs fewer passed words. R 5 with N_MD 3
-needs one and gives 1.0e-2 false reports a word period on noise alone
+needs one and gives 1.1e-2 false reports a word period on noise alone
 (``make mc-same-sig-context``), and it is listed in doc/known_issues.rst.
 
 The statistic of a word with fewer segments spreads further about its mean on
@@ -1013,9 +1015,9 @@ periods) unless the table says otherwise.
      - ``make mc-noise-thresholds``
    * - 16
      - 4096, 256
-     - none in 12,000 word periods
-     - 4.4e-4
-     - ``make mc``
+     - none
+     - 3.9e-4
+     - ``make mc-noise-nmd``
    * - 16
      - 2048, 128
      - none
@@ -1053,7 +1055,8 @@ periods) unless the table says otherwise.
      - ``make mc-noise-thresholds``
 
 The L 4 and L 2 thresholds were chosen from short runs on N_W 1024, on noise
-alone and with one terminal, that no make target repeats. In those runs an
+alone and with one terminal, that no make target repeats and that were made
+with the earlier Th_ver form of rule 2. In those runs an
 XI_CPRE or XI_CUW 0.5 lower gave more false PTI reports, and an XI_VER of
 0x50 gave more misses. The miss rate of one terminal with these thresholds
 (600 trials a level, offsets within ±3 kHz) is below, with the L 8 rate of

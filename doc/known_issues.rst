@@ -196,11 +196,12 @@ Weaknesses
    * - False reports at R 5 with N_MD 3
      - With the operating point's thresholds on N_W 2048, M 128, R 5 and
        N_MD 3, an MDP ending needs one passed word among words 1 to 4. The
-       model gives 1.0e-2 false reports a word period on noise alone (upper
-       99 % confidence limit 1.4e-2), ten times the limit of 1e-3 that holds
+       model gives 1.1e-2 false reports a word period on noise alone (upper
+       99 % confidence limit 1.5e-2), ten times the limit of 1e-3 that holds
        at R 8. N_MD 1 meets it (1.2e-4, upper 99 % confidence limit 8.8e-4)
        and raises the misses of a terminal
-       at -19 to -16 dB from 11 to 23 in 1,000 (``make mc-same-sig-context``).
+       at -19 to -16 dB from 1 to 14 in 1,000 (``make mc-same-sig-context``,
+       with rule 2 comparing with Th_Cpre).
        N_MD 3 at R 5 lies outside the recommended configurations of the
        algorithm specification.
        The random top-level tests give carriers of L 16 N_MD 3 with R from 4
