@@ -1506,7 +1506,7 @@ terminal's own by the rule of Pmd, and every other PTI or MDP report is false.
      - 3.5e-3
    * - The same with offsets within ±18 kHz
      - 3
-     - 93 in 1,200 trials (86 MDP with PW 2 and MD 3, 7 PTI)
+     - 94 in 1,200 trials (87 MDP with PW 2 and MD 3, 7 PTI)
      - 1.1e-2
      - 1.4e-2
    * - The same within ±3 kHz and a third terminal of another signature
@@ -1516,14 +1516,14 @@ terminal's own by the rule of Pmd, and every other PTI or MDP report is false.
      - 1.2e-2
    * - Noise alone
      - 3
-     - 88 in 1,200 trials (78 MDP with PW 2 and MD 3)
-     - 1.0e-2
+     - 94 in 1,200 trials (83 MDP with PW 2 and MD 3)
+     - 1.1e-2
      - 1.4e-2
    * - Noise alone
      - 2
-     - 10 in 1,200 trials
-     - 1.2e-3
-     - 2.6e-3
+     - 11 in 1,200 trials
+     - 1.3e-3
+     - 2.7e-3
    * - Noise alone
      - 1
      - 1 in 1,200 trials
@@ -1531,9 +1531,9 @@ terminal's own by the rule of Pmd, and every other PTI or MDP report is false.
      - 8.8e-4
    * - One terminal at -19 to -16 dB
      - 3
-     - 80 in 1,000 trials
-     - 1.1e-2
-     - 1.5e-2
+     - 89 in 1,000 trials
+     - 1.3e-2
+     - 1.7e-2
 
 The false reports of the pairs are not made by the pairs alone. At R 5 and
 N_MD 3 the carrier gives ten times the limit of 1e-3 on noise alone, because
@@ -1546,8 +1546,9 @@ grow and the pairs give as many false reports as noise alone. The
 limit of 1e-3 is stated for the operating point's R 8, where an MDP ending
 needs at least four passed words. At R 5 it was met with N_MD 1 (three passed
 words) and missed with N_MD 2 and 3. The lower N_MD costs misses of a weak
-terminal. Every row comes from a run with the running reject, and before it
-the misses below were 1 and 14 in 1,000.
+terminal. Every row comes from a run with controller rule 2 comparing with
+Th_Cpre. The misses below equal those of the runs before rule 2, and with the
+earlier Th_ver form of the rule they were 11 and 23 in 1,000.
 
 .. list-table:: One terminal at -19 to -16 dB, R 5 (make mc-same-sig-context)
    :header-rows: 1
@@ -1555,9 +1556,9 @@ the misses below were 1 and 14 in 1,000.
    * - N_MD
      - Missed
    * - 3
-     - 11 in 1,000
+     - 1 in 1,000
    * - 1
-     - 23 in 1,000
+     - 14 in 1,000
 
 Several strong terminals on one carrier
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -197,7 +197,7 @@ Weaknesses
      - With the operating point's thresholds on N_W 2048, M 128, R 5 and
        N_MD 3, an MDP ending needs one passed word among words 1 to 4. The
        model gives 1.1e-2 false reports a word period on noise alone (upper
-       99 % confidence limit 1.5e-2), ten times the limit of 1e-3 that holds
+       99 % confidence limit 1.4e-2), ten times the limit of 1e-3 that holds
        at R 8. N_MD 1 meets it (1.2e-4, upper 99 % confidence limit 8.8e-4)
        and raises the misses of a terminal
        at -19 to -16 dB from 1 to 14 in 1,000 (``make mc-same-sig-context``,
