@@ -1373,7 +1373,8 @@ The thresholds of the operating point are sized for L 16. A carrier of N_W
 spreads further about its mean. At the operating point's thresholds it gives
 6 false reports in 300 trials of nine word periods on noise alone (99 %
 upper limit 5.7e-3 a word period), and 8 to 18 in 600 trials near one
-terminal at -21 and -6 dB (``make mc-strong-4096-512``). You therefore set
+terminal at -21 and -6 dB (``make mc-strong-4096-512``, with the earlier
+Th_ver form of controller rule 2). You therefore set
 an L 8 carrier's thresholds from the recommended configurations above,
 together with its NEARFAR from the table above. N_MD, EXCLUSION and the
 other fields stay at the operating point.
@@ -1575,7 +1576,8 @@ it does not give is one that noise has lifted past the near-far rules. ``make
 mc-strong-multi-long`` repeats the runs with noise on 1,600 trials, the first
 400 of which are those of ``make mc-strong-multi``. A trial covers 11 word
 periods, so 1,600 trials without a false report would bound the rate at 3.0e-4
-a word period (99 %).
+a word period (99 %). The figures of this section come from runs with the
+earlier Th_ver form of controller rule 2 and have not been run with Th_Cpre.
 
 .. list-table:: False reports near several strong terminals, 5.12 Mcps (make mc-strong-multi-long, make mc-strong-multi)
    :header-rows: 1
@@ -1732,7 +1734,8 @@ so within its first four words, with a CUW statistic that noise has lifted as
 well and with its search statistic still as its level, because no word has
 passed. Before the running reject, 1 to 4 false reports in each run were
 contexts created at a terminal's signature and position before the terminal
-started, which reported the earlier slot. With it the runs give none.
+started, which reported the earlier slot. With its earlier Th_ver form the
+runs give none.
 
 At the recommended NEARFAR the rate on N_W 4096 with M 256 stays within 1e-3 a
 word period with two and three terminals (99 % upper limits 6.2e-4 and

@@ -142,7 +142,8 @@ Weaknesses
        level on 2048/128, above the NEARFAR scale. N_W 4096 with M 512 (L 8) misses
        1e-3 at -21 and -6 dB at the operating point's thresholds, which are sized
        for L 16 (8 to 18 false reports in 600 trials, up to 5.9e-3 a word period,
-       and 6 in 300 on noise alone, ``make mc-strong-4096-512``). With the L 8
+       and 6 in 300 on noise alone, ``make mc-strong-4096-512``, with the
+       earlier Th_ver form of controller rule 2). With the L 8
        thresholds of doc/algorithm.rst it gives none at 5.12 and 2.56 Mcps and one
        MDP at -6 dB at 1.28 Mcps (1.4e-3 at 99 %), a context of the terminal's own
        signature created after the strong context had ended, so nothing is left to
@@ -151,7 +152,8 @@ Weaknesses
        Th_Cpre (``make mc-strong-4096-512-l8``). A terminal at or past the window edge (96 to 110
        chips) gives 283 and 563 false reports in 300 trials at -1 and 0 dB, and
        one at exactly 96 chips 49 and 94, because its context at h 191 holds a
-       quarter of its peak or less (``make mc-strong-edge``).
+       quarter of its peak or less (``make mc-strong-edge``, with the earlier
+       Th_ver form of rule 2).
    * - Several strong terminals on one carrier
      - The recommended NEARFAR is twice the largest sidelobe ratio of one
        terminal at offsets up to 3 kHz. Over the estimator's range of
@@ -163,8 +165,8 @@ Weaknesses
        0 dB with offsets over that range give 2.8e-4 false reports a word
        period with three terminals on 4096/256 (99 % upper limit 8.0e-4), and
        on 2048/128 6.3e-4 with two and 1.1e-3 with three (upper limits 1.3e-3
-       and 1.9e-3), against the limit of 1e-3 (``make mc-strong-multi-long``,
-       with the running reject). With offsets within ±3 kHz three terminals
+       and 1.9e-3), against the limit of 1e-3 (``make mc-strong-multi-long``).
+       With offsets within ±3 kHz three terminals
        give upper limits of 5.3e-4 and 9.7e-4 (``make mc-strong-multi-3k``). The same trials without noise
        give none at any NEARFAR above 0, so it is noise that lifts cells of
        the terminals' sidelobes and cross-correlations past the near-far
@@ -174,8 +176,10 @@ Weaknesses
        limits with three terminals to 3.0e-4 and 7.1e-4, and raise the miss
        rate of a terminal at -12 dB near them from 0.04 to 0.05 on 4096/256
        and from 0.08 to 0.20 to 0.25 on 2048/128 (``make mc-strong-multi
-       MULTI_WEAK=-12``). With the running reject no
-       false report is a context at a later terminal's position.
+       MULTI_WEAK=-12``). These figures of several terminals come from runs
+       with the earlier Th_ver form of controller rule 2 and have not been
+       run with Th_Cpre. With that form no false report is a context at a
+       later terminal's position.
        Two random scenarios outside ``make test`` give one false report each,
        in the block and in the model alike. ``make run-top_random_1
        TOP_SEED=12`` gives a PTI at word 1 (CUW statistic 202,626, no passing
