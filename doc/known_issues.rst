@@ -136,7 +136,7 @@ Weaknesses
        every chip rate (600 trials a level). Three gaps remain. At -6 dB,
        ``make mc-strong-long`` gives 3 reports in 2,400 trials for 4096/256 at
        2.56 Mcps and 3 for 2048/128 at 5.12 Mcps (5.1e-4 a word period at 99 %,
-       within 1e-3). They are the terminal's own signature 2.7 half-chips away at
+       within 1e-3, with rule 2 comparing with Th_Cpre). They are the terminal's own signature 2.7 half-chips away at
        0.066 of its level, which neither convergence (different signatures only)
        nor a tombstone (2 half-chips) ends, and sidelobes at 0.04 to 0.06 of its
        level on 2048/128, above the NEARFAR scale. N_W 4096 with M 512 (L 8) misses
