@@ -839,7 +839,9 @@ chip rate from the table under "Strong preambles". Each value keeps the false
 reports on noise alone at or below 1e-3 a word period and carrier at the 99 %
 upper confidence limit. N_MD was measured with the operating point's
 thresholds on N_W 4096 and M 256, and the thresholds at R 8 with N_MD 3, so
-other pairs of L and R have not been measured.
+other pairs of L and R have not been measured. Every figure of this section
+comes from a run with controller rule 2 comparing the Cpre statistic of word
+R with Th_Cpre, unless it says otherwise.
 
 A false context ends in MDP or PTI only when it passes at least R - 1 - N_MD
 of words 1 to R - 1, and a noise word passes Th_ver at XI_VER 2.5 with a
@@ -1002,9 +1004,9 @@ periods) unless the table says otherwise.
      - ``make mc-noise-thresholds``
    * - 16
      - 4096, 256
-     - none in 12,000 word periods
-     - 4.4e-4
-     - ``make mc``
+     - none
+     - 3.9e-4
+     - ``make mc-noise-nmd``
    * - 16
      - 2048, 128
      - none
@@ -1042,7 +1044,8 @@ periods) unless the table says otherwise.
      - ``make mc-noise-thresholds``
 
 The L 4 and L 2 thresholds were chosen from short runs on N_W 1024, on noise
-alone and with one terminal, that no make target repeats. In those runs an
+alone and with one terminal, that no make target repeats and that were made
+with the earlier Th_ver form of rule 2. In those runs an
 XI_CPRE or XI_CUW 0.5 lower gave more false PTI reports, and an XI_VER of
 0x50 gave more misses. The miss rate of one terminal with these thresholds
 (600 trials a level, offsets within ±3 kHz) is below, with the L 8 rate of
@@ -1057,7 +1060,7 @@ XI_CPRE or XI_CUW 0.5 lower gave more false PTI reports, and an XI_VER of
      - Make target
    * - 8
      - 4096, 512
-     - 0.13 at -23 dB, 1.0e-2 at -21 dB
+     - 9.3e-2 at -23 dB, 3.3e-3 at -21 dB
      - ``make mc-strong-4096-512-l8``
    * - 4
      - 2048, 512
@@ -1361,7 +1364,8 @@ The thresholds of the operating point are sized for L 16. A carrier of N_W
 spreads further about its mean. At the operating point's thresholds it gives
 6 false reports in 300 trials of nine word periods on noise alone (99 %
 upper limit 5.7e-3 a word period), and 8 to 18 in 600 trials near one
-terminal at -21 and -6 dB (``make mc-strong-4096-512``). You therefore set
+terminal at -21 and -6 dB (``make mc-strong-4096-512``, with the earlier
+Th_ver form of controller rule 2). You therefore set
 an L 8 carrier's thresholds from the recommended configurations above,
 together with its NEARFAR from the table above. N_MD, EXCLUSION and the
 other fields stay at the operating point.
@@ -1388,11 +1392,11 @@ raises that bound to 1.4e-3.
      - none (below 9.8e-4)
      - one MDP at -6 dB (bound 1.4e-3), none at the other levels
    * - Pmd at -21 dB
-     - 1.0e-2 (6 in 600)
-     - 0.17 (103 in 600)
-     - 7.2e-2 (43 in 600)
+     - 3.3e-3 (2 in 600)
+     - 0.15 (91 in 600)
+     - 4.8e-2 (29 in 600)
    * - Pmd at -23 dB
-     - 0.13 (75 in 600)
+     - 9.3e-2 (56 in 600)
      - not run
      - not run
    * - Live false contexts, mean over the jobs
@@ -1561,7 +1565,8 @@ it does not give is one that noise has lifted past the near-far rules. ``make
 mc-strong-multi-long`` repeats the runs with noise on 1,600 trials, the first
 400 of which are those of ``make mc-strong-multi``. A trial covers 11 word
 periods, so 1,600 trials without a false report would bound the rate at 3.0e-4
-a word period (99 %).
+a word period (99 %). The figures of this section come from runs with the
+earlier Th_ver form of controller rule 2 and have not been run with Th_Cpre.
 
 .. list-table:: False reports near several strong terminals, 5.12 Mcps (make mc-strong-multi-long, make mc-strong-multi)
    :header-rows: 1

@@ -146,13 +146,14 @@ Weaknesses
        every chip rate (600 trials a level). Three gaps remain. At -6 dB,
        ``make mc-strong-long`` gives 3 reports in 2,400 trials for 4096/256 at
        2.56 Mcps and 3 for 2048/128 at 5.12 Mcps (5.1e-4 a word period at 99 %,
-       within 1e-3). They are the terminal's own signature 2.7 half-chips away at
+       within 1e-3, with rule 2 comparing with Th_Cpre). They are the terminal's own signature 2.7 half-chips away at
        0.066 of its level, which neither convergence (different signatures only)
        nor a tombstone (2 half-chips) ends, and sidelobes at 0.04 to 0.06 of its
        level on 2048/128, above the NEARFAR scale. N_W 4096 with M 512 (L 8) misses
        1e-3 at -21 and -6 dB at the operating point's thresholds, which are sized
        for L 16 (8 to 18 false reports in 600 trials, up to 5.9e-3 a word period,
-       and 6 in 300 on noise alone, ``make mc-strong-4096-512``). With the L 8
+       and 6 in 300 on noise alone, ``make mc-strong-4096-512``, with the
+       earlier Th_ver form of controller rule 2). With the L 8
        thresholds of doc/algorithm.rst it gives none at 5.12 and 2.56 Mcps and one
        MDP at -6 dB at 1.28 Mcps (1.4e-3 at 99 %), a context of the terminal's own
        signature created after the strong context had ended, so nothing is left to
@@ -161,7 +162,8 @@ Weaknesses
        (``make mc-strong-4096-512-l8``). A terminal at or past the window edge (96 to 110
        chips) gives 283 and 563 false reports in 300 trials at -1 and 0 dB, and
        one at exactly 96 chips 49 and 94, because its context at h 191 holds a
-       quarter of its peak or less (``make mc-strong-edge``).
+       quarter of its peak or less (``make mc-strong-edge``, with the earlier
+       Th_ver form of rule 2).
    * - Several strong terminals on one carrier
      - The recommended NEARFAR is twice the largest sidelobe ratio of one
        terminal at offsets up to 3 kHz. Over the estimator's range of
