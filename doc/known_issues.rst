@@ -157,8 +157,8 @@ Weaknesses
        thresholds of doc/algorithm.rst it gives none at 5.12 and 2.56 Mcps and one
        MDP at -6 dB at 1.28 Mcps (1.4e-3 at 99 %), a context of the terminal's own
        signature created after the strong context had ended, so nothing is left to
-       compare it with. Those thresholds raise the miss rate at -21 dB to 1.0e-2,
-       0.17 and 7.2e-2 at 5.12, 2.56 and 1.28 Mcps with rule 2 on Th_ver
+       compare it with. Those thresholds raise the miss rate at -21 dB to 3.3e-3,
+       0.15 and 4.8e-2 at 5.12, 2.56 and 1.28 Mcps
        (``make mc-strong-4096-512-l8``). A terminal at or past the window edge (96 to 110
        chips) gives 283 and 563 false reports in 300 trials at -1 and 0 dB, and
        one at exactly 96 chips 49 and 94, because its context at h 191 holds a
@@ -229,8 +229,10 @@ Weaknesses
    * - Studies run with the first form of rule 2
      - Controller rule 2 was first specified with Th_ver. ``make mc``,
        ``make mc-deep``, ``make mc-noise-nmd``, ``make mc-noise-thresholds``,
-       ``make mc-same-sig-pair`` and ``make mc-same-sig-context`` have been
-       run again with Th_Cpre. The figures of the ``make mc-strong`` targets,
+       ``make mc-same-sig-pair``, ``make mc-same-sig-context``, ``make
+       mc-strong-4096-256``, ``make mc-strong-2048-128``, ``make
+       mc-strong-long`` and ``make mc-strong-4096-512-l8`` have been run again
+       with Th_Cpre. The figures of the other ``make mc-strong`` targets,
        ``make mc-guard`` and ``make mc-deep-high`` in the README, the model's
        README and the algorithm specification still come from runs with Th_ver. Th_ver raised
        the misses of weak terminals (in ``make mc`` from 5e-4 to 1.6e-2 at
