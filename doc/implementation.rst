@@ -205,6 +205,16 @@ at. With the nine report-path tests added to ``make test``, it took 1,570 s
 an 8-core machine here. With the earlier schedule, which chained the area builds behind the
 top-level build, it took 2,055 s at commit adc75ac.
 
+Eleven top-level tests are left out of ``make test`` to keep CI near its time.
+Run them with ``make run-top_<name>``: top_churn, top_renew_evict_long,
+top_renew_scan and top_renew_scan_pass1 (3.0 million cycles, about 14 minutes
+each), top_sidelobe_write (5.0 million cycles, about 9 minutes), top_slow_long
+(N_W 2048 and 4096 at 1.28 Mcps and R 16 at the full CAPACITY, 8.6 million
+cycles, about 32 minutes), top_stall_full, top_stop_full and top_reset_full
+(0.26 to 0.55 million cycles, one to five minutes), and top_verify_load_aligned
+and top_verify_load_commit (variants of top_verify_load). The times are from a
+shared 8-core machine.
+
 Run alone, ``make test``, ``make coverage``, ``make formal`` and ``make mutants`` take
 ``TEST_JOBS``, ``COV_JOBS``, ``FORMAL_JOBS`` and ``MUTANT_JOBS`` jobs. A test that runs
 past ``TEST_TIMEOUT`` seconds (1,800 by default) counts as failed. The logs are

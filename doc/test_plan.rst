@@ -523,8 +523,9 @@ reads the three reports, grows the empty ring to six slots and checks that the n
 take slots 2 to 5.
 
 ``top_renew_evict`` ends 64 preambles within one word, so that all 64 tombstones are live. The
-earliest is left by the MDP ending of a six-word preamble, and the search of slot 6 meets it on
-the sixth word. While that search runs, a late carrier (its chip count starts later) ends a
+earliest is left by the PTI ending of a four-word preamble, and the search of slot 6 meets it on
+one more word at that cell. A preamble still running at word R would end as a running reject and
+leave no tombstone, so the word of slot 6 is a transmission of its own. While that search runs, a late carrier (its chip count starts later) ends a
 one-word preamble in PTI, and the new tombstone replaces the earliest. Whether the search met the
 old tombstone before the replacement is free, and the test prints which. No search meets the new
 tombstone, so it must expire 2·N_W chips after its ending, and a word at its position after the
@@ -540,8 +541,8 @@ long search job.
 old tombstone. The scan reads the table for a hypothesis and decides it three hypotheses later,
 so for the last hypotheses of a pass the decision waits for the next pass's statistics, a whole
 pass of N_W + 25 cycles. Eight carriers at N_W 4096 and 5.12 Mcps end 64 preambles within one
-word, and carrier 0's six-word preamble at hypothesis 45 (93 in ``top_renew_scan_pass1``) ends
-first. The search of carrier 0 slot 6 meets its sixth word in pass 0 (pass 1), and a late
+word, and carrier 0's four-word preamble at hypothesis 45 (93 in ``top_renew_scan_pass1``) ends
+first. The search of carrier 0 slot 6 meets one more word at that cell in pass 0 (pass 1), and a late
 carrier (N_W 1024, 5.12 Mcps, R 4) ends a one-word preamble at hypothesis 186 in the middle of
 the following pass, so that its tombstone replaces the old one between the scan's read of the
 hit and its decision. By the specification the hit belongs to the replaced tombstone and the new

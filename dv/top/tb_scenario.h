@@ -108,7 +108,7 @@ inline Replacement watch_replacement(Env& env, int late_carrier, int late_sig, i
       result.replaced = had_old && !holds(0, old_sig);
       result.placed_chip = env.model.chips(0);
       info("model: carrier %d tombstone placed near carrier 0 chip %llu, %d live before it, "
-           "six-word preamble's tombstone %s",
+           "four-word preamble's tombstone %s",
            late_carrier, static_cast<unsigned long long>(result.placed_chip), live,
            result.replaced ? "replaced" : "kept");
     }

@@ -32,7 +32,7 @@ void renew_scan(Env& env, const ScanShape& shape) {
   if (!expect(x_h >= 0 && x_h < 144, "hypothesis %d is not in passes 0 to 2", x_h)) return;
   const int pass = x_h / 48;
 
-  // Eight carriers of N_W 4096 end 64 preambles within a word, carrier 0's six-word one first
+  // Eight carriers of N_W 4096 end 64 preambles within a word, carrier 0's four-word one at x_h first
   const int fill_carriers = 8;
   const int late = fill_carriers;
   const int x_sig = 5;
@@ -48,7 +48,7 @@ void renew_scan(Env& env, const ScanShape& shape) {
     lane.cfg.window_offset = static_cast<uint16_t>(250 * c);
     const int count = nd::kNumTombs / fill_carriers;
 
-    // Carrier 0 keeps its other preambles after the six-word one, so that it ends first
+    // Carrier 0 keeps its other preambles after the four-word one, so that it ends first
     const int first = c == 0 ? x_h + 8 : 4 + (c % 5);
     const int step = (188 - first) / (c == 0 ? count - 1 : count);
     for (int k = c == 0 ? 1 : 0; k < count; ++k, ++placed) {
@@ -59,8 +59,12 @@ void renew_scan(Env& env, const ScanShape& shape) {
           terminal_at(lane.cfg, 1, h, sig, level, 300.0 * (k % 5), 4, true));
     }
   }
-  lanes[0].terminals.push_back(terminal_at(lanes[0].cfg, 1, x_h, x_sig, level, -400.0, 6, false));
+  lanes[0].terminals.push_back(terminal_at(lanes[0].cfg, 1, x_h, x_sig, level, -400.0, 4, true));
   ++placed;
+
+  // One more word at that cell in slot 6 is found by the search of that slot. A longer preamble
+  // would end as a running reject at word R and leave no tombstone.
+  lanes[0].terminals.push_back(terminal_at(lanes[0].cfg, 6, x_h, x_sig, level, -400.0, 1, false));
   expect_eq(placed, nd::kNumTombs, "preambles that fill the tombstones");
 
   // Place the new tombstone in the middle of the pass after the one that reads the old
@@ -103,16 +107,16 @@ void renew_scan(Env& env, const ScanShape& shape) {
        static_cast<unsigned long long>(model_cycles / chip_a + 1));
   start_lanes(env, lanes, 8, 55);
 
-  // Watch the model's tombstones for the placement that replaces the six-word preamble's
+  // Watch the model's tombstones for the placement that replaces the four-word preamble's
   const Replacement watch = watch_replacement(env, late, e_sig, x_sig, 200, kServeEvery);
   run_lanes(env, lanes);
   env.compare_reports();
   env.check_counters();
 
-  // The scenario needs all 64 tombstones live, the six-word preamble's replaced after the hit
+  // The scenario needs all 64 tombstones live, the four-word preamble's replaced after the hit
   expect(watch.seen, "model: the late carrier's first preamble left no tombstone");
   expect_eq(watch.live_before, nd::kNumTombs, "model: live tombstones before the replacement");
-  expect(watch.replaced, "model: the six-word preamble's tombstone was not the one replaced");
+  expect(watch.replaced, "model: the four-word preamble's tombstone was not the one replaced");
   for (const nd::JobRecord& j : env.model.jobs)
     if (j.carrier == 0 && j.slot == 6) {
       info("model: carrier 0 slot 6 search at chip %llu, %zu tombstone hits, %zu released",

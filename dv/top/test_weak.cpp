@@ -419,10 +419,13 @@ void renew_evict(Env& env, const EvictShape& shape) {
   }
   expect_eq(placed, nd::kNumTombs, "preambles that fill the tombstones");
 
-  // The earliest ending leaves the tombstone of a six-word preamble, whose last word is found
-  // by the search of slot 6 after the tombstone is placed
+  // The earliest ending is the PTI of a four-word preamble, and one more word at its cell in
+  // slot 6 is found by the search of that slot after the tombstone is placed. A longer preamble
+  // would end as a running reject at word R and leave no tombstone.
   lanes[0].terminals.push_back(
-      terminal_at(lanes[0].cfg, 1, x_h, x_sig, shape.level, -400.0, 6, false));
+      terminal_at(lanes[0].cfg, 1, x_h, x_sig, shape.level, -400.0, 4, true));
+  lanes[0].terminals.push_back(
+      terminal_at(lanes[0].cfg, 6, x_h, x_sig, shape.level, -400.0, 1, false));
 
   // The late carrier ends a preamble at its first word while that search runs
   Lane& b = lanes[static_cast<size_t>(late)];
@@ -449,7 +452,7 @@ void renew_evict(Env& env, const EvictShape& shape) {
        static_cast<unsigned long long>(job_start + shape.lead + shift));
   start_lanes(env, lanes, 8, 54);
 
-  // Watch the model's tombstones for the placement that replaces the six-word preamble's
+  // Watch the model's tombstones for the placement that replaces the four-word preamble's
   const Replacement watch = watch_replacement(env, late, e_sig, x_sig, 500, kServeEvery);
   run_lanes(env, lanes);
   env.compare_reports();
@@ -458,7 +461,7 @@ void renew_evict(Env& env, const EvictShape& shape) {
   // The scenario needs all 64 tombstones live and the earliest one replaced
   expect(watch.seen, "model: the late carrier's preamble left no tombstone");
   expect_eq(watch.live_before, nd::kNumTombs, "model: live tombstones before the replacement");
-  expect(watch.replaced, "model: the six-word preamble's tombstone was not the one replaced");
+  expect(watch.replaced, "model: the four-word preamble's tombstone was not the one replaced");
   for (const nd::JobRecord& j : env.model.jobs)
     if (j.carrier == 0 && j.slot == 6)
       info("model: carrier 0 slot 6 search at chip %llu, %zu tombstone hits",
@@ -466,7 +469,7 @@ void renew_evict(Env& env, const EvictShape& shape) {
 
   // Whether the search of slot 6 met the old tombstone is free; show which way it went
   uint32_t rejects_x = env.read_carrier(0, reg::kRejects);
-  info("carrier 0 REJECTS %u (model %u): the six-word preamble's last word was %s", rejects_x,
+  info("carrier 0 REJECTS %u (model %u): the word of slot 6 at its cell was %s", rejects_x,
        env.model.counters(0).rejects,
        rejects_x ? "given a context, so the replacement came first"
                  : "suppressed by the old tombstone");
