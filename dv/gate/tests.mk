@@ -86,12 +86,11 @@ GATE_TIMEOUT ?= 2400
 define GATE_RUN
 	@failed=0; for test in $(3); do \
 	  log=$(dir $(1))../$$test.log; \
-	  echo "gate: running $$test on $(1)"; rm -f $$log.time; \
-	  timeout $(GATE_TIMEOUT) /usr/bin/time -f "gate: $$test ran %e s, %M kB" -o $$log.time \
-	    $(1) $(2)$$test +seed=1 +verilator+seed+1 +verilator+rand+reset+2 > $$log 2>&1 \
+	  echo "gate: running $$test on $(1)"; \
+	  /usr/bin/time -f "gate: $$test ran %e s, %M kB" timeout $(GATE_TIMEOUT) $(1) $(2)$$test \
+	    +seed=1 +verilator+seed+1 +verilator+rand+reset+2 > $$log 2>&1 \
 	    && grep -qE ": PASS(ED)?( |$$)" $$log || failed=$$((failed + 1)); \
 	  grep -E ": (PASS|FAIL)|watchdog|ERROR" $$log | tail -n 3 || echo "gate: no result in $$log"; \
-	  cat $$log.time 2> /dev/null || echo "gate: $$test stopped after $(GATE_TIMEOUT) s"; \
 	done; echo "gate: $$failed of $(words $(3)) tests failed"; [ $$failed -eq 0 ]
 endef
 
