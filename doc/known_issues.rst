@@ -14,6 +14,17 @@ Failing tests and surviving mutants
 
    * - Item
      - Reason
+   * - ``top_verify_load``
+     - The first of its three gateway code writes, with 64 contexts live and
+       14 chips before a slot boundary of carrier 2, counts one DROPPED_HYPS
+       on carrier 0, within 280 cycles of the write, where the model has none. The writes 150 and 600 chips
+       before a boundary count none, and so do the same load with no restart
+       (``top_verify_load_aligned``) and with a commit that restarts carrier 2
+       alone (``top_verify_load_commit``). One count is one verification
+       block, which the specification drops only when its ring word has been
+       reopened. ``top_random_2`` at TOP_SEED=27 has the same symptom at its
+       own code write (see Random seeds outside make test). The cause inside
+       the block has not been found.
    * - Two mutants waived
      - m23 (the reset value of a peak job's quiet flag, which is cleared at
        every job start before it is read) and m29 (a loop in nd_ingress that
@@ -204,6 +215,20 @@ Weaknesses
        The random top-level tests give carriers of L 16 N_MD 3 with R from 4
        to 7, and the false MDP of ``top_random_2`` at TOP_SEED=13 is of this
        kind (PW 2, MD 3).
+   * - Running reject after a missed CUW
+     - Controller rule 2 ends a context as a running reject when its word R
+       passes Th_ver without the CUW rule. A preamble found in one of its
+       first N_MD + 1 words whose CUW misses Th_CUW reaches word R on noise,
+       which passes Th_ver in about 8 % of words, and is then lost where it
+       used to end in MDP. ``model_mc_quick`` at the operating point gives
+       8, 4 and 2 misses in 150 trials at -22, -21 and -20 dB, against 4, 1
+       and 0 on the same samples without the rule. The acquisition figures
+       of doc/algorithm.rst (``make mc``) and the miss rate below 1e-4 at
+       -19.5 dB behind the sure level of the top-level tests (``make
+       mc-deep``) were measured before the rule and have not been run since.
+       The rule also loses a terminal when a second one of its signature
+       starts at its cell a few words later and is at least as strong
+       (doc/design_review.rst, "Review of the running reject").
    * - Random seeds outside ``make test``
      - Of 27 runs of the random top-level tests at TOP_SEED 20 to 27, 19
        passed. random_2 at 25, random_3 at 24 and 26 and the second error of
@@ -219,19 +244,8 @@ Weaknesses
        carrier 12 had the same fault, now expects and finds those terminals.
        Its carrier 1 failed while a false context could hold a preamble's
        position, and passes with the running reject of the controller rules.
-       random_4 at 24 counts one REJECTS more than the model on a carrier
-       without a terminal. The model runs no search job after the last beat,
-       while the block runs the last one and rejects its context when the
-       test clears CTRL.ENABLE. This is the likely cause, not a proven one.
-       random_2 at 27 counts one DROPPED_HYPS on carrier 2 (5.12 Mcps, N_W
-       1024, R 13, 120 REJECTS) where the model has none, also on a second
-       run. The model does not model drops. One count is one verification
-       block, which the algorithm specification drops only when its ring
-       word has been reopened, so that carrier's verification fell a ring
-       behind on an admitted configuration. The block adds nothing to its
-       context's sums. Every report and every other counter equals the
-       model's, so the lost block most likely belonged to a context that ended in a
-       reject. Why verification fell behind has not been analysed.
+       Two of the 27 runs have been fixed since. random_4 at 24 now passes,
+       and random_2 at 27 fails only on its false report.
    * - Noise field and queued search jobs
      - The model completes a search job once its samples are in and flags a
        noise race only within 4,000 cycles. At the least admitted CAPACITY
@@ -255,17 +269,33 @@ Weaknesses
        about one word (N_W cycles), the peak manager cuts the release short
        and counts the rest as dropped candidates.
    * - Reject reason not visible
-     - The reason of a reject (missed, timeout, reconfigured, disabled,
-       duplicate, near-far, displaced) is kept inside the controller. REJECTS counts
+     - The reason of a reject (missed, running, timeout, reconfigured,
+       disabled, duplicate, near-far, displaced) is kept inside the
+       controller. REJECTS counts
        every reason together.
    * - Verification block cost
      - With chip-matched correlation a block at an even hypothesis reads a
-       third ring word more often. A block costs 58.6 lane cycles on average
-       and at most 73 in ``make run-verify_full64`` (76 with
-       ``verify_full64_seed2``), past the 72 cycles that the design was sized
-       for. The verification budget of 120 lane cycles a block still holds.
-       With ring writes every other cycle (``make run-verify_modes``) the
-       maximum was 103 cycles.
+       third ring word more often, and blocks whose segments end together
+       queue for the one segment-end stage. A block costs 58.6 lane cycles on
+       average and at most 76 with 64 contexts, 103 with ring writes about
+       every other cycle and 148 where the segment ends of 20 contexts meet
+       (algorithm specification, "Verification worst case"). That is past
+       the 72 cycles that the design was sized for and past 120, so a
+       caught-up block can wait up to 1,254 cycles. The ring margin left at
+       every N_W and chip rate is still positive at CAPACITY 332. Below CAPACITY 332 a round of 64 segment
+       ends no longer fits in a block period and is late by up to 1,184
+       cycles. The longest wait of a ready block has been measured only in
+       the unit bench, which creates contexts at most 0.8 word late, not at
+       the worst creation lag that the specification derives.
+   * - End of a stream in a search job
+     - The model completes a search job a fixed number of chips after its
+       samples are in (``set_search_latency``), while the block completes it
+       in cycles. When a carrier's samples stop in between, only the block
+       runs that job, and a context that it creates is rejected when
+       CTRL.ENABLE is cleared, one REJECTS more than the model. The random
+       tests extend such a stream with noise to the chip where the model
+       completes the job. The other tests that end with the shared run end
+       are not extended, and pass only while that job releases no candidate.
    * - Model and races
      - The model counts its timeout in chips and does not model scheduler
        drops. It flags events within 4,000 cycles of each other whose order
