@@ -25,15 +25,18 @@ Constraints
    * - Clock uncertainty, hold
      - 20 ps
      - A margin for the clock tree estimate only
-   * - Input and output delay, max
+   * - Input delay, max
+     - 940 ps (40 % of the period) after the clock at a register of the unit
+     - Logic of the neighbouring unit, whose flop is on the same tree
+   * - Output delay, max
      - 940 ps (40 % of the period)
      - Logic of the neighbouring unit
    * - Input delay, min
-     - 141 ps (6 % of the period)
-     - Clock insertion delay of the launching flop plus clock-to-Q
+     - 41 ps after the clock at a register of the unit
+     - Clock-to-Q of the launching flop, which is on the same tree
    * - Output delay, min
      - -94 ps (-4 % of the period)
-     - Clock insertion delay of the capturing flop
+     - Clock insertion delay of the capturing flop, taken as 100 ps
 
 Hold has its own uncertainty because a hold check compares the launch and the
 capture on the same clock edge, so the cycle jitter that the setup figure holds
@@ -41,14 +44,93 @@ does not apply, and after clock tree synthesis the real skew is propagated.
 With 50 ps on hold as well, every short register-to-register path at the fast
 corner had to arrive 50 ps after the skew, and hold repair padded nearly every
 path (18,187 buffers in nd_controller at clock tree synthesis). The clock, the
-setup uncertainty and the port delays are unchanged.
+setup uncertainty and the port delays stayed as they were in that change.
 
-The minimum delays model a port that faces a flop of another unit on the same
-clock tree. The unit trees measured about 100 ps of insertion delay at the fast
-corner. With a 30 ps minimum input delay the flow had to repair up to 180 ps of
-hold on the inputs of nd_estimator and nd_noise, and both layouts stopped at the
-hold buffer limit. The only exception in the synthesis timing is the false path
+The input delays model a port that is driven by a flop of another unit on the
+same clock tree, so they are referred to the clock pin of one register of the
+unit (``-reference_pin``, the first register that ``all_registers`` returns),
+and the neighbour's flop is taken to be as late as that register at each
+corner. OpenSTA keeps one reference pin for the minimum and the maximum delay
+of a port, so the input maximum is referred as well. Its setup check is then
+stricter than with an absolute delay by the insertion delay of that register,
+and it is the check that synthesis makes with ideal clocks. The outputs keep
+absolute delays, because a referred maximum would relax their setup check by
+the same amount. The only exception in the synthesis timing is the false path
 from ``i_rst_n``, because the reset net is not buffered before placement.
+
+The earlier constraint gave the input delays as 141 ps (minimum) and 940 ps
+(maximum) after the ideal clock edge. The minimum assumed 100 ps of insertion
+delay at the fast corner, which the trees of the small units had, and the
+present minimum is that figure less 100 ps. With a 30 ps minimum input delay
+before that, the flow had to repair up to 180 ps of hold on the inputs of
+nd_estimator and nd_noise, and both layouts stopped at the hold buffer limit.
+The absolute minimum did not follow the tree of a larger unit. nd_peak at
+``CANDIDATES 8 CONTEXTS 4 TOMBSTONES 4 STAT_LANES 2`` (47,182 cells) was laid
+out through clock tree synthesis without its hold repair
+(``SKIP_CTS_REPAIR_TIMING=1``) and timed on that database with placement
+parasitics, once with each constraint. The referred run was timed with the
+outputs absolute as they are now.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Absolute, WC
+     - Absolute, BC
+     - Referred, WC
+     - Referred, BC
+   * - Clock insertion delay, earliest and latest register (ps)
+     - 296.6 and 350.0
+     - 198.8 and 242.6
+     - 297.4 and 347.2
+     - 198.4 and 240.1
+   * - Hold endpoints below zero
+     - 314, all from inputs
+     - 329, 321 from inputs
+     - 0
+     - 21, all between registers
+   * - Worst hold slack from an input (ps)
+     - -193.0
+     - -97.7
+     - +17.8
+     - +13.2
+   * - Worst hold slack between registers (ps)
+     - +23.3
+     - -9.6
+     - +26.1
+     - -5.8
+   * - Worst hold slack at an output (ps)
+     - +326.2
+     - +162.8
+     - +324.7
+     - +161.7
+   * - Worst setup slack from an input (ps)
+     - +436.9
+     - +971.6
+     - +104.0
+     - +756.5
+
+Every failing input is registered directly (``i_stat`` to ``stat_r`` was the
+worst). Its data left the port at 141 ps, while the capturing flop took its
+clock 231 ps (BC) to 341 ps (WC) after the edge, so the check asked the
+neighbour's flop to launch 100 to 250 ps ahead of every flop of the unit on the
+same tree. The few register pairs below zero are the skew between two branches
+of the tree, which is what the hold repair of clock tree synthesis is for. The
+referred input minimum is looser than the absolute one by the insertion delay
+of the reference register less 100 ps, which is 112 ps at BC and 212 ps at WC
+in this unit (the register takes its clock at 211.6 and 312.1 ps). It is
+tighter than before wherever the tree is faster than 100 ps.
+
+The seven units that pass below (nd_codegen, nd_report_dma, nd_estimator,
+nd_ingress, nd_noise, nd_scheduler and nd_verify) were laid out under the
+absolute input delays and have not been laid out again. Their outputs and
+their paths between registers are checked as they are now. At their inputs,
+the hold check asked the data to arrive 141 ps after the ideal edge at both
+corners, which is stricter than the referred check wherever their tree is
+slower than 100 ps, so hold repair added buffers there that the referred check
+does not need. Their input setup check allowed the insertion
+delay of the capturing flop more than the referred check does, so their input
+setup slack under the present constraint is not measured.
 
 Commands
 --------
@@ -544,7 +626,7 @@ Layout
 The whole block is far past the cell limit, so ``make pnr`` lays it out unit
 by unit, each unit as its own top with the shared configuration and
 constraints. A unit of more than 60,000 cells after synthesis
-(``ND_MAX_CELLS``) is refused before floorplanning. Six units are
+(``ND_MAX_CELLS``) is refused before floorplanning. Seven units are
 laid out at a reduced size, set by their count parameters from
 syn/layout_sizes.txt, which scripts/orfs.sh passes to Yosys as
 ``VERILOG_TOP_PARAMS``. ``make lint`` checks every unit at that size. A reduced
@@ -560,23 +642,29 @@ not be a power of two.
      - Parameters of the layout
      - Cells after synthesis, full size and reduced
    * - nd_controller
-     - ``CONTEXTS 4 TOMBSTONES 4``
-     - 137,062 and 35,849
+     - ``CONTEXTS 2 TOMBSTONES 2 CARRIERS 2``
+     - 185,969 and 31,163
    * - nd_search
-     - ``LANES 12``
-     - 133,656 and 38,106
+     - ``LANES 6``
+     - 133,656 and 22,485
    * - nd_scheduler
      - ``CARRIERS 8``
      - 67,031 and 35,793
    * - nd_peak
-     - ``CANDIDATES 8 CONTEXTS 16 TOMBSTONES 16 STAT_LANES 2``
-     - 74,788 and 39,199
+     - ``CANDIDATES 2 CONTEXTS 2 TOMBSTONES 2 STAT_LANES 2``
+     - 74,788 and 36,281
    * - nd_verify
      - ``LANES 2 CONTEXTS 2 CARRIERS 2 STATE_ROWS 64``
      - 124,956 and 35,687
    * - nd_ingress
      - ``CARRIERS 9``
      - 49,235 and 31,719
+   * - nd_regs
+     - ``CARRIERS 4``
+     - 55,544 and 19,939
+   * - nd_sample_mem
+     - ``BANKS 12``
+     - 19,021 and 7,012 (33 and 12 ring macros)
 
 The cells were counted with ``scripts/orfs.sh synth <unit>``, the reduced size
 with its parameters in ``VERILOG_TOP_PARAMS``. nd_verify needs two counts
@@ -586,21 +674,71 @@ DPDI RAMs keep ``STATE_ROWS`` rows, so that at two contexts they still map to
 the twelve fakeregfile_64x64 of the full size instead of becoming about 2,200
 flops. Both figures of nd_verify are from commit 9046a12, and the reduced one
 has no negative slack at WC (worst +726.7 ps). With ``LANES 2 CONTEXTS 2``
-alone it had 60,061 cells at commit 65d158a. nd_regs (49,721 cells) is laid
-out at full size. nd_ingress is past the 40,000 cells or so that route in an
+alone it had 60,061 cells at commit 65d158a. nd_ingress is past the 40,000 cells or so that route in an
 hour, so its open ring words, AGC, slot timing and write positions are laid
 out for nine carriers (27,139 cells at ``CARRIERS 8``, 36,611 at ``CARRIERS
-10``). nd_controller is laid out at 4 contexts and 4 tombstones (35,849 cells;
-49,865 at 8 and 8).
+10``).
+
+The reduced figures of nd_search and nd_peak are from commit 0595055, and
+their full-size figures from earlier runs. nd_search had 17,162 cells at
+``LANES 4``. Six lanes keep the sample and code lines, the feed, the lane
+accumulators, the offer merge and the pass control at full width. They hold
+no lane above 31, whose only difference is that its valid bit also needs a
+pass wider than M = 128. nd_peak is at the smallest size that its size check
+allows (two candidates, two contexts and two tombstones, two statistic lanes),
+and it stays above 36,000 cells because much of it does not depend on these
+counts, for example the near-far state and threshold select of each of the 16
+carriers and the two job states. It
+had 40,325 cells at ``CANDIDATES 4 CONTEXTS 4 TOMBSTONES 4`` and 47,182 at
+``CANDIDATES 8 CONTEXTS 4 TOMBSTONES 4``, both with two statistic lanes.
+
+nd_regs keeps ``CARRIERS`` sets of its carrier registers (the shadowed and
+active configuration, the pending and restart flags and the seven event
+counters) and indexes them by the low bits of the carrier number, so the count
+must be a power of two. Its address map, the unit status that it reads back and
+its admission check still serve 16 carriers. With the default of 16 the
+synthesized netlist is that of the unit before the parameter, apart from
+source-line attributes, with the same 55,544 cells and +455.0 ps at WC (commit
+5b7bd47). Four carriers give 19,939 cells and +630.5 ps.
+The reduced nd_regs is laid out at 15 % utilization (syn/config.mk), because
+at 40 % its 2,505 um2 of cells would give a die edge of about 330 um, which
+holds about 3,400 of its 4,258 pins. nd_fht_dpdi has no count parameter and is
+laid out at full size, at 30 % utilization and a placement density of 0.45, to
+ease its detailed route.
 
 The mask that drops a tombstone hit placed anew after the ownership scan read
 it brings nd_peak at its layout size from 39,485 to 40,041 cells, with no
 negative slack at WC.
 
 At commit 6d304a0 the near-far rules have grown the two units past these
-figures at their layout sizes: nd_controller has 48,613 cells and nd_peak
-50,276 (``scripts/orfs.sh pnr``, cells after synthesis), past the 40,000 or
-so that route in about an hour.
+figures at their layout sizes: nd_controller had 48,613 cells at ``CONTEXTS 4
+TOMBSTONES 4`` and nd_peak 50,276 (``scripts/orfs.sh pnr``, cells after
+synthesis), past the 40,000 or so that route in about an hour.
+
+nd_controller now has a carrier count beside its contexts and tombstones. Its
+configuration, threshold, write-position, restart and live-level ports are
+per carrier and took 4,768 of its 6,065 pins at 4 contexts and 4 tombstones.
+A build with fewer carriers (``CARRIERS``) folds the carrier numbers above its
+size onto the lower ones at the top of the unit, so the carrier selects inside
+keep their 16 entries and the default of 16 connects the ports straight
+through. At ``CONTEXTS 2 TOMBSTONES 2 CARRIERS 2`` the unit has 31,163 cells
+and 1,803 pins after synthesis at commit a9abfc8, which holds the running
+reject, with no negative slack at WC (worst +628.1 ps). It had 30,789 cells
+before the running reject (commit 4b0eb24). This is the smallest size that the
+counts give. The five word stages carry the word, the context records and the
+thresholds at full width whatever the counts, and hold 13,565 of the cells
+(split by scripts/unit_split.py). With 16 carriers the unit had 40,788 cells at 2
+contexts and 2 tombstones, and at ``CONTEXTS 4 TOMBSTONES 4 CARRIERS 4`` it has
+40,633.
+
+nd_sample_mem is laid out at 12 of its 33 ring banks (``BANKS``). The
+global-word add, the arbiter, the registered bank decode and the bank
+multiplexer stay at full width, and the carrier regions above the twelfth bank
+are dropped. An access there enables no bank and reads undefined data, so this
+size is meant for layout only. It has 7,012 cells and 12 macros after
+synthesis, with no negative slack at WC (worst +252.6 ps, commit ee80d26).
+With the default of 33 banks it gives the figures of commit e3bd01e (19,021
+cells, 92,494.7 um2 and +303.3 ps).
 
 Layouts with the separate hold uncertainty
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -927,11 +1065,16 @@ Sample memory floorplan
 ~~~~~~~~~~~~~~~~~~~~~~~
 
 nd_sample_mem has a die of its own and a fixed macro array, both set in
-syn/config.mk. syn/sample_mem_macros.tcl places the 33 ring macros
+syn/config.mk. syn/sample_mem_macros.tcl places the ring macros
 (fakeram7_256x256, 33.25 by 84 um) and the flow reads it as
 ``MACRO_PLACEMENT_TCL``, so the automatic macro placer finds every macro fixed
-and skips its own placement. The macros stand in 3 rows of 11 in bank order,
-bank 0 at the lower left, all in R0. Every signal pin of the macro (256 read
+and skips its own placement. The macros stand in rows of at most 11 in bank
+order, bank 0 at the lower left, all in R0. The 33 banks of the full size
+take 3 rows of 11, and the 12 of the layout size 2 rows of 6. syn/config.mk
+takes the bank count from ``VERILOG_TOP_PARAMS`` and gives the script the
+shape of the array (``ND_SMEM_ROWS``, ``ND_SMEM_COLUMNS``). The die is that of
+the full array less one column pitch for each missing column and one row
+pitch for each missing row. Every signal pin of the macro (256 read
 data bits, 256 write data bits, the address and the controls) is on M4 on its
 left edge, 523 pins at a pitch of 0.144 um along its whole height, so each
 macro faces a channel of its own on its left. The other units keep the
@@ -943,7 +1086,8 @@ automatic macro placer with a 2 um halo.
    * - Item
      - Value
    * - Die (``DIE_AREA``)
-     - 598.32 by 297.54 um, core inset by 1.08 um (``CORE_AREA``)
+     - 598.32 by 297.54 um at 33 banks and 331.83 by 202.5 um at 12, core
+       inset by 1.08 um (``CORE_AREA``)
    * - Column pitch and pin channel
      - 53.298 um, a 20.05 um channel on the pin side of every macro
    * - Row pitch and channel between rows
@@ -954,7 +1098,8 @@ automatic macro placer with a 2 um halo.
      - 2 or 3 VDD and VSS pairs on M5 (5.4 um pitch), with M6 straps across
        the macros every 5.4 um
    * - Design area and utilization after floorplan
-     - 93,837 um2 (92,169 um2 of it macros), 53 % of the core
+     - 93,837 um2 (92,169 um2 of it macros), 53 % of the core at 33 banks,
+       and 34,204 um2, 52 % at 12
    * - Power grid
      - No warning from pdngen. ``check_power_grid`` finds every VDD and VSS
        shape connected.
@@ -969,15 +1114,16 @@ automatic macro placer with a 2 um halo.
    * - Run time and memory of global placement
      - 48.6 min (24.5 min of CPU) and 1.56 GB with ``NUM_CORES=2``
 
-The figures were measured with ``NUM_CORES=2 scripts/orfs.sh place
-nd_sample_mem``, which runs the flow through global placement only, in the
+The figures of the 33-bank array were measured with ``NUM_CORES=2
+scripts/orfs.sh place nd_sample_mem``, which runs the flow through global placement only, in the
 folder of the layout, and prints the design area and the last placement
 iteration. The RTL was that of commit 65d158a. The pin channels carry the
 multiplexer of the read data and the buffers of the write data, 19,000 cells
 in all, so their width is set by the 523 pin wires of each macro and by the
 straps, not by cell area. The routability mode did not reach its target
-congestion and kept the placement of the least congestion it saw. The full
-layout of this floorplan has not been run.
+congestion and kept the placement of the least congestion it saw. The layout
+of the 33-bank array has not been run. The design area at 12 banks is that of
+the floorplan step of the flow (2_2_floorplan_macro) at commit ee80d26.
 
 Gate-level check
 ----------------

@@ -3,7 +3,10 @@
 module nd_regs
   import nd_pkg::*;
   import nd_regs_pkg::*;
-(
+#(
+    parameter  int unsigned CARRIERS     = NUM_CARRIERS,
+    localparam int unsigned CARRIER_BITS = $clog2(CARRIERS)
+) (
     input logic i_clk,
     input logic i_rst_n,
 
@@ -150,20 +153,21 @@ module nd_regs
   logic [31:0] coal_timer_r;
   logic [COUNT_W-1:0] report_drops_r;
 
-  // Carrier registers
-  logic [CFG0_W-1:0] shadow0_r[NUM_CARRIERS];
-  logic [CFG1_W-1:0] shadow1_r[NUM_CARRIERS];
-  logic [CFG2_W-1:0] shadow2_r[NUM_CARRIERS];
-  logic [CFG3_W-1:0] shadow3_r[NUM_CARRIERS];
-  logic [CFG0_W-1:0] active0_r[NUM_CARRIERS];
-  logic [CFG1_W-1:0] active1_r[NUM_CARRIERS];
-  logic [CFG2_W-1:0] active2_r[NUM_CARRIERS];
-  logic [CFG3_W-1:0] active3_r[NUM_CARRIERS];
-  logic pending_r[NUM_CARRIERS];
-  logic [COUNT_W-1:0] counter_r[NUM_CARRIERS][NUM_COUNTERS];
+  // Carrier registers. A reduced build keeps CARRIERS of each and indexes them by the low bits
+  // of the carrier number, so the carriers above its size share the registers of lower ones.
+  logic [CFG0_W-1:0] shadow0_r[CARRIERS];
+  logic [CFG1_W-1:0] shadow1_r[CARRIERS];
+  logic [CFG2_W-1:0] shadow2_r[CARRIERS];
+  logic [CFG3_W-1:0] shadow3_r[CARRIERS];
+  logic [CFG0_W-1:0] active0_r[CARRIERS];
+  logic [CFG1_W-1:0] active1_r[CARRIERS];
+  logic [CFG2_W-1:0] active2_r[CARRIERS];
+  logic [CFG3_W-1:0] active3_r[CARRIERS];
+  logic pending_r[CARRIERS];
+  logic [COUNT_W-1:0] counter_r[CARRIERS][NUM_COUNTERS];
 
   // Control outputs
-  logic restart_r[NUM_CARRIERS];
+  logic restart_r[CARRIERS];
   logic build_r;
   logic build_after_reset_r;
   logic axi_err_clear_r;
@@ -195,7 +199,7 @@ module nd_regs
   // Write events
   logic gold_write;
   logic enable_change;
-  logic apply[NUM_CARRIERS];
+  logic apply[CARRIERS];
   logic [ERROR_W-1:0] error_set;
   logic [ERROR_W-1:0] error_clear;
   logic [INT_W-1:0] int_status;
@@ -355,7 +359,8 @@ module nd_regs
         refuse = refuse || (i_apb_pwdata[15:0] < RING_SIZE_MIN) || ctrl_dma_enable_r ||
             (i_apb_pwdata[15:0] <= i_dma_status.wr_index) || (i_apb_pwdata[15:0] <= ring_rd_r);
         REG_G_RING_RD: refuse = refuse || (i_apb_pwdata[15:0] >= ring_size_r);
-        REG_CFG0, REG_CFG1, REG_CFG2, REG_CFG3: refuse = refuse || pending_r[access.carrier];
+        REG_CFG0, REG_CFG1, REG_CFG2, REG_CFG3:
+        refuse = refuse || pending_r[access.carrier[CARRIER_BITS-1:0]];
         default: ;
       endcase
     end
@@ -385,25 +390,27 @@ module nd_regs
       REG_G_COAL_TIMER: read_value = coal_timer_r;
       REG_G_REPORTS: read_value = i_dma_status.reports;
       REG_G_REPORT_DROPS: read_value = report_drops_r;
-      REG_CFG0: read_value = 32'(shadow0_r[access.carrier]);
-      REG_CFG1: read_value = 32'(shadow1_r[access.carrier]);
-      REG_CFG2: read_value = 32'(shadow2_r[access.carrier]);
-      REG_CFG3: read_value = 32'(shadow3_r[access.carrier]);
+      REG_CFG0: read_value = 32'(shadow0_r[access.carrier[CARRIER_BITS-1:0]]);
+      REG_CFG1: read_value = 32'(shadow1_r[access.carrier[CARRIER_BITS-1:0]]);
+      REG_CFG2: read_value = 32'(shadow2_r[access.carrier[CARRIER_BITS-1:0]]);
+      REG_CFG3: read_value = 32'(shadow3_r[access.carrier[CARRIER_BITS-1:0]]);
       REG_CSTATUS:
       read_value = 32'({
-        i_thr[access.carrier].valid, pending_r[access.carrier], i_active[access.carrier]
+        i_thr[access.carrier].valid,
+        pending_r[access.carrier[CARRIER_BITS-1:0]],
+        i_active[access.carrier]
       });
       REG_NOISE: read_value = i_thr[access.carrier].noise;
       REG_GAIN: read_value = 32'(i_gain[access.carrier]);
-      REG_ACTIVE_CFG0: read_value = 32'(active0_r[access.carrier]);
-      REG_COUNTER: read_value = counter_r[access.carrier][access.counter];
+      REG_ACTIVE_CFG0: read_value = 32'(active0_r[access.carrier[CARRIER_BITS-1:0]]);
+      REG_COUNTER: read_value = counter_r[access.carrier[CARRIER_BITS-1:0]][access.counter];
       default: read_value = '0;
     endcase
   end
 
   // Start the check on a COMMIT write of a carrier with no commit pending
   assign admission_start = access_first && i_apb_pwrite && (access.kind == REG_COMMIT) &&
-      !refuse && i_apb_pwdata[0] && !pending_r[access.carrier];
+      !refuse && i_apb_pwdata[0] && !pending_r[access.carrier[CARRIER_BITS-1:0]];
 
   // Sequence the APB transfer, one wait state or the commit check
   always_ff @(posedge i_clk) begin
@@ -420,10 +427,10 @@ module nd_regs
             apb_state_r <= APB_COMMIT;
             commit_carrier_r <= access.carrier;
             commit_bad_fields_r <= !fields_legal(
-                shadow0_r[access.carrier],
-                shadow1_r[access.carrier],
-                shadow2_r[access.carrier],
-                shadow3_r[access.carrier]
+                shadow0_r[access.carrier[CARRIER_BITS-1:0]],
+                shadow1_r[access.carrier[CARRIER_BITS-1:0]],
+                shadow2_r[access.carrier[CARRIER_BITS-1:0]],
+                shadow3_r[access.carrier[CARRIER_BITS-1:0]]
             );
           end else if (access_first) begin
             apb_state_r <= APB_DONE;
@@ -463,7 +470,8 @@ module nd_regs
   always_comb begin
     for (int c = 0; c < NUM_CARRIERS; c++) begin
       logic [CFG0_W-1:0] cfg0;
-      cfg0 = (pending_r[c] || (c == int'(commit_carrier_r))) ? shadow0_r[c] : active0_r[c];
+      cfg0 = (pending_r[c%CARRIERS] || (c == int'(commit_carrier_r))) ? shadow0_r[c%CARRIERS] :
+          active0_r[c%CARRIERS];
       candidate_enable[c] = cfg0[CFG0_ENABLE];
       candidate_rate[c] = rate_e'(cfg0[CFG0_RATE_LSB+:2]);
       candidate_nw[c] = nw_e'(cfg0[CFG0_NW_LSB+:2]);
@@ -498,7 +506,7 @@ module nd_regs
   // Decide the commit outcome
   logic commit_admitted;
   logic commit_disables;
-  assign commit_disables = !shadow0_r[commit_carrier_r][CFG0_ENABLE];
+  assign commit_disables = !shadow0_r[commit_carrier_r[CARRIER_BITS-1:0]][CFG0_ENABLE];
   assign commit_admitted = (apb_state_r == APB_COMMIT) && admission_done && !commit_bad_fields_r &&
       (admission_ok || commit_disables);
 
@@ -609,7 +617,7 @@ module nd_regs
   // Write shadows, apply pending commits and restart carriers
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      for (int c = 0; c < NUM_CARRIERS; c++) begin
+      for (int c = 0; c < CARRIERS; c++) begin
         shadow0_r[c] <= CFG0_RESET;
         shadow1_r[c] <= CFG1_RESET;
         shadow2_r[c] <= CFG2_RESET;
@@ -622,8 +630,8 @@ module nd_regs
         restart_r[c] <= 1'b0;
       end
     end else begin
-      for (int c = 0; c < NUM_CARRIERS; c++) begin
-        if (write_fire && access.carrier == CARRIER_W'(c)) begin
+      for (int c = 0; c < CARRIERS; c++) begin
+        if (write_fire && access.carrier[CARRIER_BITS-1:0] == CARRIER_BITS'(c)) begin
           unique case (access.kind)
             REG_CFG0: shadow0_r[c] <= wdata0;
             REG_CFG1: shadow1_r[c] <= wdata1;
@@ -640,7 +648,7 @@ module nd_regs
         end
         if (apply[c]) begin
           pending_r[c] <= 1'b0;
-        end else if (commit_admitted && commit_carrier_r == CARRIER_W'(c)) begin
+        end else if (commit_admitted && commit_carrier_r[CARRIER_BITS-1:0] == CARRIER_BITS'(c)) begin
           pending_r[c] <= 1'b1;
         end
         restart_r[c] <= apply[c] || gold_write || enable_change;
@@ -650,7 +658,7 @@ module nd_regs
 
   // Apply a pending commit where the ingress allows it, unless the carrier restarts
   always_comb begin
-    for (int c = 0; c < NUM_CARRIERS; c++) begin
+    for (int c = 0; c < CARRIERS; c++) begin
       apply[c] = i_commit_ready[c] && pending_r[c] && !restart_r[c];
     end
   end
@@ -668,6 +676,7 @@ module nd_regs
 
   // Count carrier events
   nd_carrier_counters #(
+      .CARRIERS    (CARRIERS),
       .NUM_COUNTERS(NUM_COUNTERS),
       .COUNT_W     (COUNT_W),
       .INDEX_W     (3)
@@ -692,9 +701,10 @@ module nd_regs
   // Drive the outputs
   always_comb begin
     for (int c = 0; c < NUM_CARRIERS; c++) begin
-      o_cfg[c] = unpack_cfg(active0_r[c], active1_r[c], active2_r[c], active3_r[c]);
-      o_cfg[c].enable = active0_r[c][CFG0_ENABLE] && ctrl_enable_r;
-      o_restart[c] = restart_r[c];
+      o_cfg[c] = unpack_cfg(active0_r[c%CARRIERS], active1_r[c%CARRIERS], active2_r[c%CARRIERS],
+                            active3_r[c%CARRIERS]);
+      o_cfg[c].enable = active0_r[c%CARRIERS][CFG0_ENABLE] && ctrl_enable_r;
+      o_restart[c] = restart_r[c%CARRIERS];
     end
   end
 
@@ -724,6 +734,12 @@ module nd_regs
   // Protection and byte-offset bits carry no meaning here
   logic unused_inputs;
   assign unused_inputs = ^{i_apb_pprot, i_apb_paddr[1:0]};
+
+  // Check the size of the carrier registers
+  if ((CARRIERS < 2) || (CARRIERS > NUM_CARRIERS) || ((CARRIERS & (CARRIERS - 1)) != 0))
+  begin : g_carriers_check
+    $error("nd_regs: CARRIERS must be a power of two from 2 to %0d", NUM_CARRIERS);
+  end
 
 `ifndef SYNTHESIS
   // Check the APB handshake and the commit bound
