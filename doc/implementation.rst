@@ -1248,99 +1248,91 @@ run.
      - Excused while valid is 0
      - Result
    * - nd_report_dma
-     - 6d304a0
+     - 0595055
      - 2,799
      - 267
      - 168
      - Passed
    * - nd_codegen
-     - 6d304a0
+     - 0595055
      - 4,545
      - 1,249
      - 1,248
      - Passed
    * - nd_estimator
-     - 6d304a0
+     - 0595055
      - 13,562
      - 258
      - 256
      - Passed
    * - nd_sample_mem
-     - 6d304a0
+     - 64299b3
      - 19,021
      - 268
      - 256
      - Passed
    * - nd_fht_dpdi
-     - 6d304a0
+     - 0595055
      - 29,518
      - 142
      - 140
      - Passed
    * - nd_noise
-     - 6d304a0
+     - 0595055
      - 30,239
      - 2,066
      - 1
      - Passed
    * - nd_ingress
-     - 6d304a0
+     - 0595055
      - 49,476
      - 1,407
      - 330
      - Passed
    * - nd_regs
-     - 6d304a0
+     - 64299b3
      - 55,544
      - 1,679
      - 0
      - Passed
    * - nd_scheduler
-     - 6d304a0
+     - e033aa0
      - 65,878
      - 741
      - 31
      - Passed
    * - nd_peak
-     - 6d304a0
+     - 0595055
      - 92,313
      - 131
      - 116
      - Passed
    * - nd_verify
-     - 9e4756d
-     - 125,270
+     - 87a4060
+     - 128,225
      - 903
      - 349
      - Passed
    * - nd_search
-     - 9e4756d
+     - 0595055
      - 136,176
      - 122
      - 14
      - Passed
    * - nd_controller
-     - 98cc4c7
-     - 184,664
-     - 3,847
-     - 3,096
-     - Passed
-   * - nd_controller
-     - c1d31ba
-     - 185,969
+     - 64299b3
+     - 187,706
      - 3,847
      - 3,096
      - Passed
 
-Each netlist was synthesized with ``scripts/orfs.sh synth <unit>`` at the
-commit given. The RTL of nd_verify and nd_search is the same at 9e4756d as at
-6d304a0 apart from a comment in nd_pkg, and that of nd_controller is the same
-at c1d31ba as at 6d304a0. The nd_sample_mem and nd_peak netlists of 6d304a0
-have the registered ring access and the reset of the near-far state. The other
-eight netlists of 6d304a0 have the same cell counts, output bits and results
-as those of the same RTL at the earlier commits 9e4756d, 57c1b25, a1cfa07 and
-df7de67. The checks of nd_sample_mem and nd_peak ran beside a layout, a
-whole-block synthesis and other simulations, with the load near 15 on 8 cores:
+Each netlist was synthesized with ``scripts/orfs.sh synth <unit>`` from a copy
+of the RTL of the commit given (``ND_SRC``). Commit 64299b3 holds the RTL of
+this release, and the RTL of every unit is the same there as at the commit
+given. The netlists of nd_scheduler and of the eight units of commit 0595055
+have the cell counts of the netlists of commit 6d304a0 (9e4756d for
+nd_search), whose RTL differs only in the reason type of nd_pkg, which only
+nd_controller reads.
 
 .. list-table::
    :header-rows: 1
@@ -1348,27 +1340,88 @@ whole-block synthesis and other simulations, with the load near 15 on 8 cores:
    * - Unit
      - Synthesis
      - Flattening
+     - Cells after flattening
      - ``make gate-<unit>``
+   * - nd_report_dma
+     - 19 s, 0.29 GB
+     - 1.3 s, 0.09 GB
+     - 6,526
+     - 2.5 s
+   * - nd_codegen
+     - 19 s, 0.29 GB
+     - 1.5 s, 0.09 GB
+     - 6,164
+     - 2.7 s
+   * - nd_estimator
+     - 36 s, 0.31 GB
+     - 4.8 s, 0.17 GB
+     - 35,243
+     - 7.3 s
    * - nd_sample_mem
-     - 1 min 43 s, 0.35 GB
-     - 19 s, 0.25 GB, 47,999 cells after flattening
-     - 46 s
+     - 1 min 19 s, 0.34 GB
+     - 7.0 s, 0.24 GB
+     - 47,999
+     - 14 s
+   * - nd_fht_dpdi
+     - 1 min 20 s, 0.35 GB
+     - 8.0 s, 0.32 GB
+     - 80,367
+     - 12 s
+   * - nd_noise
+     - 1 min 6 s, 0.35 GB
+     - 6.6 s, 0.32 GB
+     - 73,762
+     - 11 s
+   * - nd_ingress
+     - 1 min 26 s, 0.39 GB
+     - 16 s, 0.50 GB
+     - 107,982
+     - 22 s
+   * - nd_regs
+     - 6 min 48 s, 0.41 GB
+     - 27 s, 0.57 GB
+     - 123,795
+     - 1 min 7 s
+   * - nd_scheduler
+     - 8 min 22 s, 0.58 GB
+     - 30 s, 0.68 GB
+     - 155,330
+     - 43 s
    * - nd_peak
-     - 16 min 4 s, 0.52 GB
-     - 1 min 32 s, 0.97 GB, 204,015 cells after flattening
-     - 12 min 0 s
+     - 2 min 43 s, 0.50 GB
+     - 19 s, 0.93 GB
+     - 204,015
+     - 28 s
+   * - nd_verify
+     - 5 min 39 s, 0.58 GB
+     - 51 s, 1.27 GB
+     - 291,588
+     - 1 min 5 s
+   * - nd_search
+     - 2 min 59 s, 0.59 GB
+     - 45 s, 1.30 GB
+     - 294,567
+     - 57 s
+   * - nd_controller
+     - 26 min 37 s, 1.04 GB
+     - 1 min 56 s, 1.80 GB
+     - 447,379
+     - 2 min 52 s
 
-The synthesis figures are those of ``scripts/orfs.sh synth <unit>``, and the
-time of ``make gate-<unit>`` includes the flattening, which was also its
-largest process. The check of nd_verify took 18.6
-minutes and 0.84 GB in Icarus on the loaded machine, most of it in the Icarus
-compile, that of nd_search 13.8 minutes, and that of nd_controller 16.2
-minutes and 1.27 GB. The second nd_controller netlist holds the comparison of
-an ending with the near-far values, and its check took 57 minutes and 1.87 GB
-beside the CI run. These Icarus times are from before the flop banks.
+The synthesis figures are those of ``scripts/orfs.sh synth <unit>`` with
+``NUM_CORES=2``. The synthesis of nd_controller was held stopped for part of
+its time while the machine was short of memory. At commit b3e9014, before its
+last change, it took 8 min 15 s. The checks ran with ``GATE_SYNTH`` naming a
+link to build/synth, so that make took each netlist as it stood and did not
+synthesize it again from the RTL of the worktree. The time of ``make
+gate-<unit>`` includes the flattening, which was also its largest process.
+Every run shared the machine with two or three unit layouts and other
+simulations, with the load between 11 and 21 on 8 cores, so the times vary
+with the load more than with the netlist.
 
-``make gate-nd_rach_top``, with ``GATE_SYNTH`` set to the build of ``make
-synth`` at commit 6d304a0 and ``GATE_MEM_LIMIT=11264``, passes. The flattened
+``make gate-nd_rach_top`` has not been run on a netlist of this release. With
+``GATE_SYNTH`` set to the build of ``make synth`` at commit 6d304a0 and
+``GATE_MEM_LIMIT=11264`` it passed. The flattened
 netlist has 1,770,081 cells, 110,474 of them flops. 196 output bits are
 unknown before the first edge, and every one of the 249 output bits in 19
 ports is known after the fourth reset edge and in the 16 idle cycles, with 168
@@ -1419,19 +1472,15 @@ frequency of every report, which is compared bit for bit with the testbench's
 model and the reference model. Every other check of the four estimator tests
 runs on both builds.
 
-``make gate-back`` passed with the netlists of nd_estimator (commit 57c1b25) and
-nd_report_dma (commit 9e4756d), and again with both netlists of 6d304a0, whose
-RTL is the same. The first Verilator conversion took 45 s and 0.37 GB, and the
-C++ compile 11 min 50 s and 1.58 GB, most of it in the estimator testbench's
-coroutine at -O1. On the less loaded machine the second took 27 s and 0.37 GB
-to convert and 3 min 35 s (6.3 min of CPU) and 1.58 GB to compile. The same
-four estimator tests also passed on the RTL with the probe in place.
-``make gate-front`` and ``make gate-search`` passed with the nd_sample_mem and
-nd_fht_dpdi netlists of 6d304a0, the first with the registered ring access,
-each with one job (``GATE_JOBS=1``) while the other ran. The front-end build
-took 27 s and 0.59 GB to convert and 3 min 16 s and 0.85 GB to compile, and
-the search build 23 s and 0.45 GB, then 3 min 7 s and 0.41 GB. All four
-tests ran in under 5 s each.
+``make gate-back`` passed with the nd_estimator and nd_report_dma netlists of
+the reset table (commit 0595055). Its Verilator conversion took 38 s and
+0.37 GB, and the C++ compile 6 min 26 s and 1.58 GB, most of it in the
+estimator testbench's coroutine at -O1. The same four estimator tests also
+passed on the RTL with the probe in place. ``make gate-search`` passed with
+the nd_fht_dpdi netlist of 0595055 (26 s and 0.45 GB to convert, 1 min 50 s
+and 0.41 GB to compile), and ``make gate-front`` with the nd_sample_mem
+netlist of 64299b3 (54 s and 0.59 GB, then 3 min 26 s and 0.85 GB). Every
+test ran in under 5 s.
 
 Top-level test on the netlists
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1516,81 +1565,71 @@ cycle 4,068 of 736,882, when the codegen table was built and carrier 0
 committed. At that rate the test would take about 15 hours, so it
 has no result.
 
-.. list-table::
-   :header-rows: 1
+Top-level results
+~~~~~~~~~~~~~~~~~
 
-   * - Unit
-     - Cells
-     - Build
-     - Run
-     - Result
-   * - nd_verify
-     - 125,270
-     - Verilator 8 min 26 s, 1.56 GB; C++ compile 31 min 45 s, 1.12 GB
-     - 736,882 cycles in 1,043 s
-     - Passed, one report seen and one predicted
-   * - nd_search
-     - 136,176
-     - Verilator 5 min 46 s (2.5 min of CPU), 1.62 GB; C++ compile 31 min 36 s
-       (16.5 min of CPU), 0.83 GB
-     - 736,882 cycles in 1,125 s
-     - Passed, one report seen and one predicted
-   * - nd_controller
-     - 184,664
-     - Verilator 3 min 22 s, 2.35 GB; C++ compile 9 min 35 s, 0.61 GB
-     - 736,882 cycles
-     - Passed
-   * - nd_controller at c1d31ba
-     - 185,969
-     - Verilator 24 min 0 s beside the CI run, 2.31 GB; C++ compile 10 min
-       38 s, 0.59 GB
-     - 736,882 cycles
-     - Passed
-   * - nd_codegen, nd_estimator, nd_report_dma, nd_noise and nd_regs
-       together at 6d304a0
-     - 106,689
-     - Verilator 8 min 6 s (1.8 min of CPU), 1.38 GB; C++ compile 25 min 2 s
-       (12.4 min of CPU), 0.68 GB
-     - 736,882 cycles in 774 s
-     - Passed, one report seen and one predicted
-   * - nd_ingress, nd_sample_mem, nd_fht_dpdi, nd_peak and nd_scheduler
-       together at 6d304a0
-     - 256,206
-     - Verilator 21 min 20 s (4.5 min of CPU), 3.19 GB; C++ compile 29 min 41 s
-       (19.2 min of CPU), 0.73 GB
-     - 736,882 cycles in 631 s
-     - Passed, one report seen and one predicted
-
-The nd_verify and nd_search netlists were synthesized from the RTL of commit
-9e4756d, which is also their RTL at commit df7de67, and the nd_controller
-netlist from the RTL of df7de67, before an ending was compared with the
-near-far values, and again from commit c1d31ba, which has that comparison, in
-the RTL top of the same commit. Each was built and run as ``make gate-top-units`` does
-it, each with ``make gate-top-mixed`` and the unit and folder of that target.
-The nd_search and nd_controller builds used the RTL top of df7de67, on a
-machine less loaded for the second. With the vendor cell models neither build got through the Verilator
-conversion in 40 minutes, because Verilator inlined each of the 125,000 to
-136,000 cell instances into the unit. On the flattened netlist the conversion
-takes 2.5 minutes of CPU, and the slow step is now the C++ compile of the 69 MB
-that Verilator writes for it.
-
-The other ten unit netlists were synthesized from commit 6d304a0 and run in
-two groups of five, each group in one build with the RTL top of the same
-commit:
+Every unit netlist of the reset table was run in top_single in one of five
+groups of up to about 190,000 cells, each group in one build with the RTL top
+of commit 64299b3, except group C (below):
 
 .. code-block:: sh
 
-   make gate-top-mixed GATE_MIXED_UNITS="nd_codegen nd_estimator nd_report_dma nd_noise nd_regs" GATE_MIXED_BUILD=build/gate/group1
-   make gate-top-mixed GATE_MIXED_UNITS="nd_ingress nd_sample_mem nd_fht_dpdi nd_peak nd_scheduler" GATE_MIXED_BUILD=build/gate/group2
+   make gate-top-mixed GATE_MIXED_UNITS="nd_peak nd_ingress nd_codegen nd_report_dma" GATE_MIXED_BUILD=build/gate/groupA
+   make gate-top-mixed GATE_MIXED_UNITS="nd_search nd_estimator" GATE_MIXED_BUILD=build/gate/groupB
+   make gate-top-mixed GATE_MIXED_UNITS="nd_verify nd_fht_dpdi" GATE_MIXED_BUILD=build/gate/groupC
+   make gate-top-mixed GATE_MIXED_UNITS="nd_scheduler nd_regs nd_noise nd_sample_mem" GATE_MIXED_BUILD=build/gate/groupD
+   make gate-top-mixed GATE_MIXED_UNITS="nd_controller" GATE_MIXED_BUILD=build/gate/groupE
 
-Both used two jobs (``GATE_JOBS``) beside a layout of 11 GB, a whole-block
-synthesis and other simulations, with the load between 14 and 17 on 8 cores,
-so the CPU times compare better than the elapsed times. The cells of a group
-are the sum of its netlists after synthesis. The conversion of the second
-group, the larger process of the two builds, stayed under ``GATE_MEM_LIMIT``,
-so neither group was split. Both runs gave the same report as each other at
-cycle 601,665 (carrier 0, signature 5, timing 2366, frequency 5210), and the
-harness compared it with the model's prediction.
+.. list-table::
+   :header-rows: 1
+
+   * - Group
+     - Cells
+     - Verilator conversion
+     - C++ compile
+     - top_single
+   * - A: nd_peak, nd_ingress, nd_codegen, nd_report_dma
+     - 149,133
+     - 2 min 56 s (2.0 min of CPU), 1.75 GB
+     - 5 min 32 s (8.4 min of CPU), 0.61 GB
+     - Passed, 736,882 cycles in 401 s, 11 MB
+   * - B: nd_search, nd_estimator
+     - 149,738
+     - 3 min 46 s (1.5 min of CPU), 1.80 GB
+     - 6 min 22 s (7.1 min of CPU), 0.82 GB
+     - Passed, 736,882 cycles in 195 s, 11 MB
+   * - C: nd_verify, nd_fht_dpdi
+     - 157,743
+     - Not measured, because Verilator found its output of an earlier
+       attempt up to date
+     - 6 min 47 s (7.6 min of CPU), 1.11 GB
+     - Passed in the RTL top of commit b3e9014, 736,882 cycles in 624 s,
+       11 MB
+   * - D: nd_scheduler, nd_regs, nd_noise, nd_sample_mem
+     - 170,682
+     - 3 min 54 s (3.0 min of CPU), 2.22 GB
+     - 7 min 15 s (13.3 min of CPU), 0.87 GB
+     - Passed, 736,882 cycles in 415 s, 12 MB
+   * - E: nd_controller
+     - 187,706
+     - 3 min 3 s (3.0 min of CPU), 2.42 GB
+     - 6 min 51 s (12.7 min of CPU), 0.63 GB
+     - Passed, 736,882 cycles in 540 s, 12 MB
+
+The cells of a group are the sum of its netlists after synthesis. Each build
+used two jobs (``GATE_JOBS``) and ``GATE_MEM_LIMIT=6144``, beside two or three
+unit layouts and other simulations with the load between 11 and 21 on 8 cores,
+so the CPU times compare better than the elapsed times. The run of a group
+overlapped the build of the next. Every run gave the same report at cycle
+601,665 (carrier 0, signature 5, timing 2366, frequency 5210), and the harness
+compared it with the model's prediction. The memory of a run is the largest
+resident size of the test process.
+
+Netlists of the same units before the last RTL changes passed top_single the
+same way, each in the RTL top of its own commit: nd_controller of commits
+e033aa0 and b3e9014 alone, nd_verify of e033aa0 in group C, and nd_regs and
+nd_sample_mem of e033aa0 in group D. So did groups A and B in the RTL top of
+e033aa0.
 
 Not run
 -------
@@ -1608,9 +1647,16 @@ Not run
 * Setup and hold at the fast and slow corners with the parasitics of a layout
   of the whole block, and timing of the ports between units, which are only
   modelled by the port delays.
-* top_single on the whole-block netlist, which was built and started and would
-  take about 15 hours (Build figures above).
-* top_single with each of nd_codegen, nd_estimator, nd_report_dma, nd_noise,
-  nd_regs, nd_ingress, nd_sample_mem, nd_fht_dpdi, nd_peak and nd_scheduler
-  alone in the RTL top (``make gate-top-units``), and any other top-level test
-  on a netlist. These ten netlists were run only in the two groups above.
+* top_single on the whole-block netlist (``make gate-top``), because it would
+  take about 15 hours. It was built and started on the netlist of commit
+  6d304a0 (Build figures above).
+* ``make synth`` and ``make gate-nd_rach_top`` of the whole block at the RTL
+  of this release. When that RTL was complete, two detailed routes held all
+  but about 1 GB of the machine's memory, and the flattening alone needs
+  7.4 GB. The whole-block result above is that of commit 6d304a0, whose RTL
+  differs from the release in nd_pkg, nd_controller, nd_verify, nd_regs and
+  nd_sample_mem.
+* top_single with each unit netlist alone in the RTL top (``make
+  gate-top-units``), and any other top-level test on a unit netlist. The unit
+  netlists of this release were run only in the five groups above, of which
+  only that of nd_controller has one unit.

@@ -79,34 +79,32 @@ Missed targets and checks not yet met
          figure: +1,089.5 ps.
    * - Gate-level check
      - The gate-level builds flatten each netlist onto the cell functions of
-       the ASAP7 Liberty files with Yosys. With this flow the netlists of
-       every unit leave reset from unknown state with every control output
-       known (``make gate-<unit>``): nd_verify and nd_search from commit
-       9e4756d, and the other ten units from commit 6d304a0, which includes the
-       registered ring access of nd_sample_mem and the reset of nd_peak's
-       near-far state. nd_controller passes on netlists of df7de67 and of
-       c1d31ba, which compares an ending with the near-far values. The
-       whole-block netlist of 6d304a0 leaves reset the same way (``make
-       gate-nd_rach_top``). The Icarus checks run on a copy of each netlist
-       whose flops dv/gate/icarus_flops.py, a text rewrite of the project's
-       own, gathers into banks, because Icarus compiles a flat netlist in a
-       time that grows with its square. That script is checked only by the
-       three runs that doc/implementation.rst names.
-       top_single passes with the nd_verify and nd_search netlists and with
-       both nd_controller netlists, each alone in the RTL top (``make
-       gate-top-units``), and with the nd_codegen, nd_estimator,
-       nd_report_dma, nd_noise and nd_regs netlists of 6d304a0 together in
-       the RTL top (``make gate-top-mixed``), and with the nd_ingress,
-       nd_sample_mem, nd_fht_dpdi, nd_peak and nd_scheduler netlists of
-       6d304a0 together. With the whole-block netlist it converts in
-       Verilator (10 min 13 s, 9.04 GB) and compiles, but it reached cycle
-       4,068 of 736,882 in 293 s and was stopped, so it has no result. At that
-       rate it needs about 15 hours.
+       the ASAP7 Liberty files with Yosys. The Icarus checks run on a copy of
+       each netlist whose flops dv/gate/icarus_flops.py, a text rewrite of the
+       project's own, gathers into banks, because Icarus compiles a flat
+       netlist in a time that grows with its square. That script is checked
+       only by the three runs that doc/implementation.rst names.
+       Every unit netlist of this release leaves reset from unknown state with
+       every control output known (``make gate-<unit>``), and top_single
+       passes with every unit netlist in the RTL top, in five groups of one
+       to four units (``make gate-top-mixed``). No unit netlist except that
+       of nd_controller was run alone in top_single (``make
+       gate-top-units``), and no other top-level test was run on a netlist.
+       The whole-block netlist of this release has not been synthesized or
+       reset from unknown state (``make synth``, ``make gate-nd_rach_top``),
+       because when its RTL was complete two detailed routes held all but
+       about 1 GB of the machine's memory, and the flattening alone needs
+       7.4 GB. The whole-block netlist of commit 6d304a0 leaves reset the same
+       way as the units.
+       top_single on the whole-block netlist converts in Verilator (10 min
+       13 s, 9.04 GB) and compiles, but on the netlist of 6d304a0 it reached
+       cycle 4,068 of 736,882 in 293 s and was stopped, so it has no result.
+       At that rate it needs about 15 hours.
        ``make gate-back`` passes on the nd_estimator and nd_report_dma
-       netlists of 6d304a0, without the bench's check of the CORDIC input, which reads
-       an instance that a netlist does not have. ``make gate-front`` and
-       ``make gate-search`` pass on the nd_sample_mem and nd_fht_dpdi
-       netlists of 6d304a0.
+       netlists, without the bench's check of the CORDIC input, which reads
+       an instance that a netlist does not have. ``make gate-search`` passes
+       on the nd_fht_dpdi netlist and ``make gate-front`` on the nd_sample_mem
+       netlist.
 
 Weaknesses
 ----------
