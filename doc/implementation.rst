@@ -1570,7 +1570,7 @@ Top-level results
 
 Every unit netlist of the reset table was run in top_single in one of five
 groups of up to about 190,000 cells, each group in one build with the RTL top
-of commit 64299b3, except group C (below):
+of commit 64299b3:
 
 .. code-block:: sh
 
@@ -1595,16 +1595,14 @@ of commit 64299b3, except group C (below):
      - Passed, 736,882 cycles in 401 s, 11 MB
    * - B: nd_search, nd_estimator
      - 149,738
-     - 3 min 46 s (1.5 min of CPU), 1.80 GB
-     - 6 min 22 s (7.1 min of CPU), 0.82 GB
-     - Passed, 736,882 cycles in 195 s, 11 MB
+     - 2 min 25 s (2.3 min of CPU), 1.80 GB
+     - 8 min 53 s (13.3 min of CPU), 0.82 GB
+     - Passed, 736,882 cycles in 280 s, 11 MB
    * - C: nd_verify, nd_fht_dpdi
      - 157,743
-     - Not measured, because Verilator found its output of an earlier
-       attempt up to date
-     - 6 min 47 s (7.6 min of CPU), 1.11 GB
-     - Passed in the RTL top of commit b3e9014, 736,882 cycles in 624 s,
-       11 MB
+     - 2 min 42 s (2.7 min of CPU), 2.02 GB
+     - 6 min 33 s (12.2 min of CPU), 1.11 GB
+     - Passed, 736,882 cycles in 259 s, 12 MB
    * - D: nd_scheduler, nd_regs, nd_noise, nd_sample_mem
      - 170,682
      - 3 min 54 s (3.0 min of CPU), 2.22 GB
@@ -1629,7 +1627,8 @@ Netlists of the same units before the last RTL changes passed top_single the
 same way, each in the RTL top of its own commit: nd_controller of commits
 e033aa0 and b3e9014 alone, nd_verify of e033aa0 in group C, and nd_regs and
 nd_sample_mem of e033aa0 in group D. So did groups A and B in the RTL top of
-e033aa0.
+e033aa0, and group C with the nd_verify netlist of 87a4060 in that of
+b3e9014.
 
 Not run
 -------
