@@ -48,7 +48,10 @@ Missed targets and checks not yet met
          the global route at 25 %. A third, with the 20 ps hold uncertainty
          at 48,613 cells, stopped at pin placement, because at 40 %
          utilization the die edge held 5,524 places for its 6,065 pins.
-         Best figure: +330.3 ps.
+         Its layout size is now ``CONTEXTS 2 TOMBSTONES 2 CARRIERS 2`` (31,163
+         cells and 1,803 pins after synthesis), whose layout has not been run
+         for lack of memory and time on the shared machine. Best figure:
+         +330.3 ps.
        * nd_search: no routed layout. Two attempts with the 50 ps hold
          uncertainty stopped in the global-route hold repair (4,600 of about
          8,000 passes) and at the end of the global route. Best figure:
@@ -75,8 +78,15 @@ Missed targets and checks not yet met
          overflow and was stopped in the repair that follows it. Its ring
          access has since been registered ahead of the macros, which took it
          from -127.5 ps to +303.3 ps synthesized alone (``scripts/orfs.sh
-         synth nd_sample_mem``), and that RTL has not been laid out. Best
-         figure: +1,089.5 ps.
+         synth nd_sample_mem``). The fourth, at 12 banks with the input
+         delays referred to a register clock pin, passed the global route
+         with no overflow and -75.1 ps of setup at WC, and its detailed route
+         was ended by the kernel out of memory at 12.2 GB. The worst paths
+         were the grants, which run from input port to output port and have
+         23 ps at the unit's ports under those delays, so the unit cannot
+         pass a layout alone while its grants are combinational. The read
+         data, also late, has a new select (commit e77e112) that has not
+         been laid out. Best figure: +1,089.5 ps.
    * - Gate-level check
      - The gate-level builds flatten each netlist onto the cell functions of
        the ASAP7 Liberty files with Yosys. The Icarus checks run on a copy of
@@ -134,22 +144,24 @@ Weaknesses
        every chip rate (600 trials a level). Three gaps remain. At -6 dB,
        ``make mc-strong-long`` gives 3 reports in 2,400 trials for 4096/256 at
        2.56 Mcps and 3 for 2048/128 at 5.12 Mcps (5.1e-4 a word period at 99 %,
-       within 1e-3). They are the terminal's own signature 2.7 half-chips away at
+       within 1e-3, with rule 2 comparing with Th_Cpre). They are the terminal's own signature 2.7 half-chips away at
        0.066 of its level, which neither convergence (different signatures only)
        nor a tombstone (2 half-chips) ends, and sidelobes at 0.04 to 0.06 of its
        level on 2048/128, above the NEARFAR scale. N_W 4096 with M 512 (L 8) misses
        1e-3 at -21 and -6 dB at the operating point's thresholds, which are sized
-       for L 16 (8 to 19 false reports in 600 trials, up to 5.9e-3 a word period,
-       and 6 in 300 on noise alone, ``make mc-strong-4096-512``). With the L 8
+       for L 16 (8 to 18 false reports in 600 trials, up to 5.9e-3 a word period,
+       and 6 in 300 on noise alone, ``make mc-strong-4096-512``, with the
+       earlier Th_ver form of controller rule 2). With the L 8
        thresholds of doc/algorithm.rst it gives none at 5.12 and 2.56 Mcps and one
        MDP at -6 dB at 1.28 Mcps (1.4e-3 at 99 %), a context of the terminal's own
        signature created after the strong context had ended, so nothing is left to
        compare it with. Those thresholds raise the miss rate at -21 dB to 3.3e-3,
-       0.15 and 4.8e-2 at 5.12, 2.56 and 1.28 Mcps (``make
-       mc-strong-4096-512-l8``). A terminal at or past the window edge (96 to 110
-       chips) gives 296 and 602 false reports in 300 trials at -1 and 0 dB, and
-       one at exactly 96 chips 53 and 100, because its context at h 191 holds a
-       quarter of its peak or less (``make mc-strong-edge``).
+       0.15 and 4.8e-2 at 5.12, 2.56 and 1.28 Mcps
+       (``make mc-strong-4096-512-l8``). A terminal at or past the window edge (96 to 110
+       chips) gives 283 and 563 false reports in 300 trials at -1 and 0 dB, and
+       one at exactly 96 chips 49 and 94, because its context at h 191 holds a
+       quarter of its peak or less (``make mc-strong-edge``, with the earlier
+       Th_ver form of rule 2).
    * - Several strong terminals on one carrier
      - The recommended NEARFAR is twice the largest sidelobe ratio of one
        terminal at offsets up to 3 kHz. Over the estimator's range of
@@ -158,22 +170,22 @@ Weaknesses
        it, with a margin of 1.44 and 1.16 instead of 2, and of 1.07 on N_W
        1024 with M 256 (``make mc-sidelobes-range``, ``make
        mc-sidelobes-range-other``). At R 8, two or three terminals at -6 to
-       0 dB with offsets over that range give 5.7e-4 false reports a word
-       period with three terminals on 4096/256 (99 % upper limit 1.2e-3), and
-       on 2048/128 8.0e-4 with two and 1.4e-3 with three (upper limits 1.5e-3
-       and 2.3e-3), against the limit of 1e-3 (``make mc-strong-multi-long``).
-       With offsets within ±3 kHz three terminals give upper limits of 8.0e-4
-       and 1.2e-3 (``make mc-strong-multi-3k``). The same trials without noise
+       0 dB with offsets over that range give 2.8e-4 false reports a word
+       period with three terminals on 4096/256 (99 % upper limit 8.0e-4), and
+       on 2048/128 6.3e-4 with two and 1.1e-3 with three (upper limits 1.3e-3
+       and 1.9e-3), against the limit of 1e-3 (``make mc-strong-multi-long``,
+       with rule 2 on Th_ver). With offsets within ±3 kHz three terminals
+       give upper limits of 5.3e-4 and 9.7e-4 (``make mc-strong-multi-3k``). The same trials without noise
        give none at any NEARFAR above 0, so it is noise that lifts cells of
        the terminals' sidelobes and cross-correlations past the near-far
        rules. Most of these reports end in PTI within four words, with no
        passed word and a CUW statistic that noise has lifted as well. NEARFAR
        99 and 220, twice the ratio over the whole range, bring the upper
-       limits with three terminals to 6.2e-4 and 1.1e-3, and raise the miss
+       limits with three terminals to 3.0e-4 and 7.1e-4, and raise the miss
        rate of a terminal at -12 dB near them from 0.04 to 0.05 on 4096/256
        and from 0.08 to 0.20 to 0.25 on 2048/128 (``make mc-strong-multi
-       MULTI_WEAK=-12``). About half of the reports that remain are contexts
-       at a later terminal's position (see the row below).
+       MULTI_WEAK=-12``). With rule 2 on Th_ver no
+       false report is a context at a later terminal's position.
        Two random scenarios outside ``make test`` give one false report each,
        in the block and in the model alike. ``make run-top_random_1
        TOP_SEED=12`` gives a PTI at word 1 (CUW statistic 202,626, no passing
@@ -195,27 +207,35 @@ Weaknesses
      - With the operating point's thresholds on N_W 2048, M 128, R 5 and
        N_MD 3, an MDP ending needs one passed word among words 1 to 4. The
        model gives 1.1e-2 false reports a word period on noise alone (upper
-       99 % confidence limit 1.5e-2), ten times the limit of 1e-3 that holds
+       99 % confidence limit 1.4e-2), ten times the limit of 1e-3 that holds
        at R 8. N_MD 1 meets it (1.2e-4, upper 99 % confidence limit 8.8e-4)
        and raises the misses of a terminal
        at -19 to -16 dB from 1 to 14 in 1,000 (``make mc-same-sig-context``).
+       N_MD 3 at R 5 lies outside the recommended configurations of the
+       algorithm specification.
        The random top-level tests give carriers of L 16 N_MD 3 with R from 4
        to 7, and the false MDP of ``top_random_2`` at TOP_SEED=13 is of this
        kind (PW 2, MD 3).
-   * - Running reject after a missed CUW
+   * - Running reject and a second terminal at one cell
      - Controller rule 2 ends a context as a running reject when its word R
-       passes Th_ver without the CUW rule. A preamble found in one of its
-       first N_MD + 1 words whose CUW misses Th_CUW reaches word R on noise,
-       which passes Th_ver in about 8 % of words, and is then lost where it
-       used to end in MDP. ``model_mc_quick`` at the operating point gives
-       8, 4 and 2 misses in 150 trials at -22, -21 and -20 dB, against 4, 1
-       and 0 on the same samples without the rule. The acquisition figures
-       of doc/algorithm.rst (``make mc``) and the miss rate below 1e-4 at
-       -19.5 dB behind the sure level of the top-level tests (``make
-       mc-deep``) were measured before the rule and have not been run since.
-       The rule also loses a terminal when a second one of its signature
-       starts at its cell a few words later and is at least as strong
-       (doc/design_review.rst, "Review of the running reject").
+       passes Th_Cpre without the CUW rule. Two terminals of one signature at
+       one cell, the second starting about three words after the first and
+       at least as strong, give one report where they gave two before the
+       rule, because the second terminal's word ends the first one's context
+       running (doc/design_review.rst, "Review of the running reject"). No
+       test covers this case.
+   * - Studies run with the first form of rule 2
+     - Controller rule 2 was first specified with Th_ver. ``make mc``,
+       ``make mc-deep``, ``make mc-noise-nmd``, ``make mc-noise-thresholds``,
+       ``make mc-same-sig-pair``, ``make mc-same-sig-context``, ``make
+       mc-strong-4096-256``, ``make mc-strong-2048-128``, ``make
+       mc-strong-long`` and ``make mc-strong-4096-512-l8`` have been run again
+       with Th_Cpre. The figures of the other ``make mc-strong`` targets,
+       ``make mc-guard`` and ``make mc-deep-high`` in the README, the model's
+       README and the algorithm specification still come from runs with Th_ver. Th_ver raised
+       the misses of weak terminals (in ``make mc`` from 5e-4 to 1.6e-2 at
+       -21 dB), so those targets' miss rates have not been measured with the
+       rule as specified.
    * - Random seeds outside ``make test``
      - Of 27 runs of the random top-level tests at TOP_SEED 20 to 27, 19
        passed. random_2 at 25, random_3 at 24 and 26 and the second error of
