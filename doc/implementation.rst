@@ -1311,8 +1311,8 @@ run.
      - 256
      - Passed
    * - nd_sample_mem
-     - 64299b3
-     - 19,021
+     - 596504d
+     - 6,581
      - 268
      - 256
      - Passed
@@ -1372,7 +1372,7 @@ run.
      - Passed
 
 Each netlist was synthesized with ``scripts/orfs.sh synth <unit>`` from a copy
-of the RTL of the commit given (``ND_SRC``). Commit 64299b3 holds the RTL of
+of the RTL of the commit given (``ND_SRC``). Commit 596504d holds the RTL of
 this release, and the RTL of every unit is the same there as at the commit
 given. The netlists of nd_scheduler and of the eight units of commit 0595055
 have the cell counts of the netlists of commit 6d304a0 (9e4756d for
@@ -1403,10 +1403,10 @@ nd_controller reads.
      - 35,243
      - 7.3 s
    * - nd_sample_mem
-     - 1 min 19 s, 0.34 GB
-     - 7.0 s, 0.24 GB
-     - 47,999
-     - 14 s
+     - 46 s, 0.32 GB
+     - 3.2 s, 0.14 GB
+     - 18,268
+     - 5.9 s
    * - nd_fht_dpdi
      - 1 min 20 s, 0.35 GB
      - 8.0 s, 0.32 GB
@@ -1524,7 +1524,7 @@ estimator testbench's coroutine at -O1. The same four estimator tests also
 passed on the RTL with the probe in place. ``make gate-search`` passed with
 the nd_fht_dpdi netlist of 0595055 (26 s and 0.45 GB to convert, 1 min 50 s
 and 0.41 GB to compile), and ``make gate-front`` with the nd_sample_mem
-netlist of 64299b3 (54 s and 0.59 GB, then 3 min 26 s and 0.85 GB). Every
+netlist of 596504d (23 s and 0.32 GB, then 1 min 20 s and 0.67 GB). Every
 test ran in under 5 s.
 
 Top-level test on the netlists
@@ -1615,7 +1615,10 @@ Top-level results
 
 Every unit netlist of the reset table was run in top_single in one of five
 groups of up to about 190,000 cells, each group in one build with the RTL top
-of commit 64299b3:
+of commit 64299b3, which differs from the release only in nd_sample_mem. Group
+D held the nd_sample_mem netlist of 64299b3 (19,021 cells), and the netlist
+of the release was run alone in the RTL top of 596504d (``make gate-top-units
+GATE_TOP_UNITS=nd_sample_mem``, row F):
 
 .. code-block:: sh
 
@@ -1658,6 +1661,11 @@ of commit 64299b3:
      - 3 min 3 s (3.0 min of CPU), 2.42 GB
      - 6 min 51 s (12.7 min of CPU), 0.63 GB
      - Passed, 736,882 cycles in 540 s, 12 MB
+   * - F: nd_sample_mem of 596504d
+     - 6,581
+     - 18 s (0.3 min of CPU), 0.27 GB
+     - 1 min 54 s (3.6 min of CPU), 0.70 GB
+     - Passed, 736,882 cycles in 60 s, 8 MB
 
 The cells of a group are the sum of its netlists after synthesis. Each build
 used two jobs (``GATE_JOBS``) and ``GATE_MEM_LIMIT=6144``, beside two or three
@@ -1701,6 +1709,6 @@ Not run
   differs from the release in nd_pkg, nd_controller, nd_verify, nd_regs and
   nd_sample_mem.
 * top_single with each unit netlist alone in the RTL top (``make
-  gate-top-units``), and any other top-level test on a unit netlist. The unit
-  netlists of this release were run only in the five groups above, of which
-  only that of nd_controller has one unit.
+  gate-top-units``) except those of nd_controller and nd_sample_mem, and any
+  other top-level test on a unit netlist. The other unit netlists of this
+  release were run only in the groups above.

@@ -96,10 +96,11 @@ Missed targets and checks not yet met
        only by the three runs that doc/implementation.rst names.
        Every unit netlist of this release leaves reset from unknown state with
        every control output known (``make gate-<unit>``), and top_single
-       passes with every unit netlist in the RTL top, in five groups of one
-       to four units (``make gate-top-mixed``). No unit netlist except that
-       of nd_controller was run alone in top_single (``make
-       gate-top-units``), and no other top-level test was run on a netlist.
+       passes with every unit netlist in the RTL top, in groups of one to
+       four units (``make gate-top-mixed``, and ``make gate-top-units`` for
+       the nd_sample_mem netlist, whose last change came after the groups).
+       No other unit netlist except that of nd_controller was run alone in
+       top_single, and no other top-level test was run on a netlist.
        The whole-block netlist of this release has not been synthesized or
        reset from unknown state (``make synth``, ``make gate-nd_rach_top``),
        because when its RTL was complete two detailed routes held all but
