@@ -707,7 +707,14 @@ The other units have no finished layout with these constraints.
        buffers and the global route 987. The detailed route ended its first
        pass with 7,194 violations after 48 minutes with six threads (11.8 GB
        at most), and was stopped in its second pass to leave the machine to
-       the CI run. An earlier run stopped at the same point.
+       the CI run. An earlier run stopped at the same point. The layout at
+       30 % utilization and a placement density of 0.45 (commit 959359c) was
+       queued behind two larger layouts and has not been run.
+   * - nd_regs
+     - 959359c
+     - 19,939 cells after synthesis at ``CARRIERS 4``, 15 % utilization. Queued
+       behind two larger layouts, and not run, because the machine had
+       memory for only one or two layouts at a time.
    * - nd_controller
      - 6d304a0
      - 48,613 cells after synthesis at ``CONTEXTS 4 TOMBSTONES 4``. The pin

@@ -69,12 +69,15 @@ Missed targets and checks not yet met
          run. Best figure: +218.7 ps.
        * nd_regs: no routed layout. Two attempts with the 50 ps hold
          uncertainty stopped in the global-route hold repair (3,780 passes)
-         and in the global route. Best figure: +270.4 ps.
+         and in the global route, both at full size. The layout at four
+         carriers (19,939 cells, 15 % utilization, commit 959359c) has not
+         been run. Best figure: +270.4 ps.
        * nd_fht_dpdi: the global route passed in every attempt. With the
          50 ps hold uncertainty the detailed route was stopped by the kernel
          at 6.8 GB and then at 10 % of its first pass. With 20 ps it was
          stopped twice in its second pass, after 7,194 violations in the
-         first. Best figure: +260.7 ps.
+         first. The layout at 30 % utilization and a placement density of
+         0.45 (commit 959359c) has not been run. Best figure: +260.7 ps.
        * nd_sample_mem: the first two attempts stopped in the power grid
          (PDN-0179 at a 2 um halo) and in global placement (no convergence at
          10 um). The third, placed from the macro array of
