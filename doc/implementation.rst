@@ -810,6 +810,43 @@ The other units have no finished layout with these constraints.
        run. This is the RTL before the ring access was registered ahead of the
        macros (commit e3bd01e).
 
+Layouts with the referred input delays
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The layouts below were run with the input delays referred to a register clock
+pin (commit 50bc730) and the sizes of syn/layout_sizes.txt at commit 531ddef,
+whose RTL is that of commit 0595055. Each was run with ``NUM_CORES=3
+scripts/orfs.sh pnr <unit>``, the step that ``make pnr`` takes for each unit,
+on a copy of that commit (``ND_SRC``), on a machine that was also running
+other layouts, syntheses and simulations. The hold buffers are those that
+repair inserted at clock tree synthesis and in the global-route pass, and the
+cells after layout leave out fill cells.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - nd_search at ``LANES 6``
+   * - Cells after synthesis and after layout
+     - 22,485 and 22,995
+   * - Hold buffers, CTS and GRT
+     - 0 and 0 (no hold violation found in either pass)
+   * - Router violations
+     - 0 (5,193, 609, 341, 5 and 0 after the five passes)
+   * - Unrouted nets
+     - 0
+   * - Setup and hold at WC (ps)
+     - +441.9 and +41.6
+   * - Setup and hold at BC (ps)
+     - +879.6 and +19.6
+   * - Run time and peak memory
+     - 1 h 29 min, 8.3 GB (detailed route)
+   * - Result
+     - Passed
+
+nd_search holds 3,117 um2 at 41 % utilization, with 309 clock buffers, 107
+clock inverters, 952 buffers of the timing repair and 1,130 tap cells.
+
 With the earlier constraints, which gave hold the 50 ps uncertainty of setup,
 these layouts passed.
 

@@ -39,11 +39,12 @@ Missed targets and checks not yet met
      - Reason
    * - Layout
      - ``make pnr`` lays the block out unit by unit. With hold at its own
-       20 ps uncertainty, seven units pass with no router violation, no
+       20 ps uncertainty, eight units pass with no router violation, no
        unrouted net and no negative setup or hold slack at WC and BC:
        nd_codegen, nd_report_dma, nd_estimator, nd_ingress, nd_noise,
-       nd_scheduler and nd_verify. Six units have had two attempts or more
-       and have no finished layout. This miss stands for release 1.0. Where
+       nd_scheduler, nd_verify and nd_search (the last with the input delays
+       referred to a register clock pin). Five units have had two attempts or
+       more and have no finished layout. This miss stands for release 1.0. Where
        each unit's layout stopped is below, with its best figure, the worst
        slack of the unit at WC in the whole-block synthesis (``make synth``)
        where it has no routed layout. doc/implementation.rst gives the
@@ -56,10 +57,6 @@ Missed targets and checks not yet met
          at 48,613 cells, stopped at pin placement, because at 40 %
          utilization the die edge held 5,524 places for its 6,065 pins.
          Best figure: +330.3 ps.
-       * nd_search: no routed layout. Two attempts with the 50 ps hold
-         uncertainty stopped in the global-route hold repair (4,600 of about
-         8,000 passes) and at the end of the global route. Best figure:
-         +1,157.9 ps.
        * nd_peak: no routed layout. Two attempts with the 50 ps hold
          uncertainty stopped in the global-route hold repair (2,820 passes)
          and in the global route, on RTL older than the present one. A
