@@ -36,7 +36,11 @@ Missed targets and checks not yet met
        unrouted net and no negative setup or hold slack at WC and BC:
        nd_codegen, nd_report_dma, nd_estimator, nd_ingress, nd_noise,
        nd_scheduler, nd_verify and nd_search (the last with the input delays
-       referred to a register clock pin). Five units have had two attempts or
+       referred to a register clock pin). The first seven were laid out with
+       the earlier absolute port delays and have not been run again with the
+       referred ones, and nd_verify was laid out on its RTL before the
+       discard of a restarted carrier's blocks (nd_vdispatch), so its layout
+       is not of the present RTL. Five units have had two attempts or
        more and have no finished layout. This miss stands for release 1.0. Where
        each unit's layout stopped is below, with its best figure, the worst
        slack of the unit at WC in the whole-block synthesis (``make synth``)
@@ -87,6 +91,17 @@ Missed targets and checks not yet met
          pass a layout alone while its grants are combinational. The read
          data, also late, has a new select (commit e77e112) that has not
          been laid out. Best figure: +1,089.5 ps.
+   * - Input-to-output paths under the referred input delays
+     - The input delays are referred to a register clock pin of the unit,
+       while the output delays stay absolute, so a path from an input port to
+       an output port with no flop between keeps 2,350 - 50 - 940 - 940 ps
+       less the unit's clock insertion delay (about 397 ps at WC in
+       nd_sample_mem), which leaves 23 ps. The grants of nd_sample_mem
+       (``o_vgnt``, ``o_sgnt``) are such paths and had -75.1 ps after its
+       global route. Either the grants leave flops, which changes the request
+       protocol of nd_search and nd_verify, or the outputs are referred to the
+       same pin as the inputs. Neither has been done, and no other unit has
+       been checked for such paths.
    * - Gate-level check
      - The gate-level builds flatten each netlist onto the cell functions of
        the ASAP7 Liberty files with Yosys. The Icarus checks run on a copy of
