@@ -87,7 +87,7 @@ doc/implementation.rst the synthesis, layout and gate-level runs in full.
 | Estimator throughput | 7.94 cycles per ending | 8 | `make run-back_est_throughput` |
 | SRAM in macros | 2,347,648 bits | 2.5 Mbit | `make run-front_ram_macros` |
 | Whole-block synthesis at WC, 2,350 ps | no negative slack, worst +181.5 ps, 783,351 cells, 202,319 um2 with 70 macros, on the RTL of commit 6d304a0 (not run again on the present RTL) | no negative slack | `make synth` |
-| Unit layouts at WC and BC, routed, with separate minimum and maximum port delays | @@LAYOUT@@ | every unit | `make pnr` |
+| Unit layouts at WC and BC, routed, with separate minimum and maximum port delays | nd_search at `LANES 6` passes with the input delays referred to a register clock pin (no router violation, no unrouted net, WC setup +441.9 ps and hold +41.6 ps, BC +879.6 ps and +19.6 ps); nd_codegen, nd_report_dma, nd_estimator, nd_ingress, nd_noise, nd_scheduler and nd_verify passed with the earlier absolute port delays, nd_verify on its RTL before the restart discard; nd_peak, nd_sample_mem, nd_regs, nd_fht_dpdi and nd_controller have no finished layout (missed, see known issues) | every unit | `make pnr` |
 | Top-level test top_single with unit netlists in the RTL top | passes with every unit netlist of the present RTL, in five groups of one to four units and nd_sample_mem alone; not run on the whole-block netlist (about 15 hours) | every unit and the block | `make gate-top-mixed`, `make gate-top-units` |
 | Reset from unknown state in Icarus | every unit netlist of the present RTL leaves reset with every control output known; the whole block only on its netlist of 6d304a0 | every unit and the block | `make gate` |
 | Line and branch coverage of the RTL | 99.2 % and 97.8 %, 29 of 29 cover points | 90 % | `make coverage` |
