@@ -203,7 +203,14 @@ fails, does not finish, or cannot find its tool fails ``make ci``. In CI on a fr
 at. With the nine report-path tests added to ``make test``, it took 1,570 s
 (``make ci`` 1,562 s) at commit 9e13a15 in a clean clone with an empty HOME on
 an 8-core machine here. With the earlier schedule, which chained the area builds behind the
-top-level build, it took 2,055 s at commit adc75ac.
+top-level build, it took 2,055 s at commit adc75ac. At commit 596504d, in a
+clean clone with an empty HOME and with ``CI_JOBS=6`` and ``CI_MUTANT_JOBS=4``
+on a machine that was also running a unit layout and gate-level builds,
+``make ci`` took 3,218 s. Lint, elab, formal and the mutants passed there, and
+``top_renew_evict`` failed, because its first tombstone came from a preamble
+still running at word R, which now ends as a running reject. The test was
+changed to end that preamble in PTI and place one more word at its cell, and
+``top_renew_evict`` and ``top_renew_scan`` pass.
 
 Eleven top-level tests are left out of ``make test`` to keep CI near its time.
 Run them with ``make run-top_<name>``: top_churn, top_renew_evict_long,
