@@ -799,7 +799,9 @@ The other units have no finished layout with these constraints.
        16 STAT_LANES 2``. Clock tree synthesis found 670 endpoints with hold
        violations (worst -128.1 ps), and its repair had inserted 1,108 hold
        buffers when the layout was stopped to leave the machine to the CI
-       run.
+       run. The experiment under Constraints traces such
+       failures to the absolute input delays. The layout with the referred
+       input delays is under Layouts with the referred input delays.
    * - nd_sample_mem
      - f3fef7e (the unit's RTL is unchanged since 3db772c)
      - Placed from syn/sample_mem_macros.tcl (19,007 cells after synthesis). The
@@ -827,25 +829,42 @@ cells after layout leave out fill cells.
 
    * - Figure
      - nd_search at ``LANES 6``
+     -      - nd_peak at ``CANDIDATES 2 CONTEXTS 2 TOMBSTONES 2 STAT_LANES 2``
+
    * - Cells after synthesis and after layout
      - 22,485 and 22,995
+     - 36,281 and 38,508
    * - Hold buffers, CTS and GRT
      - 0 and 0 (no hold violation found in either pass)
+     - 5 and 742
    * - Router violations
      - 0 (5,193, 609, 341, 5 and 0 after the five passes)
+     - 0 (8,213, 786, 462, 6, 3, 3 and 0 after the seven passes)
    * - Unrouted nets
+     - 0
      - 0
    * - Setup and hold at WC (ps)
      - +441.9 and +41.6
+     - +142.0 and +25.6
    * - Setup and hold at BC (ps)
      - +879.6 and +19.6
+     - +805.6 and +15.9
    * - Run time and peak memory
      - 1 h 29 min, 8.3 GB (detailed route)
+     - 2 h 45 min, 12.1 GB (detailed route, which was stopped for 24 min to free memory)
    * - Result
+     - Passed
      - Passed
 
 nd_search holds 3,117 um2 at 41 % utilization, with 309 clock buffers, 107
 clock inverters, 952 buffers of the timing repair and 1,130 tap cells.
+
+nd_peak holds 5,344 um2 at 42 % utilization, with 512 clock buffers, 162 clock
+inverters, 3,064 buffers of the timing repair and 1,668 tap cells. Clock tree
+synthesis found 5 endpoints with hold violations, against 670 in the earlier
+layout at 50,276 cells with the absolute input delays. The 734 endpoints of the
+global-route pass were paths between registers of the rule pipeline and
+directly registered inputs that were below its 20 ps margin.
 
 With the earlier constraints, which gave hold the 50 ps uncertainty of setup,
 these layouts passed.

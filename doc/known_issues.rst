@@ -39,12 +39,12 @@ Missed targets and checks not yet met
      - Reason
    * - Layout
      - ``make pnr`` lays the block out unit by unit. With hold at its own
-       20 ps uncertainty, eight units pass with no router violation, no
+       20 ps uncertainty, nine units pass with no router violation, no
        unrouted net and no negative setup or hold slack at WC and BC:
        nd_codegen, nd_report_dma, nd_estimator, nd_ingress, nd_noise,
-       nd_scheduler, nd_verify and nd_search (the last with the input delays
-       referred to a register clock pin). Five units have had two attempts or
-       more and have no finished layout. This miss stands for release 1.0. Where
+       nd_scheduler, nd_verify, nd_search and nd_peak (the last two with the
+       input delays referred to a register clock pin). Four units have had two
+       attempts or more and have no finished layout. This miss stands for release 1.0. Where
        each unit's layout stopped is below, with its best figure, the worst
        slack of the unit at WC in the whole-block synthesis (``make synth``)
        where it has no routed layout. doc/implementation.rst gives the
@@ -57,13 +57,6 @@ Missed targets and checks not yet met
          at 48,613 cells, stopped at pin placement, because at 40 %
          utilization the die edge held 5,524 places for its 6,065 pins.
          Best figure: +330.3 ps.
-       * nd_peak: no routed layout. Two attempts with the 50 ps hold
-         uncertainty stopped in the global-route hold repair (2,820 passes)
-         and in the global route, on RTL older than the present one. A
-         third, with the 20 ps hold uncertainty at 50,276 cells, was stopped
-         in the hold repair of clock tree synthesis (670 endpoints, worst
-         -128.1 ps, 1,108 buffers inserted) to leave the machine to the CI
-         run. Best figure: +218.7 ps.
        * nd_regs: no routed layout. Two attempts with the 50 ps hold
          uncertainty stopped in the global-route hold repair (3,780 passes)
          and in the global route. Best figure: +270.4 ps.
