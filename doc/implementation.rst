@@ -829,8 +829,7 @@ cells after layout leave out fill cells.
 
    * - Figure
      - nd_search at ``LANES 6``
-     -      - nd_peak at ``CANDIDATES 2 CONTEXTS 2 TOMBSTONES 2 STAT_LANES 2``
-
+     - nd_peak at ``CANDIDATES 2 CONTEXTS 2 TOMBSTONES 2 STAT_LANES 2``
    * - Cells after synthesis and after layout
      - 22,485 and 22,995
      - 36,281 and 38,508
