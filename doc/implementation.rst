@@ -210,7 +210,12 @@ on a machine that was also running a unit layout and gate-level builds,
 ``top_renew_evict`` failed, because its first tombstone came from a preamble
 still running at word R, which now ends as a running reject. The test was
 changed to end that preamble in PTI and place one more word at its cell, and
-``top_renew_evict`` and ``top_renew_scan`` pass.
+``top_renew_evict`` and ``top_renew_scan`` pass. At commit 8014646, whose
+RTL and tests are those of this release, ``.ci/run`` in a clean clone with an
+empty HOME on this 8-core machine passed, with ``make ci`` taking 1,108 s:
+211 of 211 tests, coverage 99.2 % of lines and 97.8 % of branches with 29
+cover points, 4 of 4 proofs, and 27 mutants killed, 1 proved equivalent and 2
+waived. A layout was finishing on the machine during the first minutes.
 
 Eleven top-level tests are left out of ``make test`` to keep CI near its time.
 Run them with ``make run-top_<name>``: top_churn, top_renew_evict_long,
