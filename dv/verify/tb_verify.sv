@@ -73,6 +73,7 @@ module tb_verify
   localparam int RR_TOGETHER_TEST = 13;
   localparam int IDLE_TEST = 11;
   localparam int RESTART_TEST = 14;
+  localparam int WORST_LAG_TEST = 15;
   localparam longint RESTART_CHIP = 2600;
   localparam longint IDLE_BOUND = 100;
   localparam longint WAIT_BOUND = 1254;
@@ -284,7 +285,7 @@ module tb_verify
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     use_smem = $test$plusargs("smem");
     tbv_setup(test_id, seed);
-    order_checked = test_id inside {RR_TEST, RR_ZERO_TEST, RR_TOGETHER_TEST};
+    order_checked = test_id inside {RR_TEST, RR_ZERO_TEST, RR_TOGETHER_TEST, WORST_LAG_TEST};
     num_carriers = tbv_num_carriers();
     num_ctx = tbv_num_ctx();
     for (int c = 0; c < NUM_CARRIERS; c++) begin
@@ -801,6 +802,35 @@ module tb_verify
     end
   end
 
+  // Check the wait and margin bounds of contexts created at the latest lag
+  task automatic check_worst_lag();
+    automatic longint nw = longint'(1024 << car_nw[0]);
+    automatic longint period = longint'(car_period[0]);
+    automatic longint delta = (2 * nw + 25 + period - 1) / period;
+    automatic longint created_wait = (nw + 79 + delta) * period;
+    automatic longint wait_bound = (nw + 95 + delta) * period;
+    automatic longint margin_bound = nw - 143 - delta;
+    $display(
+        "tb_verify: creation lag %0d chips, longest wait %0d cycles (%0d chips), bound %0d cycles, least margin %0d chips, bound %0d",
+        nw + 96 + delta, ready_wait_max, ready_wait_max / period, wait_bound, margin_min,
+        margin_bound);
+
+    // A wait short of the first block's wait at creation means the contexts were not late
+    if (ready_wait_max < created_wait - period) begin
+      $display("ERROR: longest wait %0d cycles, the first block of hypothesis 0 waits %0d",
+               ready_wait_max, created_wait);
+      errors++;
+    end
+    if (ready_wait_max > wait_bound) begin
+      $display("ERROR: longest wait %0d cycles past the bound of %0d", ready_wait_max, wait_bound);
+      errors++;
+    end
+    if (margin_min < margin_bound) begin
+      $display("ERROR: least ring margin %0d chips below the bound of %0d", margin_min,
+               margin_bound);
+      errors++;
+    end
+  endtask
 
   task automatic finish_test();
     for (int i = 0; i < num_ctx; i++) begin
@@ -865,6 +895,7 @@ module tb_verify
     $display(
         "tb_verify: longest wait of a ready block %0d cycles, %0d with one ready block, least ring margin at dispatch %0d chips",
         ready_wait_max, caught_wait_max, margin_min);
+    if (test_id == WORST_LAG_TEST) check_worst_lag();
     if (test_id == IDLE_TEST) begin
       $display(
           "tb_verify: %0d blocks dispatched from idle lanes, longest wait %0d cycles (bound %0d)",

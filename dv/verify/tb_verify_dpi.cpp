@@ -337,6 +337,22 @@ void build(int test) {
       }
       break;
     }
+    case 15: {
+      // 64 contexts created at the latest lag on the least ring margin, N_W 1024 at 5.12 Mcps.
+      // The job's samples are in 96 chips into word 1, its deadline is a word later, and its
+      // last pass and the release take up to 2 * N_W + 25 cycles more (delta chips).
+      const int nw = 1024;
+      const int period = 83;
+      const int delta = (2 * nw + 25 + period - 1) / period;
+      const int lag = nw + 96 + delta;
+      for (int c = 0; c < 16; ++c)
+        g_scn.carriers.push_back(make_carrier(0, c % 3, period, 2 + c * period / 16, 5 * nw + 500));
+      for (int k = 0; k < 64; ++k) {
+        add_context(k, k % 16, (k * 7) & 15, (k * 3) % 192, 200 + 10 * (k / 16), 4,
+                    (k % 5 - 2) / 8192.0, lag, 1);
+      }
+      break;
+    }
     default:
       break;
   }
