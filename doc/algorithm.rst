@@ -563,8 +563,10 @@ starts and completes, or loses its remaining passes, by its deadline one word
 period later. A pass under way at the deadline ends within ``N_W + 25``
 cycles, and the candidates reach the controller within the peak manager's
 release limit of N_W cycles, ``2 * N_W + 25`` cycles in all, which is δ chips
-at T cycles a chip. When the context is created, that block
-has therefore waited at most ``N_W + 79 + δ`` chips. Oldest-first dispatch
+at T cycles a chip. A context is therefore created at most ``N_W + 96 + δ``
+chips after the first chip of its word 1 (1,145 chips at N_W 1024 and 4,291 at
+N_W 4096, both at 5.12 Mcps), and its first block has then waited at most
+``N_W + 79 + δ`` chips. Oldest-first dispatch
 then serves it within one block period of 16 chips, because 8 lanes serve 64
 blocks within that period, and every later block of the context is 16 chips
 younger. The margin left on the ring is ``(2 * N_W - 48) - (N_W + 95 + δ) =
@@ -611,7 +613,13 @@ run-verify_full64_seed2`` (contexts created 100 to 121 chips late), and the
 bound of 1,254 cycles for a context that has caught up. In ``make
 run-verify_lastword`` (N_W 4096, eight contexts created 0.8 word late at 83
 cycles a chip) the least margin measured at dispatch is 4,988 chips, with
-``ring - 16 - (W - (c0 & ~15))``. A CAPACITY below 332 brings the chips
+``ring - 16 - (W - (c0 & ~15))``. ``make run-verify_worst_lag`` creates 64
+contexts on 16 carriers of N_W 1024 at 5.12 Mcps, where the margin is least,
+each 1,145 chips after the first chip of its word 1. No block is dropped. The
+longest wait of a ready block is 93,685 cycles (1,128 chips) against the bound
+of ``N_W + 95 + δ`` chips (94,952 cycles), and the least margin measured at
+dispatch is 975 chips against the 856 of the table. Once every context has
+caught up, the longest wait is 69 cycles. A CAPACITY below 332 brings the chips
 faster. At 166, the value that the random top-level tests use on even seeds,
 T is 41 at 5.12 Mcps, δ doubles, and 64 blocks of 148 cycles no longer fit in
 a block period (656 cycles). The mean costs above still fit, so only rounds

@@ -300,9 +300,11 @@ Weaknesses
        caught-up block can wait up to 1,254 cycles. The ring margin left at
        every N_W and chip rate is still positive at CAPACITY 332. Below CAPACITY 332 a round of 64 segment
        ends no longer fits in a block period and is late by up to 1,184
-       cycles. The longest wait of a ready block has been measured only in
-       the unit bench, which creates contexts at most 0.8 word late, not at
-       the worst creation lag that the specification derives.
+       cycles. With 64 contexts created at the latest lag that the
+       specification derives, 1,145 chips after the first chip of word 1 at
+       N_W 1024 and 5.12 Mcps where the margin is least, the longest wait of
+       a ready block is 93,685 cycles (1,128 chips) and no block is dropped
+       (``make run-verify_worst_lag``).
    * - End of a stream in a search job
      - The model completes a search job a fixed number of chips after its
        samples are in (``set_search_latency``), while the block completes it

@@ -293,6 +293,13 @@ Corner cases
        with blocks waiting
      - ``top_verify_load``, ``top_verify_load_aligned`` and ``top_verify_load_commit`` (both
        run alone)
+   * - 64 contexts created at the latest lag of the specification, ``N_W + 96 + δ`` chips after
+       the first chip of word 1, on 16 carriers of N_W 1024 at 5.12 Mcps, where the ring margin
+       is least
+     - ``verify_worst_lag`` (no dropped block, the longest wait of a ready block within
+       ``N_W + 95 + δ`` chips, the least margin at dispatch at least the specification's 856
+       chips, and the round-robin order and the 1,254-cycle bound once every context has
+       caught up)
    * - Frequency offset near ±1/(2·M·Tc)
      - ``top_freq_edge`` (0.96 of the range at M of 128, 256 and 512 and each chip rate, the
        report within 1,600/32,768 of the range of the truth and equal to the model's),
