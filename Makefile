@@ -29,12 +29,12 @@ TESTS :=
 -include $(sort $(wildcard dv/*/tests.mk))
 include mk/checks.mk
 
-.PHONY: lint lint-verilator lint-slang lint-layout lint-format format test elab synth pnr list-tests
+.PHONY: lint lint-verilator lint-slang lint-layout lint-ports lint-format format test elab synth pnr list-tests
 .PHONY: wide-paths
 
 # ci, coverage, formal and mutants are scheduled in mk/checks.mk
 
-lint: lint-verilator lint-slang lint-layout lint-format
+lint: lint-verilator lint-slang lint-layout lint-ports lint-format
 	@echo "lint: passed"
 
 # Lint both shipped builds, simulation and synthesis
@@ -62,6 +62,28 @@ lint-layout:
 	    -f $(FILELIST) rtl/lint_waivers.vlt; \
 	  $(SLANG) --top $$unit -DSYNTHESIS $$flags -f $(FILELIST) --error-limit 50 -q; \
 	done
+
+# Fail on a combinational path from an input port to an output port of a unit laid out alone,
+# because the referred input delays of syn/constraints.sdc leave such a path almost no time.
+# Only the paths in PORT_PATHS are accepted, each with its reason.
+LAYOUT_UNITS := $(shell sed -n '/^units="/,/"$$/p' scripts/orfs.sh | tr -d '"' | sed 's/^units=//')
+PORT_UNITS ?= $(LAYOUT_UNITS)
+PORT_PATHS := syn/port_paths.txt
+
+lint-ports:
+	@start=$$(date +%s); failed=""; \
+	test -n "$(strip $(LAYOUT_UNITS))" || { echo "lint: no units in scripts/orfs.sh"; exit 1; }; \
+	for unit in $$(awk '!/^#/ && NF { print $$1 }' $(PORT_PATHS) | sort -u); do \
+	  case " $(strip $(LAYOUT_UNITS)) " in *" $$unit "*) continue;; esac; \
+	  echo "lint: $(PORT_PATHS) names $$unit, which is not a laid-out unit"; \
+	  failed="$$failed $$unit"; \
+	done; \
+	echo "lint: input-to-output paths of $(words $(PORT_UNITS)) units"; \
+	for unit in $(PORT_UNITS); do \
+	  scripts/port_paths.py $$unit --accept $(PORT_PATHS) || failed="$$failed $$unit"; \
+	done; \
+	echo "lint: port paths checked in $$(($$(date +%s) - start)) s"; \
+	test -z "$$failed" || { echo "lint: input-to-output paths FAILED in$$failed"; exit 1; }
 
 lint-format:
 	@echo "lint: verible format check on $(words $(SV_SOURCES)) files"
