@@ -58,6 +58,58 @@ absolute delays, because a referred maximum would relax their setup check by
 the same amount. The only exception in the synthesis timing is the false path
 from ``i_rst_n``, because the reset net is not buffered before placement.
 
+A combinational path from an input port to an output port is left almost no
+time under these delays in a unit laid out alone, so ``make lint-ports`` looks
+for such paths in every unit of scripts/orfs.sh before a layout is run. For
+each unit, scripts/port_paths.py reads the design at its full size with Yosys
+(``read_slang`` with ``SYNTHESIS`` and ``ND_ASAP7_MACROS``), flattens it and
+follows the fan-in of every output bit through the combinational cells. The
+search stops at flops, latches and memory write ports, and at the memory
+macros, which are read as black boxes from their models in dv/front/models
+because their Liberty gives the read data only an arc from the clock. An
+asynchronous read of a register array passes from its address to its data.
+Bitwise cells and multiplexers are followed bit by bit, and any other cell is
+taken to pass every input bit to every output bit, so the check can report a
+path that the gate netlist lacks but misses none that it has.
+Every input except ``i_clk`` is a startpoint, ``i_rst_n`` included, because it
+has the same referred input delay and no false path in the layout. The script
+prints each output found with the input ports and bits that reach it. A unit
+fails when an output has input paths other than those listed for it in
+syn/port_paths.txt, where each line gives its reason, or when a listed output
+has none, and the target fails when any unit fails or cannot be read. The 13
+units take 40 to 50 s in all and less than 0.5 GB, so the check is part of
+``make lint``. Run ``scripts/port_paths.py <unit>`` to check one unit against
+no list. The check found these paths.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Outputs
+     - Inputs
+   * - nd_sample_mem
+     - ``o_vgnt``
+     - Valid bits of ``i_wr`` and ``i_vreq``
+   * - nd_sample_mem
+     - ``o_sgnt``
+     - Valid bits of ``i_wr``, ``i_vreq`` and ``i_sreq``
+   * - nd_report_dma
+     - ``o_m_axi_awvalid``, ``o_m_axi_wvalid``, ``o_m_axi_bready``
+     - ``i_rst_n``
+   * - nd_estimator
+     - ``o_ending_ready``
+     - ``i_rst_n``
+   * - nd_ingress
+     - ``o_s_axis_tready``
+     - ``i_rst_n``
+   * - nd_regs
+     - ``o_apb_pready``, ``o_apb_pslverr``, ``o_irq``
+     - ``i_rst_n``
+
+The other eight units have none. Each reset path masks a handshake or status
+output in the cycle in which reset is asserted, so that no transfer is taken at
+a reset edge.
+
 The earlier constraint gave the input delays as 141 ps (minimum) and 940 ps
 (maximum) after the ideal clock edge. The minimum assumed 100 ps of insertion
 delay at the fast corner, which the trees of the small units had, and the
@@ -148,6 +200,8 @@ Commands
      - Layout of every unit in turn through routing, then timing at both corners
    * - ``scripts/orfs.sh pnr <unit>``
      - Layout of one unit
+   * - ``make lint-ports``
+     - Input-to-output paths of every unit laid out alone, against syn/port_paths.txt
    * - ``make gate-nd_regs``
      - Gate-level reset test of the synthesized nd_regs in Icarus
 

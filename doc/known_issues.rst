@@ -93,8 +93,19 @@ Missed targets and checks not yet met
        (``o_vgnt``, ``o_sgnt``) are such paths and had -75.1 ps after its
        global route. Either the grants leave flops, which changes the request
        protocol of nd_search and nd_verify, or the outputs are referred to the
-       same pin as the inputs. Neither has been done, and no other unit has
-       been checked for such paths.
+       same pin as the inputs. Neither has been done.
+
+       ``make lint-ports`` checks all 13 units of scripts/orfs.sh for such
+       paths at full size, and eight have none. Besides the grants it found
+       ``i_rst_n`` reaching eight outputs through the reset masks of
+       nd_report_dma, nd_estimator, nd_ingress and nd_regs (the table is in
+       doc/implementation.rst). No finished run has timed those paths under the
+       referred delays, because the layouts of the first three had absolute
+       input delays, nd_regs has no layout, and the synthesis timing sets a
+       false path from ``i_rst_n``. Registering a mask would let its port take
+       a transfer at the edge where reset is first sampled, so they stay as
+       they are. The check accepts these paths and the grants only because
+       syn/port_paths.txt lists them, each with its reason.
    * - Gate-level check
      - The gate-level builds flatten each netlist onto the cell functions of
        the ASAP7 Liberty files with Yosys. The Icarus checks run on a copy of

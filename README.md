@@ -130,7 +130,7 @@ doc/implementation.rst describes how CI schedules them.
 
 | Target | What it does |
 |---|---|
-| `make lint` | Verilator -Wall and slang on the simulation and synthesis builds and on each unit at its reduced layout size, and the Verible format check |
+| `make lint` | Verilator -Wall and slang on the simulation and synthesis builds and on each unit at its reduced layout size, a check of each unit for input-to-output paths (`make lint-ports`), and the Verible format check |
 | `make test` | Every unit, model and top-level test, ending with an 'N passed, N failed' line |
 | `make elab` | Yosys reads the whole design and fails on a latch, a combinational loop, or an undriven or multiply driven net |
 | `make formal` | SymbiYosys proofs of context ownership and the controller's bound |
