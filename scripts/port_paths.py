@@ -38,8 +38,12 @@ def elaborate(unit, sources, out, log):
               f"-f {sources} {MODELS}/tb_macro_pkg.sv {models}; "
               f"hierarchy -check -top {unit}; proc; flatten; opt_clean; opt_expr; opt_clean; "
               f"stat; write_json {out}")
-    result = subprocess.run(["yosys", "-q", "-l", log, "-p", script],
-                            stdout=subprocess.DEVNULL, stderr=subprocess.PIPE, text=True)
+    try:
+        result = subprocess.run(["yosys", "-q", "-l", log, "-p", script],
+                                stdout=subprocess.DEVNULL, stderr=subprocess.PIPE, text=True)
+    except OSError as error:
+        sys.stderr.write(f"port_paths: cannot run yosys: {error}\n")
+        return None
     if result.returncode != 0:
         sys.stderr.write(result.stderr[-4000:].rstrip() + "\n")
         return None
@@ -271,8 +275,8 @@ def main():
     for output in sorted(set(listed) - set(found)):
         print(f"port_paths: {unit} FAIL {output} is listed but has no input path")
         status = 1
-    print(f"port_paths: {unit} {'passed' if status == 0 else 'FAILED'}, {len(found)} outputs "
-          f"with input paths, {cells} cells, {time.time() - start:.0f} s", flush=True)
+    print(f"port_paths: {unit} {'passed' if status == 0 else 'FAILED'}, outputs with input "
+          f"paths {len(found)}, cells {cells}, {time.time() - start:.0f} s", flush=True)
     return status
 
 
