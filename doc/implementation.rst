@@ -71,8 +71,7 @@ asynchronous read of a register array passes from its address to its data.
 Bitwise cells and multiplexers are followed bit by bit, and any other cell is
 taken to pass every input bit to every output bit, so the check can report a
 path that the gate netlist lacks but misses none that it has.
-Every input except ``i_clk`` is a startpoint, ``i_rst_n`` included, because it
-has the same referred input delay and no false path in the layout. The script
+Every input except ``i_clk`` is a startpoint, ``i_rst_n`` included. The script
 prints each output found with the input ports and bits that reach it. A unit
 fails when an output has input paths other than those listed for it in
 syn/port_paths.txt, where each line gives its reason, or when a listed output
@@ -108,7 +107,14 @@ no list. The check found these paths.
 
 The other eight units have none. Each reset path masks a handshake or status
 output in the cycle in which reset is asserted, so that no transfer is taken at
-a reset edge.
+a reset edge. These paths need no timing, and syn/constraints.sdc sets every
+path from ``i_rst_n`` to an output false. AXI4 and APB let a reset drive valid
+and ready low at any time, a transfer decided at the first reset edge is
+discarded by the reset of both sides, and at the deassertion the masked flops
+still hold their reset value, so the port stays low whatever the delay of the
+mask. Paths from ``i_rst_n`` to flops stay timed. The layouts of nd_search and
+nd_peak under the referred input delays were run before this exception, which
+touches neither of them, because neither has such a path.
 
 The earlier constraint gave the input delays as 141 ps (minimum) and 940 ps
 (maximum) after the ideal clock edge. The minimum assumed 100 ps of insertion

@@ -99,12 +99,9 @@ Missed targets and checks not yet met
        paths at full size, and eight have none. Besides the grants it found
        ``i_rst_n`` reaching eight outputs through the reset masks of
        nd_report_dma, nd_estimator, nd_ingress and nd_regs (the table is in
-       doc/implementation.rst). No finished run has timed those paths under the
-       referred delays, because the layouts of the first three had absolute
-       input delays, nd_regs has no layout, and the synthesis timing sets a
-       false path from ``i_rst_n``. Registering a mask would let its port take
-       a transfer at the edge where reset is first sampled, so they stay as
-       they are. The check accepts these paths and the grants only because
+       doc/implementation.rst). Those paths need no timing, and
+       syn/constraints.sdc now sets every path from ``i_rst_n`` to an output
+       false, for the reason given there. The check accepts these paths and the grants only because
        syn/port_paths.txt lists them, each with its reason.
    * - Gate-level check
      - The gate-level builds flatten each netlist onto the cell functions of

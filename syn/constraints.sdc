@@ -28,3 +28,9 @@ set_output_delay -max [expr {$clk_period * 0.4}] -clock core_clock [all_outputs]
 set_input_delay -min [expr {$clk_period * 0.06 - 100}] -clock core_clock -reference_pin $reference \
     $inputs
 set_output_delay -min [expr {-$clk_period * 0.04}] -clock core_clock [all_outputs]
+
+# Reset masks a few valid and ready outputs in the cycle it is asserted. That path needs no
+# timing, because AXI4 and APB let a reset drive those signals low at any time, and at the
+# deassertion the masked flops still hold their reset value, so the port stays low whatever
+# the delay of the mask.
+set_false_path -from [get_ports i_rst_n] -to [all_outputs]
