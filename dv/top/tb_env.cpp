@@ -611,6 +611,12 @@ void Env::check_once() {
   // tombstones, so a terminal can be found once in each restart.
   std::map<std::pair<size_t, int>, std::vector<size_t>> owner;
   std::vector<int> chosen(count, -1);
+
+  // Count without inserting, because an empty entry would stand for a terminal with a report
+  auto held = [&](size_t terminal, int epoch) {
+    auto found = owner.find({terminal, epoch});
+    return found == owner.end() ? size_t{0} : found->second.size();
+  };
   for (int pass = 0; pass < 2; ++pass) {
     for (size_t r = 0; r < count; ++r) {
       const std::vector<Claim>& list = claims[r];
@@ -620,7 +626,7 @@ void Env::check_once() {
         const Claim& a = list[n];
         const Claim& b = list[best];
         auto rank = [&](const Claim& x) {
-          return std::make_tuple(owner[{x.terminal, restart[r]}].size(),
+          return std::make_tuple(held(x.terminal, restart[r]),
                                  -placed[x.terminal].terminal.start_half, std::fabs(x.offset));
         };
         if (rank(a) < rank(b)) best = static_cast<int>(n);
@@ -693,15 +699,22 @@ void Env::check_once() {
               p.carrier, t.sig, t.start_half, t.ec_n0_db);
       explain_miss(model, p.carrier, t.sig, pos, t.start_half - slot_half(ep, low), nw, low, high);
 
-      // Name a report of its signature and position from a slot outside the preamble
+      // Name a report of its signature and position, from a slot outside the preamble or given
+      // to another terminal
       for (size_t r = 0; r < count; ++r) {
         Report d = decode(ring.seen[r].words);
-        if (d.carrier == p.carrier && d.sig == t.sig && restart[r] == home[i] &&
-            nd::pos_distance(d.pos, pos, nw) <= 2)
-          info("  its signature and position are in a report from slot %u, outside the "
-               "preamble's slots %lld to %lld: %s",
-               d.slot, static_cast<long long>(low), static_cast<long long>(high),
-               describe(ring.seen[r].words).c_str());
+        if (d.carrier != p.carrier || d.sig != t.sig || restart[r] != home[i] ||
+            nd::pos_distance(d.pos, pos, nw) > 2)
+          continue;
+        bool inside = d.slot >= low && d.slot <= high;
+        info("  its signature and position are in a report from slot %u, %s the preamble's slots "
+             "%lld to %lld: %s",
+             d.slot, inside ? "inside" : "outside", static_cast<long long>(low),
+             static_cast<long long>(high), describe(ring.seen[r].words).c_str());
+        if (inside && chosen[r] >= 0) {
+          const Placed& q = placed[claims[r][chosen[r]].terminal];
+          info("  that report went to the terminal at beat %.1f", q.terminal.start_half);
+        }
       }
       continue;
     }
