@@ -457,7 +457,7 @@ point.
      - None. The fix of case 1 does not help, because B passes Th_Cpre.
        With B starting 1 or 2 words after A, one of the two was lost before
        the change as well.
-     - None yet
+     - ``top_running_pair``, which fails (doc/known_issues.rst)
    * - 3
      - A running reject at word R and the ownership check of a candidate at
        the same position, from the search job of the same slot, in one cycle.

@@ -14,6 +14,10 @@ Failing tests and surviving mutants
 
    * - Item
      - Reason
+   * - ``top_running_pair``
+     - The first of two terminals of one signature at one cell goes
+       unreported, in the block and in the model alike. The cause is the
+       weakness "Running reject and a second terminal at one cell" below.
    * - Two mutants waived
      - m23 (the reset value of a peak job's quiet flag, which is cleared at
        every job start before it is read) and m29 (a loop in nd_ingress that
@@ -231,8 +235,14 @@ Weaknesses
        one cell, the second starting about three words after the first and
        at least as strong, give one report where they gave two before the
        rule, because the second terminal's word ends the first one's context
-       running (doc/design_review.rst, "Review of the running reject"). No
-       test covers this case.
+       running (doc/design_review.rst, "Review of the running reject").
+       ``top_running_pair`` (``make run-top_running_pair``) places such a pair
+       on three carriers at the operating point, with terminal A at -6 dB and
+       terminal B at -3 dB starting 2, 3 and 4 words after it. On each carrier
+       the CUW statistic of A's word R, which holds A's CUW and a word of B,
+       is about half its Cpre statistic, so A's context ends running and the
+       only report is B's PTI from slot 9. The block and the model agree, and the test fails
+       because A is not reported.
    * - Studies run with the first form of rule 2
      - Controller rule 2 was first specified with Th_ver. ``make mc``,
        ``make mc-deep``, ``make mc-noise-nmd``, ``make mc-noise-thresholds``,

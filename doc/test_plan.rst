@@ -145,7 +145,9 @@ exists in its area's ``tests.mk``.
        pass both tests), ``top_endings``
    * - Running reject at word R (controller rule 2), and a context created before a preamble
        at its cell
-     - ``model_running_rule``, ``controller_running``, ``top_late_start``
+     - ``model_running_rule``, ``controller_running``, ``top_late_start``, ``top_running_pair``
+       (a real preamble's context ended running by a second terminal at its cell, a known
+       failure)
    * - Displacement of a context that missed a word and never passed one
      - ``controller_displace``, ``controller_displace_wait``, ``controller_displace_guard``,
        ``controller_displace_race``, ``controller_displace_restart``, ``controller_random``,
@@ -289,6 +291,8 @@ Corner cases
        ``search_restart``, ``peak_restart``
    * - A preamble that starts at the cell of a context created before it, with N_MD >= R - 1
      - ``top_late_start``
+   * - A second terminal of one signature that starts at a terminal's cell 2 to 4 words after it
+     - ``top_running_pair`` (a known failure)
    * - All 64 contexts live on carriers at 5.12 Mcps with N_W 1024 at CAPACITY 166, and restarts
        with blocks waiting
      - ``top_verify_load``, ``top_verify_load_aligned`` and ``top_verify_load_commit`` (both
@@ -675,6 +679,16 @@ runs, so by controller rule 2 it must end as a running reject, and the search of
 find the rest of the preamble. On each carrier the test expects exactly one report, of the
 preamble's signature, from a slot inside the preamble (slot 5, with its timing and frequency),
 no report from slot 1, REJECTS of at least 1, DETECTS 1 and MDPS 0, all equal to the model's.
+
+``top_running_pair`` runs three carriers at the operating point with the recommended NEARFAR
+(71) at CAPACITY 64, which shortens the run. On each carrier terminal A at -6 dB starts at
+one cell in slot 1, and terminal B of the same signature starts at that cell 2, 3 or 4 words
+later at -3 dB. B's offset lies 1,250 Hz from A's, one turn a word period, so that the cross
+terms of the two cancel in the DPDI sum of a word. Both terminals are expected by the
+exactly-once rule above, so the test expects two reports at the cell on each carrier. By
+controller rule 2 A's context ends as a running reject at its word R, where B's word passes
+Th_Cpre and beats A's CUW, and the only report is B's PTI from slot 9. The test fails for that
+reason (doc/known_issues.rst), and its reports must still equal the model's.
 
 ``top_verify_load`` runs nine carriers at 5.12 Mcps with N_W 1024 and M 256, the most that
 admission accepts at CAPACITY 166. Carrier 2 takes the configuration of the known case of

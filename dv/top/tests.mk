@@ -20,7 +20,7 @@ TOP_TESTS := regs reset discards single timings noise_only endings nmd0 quarter_
     random_1 random_2 random_3 random_4 ring_resize renew_evict nearfar_edge nearfar_weak \
     nearfar_carriers nearfar_cuw nearfar_strong nearfar_drop error_wrap stall_disable reset_burst \
     code_live error_disabled resize_waiting error_w_ahead code_after_commit code_pending \
-    late_start verify_load
+    late_start verify_load running_pair
 
 # Long tests, left out of make test to keep CI near its time and run by make run-top_<name>
 TOP_ALONE_TESTS := churn renew_evict_long renew_scan renew_scan_pass1 sidelobe_write slow_long \
