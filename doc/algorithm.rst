@@ -1565,8 +1565,8 @@ it does not give is one that noise has lifted past the near-far rules. ``make
 mc-strong-multi-long`` repeats the runs with noise on 1,600 trials, the first
 400 of which are those of ``make mc-strong-multi``. A trial covers 11 word
 periods, so 1,600 trials without a false report would bound the rate at 3.0e-4
-a word period (99 %). The figures of this section come from runs with the
-earlier Th_ver form of controller rule 2 and have not been run with Th_Cpre.
+a word period (99 %). The figures of this section come from runs with
+controller rule 2 comparing with Th_Cpre.
 
 .. list-table:: False reports near several strong terminals, 5.12 Mcps (make mc-strong-multi-long, make mc-strong-multi)
    :header-rows: 1
@@ -1606,10 +1606,10 @@ earlier Th_ver form of controller rule 2 and have not been run with Th_Cpre.
    * - 4096, 256
      - 2
      - 0
-     - 388
-     - 2.2e-2, 2.5e-2
+     - 405
+     - 2.3e-2, 2.7e-2
      - 5
-     - 0.38
+     - 0.34
      - 2.30
    * - 4096, 256
      - 3
@@ -1638,10 +1638,10 @@ earlier Th_ver form of controller rule 2 and have not been run with Th_Cpre.
    * - 4096, 256
      - 3
      - 0
-     - 490
-     - 2.8e-2, 3.2e-2
+     - 527
+     - 3.0e-2, 3.4e-2
      - 3
-     - 0.50
+     - 0.46
      - 3.42
    * - 2048, 128
      - 2
@@ -1670,16 +1670,16 @@ earlier Th_ver form of controller rule 2 and have not been run with Th_Cpre.
    * - 2048, 128
      - 2
      - 0
-     - 470
-     - 2.7e-2, 3.1e-2
+     - 499
+     - 2.8e-2, 3.2e-2
      - 2
-     - 0.89
+     - 0.88
      - 2.73
    * - 2048, 128
      - 3
      - 127
-     - 19
-     - 1.1e-3, 1.9e-3
+     - 20
+     - 1.1e-3, 2.0e-3
      - 0
      - 0.99
      - 1.51
@@ -1702,15 +1702,15 @@ earlier Th_ver form of controller rule 2 and have not been run with Th_Cpre.
    * - 2048, 128
      - 3
      - 0
-     - 634
-     - 3.6e-2, 4.0e-2
+     - 675
+     - 3.8e-2, 4.3e-2
      - 6
-     - 0.93
+     - 0.92
      - 4.03
 
 Without noise the near-far rules leave no false report at any NEARFAR above 0.
 At NEARFAR 0 the run without noise gives 2 to 6 false reports in 400 trials
-where the run with noise gives 105 to 162 (``make mc-strong-multi``). The
+where the run with noise gives 109 to 172 (``make mc-strong-multi``). The
 sidelobes and cross-correlations of the terminals alone therefore stay below
 the near-far values, and it is noise that lifts a few of their cells past the
 rules. Of a false report at the recommended NEARFAR, the level without noise
@@ -1718,13 +1718,15 @@ is a median of 0.18 to 0.37 of its level with noise, so noise supplies most of
 the false statistic. The false reports that the runs list lie at 1.7 to 6.6 %
 of the report level of the strongest terminal, a range that includes the 3.5
 to 4.9 % of the two random top-level scenarios in doc/known_issues.rst. Of the
-38 such reports at the recommended NEARFAR, 33 end in PTI. Each listed one does
+39 such reports at the recommended NEARFAR, 33 end in PTI. Each listed one does
 so within its first four words, with a CUW statistic that noise has lifted as
 well and with its search statistic still as its level, because no word has
 passed. Before the running reject, 1 to 4 false reports in each run were
 contexts created at a terminal's signature and position before the terminal
-started, which reported the earlier slot. With rule 2 on Th_ver the runs give
-none.
+started, which reported the earlier slot. With rule 2 the runs give none
+within 2 half-chips of the terminal, though one terminal of ``make
+mc-strong-multi-long`` is reported in this way 2.4 half-chips away
+(doc/known_issues.rst).
 
 At the recommended NEARFAR the rate on N_W 4096 with M 256 stays within 1e-3 a
 word period with two and three terminals (99 % upper limits 6.2e-4 and
@@ -1736,7 +1738,8 @@ which the recommended values are measured, three terminals give 1.1e-4 and
 Twice the largest sidelobe ratio over the whole offset range, 99 and 220,
 brings the upper limits with three terminals to 3.0e-4 and 7.1e-4. The live
 false contexts stay below one per strong terminal on average at every NEARFAR
-above 0.
+above 0. A few strong terminals are missed at every NEARFAR, 0 included (at
+most 3 of 4,800 in ``make mc-strong-multi-long``, doc/known_issues.rst).
 
 The cost of a larger NEARFAR is the level difference beyond which a weaker
 preamble is not acquired, 10·log10(4096/NEARFAR). It falls from 17.6 to
@@ -1760,7 +1763,7 @@ MULTI_WEAK=-12``, 400 trials with noise).
      - 0.043 to 0.053 (99)
      - 0.068 to 0.085 (142)
    * - 2048, 128
-     - 0.038 to 0.045
-     - 0.078 to 0.085 (127)
+     - 0.033 to 0.035
+     - 0.078 to 0.080 (127)
      - 0.20 to 0.25 (220)
      - 0.26 to 0.33 (254)

@@ -182,8 +182,8 @@ Weaknesses
        0 dB with offsets over that range give 2.8e-4 false reports a word
        period with three terminals on 4096/256 (99 % upper limit 8.0e-4), and
        on 2048/128 6.3e-4 with two and 1.1e-3 with three (upper limits 1.3e-3
-       and 1.9e-3), against the limit of 1e-3 (``make mc-strong-multi-long``,
-       with rule 2 on Th_ver). With offsets within ±3 kHz three terminals
+       and 2.0e-3), against the limit of 1e-3 (``make mc-strong-multi-long``).
+       With offsets within ±3 kHz three terminals
        give upper limits of 5.3e-4 and 9.7e-4 (``make mc-strong-multi-3k``). The same trials without noise
        give none at any NEARFAR above 0, so it is noise that lifts cells of
        the terminals' sidelobes and cross-correlations past the near-far
@@ -192,9 +192,25 @@ Weaknesses
        99 and 220, twice the ratio over the whole range, bring the upper
        limits with three terminals to 3.0e-4 and 7.1e-4, and raise the miss
        rate of a terminal at -12 dB near them from 0.04 to 0.05 on 4096/256
-       and from 0.08 to 0.20 to 0.25 on 2048/128 (``make mc-strong-multi
-       MULTI_WEAK=-12``). With rule 2 on Th_ver no
-       false report is a context at a later terminal's position.
+       and from 0.08 to between 0.20 and 0.25 on 2048/128 (``make
+       mc-strong-multi MULTI_WEAK=-12``). No false report is a context
+       within 2 half-chips of a later terminal's position.
+       The strong terminals themselves are missed at every NEARFAR, 0
+       included. ``make mc-strong-multi-long`` misses 3 of 4,800 with three
+       terminals on 2048/128 (2 at NEARFAR 220 and 254), and ``make
+       mc-strong-multi-3k`` one of 4,800 on each carrier. Those trials of
+       2048/128 at NEARFAR 127 and of 4096/256 within ±3 kHz at NEARFAR 71
+       were run again with a copy of ``nd_mc`` that prints each missed
+       terminal, which no make target keeps. Three of the four lie 0.5 to 1.7
+       half-chips from a terminal of another signature that is 2.5 to 5.3 dB
+       stronger, inside the 2 half-chips of the convergence rule, and have no
+       report. How their contexts ended was not recorded. The fourth (-4.9 dB,
+       -18.5 kHz, first word in slot 2) is reported 2.4 half-chips away, in
+       MDP with slot 0, by a context created before it started, and that
+       report counts as a false one. The same copy built with the Th_ver form
+       of rule 2 misses the first three but not the fourth, and gives 19
+       false reports instead of 20 on that 2048/128 run, so the fourth miss
+       comes with the change to Th_Cpre.
        Two random scenarios outside ``make test`` give one false report each,
        in the block and in the model alike. ``make run-top_random_1
        TOP_SEED=12`` gives a PTI at word 1 (CUW statistic 202,626, no passing

@@ -78,7 +78,7 @@ doc/implementation.rst the synthesis, layout and gate-level runs in full.
 | False reports on noise alone at the recommended N_MD of each R (L 16) and the recommended thresholds of each L (R 8) | none in about 13,500 word periods at each R (below 3.9e-4 at 99 %); at most 3 in 1,500 trials on each N_W and M (below 8.1e-4 at 99 %) | 1e-3 a word period and carrier | `make mc-noise-nmd`, `make mc-noise-thresholds` |
 | False reports on noise alone outside the recommendations, N_W 2048, M 128, R 5, N_MD 3 | 1.1e-2 a word period | 1e-3 (missed, see known issues) | `make mc-same-sig-context` |
 | False reports near one strong terminal at -6 to 0 dB, L 16, recommended NEARFAR | none at -1 and 0 dB in 600 trials a level, 3 in 2,400 trials at -6 dB (below 5.1e-4 a word period at 99 %) | 1e-3 a word period and carrier | `make mc-strong-4096-256`, `make mc-strong-2048-128`, `make mc-strong-long` |
-| False reports near two or three strong terminals, R 8, 5.12 Mcps (rule 2 on Th_ver, not run again) | 4096/256 below 8.0e-4 at 99 %; 2048/128 1.1e-3 with three (upper limit 1.9e-3) | 1e-3 a word period and carrier (missed on 2048/128, see known issues) | `make mc-strong-multi-long` |
+| False reports near two or three strong terminals, R 8, 5.12 Mcps | 4096/256 below 8.0e-4 at 99 %; 2048/128 1.1e-3 with three (upper limit 2.0e-3) | 1e-3 a word period and carrier (missed on 2048/128, see known issues) | `make mc-strong-multi-long` |
 | Live false contexts, 16 carriers of N_W 4096, R 8 | mean 3.9, 99.9th percentile 11 of 64 | well inside 64 | `make mc` |
 | Envelope, three word periods of 16 carriers at 5.12 Mcps, N_W 4096, R 8, 64 contexts | no dropped hypothesis, no overflow, 64 reports of 64 terminals, worst latency 653 cycles (1.54 us) | no drop, no overflow, 10 us | `make run-top_envelope` |
 | Worst report latency, 64 terminals at once on 16 carriers (1 us write response) | 747 cycles (1.76 us) | 10 us | `make run-top_burst64` |
