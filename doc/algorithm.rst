@@ -826,9 +826,11 @@ reject with no report. For that reason rule 2 compares with Th_Cpre.
 
 ``make mc``, ``make mc-deep``, ``make mc-noise-nmd``, ``make
 mc-noise-thresholds``, ``make mc-same-sig-pair`` and ``make
-mc-same-sig-context`` ran with rule 2 on Th_Cpre. The other studies below ran
-while rule 2 compared with Th_ver, or before rule 2, and have not been run
-again.
+mc-same-sig-context`` ran with rule 2 on Th_Cpre. So did ``make
+mc-strong-4096-512``, ``make mc-strong-weak``, ``make mc-strong-multi``,
+``make mc-strong-multi-long`` and ``make mc-strong-multi-3k``. The other
+studies below ran while rule 2 compared with Th_ver, or before rule 2, and
+have not been run again.
 
 Recommended configurations
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1363,9 +1365,8 @@ The thresholds of the operating point are sized for L 16. A carrier of N_W
 4096 and M 512 (L 8) sums half as many DPDI terms, so its noise statistic
 spreads further about its mean. At the operating point's thresholds it gives
 6 false reports in 300 trials of nine word periods on noise alone (99 %
-upper limit 5.7e-3 a word period), and 8 to 18 in 600 trials near one
-terminal at -21 and -6 dB (``make mc-strong-4096-512``, with the earlier
-Th_ver form of controller rule 2). You therefore set
+upper limit 5.7e-3 a word period), and 8 to 19 in 600 trials near one
+terminal at -21 and -6 dB (``make mc-strong-4096-512``). You therefore set
 an L 8 carrier's thresholds from the recommended configurations above,
 together with its NEARFAR from the table above. N_MD, EXCLUSION and the
 other fields stay at the operating point.

@@ -158,9 +158,8 @@ Weaknesses
        nor a tombstone (2 half-chips) ends, and sidelobes at 0.04 to 0.06 of its
        level on 2048/128, above the NEARFAR scale. N_W 4096 with M 512 (L 8) misses
        1e-3 at -21 and -6 dB at the operating point's thresholds, which are sized
-       for L 16 (8 to 18 false reports in 600 trials, up to 5.9e-3 a word period,
-       and 6 in 300 on noise alone, ``make mc-strong-4096-512``, with the
-       earlier Th_ver form of controller rule 2). With the L 8
+       for L 16 (8 to 19 false reports in 600 trials, up to 5.9e-3 a word period,
+       and 6 in 300 on noise alone, ``make mc-strong-4096-512``). With the L 8
        thresholds of doc/algorithm.rst it gives none at 5.12 and 2.56 Mcps and one
        MDP at -6 dB at 1.28 Mcps (1.4e-3 at 99 %), a context of the terminal's own
        signature created after the strong context had ended, so nothing is left to
@@ -254,8 +253,11 @@ Weaknesses
        ``make mc-deep``, ``make mc-noise-nmd``, ``make mc-noise-thresholds``,
        ``make mc-same-sig-pair``, ``make mc-same-sig-context``, ``make
        mc-strong-4096-256``, ``make mc-strong-2048-128``, ``make
-       mc-strong-long`` and ``make mc-strong-4096-512-l8`` have been run again
-       with Th_Cpre. The figures of the other ``make mc-strong`` targets,
+       mc-strong-long``, ``make mc-strong-4096-512-l8``, ``make
+       mc-strong-4096-512``, ``make mc-strong-weak``, ``make mc-strong-multi``
+       (also at MULTI_WEAK=-12), ``make mc-strong-multi-long`` and ``make
+       mc-strong-multi-3k`` have been run again with Th_Cpre. The figures of
+       ``make mc-strong-edge``,
        ``make mc-guard`` and ``make mc-deep-high`` in the README, the model's
        README and the algorithm specification still come from runs with Th_ver. Th_ver raised
        the misses of weak terminals (in ``make mc`` from 5e-4 to 1.6e-2 at
