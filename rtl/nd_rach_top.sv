@@ -199,6 +199,15 @@ module nd_rach_top
     end
   end
 
+  // Sample memory arbiter
+  nd_smem_arb u_smem_arb (
+      .i_wr_valid  (smem_wr.valid),
+      .i_vreq_valid(vreq.valid),
+      .i_sreq_valid(sreq.valid),
+      .o_vgnt      (vgnt),
+      .o_sgnt      (sgnt)
+  );
+
   // Sample memory
   nd_sample_mem u_sample_mem (
       .i_clk  (i_clk),
@@ -206,8 +215,8 @@ module nd_rach_top
       .i_wr   (smem_wr),
       .i_vreq (vreq),
       .i_sreq (sreq),
-      .o_vgnt (vgnt),
-      .o_sgnt (sgnt),
+      .i_vgnt (vgnt),
+      .i_sgnt (sgnt),
       .o_rd   (smem_rd)
   );
 

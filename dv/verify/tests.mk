@@ -7,10 +7,10 @@ VERIFY_SIM := $(VERIFY_BUILD)/obj/Vtb_verify
 VERIFY_TB := dv/verify/tb_verify.sv
 VERIFY_CPP := dv/verify/tb_verify_dpi.cpp dv/model/nd_model.cpp
 VERIFY_RTL := $(shell cat rtl/common.f rtl/verify.f 2>/dev/null) rtl/front/nd_code_block.sv \
-    rtl/front/nd_sample_mem.sv
+    rtl/front/nd_smem_arb.sv rtl/front/nd_sample_mem.sv
 VERIFY_FLAGS := --binary --timing --timescale 1ns/1ps --x-assign unique --x-initial unique \
     -MAKEFLAGS "OPT_FAST=-O2" -CFLAGS "-I$(CURDIR)/dv/model" -f rtl/common.f rtl/front/nd_code_block.sv \
-    rtl/front/nd_sample_mem.sv -f rtl/verify.f $(VERIFY_TB) $(VERIFY_CPP)
+    rtl/front/nd_smem_arb.sv rtl/front/nd_sample_mem.sv -f rtl/verify.f $(VERIFY_TB) $(VERIFY_CPP)
 
 # Test name, scenario, seed and s to read through the design's sample memory
 VERIFY_CASES := basic:0 modes:1 full64:2 backlog:3 kill:4 lastword:5 drop:6 reset:7 reuse:8 kill_random:9 rr:10 full64_seed2:2:2 kill_random_seed3:9:3 \

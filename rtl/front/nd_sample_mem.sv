@@ -10,8 +10,8 @@ module nd_sample_mem
     input  smem_wr_t  i_wr,
     input  smem_req_t i_vreq,
     input  smem_req_t i_sreq,
-    output logic      o_vgnt,
-    output logic      o_sgnt,
+    input  logic      i_vgnt,
+    input  logic      i_sgnt,
     output smem_rd_t  o_rd
 );
 
@@ -50,12 +50,8 @@ module nd_sample_mem
     return base + GLOBAL_W'(word);
   endfunction
 
-  // Grant write, then verify, then search
-  assign o_vgnt = i_vreq.valid && !i_wr.valid;
-  assign o_sgnt = i_sreq.valid && !i_wr.valid && !i_vreq.valid;
-
-  // Form all three addresses beside the arbiter
-  assign wr_global = global_word(i_wr.carrier, i_wr.word);
+  // Form all three addresses and pick one in the grant order of nd_smem_arb
+  assign wr_global   = global_word(i_wr.carrier, i_wr.word);
   assign vreq_global = global_word(i_vreq.carrier, i_vreq.word);
   assign sreq_global = global_word(i_sreq.carrier, i_sreq.word);
 
@@ -107,20 +103,22 @@ module nd_sample_mem
     );
   end
 
-  // Track the read for two cycles
+  // Track the granted read for two cycles. The grants come from nd_smem_arb at the top level,
+  // because formed here they would run from input port to output port, a path that the unit's
+  // referred input delays and absolute output delays leave about 23 ps for at WC.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       read_valid_r <= 1'b0;
       rd_valid_r   <= 1'b0;
     end else begin
-      read_valid_r <= o_vgnt || o_sgnt;
+      read_valid_r <= i_vgnt || i_sgnt;
       rd_valid_r   <= read_valid_r;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    read_src_r <= o_vgnt ? SRC_VERIFY : SRC_SEARCH;
-    read_tag_r <= o_vgnt ? i_vreq.tag : i_sreq.tag;
+    read_src_r <= i_vgnt ? SRC_VERIFY : SRC_SEARCH;
+    read_tag_r <= i_vgnt ? i_vreq.tag : i_sreq.tag;
     rd_src_r   <= read_src_r;
     rd_tag_r   <= read_tag_r;
     rd_sel_r   <= bank_en_r;
@@ -142,14 +140,19 @@ module nd_sample_mem
   assign o_rd.data  = rd_data;
 
 `ifndef SYNTHESIS
-  // Check grants
+  // Check the input grants against the access order
   a_one_grant :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_vgnt && o_sgnt));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_vgnt && i_sgnt));
   a_vgnt_order :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_vgnt |-> i_vreq.valid && !i_wr.valid);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_vgnt |-> i_vreq.valid && !i_wr.valid);
   a_sgnt_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_sgnt |-> i_sreq.valid && !i_wr.valid && !i_vreq.valid);
+      i_sgnt |-> i_sreq.valid && !i_wr.valid && !i_vreq.valid);
+  a_vgnt_given :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_vreq.valid && !i_wr.valid |-> i_vgnt);
+  a_sgnt_given :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_sreq.valid && !i_wr.valid && !i_vreq.valid |-> i_sgnt);
 
   // Check addresses stay inside the region
   a_wr_word :
@@ -167,7 +170,7 @@ module nd_sample_mem
 
   // Check read data two cycles after a grant, from exactly one bank
   a_read_latency :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_vgnt || o_sgnt) |-> ##2 o_rd.valid);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_vgnt || i_sgnt) |-> ##2 o_rd.valid);
   a_read_bank :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_rd.valid |-> $onehot(rd_sel_r));
 `endif
