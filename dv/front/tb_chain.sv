@@ -60,14 +60,22 @@ module tb_chain
       .o_evt_overflow (evt_overflow)
   );
 
+  nd_smem_arb u_smem_arb (
+      .i_wr_valid  (smem_wr.valid),
+      .i_vreq_valid(vreq.valid),
+      .i_sreq_valid(sreq.valid),
+      .o_vgnt      (vgnt),
+      .o_sgnt      (sgnt)
+  );
+
   nd_sample_mem u_sample_mem (
       .i_clk  (clk),
       .i_rst_n(rst_n),
       .i_wr   (smem_wr),
       .i_vreq (vreq),
       .i_sreq (sreq),
-      .o_vgnt (vgnt),
-      .o_sgnt (sgnt),
+      .i_vgnt (vgnt),
+      .i_sgnt (sgnt),
       .o_rd   (rd)
   );
 

@@ -6,6 +6,10 @@ module tb_smem
 
   localparam int unsigned WATCHDOG_CYCLES = 100000;
 
+  // Expected grants by {write, verify, search} valid bits
+  localparam logic [7:0] VGNT_TABLE = 8'b0000_1100;
+  localparam logic [7:0] SGNT_TABLE = 8'b0000_0010;
+
   typedef struct {
     int                     due;
     smem_src_e              src;
@@ -27,14 +31,22 @@ module tb_smem
   logic      sgnt;
   smem_rd_t  rd;
 
+  nd_smem_arb u_smem_arb (
+      .i_wr_valid  (wr.valid),
+      .i_vreq_valid(vreq.valid),
+      .i_sreq_valid(sreq.valid),
+      .o_vgnt      (vgnt),
+      .o_sgnt      (sgnt)
+  );
+
   nd_sample_mem u_sample_mem (
       .i_clk  (clk),
       .i_rst_n(rst_n),
       .i_wr   (wr),
       .i_vreq (vreq),
       .i_sreq (sreq),
-      .o_vgnt (vgnt),
-      .o_sgnt (sgnt),
+      .i_vgnt (vgnt),
+      .i_sgnt (sgnt),
       .o_rd   (rd)
   );
 
@@ -189,6 +201,27 @@ module tb_smem
         sreq.word = 10'(word);
         sreq.tag = 8'(word);
       end
+    end
+    next_edge();
+    idle_ports();
+
+    // Try every mix of the three valid bits, indexed {write, verify, search}
+    $display("tb_smem: arbiter priority over 8 request mixes");
+    for (int mix = 0; mix < 8; mix++) begin
+      next_edge();
+      wr.valid = mix[2];
+      wr.carrier = 4'($urandom);
+      wr.word = 10'($urandom_range(0, REGION_WORDS - 1));
+      wr.data = random_word();
+      vreq.valid = mix[1];
+      random_written(vreq.carrier, vreq.word);
+      vreq.tag   = 8'(mix);
+      sreq.valid = mix[0];
+      random_written(sreq.carrier, sreq.word);
+      sreq.tag = 8'(mix);
+      #0.2;
+      check(vgnt == VGNT_TABLE[mix] && sgnt == SGNT_TABLE[mix], $sformatf(
+            "arbiter mix %03b gave grants %b%b", mix[2:0], vgnt, sgnt));
     end
     next_edge();
     idle_ports();

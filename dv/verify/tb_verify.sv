@@ -257,14 +257,22 @@ module tb_verify
   assign smem_wr.valid = write_now;
 
   // Sample memory of the design, with search reads beside the engine
+  nd_smem_arb u_smem_arb (
+      .i_wr_valid  (smem_wr.valid),
+      .i_vreq_valid(vreq.valid),
+      .i_sreq_valid(sreq.valid),
+      .o_vgnt      (smem_vgnt),
+      .o_sgnt      (sgnt)
+  );
+
   nd_sample_mem u_smem (
       .i_clk  (clk),
       .i_rst_n(rst_n),
       .i_wr   (smem_wr),
       .i_vreq (vreq),
       .i_sreq (sreq),
-      .o_vgnt (smem_vgnt),
-      .o_sgnt (sgnt),
+      .i_vgnt (smem_vgnt),
+      .i_sgnt (sgnt),
       .o_rd   (smem_rd)
   );
 
