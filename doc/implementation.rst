@@ -273,6 +273,124 @@ whole-block synthesis below was run before the verification states moved from
 three fakeram7_64x256 to twelve fakeregfile_64x64 (the same bits in less
 area), so it contains 61 macros. It has no mocked memory.
 
+Sample memory arbitration
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each ring bank of nd_sample_mem has one port, shared by the ingress write,
+the verification fetch of nd_verify and the search fetch of nd_search in that
+order, one access a cycle. nd_smem_arb grants the two reads from the three
+valid bits, and nd_rach_top places it between the requesters and the memory.
+The memory picks the address of the access from the same valid bits in the
+same order, and registers the grants into its read pipeline. A write is never
+held and has no grant. A read that is not granted makes no access, and its
+requester holds it unchanged until it is granted.
+
+.. list-table::
+   :header-rows: 1
+
+   * - i_wr_valid
+     - i_vreq_valid
+     - i_sreq_valid
+     - o_vgnt
+     - o_sgnt
+     - Access
+   * - 1
+     - any
+     - any
+     - 0
+     - 0
+     - Ingress write
+   * - 0
+     - 1
+     - any
+     - 1
+     - 0
+     - Verification read
+   * - 0
+     - 0
+     - 1
+     - 0
+     - 1
+     - Search read
+   * - 0
+     - 0
+     - 0
+     - 0
+     - 0
+     - None
+
+.. list-table::
+   :header-rows: 1
+
+   * - nd_sample_mem port
+     - Type
+     - Description
+   * - i_wr (in)
+     - smem_wr_t
+     - Ring write of nd_ingress
+   * - i_vreq (in)
+     - smem_req_t
+     - Verification fetch of nd_verify
+   * - i_sreq (in)
+     - smem_req_t
+     - Search fetch of nd_search
+   * - i_vgnt, i_sgnt (in)
+     - logic
+     - Grants of nd_smem_arb, which must follow the table above
+   * - o_rd (out)
+     - smem_rd_t
+     - Read word, source and tag, valid two cycles after the grant
+
+The grants are top-level glue because no laid-out unit can hold them. A unit
+is laid out alone under syn/constraints.sdc, whose input delays are referred
+to a register clock pin while its output delays stay absolute, so a path from
+an input port to an output port with no flop between keeps only about 23 ps at
+WC (under Layouts with the separate hold uncertainty). Formed inside
+nd_sample_mem, the grants were such a path and failed setup in its 12-bank
+layout. A registered grant would have changed the request protocol of
+nd_search and nd_verify, whose layouts stand. The arbiter's two gates lie
+between the request and write outputs of nd_search, nd_verify and nd_ingress
+and the grant inputs of the three units, so only the whole-block synthesis
+(``make synth``) times them. The assertions of nd_sample_mem check that
+each grant comes with its request and no request above it, and that every
+read the table serves is granted.
+
+The figures below are from ``scripts/orfs.sh synth nd_sample_mem`` at the
+slow corner, at the full 33 banks and with ``VERILOG_TOP_PARAMS="BANKS 12"``
+at the layout size, at commit 4927990 (grants formed in the unit) and at
+commit e66ff06 (grants as inputs). On both netlists of e66ff06, OpenSTA
+``report_checks -from [all_inputs] -to [all_outputs]`` finds no path, with
+``-unconstrained`` as well.
+
+.. list-table::
+   :header-rows: 1
+
+   * - nd_sample_mem alone
+     - 33 banks, 4927990
+     - 33 banks, e66ff06
+     - 12 banks, 4927990
+     - 12 banks, e66ff06
+   * - Cells
+     - 6,581
+     - 6,668
+     - 2,865
+     - 2,843
+   * - Flops
+     - 351
+     - 351
+     - 309
+     - 309
+   * - Area (um2)
+     - 91,704.9
+     - 91,712.9
+     - 33,438.4
+     - 33,437.0
+   * - Worst slack at WC (ps)
+     - +268.7, at ``o_sgnt``
+     - +770.0, from the write port to a bank enable
+     - +291.9, at ``o_vgnt``
+     - +915.6, from the verification request to a bank enable
+
 Synthesis
 ---------
 
@@ -775,6 +893,7 @@ The read data is now selected by an AND-OR on a registered copy of the
 one-hot bank enables (commit e77e112, under Timing fixes), and the unit has
 6,581 cells and 91,704.9 um2 at 33 banks and 2,865 cells at 12, with no
 negative slack at WC (worst +268.7 ps and +291.9 ps, both at a grant output).
+The grant outputs have since left the unit (under Sample memory arbitration).
 
 Layouts with the separate hold uncertainty
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -961,9 +1080,8 @@ from the valid bits of the requests and the write, so they run from input
 port to output port. With 940 ps of input delay after a register clock pin,
 which the clock reached 397 ps after its edge at WC, and 940 ps of output
 delay, such a path has 23 ps. Its input and output buffers alone took about
-43 ps, and the path had -75.1 ps. The unit cannot meet this at its ports
-unless the grants leave flops, which changes the request protocol of nd_search
-and nd_verify. The read data at ``o_rd`` was up to 77.7 ps late after clock
+43 ps, and the path had -75.1 ps. The grants are now formed outside the unit
+(under Sample memory arbitration), so the unit has no such path. The read data at ``o_rd`` was up to 77.7 ps late after clock
 tree synthesis and 30.6 ps after the global route. Commit e77e112 replaces the
 mux on those paths with the one-hot select described under Timing fixes, and
 it has not been laid out.
@@ -1395,9 +1513,9 @@ run.
      - 256
      - Passed
    * - nd_sample_mem
-     - 596504d
-     - 6,581
-     - 268
+     - e66ff06
+     - 6,668
+     - 266
      - 256
      - Passed
    * - nd_fht_dpdi
@@ -1458,7 +1576,7 @@ run.
 Each netlist was synthesized with ``scripts/orfs.sh synth <unit>`` from a copy
 of the RTL of the commit given (``ND_SRC``). Commit 596504d holds the RTL of
 this release, and the RTL of every unit is the same there as at the commit
-given. The netlists of nd_scheduler and of the eight units of commit 0595055
+given, except nd_sample_mem, whose grants became inputs at commit e66ff06. The netlists of nd_scheduler and of the eight units of commit 0595055
 have the cell counts of the netlists of commit 6d304a0 (9e4756d for
 nd_search), whose RTL differs only in the reason type of nd_pkg, which only
 nd_controller reads.
@@ -1608,7 +1726,7 @@ estimator testbench's coroutine at -O1. The same four estimator tests also
 passed on the RTL with the probe in place. ``make gate-search`` passed with
 the nd_fht_dpdi netlist of 0595055 (26 s and 0.45 GB to convert, 1 min 50 s
 and 0.41 GB to compile), and ``make gate-front`` with the nd_sample_mem
-netlist of 596504d (23 s and 0.32 GB, then 1 min 20 s and 0.67 GB). Every
+netlist of e66ff06 (17 s and 0.33 GB, then 56 s and 0.67 GB). Every
 test ran in under 5 s.
 
 Top-level test on the netlists
@@ -1701,8 +1819,8 @@ Every unit netlist of the reset table was run in top_single in one of five
 groups of up to about 190,000 cells, each group in one build with the RTL top
 of commit 64299b3, which differs from the release only in nd_sample_mem. Group
 D held the nd_sample_mem netlist of 64299b3 (19,021 cells), and the netlist
-of the release was run alone in the RTL top of 596504d (``make gate-top-units
-GATE_TOP_UNITS=nd_sample_mem``, row F):
+of commit e66ff06, whose grants are inputs, was run alone in the RTL top of
+that commit (``make gate-top-units GATE_TOP_UNITS=nd_sample_mem``, row F):
 
 .. code-block:: sh
 
@@ -1745,16 +1863,16 @@ GATE_TOP_UNITS=nd_sample_mem``, row F):
      - 3 min 3 s (3.0 min of CPU), 2.42 GB
      - 6 min 51 s (12.7 min of CPU), 0.63 GB
      - Passed, 736,882 cycles in 540 s, 12 MB
-   * - F: nd_sample_mem of 596504d
-     - 6,581
-     - 18 s (0.3 min of CPU), 0.27 GB
-     - 1 min 54 s (3.6 min of CPU), 0.70 GB
-     - Passed, 736,882 cycles in 60 s, 8 MB
+   * - F: nd_sample_mem of e66ff06
+     - 6,668
+     - 20 s (0.3 min of CPU), 0.28 GB
+     - 1 min 53 s (3.1 min of CPU), 0.70 GB
+     - Passed, 736,882 cycles in 49 s, 8 MB
 
 The cells of a group are the sum of its netlists after synthesis. Each build
-used two jobs (``GATE_JOBS``) and ``GATE_MEM_LIMIT=6144``, beside two or three
-unit layouts and other simulations with the load between 11 and 21 on 8 cores,
-so the CPU times compare better than the elapsed times. The run of a group
+used two jobs (``GATE_JOBS``) and ``GATE_MEM_LIMIT=6144`` (row F the default
+of 8192), beside other layouts and simulations with the load between 11 and 21
+on 8 cores, so the CPU times compare better than the elapsed times. The run of a group
 overlapped the build of the next. Every run gave the same report at cycle
 601,665 (carrier 0, signature 5, timing 2366, frequency 5210), and the harness
 compared it with the model's prediction. The memory of a run is the largest

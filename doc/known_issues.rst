@@ -79,22 +79,29 @@ Missed targets and checks not yet met
          delays referred to a register clock pin, passed the global route
          with no overflow and -75.1 ps of setup at WC, and its detailed route
          was ended by the kernel out of memory at 12.2 GB. The worst paths
-         were the grants, which run from input port to output port and have
-         23 ps at the unit's ports under those delays, so the unit cannot
-         pass a layout alone while its grants are combinational. The read
-         data, also late, has a new select (commit e77e112) that has not
-         been laid out. Best figure: +1,089.5 ps.
+         were the grants, which ran from input port to output port and had
+         23 ps at the unit's ports under those delays. The grants are now
+         formed by nd_smem_arb in nd_rach_top and enter the unit as inputs
+         (commit e66ff06), and the read data, also late, has a new select
+         (commit e77e112). The 12-bank layout of this RTL has not been run.
+         Best figure: +1,089.5 ps.
    * - Input-to-output paths under the referred input delays
      - The input delays are referred to a register clock pin of the unit,
        while the output delays stay absolute, so a path from an input port to
        an output port with no flop between keeps 2,350 - 50 - 940 - 940 ps
        less the unit's clock insertion delay (about 397 ps at WC in
-       nd_sample_mem), which leaves 23 ps. The grants of nd_sample_mem
-       (``o_vgnt``, ``o_sgnt``) are such paths and had -75.1 ps after its
-       global route. Either the grants leave flops, which changes the request
-       protocol of nd_search and nd_verify, or the outputs are referred to the
-       same pin as the inputs. Neither has been done, and no other unit has
-       been checked for such paths.
+       nd_sample_mem), which leaves 23 ps. The grants of nd_sample_mem were
+       such paths and had -75.1 ps after its global route. They are now formed
+       by nd_smem_arb, combinational glue in nd_rach_top that is not laid out
+       as a unit, and nd_sample_mem registers them as inputs, so nd_search and
+       nd_verify are unchanged (doc/implementation.rst, "Sample memory
+       arbitration", which gives the figures). Synthesized alone at commit
+       e66ff06 (``scripts/orfs.sh synth nd_sample_mem``, at 33 banks and at
+       12), the unit has no path from an input port to an output port in
+       OpenSTA. The arbiter is timed only in the whole-block synthesis (``make
+       synth``), which has not been run on this RTL, and the 12-bank layout
+       of the new nd_sample_mem has not been run. No other unit has been
+       checked for such paths.
    * - Gate-level check
      - The gate-level builds flatten each netlist onto the cell functions of
        the ASAP7 Liberty files with Yosys. The Icarus checks run on a copy of
@@ -106,7 +113,7 @@ Missed targets and checks not yet met
        every control output known (``make gate-<unit>``), and top_single
        passes with every unit netlist in the RTL top, in groups of one to
        four units (``make gate-top-mixed``, and ``make gate-top-units`` for
-       the nd_sample_mem netlist, whose last change came after the groups).
+       the nd_sample_mem netlist of commit e66ff06, whose grants are inputs).
        No other unit netlist except that of nd_controller was run alone in
        top_single, and no other top-level test was run on a netlist.
        The whole-block netlist of this release has not been synthesized or

@@ -98,6 +98,9 @@ exists in its area's ``tests.mk``.
      - ``front_ram``, ``front_ram_macros``, ``front_fifo``
    * - Ingress, AGC, requantization, slot timing, ring buffers
      - ``front_ingress``, ``front_chain``, ``front_smem``, ``top_discards``, ``top_rates``
+   * - Sample memory order (write, then verification read, then search read)
+     - ``front_smem`` (the grants of nd_smem_arb for all eight mixes of the three valid bits
+       against a table, and against the rule in every cycle of random traffic)
    * - Ingress overflow, flagged and counted
      - ``front_ingress``
    * - Code generator and segment-start table

@@ -113,9 +113,7 @@ doc/known_issues.rst:
   nd_verify on its present RTL, and of the first seven units with the present
   port constraints;
 - the whole-block synthesis and its reset check on the present RTL, and
-  top_single on the whole-block netlist (about 15 hours);
-- a port constraint or a registered grant for the input-to-output paths of
-  nd_sample_mem, which fail setup under the present input delays.
+  top_single on the whole-block netlist (about 15 hours).
 
 ## Running the checks
 
