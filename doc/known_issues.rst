@@ -167,10 +167,11 @@ Weaknesses
        compare it with. Those thresholds raise the miss rate at -21 dB to 3.3e-3,
        0.15 and 4.8e-2 at 5.12, 2.56 and 1.28 Mcps
        (``make mc-strong-4096-512-l8``). A terminal at or past the window edge (96 to 110
-       chips) gives 283 and 563 false reports in 300 trials at -1 and 0 dB, and
-       one at exactly 96 chips 49 and 94, because its context at h 191 holds a
-       quarter of its peak or less (``make mc-strong-edge``, with the earlier
-       Th_ver form of rule 2).
+       chips) gives 296 and 602 false reports in 300 trials at -1 and 0 dB
+       (0.11 and 0.22 a word period, against the specification's 1e-3), and
+       one at exactly 96 chips 53 and 100 (2.0e-2 and 3.7e-2), because its
+       context at h 191 holds a quarter of its peak or less (``make
+       mc-strong-edge``).
    * - Several strong terminals on one carrier
      - The recommended NEARFAR is twice the largest sidelobe ratio of one
        terminal at offsets up to 3 kHz. Over the estimator's range of
