@@ -239,10 +239,11 @@ Weaknesses
        ``make mc-deep``, ``make mc-noise-nmd``, ``make mc-noise-thresholds``,
        ``make mc-same-sig-pair``, ``make mc-same-sig-context``, ``make
        mc-strong-4096-256``, ``make mc-strong-2048-128``, ``make
-       mc-strong-long`` and ``make mc-strong-4096-512-l8`` have been run again
-       with Th_Cpre. The figures of the other ``make mc-strong`` targets,
-       ``make mc-guard`` and ``make mc-deep-high`` in the README, the model's
-       README and the algorithm specification still come from runs with Th_ver. Th_ver raised
+       mc-strong-long``, ``make mc-strong-4096-512-l8``, ``make
+       mc-strong-edge``, ``make mc-guard`` and ``make mc-deep-high`` have been
+       run again with Th_Cpre. The figures of the other ``make mc-strong``
+       targets in the README, the model's README and the algorithm
+       specification still come from runs with Th_ver. Th_ver raised
        the misses of weak terminals (in ``make mc`` from 5e-4 to 1.6e-2 at
        -21 dB), so those targets' miss rates have not been measured with the
        rule as specified.
