@@ -184,10 +184,11 @@ Weaknesses
        compare it with. Those thresholds raise the miss rate at -21 dB to 3.3e-3,
        0.15 and 4.8e-2 at 5.12, 2.56 and 1.28 Mcps
        (``make mc-strong-4096-512-l8``). A terminal at or past the window edge (96 to 110
-       chips) gives 283 and 563 false reports in 300 trials at -1 and 0 dB, and
-       one at exactly 96 chips 49 and 94, because its context at h 191 holds a
-       quarter of its peak or less (``make mc-strong-edge``, with the earlier
-       Th_ver form of rule 2).
+       chips) gives 296 and 602 false reports in 300 trials at -1 and 0 dB
+       (0.11 and 0.22 a word period, against the specification's 1e-3), and
+       one at exactly 96 chips 53 and 100 (2.0e-2 and 3.7e-2), because its
+       context at h 191 holds a quarter of its peak or less (``make
+       mc-strong-edge``).
    * - Several strong terminals on one carrier
      - The recommended NEARFAR is twice the largest sidelobe ratio of one
        terminal at offsets up to 3 kHz. Over the estimator's range of
@@ -273,20 +274,11 @@ Weaknesses
        only report is B's PTI from slot 9. The block and the model agree, and the test fails
        because A is not reported.
    * - Studies run with the first form of rule 2
-     - Controller rule 2 was first specified with Th_ver. ``make mc``,
-       ``make mc-deep``, ``make mc-noise-nmd``, ``make mc-noise-thresholds``,
-       ``make mc-same-sig-pair``, ``make mc-same-sig-context``, ``make
-       mc-strong-4096-256``, ``make mc-strong-2048-128``, ``make
-       mc-strong-long``, ``make mc-strong-4096-512-l8``, ``make
-       mc-strong-4096-512``, ``make mc-strong-weak``, ``make mc-strong-multi``
-       (also at MULTI_WEAK=-12), ``make mc-strong-multi-long`` and ``make
-       mc-strong-multi-3k`` have been run again with Th_Cpre. The figures of
-       ``make mc-strong-edge``,
-       ``make mc-guard`` and ``make mc-deep-high`` in the README, the model's
-       README and the algorithm specification still come from runs with Th_ver. Th_ver raised
-       the misses of weak terminals (in ``make mc`` from 5e-4 to 1.6e-2 at
-       -21 dB), so those targets' miss rates have not been measured with the
-       rule as specified.
+     - Controller rule 2 was first specified with Th_ver. Every study of
+       dv/model/tests.mk whose figures the documents give has been run again
+       with Th_Cpre except ``make mc-operating`` and ``make
+       mc-same-sig-case``. Figures still quoted from the Th_ver runs are
+       given beside the new ones for comparison and say so.
    * - Random seeds outside ``make test``
      - Of 27 runs of the random top-level tests at TOP_SEED 20 to 27, 19
        passed. random_2 at 25, random_3 at 24 and 26 and the second error of
