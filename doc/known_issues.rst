@@ -250,7 +250,14 @@ Weaknesses
        the CUW statistic of A's word R, which holds A's CUW and a word of B,
        is about half its Cpre statistic, so A's context ends running and the
        only report is B's PTI from slot 9. The block and the model agree, and the test fails
-       because A is not reported.
+       because A is not reported. In a model study (``make mc-running-pair``,
+       dv/model/README.rst, "Rule 1 with a ratio"), rule 1 with four times
+       the CUW statistic against the Cpre statistic reports both terminals at
+       lags of 3 to 5 words in every trial. It leaves every figure of ``make
+       mc`` unchanged and changes one ending or one miss in the strong-terminal
+       runs that were repeated. At a lag of 2 it reports A alone, because B's
+       remaining words fall inside A's tombstone, so the first carrier of
+       the test gives one report under that rule as well.
    * - Studies run with the first form of rule 2
      - Controller rule 2 was first specified with Th_ver. ``make mc``,
        ``make mc-deep``, ``make mc-noise-nmd``, ``make mc-noise-thresholds``,

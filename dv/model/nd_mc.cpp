@@ -800,6 +800,8 @@ int main(int argc, char** argv) {
     } else if (a == "--guard" && i + 1 < argc && parse_guard(argv[i + 1], guard)) {
       opt.guards.push_back(guard);
       ++i;
+    } else if (a == "--cuw-shift" && i + 1 < argc) {
+      set_cuw_ratio_shift(std::atoi(argv[++i]));
     } else if (a == "--nearfar" && i + 1 < argc &&
                std::strtol(argv[i + 1], nullptr, 0) >= 0 &&
                std::strtol(argv[i + 1], nullptr, 0) <= kNearfarMax) {
@@ -809,6 +811,7 @@ int main(int argc, char** argv) {
           "usage: nd_mc [--quick] [--trials N] [--noise-slots N] [--threads N] [--seed S]\n"
           "             [--ec LOW HIGH STEP] [--operating] [--fixed] [--losses] [--nearfar N]\n"
           "             [--guard RATIO/WINDOW/ENDINGS]... [--case FILE [--case-runs N]]\n"
+          "             [--cuw-shift N]\n"
           "       nd_mc --strong [options of the strong-terminal study]\n");
       return 2;
     }
@@ -828,6 +831,10 @@ int main(int argc, char** argv) {
               "threads, seed %llu\n",
               xi_text(kExclusion).c_str(), kSidelobe, kNoiseShift, operating_setting.nearfar,
               kNumSettings, opt.threads, (unsigned long long)opt.seed);
+  if (cuw_ratio_shift() > 0) {
+    std::printf("mc: study option, rule 1 takes %d times the CUW statistic against Cpre\n",
+                1 << cuw_ratio_shift());
+  }
 
   // Settle the AGC on noise, then freeze it
   const uint16_t gain = settled_gain(kAgcTarget, opt.seed);

@@ -196,6 +196,16 @@ struct Ended {
   double margin = 0;      // smallest level over the largest near-far value in reach
 };
 
+// Statistics of one word end, for the study of rule 1
+struct WordEnd {
+  int slot = 0;
+  int sig = 0;
+  int h = 0;
+  uint32_t cpre = 0;
+  uint32_t cuw = 0;
+  uint32_t th_cuw = 0;
+};
+
 // Level of a context for the ending guard
 inline uint32_t guard_level(const Context& c) {
   return std::max(std::max(c.last_cpre, c.cpre_level), c.cuw_level);
@@ -227,6 +237,7 @@ class Acquisition {
       if (!e.ctx.live) continue;
       const int w = slot - e.first_slot;
       const WordStats& ws = stats(e.ctx.h, e.ctx.sig);
+      if (word_log) word_log->push_back({slot, e.ctx.sig, e.ctx.h, ws.cpre(), ws.cuw(), th_cuw_});
 
       const WordDecision d =
           apply_word_rules(e.ctx, w, ws, th_ver_, th_cuw_, th_cpre_, carrier_.sidelobe,
@@ -370,6 +381,7 @@ class Acquisition {
   uint64_t nearfar_rejects = 0;
   uint64_t turned_endings = 0;
   uint64_t raised_jobs = 0;
+  std::vector<WordEnd>* word_log = nullptr;
 
  private:
   struct Entry {

@@ -692,6 +692,14 @@ ReportFields unpack_report(const std::array<uint32_t, 8>& w) {
 
 // Controller rules
 
+namespace {
+int cuw_shift = 0;
+}  // namespace
+
+void set_cuw_ratio_shift(int shift) { cuw_shift = shift; }
+
+int cuw_ratio_shift() { return cuw_shift; }
+
 WordDecision apply_word_rules(Context& c, int w, const WordStats& s, uint32_t th_ver,
                               uint32_t th_cuw, uint32_t th_cpre, uint8_t sidelobe,
                               uint16_t nearfar) {
@@ -713,7 +721,7 @@ WordDecision apply_word_rules(Context& c, int w, const WordStats& s, uint32_t th
 
   // An ordinary word of a strong preamble can pass Th_CUW on the CUW code, so PTI also needs the
   // CUW statistic above the word's own Cpre statistic
-  if (cuw > th_cuw && cuw > cpre) {
+  if (cuw > th_cuw && (uint64_t(cuw) << cuw_shift) > cpre) {
     add(s.u_early, s.u_ontime, s.u_late, s.su_ontime);
     d.ended = true;
     d.ending = Ending::kPti;

@@ -384,6 +384,12 @@ WordDecision apply_word_rules(Context& c, int w, const WordStats& s, uint32_t th
                               uint32_t th_cuw, uint32_t th_cpre, uint8_t sidelobe,
                               uint16_t nearfar = 0);
 
+// Study option of rule 1, never set by a test. At shift n > 0 rule 1 takes the CUW statistic
+// times 2^n against the word's Cpre statistic instead of the CUW statistic itself. Set it before
+// any thread starts.
+void set_cuw_ratio_shift(int shift);
+int cuw_ratio_shift();
+
 // Near-far ratio, (NEARFAR * x) >> 12 in fixed point and NEARFAR * x / 4096 in floating point
 uint32_t nearfar_scale(uint32_t x, uint16_t nearfar);
 double nearfar_scale(double x, uint16_t nearfar);

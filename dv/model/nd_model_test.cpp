@@ -1510,6 +1510,22 @@ void test_cuw_rule() {
   check(d.ended && d.ending == Ending::kPti, "CUW above both ends in PTI");
   check(c.cuw_level == 901 && c.pw == 3, "PTI keeps PW");
 
+  std::printf("cuw_rule: study option, four times the CUW statistic against Cpre\n");
+  set_cuw_ratio_shift(2);
+  Context s = c;
+  s.live = true;
+  w.u_ontime = 225;
+  d = apply_word_rules(s, 4, w, 300, 200, 300, 0x40, 0x100);
+  check(!d.ended && d.passed, "4 * 225 equal to Cpre 900 is no PTI");
+  w.u_ontime = 226;
+  d = apply_word_rules(s, 5, w, 300, 200, 300, 0x40, 0x100);
+  check(d.ended && d.ending == Ending::kPti, "4 * 226 above Cpre 900 ends in PTI");
+  w.u_ontime = 200;
+  d = apply_word_rules(s, 6, w, 300, 200, 300, 0x40, 0x100);
+  check(!d.ended && d.passed, "CUW at Th_CUW is no PTI");
+  set_cuw_ratio_shift(0);
+  check(cuw_ratio_shift() == 0, "specified rule restored");
+
   std::printf("cuw_rule: a missed word keeps the Cpre level\n");
   Context m;
   m.live = true;

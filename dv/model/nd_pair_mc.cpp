@@ -895,12 +895,199 @@ int run_pairs(const PairOptions& opt) {
   return 0;
 }
 
+// Running pair: terminal A from slot 1 and terminal B of the same signature at the same cell,
+// stronger and a few words later, at the operating point
+constexpr int kRunningFirstSlot = 1;
+constexpr double kRunningFirstDb = -6.0;
+constexpr double kRunningSecondDb = -3.0;
+
+struct RunningCase {
+  int lag = 0;
+  double h = 0;
+  int sig = 0;
+  double first_hz = 0;
+  double second_hz = 0;
+};
+
+// Cases of top_running_pair
+const RunningCase kRunningCases[] = {
+    {2, 40, 4, 500.0, -750.0},
+    {3, 97, 9, -1500.0, -250.0},
+    {4, 150, 13, 1000.0, -250.0},
+};
+
+struct RunningTrial {
+  bool both = false;     // two reports, one owned by A and the other by B
+  bool first = false;    // a report owned by A alone, from before B started
+  int at_cell = 0;       // reports at the pair's cell
+  int others = 0;        // reports elsewhere
+  double cuw_ratio = 0;  // CUW over Cpre statistic of A's word R
+  std::string text;
+};
+
+RunningTrial running_trial(const RunningCase& c, uint64_t seed, double first_db, double second_db,
+                           bool show) {
+  const CarrierConfig cfg = tb::operating_point();
+  const int nw = cfg.nw();
+  Terminal a;
+  a.sig = c.sig;
+  a.start_half = 2.0 * double(cfg.window_offset + kRunningFirstSlot * nw) + c.h;
+  a.ec_n0_db = first_db;
+  a.freq_hz = c.first_hz;
+  a.phase = 0.3 * c.sig;
+  a.words = cfg.r;
+  a.cuw = true;
+  Terminal b = a;
+  b.start_half += 2.0 * double(c.lag) * nw;
+  b.ec_n0_db = second_db;
+  b.freq_hz = c.second_hz;
+  b.phase = 0.7 * c.sig + 1.0;
+
+  Run run;
+  run.model.keep_job_stats = false;
+  nd::Model& model = run.model;
+  nd::GlobalConfig glb;
+  glb.capacity = kCapacityReal;
+  model.set_global(glb);
+  model.commit(0, held_config(cfg, tb::recommended_nearfar(cfg)));
+  glb.enable = true;
+  model.set_global(glb);
+  nd::ChannelConfig ch;
+  ch.chip_rate = 1.28e6 * (1 << cfg.rate);
+  ch.noise_rms = kNoiseRms;
+  ch.nw = nw;
+  ch.seed = seed;
+  nd::Channel channel(ch);
+  channel.add(a);
+  channel.add(b);
+  const size_t beats = size_t(2 * ((kRunningFirstSlot + c.lag + cfg.r + 4) * nw + 400));
+  for (const nd::Iq& x : channel.next(beats)) model.beat(0, x);
+
+  // Match the reports at the cell to the two terminals
+  RunningTrial out;
+  const uint32_t cell = uint32_t(std::llround(std::floor(a.start_half))) % uint32_t(2 * nw);
+  std::vector<const nd::ReportFields*> mine;
+  for (const nd::ReportRecord& r : model.reports) {
+    if (r.fields.sig == c.sig && nd::pos_distance(r.fields.pos, cell, nw) <= 2) {
+      mine.push_back(&r.fields);
+    } else {
+      ++out.others;
+    }
+  }
+  out.at_cell = int(mine.size());
+  for (size_t i = 0; i < mine.size(); ++i) {
+    if (!owns_report(a, *mine[i], cfg, 0)) continue;
+    out.first = out.first || !owns_report(b, *mine[i], cfg, 0);
+    for (size_t j = 0; j < mine.size(); ++j)
+      out.both = out.both || (j != i && owns_report(b, *mine[j], cfg, 0));
+  }
+
+  // Take A's word R from the first context that ends at the cell
+  for (const nd::EndingRecord& e : model.endings) {
+    if (e.sig != c.sig || nd::pos_distance(e.pos, cell, nw) > 2) continue;
+    const nd::WordRecord* last = nullptr;
+    for (const nd::WordRecord& w : model.words) {
+      if (w.ctx == e.ctx && w.word == cfg.r && w.end_chip <= e.chip) last = &w;
+    }
+    if (last) {
+      out.cuw_ratio =
+          double(last->stats.cuw()) / double(std::max<uint32_t>(1, last->stats.cpre()));
+    }
+    break;
+  }
+  if (show) {
+    char buf[256];
+    std::snprintf(buf, sizeof(buf), "lag %d, sig %d at h %.1f, A %.1f dB %+.0f Hz, B %.1f dB "
+                  "%+.0f Hz: %d reports at the cell (%s, %s), %d elsewhere, CUW/Cpre of A's "
+                  "word R %.3f",
+                  c.lag, c.sig, c.h, first_db, c.first_hz, second_db, c.second_hz, out.at_cell,
+                  out.both ? "one for each" : "not one for each",
+                  out.first ? "one from before B" : "none from before B", out.others,
+                  out.cuw_ratio);
+    out.text = buf;
+    for (const nd::ReportRecord& r : model.reports) {
+      std::snprintf(buf, sizeof(buf), "\n    report sig %d slot %u pos %u %s PW %d MD %d Cpre %u "
+                    "CUW %u", r.fields.sig, r.fields.slot, r.fields.pos,
+                    ending_name(r.fields.ending), r.fields.pw, r.fields.md, r.fields.cpre,
+                    r.fields.cuw);
+      out.text += buf;
+    }
+  }
+  return out;
+}
+
+// The cases of top_running_pair, then random cells, signatures and offsets at each lag
+int run_running_pairs(const PairOptions& opt) {
+  const CarrierConfig cfg = tb::operating_point();
+  std::printf("running pair: N_W %d, M %d, R %d, N_MD %d, 5.12 Mcps, NEARFAR %u, A at %.0f dB "
+              "from slot %d, B at %.0f dB at A's cell, rule 1 with %d times the CUW statistic, "
+              "%d trials a lag, %u threads\n",
+              cfg.nw(), cfg.m(), cfg.r, cfg.nmd, tb::recommended_nearfar(cfg), kRunningFirstDb,
+              kRunningFirstSlot, kRunningSecondDb, 1 << nd::cuw_ratio_shift(), opt.trials,
+              opt.threads);
+  const auto t0 = std::chrono::steady_clock::now();
+  for (const RunningCase& c : kRunningCases) {
+    const RunningTrial t = running_trial(c, 61 + uint64_t(c.lag), kRunningFirstDb,
+                                         kRunningSecondDb, true);
+    std::printf("running pair: top case %s\n", t.text.c_str());
+  }
+
+  for (int lag = 1; lag <= 5; ++lag) {
+    std::vector<RunningTrial> results(size_t(opt.trials));
+    std::atomic<int> next{0};
+    std::vector<std::thread> pool;
+    for (unsigned w = 0; w < opt.threads; ++w) {
+      pool.emplace_back([&]() {
+        for (int i = next++; i < opt.trials; i = next++) {
+          std::mt19937_64 rng(nd::mix(opt.seed, uint64_t(lag), uint64_t(i)));
+          std::uniform_real_distribution<double> unit(0.0, 1.0);
+          RunningCase c;
+          c.lag = lag;
+          c.h = 4.0 + 180.0 * unit(rng);
+          c.sig = int(rng() % nd::kNumSigs);
+          c.first_hz = opt.max_offset_hz * (2.0 * unit(rng) - 1.0);
+          c.second_hz = opt.max_offset_hz * (2.0 * unit(rng) - 1.0);
+          results[size_t(i)] =
+              running_trial(c, nd::mix(opt.seed, uint64_t(lag), uint64_t(i) + 1000000),
+                            kRunningFirstDb, kRunningSecondDb, i < opt.examples);
+        }
+      });
+    }
+    for (std::thread& t : pool) t.join();
+    int both = 0;
+    int first = 0;
+    int one = 0;
+    int none = 0;
+    int others = 0;
+    std::vector<double> ratios;
+    for (const RunningTrial& t : results) {
+      both += t.both ? 1 : 0;
+      first += t.first ? 1 : 0;
+      one += t.at_cell == 1 ? 1 : 0;
+      none += t.at_cell == 0 ? 1 : 0;
+      others += t.others;
+      if (t.cuw_ratio > 0) ratios.push_back(t.cuw_ratio);
+      if (!t.text.empty()) std::printf("  %s\n", t.text.c_str());
+    }
+    std::sort(ratios.begin(), ratios.end());
+    std::printf("running pair: lag %d, %d trials: a report for each terminal %d, one from "
+                "before B %d, one report at the cell %d, none %d, reports elsewhere %d; CUW/Cpre "
+                "of A's word R smallest %.3f, median %.3f, largest %.3f, %.0f s\n",
+                lag, opt.trials, both, first, one, none, others,
+                ratios.empty() ? 0.0 : ratios.front(),
+                ratios.empty() ? 0.0 : ratios[ratios.size() / 2],
+                ratios.empty() ? 0.0 : ratios.back(), nd::seconds_since(t0));
+  }
+  return 0;
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
   std::setvbuf(stdout, nullptr, _IOLBF, 0);
   PairOptions opt;
   bool pairs = false;
+  bool running = false;
   int test = 2;
   int top_seed = 0;
   int carrier = -1;
@@ -909,6 +1096,10 @@ int main(int argc, char** argv) {
     std::string value;
     if (std::strcmp(argv[i], "--pairs") == 0) {
       pairs = true;
+    } else if (std::strcmp(argv[i], "--running") == 0) {
+      running = true;
+    } else if (arg_value(i, argc, argv, "--cuw-shift", value)) {
+      nd::set_cuw_ratio_shift(std::atoi(value.c_str()));
     } else if (std::strcmp(argv[i], "--third") == 0) {
       opt.third = true;
     } else if (std::strcmp(argv[i], "--single") == 0) {
@@ -944,6 +1135,7 @@ int main(int argc, char** argv) {
       return 2;
     }
   }
+  if (running) return run_running_pairs(opt);
   if (pairs && explain >= 0) return explain_trial(opt, explain);
   if (pairs) return run_pairs(opt);
   if (top_seed > 0 && carrier >= 0 && test >= 1 && test <= 4)

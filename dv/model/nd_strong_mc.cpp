@@ -72,6 +72,7 @@ struct StrongOptions {
   double sweep_step_hz = 0;     // sidelobe ratio at each offset step, 0 for the worst only
   Domain domain = Domain::kFixed;
   double float_scale = 0;       // rule units per float statistic
+  bool ratios = false;          // CUW over Cpre statistic of the word ends
 };
 
 // Float statistics in the integer units of the rules
@@ -226,6 +227,27 @@ struct FalseReport {
   std::string terminals;
 };
 
+// CUW over Cpre statistic of the word ends at a terminal's own cell (signature and within 2
+// half-chips) and elsewhere, by the terminal's word that the context's word mostly holds, and of
+// the ordinary words those whose CUW statistic passes Th_CUW
+struct WordRatios {
+  std::vector<double> own_word;
+  std::vector<double> own_word_pass;
+  std::vector<double> own_cuw;
+  std::vector<double> other_word;
+  std::vector<double> other_word_pass;
+
+  void merge(const WordRatios& o) {
+    for (auto pair : {std::make_pair(&own_word, &o.own_word),
+                      std::make_pair(&own_word_pass, &o.own_word_pass),
+                      std::make_pair(&own_cuw, &o.own_cuw),
+                      std::make_pair(&other_word, &o.other_word),
+                      std::make_pair(&other_word_pass, &o.other_word_pass)}) {
+      pair.first->insert(pair.first->end(), pair.second->begin(), pair.second->end());
+    }
+  }
+};
+
 struct VariantResult {
   std::vector<int> strong_own;
   int weak_own = 0;
@@ -242,6 +264,7 @@ struct VariantResult {
   double floor_sum = 0;   // median statistic over the estimate, jobs within a preamble
   double floor_max = 0;
   uint64_t floor_jobs = 0;
+  WordRatios ratios;
 };
 
 bool owns(const Placed& t, int sig, int h, int slot, int r) {
@@ -408,6 +431,10 @@ std::vector<VariantResult> run_trial(const StrongOptions& opt, const StudyCarrie
   std::vector<Acquisition> acq;
   for (const Setting& s : variants) acq.emplace_back(carrier, s, noise);
   std::vector<VariantResult> out(variants.size());
+  std::vector<std::vector<WordEnd>> logs(variants.size());
+  if (opt.ratios) {
+    for (size_t i = 0; i < acq.size(); ++i) acq[i].word_log = &logs[i];
+  }
   NoiseEstimator est;
   prime(est, noise);
   const NoiseParams params = noise_params();
@@ -493,6 +520,28 @@ std::vector<VariantResult> run_trial(const StrongOptions& opt, const StudyCarrie
     bool idle = true;
     for (const Acquisition& a : acq) idle = idle && a.live() == 0;
     if (idle) break;
+  }
+
+  // Sort the word ends by the terminal word that each mostly holds
+  for (size_t i = 0; i < acq.size(); ++i) {
+    for (const WordEnd& x : logs[i]) {
+      for (const Placed& p : strong) {
+        const double d = 2.0 * double(opt.nw) * double(x.slot - p.slot) + double(x.h) - p.at;
+        const long q = std::lround(d / (2.0 * double(opt.nw)));
+        if (q < 0 || q > opt.r) continue;
+        const bool own = x.sig == p.sig && std::fabs(double(x.h) - p.at) <= kOwnWindow;
+        const bool pass = x.cuw > x.th_cuw;
+        const double ratio = double(x.cuw) / double(std::max<uint32_t>(1, x.cpre));
+        WordRatios& w = out[i].ratios;
+        if (own && q == opt.r) {
+          w.own_cuw.push_back(ratio);
+        } else if (q < opt.r) {
+          (own ? w.own_word : w.other_word).push_back(ratio);
+          if (pass) (own ? w.own_word_pass : w.other_word_pass).push_back(ratio);
+        }
+        break;
+      }
+    }
   }
 
   // Sort the endings into the terminals' own reports and false reports
@@ -621,6 +670,7 @@ struct Totals {
   uint64_t floor_jobs = 0;
   double scale = 0;    // NEARFAR/4096 of the variant
   bool multi = false;
+  WordRatios word_ratios;
 
   void add(const VariantResult& v, bool strong, bool weak, bool keep, uint64_t trial) {
     ++trials;
@@ -628,6 +678,7 @@ struct Totals {
     floor_sum += v.floor_sum;
     floor_max = std::max(floor_max, v.floor_max);
     floor_jobs += v.floor_jobs;
+    word_ratios.merge(v.ratios);
     for (int n : v.strong_own) {
       if (strong && n == 0) ++strong_missed;
       if (n > 1) ++strong_twice;
@@ -720,6 +771,7 @@ struct Totals {
     floor_sum += o.floor_sum;
     floor_max = std::max(floor_max, o.floor_max);
     floor_jobs += o.floor_jobs;
+    word_ratios.merge(o.word_ratios);
     examples.insert(examples.end(), o.examples.begin(), o.examples.end());
   }
 
@@ -1017,6 +1069,10 @@ int run_strong_study(int argc, char** argv) {
       } else if (d != "fixed") {
         opt.trials = -1;
       }
+    } else if (a == "--ratios") {
+      opt.ratios = true;
+    } else if (a == "--cuw-shift" && i + 1 < argc) {
+      set_cuw_ratio_shift(std::atoi(argv[++i]));
     } else if (a == "--explain") {
       opt.explain = true;
     } else if (a == "--sweep-step" && i + 1 < argc) {
@@ -1034,7 +1090,8 @@ int run_strong_study(int argc, char** argv) {
           "             [--drop-job SLOT] [--xi-cpre X] [--xi-ver X] [--xi-cuw X] [--nmd N]\n"
           "             [--guard RATIO/WINDOW/ENDINGS]...\n"
           "             [--terminals LO HI] [--start-slots N] [--spread DB] [--explain]\n"
-          "             [--sweep-step HZ] [--domain fixed|float|clean]\n");
+          "             [--sweep-step HZ] [--domain fixed|float|clean] [--ratios]\n"
+          "             [--cuw-shift N]\n");
       return 2;
     }
   }
@@ -1095,6 +1152,10 @@ int run_strong_study(int argc, char** argv) {
               opt.drop_job < 0 ? "" : (", search job of slot " + std::to_string(opt.drop_job) +
                                        " dropped").c_str());
   if (opt.weak) std::printf("strong: weak terminal at %.1f dB on another signature\n", opt.weak_db);
+  if (cuw_ratio_shift() > 0) {
+    std::printf("strong: study option, rule 1 takes %d times the CUW statistic against Cpre\n",
+                1 << cuw_ratio_shift());
+  }
   const bool multi = opt.count_hi > 1 || opt.start_slots > 0;
   if (multi) {
     std::printf("strong: %d to %d strong terminals on distinct signatures, each starting in slot 0 "
@@ -1313,6 +1374,43 @@ int run_strong_study(int argc, char** argv) {
       if (examples[k].second.find("PTI") == std::string::npos) continue;
       std::printf("  %s\n", examples[k].second.c_str());
       ++listed;
+    }
+  }
+
+  // CUW over Cpre statistic of the word ends, for the study of rule 1
+  if (opt.ratios) {
+    std::printf("\nCUW statistic over the word's Cpre statistic at the word ends of the first "
+                "variant: words of the terminal's own cell and of other cells, all and those whose "
+                "CUW statistic passes Th_CUW, count, 99th and 99.9th percentile and largest, and "
+                "of those passing Th_CUW the smallest and the count above 1/8, 1/4 and 1/2 but "
+                "not above 1\n");
+    auto row = [](const char* name, const std::vector<double>& v) {
+      std::printf("  %-22s %8zu %9.4f %9.4f %9.4f", name, v.size(), quantile(v, 0.99),
+                  quantile(v, 0.999), quantile(v, 1.0));
+    };
+    auto added = [](const std::vector<double>& v) {
+      std::printf(" %9.4f", quantile(v, 0.0));
+      for (double k : {8.0, 4.0, 2.0}) {
+        uint64_t n = 0;
+        for (double x : v) n += x * k > 1.0 && x <= 1.0 ? 1 : 0;
+        std::printf(" %6llu", (unsigned long long)n);
+      }
+    };
+    for (size_t p = 0; p < nl; ++p) {
+      const WordRatios& w = totals[p][0].word_ratios;
+      std::printf("%s dB\n", level_text(opt.levels[p]).c_str());
+      row("own words", w.own_word);
+      std::printf("\n");
+      row("own words over Th_CUW", w.own_word_pass);
+      added(w.own_word_pass);
+      std::printf("\n");
+      row("own CUW", w.own_cuw);
+      std::printf(" smallest %.4f\n", quantile(w.own_cuw, 0.0));
+      row("other words", w.other_word);
+      std::printf("\n");
+      row("other words over Th_CUW", w.other_word_pass);
+      added(w.other_word_pass);
+      std::printf("\n");
     }
   }
 

@@ -34,9 +34,15 @@ run-model_mc_quick: $(MODEL_BUILD)/nd_mc
 # point (N_W 4096, M 256, 5.12 Mcps) from make mc-sidelobes.
 MC_THREADS ?= 3
 MC_NEARFAR ?= 71
+
+# Study option of rule 1 for the acquisition, strong-terminal and running-pair studies. A
+# CUW_SHIFT n above 0 compares 2^n times the CUW statistic with the word's Cpre statistic, which
+# is not the specified rule and not the block's.
+CUW_SHIFT ?= 0
+CUW_STUDY = $(if $(filter-out 0,$(CUW_SHIFT)),--cuw-shift $(CUW_SHIFT))
 .PHONY: mc mc-operating fa-case
 mc: $(MODEL_BUILD)/nd_mc
-	$(MODEL_BUILD)/nd_mc --threads $(MC_THREADS) --nearfar $(MC_NEARFAR)
+	$(MODEL_BUILD)/nd_mc --threads $(MC_THREADS) --nearfar $(MC_NEARFAR) $(CUW_STUDY)
 	$(MODEL_BUILD)/nd_mc --threads $(MC_THREADS) --losses
 
 # Operating point alone, the figures of the algorithm specification
@@ -99,7 +105,7 @@ mc-sidelobes-range-other: $(MODEL_BUILD)/nd_mc
 # False reports and live false contexts near one strong terminal, outside CI, at the recommended
 # NEARFAR, and the operating point's run also at NEARFAR 0 on the same trials. M 512 at 1.28 Mcps
 # is unprotected at 3 kHz, so that run takes the value for offsets up to 1/(2 M Tc), 1.25 kHz.
-STRONG_RUN = $(MODEL_BUILD)/nd_mc --strong --threads $(MC_THREADS) --r 8
+STRONG_RUN = $(MODEL_BUILD)/nd_mc --strong --threads $(MC_THREADS) --r 8 $(CUW_STUDY)
 STRONG_LEVELS := -21,-6,-1,0
 STRONG_TRIALS ?= 600
 .PHONY: mc-strong mc-strong-4096-256 mc-strong-4096-512 mc-strong-2048-128 mc-strong-weak \
@@ -306,3 +312,25 @@ mc-noise-thresholds: $(MODEL_BUILD)/nd_mc
 	    $(L4_THRESHOLDS)
 	$(THRESHOLD_RUN) --nw 1024 --m 512 --nearfar 204 --levels -19,-18,-17,-16 --trials 600 \
 	    $(L2_THRESHOLDS)
+
+# CUW statistic over the word's Cpre statistic at the word ends near one terminal, outside CI, on
+# the recommended configurations at 5.12 Mcps with the thresholds of their L, from 0 dB down to
+# the sensitivity level, and N_W 1024 with M 512, where an ordinary word passes Th_CUW
+RATIO_RUN = $(MODEL_BUILD)/nd_mc --strong --threads $(MC_THREADS) --r 8 --rate 5.12 --ratios \
+    --examples 0 --trials 600
+.PHONY: mc-cuw-ratio
+mc-cuw-ratio: $(MODEL_BUILD)/nd_mc
+	$(RATIO_RUN) --nw 4096 --m 256 --nearfar 71 --levels 0,-1,-3,-6,-21
+	$(RATIO_RUN) --nw 4096 --m 512 --nearfar 55 --levels 0,-1,-3,-6,-21 $(L8_THRESHOLDS)
+	$(RATIO_RUN) --nw 2048 --m 128 --nearfar 127 --levels 0,-1,-3,-6,-18
+	$(RATIO_RUN) --nw 1024 --m 256 --nearfar 178 --levels 0,-1,-3,-6,-17 $(L4_THRESHOLDS)
+	$(RATIO_RUN) --nw 1024 --m 512 --nearfar 204 --levels 0,-1,-3,-6,-17 $(L2_THRESHOLDS)
+
+# Terminal A at -6 dB and terminal B of the same signature at -3 dB at one cell, B starting 1 to 5
+# words after A, at the operating point, outside CI: the cases of top_running_pair and random
+# cells, signatures and offsets, at the CUW_SHIFT given
+RUNNING_TRIALS ?= 200
+.PHONY: mc-running-pair
+mc-running-pair: $(PAIR_MC)
+	$(PAIR_MC) --running --threads $(PAIR_THREADS) --trials $(RUNNING_TRIALS) --examples 0 \
+	    $(CUW_STUDY)
