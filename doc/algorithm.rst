@@ -347,9 +347,12 @@ end of each verification word w it applies these rules in order.
    (missed).
 
 The factor of rule 1 accepts a unique word that a stronger preamble of the
-same signature at its cell holds down, up to about 6 dB stronger. An ordinary
-word's CUW statistic stays below 0.11 of its Cpre statistic (``make
-mc-cuw-ratio``), so the factor still keeps such a word from ending in PTI.
+same signature at its cell holds down, up to about 6 dB stronger. On an
+ordinary word of a strong preamble (0 to -6 dB) the CUW statistic stays below
+0.11 of the Cpre statistic (``make mc-cuw-ratio``), so the factor still keeps
+such a word from ending in PTI. Near the sensitivity level an ordinary word
+passes Th_CUW only on noise, and its PTI then carries a slot inside the
+preamble.
 
 Rule 2 covers a context that was created at a cell before a preamble started
 there. With N_MD >= R - 1 such a context is never rejected as missed, and a
