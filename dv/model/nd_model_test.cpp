@@ -1866,7 +1866,7 @@ bool carrier_tomb(const Model& m, int carrier) {
 
 void test_nearfar_ending() {
   // PTI of a context at level 1000 next to a first-word context. Th_CUW of a sixteenth of the
-  // noise ends the word in PTI when its CUW statistic is above its Cpre statistic.
+  // noise ends the word in PTI when four times its CUW statistic is above its Cpre statistic.
   auto pti_bench = [](uint32_t first_word_level) {
     Bench b(95, 6, 8, 7, [](CarrierConfig& c) {
       c.nearfar = 0x100;
