@@ -280,9 +280,9 @@ Weaknesses
 
        * At a lag of 2 words B is not reported. The search jobs of slots 9 and
          10 see B above Th_search and give no candidate, because A's
-         tombstone owns the cell, and after that only B's unique word is left. The same holds at a lag of
-         1 word, and one of the two terminals was lost in this way before
-         rule 2 existed.
+         tombstone owns the cell, and after that only B's unique word is
+         left. The model study gives the same at a lag of 1 word, and one of
+         the two terminals was lost in this way before rule 2 existed.
        * A's sums hold B's words from B's start to A's word R, so A's
          frequency lies between the two offsets. At lags of 2 and 3 words it
          is 757 Hz and 675 Hz from A's offset (2,482 and 2,211 in 1/32768 of
