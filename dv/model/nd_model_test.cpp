@@ -551,21 +551,39 @@ void test_peaks() {
   check(r.released.empty() && r.dropped == 0, "no estimate, no candidates");
 }
 
+// Passing, missed and CUW words of the word-rule cases. The CUW word carries the Cpre statistics
+// of the passing word, or with cpre_passes false an on-time value of 40 that misses.
+struct RuleWords {
+  WordStats hit;
+  WordStats miss;
+  WordStats cuw;
+};
+
+RuleWords rule_words(uint32_t cuw_ontime, bool cpre_passes) {
+  RuleWords w;
+  w.hit.t_early = 50;
+  w.hit.t_ontime = 900;
+  w.hit.t_late = 60;
+  w.hit.s_ontime = Cint{800, 100};
+  w.miss.t_ontime = 50;
+  if (cpre_passes) {
+    w.cuw = w.hit;
+  } else {
+    w.cuw.t_ontime = 40;
+  }
+  w.cuw.u_early = 70;
+  w.cuw.u_ontime = cuw_ontime;
+  w.cuw.u_late = 90;
+  w.cuw.su_ontime = Cint{700, -50};
+  return w;
+}
+
 void test_controller() {
   std::printf("controller: word rules\n");
-  WordStats hit;
-  hit.t_early = 50;
-  hit.t_ontime = 900;
-  hit.t_late = 60;
-  hit.s_ontime = Cint{800, 100};
-  WordStats miss;
-  miss.t_ontime = 50;
-  WordStats cuw;
-  cuw.t_ontime = 40;
-  cuw.u_early = 70;
-  cuw.u_ontime = 800;
-  cuw.u_late = 90;
-  cuw.su_ontime = Cint{700, -50};
+  const RuleWords words = rule_words(800, false);
+  const WordStats& hit = words.hit;
+  const WordStats& miss = words.miss;
+  const WordStats& cuw = words.cuw;
 
   Context c;
   c.live = true;
@@ -1943,18 +1961,10 @@ void test_nearfar_ending() {
 
 void test_running_rule() {
   std::printf("running_rule: word rules at w = R\n");
-  WordStats hit;
-  hit.t_early = 50;
-  hit.t_ontime = 900;
-  hit.t_late = 60;
-  hit.s_ontime = Cint{800, 100};
-  WordStats miss;
-  miss.t_ontime = 50;
-  WordStats cuw = hit;
-  cuw.u_early = 70;
-  cuw.u_ontime = 1000;
-  cuw.u_late = 90;
-  cuw.su_ontime = Cint{700, -50};
+  const RuleWords words = rule_words(1000, true);
+  const WordStats& hit = words.hit;
+  const WordStats& miss = words.miss;
+  const WordStats& cuw = words.cuw;
 
   // Run words 1 to R-1 on a pass and give the last word
   auto last_word = [&](const WordStats& s, Context& c) {
