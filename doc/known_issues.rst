@@ -306,12 +306,16 @@ Weaknesses
    * - End of a stream in a search job
      - The model completes a search job a fixed number of chips after its
        samples are in (``set_search_latency``), while the block completes it
-       in cycles. When a carrier's samples stop in between, only the block
-       runs that job, and a context that it creates is rejected when
-       CTRL.ENABLE is cleared, one REJECTS more than the model. The random
-       tests extend such a stream with noise to the chip where the model
-       completes the job. The other tests that end with the shared run end
-       are not extended, and pass only while that job releases no candidate.
+       in cycles. The run end of the top-level harness extends each stream
+       with noise to the chip where the model completes that job (test plan,
+       "Run end"), once per carrier. Where the model's search latency is a
+       word or more, the added chips also bring in the next job's samples,
+       and only the block runs that job. A context that it creates is then
+       rejected when CTRL.ENABLE is cleared, one REJECTS more than the model.
+       The harness prints a line when this happens. A stream that a test
+       stops in the middle of its run is not extended, nor are the streams
+       of ``top_ring_full`` and the port tests, which have no run end, and
+       such tests pass only while that job releases no candidate.
    * - Model and races
      - The model counts its timeout in chips and does not model scheduler
        drops. It flags events within 4,000 cycles of each other whose order

@@ -305,6 +305,28 @@ Top-level checks
 Every top-level test ends with the same checks of the harness (``dv/top/tb_env.cpp``), so a new
 scenario gets them without code of its own.
 
+Run end
+~~~~~~~
+
+Most top-level tests end their run with the run end of the harness (``run_lanes`` in
+``dv/top/tb_scenario.cpp``). ``top_ring_full`` reads the ring only once at its end,
+``top_error_wrap`` and ``top_error_w_ahead`` serve the ring through their own error handler,
+and the port tests (``top_regs``, ``top_discards`` and ``top_reset``) stream only short runs of
+samples. The run end streams every carrier of the test to the end of its
+queued samples, lets the last words and reports finish for a quarter of the longest word period and
+20,000 cycles more, clears CTRL.ENABLE so that every live context ends, and runs 8,000 cycles
+before the last read of the ring.
+
+The model completes a search job its search latency after the job's samples are in, a number of
+chips that it works out from N_W, M and CAPACITY unless the test sets it
+(``set_search_latency``), while the block completes the job in cycles. A stream that stops in
+between would leave that job to the block alone. The run end therefore extends each stream once,
+as it runs out, with noise (none on a carrier streamed without noise) to the chip at which the
+model completes the latest job whose samples are in (``search_due``), at the carrier's chip
+rate. The random scenarios extend their streams in the same way within their own run, and the
+two error tests stream through the same code. What the extension leaves open is listed in
+doc/known_issues.rst.
+
 Comparison with the model
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 

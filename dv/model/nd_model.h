@@ -603,6 +603,11 @@ class Model {
   // Event timing; a search job completes this many chips after its samples are in
   void set_search_latency(int carrier, uint32_t chips);
 
+  uint32_t search_latency(int carrier) const { return carrier_[carrier].search_latency; }
+
+  // Chip at which the latest job whose samples are in completes, zero when none waits
+  uint64_t search_due(int carrier) const;
+
   // Events closer than this many cycles (counted in beats across carriers) are races.
   // Chips are converted to cycles with GlobalConfig::capacity.
   void set_race_margin(uint32_t cycles) { race_margin_ = cycles; }

@@ -86,6 +86,16 @@ void Model::set_search_latency(int carrier, uint32_t chips) {
   carrier_[carrier].latency_set = true;
 }
 
+uint64_t Model::search_due(int carrier) const {
+  const Carrier& k = carrier_[carrier];
+  const uint64_t now = k.ingress.chips();
+  uint64_t due = 0;
+  for (const PendingJob& job : k.jobs) {
+    if (job.start_chip + uint64_t(k.cfg.nw()) + kWindowChips <= now) due = job_due(carrier, job);
+  }
+  return due;
+}
+
 // Configuration
 
 void Model::set_global(const GlobalConfig& g) {

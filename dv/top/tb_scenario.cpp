@@ -79,9 +79,66 @@ void start_lanes(Env& env, std::vector<Lane>& lanes, uint32_t slots, uint64_t se
   }
 }
 
+void extend_stream_end(Env& env, int carrier, bool noise, uint64_t noise_seed) {
+  if (env.model.pending(carrier)) return;
+  const uint64_t chips = env.model.chips(carrier);
+  const uint64_t due = env.model.search_due(carrier);
+  if (due <= chips) return;
+
+  // Pace from now a stream that ran out more than a chip ago, so that the chips keep their rate
+  auto& stream = env.bench.axis.streams[carrier];
+  const uint64_t now = env.bench.now();
+  if (stream.num != 0 && stream.due(stream.next) + 2 * stream.num / stream.den < now)
+    env.bench.axis.pace(carrier, now, stream.num, stream.den / 2);
+
+  // Queue the noise
+  const nd::CarrierConfig& cfg = env.model.config(carrier);
+  nd::ChannelConfig ch;
+  ch.chip_rate = 1.28e6 * (1 << cfg.rate);
+  ch.noise_rms = kNoiseRms;
+  ch.noise = noise;
+  ch.gold_code = env.glb.gold_code;
+  ch.nw = cfg.nw();
+  ch.seed = noise_seed;
+  nd::Channel channel(ch);
+  env.bench.axis.append(carrier, to_tdata(channel.next(2 * (due - chips))));
+  info("carrier %d: stream extended by %llu chips to chip %llu, where the model completes the "
+       "search job whose samples are in",
+       carrier, static_cast<unsigned long long>(due - chips),
+       static_cast<unsigned long long>(due));
+
+  // A latency of a word or more also brings in the next job's samples
+  if (env.model.search_latency(carrier) >= static_cast<uint32_t>(cfg.nw()))
+    info("carrier %d: search latency of %u chips, so only the block completes the next job",
+         carrier, env.model.search_latency(carrier));
+}
+
+void stream_lanes(Env& env, const std::vector<Lane>& lanes, const std::function<void()>& step) {
+  std::vector<bool> ended(lanes.size(), false);
+  for (;;) {
+    for (size_t n = 0; n < lanes.size(); ++n) {
+      const int c = lanes[n].carrier;
+      if (ended[n] || env.bench.axis.streams[c].pending()) continue;
+      ended[n] = true;
+      extend_stream_end(env, c, lanes[n].noise, env.seed * 1000 + 900 + static_cast<uint64_t>(c));
+    }
+    if (env.bench.axis.idle()) return;
+    step();
+  }
+}
+
 void run_lanes(Env& env, const std::vector<Lane>& lanes, const std::function<void()>& before_stop) {
   constexpr uint64_t serve_every = 3000;
-  env.drain(serve_every);
+
+  // Stream every lane, serving the ring
+  uint64_t next_serve = env.bench.now() + serve_every;
+  stream_lanes(env, lanes, [&] {
+    env.bench.step();
+    if (env.bench.now() >= next_serve) {
+      env.ring.service();
+      next_serve = env.bench.now() + serve_every;
+    }
+  });
 
   // Let the last words and reports finish before the carriers stop
   uint64_t tail = 0;

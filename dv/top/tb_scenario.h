@@ -52,7 +52,17 @@ void recommend_nearfar(std::vector<Lane>& lanes);
 void start_lanes(Env& env, std::vector<Lane>& lanes, uint32_t slots, uint64_t seed,
                  uint32_t extra_chips = 40);
 
-// Stream every lane, let the last words and reports finish, then stop the carriers
+// Queue noise on a carrier whose samples have run out, up to the chip where the model completes
+// a search job whose samples are in. The block completes that job in cycles and the model in
+// chips, so without more chips only the block would release its candidates.
+void extend_stream_end(Env& env, int carrier, bool noise, uint64_t noise_seed);
+
+// Stream every lane to its end, extending each stream once as it runs out. step advances the
+// bench by one cycle.
+void stream_lanes(Env& env, const std::vector<Lane>& lanes, const std::function<void()>& step);
+
+// Stream every lane as stream_lanes does, let the last words and reports finish, then stop the
+// carriers
 void run_lanes(Env& env, const std::vector<Lane>& lanes,
                const std::function<void()>& before_stop = nullptr);
 

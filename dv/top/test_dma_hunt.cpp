@@ -131,8 +131,8 @@ class ErrorHandler {
     while (env_.bench.now() < end) step();
   }
 
-  void serve_stream() {
-    while (!env_.bench.axis.idle()) step();
+  void serve_stream(const std::vector<Lane>& lanes) {
+    stream_lanes(env_, lanes, [this] { step(); });
   }
 
   bool halted() const { return halted_at_ != 0; }
@@ -272,7 +272,7 @@ TB_TEST(error_wrap, 1500000) {
   ErrorHandler handler(env, 8, lanes[2].cfg);
   set_queue_latency(env, lanes);
   start_lanes(env, lanes, 10, 51);
-  handler.serve_stream();
+  handler.serve_stream(lanes);
   uint64_t tail = word_cycles(env, lanes[0].cfg) / 4 + 20000;
   handler.serve(tail);
   while (handler.halted()) handler.serve(1000);
@@ -732,7 +732,7 @@ TB_TEST(error_w_ahead, 1000000) {
   });
   ErrorHandler handler(env, 14, lanes[2].cfg);
   start_lanes(env, lanes, 7, 65);
-  handler.serve_stream();
+  handler.serve_stream(lanes);
   handler.serve(word_cycles(env, lanes[0].cfg) / 4 + 20000);
   while (handler.halted()) handler.serve(1000);
   env.set_ctrl(false, true);

@@ -17,7 +17,6 @@ using namespace tb;
 namespace {
 
 constexpr const char* kLimitsFile = "dv/tests/cases/false_alarm_limits.txt";
-constexpr uint64_t kServeEvery = 3000;
 constexpr uint64_t kNoiseSeed = 29;
 
 struct RunShape {
@@ -175,12 +174,7 @@ TB_TEST(false_alarm, 2500000) {
   start_lanes(env, lanes, static_cast<uint32_t>(shape.slots), kNoiseSeed);
 
   // Stream the noise, let the last search finish, then stop so that every context ends
-  env.drain(kServeEvery);
-  env.run(word_cycles(env, lanes[0].cfg) / 4 + 20000, kServeEvery);
-  env.set_ctrl(false, true);
-  env.run(8000, kServeEvery);
-  env.ring.service();
-  info("traffic done");
+  run_lanes(env, lanes);
 
   // Count each carrier's candidates from its counters, then check each threshold
   std::vector<uint32_t> seen(static_cast<size_t>(shape.carriers), 0);

@@ -79,49 +79,20 @@ void run_random(Env& env, uint64_t seed) {
   uint64_t next_serve = env.bench.now() + 3000;
   uint64_t next_read = env.bench.now() + 20000;
 
-  // Extend a stream that would stop after a job's samples are in but before the model completes
-  // that job. The block completes it in cycles and the model in chips, so without more chips
-  // only the block would release its candidates.
+  // Extend each stream once as it runs out, after its planned actions
   std::vector<bool> end_checked(carriers.size(), false);
-  auto extend_end = [&](const ScenarioCarrier& k) {
-    const int c = k.number;
-    const nd::Model::Restart& last = env.model.restarts[c].back();
-    if (!last.running) return;
-    const nd::CarrierConfig& cfg = env.model.config(c);
-    const uint64_t nw = static_cast<uint64_t>(cfg.nw());
-    const uint64_t chips = (env.bench.axis.streams[c].tdata.size() - last.beat) / 2;
-    const uint64_t first_in = cfg.window_offset + nw + 96;
-    if (chips < first_in) return;
-    const uint64_t samples_in = first_in + (chips - first_in) / nw * nw;
-    const uint64_t per_chip = std::max<uint64_t>(1, capacity >> cfg.rate);
-    const uint64_t passes = cfg.m() == 128 ? 6 : 4;
-    const uint64_t due = samples_in + (passes * (nw + 25) + per_chip - 1) / per_chip;
-    if (chips >= due) return;
-    nd::ChannelConfig ch;
-    ch.chip_rate = 1.28e6 * (1 << cfg.rate);
-    ch.noise_rms = kNoiseRms;
-    ch.gold_code = env.glb.gold_code;
-    ch.nw = cfg.nw();
-    ch.seed = seed * 1000 + static_cast<uint64_t>(c) * 10 + 5;
-    nd::Channel channel(ch);
-    env.bench.axis.append(c, to_tdata(channel.next(2 * (due - chips))));
-    info("carrier %d: stream extended by %llu chips of noise to chip %llu, where the model "
-         "completes the job whose samples are in at chip %llu",
-         c, static_cast<unsigned long long>(due - chips), static_cast<unsigned long long>(due),
-         static_cast<unsigned long long>(samples_in));
-  };
 
   while (!env.bench.axis.idle()) {
     env.bench.step();
     for (size_t n = 0; n < carriers.size(); ++n) {
       const int c = carriers[n].number;
-      if (end_checked[n] || env.model.pending(c) || !env.bench.axis.streams[c].pending()) continue;
+      if (end_checked[n] || env.bench.axis.streams[c].pending()) continue;
       bool settled = true;
       for (const Action& a : actions)
         if (!a.done && (a.carrier == c || a.kind == Action::kGoldCode)) settled = false;
       if (!settled) continue;
       end_checked[n] = true;
-      extend_end(carriers[n]);
+      extend_stream_end(env, c, true, seed * 1000 + static_cast<uint64_t>(c) * 10 + 5);
     }
     for (Action& a : actions) {
       if (a.done || env.bench.axis.streams[a.carrier].next < a.beat) continue;
