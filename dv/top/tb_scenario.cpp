@@ -192,6 +192,12 @@ void check_truth(Env& env, const std::vector<Truth>& truth) {
   }
 }
 
+void finish(Env& env, const std::vector<Truth>& truth) {
+  env.compare_reports();
+  env.check_counters();
+  check_truth(env, truth);
+}
+
 Latency measure_latency(Env& env, const std::vector<Lane>& lanes, uint64_t limit) {
   Latency result;
   double sum = 0;

@@ -75,6 +75,9 @@ uint64_t word_cycles(const Env& env, const nd::CarrierConfig& cfg);
 // Check the reports seen against the terminals' truth
 void check_truth(Env& env, const std::vector<Truth>& truth);
 
+// Compare the reports and counters with the model, then the reports with the terminals' truth
+void finish(Env& env, const std::vector<Truth>& truth);
+
 // Report latency from the last needed chip of the final word to the BRESP
 struct Latency {
   uint64_t worst = 0;

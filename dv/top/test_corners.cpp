@@ -16,12 +16,6 @@ double freq_edge(const nd::CarrierConfig& cfg) {
   return 1.28e6 * (1 << cfg.rate) / (2.0 * cfg.m());
 }
 
-void finish(Env& env, const std::vector<Truth>& truth) {
-  env.compare_reports();
-  env.check_counters();
-  check_truth(env, truth);
-}
-
 // Report of a carrier and signature, or null
 const SeenReport* find_report(Env& env, int carrier, int sig) {
   for (const SeenReport& s : env.ring.seen) {

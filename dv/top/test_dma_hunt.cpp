@@ -18,12 +18,6 @@ namespace {
 constexpr double kLevel = -6.0;
 const std::vector<uint32_t> kCapacities = {48, 56, 64, 72, 80, 88, 96, 112, 128, 166, 332};
 
-void finish(Env& env, const std::vector<Truth>& truth) {
-  env.compare_reports();
-  env.check_counters();
-  check_truth(env, truth);
-}
-
 // Commit through the registers without the write to ERROR that Env::commit makes first
 uint32_t commit_keep_error(Env& env, int carrier, const nd::CarrierConfig& config) {
   uint32_t cfg3 = env.cfg3_value(carrier, config);

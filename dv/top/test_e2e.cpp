@@ -15,12 +15,6 @@ namespace {
 
 constexpr uint64_t kLatencyLimit = 4250;  // 10 us at 425 MHz
 
-void finish(Env& env, const std::vector<Truth>& truth) {
-  env.compare_reports();
-  env.check_counters();
-  check_truth(env, truth);
-}
-
 }  // namespace
 
 TB_TEST(single, 1500000) {
