@@ -18,12 +18,6 @@ namespace {
 constexpr double kLevel = -6.0;
 const std::vector<uint32_t> kCapacities = {48, 56, 64, 72, 80, 88, 96, 112, 128, 166, 332};
 
-void finish(Env& env, const std::vector<Truth>& truth) {
-  env.compare_reports();
-  env.check_counters();
-  check_truth(env, truth);
-}
-
 // Commit through the registers without the write to ERROR that Env::commit makes first
 uint32_t commit_keep_error(Env& env, int carrier, const nd::CarrierConfig& config) {
   uint32_t cfg3 = env.cfg3_value(carrier, config);
@@ -131,8 +125,8 @@ class ErrorHandler {
     while (env_.bench.now() < end) step();
   }
 
-  void serve_stream() {
-    while (!env_.bench.axis.idle()) step();
+  void serve_stream(const std::vector<Lane>& lanes) {
+    stream_lanes(env_, lanes, [this] { step(); });
   }
 
   bool halted() const { return halted_at_ != 0; }
@@ -272,7 +266,7 @@ TB_TEST(error_wrap, 1500000) {
   ErrorHandler handler(env, 8, lanes[2].cfg);
   set_queue_latency(env, lanes);
   start_lanes(env, lanes, 10, 51);
-  handler.serve_stream();
+  handler.serve_stream(lanes);
   uint64_t tail = word_cycles(env, lanes[0].cfg) / 4 + 20000;
   handler.serve(tail);
   while (handler.halted()) handler.serve(1000);
@@ -732,7 +726,7 @@ TB_TEST(error_w_ahead, 1000000) {
   });
   ErrorHandler handler(env, 14, lanes[2].cfg);
   start_lanes(env, lanes, 7, 65);
-  handler.serve_stream();
+  handler.serve_stream(lanes);
   handler.serve(word_cycles(env, lanes[0].cfg) / 4 + 20000);
   while (handler.halted()) handler.serve(1000);
   env.set_ctrl(false, true);
