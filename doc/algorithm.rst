@@ -337,22 +337,14 @@ A released candidate takes the lowest-numbered free context. The context
 records the carrier, signature, h, slot k, pos, and ``PW = 1, MD = 0``. At the
 end of each verification word w it applies these rules in order.
 
-1. If the CUW statistic > Th_CUW and four times the CUW statistic > the
-   word's Cpre statistic, the context ends in PTI.
+1. If the CUW statistic > Th_CUW and the CUW statistic > the word's Cpre
+   statistic, the context ends in PTI.
 2. Otherwise, if w = R and the Cpre statistic > Th_Cpre, the context ends as a
    reject (running).
 3. Otherwise, if w = R, it ends in MDP.
 4. Otherwise, if the Cpre statistic > Th_ver, PW is incremented.
 5. Otherwise MD is incremented, and if MD > N_MD the context ends as a reject
    (missed).
-
-The factor of rule 1 accepts a unique word that a stronger preamble of the
-same signature at its cell holds down, up to about 6 dB stronger. On an
-ordinary word of a strong preamble (0 to -6 dB) the CUW statistic stays below
-0.11 of the Cpre statistic (``make mc-cuw-ratio``), so the factor still keeps
-such a word from ending in PTI. Near the sensitivity level an ordinary word
-passes Th_CUW only on noise, and its PTI then carries a slot inside the
-preamble.
 
 Rule 2 covers a context that was created at a cell before a preamble started
 there. With N_MD >= R - 1 such a context is never rejected as missed, and a

@@ -454,18 +454,10 @@ point.
        requirements list two terminals of one signature less than a segment
        apart as a corner case.
      - Low
-     - The fix of case 1 does not help, because B passes Th_Cpre. Rule 1
-       was changed later to compare four times the CUW statistic with the
-       Cpre statistic. A's word R, at 0.39 to 0.64 of its Cpre statistic,
-       then ends A in PTI, and B is reported from a later search at lags of
-       3 to 5 words. With B starting 1 or 2 words after A, B's remaining
-       words fall inside A's tombstone and only A is reported, as before
-       rule 2. A's report carries a frequency pulled toward B's, beyond the
-       top-level tolerance at lags of 2 and 3.
-     - ``make mc-running-pair``, ``model_cuw_rule``,
-       ``controller_cuw_ratio`` and ``top_running_pair``, which gives two
-       reports at lags of 3 and 4 and fails at a lag of 2 and on A's
-       frequency (doc/known_issues.rst)
+     - None. The fix of case 1 does not help, because B passes Th_Cpre.
+       With B starting 1 or 2 words after A, one of the two was lost before
+       the change as well.
+     - ``top_running_pair``, which fails (doc/known_issues.rst)
    * - 3
      - A running reject at word R and the ownership check of a candidate at
        the same position, from the search job of the same slot, in one cycle.

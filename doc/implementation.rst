@@ -943,9 +943,7 @@ counts give. The five word stages carry the word, the context records and the
 thresholds at full width whatever the counts, and hold 13,565 of the cells
 (split by scripts/unit_split.py). With 16 carriers the unit had 40,788 cells at 2
 contexts and 2 tombstones, and at ``CONTEXTS 4 TOMBSTONES 4 CARRIERS 4`` it has
-40,633. Controller rule 1 has since compared four times the CUW statistic with
-the Cpre statistic, which widens its compare from 32 to 34 bits in the same
-stage. The unit has not been synthesized again since that change.
+40,633.
 
 nd_sample_mem is laid out at 12 of its 33 ring banks (``BANKS``). The
 global-word add, the arbiter, the registered bank decode and the bank

@@ -15,11 +15,8 @@ Failing tests and surviving mutants
    * - Item
      - Reason
    * - ``top_running_pair``
-     - Of two terminals of one signature at one cell, both are reported
-       when the second starts 3 or 4 words after the first. When it starts 2
-       words after, it is never reported. The first terminal's report on the
-       carriers with lags of 2 and 3 words carries a frequency outside the
-       test's tolerance. The block and the model agree. The causes are the
+     - The first of two terminals of one signature at one cell goes
+       unreported, in the block and in the model alike. The cause is the
        weakness "Running reject and a second terminal at one cell" below.
    * - Two mutants waived
      - m23 (the reset value of a peak job's quiet flag, which is cleared at
@@ -263,52 +260,32 @@ Weaknesses
        to 7, and the false MDP of ``top_random_2`` at TOP_SEED=13 is of this
        kind (PW 2, MD 3).
    * - Running reject and a second terminal at one cell
-     - When terminal B of the same signature starts at the cell of terminal
-       A a few words after A and is stronger, A's word R holds A's CUW and a
-       word of B. Its CUW statistic is then 0.39 to 0.64 of its Cpre
-       statistic (``make mc-running-pair``, dv/model/README.rst, "Rule 1 with
-       a ratio"). Rule 1 once compared the CUW statistic itself with the Cpre
-       statistic, so rule 2 ended A's context running and A went unreported
-       (doc/design_review.rst, "Review of the running reject"). Rule 1 now
-       takes four times the CUW statistic, and A ends in PTI.
+     - Controller rule 2 ends a context as a running reject when its word R
+       passes Th_Cpre without the CUW rule. Two terminals of one signature at
+       one cell, the second starting about three words after the first and
+       at least as strong, give one report where they gave two before the
+       rule, because the second terminal's word ends the first one's context
+       running (doc/design_review.rst, "Review of the running reject").
        ``top_running_pair`` (``make run-top_running_pair``) places such a pair
-       on three carriers at the operating point, with A at -6 dB from slot 1
-       and B at -3 dB starting 2, 3 and 4 words after it. On every carrier A
-       is reported in PTI from slot 1, and at lags of 3 and 4 words B is
-       reported from slot 11. Two faults remain, in the block and the model
-       alike.
-
-       * At a lag of 2 words B is not reported. The search jobs of slots 9 and
-         10 see B above Th_search and give no candidate, because A's
-         tombstone owns the cell, and after that only B's unique word is
-         left. The model study gives the same at a lag of 1 word, and one of
-         the two terminals was lost in this way before rule 2 existed.
-       * A's sums hold B's words from B's start to A's word R, so A's
-         frequency lies between the two offsets. At lags of 2 and 3 words it
-         is 757 Hz and 675 Hz from A's offset (2,482 and 2,211 in 1/32768 of
-         1/(2 M Tc)), over the top-level tolerance of 610 Hz (2,000), and at
-         a lag of 4 it stays within that tolerance. The model study counted a
-         report by its signature, position and slot, and measured no
-         frequency.
-
-       The model study reports both terminals at lags of 3 to 5 words in
-       every trial with the factor 4. It leaves every figure of ``make mc``
-       unchanged and changes one ending or one miss in the strong-terminal
-       runs that were repeated with it.
+       on three carriers at the operating point, with terminal A at -6 dB and
+       terminal B at -3 dB starting 2, 3 and 4 words after it. On each carrier
+       the CUW statistic of A's word R, which holds A's CUW and a word of B,
+       is about half its Cpre statistic, so A's context ends running and the
+       only report is B's PTI from slot 9. The block and the model agree, and the test fails
+       because A is not reported. In a model study (``make mc-running-pair``,
+       dv/model/README.rst, "Rule 1 with a ratio"), rule 1 with four times
+       the CUW statistic against the Cpre statistic reports both terminals at
+       lags of 3 to 5 words in every trial. It leaves every figure of ``make
+       mc`` unchanged and changes one ending or one miss in the strong-terminal
+       runs that were repeated. At a lag of 2 it reports A alone, because B's
+       remaining words fall inside A's tombstone, so the first carrier of
+       the test gives one report under that rule as well.
    * - Studies run with the first form of rule 2
      - Controller rule 2 was first specified with Th_ver. Every study of
        dv/model/tests.mk whose figures the documents give has been run again
        with Th_Cpre except ``make mc-operating`` and ``make
        mc-same-sig-case``. Figures still quoted from the Th_ver runs are
        given beside the new ones for comparison and say so.
-   * - Studies run with the earlier rule 1
-     - The figures of the model studies in the documents were measured while
-       rule 1 compared the CUW statistic itself with the Cpre statistic.
-       With four times the CUW statistic, ``make mc`` printed the same output
-       for all 144 settings, and the repeated strong-terminal runs gave the
-       same false reports, misses and live contexts except one ending and one
-       miss (dv/model/README.rst, "Rule 1 with a ratio"). The other studies
-       have not been run again with the factor.
    * - Random seeds outside ``make test``
      - Of 27 runs of the random top-level tests at TOP_SEED 20 to 27, 19
        passed. random_2 at 25, random_3 at 24 and 26 and the second error of

@@ -149,7 +149,8 @@ exists in its area's ``tests.mk``.
    * - Running reject at word R (controller rule 2), and a context created before a preamble
        at its cell
      - ``model_running_rule``, ``controller_running``, ``top_late_start``, ``top_running_pair``
-       (a second terminal at a real preamble's cell, a known failure)
+       (a real preamble's context ended running by a second terminal at its cell, a known
+       failure)
    * - Displacement of a context that missed a word and never passed one
      - ``controller_displace``, ``controller_displace_wait``, ``controller_displace_guard``,
        ``controller_displace_race``, ``controller_displace_restart``, ``controller_random``,
@@ -229,8 +230,7 @@ exists in its area's ``tests.mk``.
        ``model_search_race``, ``model_nearfar_block``, ``model_nearfar_off``,
        ``model_nearfar_ending``, ``controller_nearfar_192``, ``controller_nearfar_new``, ``controller_nearfar_old``,
        ``controller_nearfar_first``, ``controller_nearfar_off``, ``controller_nearfar_miss``,
-       ``controller_nearfar_ending``, ``controller_cuw_cpre``, ``controller_cuw_ratio``,
-       ``controller_live_cpre``,
+       ``controller_nearfar_ending``, ``controller_cuw_cpre``, ``controller_live_cpre``,
        ``controller_random_nearfar``,
        ``peak_near_prev``, ``peak_near_live``, ``peak_near_off``, ``peak_near_restart``,
        ``peak_near_drop``, ``back_regs_nearfar``, ``top_nearfar_strong``, ``top_nearfar_edge``,
@@ -295,7 +295,7 @@ Corner cases
    * - A preamble that starts at the cell of a context created before it, with N_MD >= R - 1
      - ``top_late_start``
    * - A second terminal of one signature that starts at a terminal's cell 2 to 4 words after it
-     - ``top_running_pair`` (a known failure), ``controller_cuw_ratio``
+     - ``top_running_pair`` (a known failure)
    * - All 64 contexts live on carriers at 5.12 Mcps with N_W 1024 at CAPACITY 166, and restarts
        with blocks waiting
      - ``top_verify_load``, ``top_verify_load_aligned`` and ``top_verify_load_commit`` (both
@@ -717,13 +717,10 @@ no report from slot 1, REJECTS of at least 1, DETECTS 1 and MDPS 0, all equal to
 one cell in slot 1, and terminal B of the same signature starts at that cell 2, 3 or 4 words
 later at -3 dB. B's offset lies 1,250 Hz from A's, one turn a word period, so that the cross
 terms of the two cancel in the DPDI sum of a word. Both terminals are expected by the
-exactly-once rule above, so the test expects two reports at the cell on each carrier. A's word
-R holds B's word as well, and its CUW statistic is about half its Cpre statistic, so by
-controller rule 1 A's context ends in PTI and A is reported from slot 1. At lags of 3 and 4 B
-is reported from slot 11. At a lag of 2 B's remaining words fall inside A's tombstone and B is
-not reported, and at lags of 2 and 3 A's frequency lies outside the tolerance, because A's
-sums hold B's words. The test fails for these reasons (doc/known_issues.rst), and its reports
-must still equal the model's.
+exactly-once rule above, so the test expects two reports at the cell on each carrier. By
+controller rule 2 A's context ends as a running reject at its word R, where B's word passes
+Th_Cpre and beats A's CUW, and the only report is B's PTI from slot 9. The test fails for that
+reason (doc/known_issues.rst), and its reports must still equal the model's.
 
 ``top_verify_load`` runs nine carriers at 5.12 Mcps with N_W 1024 and M 256, the most that
 admission accepts at CAPACITY 166. Carrier 2 takes the configuration of the known case of
@@ -929,12 +926,8 @@ first-word context and an MDP ending below a context with a completed word into 
 rejects (REJECTS, no report, no tombstone), keeps both endings at a level equal to the near-far
 value and with NEARFAR 0, and checks that the comparison ends neither neighbour, not even one
 below the ending context's own near-far value. ``model_cuw_rule`` and ``controller_cuw_cpre``
-check that an ordinary word whose CUW statistic passes Th_CUW, but not a quarter of its Cpre
-statistic, gives no PTI. ``controller_cuw_ratio`` ends a context in PTI on a unique word held
-between a quarter of its Cpre statistic and the Cpre statistic, and on one just above a
-quarter, in an early word and at word R. Words at a quarter and one LSB below it pass rule 4,
-or end as running rejects at word R, and a CUW statistic of 0x4000_0001 against a Cpre
-statistic of 0xF000_0000 ends in PTI, which needs the 34-bit product.
+check that an ordinary word whose CUW statistic passes Th_CUW, but is not above its Cpre
+statistic, gives no PTI.
 ``model_nearfar_off`` runs a strong and a weak terminal 90 half-chips apart with NEARFAR 0, where
 Th_search equals Th_Cpre and both terminals end in PTI as before the change, and with NEARFAR
 0x400, where the weak one ends near-far. The ``controller_nearfar_*`` tests check the

@@ -312,23 +312,11 @@ module tb_controller;
       s.t_ontime = STAT_W'(1500 + rnd(100));
       s.u_ontime = STAT_W'(5000 + rnd(100));
     end else if (code == "U") begin
-      s.t_ontime = STAT_W'(24000 + rnd(100));
-      s.u_ontime = STAT_W'(5000 + rnd(100));
-    end else if (code == "E") begin
-      s.t_ontime = 32'd24000;
-      s.u_ontime = 32'd6000;
-    end else if (code == "D") begin
-      s.t_ontime = 32'd24001;
-      s.u_ontime = 32'd6000;
-    end else if (code == "A") begin
-      s.t_ontime = 32'd23999;
-      s.u_ontime = 32'd6000;
-    end else if (code == "H") begin
       s.t_ontime = STAT_W'(8000 + rnd(100));
       s.u_ontime = STAT_W'(5000 + rnd(100));
-    end else if (code == "O") begin
-      s.t_ontime = 32'hF000_0000;
-      s.u_ontime = 32'h4000_0001;
+    end else if (code == "E") begin
+      s.t_ontime = 32'd6000;
+      s.u_ontime = 32'd6000;
     end
     s.s_re  = DPDI_W'(rnd(1 << 28) - (1 << 27));
     s.s_im  = DPDI_W'(rnd(1 << 28) - (1 << 27));
@@ -531,7 +519,7 @@ module tb_controller;
     end
 
     // Find a PTI ending, or a running reject on a last word that passes Th_Cpre
-    pti = cuw > TH_CUW && 4 * cuw > cpre;
+    pti = cuw > TH_CUW && cuw > cpre;
     running = !pti && w == m[c].r && cpre > longint'(thr[m[c].carrier].cpre);
 
     // Turn a PTI or MDP ending into a near-far reject on the level before this word

@@ -513,8 +513,8 @@ task automatic run_test();
       if (turned != 4) fail($sformatf("%0d endings turned near-far, the case needs 4", turned));
     end
     "cuw_cpre": begin
-      // Ordinary words whose CUW statistic passes Th_CUW but not a quarter of the Cpre
-      // statistic, below it (U) and equal to it (E), pass rule 4 and the context goes on
+      // Ordinary words whose CUW statistic passes Th_CUW but does not beat the Cpre statistic,
+      // above it (U) and equal to it (E), pass rule 4 and the context goes on
       push_cand(0, 3, 40, 1, "PUPEPPPC");
       drain();
       expect_counts(1, 0, 0, 0);
@@ -528,9 +528,9 @@ task automatic run_test();
     end
     "running": begin
       // Last words that pass Th_Cpre without the CUW test end as running rejects, on carrier 0
-      // with a plain word and on carrier 3 with a CUW statistic above Th_CUW but below a quarter
-      // of the Cpre statistic. A last word that fails Th_ver ends in MDP (carrier 1), and one
-      // that passes both tests ends in PTI (carrier 2).
+      // with a plain word and on carrier 3 with a CUW statistic above Th_CUW but below the Cpre
+      // statistic. A last word that fails Th_ver ends in MDP (carrier 1), and one that passes
+      // both tests ends in PTI (carrier 2).
       push_cand(0, 3, 40, 1, "PPPPPPPP");
       push_cand(1, 3, 40, 1, "PPPPPPPM");
       push_cand(2, 3, 40, 1, "PPPPPPPB");
@@ -554,28 +554,6 @@ task automatic run_test();
       if (turned != 0) fail($sformatf("%0d endings turned near-far, the case needs none", turned));
       if (suppressed != 2) fail($sformatf("%0d probes suppressed, the case needs 2", suppressed));
       if (reports != 6) fail($sformatf("%0d reports, the case needs 6", reports));
-    end
-    "cuw_ratio": begin
-      // Unique words held down by a stronger word, with a CUW statistic between a quarter of
-      // the Cpre statistic and the Cpre statistic, end in PTI (H on carrier 0, A just above a
-      // quarter on carrier 1, H as the last word on carrier 2)
-      push_cand(0, 3, 40, 1, "PPH");
-      push_cand(1, 3, 40, 1, "PPPA");
-      push_cand(2, 3, 40, 1, "PPPPPPPH");
-
-      // Words at a quarter (E) or just below it (D) pass rule 4 on carrier 3, and end the
-      // context as running rejects as its last word on carriers 4 and 5
-      push_cand(3, 3, 40, 1, "PEDPPPPC");
-      push_cand(4, 3, 40, 1, "PPPPPPPE");
-      push_cand(5, 3, 40, 1, "PPPPPPPD");
-
-      // Four times a CUW statistic of 0x4000_0001 needs 34 bits to beat a Cpre statistic of
-      // 0xF000_0000 on carrier 6
-      push_cand(6, 3, 40, 1, "PPO");
-      drain();
-      expect_counts(5, 0, 2, 0);
-      expect_reason(REASON_RUNNING, 2);
-      if (turned != 0) fail($sformatf("%0d endings turned near-far, the case needs none", turned));
     end
     "live_cpre": begin
       // Create, pass, miss, end and restart contexts on several carriers, and follow the

@@ -11,7 +11,7 @@ CONTROLLER_TESTS := pti mdp reject nmd0 cuw_md late_find same_sig collision side
     kill_dup kill_timeout kill_reconfig all_busy displace displace_wait displace_guard \
     displace_race displace_restart reset \
     nearfar_192 nearfar_new nearfar_old nearfar_first nearfar_off nearfar_miss nearfar_ending \
-    cuw_cpre cuw_ratio live_cpre running \
+    cuw_cpre live_cpre running \
     random random_nearfar
 
 TESTS += $(addprefix controller_,$(CONTROLLER_TESTS))

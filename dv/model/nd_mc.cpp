@@ -831,7 +831,7 @@ int main(int argc, char** argv) {
               "threads, seed %llu\n",
               xi_text(kExclusion).c_str(), kSidelobe, kNoiseShift, operating_setting.nearfar,
               kNumSettings, opt.threads, (unsigned long long)opt.seed);
-  if (cuw_ratio_shift() != kCuwShift) {
+  if (cuw_ratio_shift() > 0) {
     std::printf("mc: study option, rule 1 takes %d times the CUW statistic against Cpre\n",
                 1 << cuw_ratio_shift());
   }

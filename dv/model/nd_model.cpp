@@ -693,7 +693,7 @@ ReportFields unpack_report(const std::array<uint32_t, 8>& w) {
 // Controller rules
 
 namespace {
-int cuw_shift = kCuwShift;
+int cuw_shift = 0;
 }  // namespace
 
 void set_cuw_ratio_shift(int shift) { cuw_shift = shift; }
@@ -719,9 +719,8 @@ WordDecision apply_word_rules(Context& c, int w, const WordStats& s, uint32_t th
     c.acc_im = wrap36(c.acc_im + sum.im);
   };
 
-  // An ordinary word of a strong preamble can pass Th_CUW on the CUW code, so PTI also needs four
-  // times the CUW statistic above the word's own Cpre statistic. A stronger preamble of the same
-  // signature at the cell can hold the unique word down to half its Cpre statistic.
+  // An ordinary word of a strong preamble can pass Th_CUW on the CUW code, so PTI also needs the
+  // CUW statistic above the word's own Cpre statistic
   if (cuw > th_cuw && (uint64_t(cuw) << cuw_shift) > cpre) {
     add(s.u_early, s.u_ontime, s.u_late, s.su_ontime);
     d.ended = true;

@@ -384,10 +384,9 @@ WordDecision apply_word_rules(Context& c, int w, const WordStats& s, uint32_t th
                               uint32_t th_cuw, uint32_t th_cpre, uint8_t sidelobe,
                               uint16_t nearfar = 0);
 
-// Rule 1 takes 2^n times the CUW statistic against the word's Cpre statistic, with n = kCuwShift
-// as specified. Another n is a study option, never set by a test that compares with the block.
-// Set it before any thread starts.
-constexpr int kCuwShift = 2;
+// Study option of rule 1, never set by a test. At shift n > 0 rule 1 takes the CUW statistic
+// times 2^n against the word's Cpre statistic instead of the CUW statistic itself. Set it before
+// any thread starts.
 void set_cuw_ratio_shift(int shift);
 int cuw_ratio_shift();
 

@@ -1508,7 +1508,7 @@ void test_nearfar_rules() {
 }
 
 void test_cuw_rule() {
-  std::printf("cuw_rule: CUW statistic above Th_CUW but not above a quarter of the word's Cpre\n");
+  std::printf("cuw_rule: CUW statistic above Th_CUW but below the word's Cpre\n");
   Context c;
   c.live = true;
   c.r = 8;
@@ -1516,44 +1516,33 @@ void test_cuw_rule() {
   set_cpre_level(c, 700, 0x100);
   WordStats w;
   w.t_ontime = 900;
-  w.u_ontime = 220;
-  WordDecision d = apply_word_rules(c, 1, w, 300, 200, 300, 0x40, 0x100);
-  check(!d.ended && d.passed && c.pw == 2, "4 * 220 below Cpre 900 passes rule 4, no PTI");
+  w.u_ontime = 500;
+  WordDecision d = apply_word_rules(c, 1, w, 300, 300, 300, 0x40, 0x100);
+  check(!d.ended && d.passed && c.pw == 2, "ordinary word passes rule 4, no PTI");
   check(c.live_cpre == 900 && c.near_cpre == 56, "level 900, scaled (256 * 900) >> 12 = 56");
-  w.u_ontime = 225;
-  d = apply_word_rules(c, 2, w, 300, 200, 300, 0x40, 0x100);
-  check(!d.ended && d.passed && c.pw == 3, "4 * 225 equal to Cpre 900 is no PTI");
-  w.t_ontime = 700;
-  w.u_ontime = 200;
-  d = apply_word_rules(c, 3, w, 300, 200, 300, 0x40, 0x100);
-  check(!d.ended && d.passed && c.pw == 4, "CUW at Th_CUW is no PTI");
-  Context held = c;
-  w.t_ontime = 900;
-  w.u_ontime = 226;
-  d = apply_word_rules(c, 4, w, 300, 200, 300, 0x40, 0x100);
-  check(d.ended && d.ending == Ending::kPti, "4 * 226 above Cpre 900 ends in PTI");
-  check(c.cuw_level == 226 && c.pw == 4, "PTI keeps PW");
-  w.t_ontime = 0xf0000000u;
-  w.u_ontime = 0x40000001u;
-  d = apply_word_rules(held, 4, w, 300, 200, 300, 0x40, 0x100);
-  check(d.ended && d.ending == Ending::kPti, "4 * 0x40000001 above Cpre 0xf0000000, no wrap");
+  w.u_ontime = 900;
+  d = apply_word_rules(c, 2, w, 300, 300, 300, 0x40, 0x100);
+  check(!d.ended && d.passed && c.pw == 3, "CUW equal to Cpre is no PTI");
+  w.u_ontime = 901;
+  d = apply_word_rules(c, 3, w, 300, 300, 300, 0x40, 0x100);
+  check(d.ended && d.ending == Ending::kPti, "CUW above both ends in PTI");
+  check(c.cuw_level == 901 && c.pw == 3, "PTI keeps PW");
 
-  std::printf("cuw_rule: study option, the CUW statistic itself against Cpre\n");
-  set_cuw_ratio_shift(0);
+  std::printf("cuw_rule: study option, four times the CUW statistic against Cpre\n");
+  set_cuw_ratio_shift(2);
   Context s = c;
   s.live = true;
-  w.t_ontime = 900;
-  w.u_ontime = 500;
-  d = apply_word_rules(s, 5, w, 300, 300, 300, 0x40, 0x100);
-  check(!d.ended && d.passed, "CUW 500 below Cpre 900 is no PTI");
-  w.u_ontime = 900;
-  d = apply_word_rules(s, 6, w, 300, 300, 300, 0x40, 0x100);
-  check(!d.ended && d.passed, "CUW equal to Cpre is no PTI");
-  w.u_ontime = 901;
-  d = apply_word_rules(s, 7, w, 300, 300, 300, 0x40, 0x100);
-  check(d.ended && d.ending == Ending::kPti, "CUW above both ends in PTI");
-  set_cuw_ratio_shift(kCuwShift);
-  check(cuw_ratio_shift() == 2, "specified rule restored");
+  w.u_ontime = 225;
+  d = apply_word_rules(s, 4, w, 300, 200, 300, 0x40, 0x100);
+  check(!d.ended && d.passed, "4 * 225 equal to Cpre 900 is no PTI");
+  w.u_ontime = 226;
+  d = apply_word_rules(s, 5, w, 300, 200, 300, 0x40, 0x100);
+  check(d.ended && d.ending == Ending::kPti, "4 * 226 above Cpre 900 ends in PTI");
+  w.u_ontime = 200;
+  d = apply_word_rules(s, 6, w, 300, 200, 300, 0x40, 0x100);
+  check(!d.ended && d.passed, "CUW at Th_CUW is no PTI");
+  set_cuw_ratio_shift(0);
+  check(cuw_ratio_shift() == 0, "specified rule restored");
 
   std::printf("cuw_rule: a missed word keeps the Cpre level\n");
   Context m;
@@ -1884,7 +1873,7 @@ bool carrier_tomb(const Model& m, int carrier) {
 
 void test_nearfar_ending() {
   // PTI of a context at level 1000 next to a first-word context. Th_CUW of a sixteenth of the
-  // noise ends the word in PTI when four times its CUW statistic is above its Cpre statistic.
+  // noise ends the word in PTI when its CUW statistic is above its Cpre statistic.
   auto pti_bench = [](uint32_t first_word_level) {
     Bench b(95, 6, 8, 7, [](CarrierConfig& c) {
       c.nearfar = 0x100;
@@ -1909,7 +1898,7 @@ void test_nearfar_ending() {
     b.print();
     const WordRecord* w = word_of(b.model, 40);
     const EndingRecord* e = ending_of(b.model, 40);
-    check(w && w->stats.cuw() > w->th_cuw && 4 * uint64_t(w->stats.cuw()) > w->stats.cpre(),
+    check(w && w->stats.cuw() > w->th_cuw && w->stats.cuw() > w->stats.cpre(),
           "the word meets rule 1");
     check(e && e->ending == Ending::kReject && e->reason == Reason::kNearFar,
           "the PTI ending becomes a near-far reject");
@@ -2036,11 +2025,9 @@ void test_running_rule() {
         "PTI at w = R stays PTI with the CUW values");
   Context under;
   WordStats below = cuw;
-  below.t_ontime = 3600;
   below.u_ontime = 900;
   d = last_word(below, under);
-  check(d.ended && d.reason == Reason::kRunning,
-        "CUW at a quarter of the word's Cpre is a running reject");
+  check(d.ended && d.reason == Reason::kRunning, "CUW equal to the word's Cpre is a running reject");
 
   // Last word on noise with Th_ver and Th_Cpre a sixteenth of the noise, a neighbour whose
   // near-far value would turn an MDP, one below the context's own near-far value and a weak one

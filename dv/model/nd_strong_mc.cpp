@@ -1152,7 +1152,7 @@ int run_strong_study(int argc, char** argv) {
               opt.drop_job < 0 ? "" : (", search job of slot " + std::to_string(opt.drop_job) +
                                        " dropped").c_str());
   if (opt.weak) std::printf("strong: weak terminal at %.1f dB on another signature\n", opt.weak_db);
-  if (cuw_ratio_shift() != kCuwShift) {
+  if (cuw_ratio_shift() > 0) {
     std::printf("strong: study option, rule 1 takes %d times the CUW statistic against Cpre\n",
                 1 << cuw_ratio_shift());
   }

@@ -35,11 +35,11 @@ run-model_mc_quick: $(MODEL_BUILD)/nd_mc
 MC_THREADS ?= 3
 MC_NEARFAR ?= 71
 
-# Rule 1 compares 2^CUW_SHIFT times the CUW statistic with the word's Cpre statistic. The
-# specified rule and the block take 2, and another value is a study option of the acquisition,
-# strong-terminal and running-pair studies (0 is the earlier rule).
-CUW_SHIFT ?= 2
-CUW_STUDY = $(if $(filter-out 2,$(CUW_SHIFT)),--cuw-shift $(CUW_SHIFT))
+# Study option of rule 1 for the acquisition, strong-terminal and running-pair studies. A
+# CUW_SHIFT n above 0 compares 2^n times the CUW statistic with the word's Cpre statistic, which
+# is not the specified rule and not the block's.
+CUW_SHIFT ?= 0
+CUW_STUDY = $(if $(filter-out 0,$(CUW_SHIFT)),--cuw-shift $(CUW_SHIFT))
 .PHONY: mc mc-operating fa-case
 mc: $(MODEL_BUILD)/nd_mc
 	$(MODEL_BUILD)/nd_mc --threads $(MC_THREADS) --nearfar $(MC_NEARFAR) $(CUW_STUDY)

@@ -55,9 +55,9 @@ void log_last_words(const Env& env, int carrier, int r) {
 
 // Expect two reports on each carrier. The requirements report each preamble, and the rule of
 // doc/test_plan.rst, "Exactly once", expects both terminals because they start words apart, not
-// within 3 chips. A's word R also holds a word of B, which keeps A's CUW statistic near half its
-// Cpre statistic, and by controller rule 1 A still ends in PTI. At a lag of 2 words B's
-// remaining words fall inside A's tombstone, so the specification gives no report of B there.
+// within 3 chips. Controller rule 2 ends A's context as a running reject at its word R, where
+// B's word passes Th_Cpre and beats A's CUW, so the specification gives one report, B's, from
+// slot 9. That slot also names A's CUW, but one report goes to one terminal only.
 TB_TEST(running_pair, 2500000) {
   setup_block(env, 16, 1);
 

@@ -77,7 +77,6 @@ module nd_ctrl_word
   /* verilator lint_on UNUSEDSIGNAL */
   logic [STAT_W-1:0] word3_cpre_r;
   logic [STAT_W-1:0] word3_cuw_r;
-  logic [STAT_W+1:0] word3_cuw_x4;
   logic [NEARFAR_W-1:0] word3_nearfar_r;
   /* verilator lint_off UNUSEDSIGNAL */
   word_stat_t word4_r;
@@ -211,13 +210,9 @@ module nd_ctrl_word
     sidelobe_r <= i_sidelobe;
   end
 
-  // Widen the CUW statistic by two bits, so that four times it cannot wrap
-  assign word3_cuw_x4 = {word3_cuw_r, 2'b00};
-
-  // Compare with the thresholds and scale for the sidelobe and near-far tests. Four times the
-  // CUW statistic must also beat the word's Cpre statistic, because an ordinary word of a strong
-  // preamble can pass Th_CUW on the CUW code, while a stronger preamble of the same signature at
-  // the cell can hold a unique word down to half its Cpre statistic.
+  // Compare with the thresholds and scale for the sidelobe and near-far tests. A CUW word must
+  // also beat its own Cpre statistic, because an ordinary word of a strong preamble can pass
+  // Th_CUW on the CUW code.
   always_ff @(posedge i_clk) begin
     word4_r           <= word3_r;
     word4_gen_r       <= word3_gen_r;
@@ -228,7 +223,7 @@ module nd_ctrl_word
     word4_cpre_r      <= word3_cpre_r;
     word4_cuw_r       <= word3_cuw_r;
     word4_scaled_r    <= STAT_W'((40'(sidelobe_r) * 40'(word3_cpre_r)) >> 8);
-    word4_cuw_pass_r  <= (word3_cuw_r > word3_thr_r.cuw) && (word3_cuw_x4 > {2'b00, word3_cpre_r});
+    word4_cuw_pass_r  <= (word3_cuw_r > word3_thr_r.cuw) && (word3_cuw_r > word3_cpre_r);
     word4_cpre_pass_r <= word3_cpre_r > word3_thr_r.ver;
     word4_running_r   <= word3_cpre_r > word3_thr_r.cpre;
     word4_last_r      <= word3_r.word == word3_static_r.r;
