@@ -275,11 +275,15 @@ Weaknesses
        because A is not reported. In a model study (``make mc-running-pair``,
        dv/model/README.rst, "Rule 1 with a ratio"), rule 1 with four times
        the CUW statistic against the Cpre statistic reports both terminals at
-       lags of 3 to 5 words in every trial. It leaves every figure of ``make
-       mc`` unchanged and changes one ending or one miss in the strong-terminal
-       runs that were repeated. At a lag of 2 it reports A alone, because B's
-       remaining words fall inside A's tombstone, so the first carrier of
-       the test gives one report under that rule as well.
+       lags of 3 to 5 words in every trial and leaves every figure of ``make
+       mc`` unchanged. At a lag of 2 it reports A alone, because B's
+       remaining words fall inside A's tombstone. It was specified and built
+       for a while and then withdrawn, because ``make mc-strong-4096-512
+       CUW_SHIFT=2`` and ``make mc-strong-4096-512-l8 CUW_SHIFT=2`` each
+       report one terminal at -21 dB twice in 600 trials, an ordinary word
+       that passed Th_CUW on noise having ended its context in PTI before a
+       neighbouring context reported the unique word. A factor applied only
+       at word R with the Cpre statistic above Th_Cpre has not been studied.
    * - Studies run with the first form of rule 2
      - Controller rule 2 was first specified with Th_ver. Every study of
        dv/model/tests.mk whose figures the documents give has been run again
