@@ -232,7 +232,7 @@ mc-guard: $(MODEL_BUILD)/nd_mc
 PAIR_MC := $(MODEL_BUILD)/nd_pair_mc
 PAIR_THREADS ?= 2
 PAIR_TRIALS ?= 2400
-PAIR_RUN = $(PAIR_MC) --pairs --threads $(PAIR_THREADS)
+PAIR_RUN = $(PAIR_MC) --pairs --threads $(PAIR_THREADS) $(CUW_STUDY)
 .PHONY: mc-same-sig-case mc-same-sig-pair mc-same-sig-context
 
 $(PAIR_MC): $(MODEL_LIB_SRCS) $(MODEL_HDRS) $(MODEL_DIR)/nd_pair_mc.cpp \
@@ -243,7 +243,7 @@ $(PAIR_MC): $(MODEL_LIB_SRCS) $(MODEL_HDRS) $(MODEL_DIR)/nd_pair_mc.cpp \
 	    $(MODEL_DIR)/nd_false_alarm_mc.cpp $(MODEL_DIR)/nd_pair_mc.cpp dv/top/tb_draw.cpp
 
 mc-same-sig-case: $(PAIR_MC)
-	$(PAIR_MC) --scenario 13 --test 2 --carrier 8
+	$(PAIR_MC) --scenario 13 --test 2 --carrier 8 $(CUW_STUDY)
 
 mc-same-sig-pair: $(PAIR_MC)
 	$(PAIR_RUN) --trials $(PAIR_TRIALS)
