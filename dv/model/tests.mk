@@ -47,19 +47,20 @@ mc: $(MODEL_BUILD)/nd_mc
 
 # Operating point alone, the figures of the algorithm specification
 mc-operating: $(MODEL_BUILD)/nd_mc
-	$(MODEL_BUILD)/nd_mc --threads $(MC_THREADS) --operating --nearfar $(MC_NEARFAR)
+	$(MODEL_BUILD)/nd_mc --threads $(MC_THREADS) --operating --nearfar $(MC_NEARFAR) \
+	    $(CUW_STUDY)
 
 # Miss rate of the operating point at high Ec/N0, outside CI
 .PHONY: mc-deep
 mc-deep: $(MODEL_BUILD)/nd_mc
 	$(MODEL_BUILD)/nd_mc --threads $(MC_THREADS) --operating --fixed --trials 30000 \
-	    --noise-slots 1200 --ec -20 -20 1 --nearfar $(MC_NEARFAR)
+	    --noise-slots 1200 --ec -20 -20 1 --nearfar $(MC_NEARFAR) $(CUW_STUDY)
 	$(MODEL_BUILD)/nd_mc --threads $(MC_THREADS) --operating --fixed --trials 30000 \
-	    --noise-slots 1200 --ec -19.5 -19.5 1 --nearfar $(MC_NEARFAR)
+	    --noise-slots 1200 --ec -19.5 -19.5 1 --nearfar $(MC_NEARFAR) $(CUW_STUDY)
 
 # Miss rate of the operating point from -18.5 to -17 dB, outside CI
 DEEP_RUN = $(MODEL_BUILD)/nd_mc --threads $(MC_THREADS) --operating --fixed --trials 30000 \
-    --noise-slots 1200 --nearfar $(MC_NEARFAR)
+    --noise-slots 1200 --nearfar $(MC_NEARFAR) $(CUW_STUDY)
 .PHONY: mc-deep-high
 mc-deep-high: $(MODEL_BUILD)/nd_mc
 	$(DEEP_RUN) --ec -18.5 -18.5 1
@@ -221,7 +222,8 @@ mc-strong-edge: $(MODEL_BUILD)/nd_mc
 STRONG_GUARDS := --guard 0x40/all/mdp --guard 0x40/all/both --guard 0x10/all/both \
     --guard 0x40/64/mdp
 mc-guard: $(MODEL_BUILD)/nd_mc
-	$(MODEL_BUILD)/nd_mc --threads $(MC_THREADS) --operating --fixed $(STRONG_GUARDS)
+	$(MODEL_BUILD)/nd_mc --threads $(MC_THREADS) --operating --fixed $(STRONG_GUARDS) \
+	    $(CUW_STUDY)
 
 # Strong terminals of one signature on an N_W 2048, M 128, R 5, N_MD 3 carrier, outside CI. The
 # case target replays carrier 8 of top_random_2 at TOP_SEED=13 in the model, as drawn and with
@@ -260,7 +262,7 @@ mc-same-sig-context: $(PAIR_MC)
 # Recommended N_MD of each R on noise alone, outside CI, with the operating point's thresholds
 # (L 16): the recommended value for about 13,500 word periods and one more for about 4,500
 # (20,000 at R 4)
-NOISE_RUN = $(MODEL_BUILD)/nd_mc --strong --threads $(MC_THREADS) --examples 0
+NOISE_RUN = $(MODEL_BUILD)/nd_mc --strong --threads $(MC_THREADS) --examples 0 $(CUW_STUDY)
 NMD_RUN = $(NOISE_RUN) --levels none --nw 4096 --m 256 --rate 5.12 --nearfar 71
 .PHONY: mc-noise-nmd
 mc-noise-nmd: $(MODEL_BUILD)/nd_mc
