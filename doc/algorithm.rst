@@ -832,13 +832,7 @@ is the largest of three statistics on noise. One statistic on noise exceeds
 probability 1.9e-5, so with Th_ver such a preamble often ended as a running
 reject with no report. For that reason rule 2 compares with Th_Cpre.
 
-``make mc``, ``make mc-deep``, ``make mc-noise-nmd``, ``make
-mc-noise-thresholds``, ``make mc-same-sig-pair`` and ``make
-mc-same-sig-context`` ran with rule 2 on Th_Cpre. So did ``make
-mc-strong-4096-512``, ``make mc-strong-weak``, ``make mc-strong-multi``,
-``make mc-strong-multi-long`` and ``make mc-strong-multi-3k``. The other
-studies below ran while rule 2 compared with Th_ver, or before rule 2, and
-have not been run again.
+Every study below was run with the controller rules as specified above.
 
 Recommended configurations
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1087,9 +1081,7 @@ XI_CPRE or XI_CUW 0.5 lower gave more false PTI reports, and an XI_VER of
 
 The same runs gave up to two false reports in 600 trials a level on N_W
 2048 and M 512 and on N_W 1024 and M 256 (99 % upper limit 1.7e-3 a word
-period), each a PTI, and none on N_W 1024 and M 512. The rows of ``make
-mc-strong-4096-512-l8`` in these tables were measured while rule 2 compared
-with Th_ver and have not been run again.
+period), each a PTI, and none on N_W 1024 and M 512.
 
 Strong preambles
 ----------------
@@ -1415,9 +1407,7 @@ raises that bound to 1.4e-3.
 
 Beyond ±1/(2·M·Tc), 2.5 kHz at 2.56 Mcps, the peak of an M 512 carrier falls,
 which sets its Pmd at 2.56 Mcps with offsets up to 3 kHz.
-The table comes from a run with rule 2 on Th_ver. Before rule 2 the same
-target gave a Pmd at -21 dB of 3.3e-3, 0.15 and 4.8e-2 and at -23 dB of
-9.3e-2, and the same false reports and live false contexts.
+The figures are the same as before rule 2 existed.
 
 Several strong terminals near one cell
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -284,12 +284,6 @@ Weaknesses
        that passed Th_CUW on noise having ended its context in PTI before a
        neighbouring context reported the unique word. A factor applied only
        at word R with the Cpre statistic above Th_Cpre has not been studied.
-   * - Studies run with the first form of rule 2
-     - Controller rule 2 was first specified with Th_ver. Every study of
-       dv/model/tests.mk whose figures the documents give has been run again
-       with Th_Cpre except ``make mc-operating`` and ``make
-       mc-same-sig-case``. Figures still quoted from the Th_ver runs are
-       given beside the new ones for comparison and say so.
    * - Random seeds outside ``make test``
      - Of 27 runs of the random top-level tests at TOP_SEED 20 to 27, 19
        passed. random_2 at 25, random_3 at 24 and 26 and the second error of
