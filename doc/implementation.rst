@@ -1086,13 +1086,12 @@ The other units have no finished layout with these constraints.
        pass with 7,194 violations after 48 minutes with six threads (11.8 GB
        at most), and was stopped in its second pass to leave the machine to
        the CI run. An earlier run stopped at the same point. The layout at
-       30 % utilization and a placement density of 0.45 (commit 959359c) was
-       queued behind two larger layouts and has not been run.
+       30 % utilization and a placement density of 0.45 passed (under Layouts
+       with the referred input delays).
    * - nd_regs
      - 959359c
-     - 19,939 cells after synthesis at ``CARRIERS 4``, 15 % utilization. Queued
-       behind two larger layouts, and not run, because the machine had
-       memory for only one or two layouts at a time.
+     - 19,939 cells after synthesis at ``CARRIERS 4``, 15 % utilization. It passed later (under Layouts with the referred input
+       delays).
    * - nd_controller
      - 6d304a0
      - 48,613 cells after synthesis at ``CONTEXTS 4 TOMBSTONES 4``. The pin
@@ -1100,9 +1099,8 @@ The other units have no finished layout with these constraints.
        die edge held 5,524 places for the 6,065 pins. The unit is now laid out
        at ``CONTEXTS 2 TOMBSTONES 2 CARRIERS 2`` (31,163 cells and 1,803 pins
        after synthesis at commit a9abfc8, which holds the running reject) at
-       the shared 40 % utilization. That layout has not been run, because the
-       machine had memory for only two layouts of 10 to 12 GB at once and the
-       time left did not allow it after them.
+       the shared 40 % utilization. That layout passed later (under Layouts with the referred input
+       delays).
    * - nd_peak
      - 6d304a0
      - 50,276 cells after synthesis at ``CANDIDATES 8 CONTEXTS 16 TOMBSTONES
@@ -1200,6 +1198,78 @@ synthesis found 5 endpoints with hold violations, against 670 in the earlier
 layout at 50,276 cells with the absolute input delays. The 734 endpoints of the
 global-route pass were paths between registers of the rule pipeline and
 directly registered inputs that were below its 20 ps margin.
+
+The layouts below were run the same way on copies of commit 4927990 (nd_report_dma,
+nd_regs, nd_controller), 4eb1a4e (nd_codegen) and 37303e9 (nd_fht_dpdi and
+nd_sample_mem), whose RTL of these units is that of the present release. nd_codegen
+and nd_report_dma ran with ``NUM_CORES=2``, the others with three threads, and
+nd_fht_dpdi with two threads for its detailed route, which went on from its global
+route. nd_report_dma, nd_regs and nd_controller were laid out before
+syn/constraints.sdc set the paths from ``i_rst_n`` to outputs false, so their
+routed databases were timed again with that exception added (the same
+``load_design`` and ``read_spef`` as syn/route_timing.tcl), and the table gives
+both figures where they differ. The setup figure of nd_regs as run was the reset
+mask of ``o_apb_pready`` (+66.9 ps).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit and size
+     - Cells after synthesis and after layout
+     - Hold buffers, CTS and GRT
+     - Router violations after each pass
+     - WC setup and hold (ps)
+     - BC setup and hold (ps)
+     - Run time and peak memory
+   * - nd_report_dma, full size
+     - 2,799 and 5,109
+     - 872 and 225
+     - 928, 140, 59, 2, 2, 2, 0
+     - +168.1 and +30.8 (+162.7 as run)
+     - +798.0 and +9.8 (+293.9 as run)
+     - 40 min, 2.3 GB
+   * - nd_codegen, full size
+     - 4,545 and 6,009
+     - 0 and 0
+     - 1,035, 78, 7, 0
+     - +710.6 and +40.7
+     - +1,074.3 and +9.8
+     - 46 min, 2.5 GB
+   * - nd_regs, ``CARRIERS 4``, 15 % utilization
+     - 19,939 and 22,799
+     - 0 and 0
+     - 4,903, 515, 250, 0
+     - +243.3 and +81.4 (+66.9 as run)
+     - +771.2 and +31.4 (+204.2 as run)
+     - 1 h 58 min, 10.7 GB
+   * - nd_controller, ``CONTEXTS 2 TOMBSTONES 2 CARRIERS 2``
+     - 30,899 and 35,385
+     - 7 and 2,192
+     - 5,632, 460, 206, 5, 1, 1, 0
+     - +419.1 and +17.2
+     - +917.8 and +15.6
+     - 2 h 17 min, 11.4 GB
+   * - nd_fht_dpdi, full size, 30 % utilization
+     - 29,518 and 33,912
+     - 948 and 629
+     - 6,562, 679, 277, 4, 0
+     - +458.3 and +37.4
+     - +945.5 and +13.5
+     - 49 min for the detailed route and report, 12.9 GB
+
+Every one of these layouts has no unrouted net and passed ``scripts/orfs.sh
+pnr``. The cells after layout leave out fill cells.
+
+nd_sample_mem at ``BANKS 12`` (2,843 cells after synthesis, with the grants
+taken by nd_smem_arb) went through placement, clock tree synthesis (1,299 hold
+buffers) and the global route (76 more, no overflow) in 1 h 16 min and at most
+1.3 GB with two threads. On global-route parasitics it had -39.2 ps of setup at
+WC (total -132.4 ps over 30 endpoints), all on the read data ``o_rd``. The worst
+path starts at a register of the one-hot read select, which the clock reaches
+522 ps after its edge on this die of 332 um by 203 um, and crosses the die
+through the AND-OR to the output port, against the absolute output delay. Its
+detailed route was started and then stopped to leave the machine to the CI run,
+so this unit has no routed layout.
 
 With the earlier constraints, which gave hold the 50 ps uncertainty of setup,
 these layouts passed.

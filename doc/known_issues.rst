@@ -35,60 +35,31 @@ Missed targets and checks not yet met
    * - Item
      - Reason
    * - Layout
-     - ``make pnr`` lays the block out unit by unit. With hold at its own
-       20 ps uncertainty, nine units pass with no router violation, no
-       unrouted net and no negative setup or hold slack at WC and BC:
-       nd_codegen, nd_report_dma, nd_estimator, nd_ingress, nd_noise,
-       nd_scheduler, nd_verify, nd_search and nd_peak (the last two with the
-       input delays referred to a register clock pin). The first seven were
-       laid out with the earlier absolute port delays and have not been run
-       again with the referred ones, and nd_verify was laid out on its RTL
-       before the discard of a restarted carrier's blocks (nd_vdispatch), so
-       its layout is not of the present RTL. Four units have had two attempts
-       or more and have no finished layout. This miss stands for release 1.0. Where
-       each unit's layout stopped is below, with its best figure, the worst
-       slack of the unit at WC in the whole-block synthesis (``make synth``)
-       where it has no routed layout. doc/implementation.rst gives the
-       details.
+     - ``make pnr`` lays the block out unit by unit. With the input delays
+       referred to a register clock pin and the reset masks of outputs set
+       false, seven units pass on the RTL of this release with no router
+       violation, no unrouted net and no negative setup or hold slack at WC
+       and BC: nd_search, nd_peak, nd_report_dma, nd_codegen, nd_regs,
+       nd_controller and nd_fht_dpdi (doc/implementation.rst, "Layouts with
+       the referred input delays"). This miss stands for release 1.0 for the
+       other six.
 
-       * nd_controller: no routed layout. Two attempts with the 50 ps hold
-         uncertainty stopped at clock tree synthesis (18,187 hold buffers
-         that detailed placement could not fit at 40 % utilization) and in
-         the global route at 25 %. A third, with the 20 ps hold uncertainty
-         at 48,613 cells, stopped at pin placement, because at 40 %
-         utilization the die edge held 5,524 places for its 6,065 pins.
-         Its layout size is now ``CONTEXTS 2 TOMBSTONES 2 CARRIERS 2`` (31,163
-         cells and 1,803 pins after synthesis), whose layout has not been run
-         for lack of memory and time on the shared machine. Best figure:
-         +330.3 ps.
-       * nd_regs: no routed layout. Two attempts with the 50 ps hold
-         uncertainty stopped in the global-route hold repair (3,780 passes)
-         and in the global route, both at full size. The layout at four
-         carriers (19,939 cells, 15 % utilization, commit 959359c) has not
-         been run. Best figure: +270.4 ps.
-       * nd_fht_dpdi: the global route passed in every attempt. With the
-         50 ps hold uncertainty the detailed route was stopped by the kernel
-         at 6.8 GB and then at 10 % of its first pass. With 20 ps it was
-         stopped twice in its second pass, after 7,194 violations in the
-         first. The layout at 30 % utilization and a placement density of
-         0.45 (commit 959359c) has not been run. Best figure: +260.7 ps.
-       * nd_sample_mem: the first two attempts stopped in the power grid
-         (PDN-0179 at a 2 um halo) and in global placement (no convergence at
-         10 um). The third, placed from the macro array of
-         syn/sample_mem_macros.tcl, finished its global route with no
-         overflow and was stopped in the repair that follows it. Its ring
-         access has since been registered ahead of the macros, which took it
-         from -127.5 ps to +303.3 ps synthesized alone (``scripts/orfs.sh
-         synth nd_sample_mem``). The fourth, at 12 banks with the input
-         delays referred to a register clock pin, passed the global route
-         with no overflow and -75.1 ps of setup at WC, and its detailed route
-         was ended by the kernel out of memory at 12.2 GB. The worst paths
-         were the grants, which ran from input port to output port and had
-         23 ps at the unit's ports under those delays. The grants are now
-         formed by nd_smem_arb in nd_rach_top and enter the unit as inputs
-         (commit e66ff06), and the read data, also late, has a new select
-         (commit e77e112). The 12-bank layout of this RTL has not been run.
-         Best figure: +1,089.5 ps.
+       * nd_estimator, nd_ingress, nd_noise and nd_scheduler passed only with
+         the earlier absolute port delays, and have not been laid out again
+         with the referred ones, for lack of machine time.
+       * nd_verify passed with the earlier absolute port delays on its RTL
+         before the discard of a restarted carrier's blocks (nd_vdispatch),
+         so it has no layout of the present RTL.
+       * nd_sample_mem has no routed layout after two attempts at 12 banks.
+         The first was ended by the kernel out of memory in its detailed
+         route. The second, with the grants moved to nd_smem_arb, finished
+         its global route with no overflow and -39.2 ps of setup at WC
+         (total -132.4 ps) on the read data ``o_rd``. The read select
+         register that starts those paths takes the clock 522 ps after its
+         edge on the large macro die, and the path crosses the die to an
+         output port against the absolute output delay. Its detailed route
+         was stopped for the CI run. Best figure: -39.2 ps after the global
+         route, and +1,148.2 ps for the unit in the whole-block synthesis.
    * - Input-to-output paths under the referred input delays
      - The input delays are referred to a register clock pin of the unit,
        while the output delays stay absolute, so a path from an input port to
@@ -127,12 +98,11 @@ Missed targets and checks not yet met
        the nd_sample_mem netlist of commit e66ff06, whose grants are inputs).
        No other unit netlist except that of nd_controller was run alone in
        top_single, and no other top-level test was run on a netlist.
-       The whole-block netlist of this release has not been synthesized or
-       reset from unknown state (``make synth``, ``make gate-nd_rach_top``),
-       because when its RTL was complete two detailed routes held all but
-       about 1 GB of the machine's memory, and the flattening alone needs
-       7.4 GB. The whole-block netlist of commit 6d304a0 leaves reset the same
-       way as the units.
+       The whole-block netlist of this release (commit 8d668f5, whose RTL is
+       that of the release) has no negative slack at WC in ``make synth``
+       (776,028 cells, 28 min, 3.8 GB) and leaves reset from unknown state
+       with every control output known (``make gate-nd_rach_top``, 5 min 49 s,
+       7.7 GB).
        top_single on the whole-block netlist converts in Verilator (10 min
        13 s, 9.04 GB) and compiles, but on the netlist of 6d304a0 it reached
        cycle 4,068 of 736,882 in 293 s and was stopped, so it has no result.
