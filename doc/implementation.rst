@@ -277,7 +277,13 @@ RTL and tests are those of this release, ``.ci/run`` in a clean clone with an
 empty HOME on this 8-core machine passed, with ``make ci`` taking 1,108 s:
 211 of 211 tests, coverage 99.2 % of lines and 97.8 % of branches with 29
 cover points, 4 of 4 proofs, and 27 mutants killed, 1 proved equivalent and 2
-waived. A layout was finishing on the machine during the first minutes.
+waived. A layout was finishing on the machine during the first minutes. At
+commit b8a4f77, whose RTL and tests are those of this release, ``.ci/run``
+in a clean clone with an empty HOME and ``CI_JOBS=4``, on a machine that was
+also finishing a unit layout, passed in 1,668 s: 212 of 213 tests with
+top_running_pair failing as a listed known failure, coverage 99.2 % of lines
+and 97.8 % of branches, 4 of 4 proofs, and 27 mutants killed, 1 proved
+equivalent and 2 waived.
 
 Eleven top-level tests are left out of ``make test`` to keep CI near its time.
 Run them with ``make run-top_<name>``: top_churn, top_renew_evict_long,
