@@ -137,7 +137,7 @@ module tb_chain
     sreq.tag = 8'(word);
     @(negedge clk);
     sreq.valid = 1'b0;
-    @(negedge clk);
+    repeat (2) @(negedge clk);
     check(rd.valid && rd.src == SRC_SEARCH && rd.tag == 8'(word), "read bus handshake");
     data = rd.data;
   endtask

@@ -111,12 +111,12 @@ module tb_smem
       check(sgnt == (sreq.valid && !wr.valid && !vreq.valid), "search grant rule");
       if (vgnt) begin
         check(written[vreq.carrier][vreq.word], "verify read of unwritten word");
-        expected.push_back('{edge_count + 2, SRC_VERIFY, vreq.tag, model[vreq.carrier][vreq.word]});
+        expected.push_back('{edge_count + 3, SRC_VERIFY, vreq.tag, model[vreq.carrier][vreq.word]});
         vgrants++;
       end
       if (sgnt) begin
         check(written[sreq.carrier][sreq.word], "search read of unwritten word");
-        expected.push_back('{edge_count + 2, SRC_SEARCH, sreq.tag, model[sreq.carrier][sreq.word]});
+        expected.push_back('{edge_count + 3, SRC_SEARCH, sreq.tag, model[sreq.carrier][sreq.word]});
         sgrants++;
       end
       if (wr.valid) begin

@@ -415,7 +415,7 @@ void Bench::drive_inputs() {
     d.i_wr_ring[c] = static_cast<uint16_t>(car.written % static_cast<uint32_t>(car.ring_len));
   }
 
-  // Grant search reads at random, data two cycles later
+  // Grant search reads at random, data three cycles later
   d.i_sgnt = 0;
   if (d.o_sreq_valid && rng_.uniform() < opt_.grant_rate) {
     d.i_sgnt = 1;
@@ -425,7 +425,7 @@ void Bench::drive_inputs() {
       uint32_t chip = car.ring[(d.o_sreq_word * 16 + j) % car.ring_len];
       data[j / 2] |= static_cast<uint32_t>(chip) << (16 * (j % 2));
     }
-    read_bus_[cycle_ + 2] = {d.o_sreq_tag, data};
+    read_bus_[cycle_ + 3] = {d.o_sreq_tag, data};
   }
   auto it = read_bus_.find(cycle_);
   if (it != read_bus_.end()) {

@@ -185,6 +185,7 @@ module tb_verify
   int write_carrier;
   logic [CARRIER_W-1:0] write_rr;
   smem_rd_t rd_stage;
+  smem_rd_t rd_select;
   smem_rd_t rd_model;
   smem_rd_t smem_rd;
   smem_wr_t smem_wr;
@@ -447,20 +448,22 @@ module tb_verify
     end
   end
 
-  // Sample memory reads, data two cycles after the grant
+  // Sample memory reads, data three cycles after the grant
   always @(posedge clk) begin
     deny <= ($urandom % 10) == 0 || (test_id == 6 && started[0]
         && cycle > start_cycle[0] + 20 && cycle < start_cycle[0] + 1400);
     if (dut.lane_late_drop != '0) late_drops++;
     if (!rst_n) begin
       rd_stage <= '0;
+      rd_select <= '0;
       rd_model <= '0;
     end else begin
       rd_stage.valid <= vgnt;
       rd_stage.src <= SRC_VERIFY;
       rd_stage.tag <= vreq.tag;
       rd_stage.data <= mem[vreq.carrier][vreq.word];
-      rd_model <= rd_stage;
+      rd_select <= rd_stage;
+      rd_model <= rd_select;
     end
   end
 
@@ -709,7 +712,7 @@ module tb_verify
       automatic bit restarted = ip >= 0 && ctx_kill_mode[ip] == 4 && restart_cycle >= 0;
       automatic bit all_caught = 1'b1;
       for (int i = 0; i < num_ctx; i++) begin
-        if (!started[i] || !caught_up[i]) all_caught = 1'b0;
+        if (!started[i] || !(caught_up[i] || retired_seen[i])) all_caught = 1'b0;
       end
       if (order_checked && settled_at < 0 && all_caught) begin
         settled_at = cycle + SETTLE;

@@ -41,6 +41,7 @@ module nd_sample_mem
   logic      [            7:0] rd_tag_r;
   logic      [      BANKS-1:0] rd_sel_r;
   logic      [RING_WORD_W-1:0] rd_data;
+  smem_rd_t                    out_r;
 
   // Map a carrier's ring word to its global word, c * 518 + word
   function automatic logic [GLOBAL_W-1:0] global_word(logic [CARRIER_W-1:0] carrier,
@@ -69,8 +70,7 @@ module nd_sample_mem
   end
 
   // Register the decoded access ahead of the banks. From the ports, the add, the arbiter and the
-  // fanout to 33 macros do not fit in the cycle, so the macros read and write a cycle later and
-  // their data leaves through the bank multiplexer without a flop.
+  // fanout to 33 macros do not fit in the cycle, so the macros read and write a cycle later.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       bank_en_r <= '0;
@@ -103,7 +103,7 @@ module nd_sample_mem
     );
   end
 
-  // Track the granted read for two cycles. The grants come from nd_smem_arb at the top level,
+  // Track the granted read up to the bank select. The grants come from nd_smem_arb at the top level,
   // because formed here they would run from input port to output port, a path that the unit's
   // referred input delays and absolute output delays leave about 23 ps for at WC.
   always_ff @(posedge i_clk) begin
@@ -134,10 +134,23 @@ module nd_sample_mem
     end
   end
 
-  assign o_rd.valid = rd_valid_r;
-  assign o_rd.src   = rd_src_r;
-  assign o_rd.tag   = rd_tag_r;
-  assign o_rd.data  = rd_data;
+  // Register the selected word at the port. Left unregistered, the select crossed the macro die
+  // to an absolute output delay and missed it after the global route.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      out_r.valid <= 1'b0;
+    end else begin
+      out_r.valid <= rd_valid_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    out_r.src  <= rd_src_r;
+    out_r.tag  <= rd_tag_r;
+    out_r.data <= rd_data;
+  end
+
+  assign o_rd = out_r;
 
 `ifndef SYNTHESIS
   // Check the input grants against the access order
@@ -168,11 +181,11 @@ module nd_sample_mem
   a_one_bank :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(bank_en_r));
 
-  // Check read data two cycles after a grant, from exactly one bank
+  // Check read data three cycles after a grant, from exactly one bank
   a_read_latency :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_vgnt || i_sgnt) |-> ##2 o_rd.valid);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_vgnt || i_sgnt) |-> ##3 o_rd.valid);
   a_read_bank :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_rd.valid |-> $onehot(rd_sel_r));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) rd_valid_r |-> $onehot(rd_sel_r));
 `endif
 
 endmodule
