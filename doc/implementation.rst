@@ -419,9 +419,9 @@ layout. A registered grant would have changed the request protocol of
 nd_search and nd_verify, whose layouts stand. The arbiter's two gates lie
 between the request and write outputs of nd_search, nd_verify and nd_ingress
 and the grant inputs of the three units, so only the whole-block synthesis
-(``make synth``) times them. The assertions of nd_sample_mem check that
-each grant comes with its request and no request above it, and that every
-read the table serves is granted.
+(``make synth``) times them, with no negative slack at commit 8d668f5. The
+assertions of nd_sample_mem check that each grant comes with its request and
+no request above it, and that every read the table serves is granted.
 
 The figures below are from ``scripts/orfs.sh synth nd_sample_mem`` at the
 slow corner, at the full 33 banks and with ``VERILOG_TOP_PARAMS="BANKS 12"``
@@ -462,11 +462,17 @@ commit e66ff06 (grants as inputs). On both netlists of e66ff06, OpenSTA
 Synthesis
 ---------
 
-The whole block was last synthesized with ``make synth`` on a copy at commit
-6d304a0. Its RTL differs from that of commit e48626a, which has the comparison
-of an ending with the near-far values and the registered ring access of
-nd_sample_mem, only in two comments, and the run gave the same netlist figures
-as the run at e48626a. Every memory is mapped to the macros and nothing is
+The whole block was last synthesized with ``make synth`` at commit 8d668f5,
+whose RTL is that of this release. It has no negative slack at WC and 776,028
+cells, and nd_sample_mem, whose grants come from nd_smem_arb, has a worst
+slack of +1,148.2 ps. Yosys and the timing took 28 min and 3.8 GB. The worst
+slack of the block, its area and its split by unit were not recorded for that
+run, so the tables below are those of the run before it, on a copy at commit
+6d304a0, whose RTL differs from the release in nd_pkg, nd_controller,
+nd_verify, nd_regs and nd_sample_mem. The RTL of 6d304a0 differs from that of
+commit e48626a, which has the comparison of an ending with the near-far values
+and the registered ring access of nd_sample_mem, only in two comments, and the
+run gave the same netlist figures as the run at e48626a. Every memory is mapped to the macros and nothing is
 mocked. Yosys and the timing took 58 min and 3.75 GB at 6d304a0 (1 h 35 min
 and 3.8 GB at e48626a), on a machine shared with a unit layout and simulations.
 Timing is for the slow corner on the synthesized netlist, with ideal
@@ -635,6 +641,12 @@ word with every live neighbour in one cycle, so forming the scaled value there
 would take 64 multipliers of 32 × 8 bits, about eight times the area of the
 flops it saves.
 
+At commit 14b4fc0, which holds the area cuts and the placed pulse of the peak
+manager, nd_controller synthesized alone with ``scripts/orfs.sh synth`` had
+138,810 cells and 19,868 um2 (worst +162.3 ps at WC, at the new
+``o_tomb_placed`` output) and nd_peak 74,900 cells and 9,870 um2
+(+429.1 ps).
+
 nd_verify reads the segment-start table once, at the output of its run RAM,
 and gives every lane a row that already holds the code state of the block's
 first chip. Each of the eight lanes had its own 32-entry select of 39 bits
@@ -742,7 +754,8 @@ tree of five cells, and arrived 77.7 ps after the 940 ps output delay allowed
 registered copy of the one-hot bank enables (``rd_sel_r``), which selects the
 same bank with the same latency. The unit fell to 6,581 cells at 33 banks and
 2,865 at 12 (``scripts/orfs.sh synth nd_sample_mem``, commit e77e112). This
-change is not in the whole-block runs above.
+change is in the whole-block run at commit 8d668f5, but not in those at
+6d304a0 and e48626a.
 
 An earlier whole-block run had failing paths from the fetch pointer of
 nd_verify to the ring macro addresses. They were fixed by registering the fetch
@@ -846,7 +859,7 @@ Layout
 The whole block is far past the cell limit, so ``make pnr`` lays it out unit
 by unit, each unit as its own top with the shared configuration and
 constraints. A unit of more than 60,000 cells after synthesis
-(``ND_MAX_CELLS``) is refused before floorplanning. Seven units are
+(``ND_MAX_CELLS``) is refused before floorplanning. Eight units are
 laid out at a reduced size, set by their count parameters from
 syn/layout_sizes.txt, which scripts/orfs.sh passes to Yosys as
 ``VERILOG_TOP_PARAMS``. ``make lint`` checks every unit at that size. A reduced
@@ -1149,8 +1162,9 @@ delay, such a path has 23 ps. Its input and output buffers alone took about
 43 ps, and the path had -75.1 ps. The grants are now formed outside the unit
 (under Sample memory arbitration), so the unit has no such path. The read data at ``o_rd`` was up to 77.7 ps late after clock
 tree synthesis and 30.6 ps after the global route. Commit e77e112 replaces the
-mux on those paths with the one-hot select described under Timing fixes, and
-it has not been laid out.
+mux on those paths with the one-hot select described under Timing fixes. The
+12-bank layout of that RTL (commit 37303e9) is under Layouts with the referred
+input delays.
 
 Layouts with the referred input delays
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1804,9 +1818,11 @@ Every run shared the machine with two or three unit layouts and other
 simulations, with the load between 11 and 21 on 8 cores, so the times vary
 with the load more than with the netlist.
 
-``make gate-nd_rach_top`` has not been run on a netlist of this release. With
-``GATE_SYNTH`` set to the build of ``make synth`` at commit 6d304a0 and
-``GATE_MEM_LIMIT=11264`` it passed. The flattened
+``make gate-nd_rach_top`` passed on the whole-block netlist of commit 8d668f5,
+whose RTL is that of this release, in 5 min 49 s and 7.7 GB. Its
+other figures were not recorded. With ``GATE_SYNTH`` set to the build of
+``make synth`` at commit 6d304a0 and ``GATE_MEM_LIMIT=11264`` it passed as
+well, with the figures that follow. The flattened
 netlist has 1,770,081 cells, 110,474 of them flops. 196 output bits are
 unknown before the first edge, and every one of the 249 output bits in 19
 ports is known after the fourth reset edge and in the 16 idle cycles, with 168
@@ -2027,27 +2043,19 @@ Not run
 -------
 
 * Layout of the whole block.
-* A finished layout with the separate hold uncertainty of every unit except
-  nd_codegen, nd_report_dma, nd_estimator, nd_ingress, nd_noise,
-  nd_scheduler and nd_verify. Where each of the
-  others stopped is under Layout.
-* The layout of the controller with its area cuts and of the peak manager with
-  the placed pulse. Synthesized alone with ``scripts/orfs.sh synth`` at commit
-  14b4fc0, nd_controller has 138,810 cells and 19,868 um2 (worst +162.3 ps at
-  WC, at the new ``o_tomb_placed`` output) and nd_peak 74,900 cells and 9,870
-  um2 (+429.1 ps).
+* A routed layout of nd_sample_mem, whose 12-bank layout at commit 37303e9
+  was stopped in its detailed route (under Layouts with the referred input
+  delays).
+* Layouts of nd_estimator, nd_ingress, nd_noise, nd_scheduler and nd_verify
+  with the input delays referred to a register clock pin, and of nd_verify on
+  the RTL of this release. Their layouts with the absolute input delays are
+  under Layouts with the separate hold uncertainty.
 * Setup and hold at the fast and slow corners with the parasitics of a layout
   of the whole block, and timing of the ports between units, which are only
   modelled by the port delays.
 * top_single on the whole-block netlist (``make gate-top``), because it would
   take about 15 hours. It was built and started on the netlist of commit
   6d304a0 (Build figures above).
-* ``make synth`` and ``make gate-nd_rach_top`` of the whole block at the RTL
-  of this release. When that RTL was complete, two detailed routes held all
-  but about 1 GB of the machine's memory, and the flattening alone needs
-  7.4 GB. The whole-block result above is that of commit 6d304a0, whose RTL
-  differs from the release in nd_pkg, nd_controller, nd_verify, nd_regs and
-  nd_sample_mem.
 * top_single with each unit netlist alone in the RTL top (``make
   gate-top-units``) except those of nd_controller and nd_sample_mem, and any
   other top-level test on a unit netlist. The other unit netlists of this

@@ -39,27 +39,30 @@ Missed targets and checks not yet met
        referred to a register clock pin and the reset masks of outputs set
        false, seven units pass on the RTL of this release with no router
        violation, no unrouted net and no negative setup or hold slack at WC
-       and BC: nd_search, nd_peak, nd_report_dma, nd_codegen, nd_regs,
-       nd_controller and nd_fht_dpdi (doc/implementation.rst, "Layouts with
-       the referred input delays"). This miss stands for release 1.0 for the
-       other six.
+       and BC: nd_search and nd_peak (commit 531ddef), nd_report_dma, nd_regs
+       and nd_controller (commit 4927990), nd_codegen (commit 4eb1a4e) and
+       nd_fht_dpdi (commit 37303e9), as doc/implementation.rst gives under
+       "Layouts with the referred input delays". This miss stands for release
+       1.0 for the other six.
 
        * nd_estimator, nd_ingress, nd_noise and nd_scheduler passed only with
-         the earlier absolute port delays, and have not been laid out again
-         with the referred ones, for lack of machine time.
+         the earlier absolute port delays (commits 241a036, d06a627, f3fef7e
+         and e48626a), and have not been laid out again with the referred
+         ones, for lack of machine time.
        * nd_verify passed with the earlier absolute port delays on its RTL
          before the discard of a restarted carrier's blocks (nd_vdispatch),
-         so it has no layout of the present RTL.
+         at commit 6d304a0, so it has no layout of the present RTL.
        * nd_sample_mem has no routed layout after two attempts at 12 banks.
-         The first was ended by the kernel out of memory in its detailed
-         route. The second, with the grants moved to nd_smem_arb, finished
-         its global route with no overflow and -39.2 ps of setup at WC
-         (total -132.4 ps) on the read data ``o_rd``. The read select
-         register that starts those paths takes the clock 522 ps after its
-         edge on the large macro die, and the path crosses the die to an
-         output port against the absolute output delay. Its detailed route
-         was stopped for the CI run. Best figure: -39.2 ps after the global
-         route, and +1,148.2 ps for the unit in the whole-block synthesis.
+         The first (commit a9abfc8) was ended by the kernel out of memory in
+         its detailed route. The second (commit 37303e9), with the grants
+         moved to nd_smem_arb, finished its global route with no overflow and
+         -39.2 ps of setup at WC (total -132.4 ps) on the read data ``o_rd``.
+         The read select register that starts those paths takes the clock
+         522 ps after its edge on the large macro die, and the path crosses
+         the die to an output port against the absolute output delay. Its
+         detailed route was stopped for the CI run. Best figure: -39.2 ps after the global
+         route, and +1,148.2 ps for the unit in the whole-block synthesis at
+         commit 8d668f5.
    * - Input-to-output paths under the referred input delays
      - The input delays are referred to a register clock pin of the unit,
        while the output delays stay absolute, so a path from an input port to
@@ -74,7 +77,7 @@ Missed targets and checks not yet met
        e66ff06 (``scripts/orfs.sh synth nd_sample_mem``, at 33 banks and at
        12), the unit has no path from an input port to an output port in
        OpenSTA. The arbiter is timed only in the whole-block synthesis (``make
-       synth``).
+       synth``), which has no negative slack at commit 8d668f5.
 
        ``make lint-ports`` checks all 13 units of scripts/orfs.sh for such
        paths at full size. Nine have none. It found ``i_rst_n`` reaching
@@ -91,11 +94,13 @@ Missed targets and checks not yet met
        project's own, gathers into banks, because Icarus compiles a flat
        netlist in a time that grows with its square. That script is checked
        only by the three runs that doc/implementation.rst names.
-       Every unit netlist of this release leaves reset from unknown state with
-       every control output known (``make gate-<unit>``), and top_single
-       passes with every unit netlist in the RTL top, in groups of one to
-       four units (``make gate-top-mixed``, and ``make gate-top-units`` for
-       the nd_sample_mem netlist of commit e66ff06, whose grants are inputs).
+       Every unit netlist of this release (commits 0595055, 64299b3, e033aa0,
+       87a4060 and e66ff06) leaves reset from unknown state with every control
+       output known (``make gate-<unit>``), and top_single passes with every
+       unit netlist in the RTL top, in groups of one to four units in the RTL
+       top of commit 64299b3 (``make gate-top-mixed``), and with the
+       nd_sample_mem netlist of commit e66ff06, whose grants are inputs, alone
+       in the RTL top of that commit (``make gate-top-units``).
        No other unit netlist except that of nd_controller was run alone in
        top_single, and no other top-level test was run on a netlist.
        The whole-block netlist of this release (commit 8d668f5, whose RTL is
@@ -103,9 +108,9 @@ Missed targets and checks not yet met
        (776,028 cells, 28 min, 3.8 GB) and leaves reset from unknown state
        with every control output known (``make gate-nd_rach_top``, 5 min 49 s,
        7.7 GB).
-       top_single on the whole-block netlist converts in Verilator (10 min
-       13 s, 9.04 GB) and compiles, but on the netlist of 6d304a0 it reached
-       cycle 4,068 of 736,882 in 293 s and was stopped, so it has no result.
+       top_single on the whole-block netlist of commit 6d304a0 converts in
+       Verilator (10 min 13 s, 9.04 GB) and compiles, but it reached cycle
+       4,068 of 736,882 in 293 s and was stopped, so it has no result.
        At that rate it needs about 15 hours.
        ``make gate-back`` passes on the nd_estimator and nd_report_dma
        netlists, without the bench's check of the CORDIC input, which reads

@@ -67,32 +67,35 @@ Acquisition figures are for the operating point of doc/algorithm.rst: XI_CPRE
 5.0, XI_VER 2.5, XI_CUW 5.0, N_MD 3 and NEARFAR 71 at M 256, L 16, R 8 and
 5.12 Mcps, with frequency offsets up to 3 kHz. doc/algorithm.rst gives the
 near-far studies and the recommended settings for each L and R, and
-doc/implementation.rst the synthesis, layout and gate-level runs in full.
+doc/implementation.rst the synthesis, layout and gate-level runs in full. The
+last column gives the commit that each figure was measured on, where it was
+recorded.
 
-| Figure | Result | Target | Make target |
-|---|---|---|---|
-| Ec/N0 at a preamble miss rate of 1e-2 | -21.75 dB fixed point, -21.80 dB floating point | near -21 dB | `make mc` |
-| Preamble miss rate at Ec/N0 = -21 dB and -19.5 dB | 5e-4 (1 in 2,000 trials); none in 30,000 trials (below 1e-4 at 95 %) | | `make mc`, `make mc-deep` |
-| Fixed-point loss against floating point at a miss rate of 1e-2 | 0.05 dB | 0.3 dB | `make mc` |
-| False reports on noise alone at the operating point | none in 12,000 word periods (below 4.4e-4 a word period and carrier at 99 %) | 1e-3 a word period and carrier | `make mc` |
-| False reports on noise alone at the recommended N_MD of each R (L 16) and the recommended thresholds of each L (R 8) | none in about 13,500 word periods at each R (below 3.9e-4 at 99 %); at most 3 in 1,500 trials on each N_W and M (below 8.1e-4 at 99 %) | 1e-3 a word period and carrier | `make mc-noise-nmd`, `make mc-noise-thresholds` |
-| False reports on noise alone outside the recommendations, N_W 2048, M 128, R 5, N_MD 3 | 1.1e-2 a word period | 1e-3 (missed, see known issues) | `make mc-same-sig-context` |
-| False reports near one strong terminal at -6 to 0 dB, L 16, recommended NEARFAR | none at -1 and 0 dB in 600 trials a level, 3 in 2,400 trials at -6 dB (below 5.1e-4 a word period at 99 %) | 1e-3 a word period and carrier | `make mc-strong-4096-256`, `make mc-strong-2048-128`, `make mc-strong-long` |
-| False reports near two or three strong terminals, R 8, 5.12 Mcps | 4096/256 below 8.0e-4 at 99 %; 2048/128 1.1e-3 with three (upper limit 2.0e-3) | 1e-3 a word period and carrier (missed on 2048/128, see known issues) | `make mc-strong-multi-long` |
-| Live false contexts, 16 carriers of N_W 4096, R 8 | mean 3.9, 99.9th percentile 11 of 64 | well inside 64 | `make mc` |
-| Envelope, three word periods of 16 carriers at 5.12 Mcps, N_W 4096, R 8, 64 contexts | no dropped hypothesis, no overflow, 64 reports of 64 terminals, worst latency 653 cycles (1.54 us) | no drop, no overflow, 10 us | `make run-top_envelope` |
-| Worst report latency, 64 terminals at once on 16 carriers (1 us write response) | 747 cycles (1.76 us) | 10 us | `make run-top_burst64` |
-| Search cycles per carrier-slot (N_W 1024, M 256) | 4,196 | 4 x (N_W + 25) = 4,196 | `make run-search_cycles` |
-| Verification lane cycles per block | mean 58.6, longest 73 and 76 with 64 contexts; 103 with ring writes every other cycle; 148 in the round-robin tests | 72 (missed, see known issues) | `make run-verify_full64`, `make run-verify_full64_seed2`, `make run-verify_modes`, `make run-verify_rr_together` |
-| Estimator throughput | 7.94 cycles per ending | 8 | `make run-back_est_throughput` |
-| SRAM in macros | 2,347,648 bits | 2.5 Mbit | `make run-front_ram_macros` |
-| Whole-block synthesis at WC, 2,350 ps | no negative slack, worst +181.5 ps, 783,351 cells, 202,319 um2 with 70 macros, on the RTL of commit 6d304a0 (not run again on the present RTL) | no negative slack | `make synth` |
-| Unit layouts at WC and BC, routed, with separate minimum and maximum port delays | with the input delays referred to a register clock pin, nd_search, nd_peak, nd_report_dma, nd_codegen, nd_regs, nd_controller and nd_fht_dpdi pass (no router violation, no unrouted net, worst WC setup +142.0 ps and hold +17.2 ps, worst BC hold +9.8 ps); nd_estimator, nd_ingress, nd_noise, nd_scheduler and nd_verify passed only with the earlier absolute port delays, nd_verify on its RTL before the restart discard; nd_sample_mem has no routed layout (-39.2 ps at WC after its global route; missed, see known issues) | every unit | `make pnr` |
-| Top-level test top_single with unit netlists in the RTL top | passes with every unit netlist of the present RTL, in five groups of one to four units and nd_sample_mem alone; not run on the whole-block netlist (about 15 hours) | every unit and the block | `make gate-top-mixed`, `make gate-top-units` |
-| Reset from unknown state in Icarus | every unit netlist of the present RTL leaves reset with every control output known; the whole block only on its netlist of 6d304a0 | every unit and the block | `make gate` |
-| Line and branch coverage of the RTL | 99.2 % and 97.8 %, 29 of 29 cover points | 90 % | `make coverage` |
-| Mutants | 27 killed and m17 proved equivalent by eqy, none survived, m23 and m29 waived | every one caught or proved, at most two waived | `make mutants` |
-| Proofs of ownership, displacement and the controller bound (4 contexts) | 4 of 4 tasks pass, two unbounded (induction depths 8 and 12), two bounded (depths 20 and 40) | pass | `make formal` |
+| Figure | Result | Target | Make target | Commit |
+|---|---|---|---|---|
+| Ec/N0 at a preamble miss rate of 1e-2 | -21.75 dB fixed point, -21.80 dB floating point | near -21 dB | `make mc` | not recorded |
+| Preamble miss rate at Ec/N0 = -21 dB and -19.5 dB | 5e-4 (1 in 2,000 trials); none in 30,000 trials (below 1e-4 at 95 %) | | `make mc`, `make mc-deep` | not recorded |
+| Fixed-point loss against floating point at a miss rate of 1e-2 | 0.05 dB | 0.3 dB | `make mc` | not recorded |
+| False reports on noise alone at the operating point | none in 12,000 word periods (below 4.4e-4 a word period and carrier at 99 %) | 1e-3 a word period and carrier | `make mc` | not recorded |
+| False reports on noise alone at the recommended N_MD of each R (L 16) and the recommended thresholds of each L (R 8) | none in about 13,500 word periods at each R (below 3.9e-4 at 99 %); at most 3 in 1,500 trials on each N_W and M (below 8.1e-4 at 99 %) | 1e-3 a word period and carrier | `make mc-noise-nmd`, `make mc-noise-thresholds` | not recorded |
+| False reports on noise alone outside the recommendations, N_W 2048, M 128, R 5, N_MD 3 | 1.1e-2 a word period | 1e-3 (missed, see known issues) | `make mc-same-sig-context` | not recorded |
+| False reports near one strong terminal at -6 to 0 dB, L 16, recommended NEARFAR | none at -1 and 0 dB in 600 trials a level, 3 in 2,400 trials at -6 dB (below 5.1e-4 a word period at 99 %) | 1e-3 a word period and carrier | `make mc-strong-4096-256`, `make mc-strong-2048-128`, `make mc-strong-long` | not recorded |
+| False reports near two or three strong terminals, R 8, 5.12 Mcps | 4096/256 below 8.0e-4 at 99 %; 2048/128 1.1e-3 with three (upper limit 2.0e-3) | 1e-3 a word period and carrier (missed on 2048/128, see known issues) | `make mc-strong-multi-long` | not recorded |
+| Live false contexts, 16 carriers of N_W 4096, R 8 | mean 3.9, 99.9th percentile 11 of 64 | well inside 64 | `make mc` | not recorded |
+| Envelope, three word periods of 16 carriers at 5.12 Mcps, N_W 4096, R 8, 64 contexts | no dropped hypothesis, no overflow, 64 reports of 64 terminals, worst latency 653 cycles (1.54 us) | no drop, no overflow, 10 us | `make run-top_envelope` | not recorded |
+| Worst report latency, 64 terminals at once on 16 carriers (1 us write response) | 747 cycles (1.76 us) | 10 us | `make run-top_burst64` | not recorded |
+| Search cycles per carrier-slot (N_W 1024, M 256) | 4,196 | 4 x (N_W + 25) = 4,196 | `make run-search_cycles` | not recorded |
+| Verification lane cycles per block | mean 58.6, longest 73 and 76 with 64 contexts; 103 with ring writes every other cycle; 148 in the round-robin tests | 72 (missed, see known issues) | `make run-verify_full64`, `make run-verify_full64_seed2`, `make run-verify_modes`, `make run-verify_rr_together` | not recorded |
+| Estimator throughput | 7.94 cycles per ending | 8 | `make run-back_est_throughput` | not recorded |
+| SRAM in macros | 2,347,648 bits | 2.5 Mbit | `make run-front_ram_macros` | not recorded |
+| Whole-block synthesis at WC, 2,350 ps | no negative slack and 776,028 cells on the present RTL; worst +181.5 ps, 783,351 cells and 202,319 um2 with 70 macros on the RTL of 6d304a0 | no negative slack | `make synth` | 8d668f5, and 6d304a0 for the worst slack, area and macros |
+| Unit layouts at WC and BC, routed, with the input delays referred to a register clock pin | nd_search, nd_peak, nd_report_dma, nd_codegen, nd_regs, nd_controller and nd_fht_dpdi pass on the present RTL (no router violation, no unrouted net, worst WC setup +142.0 ps and hold +17.2 ps, worst BC hold +9.8 ps); nd_sample_mem has no routed layout (-39.2 ps at WC after its global route; missed, see known issues) | every unit | `make pnr` | 531ddef for nd_search and nd_peak, 4927990 for nd_report_dma, nd_regs and nd_controller, 4eb1a4e for nd_codegen, 37303e9 for nd_fht_dpdi and nd_sample_mem |
+| Unit layouts at WC and BC, routed, with the earlier absolute input delays | nd_estimator, nd_ingress, nd_noise, nd_scheduler and nd_verify pass, nd_verify on its RTL before the restart discard; not laid out again with the referred delays (missed, see known issues) | every unit | `make pnr` | 241a036, d06a627, f3fef7e, e48626a and 6d304a0, in that order |
+| Top-level test top_single with unit netlists in the RTL top | passes with every unit netlist of the present RTL, in five groups of one to four units and nd_sample_mem alone; not run on the whole-block netlist (about 15 hours) | every unit and the block | `make gate-top-mixed`, `make gate-top-units` | 64299b3 for the RTL top of the groups, e66ff06 for nd_sample_mem alone |
+| Reset from unknown state in Icarus | every unit netlist and the whole-block netlist of the present RTL leave reset with every control output known | every unit and the block | `make gate` | 0595055, 64299b3, e033aa0, 87a4060 and e66ff06 for the units, 8d668f5 for the block |
+| Line and branch coverage of the RTL | 99.2 % and 97.8 %, 29 of 29 cover points | 90 % | `make coverage` | b8a4f77 in `make ci`, and 8014646 for the cover points |
+| Mutants | 27 killed and m17 proved equivalent by eqy, none survived, m23 and m29 waived | every one caught or proved, at most two waived | `make mutants` | b8a4f77 in `make ci` |
+| Proofs of ownership, displacement and the controller bound (4 contexts) | 4 of 4 tasks pass, two unbounded (induction depths 8 and 12), two bounded (depths 20 and 40) | pass | `make formal` | b8a4f77 in `make ci` |
 
 `make pnr` lays the block out unit by unit from one configuration
 (syn/config.mk) and one constraint file (syn/constraints.sdc). Eight units
