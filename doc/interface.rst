@@ -601,3 +601,366 @@ Requests that meet
        carrier due at the same chip
      - Order free: the near-far check between them can end either one, as
        the convergence check can.
+
+Paired carriers
+---------------
+
+The present block does not combine polarizations. It keeps no PAIR bit (a
+write of CFG0 bit 16 completes with OKAY and the bit reads back as zero, so
+every carrier stays single), ERROR bit 3 reads as zero, report word 0 bit
+26 is always zero, and an access to 0x060 to 0x07C returns PSLVERR with
+PRDATA zero. The rest of this section specifies the block that pairs
+carriers, which returns VERSION 0x00010100.
+
+A user beam received on two polarizations can be taken on carriers 2k and
+2k+1 as one pair. Carrier 2k is the primary and carrier 2k+1 the secondary.
+Each branch keeps a stream, a ring and an AGC, and the search and
+verification add the two branches' DPDI sums as the algorithm specification
+describes. A pair therefore has one configuration, one slot timing, one
+noise estimate, one set of contexts and one stream of reports, and all of
+them are the primary's.
+
+Registers
+~~~~~~~~~
+
+.. list-table:: Registers of paired carriers
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x004
+     - VERSION
+     - RO
+     - 0x00010100
+     - Register map version of the block that pairs carriers
+   * - 0x020
+     - ERROR
+     - W1C
+     - 0
+     - [3] PAIR_ORDER, set by every beat of a pair that fails an order
+       check
+   * - 0x060 + 4*k
+     - PAIR_ORDER0 to PAIR_ORDER7
+     - RW
+     - 0
+     - Beats of the pair of carriers 2k and 2k+1 that failed an order
+       check. A write clears it.
+   * - 0x100 + 0x40*c
+     - CFG0
+     - RW
+     - 0x00001400
+     - [16] PAIR. On carrier 2k, 1 pairs it with carrier 2k+1 as its
+       secondary. ACTIVE_CFG0[16] shows the value in force.
+
+PAIR_ORDER0 to PAIR_ORDER7 follow the counter rules of the register map.
+They are 32 bits wide, wrap, and are cleared by any write.
+
+Forming and ending a pair
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+You form a pair by setting PAIR in the shadow CFG0 of the primary and
+committing the primary. PAIR is shadowed, checked, admitted and committed
+like every other field, and a commit whose configuration has PAIR set is
+called a pairing commit. While the pair is in force the secondary follows
+the primary's configuration in force in every field, ENABLE included, and
+its own CFG0 to CFG3 are not used. You can still write them. They keep what
+you write and read it back, and the secondary's next commit after the pair
+ends uses them. A pairing commit of a pair already in force restarts the
+pair with the new configuration. You end the pair by committing the primary
+with PAIR clear.
+
+A commit that forms or ends a pair restarts both carriers, each at the time
+given under Sample order below. At its restart a carrier's pending search
+job and verification blocks are discarded, its ring, chip count, AGC and
+noise estimate restart, and its live contexts end as rejects (reconfigured,
+or disabled when the configuration that follows disables the carrier).
+Forming a pair therefore ends the live contexts of both single carriers,
+each counted in its own REJECTS, and ending it ends the pair's contexts,
+which belong to the primary.
+
+When an unpairing commit takes effect, the primary runs on alone with its
+new configuration. The secondary is disabled, its configuration in force
+becomes the reset configuration (ACTIVE_CFG0 reads 0x00001400), and it stays
+disabled until you commit it with a configuration of its own.
+
+While the pair is in force, the secondary's registers read as follows.
+ACTIVE_CFG0 reads the primary's ACTIVE_CFG0, PAIR included, so
+ACTIVE_CFG0[16] set on an odd carrier marks a secondary. STATUS.ACTIVE is
+set while the pair runs. STATUS.PENDING stays clear, because its own commits
+are refused. NOISE and STATUS.NOISE_VALID read zero, because the pair's
+noise estimate is the primary's. GAIN reads the secondary's AGC gain.
+
+Refused commits
+~~~~~~~~~~~~~~~
+
+Each commit in the table below is refused as an illegal configuration. The
+COMMIT write completes normally, ERROR.CONFIG is set, ERROR.ADMISSION is
+not, and the configuration in force and STATUS.PENDING do not change.
+
+.. list-table:: Commits refused for pairing
+   :header-rows: 1
+
+   * - Commit
+     - Refused while
+   * - Any commit of carrier 2k+1
+     - ACTIVE_CFG0[16] of carrier 2k or of carrier 2k+1 reads 1, or carrier
+       2k has a pairing commit pending
+   * - A pairing commit of carrier 2k
+     - STATUS.PENDING of carrier 2k+1 is set
+   * - A commit of carrier 2k+1 whose CFG0 has PAIR set
+     - Always
+
+A commit is pending from the edge at which it is admitted until the edge at
+which it takes effect, and STATUS.PENDING shows exactly this interval. The
+check is made during the COMMIT write, against the state of the other
+carrier at that time, and never again at a slot boundary. The secondary's
+ACTIVE_CFG0 keeps PAIR from its restart into the pair until its restart out
+of it, so a commit of the secondary is also refused in the short time
+between the two carriers' restarts, whichever way the pair is changing.
+
+Take a secondary with a commit of its own pending, due to take effect at its
+slot boundary Bs, and a pairing commit of the primary, due at the primary's
+slot boundary Bp. If you write the pairing commit before Bs, it is refused,
+whether Bs comes before Bp or after it, because the secondary's commit is
+pending when the check is made. If you write it after Bs, once the
+secondary's STATUS.PENDING reads 0, it is admitted (subject to the other
+checks), whether the secondary's commit enabled it, changed it or disabled
+it. In the other order, once the pairing commit is pending, every commit of
+the secondary is refused until the pair has ended. A pairing commit and a
+commit of the secondary are therefore never pending together.
+
+Sample order
+~~~~~~~~~~~~
+
+The secondary's sample n must come from the same instant as the primary's
+sample n. The upstream must therefore deliver the beats of a pair
+alternately: the primary's beat of a sample instant, then the secondary's
+beat of the same instant, then the primary's beat of the next instant. Beats
+of other carriers can come between them, and the two beats of one instant
+need not be adjacent. The order must hold from before you write a pairing
+commit until the secondary's ACTIVE_CFG0[16] reads 0 after the unpairing
+commit. A time-multiplexed source that emits the carriers in ascending order
+meets it.
+
+Every restart of a pair while CTRL.ENABLE is set takes effect for the
+primary just after one of its own beats, the restart beat, and for the
+secondary just after its next beat, which is the secondary's beat of the
+same instant. Both branches then start from the next instant. The restart
+beat is the first beat of the primary taken at or after the cause's edge in
+the table below, so a cause whose edge is not that of a primary beat waits
+for the next one. Causes that wait together make one restart.
+
+.. list-table:: Restart causes of a pair
+   :header-rows: 1
+
+   * - Cause
+     - Cause's edge
+   * - A commit of an enabled pair, or of an enabled primary that pairs
+     - The primary's slot boundary, so the restart beat is the primary's
+       beat that completes the chip before its next slot start
+   * - A commit of a disabled pair, or of a disabled primary that pairs
+     - The edge that completes the COMMIT write
+   * - Setting CTRL.ENABLE
+     - The edge that completes the CTRL write
+   * - A GOLD_CODE write
+     - The edge that completes the GOLD_CODE write
+
+The restart beat is the last beat of the primary's run that the restart
+ends, and the secondary's beat that follows it is the last of the
+secondary's. With CTRL.ENABLE clear no carrier runs, so a commit of a pair
+takes effect for both carriers in the next cycle, as for a single carrier.
+Clearing CTRL.ENABLE stops both carriers of a pair in the next cycle, as it
+stops every carrier, and a restart of the secondary that is still waiting
+for its beat takes effect with it.
+
+A pair has one slot timing, the primary's. A frame tick anchors both
+branches at the chip that the primary is filling, and the secondary takes
+the same anchor whatever chip it is filling itself. A tick between the
+primary's and the secondary's beat of one instant therefore gives both the
+same slots. A tick taken at the same edge as a beat is applied before that
+beat, as it is for a single carrier. Whether the tick drops the pair's
+search job is decided on the primary's slot timing.
+
+Order checks
+~~~~~~~~~~~~
+
+The ingress checks the order of a pair's beats with the state below. Each
+beat of carrier 2k or 2k+1 runs one of the two steps. A reset clears
+``checking`` and ``secondary_waits``. The pair runs after a restart when
+PAIR and ENABLE are in force on the primary and CTRL.ENABLE is set. Clearing
+CTRL.ENABLE clears ``checking``, and ``secondary_waits`` with it because the
+secondary's waiting restart then takes effect.
+
+.. code-block:: text
+
+   beat of the primary:
+       fail = checking and last == PRIMARY
+       last = PRIMARY
+       if this is the restart beat:
+           checking        = the pair runs after the restart
+           n_p             = 0
+           secondary_waits = 1
+       else:
+           n_p = n_p + 1
+
+   beat of the secondary:
+       fail = checking and last == SECONDARY
+       last = SECONDARY
+       if secondary_waits:
+           n_s             = 0
+           secondary_waits = 0
+       else:
+           n_s = n_s + 1
+       fail = fail or (checking and n_s != n_p)
+
+The first test is the alternation check, and it counts the second of two
+beats of one carrier with no beat of the other between them. The second test
+is the equal-count check, and it counts a secondary beat after which the
+branches have taken different numbers of samples since their restarts. The
+restart beats themselves are not samples of the new run. A beat with fail
+set is still written to its ring like any other beat. It adds one to
+PAIR_ORDERk and sets ERROR.PAIR_ORDER, once even when it fails both checks.
+ERROR.PAIR_ORDER stays set until you write one to it.
+
+The block never realigns a pair by itself. A beat that the upstream loses or
+repeats leaves the branches a sample apart, and every later secondary beat
+then fails the equal-count check until the pair restarts. When you see
+ERROR.PAIR_ORDER, commit the primary again (with the same configuration) to
+realign it at its next slot boundary. Any other restart of the pair realigns
+it too.
+
+The table gives one sequence after a restart beat P0, with Pn and Sn the
+primary's and the secondary's beats of instant n. P3 arrives ahead of S2,
+and PAIR_ORDERk ends at 3. The samples stay aligned, so the pair needs no
+new commit. Had S2 been lost instead, P3 would still add one, and so would
+S3 and every later secondary beat.
+
+.. list-table:: Order checks after a restart beat P0
+   :header-rows: 1
+
+   * - Beat
+     - n_p
+     - n_s
+     - Counted
+   * - S0
+     - 0
+     - 0
+     - No
+   * - P1
+     - 1
+     - 0
+     - No
+   * - S1
+     - 1
+     - 1
+     - No
+   * - P2
+     - 2
+     - 1
+     - No
+   * - P3
+     - 3
+     - 1
+     - Yes, alternation
+   * - S2
+     - 3
+     - 2
+     - Yes, equal count
+   * - S3
+     - 3
+     - 3
+     - Yes, alternation
+   * - P4
+     - 4
+     - 3
+     - No
+   * - S4
+     - 4
+     - 4
+     - No
+
+Counters and reports
+~~~~~~~~~~~~~~~~~~~~
+
+Every count that belongs to the beam is kept on the primary, and each
+carrier keeps the counts of the stream and ring that it carries.
+
+.. list-table:: Carrier registers of a pair
+   :header-rows: 1
+
+   * - Register
+     - Primary 2k
+     - Secondary 2k+1
+   * - DETECTS, MDPS, REJECTS
+     - Endings of the pair's contexts
+     - Unchanged while paired
+   * - DROPPED_HYPS
+     - The pair's hypotheses (48 or 32 for a pass pair not searched by its
+       deadline, 192 for a dropped job) and one for each lost verification
+       block of either branch
+     - Unchanged while paired
+   * - DROPPED_CANDS
+     - The pair's candidates beyond eight per job or without room for a
+       context
+     - Unchanged while paired
+   * - DISCARDS
+     - Beats of carrier 2k taken while the pair is not enabled
+     - Beats of carrier 2k+1 taken while the pair is not enabled
+   * - OVERFLOWS
+     - Writes to the ring of carrier 2k over a chip still needed
+     - Writes to the ring of carrier 2k+1 over a chip still needed
+   * - GAIN
+     - AGC gain of carrier 2k
+     - AGC gain of carrier 2k+1
+
+A report of a pair's context carries the primary's carrier number in word 0
+[19:16] and sets the pair flag, word 0 bit 26. The flag is 0 in a report of
+a single carrier. The noise estimate in word 5 is the pair's, and REPORTS
+and REPORT_DROPS count a pair's reports like any other.
+
+Admission of a pair
+~~~~~~~~~~~~~~~~~~~
+
+The admission check takes a pair as one carrier j of the primary's
+configuration with Q_j doubled, and the secondary does not enter alone. A
+pair thus charges the load of two carriers, and its blocking terms are those
+of a job and a pass of both branches, because a pair's job cannot be set
+aside between the two passes of a pass pair. A pairing commit is checked
+with the secondary's configuration replaced by the pair, and an unpairing
+commit with the secondary disabled.
+
+Reset of a pair
+~~~~~~~~~~~~~~~
+
+A reset returns CFG0 and ACTIVE_CFG0 of every carrier to 0x00001400, so no
+pair survives it, and it clears PAIR_ORDER0 to PAIR_ORDER7, ERROR.PAIR_ORDER
+and the state of the order checks. No beat is taken in reset, so a reset
+between the two beats of one instant leaves nothing to complete. The first
+beats after reset reach single, disabled carriers and are discarded and
+counted in DISCARDS. A read of PAIR_ORDERk in the first cycle after reset
+returns 0.
+
+Requests that meet on a pair
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Requests
+     - Outcome
+   * - A restart cause while the secondary's restart waits for its beat
+     - The cause waits for the next primary beat and gives a second
+       restart.
+   * - A GOLD_CODE write while an enabled pair has a commit pending
+     - The code restart keeps the commit pending, also when its restart beat
+       is the primary's slot boundary, and the commit takes effect at the
+       restarted pair's first slot boundary.
+   * - The COMMIT check of a carrier of a pair and a change, during the
+       COMMIT write, of what it reads (STATUS.PENDING of the secondary,
+       ACTIVE_CFG0[16] of either carrier)
+     - Order free: the commit is refused or admitted. Either outcome keeps
+       the pair whole, because the change has taken effect before the
+       checked commit can.
