@@ -407,7 +407,7 @@ requester holds it unchanged until it is granted.
      - Grants of nd_smem_arb, which must follow the table above
    * - o_rd (out)
      - smem_rd_t
-     - Read word, source and tag, valid two cycles after the grant
+     - Read word, source and tag, valid three cycles after the grant, from flops
 
 The grants are top-level glue because no laid-out unit can hold them. A unit
 is laid out alone under syn/constraints.sdc, whose input delays are referred
@@ -500,8 +500,9 @@ The worst slack comes from timing.txt. For the cells and area, every cell is
 given the unit of the nearest named register or macro in its fanout (or, for
 the few cells that only drive ports, in its fanin). ``make synth`` writes this
 split to unit_split.txt with scripts/unit_split.py, and 23 cells (1.6 um2, tie
-cells and port buffers) belong to no unit. The bank multiplexer of
-nd_sample_mem now drives the read data without a flop, so its cells go to the
+cells and port buffers) belong to no unit. At these commits the bank
+multiplexer of nd_sample_mem drove the read data without a flop, so its cells
+went to the
 registers of nd_search and nd_verify that take the data, which is why
 nd_sample_mem shows 1,208 cells where it had 19,288 at commit 0a4f130, and
 nd_search 151,766 where it had 133,380.
@@ -756,6 +757,17 @@ same bank with the same latency. The unit fell to 6,581 cells at 33 banks and
 2,865 at 12 (``scripts/orfs.sh synth nd_sample_mem``, commit e77e112). This
 change is in the whole-block run at commit 8d668f5, but not in those at
 6d304a0 and e48626a.
+
+The 12-bank layout with the AND-OR still missed setup at WC after its global
+route, by 39.2 ps on ``o_rd`` (under Layouts with the referred input delays).
+The select register sits near the middle of a 332 um by 203 um die of macros,
+and the word crossed it to an absolute output delay. The selected word is now
+registered at the port (``out_r``), so ``o_rd`` leaves flops and the path from
+the macros through the AND-OR ends inside the unit with the whole period. The
+read latency is three cycles from the grant. nd_search and nd_verify match
+their reads by source and tag, so neither unit changed. Each verification
+block waits one more cycle for its ring words, which adds about one cycle to
+the lane cycles per block.
 
 An earlier whole-block run had failing paths from the fetch pointer of
 nd_verify to the ring macro addresses. They were fixed by registering the fetch
