@@ -502,8 +502,7 @@ the few cells that only drive ports, in its fanin). ``make synth`` writes this
 split to unit_split.txt with scripts/unit_split.py, and 23 cells (1.6 um2, tie
 cells and port buffers) belong to no unit. At these commits the bank
 multiplexer of nd_sample_mem drove the read data without a flop, so its cells
-went to the
-registers of nd_search and nd_verify that take the data, which is why
+went to the registers of nd_search and nd_verify that take the data, which is why
 nd_sample_mem shows 1,208 cells where it had 19,288 at commit 0a4f130, and
 nd_search 151,766 where it had 133,380.
 
