@@ -25,6 +25,24 @@ Failing tests and surviving mutants
        dv/mutants/mutants.tsv. m17 is proved equivalent by eqy, which now maps memories to
        flops on both sides before it partitions the design.
 
+Features not yet built
+----------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Item
+     - Reason
+   * - Combining of two polarizations
+     - Paired carriers are specified in doc/interface.rst ("Paired
+       carriers") but not built. The block keeps every carrier single, and
+       that section gives what software sees at the new bits and addresses
+       today.
+   * - Frequency-bin search, channel-estimate handoff, clock gating of idle
+       lanes and strong-preamble cancellation
+     - Later hardware of the requirements, neither specified nor built.
+
 Missed targets and checks not yet met
 -------------------------------------
 
