@@ -715,6 +715,10 @@ at the lowest address and in bits [31:0] of the first write beat.
    * - 0
      - [25:24]
      - Ending, 1 for PTI and 2 for MDP
+   * - 0
+     - [26]
+     - Pair, 1 for a context of a pair, whose carrier field then holds the
+       primary
    * - 1
      - [15:0], [31:16]
      - Slot k, timing (signed)
