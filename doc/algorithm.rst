@@ -333,8 +333,8 @@ may not be counted.
 Controller rules
 ----------------
 
-A released candidate takes the lowest-numbered free context. The context
-records the carrier, signature, h, slot k, pos, and ``PW = 1, MD = 0``. At the
+A released candidate takes the lowest-numbered free context once it fits in
+the live weight (below). The context records the carrier, signature, h, slot k, pos, and ``PW = 1, MD = 0``. At the
 end of each verification word w it applies these rules in order.
 
 1. If the CUW statistic > Th_CUW and the CUW statistic > the word's Cpre
@@ -440,17 +440,30 @@ tombstone. This comparison ends no Y. It keeps a sidelobe context of a strong
 terminal's first job from ending in PTI or MDP at a word end taken before the
 strong context has completed a word.
 
+Every live context has a weight, 1 for a context of a single carrier and 2
+for a context of a pair (see "Paired carriers"), fixed when it is created. A
+candidate has the weight of the context that it would create. The live
+weight, the sum of the weights of the live contexts, never exceeds 64, so
+verification never has more than 64 blocks to run every 16 chips. A candidate
+fits when the live weight plus its own weight is at most 64. Without pairs
+the live weight is the number of live contexts, and a candidate fits exactly
+when some context is not live.
+
 A context is displaceable once it has completed a verification word and has
 PW = 1 and MD >= 1, that is, it has missed a word and has never passed one.
-When every context is live, a released candidate displaces the
-lowest-numbered displaceable context. The displaced context ends as a reject
-(displaced), counted in the REJECTS of its own carrier, and the candidate
-takes its place. With no displaceable context
-the candidate is dropped and counted. A context that is still in its first
-word, or has passed a word, is never displaced, because it may hold a real
-preamble that the search cannot find again. The word-end rules of a context
-take effect before a displacement that would select it, so a context whose
-word end is being decided is not displaceable until the decision is made.
+A candidate that does not fit displaces displaceable contexts,
+lowest-numbered first, until it fits. It is short of one or two, so it
+displaces one context or two, and a paired candidate can displace two single
+contexts. The contexts are chosen together from one view of the displaceable
+set. Each ends as a reject (displaced), counted in the REJECTS of its own
+carrier, and the candidate then takes the lowest-numbered free context. When
+the displaceable contexts together weigh too little for the candidate to fit,
+none of them is displaced, and the candidate is dropped and counted. A
+context that is still in its first word, or has passed a word, is never
+displaced, because it may hold a real preamble that the search cannot find
+again. The word-end rules of a context take effect before a displacement that
+would select it, so a context whose word end is being decided is not
+displaceable until the decision is made.
 
 Candidates are allocated one at a time in release order. A context that has
 ended counts as free here, although its number is reused only as described
