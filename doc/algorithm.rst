@@ -1783,3 +1783,330 @@ MULTI_WEAK=-12``, 400 trials with noise).
      - 0.078 to 0.080 (127)
      - 0.20 to 0.25 (220)
      - 0.26 to 0.33 (254)
+
+Paired carriers
+---------------
+
+Carriers 2k and 2k+1 can be configured as one beam received on two
+polarizations, the primary 2k and the secondary 2k+1. The interface
+specification gives the PAIR bit, the commit rules and the sample order of a
+pair. A terminal's preamble reaches both branches with the same timing and
+frequency offset and with independent complex gains. Each branch keeps its
+own ring, AGC and chip count, and both count the same chips from their
+common restart, so a chip number names the same instant on both. A pair
+restarts as a whole and runs with the primary's configuration and slot
+timing. Every context of a pair has the primary as its carrier, so its
+ownership entry, tombstone, counts, report and part in Lmax all belong to
+the primary, and it weighs 2 in the live weight of the controller rules.
+
+The two branches are added non-coherently. Each branch forms its own segment
+sums and differential products, which remove its own carrier phase and keep
+the common frequency term, and the products of both branches go into one DPDI
+sum. No product is ever formed across the two branches. The floating-point
+mode adds the two branches in the same way.
+
+Search of a pair
+~~~~~~~~~~~~~~~~
+
+A pair's job for slot k runs in pass pairs. Pass pair p is the primary's pass
+p followed at once by the secondary's pass p over the same 48 hypotheses (32
+at M = 128), each reading the window from its own ring. The job is ready when
+both rings hold chip ``S_k + N_W + 95``. The secondary's pass continues the
+primary's DPDI sums instead of starting from zero. With P_l and Q_l the aligned
+products ``D << (e_l + e_(l-1))`` of the DPDI rule for the primary and the
+secondary, each formed from the branch's own m_l and m_(l-1), both parts of
+S(h,s) are
+
+.. code-block:: text
+
+   S = 0
+   for l = 1 to L-1:  S = sat32(S + P_l)
+   for l = 1 to L-1:  S = sat32(S + Q_l)
+
+The secondary's segment 0 leaves S as it is and only stores its mantissas and
+exponent as the previous value. The primary's last segment emits nothing, and
+the secondary's last segment emits the magnitude approximation of S. A job
+therefore gives 3,072 statistics, four signatures a cycle in order of h, as
+for a single carrier. The noise estimator and the peak manager take them as
+one job of the primary. The secondary's noise estimate, peak state and Tprev
+are not used.
+
+A job of a pair can be set aside between pass pairs, never between the two
+passes of one pair, because the sums of that pass pair live in the DPDI
+state. It counts as one job towards the two jobs that can be in progress. A
+pass pair under way at the deadline runs to its end.
+
+Verification of a pair
+~~~~~~~~~~~~~~~~~~~~~~
+
+A context of a pair verifies both branches. A block of a branch reads that
+branch's ring, and its readiness and drop checks use that branch's chip count
+W. A dropped block of either branch counts its dropped hypothesis on the
+primary. Each branch keeps its own six running coherent sums, six previous
+segment values, code state inside the segment, and word and block position.
+The six DPDI sums (early, on-time and late, for the word and the CUW code)
+are shared. Every segment end of a branch from segment 1 on adds its six
+products, formed from that branch's own z_l and z_(l-1), to them. The
+primary's segment 0 starts the word's sums at zero and stores its previous
+values, and the secondary's segment 0 only stores its previous values. A word
+ends when both branches have added the products of their last segment, which
+with the dispatch order below is the secondary's last segment end. The word
+statistics, S_O and every rule of the controller and the estimator are those
+of a single carrier applied to the combined sums.
+
+Every add is the 32-bit add of the DPDI rule, but no partial sum of a paired
+word can reach the clamp, in whatever order the segment ends of the two
+branches arrive. Each part of z_l lies within ±15·M, so the exponent rule
+gives e <= log2(M) - 3, ``|m * 2^e| <= 15*M + M/16`` and each part of an
+aligned product is at most ``2 * (15*M + M/16)^2``. A paired word adds
+2·(L-1) products, so
+
+.. code-block:: text
+
+   |S_re|, |S_im| <= 4 * (L-1) * (15*M + M/16)^2 <= 1,665,298,432 < 2^31 - 1
+
+with the largest value at N_W 4096 and M 512. The sums are therefore the
+exact integer sums, and the word statistics do not depend on the order in
+which dispatch brings the segment ends. The one saturation left is the clamp
+of the magnitude approximation, where hi + 3/8 lo stays below
+``1.375 * 1,665,298,432 = 2,289,785,344``, so it does not act either. The same
+bound holds for the search sums of a pair, and half of it for every single
+carrier, so sat32 never changes a sum of the block.
+
+The segment-end stage takes one segment end at a time, and it writes a
+context's DPDI row back before it reads the row for the next segment end.
+Back-to-back segment ends of one context, of one branch or of both, are
+therefore interlocked and need no forwarding.
+
+The second branch's state lives in a wider context row, not in a separate
+row set for pairs. Every row gains the fields below.
+
+.. list-table:: Per-segment state of the second branch
+   :header-rows: 1
+
+   * - Field
+     - Bits
+   * - Six running coherent sums, two 14-bit parts each
+     - 168
+   * - Six previous segment values, two 8-bit mantissas and a 3-bit exponent
+       each
+     - 114
+   * - Gold A, Gold B and cover state
+     - 39
+   * - Word and block
+     - 13
+   * - Total
+     - 334
+
+The run-state row grows from 228 to 448 bits and the segment-end row from
+498 to 612 bits, 21,376 bits over the 64 rows. On the register-file macros of
+64 rows by 64 bits the two memories take 7 and 10 macros instead of 4 and 8,
+five more, and the block's macros then hold 2,368,128 bits against the
+specification's limit of 2.5 Mbit. A separate row set would need only 32 rows,
+since the weight limit allows 32 paired contexts at most, but at 334 bits it
+still takes six of the same 64-row macros and adds an allocator for the rows
+and a table from context to row. The wider row costs fewer macros, and a
+context number still names its row. The search needs no more state, because
+the secondary's pass reuses the rows of the primary's.
+
+Dispatch of a pair
+~~~~~~~~~~~~~~~~~~
+
+The dispatcher counts ready blocks per branch. A paired context with at most
+one ready block on each branch is caught up and is served in the round-robin
+class. With two or more ready blocks on either branch it is served in the
+oldest-first class, by its oldest ready block. A paired context's blocks are
+dispatched in the order of their periods, the primary's block of a period
+before the secondary's, so neither branch is ever more than one block ahead
+of the other. The lane that finishes a primary block takes the secondary
+block of the same period next, without a new pick, when that block is ready.
+Otherwise the lane falls free and the context waits for its secondary block.
+A context is never on two lanes at once. If the secondary's chips stop, its
+blocks never become ready and the context ends by its timeout.
+
+A caught-up block is dispatched before any other caught-up context is served
+twice. The other contexts weigh at most 64 - w, with w the waiting context's
+weight, and a turn of a paired context holds one lane for two blocks. The 8
+lanes, all busy while the block waits, run at most (64 - w)·C lane cycles of
+other blocks ahead of it, which takes them less than 8·C cycles. The first
+block of a caught-up context, single or paired, therefore
+still waits at most ``70 + 8 * C`` cycles, and the secondary block that
+follows it on the same lane at most ``70 + 9 * C``, 1,402 cycles with the C of
+148.
+
+The running-reject argument of the controller rules holds for pairs. A paired
+context's last block is its secondary block of the last period, which is
+served, run and taken by the controller within about 1,650 cycles of the
+chip that makes it ready. A pass pair costs ``2 * (N_W + 25)`` cycles, so a
+statistic at h of a pair leaves the search at least ``(95 - floor(h/2)) * T +
+(p + 1) * 2 * (N_W + 25)`` cycles after that chip, with p the pass pair that
+holds h and T the cycles a chip. The table gives the least of these leads at
+5.12 Mcps (T = 83).
+
+.. list-table:: Lead of the ownership check over a running reject, M 256 or 512
+   :header-rows: 1
+
+   * - Context
+     - Wait of its last block, with lane and controller
+     - Lead at N_W 1024
+     - Lead at N_W 4096
+   * - Single carrier
+     - about 1,500 cycles
+     - 4,196 cycles (h 190 and 191)
+     - 10,097 cycles (h 46 and 47)
+   * - Pair
+     - about 1,650 cycles
+     - 8,074 cycles (h 46 and 47)
+     - 14,218 cycles (h 46 and 47)
+
+The leads grow at lower chip rates and with the six passes of M 128. A single
+context's lead is the one it has without pairs, because its wait bound does
+not change.
+
+The ring margins of the verification worst case also hold for pairs. The live
+weight keeps verification at 64 blocks a block period, and the lagging branch
+of a paired context always holds its oldest block. A pair's creation lag is
+longer, because a pass pair under way at the deadline takes up to
+``2 * (N_W + 25)`` cycles, so δ becomes ``ceil((3 * N_W + 50) / T)`` chips (38,
+75 and 149 at 5.12 Mcps for N_W 1024, 2048 and 4096). The margin
+``N_W - 143 - δ`` is then at least 843 chips, at N_W 1024 and 5.12 Mcps.
+
+Late finds on pairs
+~~~~~~~~~~~~~~~~~~~
+
+A pair job can release eight candidates of weight 2. The hard case is eight
+paired contexts first found in their last Cpre word, created about 0.8 word
+into their verification word 1, which holds the unique word, beside 24 paired
+contexts that have caught up, at N_W 4096 and 5.12 Mcps. For single carriers
+it is eight such contexts beside 56. In both cases the weight is 64, so the
+caught-up and the late contexts bring 64 blocks every block period of
+P = 1,328 cycles. With C_e the lane time of a block including the gap to the
+lane's next dispatch, the oldest-first class has ``8 - 64 * C_e / P`` lanes
+left. Each late branch has a backlog of 0.8 word (205 blocks), and the late
+contexts catch up after about
+
+.. code-block:: text
+
+   t = n * 205 * C_e / (8 - 64 * C_e / P)
+
+cycles, where n is the number of late branches, 8 for single carriers and 16
+for eight pairs. A paired context on one lane alone would take
+``2 * 205 * C_e / (1 - 2 * C_e / P)`` cycles, which is less than t.
+
+.. list-table:: Late finds at N_W 4096 and 5.12 Mcps, 0.2 word (67,994 cycles) before the last chip of the unique word
+   :header-rows: 1
+
+   * - Case
+     - Catch-up after creation
+     - Left before the last chip
+     - Source
+   * - 8 contexts beside 56
+     - 22,049 cycles (265 chips)
+     - 45,945 cycles
+     - measured, ``make run-verify_lastword``
+   * - 8 paired contexts beside 24
+     - about 44,100 cycles (531 chips)
+     - about 23,900 cycles
+     - estimated from t with the C_e of 65 cycles that the single-carrier run
+       gives
+
+In ``make run-verify_lastword`` the lanes are busy 57.75 cycles a block on
+average, and the last word statistics of the late contexts leave at most 138
+cycles after their last sample. Once caught up, the late contexts' last
+blocks are caught-up blocks, so the reports of late pairs are expected within
+the 10 µs of the specification, like those of single carriers. The estimate
+keeps them in time while C_e stays below 83 cycles. This is an estimate from the
+dispatch rules, and the late-find test repeated on pairs is to measure it.
+
+Admission of a pair
+~~~~~~~~~~~~~~~~~~~
+
+Admission charges a pair as two carriers of the primary's configuration and
+its blocking as one pass pair. In the admission check of the interface
+specification a pair is one carrier j, the secondary is not counted, and
+``D_j`` is 2 for a pair and 1 for a single carrier:
+
+.. code-block:: text
+
+   load   = sum over j of (D_j * P_j * Q_j) << s_j
+   job_c  = max over j with W_j > W_c, such that some i has W_i > W_j, of D_j * P_j * Q_j
+   pass_c = max over j with W_j > W_c of D_j * Q_j
+
+block and admitted are unchanged. Eight pairs at the envelope give the load of
+16 carriers, 263,744 cycles a word period.
+
+Thresholds for pairs
+~~~~~~~~~~~~~~~~~~~~
+
+On noise alone the statistic of a pair is the magnitude of a sum of 2·(L-1)
+products from two independent chains of L segment sums, where a single
+carrier's is the magnitude of L-1 products from one chain. A threshold that is
+a multiple of the noise estimate is passed at a rate set by how far that sum
+spreads about its mean. Take each z_l as circular Gaussian. The normalized
+fourth moment E|S|^4 / (E|S|^2)^2 of the sum is then
+
+.. code-block:: text
+
+   single carrier of L segments:  2 + 6/(L-1) - 4/(L-1)^2
+   pair of L segments:            2 + 3/(L-1) - 2/(L-1)^2
+
+and that of a circular Gaussian is 2. A pair of L segments spreads as a single
+carrier of 2L segments does, within 2 % of the excess over 2 for L of 4 and
+more (2.191 against 2.189 at L 16), and at L 2 less than a single carrier of
+L 4. A pair therefore takes the thresholds that a single carrier of 2L takes.
+The argument leaves out quantization, block floating point, the magnitude
+approximation and the overlap of neighbouring hypotheses, which act on a pair
+as on a single carrier. The pair's noise estimate
+is that of the combined statistic, about √2 times the estimate of one branch
+alone when the AGC holds both branches at the same noise level. A branch whose
+noise is held lower, as by the AGC of a strong terminal, moves the spread
+towards that of a single carrier of L segments.
+
+.. list-table:: Recommended thresholds for pairs
+   :header-rows: 1
+
+   * - L of the pair
+     - XI_CPRE
+     - XI_VER
+     - XI_CUW
+     - Taken from the single-carrier row of L
+   * - 32 and 16
+     - 0x50 (5.0)
+     - 0x28 (2.5)
+     - 0x50 (5.0)
+     - 32 and 16
+   * - 8
+     - 0x50 (5.0)
+     - 0x28 (2.5)
+     - 0x50 (5.0)
+     - 32 and 16
+   * - 4
+     - 0x60 (6.0)
+     - 0x28 (2.5)
+     - 0x60 (6.0)
+     - 8
+   * - 2
+     - 0x70 (7.0)
+     - 0x40 (4.0)
+     - 0x70 (7.0)
+     - 4
+
+At the operating point (L 16, R 8) a pair therefore keeps the operating
+point's thresholds, XI_CPRE 0x50, XI_VER 0x28 and XI_CUW 0x50, with N_MD 3.
+There it spreads less than a single carrier, so the same thresholds give it
+fewer false candidates and fewer noise words above Th_ver. N_MD by R and the
+other fields stay as recommended for single carriers. NEARFAR keeps the value
+of the primary's N_W, M and chip rate, because both branches' sidelobes
+scale with their own peaks by the same ratio and add in phase with them.
+These values are derived from the arithmetic and have not been measured. The
+false-alarm study ``make mc-pair`` is to confirm them, with false reports on
+noise alone within 1e-3 a word period and pair at the 99 % upper confidence
+limit.
+
+Reports of a pair
+~~~~~~~~~~~~~~~~~
+
+A report of a pair sets the pair flag (word 0, bit 26) and holds the primary
+in its carrier field. Its levels and its noise estimate are those of the
+combined statistics, and its frequency and fractional timing come from the
+combined sums by the rules of a single carrier.
