@@ -2022,9 +2022,11 @@ Admission of a pair
 ~~~~~~~~~~~~~~~~~~~
 
 Admission charges a pair as two carriers of the primary's configuration and
-its blocking as one pass pair. In the admission check of the interface
-specification a pair is one carrier j, the secondary is not counted, and
-``D_j`` is 2 for a pair and 1 for a single carrier:
+its blocking as one pass pair. The admission check of the interface
+specification takes a pair as one carrier j of the primary's configuration
+with Q_j doubled, and the secondary is not counted. With Q_j the pass cost of
+a single carrier and ``D_j`` 2 for a pair and 1 for a single carrier, its
+terms become
 
 .. code-block:: text
 
