@@ -452,9 +452,9 @@ when some context is not live.
 A context is displaceable once it has completed a verification word and has
 PW = 1 and MD >= 1, that is, it has missed a word and has never passed one.
 A candidate that does not fit displaces displaceable contexts,
-lowest-numbered first, until it fits. It is short of one or two, so it
-displaces one context or two, and a paired candidate can displace two single
-contexts. The contexts are chosen together from one view of the displaceable
+lowest-numbered first, until it fits. The weight it lacks is one or two, so
+it displaces one context or two, and a paired candidate can displace two
+single contexts. The contexts are chosen together from one view of the displaceable
 set. Each ends as a reject (displaced), counted in the REJECTS of its own
 carrier, and the candidate then takes the lowest-numbered free context. When
 the displaceable contexts together weigh too little for the candidate to fit,
