@@ -1787,6 +1787,10 @@ MULTI_WEAK=-12``, 400 trials with noise).
 Paired carriers
 ---------------
 
+The present block does not pair carriers, so its reports always carry 0 in
+the pair bit. This section specifies the block that does, which the reference
+model follows in its pair mode.
+
 Carriers 2k and 2k+1 can be configured as one beam received on two
 polarizations, the primary 2k and the secondary 2k+1. The interface
 specification gives the PAIR bit, the commit rules and the sample order of a
