@@ -646,13 +646,15 @@ module tb_verify
         automatic longint margin = ring - 16 - longint'(dut.u_dispatch.d3_word_dist_r);
         if (margin < margin_min) margin_min = margin;
       end
+      // Mark a context caught up at the dispatch of any of its blocks. The context that fires is
+      // pick_r, because pick already holds the candidate for the next free lane.
       if (dut.u_dispatch.fire) begin
-        automatic int i = index_of[dut.u_dispatch.pick];
+        automatic int i = index_of[dut.u_dispatch.pick_r];
         if (i >= 0 && !caught_up[i]) begin
           automatic
           longint
           lag = chips_done[ctx_carrier[i]]
-              - (longint'(dut.u_dispatch.next_chip_r[dut.u_dispatch.pick]) + 16
+              - (longint'(dut.u_dispatch.next_chip_r[dut.u_dispatch.pick_r]) + 16
               + late_offset(
               ctx_h[i]
           ));
@@ -712,7 +714,7 @@ module tb_verify
       automatic bit restarted = ip >= 0 && ctx_kill_mode[ip] == 4 && restart_cycle >= 0;
       automatic bit all_caught = 1'b1;
       for (int i = 0; i < num_ctx; i++) begin
-        if (!started[i] || !(caught_up[i] || retired_seen[i])) all_caught = 1'b0;
+        if (!started[i] || !caught_up[i]) all_caught = 1'b0;
       end
       if (order_checked && settled_at < 0 && all_caught) begin
         settled_at = cycle + SETTLE;
