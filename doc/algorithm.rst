@@ -518,7 +518,7 @@ dispatcher sees a block as ready up to 70 cycles after it is. A context with
 one ready block is therefore dispatched before any other such context is
 served twice. With 64 contexts the 63 others take at most eight turns of the
 8 lanes, so it waits at most ``70 + 8 * C`` cycles, where C is the longest
-block (1,254 cycles with the C of 148 below).
+block (1,262 cycles with the C of 149 below).
 
 A context number is reused only after every lane block of the context has
 retired and, for PTI and MDP, after the estimator has taken its ending. Lane
@@ -541,30 +541,30 @@ its fetch, context load and store. The lane cycles measured per block are:
      - Longest
    * - ``make run-verify_full64``
      - 64 contexts on 16 carriers, a chip every 40 cycles
-     - 58.6
-     - 73
+     - 59.6
+     - 74
    * - ``make run-verify_full64_seed2``
      - the same, second seed
-     - 58.6
-     - 76
+     - 59.6
+     - 77
    * - ``make run-verify_modes``
      - nine carriers, ring writes about every other cycle
-     - 70.9
-     - 103
+     - 72.2
+     - 104
    * - ``make run-verify_rr_together``
      - 20 contexts of one carrier, a chip every 21 cycles
-     - 65.5
-     - 148
+     - 66.5
+     - 149
    * - ``make run-verify_rr_zero``
      - the same, a chip every 41 cycles
-     - 65.2
-     - 147
+     - 66.3
+     - 148
 
 The blocks past 120 cycles are those of contexts whose segments end in the same
 block. They spend about 80 cycles in the lane's finish state, where each
 segment end queues for the one segment-end stage. At the envelope (CAPACITY
 332, 83 cycles a chip at 5.12 Mcps), 64 contexts make 64 blocks every 16 chips
-(1,328 cycles), and 8 lanes serve 64 blocks of 148 cycles in 1,184 cycles, so
+(1,328 cycles), and 8 lanes serve 64 blocks of 149 cycles in 1,192 cycles, so
 the lanes keep up even if every block costs the most measured.
 
 A block is ready once ``W >= n0 + 17 + floor(h/2)``, and ``c0 & ~15 >= n0 -
@@ -621,9 +621,9 @@ N_W - 143 - δ`` chips:
 The margin is positive at every N_W and chip rate, so no block of an admitted
 configuration is dropped at CAPACITY 332. It is 71,048 cycles at N_W 1024 and
 5.12 Mcps, against the longest wait of a ready block measured with 64
-contexts, 4,235 cycles in ``make run-verify_full64`` and 4,241 in ``make
+contexts, 4,281 cycles in ``make run-verify_full64`` and 4,247 in ``make
 run-verify_full64_seed2`` (contexts created 100 to 121 chips late), and the
-bound of 1,254 cycles for a context that has caught up. In ``make
+bound of 1,262 cycles for a context that has caught up. In ``make
 run-verify_lastword`` (N_W 4096, eight contexts created 0.8 word late at 83
 cycles a chip) the least margin measured at dispatch is 4,988 chips, with
 ``ring - 16 - (W - (c0 & ~15))``. ``make run-verify_worst_lag`` creates 64
@@ -634,9 +634,9 @@ of ``N_W + 95 + δ`` chips (94,952 cycles), and the least margin measured at
 dispatch is 975 chips against the 856 of the table. Once every context has
 caught up, the longest wait is 69 cycles. A CAPACITY below 332 brings the chips
 faster. At 166, the value that the random top-level tests use on even seeds,
-T is 41 at 5.12 Mcps, δ doubles, and 64 blocks of 148 cycles no longer fit in
+T is 41 at 5.12 Mcps, δ doubles, and 64 blocks of 149 cycles no longer fit in
 a block period (656 cycles). The mean costs above still fit, so only rounds
-of segment ends are late, each by at most 1,184 cycles (29 chips), which the
+of segment ends are late, each by at most 1,192 cycles (30 chips), which the
 margin covers.
 
 Estimator
@@ -1935,8 +1935,8 @@ lanes, all busy while the block waits, run at most (64 - w)·C lane cycles of
 other blocks ahead of it, which takes them less than 8·C cycles. The first
 block of a caught-up context, single or paired, therefore
 still waits at most ``70 + 8 * C`` cycles, and the secondary block that
-follows it on the same lane at most ``70 + 9 * C``, 1,402 cycles with the C of
-148.
+follows it on the same lane at most ``70 + 9 * C``, 1,411 cycles with the C of
+149.
 
 The running-reject argument of the controller rules holds for pairs. A paired
 context's last block is its secondary block of the last period, which is

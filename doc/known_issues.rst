@@ -324,14 +324,14 @@ Weaknesses
    * - Verification block cost
      - With chip-matched correlation a block at an even hypothesis reads a
        third ring word more often, and blocks whose segments end together
-       queue for the one segment-end stage. A block costs 58.6 lane cycles on
-       average and at most 76 with 64 contexts, 103 with ring writes about
-       every other cycle and 148 where the segment ends of 20 contexts meet
+       queue for the one segment-end stage. A block costs 59.6 lane cycles on
+       average and at most 77 with 64 contexts, 104 with ring writes about
+       every other cycle and 149 where the segment ends of 20 contexts meet
        (algorithm specification, "Verification worst case"). That is past
        the 72 cycles that the design was sized for and past 120, so a
-       caught-up block can wait up to 1,254 cycles. The ring margin left at
+       caught-up block can wait up to 1,262 cycles. The ring margin left at
        every N_W and chip rate is still positive at CAPACITY 332. Below CAPACITY 332 a round of 64 segment
-       ends no longer fits in a block period and is late by up to 1,184
+       ends no longer fits in a block period and is late by up to 1,192
        cycles. With 64 contexts created at the latest lag that the
        specification derives, 1,145 chips after the first chip of word 1 at
        N_W 1024 and 5.12 Mcps where the margin is least, the longest wait of

@@ -125,7 +125,7 @@ exists in its area's ``tests.mk``.
    * - Verification engine, 64 contexts and 8 lanes
      - ``verify_basic``, ``verify_modes``, ``verify_full64``, ``verify_backlog``,
        ``verify_basic_smem``, ``verify_full64_smem``, ``verify_rr`` (round-robin order of
-       caught-up contexts across the wrap to context 0, and the 1,254-cycle wait bound),
+       caught-up contexts across the wrap to context 0, and the 1,262-cycle wait bound),
        ``verify_rr_zero`` (contexts 0 and 1 ready with the others at 41 cycles a chip, so
        that the pointer comes back to 0 while context 0 waits), ``verify_rr_together`` (the
        same at 21 cycles a chip, where lanes fall free in consecutive cycles),
@@ -305,7 +305,7 @@ Corner cases
        is least
      - ``verify_worst_lag`` (no dropped block, the longest wait of a ready block within
        ``N_W + 95 + δ`` chips, the least margin at dispatch at least the specification's 856
-       chips, and the round-robin order and the 1,254-cycle bound once every context has
+       chips, and the round-robin order and the 1,262-cycle bound once every context has
        caught up)
    * - Frequency offset near ±1/(2·M·Tc)
      - ``top_freq_edge`` (0.96 of the range at M of 128, 256 and 512 and each chip rate, the

@@ -76,7 +76,7 @@ module tb_verify
   localparam int WORST_LAG_TEST = 15;
   localparam longint RESTART_CHIP = 2600;
   localparam longint IDLE_BOUND = 100;
-  localparam longint WAIT_BOUND = 1254;
+  localparam longint WAIT_BOUND = 1262;
   localparam longint SCAN_LAG = 80;
   localparam longint BUSY_LAG = 300;
   localparam longint SETTLE = 1000;

@@ -85,7 +85,7 @@ recorded.
 | Envelope, three word periods of 16 carriers at 5.12 Mcps, N_W 4096, R 8, 64 contexts | no dropped hypothesis, no overflow, 64 reports of 64 terminals, worst latency 653 cycles (1.54 us) | no drop, no overflow, 10 us | `make run-top_envelope` | not recorded |
 | Worst report latency, 64 terminals at once on 16 carriers (1 us write response) | 747 cycles (1.76 us) | 10 us | `make run-top_burst64` | not recorded |
 | Search cycles per carrier-slot (N_W 1024, M 256) | 4,196 | 4 x (N_W + 25) = 4,196 | `make run-search_cycles` | not recorded |
-| Verification lane cycles per block | mean 58.6, longest 73 and 76 with 64 contexts; 103 with ring writes every other cycle; 148 in the round-robin tests | 72 (missed, see known issues) | `make run-verify_full64`, `make run-verify_full64_seed2`, `make run-verify_modes`, `make run-verify_rr_together` | not recorded |
+| Verification lane cycles per block | mean 59.6, longest 74 and 77 with 64 contexts; 104 with ring writes every other cycle; 149 in the round-robin tests | 72 (missed, see known issues) | `make run-verify_full64`, `make run-verify_full64_seed2`, `make run-verify_modes`, `make run-verify_rr_together` | not recorded |
 | Estimator throughput | 7.94 cycles per ending | 8 | `make run-back_est_throughput` | not recorded |
 | SRAM in macros | 2,347,648 bits | 2.5 Mbit | `make run-front_ram_macros` | not recorded |
 | Whole-block synthesis at WC, 2,350 ps | no negative slack and 776,028 cells on the present RTL; worst +181.5 ps, 783,351 cells and 202,319 um2 with 70 macros on the RTL of 6d304a0 | no negative slack | `make synth` | 8d668f5, and 6d304a0 for the worst slack, area and macros |
