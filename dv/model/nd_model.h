@@ -659,6 +659,9 @@ class Model {
   }
   void load_tombstone(int i, const Tombstone& t) { tomb_[i] = t; }
 
+  // Cycles that the passes of one search job of a configuration take
+  uint64_t search_job_cycles(const CarrierConfig& cfg) const;
+
  private:
   struct PendingJob {
     uint32_t slot = 0;

@@ -96,6 +96,10 @@ uint64_t Model::search_due(int carrier) const {
   return due;
 }
 
+uint64_t Model::search_job_cycles(const CarrierConfig& cfg) const {
+  return uint64_t(search_passes(cfg.m())) * uint64_t(cfg.nw() + 25);
+}
+
 // Configuration
 
 void Model::set_global(const GlobalConfig& g) {
@@ -180,7 +184,7 @@ void Model::restart_carrier(int c) {
   k.tprev_chip = 0;
   k.levels.assign(1, {0, 0});
   if (!k.latency_set) {
-    const uint64_t cycles = uint64_t(search_passes(k.cfg.m())) * uint64_t(k.cfg.nw() + 25);
+    const uint64_t cycles = search_job_cycles(k.cfg);
     const uint32_t cpc = cycles_per_chip(glb_.capacity, k.cfg.rate);
     k.search_latency = uint32_t((cycles + cpc - 1) / cpc);
   }
@@ -346,7 +350,7 @@ uint64_t Model::job_begin(int c, const PendingJob& job) const {
   // search latency holds other carriers' jobs too
   const Carrier& k = carrier_[c];
   const uint64_t samples_in = job.start_chip + uint64_t(k.cfg.nw()) + kWindowChips;
-  const uint64_t cycles = uint64_t(search_passes(k.cfg.m())) * uint64_t(k.cfg.nw() + 25);
+  const uint64_t cycles = search_job_cycles(k.cfg);
   const uint32_t cpc = cycles_per_chip(glb_.capacity, k.cfg.rate);
   const uint64_t passes = (cycles + cpc - 1) / cpc;
   const uint64_t due = job_due(c, job);

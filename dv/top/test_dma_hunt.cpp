@@ -188,7 +188,7 @@ class ErrorHandler {
 void set_queue_latency(Env& env, const std::vector<Lane>& lanes) {
   const nd::CarrierConfig& cfg = lanes.front().cfg;
   const uint64_t chip_cycles = env.capacity >> cfg.rate;
-  const uint64_t job_cycles = (cfg.m() == 128 ? 6 : 4) * static_cast<uint64_t>(cfg.nw() + 25);
+  const uint64_t job_cycles = env.model.search_job_cycles(cfg);
   std::vector<std::pair<uint64_t, int>> ready;
   for (const Lane& lane : lanes)
     ready.push_back({lane.cfg.window_offset * chip_cycles + 3 * lane.carrier, lane.carrier});

@@ -252,7 +252,7 @@ TB_TEST(churn, 9000000) {
   // Place each model search job where the block can finish it. The 16 jobs of a word queue in
   // window offset order and take four passes each, which the model's default latency ignores.
   const uint64_t chip_cycles = env.capacity >> lanes[0].cfg.rate;
-  const uint64_t job_cycles = 4 * static_cast<uint64_t>(lanes[0].cfg.nw() + 25);
+  const uint64_t job_cycles = env.model.search_job_cycles(lanes[0].cfg);
   for (int c = 0; c < kCarriers; ++c) {
     uint64_t done = (c + 1) * job_cycles - 37 * c * chip_cycles;
     env.model.set_search_latency(c, static_cast<uint32_t>((done + chip_cycles - 1) / chip_cycles));
@@ -364,8 +364,9 @@ TB_TEST(churn, 9000000) {
   std::vector<Lane> after(1);
   after[0].carrier = 6;
   after[0].cfg = fast_config(4, 1);
+  const uint64_t after_cycles = env.model.search_job_cycles(after[0].cfg);
   env.model.set_search_latency(
-      6, static_cast<uint32_t>((4 * (after[0].cfg.nw() + 25) + chip_cycles - 1) / chip_cycles));
+      6, static_cast<uint32_t>((after_cycles + chip_cycles - 1) / chip_cycles));
   after[0].terminals.push_back(terminal_at(after[0].cfg, 1, 90, 11, -8.0, 500.0, 4, true));
   start_lanes(env, after, 7, 53);
   run_lanes(env, after);
