@@ -11,6 +11,18 @@ namespace {
 
 constexpr double kPi = 3.14159265358979323846;
 
+uint64_t spread_seed(uint64_t seed, uint64_t salt) {
+  uint64_t x = seed + salt * 0x9e3779b97f4a7c15ull;
+  x = (x ^ (x >> 30)) * 0xbf58476d1ce4e5b9ull;
+  x = (x ^ (x >> 27)) * 0x94d049bb133111ebull;
+  return x ^ (x >> 31);
+}
+
+ChannelConfig with_seed(ChannelConfig cfg, uint64_t seed) {
+  cfg.seed = seed;
+  return cfg;
+}
+
 }  // namespace
 
 Channel::Channel(const ChannelConfig& cfg)
@@ -85,6 +97,63 @@ std::vector<Iq> Channel::next(size_t count) { return to_iq(next_float(count)); }
 
 uint32_t Channel::tdata(const Iq& x) {
   return (uint32_t(uint16_t(x.i)) & 0xfff) | ((uint32_t(uint16_t(x.q)) & 0xfff) << 16);
+}
+
+// Two branches
+
+uint64_t DualChannel::secondary_seed(uint64_t seed) { return spread_seed(seed, 1); }
+
+DualChannel::DualChannel(const ChannelConfig& cfg)
+    : branch_{{Channel(cfg), Channel(with_seed(cfg, secondary_seed(cfg.seed)))}},
+      gain_rng_(spread_seed(cfg.seed, 2)) {}
+
+BranchGains DualChannel::draw(const PowerSplit& split, std::mt19937_64& rng) {
+  const double share[2] = {split.primary_share, 1.0 - split.primary_share};
+  std::uniform_real_distribution<double> unit(0.0, 1.0);
+  std::normal_distribution<double> gauss(0.0, 1.0);
+  BranchGains g;
+  for (int b = 0; b < 2; ++b) {
+    // Scale so that an even split gives each branch the terminal's level
+    const double power = 2.0 * std::max(0.0, share[b]);
+    if (split.rayleigh) {
+      const double re = gauss(rng);
+      const double im = gauss(rng);
+      g.gain[b] = std::sqrt(power / 2.0) * Cdouble(re, im);
+    } else {
+      g.gain[b] = std::polar(std::sqrt(power), 2.0 * kPi * unit(rng));
+    }
+  }
+  return g;
+}
+
+BranchGains DualChannel::add(const Terminal& t, const PowerSplit& split) {
+  const BranchGains g = draw(split, gain_rng_);
+  add(t, g);
+  return g;
+}
+
+void DualChannel::add(const Terminal& t, const BranchGains& gains) {
+  for (int b = 0; b < 2; ++b) {
+    Terminal x = t;
+    x.ec_n0_db = t.ec_n0_db + 20.0 * std::log10(std::abs(gains.gain[b]));
+    x.phase = t.phase + std::arg(gains.gain[b]);
+    branch_[b].add(x);
+  }
+}
+
+void DualChannel::clear_terminals() {
+  for (Channel& c : branch_) c.clear_terminals();
+}
+
+void DualChannel::next_float(size_t count, std::vector<Cdouble>& primary,
+                             std::vector<Cdouble>& secondary) {
+  primary = branch_[0].next_float(count);
+  secondary = branch_[1].next_float(count);
+}
+
+void DualChannel::next(size_t count, std::vector<Iq>& primary, std::vector<Iq>& secondary) {
+  primary = branch_[0].next(count);
+  secondary = branch_[1].next(count);
 }
 
 }  // namespace nd

@@ -3,6 +3,7 @@
 #ifndef ND_CHANNEL_H
 #define ND_CHANNEL_H
 
+#include <array>
 #include <cstdint>
 #include <random>
 #include <vector>
@@ -60,6 +61,49 @@ class Channel {
   std::normal_distribution<double> gauss_{0.0, 1.0};
   std::vector<Terminal> terminals_;
   uint64_t position_ = 0;
+};
+
+// Mean share of a terminal's power on the primary branch, and how the branch gains are drawn.
+// A fixed split gives each branch exactly its share, with independent uniform phases. A
+// Rayleigh split draws each gain complex Gaussian with its share as the mean power.
+struct PowerSplit {
+  double primary_share = 0.5;
+  bool rayleigh = false;
+};
+
+// Complex gains of one terminal on the two branches, relative to its level
+struct BranchGains {
+  std::array<Cdouble, 2> gain{Cdouble(1.0, 0.0), Cdouble(1.0, 0.0)};
+};
+
+// Samples of a pair of carriers, two polarizations of one beam. A terminal has one timing and
+// frequency on both branches, and its level is the mean Ec/N0 per branch, so a branch with
+// gain g sees the level plus 20 log10 |g|. Each branch has its own noise.
+class DualChannel {
+ public:
+  explicit DualChannel(const ChannelConfig& cfg);
+
+  // Add a terminal with gains drawn from a split, or with given gains; returns the gains
+  BranchGains add(const Terminal& t, const PowerSplit& split);
+  void add(const Terminal& t, const BranchGains& gains);
+  void clear_terminals();
+
+  // Next samples of both branches at the same instants, primary first
+  void next_float(size_t count, std::vector<Cdouble>& primary, std::vector<Cdouble>& secondary);
+  void next(size_t count, std::vector<Iq>& primary, std::vector<Iq>& secondary);
+
+  const Channel& branch(int b) const { return branch_[b]; }
+  uint64_t position() const { return branch_[0].position(); }
+
+  // Gains of a split, drawn from a generator
+  static BranchGains draw(const PowerSplit& split, std::mt19937_64& rng);
+
+  // Seed of the secondary branch's noise for a channel seed
+  static uint64_t secondary_seed(uint64_t seed);
+
+ private:
+  std::array<Channel, 2> branch_;
+  std::mt19937_64 gain_rng_;
 };
 
 }  // namespace nd
