@@ -23,48 +23,6 @@
 
 using namespace nd;
 
-// Gain that the AGC settles at on noise for a target
-uint16_t nd::settled_gain(uint8_t target, uint64_t seed) {
-  ChannelConfig cc;
-  cc.noise_rms = kNoiseRms;
-  cc.seed = seed;
-  Channel ch(cc);
-  Agc agc;
-  agc.restart(0x1000, target, false);
-  const std::vector<Iq> x = ch.next(kAgcBlock * 600);
-  int ui = 0;
-  int uq = 0;
-  for (const Iq& s : x) agc.take(s, ui, uq);
-  return agc.gain();
-}
-
-// Float statistics in the integer units of the rules, kFloatUnit per float noise mean
-uint32_t nd::to_units(double t, double scale) {
-  return sat_u32(uint64_t(std::llround(std::max(0.0, t * scale))));
-}
-
-WordStats nd::scale_word(const WordStatsFloat& f, double scale) {
-  WordStats w;
-  w.t_early = to_units(f.t_early, scale);
-  w.t_ontime = to_units(f.t_ontime, scale);
-  w.t_late = to_units(f.t_late, scale);
-  w.u_early = to_units(f.u_early, scale);
-  w.u_ontime = to_units(f.u_ontime, scale);
-  w.u_late = to_units(f.u_late, scale);
-  w.s_ontime = Cint{int64_t(f.s_ontime.real() * scale), int64_t(f.s_ontime.imag() * scale)};
-  w.su_ontime = Cint{int64_t(f.su_ontime.real() * scale), int64_t(f.su_ontime.imag() * scale)};
-  return w;
-}
-
-void nd::trial_progress(const char* study, uint64_t done, uint64_t total,
-                        const std::chrono::steady_clock::time_point& start, std::mutex& lock) {
-  if (done % (total / 20 + 1) != 0) return;
-  std::lock_guard<std::mutex> guard(lock);
-  std::printf("%s: trials %llu of %llu, %.0f s\n", study, (unsigned long long)done,
-              (unsigned long long)total, seconds_since(start));
-  std::fflush(stdout);
-}
-
 namespace {
 
 constexpr int kNw = 4096;
@@ -148,17 +106,6 @@ struct Options {
 
 uint64_t slot_chip(int slot) { return kBaseChip + uint64_t(slot) * kNw; }
 
-std::vector<Cint> quantize(const std::vector<Cdouble>& raw, size_t from, uint16_t gain) {
-  const std::vector<Iq> x =
-      Channel::to_iq(std::vector<Cdouble>(raw.begin() + long(from), raw.end()));
-  std::vector<Cint> v(x.size());
-  for (size_t i = 0; i < x.size(); ++i) {
-    v[i].re = level_value(requantize(x[i].i, gain));
-    v[i].im = level_value(requantize(x[i].q, gain));
-  }
-  return v;
-}
-
 // Check the candidate path against the model's own peak rules on one job
 bool matches_find_peaks(const StatGrid& grid, uint32_t th) {
   const PeakResult ref = find_peaks(grid, th, true, kSidelobe, 0, 0, slot_chip(0), kNw, {});
@@ -229,7 +176,7 @@ class NoiseStream {
     cc.seed = seed;
     channel_ = std::make_unique<Channel>(cc);
     raw_ = channel_->next_float(size_t(2 * slot_chip(1) + 256));
-    v_ = quantize(raw_, 0, gain_);
+    v_ = quantize_raw(raw_, gain_);
   }
 
   // Move the window on by one slot
@@ -237,7 +184,7 @@ class NoiseStream {
     std::vector<Cdouble> more = channel_->next_float(2 * kNw);
     raw_.erase(raw_.begin(), raw_.begin() + 2 * kNw);
     raw_.insert(raw_.end(), more.begin(), more.end());
-    const std::vector<Cint> q = quantize(more, 0, gain_);
+    const std::vector<Cint> q = quantize_raw(more, gain_);
     v_.erase(v_.begin(), v_.begin() + 2 * kNw);
     v_.insert(v_.end(), q.begin(), q.end());
     ++slot_;
@@ -450,7 +397,7 @@ class PreambleTrial {
     const size_t from = raw_.size();
     std::vector<Cdouble> more = channel_->next_float(need - from);
     raw_.insert(raw_.end(), more.begin(), more.end());
-    const std::vector<Cint> q = quantize(more, 0, gain_);
+    const std::vector<Cint> q = quantize_raw(more, gain_);
     v_.insert(v_.end(), q.begin(), q.end());
   }
 
@@ -496,20 +443,6 @@ void run_trial_mode(PreambleTrial& trial, bool fixed, double scale, uint32_t noi
   }
 }
 
-// Ec/N0 at which a miss rate falls to the target, log-linear between grid points
-double required_ec(const std::vector<double>& ec, const std::vector<double>& pmd, int trials,
-                   double target) {
-  const double floor = 0.5 / trials;
-  for (size_t i = 1; i < ec.size(); ++i) {
-    if (pmd[i - 1] > target && pmd[i] <= target) {
-      const double a = std::log10(std::max(pmd[i - 1], floor));
-      const double b = std::log10(std::max(pmd[i], floor));
-      const double t = std::log10(target);
-      return ec[i - 1] + (ec[i] - ec[i - 1]) * (a - t) / (a - b);
-    }
-  }
-  return std::nan("");
-}
 
 // Sum of 16 independent carriers' live contexts, from one carrier's histogram
 std::vector<double> carriers_live(const std::vector<uint64_t>& hist) {
@@ -574,7 +507,7 @@ struct LossSamples {
 LossSamples loss_samples(const std::vector<Cdouble>& raw, const uint16_t gains[3]) {
   LossSamples out;
   out.raw = raw;
-  for (int g = 0; g < 3; ++g) out.v[g] = quantize(raw, 0, gains[g]);
+  for (int g = 0; g < 3; ++g) out.v[g] = quantize_raw(raw, gains[g]);
   out.levels.resize(raw.size());
   for (size_t i = 0; i < raw.size(); ++i) {
     out.levels[i] = Cdouble(double(out.v[0][i].re), double(out.v[0][i].im));

@@ -7,6 +7,7 @@
 #include <cstdint>
 #include <mutex>
 #include <string>
+#include <vector>
 
 #include "nd_model.h"
 
@@ -26,6 +27,14 @@ WordStats scale_word(const WordStatsFloat& f, double scale);
 // Progress line at every twentieth of a study's trials
 void trial_progress(const char* study, uint64_t done, uint64_t total,
                     const std::chrono::steady_clock::time_point& start, std::mutex& lock);
+
+// Values v of unquantized samples, requantized at a fixed gain
+std::vector<Cint> quantize_raw(const std::vector<Cdouble>& raw, uint16_t gain);
+
+// Ec/N0 at which a miss rate falls to the target, log-linear between grid points, NaN when the
+// grid does not bracket it
+double required_ec(const std::vector<double>& ec, const std::vector<double>& pmd, int trials,
+                   double target);
 
 // Strong-terminal study, nd_mc --strong
 int run_strong_study(int argc, char** argv);

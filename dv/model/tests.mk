@@ -17,7 +17,8 @@ $(MODEL_BUILD)/nd_model_test: $(MODEL_LIB_SRCS) $(MODEL_HDRS) $(MODEL_DIR)/nd_mo
 	@mkdir -p $(MODEL_BUILD)
 	$(MODEL_CXX) $(MODEL_CXXFLAGS) -o $@ $(MODEL_LIB_SRCS) $(MODEL_DIR)/nd_model_test.cpp
 
-MODEL_MC_SRCS := $(MODEL_DIR)/nd_mc.cpp $(MODEL_DIR)/nd_false_alarm_mc.cpp $(MODEL_DIR)/nd_strong_mc.cpp
+MODEL_MC_COMMON := $(MODEL_DIR)/nd_mc_common.cpp $(MODEL_DIR)/nd_false_alarm_mc.cpp
+MODEL_MC_SRCS := $(MODEL_DIR)/nd_mc.cpp $(MODEL_DIR)/nd_strong_mc.cpp $(MODEL_MC_COMMON)
 
 $(MODEL_BUILD)/nd_mc: $(MODEL_LIB_SRCS) $(MODEL_HDRS) $(MODEL_MC_SRCS) $(MODEL_DIR)/nd_mc.h \
     $(MODEL_DIR)/nd_mc_acquisition.h
