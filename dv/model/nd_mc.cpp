@@ -106,27 +106,6 @@ struct Options {
 
 uint64_t slot_chip(int slot) { return kBaseChip + uint64_t(slot) * kNw; }
 
-// Check the candidate path against the model's own peak rules on one job
-bool matches_find_peaks(const StatGrid& grid, uint32_t th) {
-  const PeakResult ref = find_peaks(grid, th, true, kSidelobe, 0, 0, slot_chip(0), kNw, {});
-  const std::vector<Peak> list = peak_list(grid, 0, kNumHyps - 1, kSidelobe);
-  std::vector<Peak> mine;
-  uint32_t dropped = 0;
-  for (const Peak& p : list) {
-    if (!(p.t > th)) break;
-    if (mine.size() < size_t(kMaxCand)) {
-      mine.push_back(p);
-    } else {
-      ++dropped;
-    }
-  }
-  if (mine.size() != ref.released.size() || dropped != ref.dropped) return false;
-  for (size_t i = 0; i < mine.size(); ++i) {
-    if (mine[i].h != ref.released[i].h || mine[i].sig != ref.released[i].sig) return false;
-  }
-  return true;
-}
-
 // Noise-only streams, one carrier each
 struct NoiseTotals {
   uint64_t slots = 0;
@@ -242,7 +221,7 @@ void run_noise_stream(uint64_t seed, uint16_t gain, int slots, const Codes& code
     if (counted && (j % 16) == 0 && estimator.valid()) {
       const uint32_t th = scale_4p4(noise, kXiCpre[j % kNumXiCpre]);
       ++out.peak_checks;
-      if (!matches_find_peaks(grid, th)) ++out.peak_mismatches;
+      if (!candidates_match(grid, th, kSidelobe, slot_chip(0), kNw)) ++out.peak_mismatches;
     }
     const uint32_t tjob = job_max(grid);
     for (int i = 0; i < kNumSettings; ++i) {
@@ -443,45 +422,6 @@ void run_trial_mode(PreambleTrial& trial, bool fixed, double scale, uint32_t noi
   }
 }
 
-
-// Sum of 16 independent carriers' live contexts, from one carrier's histogram
-std::vector<double> carriers_live(const std::vector<uint64_t>& hist) {
-  double total = 0;
-  for (uint64_t n : hist) total += double(n);
-  std::vector<double> one(hist.size());
-  for (size_t i = 0; i < hist.size(); ++i) one[i] = double(hist[i]) / total;
-  std::vector<double> sum = {1.0};
-  for (int c = 0; c < kCarriers; ++c) {
-    std::vector<double> next(sum.size() + one.size() - 1, 0.0);
-    for (size_t a = 0; a < sum.size(); ++a) {
-      if (sum[a] == 0) continue;
-      for (size_t b = 0; b < one.size(); ++b) next[a + b] += sum[a] * one[b];
-    }
-    sum.swap(next);
-  }
-  return sum;
-}
-
-double dist_mean(const std::vector<double>& d) {
-  double m = 0;
-  for (size_t i = 0; i < d.size(); ++i) m += double(i) * d[i];
-  return m;
-}
-
-int dist_quantile(const std::vector<double>& d, double q) {
-  double c = 0;
-  for (size_t i = 0; i < d.size(); ++i) {
-    c += d[i];
-    if (c >= q) return int(i);
-  }
-  return int(d.size()) - 1;
-}
-
-std::string xi_text(uint8_t x) {
-  char buf[16];
-  std::snprintf(buf, sizeof(buf), "%.4g", x / 16.0);
-  return buf;
-}
 
 // Statistic variants of the loss breakdown, each on the samples of one word
 enum Variant {
@@ -921,7 +861,7 @@ int main(int argc, char** argv) {
     double low = 0;
     double high = 0;
     clopper_pearson(noise.report_slots[i], noise.slots, 0.99, low, high);
-    const std::vector<double> live = carriers_live(noise.live[i]);
+    const std::vector<double> live = carriers_live(noise.live[i], kCarriers);
     std::vector<double> pf(points);
     std::vector<double> pl(points);
     for (size_t p = 0; p < points; ++p) {
@@ -980,7 +920,7 @@ int main(int argc, char** argv) {
   double low = 0;
   double high = 0;
   clopper_pearson(noise.report_slots[op], noise.slots, 0.99, low, high);
-  const std::vector<double> live = carriers_live(noise.live[op]);
+  const std::vector<double> live = carriers_live(noise.live[op], kCarriers);
   if (opt.fixed_only) {
     std::printf("Pmd 1e-2 at %.2f dB fixed, float not run\n", e_fixed);
   } else {

@@ -36,6 +36,19 @@ std::vector<Cint> quantize_raw(const std::vector<Cdouble>& raw, uint16_t gain);
 double required_ec(const std::vector<double>& ec, const std::vector<double>& pmd, int trials,
                    double target);
 
+// Candidates of the studies' peak path equal those of find_peaks on one job
+bool candidates_match(const StatGrid& grid, uint32_t th, uint8_t sidelobe, uint64_t start_chip,
+                      int nw);
+
+// Distribution of the live contexts of independent carriers, from one carrier's histogram, with
+// its mean and quantile
+std::vector<double> carriers_live(const std::vector<uint64_t>& hist, int carriers);
+double dist_mean(const std::vector<double>& d);
+int dist_quantile(const std::vector<double>& d, double q);
+
+// A 4.4 threshold factor as text
+std::string xi_text(uint8_t x);
+
 // Strong-terminal study, nd_mc --strong
 int run_strong_study(int argc, char** argv);
 

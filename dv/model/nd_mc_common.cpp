@@ -3,6 +3,7 @@
 #include <algorithm>
 #include <cmath>
 #include <cstdio>
+#include <string>
 #include <vector>
 
 #include "nd_channel.h"
@@ -75,6 +76,65 @@ double required_ec(const std::vector<double>& ec, const std::vector<double>& pmd
     }
   }
   return std::nan("");
+}
+
+bool candidates_match(const StatGrid& grid, uint32_t th, uint8_t sidelobe, uint64_t start_chip,
+                      int nw) {
+  const PeakResult ref = find_peaks(grid, th, true, sidelobe, 0, 0, start_chip, nw, {});
+  const std::vector<Peak> list = peak_list(grid, 0, kNumHyps - 1, sidelobe);
+  std::vector<Peak> mine;
+  uint32_t dropped = 0;
+  for (const Peak& p : list) {
+    if (!(p.t > th)) break;
+    if (mine.size() < size_t(kMaxCand)) {
+      mine.push_back(p);
+    } else {
+      ++dropped;
+    }
+  }
+  if (mine.size() != ref.released.size() || dropped != ref.dropped) return false;
+  for (size_t i = 0; i < mine.size(); ++i) {
+    if (mine[i].h != ref.released[i].h || mine[i].sig != ref.released[i].sig) return false;
+  }
+  return true;
+}
+
+std::vector<double> carriers_live(const std::vector<uint64_t>& hist, int carriers) {
+  double total = 0;
+  for (uint64_t n : hist) total += double(n);
+  std::vector<double> one(hist.size());
+  for (size_t i = 0; i < hist.size(); ++i) one[i] = double(hist[i]) / total;
+  std::vector<double> sum = {1.0};
+  for (int c = 0; c < carriers; ++c) {
+    std::vector<double> next(sum.size() + one.size() - 1, 0.0);
+    for (size_t a = 0; a < sum.size(); ++a) {
+      if (sum[a] == 0) continue;
+      for (size_t b = 0; b < one.size(); ++b) next[a + b] += sum[a] * one[b];
+    }
+    sum.swap(next);
+  }
+  return sum;
+}
+
+double dist_mean(const std::vector<double>& d) {
+  double m = 0;
+  for (size_t i = 0; i < d.size(); ++i) m += double(i) * d[i];
+  return m;
+}
+
+int dist_quantile(const std::vector<double>& d, double q) {
+  double c = 0;
+  for (size_t i = 0; i < d.size(); ++i) {
+    c += d[i];
+    if (c >= q) return int(i);
+  }
+  return int(d.size()) - 1;
+}
+
+std::string xi_text(uint8_t x) {
+  char buf[16];
+  std::snprintf(buf, sizeof(buf), "%.4g", x / 16.0);
+  return buf;
 }
 
 }  // namespace nd
