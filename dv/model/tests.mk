@@ -11,7 +11,7 @@ MODEL_TEST_NAMES := gold walsh arith pair cordic cordic_norm preamble noise peak
     block_two_carriers block_noise_only displace no_displace tomb_free renewal nearfar_rules \
     cuw_rule search_ref search_race nearfar_block nearfar_off nearfar_ending running_rule
 
-TESTS += $(addprefix model_,$(MODEL_TEST_NAMES)) model_mc_quick
+TESTS += $(addprefix model_,$(MODEL_TEST_NAMES)) model_mc_quick model_dualpol_mc_quick
 
 $(MODEL_BUILD)/nd_model_test: $(MODEL_LIB_SRCS) $(MODEL_HDRS) $(MODEL_DIR)/nd_model_test.cpp
 	@mkdir -p $(MODEL_BUILD)
@@ -30,6 +30,17 @@ $(addprefix run-model_,$(MODEL_TEST_NAMES)): run-model_%: $(MODEL_BUILD)/nd_mode
 
 run-model_mc_quick: $(MODEL_BUILD)/nd_mc
 	$(MODEL_BUILD)/nd_mc --quick
+
+DUALPOL_MC := $(MODEL_BUILD)/nd_dualpol_mc
+
+$(DUALPOL_MC): $(MODEL_LIB_SRCS) $(MODEL_HDRS) $(MODEL_DIR)/nd_dualpol_mc.cpp $(MODEL_MC_COMMON) \
+    $(MODEL_DIR)/nd_mc.h $(MODEL_DIR)/nd_mc_acquisition.h
+	@mkdir -p $(MODEL_BUILD)
+	$(MODEL_CXX) $(MODEL_CXXFLAGS) -pthread -o $@ $(MODEL_LIB_SRCS) $(MODEL_MC_COMMON) \
+	    $(MODEL_DIR)/nd_dualpol_mc.cpp
+
+run-model_dualpol_mc_quick: $(DUALPOL_MC)
+	$(DUALPOL_MC) --quick
 
 # Full Monte Carlo study, outside CI. MC_NEARFAR is the recommended NEARFAR of the operating
 # point (N_W 4096, M 256, 5.12 Mcps) from make mc-sidelobes.
@@ -337,3 +348,15 @@ RUNNING_TRIALS ?= 200
 mc-running-pair: $(PAIR_MC)
 	$(PAIR_MC) --running --threads $(PAIR_THREADS) --trials $(RUNNING_TRIALS) --examples 0 \
 	    $(CUW_STUDY)
+
+# Dual-polarization study, outside CI: the Ec/N0 per branch at Pmd 1e-2 of one branch alone and of
+# a pair at an even and a 3:1 split, the fixed-point loss, and false reports on noise alone at
+# the thresholds recommended for pairs
+DUALPOL_XI_CPRE ?= 0x50
+DUALPOL_XI_VER ?= 0x28
+DUALPOL_XI_CUW ?= 0x50
+DUALPOL_NMD ?= 3
+.PHONY: mc-pair
+mc-pair: $(DUALPOL_MC)
+	$(DUALPOL_MC) --threads $(MC_THREADS) --nearfar $(MC_NEARFAR) --splits 1:1,3:1 \
+	    --xi-cpre $(DUALPOL_XI_CPRE) --xi-ver $(DUALPOL_XI_VER) --xi-cuw $(DUALPOL_XI_CUW) --nmd $(DUALPOL_NMD)

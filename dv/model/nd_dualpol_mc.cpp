@@ -1,0 +1,751 @@
+// Dual-polarization acquisition Monte Carlo
+
+#include <algorithm>
+#include <array>
+#include <atomic>
+#include <chrono>
+#include <cmath>
+#include <cstdio>
+#include <cstdlib>
+#include <map>
+#include <memory>
+#include <mutex>
+#include <random>
+#include <string>
+#include <thread>
+#include <vector>
+
+#include "nd_channel.h"
+#include "nd_mc.h"
+#include "nd_mc_acquisition.h"
+#include "nd_model.h"
+
+using namespace nd;
+
+namespace {
+
+constexpr int kNw = 4096;
+constexpr int kM = 256;
+constexpr int kR = 8;
+constexpr double kMaxOffsetHz = 3000.0;
+constexpr int kHalfWindow = 7;
+constexpr double kFloatUnit = 4096.0;
+constexpr int kNoiseStreams = 12;
+constexpr int kWarmSlots = 48;
+constexpr int kLiveBins = 256;
+constexpr int kPairs = 8;
+constexpr double kPmdTarget = 1e-2;
+constexpr double kPfaLimit = 1e-3;
+constexpr double kLossLimit = 0.3;
+
+const StudyCarrier kCarrier = {kNw, kM, kR, kBaseChip, kSidelobe};
+
+uint64_t slot_chip(int slot) { return kCarrier.slot_chip(slot); }
+
+struct Options {
+  int trials = 4000;
+  int noise_slots = 12000;
+  int float_slots = 160;
+  double ec_low = -25.0;
+  double ec_high = -19.5;
+  double ec_step = 0.5;
+  uint64_t seed = 2029;
+  unsigned threads = 3;
+  bool quick = false;
+  bool fixed_only = false;
+  bool rayleigh = false;
+  std::vector<double> shares = {0.5, 0.75};
+  Setting single = kOperating;
+  Setting pair = kOperating;
+};
+
+// Variants of one trial: one branch alone, then the pair at each split
+struct Variant {
+  std::string name;
+  bool pair = false;
+  double share = 0.5;
+};
+
+std::vector<Variant> make_variants(const Options& opt) {
+  std::vector<Variant> list = {{"one branch", false, 0.5}};
+  for (double share : opt.shares) {
+    char buf[64];
+    std::snprintf(buf, sizeof(buf), "pair %g:%g", share * 100.0, (1.0 - share) * 100.0);
+    list.push_back({buf, true, share});
+  }
+  return list;
+}
+
+// Samples of both branches as one window that moves by a slot
+class DualNoiseStream {
+ public:
+  DualNoiseStream(uint64_t seed, uint16_t gain) : gain_(gain) {
+    ChannelConfig cc;
+    cc.noise_rms = kNoiseRms;
+    cc.nw = kNw;
+    cc.chip_rate = kChipRate;
+    cc.seed = seed;
+    channel_ = std::make_unique<DualChannel>(cc);
+    channel_->next_float(size_t(2 * slot_chip(1) + 256), raw_[0], raw_[1]);
+    for (int b = 0; b < 2; ++b) v_[b] = quantize_raw(raw_[b], gain_);
+  }
+
+  // Move the window on by one slot
+  void advance() {
+    std::vector<Cdouble> more[2];
+    channel_->next_float(2 * kNw, more[0], more[1]);
+    for (int b = 0; b < 2; ++b) {
+      raw_[b].erase(raw_[b].begin(), raw_[b].begin() + 2 * kNw);
+      raw_[b].insert(raw_[b].end(), more[b].begin(), more[b].end());
+      const std::vector<Cint> q = quantize_raw(more[b], gain_);
+      v_[b].erase(v_[b].begin(), v_[b].begin() + 2 * kNw);
+      v_[b].insert(v_[b].end(), q.begin(), q.end());
+    }
+  }
+
+  size_t first() const { return size_t(2 * kBaseChip); }
+  const std::vector<Cint>& v(int b) const { return v_[b]; }
+  const std::vector<Cdouble>& raw(int b) const { return raw_[b]; }
+
+ private:
+  uint16_t gain_;
+  std::unique_ptr<DualChannel> channel_;
+  std::vector<Cdouble> raw_[2];
+  std::vector<Cint> v_[2];
+};
+
+// Noise-alone counts of one mode, single carrier or pair
+struct NoiseCounts {
+  uint64_t slots = 0;
+  uint64_t candidates = 0;
+  uint64_t dropped = 0;
+  uint64_t reports = 0;
+  uint64_t report_slots = 0;
+  uint64_t context_words = 0;
+  uint64_t peak_checks = 0;
+  uint64_t peak_mismatches = 0;
+  std::vector<uint64_t> live = std::vector<uint64_t>(kLiveBins, 0);
+  std::vector<uint32_t> estimates;
+  double noise_sum = 0;
+
+  void add(const NoiseCounts& o) {
+    slots += o.slots;
+    candidates += o.candidates;
+    dropped += o.dropped;
+    reports += o.reports;
+    report_slots += o.report_slots;
+    context_words += o.context_words;
+    peak_checks += o.peak_checks;
+    peak_mismatches += o.peak_mismatches;
+    for (int b = 0; b < kLiveBins; ++b) live[b] += o.live[b];
+    estimates.insert(estimates.end(), o.estimates.begin(), o.estimates.end());
+    noise_sum += o.noise_sum;
+  }
+};
+
+// One carrier's or one pair's estimate and controller over a noise stream
+class NoiseRun {
+ public:
+  NoiseRun(const Setting& s) : acq_(kCarrier, s, 0), setting_(s) { estimator_.restart(); }
+
+  template <class Stats>
+  void slot(int j, const StatGrid& grid, Stats&& stats, NoiseCounts& out) {
+    const bool counted = j >= kWarmSlots;
+    const uint32_t noise = estimator_.noise();
+    acq_.set_noise(noise);
+    const size_t ends = acq_.ends.size();
+    const uint64_t words = acq_.context_words;
+    const uint64_t drops = acq_.dropped;
+    acq_.words(j, stats);
+
+    // Search with the thresholds in force at the job start
+    const std::vector<Peak> peaks = peak_list(grid, 0, kNumHyps - 1, kSidelobe);
+    if (counted && (j % 16) == 0 && estimator_.valid()) {
+      ++out.peak_checks;
+      if (!candidates_match(grid, scale_4p4(noise, setting_.xi_cpre), kSidelobe, slot_chip(0),
+                            kNw)) {
+        ++out.peak_mismatches;
+      }
+    }
+    acq_.search(j, peaks, job_max(grid), estimator_.valid());
+    const size_t cands = acq_.candidates.size();
+    acq_.candidates.clear();
+    estimator_.update(grid, noise_params());
+    if (!counted) return;
+    const uint64_t fresh = acq_.ends.size() - ends;
+    ++out.slots;
+    out.candidates += cands + (acq_.dropped - drops);
+    out.dropped += acq_.dropped - drops;
+    out.context_words += acq_.context_words - words;
+    out.reports += fresh;
+    out.report_slots += fresh ? 1 : 0;
+    out.live[size_t(std::min(kLiveBins - 1, acq_.live()))]++;
+    out.estimates.push_back(estimator_.noise());
+    out.noise_sum += estimator_.noise();
+  }
+
+ private:
+  Acquisition acq_;
+  Setting setting_;
+  NoiseEstimator estimator_;
+};
+
+// Run one noise stream as a single carrier on the primary branch and as a pair
+void run_noise_stream(uint64_t seed, uint16_t gain, int slots, const Options& opt,
+                      const Codes& codes, NoiseCounts& single, NoiseCounts& pair,
+                      std::atomic<int>& done) {
+  DualNoiseStream stream(seed, gain);
+  NoiseRun one(opt.single);
+  NoiseRun two(opt.pair);
+  for (int j = 0; j < kWarmSlots + slots; ++j) {
+    const size_t first = stream.first();
+    one.slot(j, search_stats(stream.v(0), first, kNw, kM, codes),
+             [&](int h, int sig) {
+               return word_stats(stream.v(0), first, h, sig, kNw, kM, codes);
+             },
+             single);
+    two.slot(j, search_stats_pair(stream.v(0), first, stream.v(1), first, kNw, kM, codes),
+             [&](int h, int sig) {
+               return word_stats_pair(stream.v(0), first, stream.v(1), first, h, sig, kNw, kM,
+                                      codes);
+             },
+             pair);
+    stream.advance();
+    ++done;
+  }
+}
+
+// Float noise level in rule units, from the model's estimator on scaled float statistics
+struct FloatNoise {
+  double scale = 0;
+  std::vector<uint32_t> estimates;
+};
+
+FloatNoise float_noise(uint64_t seed, int slots, bool pair, const Codes& codes) {
+  FloatNoise out;
+  DualNoiseStream stream(seed, 0x1000);
+  NoiseEstimator estimator;
+  estimator.restart();
+  for (int j = 0; j < slots; ++j) {
+    const size_t first = stream.first();
+    const StatGridFloat f =
+        pair ? search_stats_pair_float(stream.raw(0), first, stream.raw(1), first, kNw, kM, codes)
+             : search_stats_float(stream.raw(0), first, kNw, kM, codes);
+    if (j == 0) {
+      double sum = 0;
+      for (const auto& row : f) {
+        for (double t : row) sum += t;
+      }
+      out.scale = kFloatUnit / (sum / kStatsPerJob);
+    }
+    StatGrid grid(kNumHyps);
+    for (int h = 0; h < kNumHyps; ++h) {
+      for (int s = 0; s < kNumSigs; ++s) grid[h][s] = to_units(f[h][s], out.scale);
+    }
+    estimator.update(grid, noise_params());
+    if (j >= kWarmSlots) out.estimates.push_back(estimator.noise());
+    stream.advance();
+  }
+  return out;
+}
+
+// One terminal on both branches, its search near the true hypothesis and its words
+class DualTrial {
+ public:
+  DualTrial(uint64_t seed, double level_db, const PowerSplit& split, uint16_t gain,
+            const Codes& codes)
+      : gain_(gain), codes_(codes) {
+    std::mt19937_64 pick(seed ^ 0x5a5a5a5a5a5a5a5aull);
+    std::uniform_real_distribution<double> unit(0.0, 1.0);
+    p_ = int(pick() % (kNumHyps - 1));
+    sig_ = int(pick() % kNumSigs);
+    frac_ = unit(pick);
+    const double freq = (2.0 * unit(pick) - 1.0) * kMaxOffsetHz;
+    const double phase = 2.0 * kPi * unit(pick);
+
+    ChannelConfig cc;
+    cc.noise_rms = kNoiseRms;
+    cc.nw = kNw;
+    cc.chip_rate = kChipRate;
+    cc.seed = seed;
+    channel_ = std::make_unique<DualChannel>(cc);
+    Terminal t;
+    t.sig = sig_;
+    t.start_half = double(2 * kBaseChip) + p_ + frac_;
+    t.freq_hz = freq;
+    t.phase = phase;
+    t.ec_n0_db = level_db;
+    t.words = kR;
+    t.cuw = true;
+    channel_->add(t, split);
+    extend(kR + 1);
+
+    lo_ = std::max(0, p_ - kHalfWindow);
+    hi_ = std::min(kNumHyps - 1, p_ + 1 + kHalfWindow);
+    valid_lo_ = lo_ == 0 ? 0 : lo_ + 3;
+    valid_hi_ = hi_ == kNumHyps - 1 ? hi_ : hi_ - 3;
+  }
+
+  // Peaks of search slot j near the truth, and their largest statistic
+  std::vector<Peak> peaks(int slot, bool pair, bool fixed, double scale, uint32_t& tjob) {
+    StatGrid grid(kNumHyps);
+    const size_t first = size_t(2 * slot_chip(slot));
+    for (int h = lo_; h <= hi_; ++h) {
+      if (fixed) {
+        grid[h] = pair ? search_stats_hyp_pair(v_[0], first, v_[1], first, h, kNw, kM, codes_)
+                       : search_stats_hyp(v_[0], first, h, kNw, kM, codes_);
+      } else {
+        const auto f =
+            pair ? search_stats_hyp_pair_float(raw_[0], first, raw_[1], first, h, kNw, kM, codes_)
+                 : search_stats_hyp_float(raw_[0], first, h, kNw, kM, codes_);
+        for (int s = 0; s < kNumSigs; ++s) grid[h][s] = to_units(f[s], scale);
+      }
+    }
+    tjob = job_max(grid);
+    return peak_list(grid, valid_lo_, valid_hi_, kSidelobe);
+  }
+
+  // Word statistics of data slot j
+  WordStats word(int slot, int h, int sig, bool pair, bool fixed, double scale) {
+    extend(slot + 1);
+    const size_t first = size_t(2 * slot_chip(slot));
+    if (fixed) {
+      return pair ? word_stats_pair(v_[0], first, v_[1], first, h, sig, kNw, kM, codes_)
+                  : word_stats(v_[0], first, h, sig, kNw, kM, codes_);
+    }
+    return scale_word(pair ? word_stats_pair_float(raw_[0], first, raw_[1], first, h, sig, kNw,
+                                                   kM, codes_)
+                           : word_stats_float(raw_[0], first, h, sig, kNw, kM, codes_),
+                      scale);
+  }
+
+  // A report at the terminal's signature within two half-chips of its first chip
+  bool correct(const Ended& e) const {
+    return e.sig == sig_ && std::fabs(double(e.h) - (p_ + frac_)) <= 2.0 && e.slot < kR;
+  }
+
+ private:
+  void extend(int slot) {
+    const size_t need = size_t(2 * slot_chip(slot) + 2 * kNw + 256);
+    if (raw_[0].size() >= need) return;
+    std::vector<Cdouble> more[2];
+    channel_->next_float(need - raw_[0].size(), more[0], more[1]);
+    for (int b = 0; b < 2; ++b) {
+      raw_[b].insert(raw_[b].end(), more[b].begin(), more[b].end());
+      const std::vector<Cint> q = quantize_raw(more[b], gain_);
+      v_[b].insert(v_[b].end(), q.begin(), q.end());
+    }
+  }
+
+  uint16_t gain_;
+  const Codes& codes_;
+  std::unique_ptr<DualChannel> channel_;
+  std::vector<Cdouble> raw_[2];
+  std::vector<Cint> v_[2];
+  int p_ = 0;
+  int sig_ = 0;
+  double frac_ = 0;
+  int lo_ = 0;
+  int hi_ = 0;
+  int valid_lo_ = 0;
+  int valid_hi_ = 0;
+};
+
+// Acquisition of one trial under one setting; returns true on a miss
+bool missed(DualTrial& trial, bool pair, bool fixed, double scale, uint32_t noise,
+            const Setting& setting) {
+  std::vector<std::vector<Peak>> peaks(kR);
+  std::vector<uint32_t> tjob(kR);
+  for (int j = 0; j < kR; ++j) peaks[j] = trial.peaks(j, pair, fixed, scale, tjob[j]);
+  std::map<int, WordStats> cache;
+  Acquisition a(kCarrier, setting, noise);
+  for (int j = 0; j < 2 * kR + 1; ++j) {
+    a.words(j, [&](int h, int sig) -> const WordStats& {
+      const int key = (j * kNumHyps + h) * kNumSigs + sig;
+      auto it = cache.find(key);
+      if (it != cache.end()) return it->second;
+      return cache.emplace(key, trial.word(j, h, sig, pair, fixed, scale)).first->second;
+    });
+    if (j < kR) a.search(j, peaks[j], tjob[j]);
+    if (j >= kR - 1 && a.live() == 0) break;
+  }
+  for (const Ended& e : a.ends) {
+    if (trial.correct(e)) return false;
+  }
+  return true;
+}
+
+// Ec/N0 at the target miss rate with the interval from the 90 % Clopper-Pearson bounds of each
+// point, the lower bound of the miss rate giving the low end
+struct Requirement {
+  double ec = std::nan("");
+  double low = std::nan("");
+  double high = std::nan("");
+};
+
+Requirement requirement(const std::vector<double>& ec, const std::vector<uint64_t>& misses,
+                        int trials) {
+  std::vector<double> pmd(ec.size());
+  std::vector<double> lower(ec.size());
+  std::vector<double> upper(ec.size());
+  for (size_t p = 0; p < ec.size(); ++p) {
+    pmd[p] = double(misses[p]) / trials;
+    clopper_pearson(misses[p], uint64_t(trials), 0.90, lower[p], upper[p]);
+  }
+  Requirement r;
+  r.ec = required_ec(ec, pmd, trials, kPmdTarget);
+  r.low = required_ec(ec, lower, trials, kPmdTarget);
+  r.high = required_ec(ec, upper, trials, kPmdTarget);
+  return r;
+}
+
+std::string requirement_text(const Requirement& r) {
+  char buf[96];
+  std::snprintf(buf, sizeof(buf), "%7.2f dB [%.2f, %.2f]", r.ec, r.low, r.high);
+  return buf;
+}
+
+bool parse_shares(const std::string& text, std::vector<double>& shares) {
+  shares.clear();
+  size_t at = 0;
+  while (at <= text.size()) {
+    const size_t comma = text.find(',', at);
+    const std::string item = text.substr(at, comma == std::string::npos ? comma : comma - at);
+    const size_t colon = item.find(':');
+    double share = 0;
+    if (colon == std::string::npos) {
+      share = std::atof(item.c_str());
+    } else {
+      const double a = std::atof(item.substr(0, colon).c_str());
+      const double b = std::atof(item.substr(colon + 1).c_str());
+      if (a + b <= 0) return false;
+      share = a / (a + b);
+    }
+    if (!(share > 0.0 && share <= 1.0)) return false;
+    shares.push_back(share);
+    if (comma == std::string::npos) break;
+    at = comma + 1;
+  }
+  return !shares.empty();
+}
+
+bool parse_xi(const char* text, uint8_t& x) {
+  const long v = std::strtol(text, nullptr, 0);
+  if (v < 1 || v > 255) return false;
+  x = uint8_t(v);
+  return true;
+}
+
+void usage() {
+  std::printf(
+      "usage: nd_dualpol_mc [--quick] [--trials N] [--noise-slots N] [--threads N] [--seed S]\n"
+      "                     [--ec LOW HIGH STEP] [--splits A:B,...] [--rayleigh] [--fixed]\n"
+      "                     [--xi-cpre X] [--xi-ver X] [--xi-cuw X] [--nmd N] [--nearfar N]\n");
+}
+
+}  // namespace
+
+int main(int argc, char** argv) {
+  Options opt;
+  opt.threads = std::max(1u, std::min(3u, std::thread::hardware_concurrency()));
+  uint16_t nearfar = 71;
+  for (int i = 1; i < argc; ++i) {
+    const std::string a = argv[i];
+    const bool more = i + 1 < argc;
+    if (a == "--quick") {
+      opt.quick = true;
+      opt.trials = 150;
+      opt.noise_slots = 240;
+      opt.float_slots = 80;
+      opt.ec_low = -23.0;
+      opt.ec_high = -20.0;
+      opt.ec_step = 1.0;
+      opt.threads = std::min(opt.threads, 2u);
+    } else if (a == "--trials" && more) {
+      opt.trials = std::max(1, std::atoi(argv[++i]));
+    } else if (a == "--noise-slots" && more) {
+      opt.noise_slots = std::max(kNoiseStreams, std::atoi(argv[++i]));
+    } else if (a == "--threads" && more) {
+      opt.threads = unsigned(std::max(1, std::atoi(argv[++i])));
+    } else if (a == "--seed" && more) {
+      opt.seed = std::strtoull(argv[++i], nullptr, 0);
+    } else if (a == "--ec" && i + 3 < argc) {
+      opt.ec_low = std::atof(argv[++i]);
+      opt.ec_high = std::atof(argv[++i]);
+      opt.ec_step = std::atof(argv[++i]);
+    } else if (a == "--splits" && more && parse_shares(argv[i + 1], opt.shares)) {
+      ++i;
+    } else if (a == "--rayleigh") {
+      opt.rayleigh = true;
+    } else if (a == "--fixed") {
+      opt.fixed_only = true;
+    } else if (a == "--xi-cpre" && more && parse_xi(argv[i + 1], opt.pair.xi_cpre)) {
+      ++i;
+    } else if (a == "--xi-ver" && more && parse_xi(argv[i + 1], opt.pair.xi_ver)) {
+      ++i;
+    } else if (a == "--xi-cuw" && more && parse_xi(argv[i + 1], opt.pair.xi_cuw)) {
+      ++i;
+    } else if (a == "--nmd" && more) {
+      opt.pair.nmd = std::max(0, std::atoi(argv[++i]));
+    } else if (a == "--nearfar" && more && std::strtol(argv[i + 1], nullptr, 0) >= 0 &&
+               std::strtol(argv[i + 1], nullptr, 0) <= kNearfarMax) {
+      nearfar = uint16_t(std::strtol(argv[++i], nullptr, 0));
+    } else {
+      usage();
+      return 2;
+    }
+  }
+  if (!(opt.ec_step > 0) || opt.ec_high < opt.ec_low) {
+    usage();
+    return 2;
+  }
+  opt.single.nearfar = nearfar;
+  opt.pair.nearfar = nearfar;
+  const std::vector<Variant> variants = make_variants(opt);
+  const size_t count = variants.size();
+
+  const auto t0 = std::chrono::steady_clock::now();
+  const Codes codes = make_codes(1);
+  std::printf("dualpol: N_W %d, M %d, L %d, R %d, %.2f Mcps, offsets within %.0f Hz, noise %.0f "
+              "LSB on each branch, %s split\n",
+              kNw, kM, kNw / kM, kR, kChipRate / 1e6, kMaxOffsetHz, kNoiseRms,
+              opt.rayleigh ? "Rayleigh" : "fixed");
+  std::printf("dualpol: one branch at xi_Cpre %s, xi_ver %s, xi_CUW %s, N_MD %d; pairs at xi_Cpre "
+              "%s, xi_ver %s, xi_CUW %s, N_MD %d; NEARFAR %u, EXCLUSION %s, SIDELOBE 0x%02x\n",
+              xi_text(opt.single.xi_cpre).c_str(), xi_text(opt.single.xi_ver).c_str(),
+              xi_text(opt.single.xi_cuw).c_str(), opt.single.nmd,
+              xi_text(opt.pair.xi_cpre).c_str(), xi_text(opt.pair.xi_ver).c_str(),
+              xi_text(opt.pair.xi_cuw).c_str(), opt.pair.nmd, nearfar,
+              xi_text(kExclusion).c_str(), kSidelobe);
+  std::printf("dualpol: level is the mean Ec/N0 per branch, %u threads, seed %llu\n", opt.threads,
+              (unsigned long long)opt.seed);
+
+  // Settle the AGC on noise, then freeze it on both branches
+  const uint16_t gain = settled_gain(kAgcTarget, opt.seed);
+  std::printf("dualpol: AGC gain settled at 0x%04x on noise\n", gain);
+  std::fflush(stdout);
+
+  // Run the noise streams and the float noise levels on the worker threads
+  NoiseCounts single;
+  NoiseCounts pair;
+  FloatNoise float_single;
+  FloatNoise float_pair;
+  {
+    std::vector<NoiseCounts> singles(kNoiseStreams);
+    std::vector<NoiseCounts> pairs(kNoiseStreams);
+    std::atomic<int> done{0};
+    std::atomic<int> next{0};
+    const int per = (opt.noise_slots + kNoiseStreams - 1) / kNoiseStreams;
+    const int tasks = kNoiseStreams + (opt.fixed_only ? 0 : 2);
+    std::vector<std::thread> pool;
+    for (unsigned w = 0; w < opt.threads; ++w) {
+      pool.emplace_back([&]() {
+        for (int k = next++; k < tasks; k = next++) {
+          if (k >= kNoiseStreams) {
+            const bool both = k == kNoiseStreams + 1;
+            FloatNoise f = float_noise(mix(opt.seed, 12, 0), opt.float_slots, both, codes);
+            (both ? float_pair : float_single) = f;
+            continue;
+          }
+          run_noise_stream(mix(opt.seed, 11, uint64_t(k)), gain, per, opt, codes,
+                           singles[size_t(k)], pairs[size_t(k)], done);
+        }
+      });
+    }
+    const int total = kNoiseStreams * (per + kWarmSlots);
+    for (int mark = total / 10; done < total;) {
+      std::this_thread::sleep_for(std::chrono::milliseconds(200));
+      if (done >= mark) {
+        std::printf("dualpol: noise slots %d of %d, %.0f s\n", done.load(), total,
+                    seconds_since(t0));
+        std::fflush(stdout);
+        mark += total / 10;
+      }
+    }
+    for (std::thread& th : pool) th.join();
+    for (int k = 0; k < kNoiseStreams; ++k) {
+      single.add(singles[size_t(k)]);
+      pair.add(pairs[size_t(k)]);
+    }
+  }
+  std::printf("dualpol: %llu noise word periods, fixed estimate %.1f (one branch) and %.1f "
+              "(pair), %.0f s\n",
+              (unsigned long long)pair.slots, single.noise_sum / double(single.slots),
+              pair.noise_sum / double(pair.slots), seconds_since(t0));
+  int status = 0;
+  const uint64_t mismatches = single.peak_mismatches + pair.peak_mismatches;
+  const uint64_t checks = single.peak_checks + pair.peak_checks;
+  if (mismatches || pair.peak_checks == 0) {
+    std::printf("dualpol: FAIL, candidate path differs from find_peaks on %llu of %llu jobs\n",
+                (unsigned long long)mismatches, (unsigned long long)checks);
+    status = 1;
+  } else {
+    std::printf("dualpol: candidate path equals find_peaks on %llu checked jobs\n",
+                (unsigned long long)checks);
+  }
+
+  // Preamble trials over the grid of levels, every variant on the same terminal and noise
+  std::vector<double> ec;
+  for (double e = opt.ec_low; e <= opt.ec_high + 1e-9; e += opt.ec_step) ec.push_back(e);
+  const size_t points = ec.size();
+  std::vector<std::vector<uint64_t>> miss_fixed(count, std::vector<uint64_t>(points, 0));
+  std::vector<std::vector<uint64_t>> miss_float(count, std::vector<uint64_t>(points, 0));
+  {
+    std::printf("\ndualpol: %d trials at each of %zu levels from %.1f to %.1f dB, %zu variants%s\n",
+                opt.trials, points, ec.front(), ec.back(), count,
+                opt.fixed_only ? ", fixed point" : "");
+    std::fflush(stdout);
+    const uint64_t total = uint64_t(points) * uint64_t(opt.trials);
+    std::atomic<uint64_t> next{0};
+    std::atomic<uint64_t> done{0};
+    std::mutex lock;
+    std::vector<std::thread> pool;
+    for (unsigned w = 0; w < opt.threads; ++w) {
+      pool.emplace_back([&]() {
+        std::vector<std::vector<uint64_t>> mf(count, std::vector<uint64_t>(points, 0));
+        std::vector<std::vector<uint64_t>> ml(count, std::vector<uint64_t>(points, 0));
+        for (uint64_t k = next++; k < total; k = next++) {
+          const size_t p = size_t(k / uint64_t(opt.trials));
+          const uint64_t trial = k % uint64_t(opt.trials);
+          const uint64_t seed = mix(opt.seed, 13 + p, trial);
+          const uint32_t ns = single.estimates[trial % single.estimates.size()];
+          const uint32_t np = pair.estimates[trial % pair.estimates.size()];
+
+          // Draw the trial once for each split; one branch alone takes the even one
+          std::map<double, std::unique_ptr<DualTrial>> by_share;
+          for (size_t v = 0; v < count; ++v) {
+            const double share = variants[v].share;
+            auto it = by_share.find(share);
+            if (it == by_share.end()) {
+              PowerSplit split;
+              split.primary_share = share;
+              split.rayleigh = opt.rayleigh;
+              it = by_share
+                       .emplace(share, std::make_unique<DualTrial>(seed, ec[p], split, gain, codes))
+                       .first;
+            }
+            DualTrial& t = *it->second;
+            const bool two = variants[v].pair;
+            const Setting& s = two ? opt.pair : opt.single;
+            mf[v][p] += missed(t, two, true, 0, two ? np : ns, s) ? 1 : 0;
+            if (opt.fixed_only) continue;
+            const FloatNoise& fn = two ? float_pair : float_single;
+            const uint32_t nl = fn.estimates[trial % fn.estimates.size()];
+            ml[v][p] += missed(t, two, false, fn.scale, nl, s) ? 1 : 0;
+          }
+          trial_progress("dualpol", ++done, total, t0, lock);
+        }
+        std::lock_guard<std::mutex> g(lock);
+        for (size_t v = 0; v < count; ++v) {
+          for (size_t p = 0; p < points; ++p) {
+            miss_fixed[v][p] += mf[v][p];
+            miss_float[v][p] += ml[v][p];
+          }
+        }
+      });
+    }
+    for (std::thread& th : pool) th.join();
+  }
+
+  // Miss rate of every variant at every level
+  std::printf("\nMiss rate by level (mean Ec/N0 per branch), fixed point with its 90%% "
+              "Clopper-Pearson interval, and floating point\n");
+  std::printf("%-10s", "Ec/N0 dB");
+  for (const Variant& v : variants) std::printf(" %32s", v.name.c_str());
+  std::printf("\n");
+  for (size_t p = 0; p < points; ++p) {
+    std::printf("%-10.1f", ec[p]);
+    for (size_t v = 0; v < count; ++v) {
+      double low = 0;
+      double high = 0;
+      clopper_pearson(miss_fixed[v][p], uint64_t(opt.trials), 0.90, low, high);
+      char flt[16];
+      std::snprintf(flt, sizeof(flt), "%.2e",
+                    opt.fixed_only ? std::nan("") : double(miss_float[v][p]) / opt.trials);
+      std::printf(" %8.2e [%8.2e,%8.2e] %8s", double(miss_fixed[v][p]) / opt.trials, low, high,
+                  flt);
+    }
+    std::printf("\n");
+  }
+
+  // Level at Pmd 1e-2, the fixed-point loss and the gain over one branch
+  std::printf("\nEc/N0 per branch at Pmd 1e-2, with the interval from the 90%% bounds of the "
+              "miss rate\n");
+  std::printf("%-16s %30s %30s %9s %9s\n", "variant", "fixed", "float", "loss", "gain");
+  std::vector<Requirement> fixed(count);
+  std::vector<Requirement> flt(count);
+  for (size_t v = 0; v < count; ++v) {
+    fixed[v] = requirement(ec, miss_fixed[v], opt.trials);
+    flt[v] = requirement(ec, miss_float[v], opt.trials);
+  }
+  for (size_t v = 0; v < count; ++v) {
+    const double loss = fixed[v].ec - flt[v].ec;
+    const double gain_db = fixed[0].ec - fixed[v].ec;
+    std::printf("%-16s %30s %30s %6.2f dB %6.2f dB\n", variants[v].name.c_str(),
+                requirement_text(fixed[v]).c_str(),
+                opt.fixed_only ? "not run" : requirement_text(flt[v]).c_str(), loss,
+                v == 0 ? 0.0 : gain_db);
+  }
+
+  // False reports and false contexts on noise alone
+  auto noise_line = [&](const char* name, const NoiseCounts& n, int units, int weight) {
+    double low = 0;
+    double high = 0;
+    clopper_pearson(n.report_slots, n.slots, 0.99, low, high);
+    const std::vector<double> live = carriers_live(n.live, units);
+    std::printf("%-12s %8llu %10.2e %10.2e %10.2e %10.3f %10.3f %8.1f %6d\n", name,
+                (unsigned long long)n.reports, double(n.reports) / double(n.slots), low, high,
+                double(n.candidates) / double(n.slots), double(n.context_words) / double(n.slots),
+                weight * dist_mean(live), weight * dist_quantile(live, 0.999));
+    return high;
+  };
+  std::printf("\nNoise alone, %llu word periods: false reports per word period (per carrier or "
+              "pair) with the 99%% Clopper-Pearson interval, false candidates and context words "
+              "per word period, and the context weight of false contexts at 16 carriers or %d "
+              "pairs (mean and 99.9%%)\n",
+              (unsigned long long)pair.slots, kPairs);
+  std::printf("%-12s %8s %10s %10s %10s %10s %10s %8s %6s\n", "mode", "reports", "Pfa", "low",
+              "upper", "cand/word", "ctx words", "weight", "99.9%");
+  noise_line("one branch", single, 2 * kPairs, 1);
+  const double pfa_upper = noise_line("pair", pair, kPairs, 2);
+
+  // Targets
+  std::printf("\n");
+  if (!opt.fixed_only) {
+    for (size_t v = 1; v < count; ++v) {
+      const double loss = fixed[v].ec - flt[v].ec;
+      if (std::isnan(loss)) {
+        std::printf("dualpol: %s, Pmd 1e-2 not bracketed by the grid\n",
+                    opt.quick ? "note" : "FAIL");
+        if (!opt.quick) status = 1;
+      } else {
+        std::printf("dualpol: %s fixed-point loss %.2f dB, target at most %.2f dB: %s\n",
+                    variants[v].name.c_str(), loss, kLossLimit, loss <= kLossLimit ? "met" : "missed");
+        if (!opt.quick && loss > kLossLimit) status = 1;
+      }
+    }
+  }
+  std::printf("dualpol: pair false reports at most %.2e a word period at the 99%% upper limit, "
+              "target at most %.0e: %s\n",
+              pfa_upper, kPfaLimit, pfa_upper <= kPfaLimit ? "met" : "missed");
+  if (!opt.quick && pfa_upper > kPfaLimit) status = 1;
+
+  // The quick run checks that pairs miss fewer preambles than one branch over the grid
+  if (opt.quick) {
+    for (size_t v = 1; v < count; ++v) {
+      uint64_t ones = 0;
+      uint64_t twos = 0;
+      for (size_t p = 0; p < points; ++p) {
+        ones += miss_fixed[0][p];
+        twos += miss_fixed[v][p];
+      }
+      const bool better = variants[v].share > 0.5 || twos < ones;
+      std::printf("dualpol: %s misses %llu against %llu for one branch over the grid%s\n",
+                  variants[v].name.c_str(), (unsigned long long)twos, (unsigned long long)ones,
+                  better ? "" : ", FAIL");
+      if (!better) status = 1;
+    }
+  }
+  std::printf("\ndualpol: %s in %.0f s\n", status ? "FAIL" : "PASS", seconds_since(t0));
+  return status;
+}
