@@ -271,11 +271,10 @@ uint32_t magnitude(const Cint& s) {
 
 // Search
 
-std::array<uint32_t, kNumSigs> search_stats_hyp(const std::vector<Cint>& r, size_t first,
-                                                int h, int nw, int m, const Codes& codes) {
+void search_sums_hyp(const std::vector<Cint>& r, size_t first, int h, int nw, int m,
+                     const Codes& codes, std::array<Cint, kNumSigs>& sum) {
   const WalshTable& wt = walsh_table();
   const int segments = nw / m;
-  std::array<Cint, kNumSigs> sum{};
   Bfp prev;
   for (int l = 0; l < segments; ++l) {
     // Accumulate the 16 phase sums of the segment
@@ -307,8 +306,39 @@ std::array<uint32_t, kNumSigs> search_stats_hyp(const std::vector<Cint>& r, size
     }
     prev = cur;
   }
+}
+
+std::array<uint32_t, kNumSigs> search_stats_hyp(const std::vector<Cint>& r, size_t first,
+                                                int h, int nw, int m, const Codes& codes) {
+  std::array<Cint, kNumSigs> sum{};
+  search_sums_hyp(r, first, h, nw, m, codes, sum);
   std::array<uint32_t, kNumSigs> t{};
   for (int s = 0; s < kNumSigs; ++s) t[s] = magnitude(sum[s]);
+  return t;
+}
+
+std::array<uint32_t, kNumSigs> search_stats_hyp_pair(const std::vector<Cint>& primary,
+                                                     size_t first_primary,
+                                                     const std::vector<Cint>& secondary,
+                                                     size_t first_secondary, int h, int nw,
+                                                     int m, const Codes& codes) {
+  // Continue the primary's sums with the secondary's pass
+  std::array<Cint, kNumSigs> sum{};
+  search_sums_hyp(primary, first_primary, h, nw, m, codes, sum);
+  search_sums_hyp(secondary, first_secondary, h, nw, m, codes, sum);
+  std::array<uint32_t, kNumSigs> t{};
+  for (int s = 0; s < kNumSigs; ++s) t[s] = magnitude(sum[s]);
+  return t;
+}
+
+StatGrid search_stats_pair(const std::vector<Cint>& primary, size_t first_primary,
+                           const std::vector<Cint>& secondary, size_t first_secondary, int nw,
+                           int m, const Codes& codes) {
+  StatGrid t(kNumHyps);
+  for (int h = 0; h < kNumHyps; ++h) {
+    t[h] = search_stats_hyp_pair(primary, first_primary, secondary, first_secondary, h, nw, m,
+                                 codes);
+  }
   return t;
 }
 
@@ -319,12 +349,13 @@ StatGrid search_stats(const std::vector<Cint>& r, size_t first, int nw, int m,
   return t;
 }
 
-std::array<double, kNumSigs> search_stats_hyp_float(const std::vector<Cdouble>& r,
-                                                    size_t first, int h, int nw, int m,
-                                                    const Codes& codes) {
+namespace {
+
+// Exact DPDI sums of one hypothesis, added to sum
+void search_sums_hyp_float(const std::vector<Cdouble>& r, size_t first, int h, int nw, int m,
+                           const Codes& codes, std::array<Cdouble, kNumSigs>& sum) {
   const WalshTable& wt = walsh_table();
   const int segments = nw / m;
-  std::array<Cdouble, kNumSigs> sum{};
   std::array<Cdouble, kNumSigs> prev{};
   for (int l = 0; l < segments; ++l) {
     Cdouble a[16];
@@ -341,8 +372,41 @@ std::array<double, kNumSigs> search_stats_hyp_float(const std::vector<Cdouble>& 
     }
     prev = z;
   }
+}
+
+}  // namespace
+
+std::array<double, kNumSigs> search_stats_hyp_float(const std::vector<Cdouble>& r,
+                                                    size_t first, int h, int nw, int m,
+                                                    const Codes& codes) {
+  std::array<Cdouble, kNumSigs> sum{};
+  search_sums_hyp_float(r, first, h, nw, m, codes, sum);
   std::array<double, kNumSigs> t{};
   for (int s = 0; s < kNumSigs; ++s) t[s] = std::abs(sum[s]);
+  return t;
+}
+
+std::array<double, kNumSigs> search_stats_hyp_pair_float(const std::vector<Cdouble>& primary,
+                                                         size_t first_primary,
+                                                         const std::vector<Cdouble>& secondary,
+                                                         size_t first_secondary, int h, int nw,
+                                                         int m, const Codes& codes) {
+  std::array<Cdouble, kNumSigs> sum{};
+  search_sums_hyp_float(primary, first_primary, h, nw, m, codes, sum);
+  search_sums_hyp_float(secondary, first_secondary, h, nw, m, codes, sum);
+  std::array<double, kNumSigs> t{};
+  for (int s = 0; s < kNumSigs; ++s) t[s] = std::abs(sum[s]);
+  return t;
+}
+
+StatGridFloat search_stats_pair_float(const std::vector<Cdouble>& primary, size_t first_primary,
+                                      const std::vector<Cdouble>& secondary,
+                                      size_t first_secondary, int nw, int m, const Codes& codes) {
+  StatGridFloat t(kNumHyps);
+  for (int h = 0; h < kNumHyps; ++h) {
+    t[h] = search_stats_hyp_pair_float(primary, first_primary, secondary, first_secondary, h, nw,
+                                       m, codes);
+  }
   return t;
 }
 
@@ -359,9 +423,39 @@ uint32_t WordStats::cpre() const { return std::max({t_early, t_ontime, t_late});
 
 uint32_t WordStats::cuw() const { return std::max({u_early, u_ontime, u_late}); }
 
+namespace {
+
+// Correlate segment l at offset d with the word and CUW codes
+void correlate_segment(const std::vector<Cint>& r, size_t first, int h, int d, int sig, int l,
+                       int m, const Codes& codes, Cint& z_word, Cint& z_cuw) {
+  const WalshTable& wt = walsh_table();
+  z_word = Cint{};
+  z_cuw = Cint{};
+  for (int n = l * m; n < (l + 1) * m; ++n) {
+    const size_t i = size_t(int64_t(first) + 2 * n + h + d);
+    const Cint x = pair_value(r[i], r[i + 1]);
+    const int c = codes.gold[n] * wt.sign[sig][n & 15];
+    z_word.re += c * x.re;
+    z_word.im += c * x.im;
+    const Cint y = derotate(x, codes.cover[n]);
+    z_cuw.re += c * y.re;
+    z_cuw.im += c * y.im;
+  }
+}
+
+// Shifted DPDI product of two normalized values, never saturated
+Cint dpdi_product(const Cint& cur, int e_cur, const Cint& prev, int e_prev) {
+  const int shift = e_cur + e_prev;
+  return Cint{(cur.re * prev.re + cur.im * prev.im) * (int64_t(1) << shift),
+              (cur.im * prev.re - cur.re * prev.im) * (int64_t(1) << shift)};
+}
+
+Cint sat_parts(const Cint& x) { return Cint{sat32(x.re), sat32(x.im)}; }
+
+}  // namespace
+
 WordStats word_stats(const std::vector<Cint>& r, size_t first, int h, int sig, int nw, int m,
                      const Codes& codes) {
-  const WalshTable& wt = walsh_table();
   const int segments = nw / m;
   WordStats out;
   for (int d = -1; d <= 1; ++d) {
@@ -372,19 +466,9 @@ WordStats word_stats(const std::vector<Cint>& r, size_t first, int h, int sig, i
     int e_prev_word = 0;
     int e_prev_cuw = 0;
     for (int l = 0; l < segments; ++l) {
-      // Correlate one segment with both codes
       Cint z_word;
       Cint z_cuw;
-      for (int n = l * m; n < (l + 1) * m; ++n) {
-        const size_t i = size_t(int64_t(first) + 2 * n + h + d);
-        const Cint x = pair_value(r[i], r[i + 1]);
-        const int c = codes.gold[n] * wt.sign[sig][n & 15];
-        z_word.re += c * x.re;
-        z_word.im += c * x.im;
-        const Cint y = derotate(x, codes.cover[n]);
-        z_cuw.re += c * y.re;
-        z_cuw.im += c * y.im;
-      }
+      correlate_segment(r, first, h, d, sig, l, m, codes, z_word, z_cuw);
 
       // Normalize each value alone and accumulate
       Cint m_word;
@@ -420,11 +504,84 @@ WordStats word_stats(const std::vector<Cint>& r, size_t first, int h, int sig, i
   return out;
 }
 
-WordStatsFloat word_stats_float(const std::vector<Cdouble>& r, size_t first, int h, int sig,
-                                int nw, int m, const Codes& codes) {
+std::vector<SegmentProducts> word_products(const std::vector<Cint>& r, size_t first, int h,
+                                           int sig, int nw, int m, const Codes& codes) {
+  const int segments = nw / m;
+  std::vector<SegmentProducts> out(size_t(std::max(0, segments - 1)));
+  for (int d = -1; d <= 1; ++d) {
+    Cint prev_word;
+    Cint prev_cuw;
+    int e_prev_word = 0;
+    int e_prev_cuw = 0;
+    for (int l = 0; l < segments; ++l) {
+      Cint z_word;
+      Cint z_cuw;
+      correlate_segment(r, first, h, d, sig, l, m, codes, z_word, z_cuw);
+      Cint m_word;
+      Cint m_cuw;
+      int e_word = 0;
+      int e_cuw = 0;
+      normalize1(z_word, m_word, e_word);
+      normalize1(z_cuw, m_cuw, e_cuw);
+      if (l > 0) {
+        out[size_t(l - 1)][size_t(d + 1)] = dpdi_product(m_word, e_word, prev_word, e_prev_word);
+        out[size_t(l - 1)][size_t(d + 4)] = dpdi_product(m_cuw, e_cuw, prev_cuw, e_prev_cuw);
+      }
+      prev_word = m_word;
+      prev_cuw = m_cuw;
+      e_prev_word = e_word;
+      e_prev_cuw = e_cuw;
+    }
+  }
+  return out;
+}
+
+void WordSums::add(const SegmentProducts& p) {
+  for (int k = 0; k < kWordSums; ++k) {
+    sum[size_t(k)].re += p[size_t(k)].re;
+    sum[size_t(k)].im += p[size_t(k)].im;
+  }
+}
+
+WordStats WordSums::stats() const {
+  // Saturate once, where the magnitude is formed
+  std::array<Cint, kWordSums> s{};
+  for (int k = 0; k < kWordSums; ++k) s[size_t(k)] = sat_parts(sum[size_t(k)]);
+  WordStats out;
+  out.t_early = magnitude(s[0]);
+  out.t_ontime = magnitude(s[1]);
+  out.t_late = magnitude(s[2]);
+  out.u_early = magnitude(s[3]);
+  out.u_ontime = magnitude(s[4]);
+  out.u_late = magnitude(s[5]);
+  out.s_ontime = s[1];
+  out.su_ontime = s[4];
+  return out;
+}
+
+WordStats word_stats_pair(const std::vector<Cint>& primary, size_t first_primary,
+                          const std::vector<Cint>& secondary, size_t first_secondary, int h,
+                          int sig, int nw, int m, const Codes& codes) {
+  WordSums sums;
+  for (const SegmentProducts& p : word_products(primary, first_primary, h, sig, nw, m, codes)) {
+    sums.add(p);
+  }
+  for (const SegmentProducts& p :
+       word_products(secondary, first_secondary, h, sig, nw, m, codes)) {
+    sums.add(p);
+  }
+  return sums.stats();
+}
+
+namespace {
+
+// Exact sums of one word, early, on-time and late of the word code and then of the CUW code
+std::array<Cdouble, kWordSums> word_sums_float(const std::vector<Cdouble>& r, size_t first,
+                                               int h, int sig, int nw, int m,
+                                               const Codes& codes) {
   const WalshTable& wt = walsh_table();
   const int segments = nw / m;
-  WordStatsFloat out;
+  std::array<Cdouble, kWordSums> sums{};
   for (int d = -1; d <= 1; ++d) {
     Cdouble sum_word;
     Cdouble sum_cuw;
@@ -447,22 +604,41 @@ WordStatsFloat word_stats_float(const std::vector<Cdouble>& r, size_t first, int
       prev_word = z_word;
       prev_cuw = z_cuw;
     }
-    const double t = std::abs(sum_word);
-    const double u = std::abs(sum_cuw);
-    if (d < 0) {
-      out.t_early = t;
-      out.u_early = u;
-    } else if (d == 0) {
-      out.t_ontime = t;
-      out.u_ontime = u;
-      out.s_ontime = sum_word;
-      out.su_ontime = sum_cuw;
-    } else {
-      out.t_late = t;
-      out.u_late = u;
-    }
+    sums[size_t(d + 1)] = sum_word;
+    sums[size_t(d + 4)] = sum_cuw;
   }
+  return sums;
+}
+
+WordStatsFloat float_stats(const std::array<Cdouble, kWordSums>& s) {
+  WordStatsFloat out;
+  out.t_early = std::abs(s[0]);
+  out.t_ontime = std::abs(s[1]);
+  out.t_late = std::abs(s[2]);
+  out.u_early = std::abs(s[3]);
+  out.u_ontime = std::abs(s[4]);
+  out.u_late = std::abs(s[5]);
+  out.s_ontime = s[1];
+  out.su_ontime = s[4];
   return out;
+}
+
+}  // namespace
+
+WordStatsFloat word_stats_float(const std::vector<Cdouble>& r, size_t first, int h, int sig,
+                                int nw, int m, const Codes& codes) {
+  return float_stats(word_sums_float(r, first, h, sig, nw, m, codes));
+}
+
+WordStatsFloat word_stats_pair_float(const std::vector<Cdouble>& primary, size_t first_primary,
+                                     const std::vector<Cdouble>& secondary,
+                                     size_t first_secondary, int h, int sig, int nw, int m,
+                                     const Codes& codes) {
+  std::array<Cdouble, kWordSums> s = word_sums_float(primary, first_primary, h, sig, nw, m, codes);
+  const std::array<Cdouble, kWordSums> t =
+      word_sums_float(secondary, first_secondary, h, sig, nw, m, codes);
+  for (int k = 0; k < kWordSums; ++k) s[size_t(k)] += t[size_t(k)];
+  return float_stats(s);
 }
 
 // Noise estimator
@@ -659,7 +835,7 @@ int16_t timing_value(int h, uint32_t early, uint32_t ontime, uint32_t late) {
 std::array<uint32_t, 8> pack_report(const ReportFields& f) {
   std::array<uint32_t, 8> w{};
   w[0] = uint32_t(f.seq) | (uint32_t(f.carrier & 15) << 16) | (uint32_t(f.sig & 15) << 20) |
-         (uint32_t(uint8_t(f.ending) & 3) << 24);
+         (uint32_t(uint8_t(f.ending) & 3) << 24) | (uint32_t(f.pair) << 26);
   w[1] = uint32_t(uint16_t(f.slot)) | (uint32_t(uint16_t(f.timing)) << 16);
   w[2] = uint32_t(uint16_t(f.freq)) | (uint32_t(f.pw & 31) << 16) | (uint32_t(f.md & 31) << 21) |
          (uint32_t(f.m_code & 3) << 26);
@@ -677,6 +853,7 @@ ReportFields unpack_report(const std::array<uint32_t, 8>& w) {
   f.carrier = int((w[0] >> 16) & 15);
   f.sig = int((w[0] >> 20) & 15);
   f.ending = Ending((w[0] >> 24) & 3);
+  f.pair = (w[0] >> 26) & 1;
   f.slot = uint16_t(w[1] & 0xffff);
   f.timing = int16_t(uint16_t(w[1] >> 16));
   f.freq = int16_t(uint16_t(w[2] & 0xffff));
@@ -833,6 +1010,39 @@ int choose_context(const std::array<Context, kNumCtx>& ctx, bool& displace) {
   return -1;
 }
 
+int context_weight(const Context& c) { return c.live ? (c.paired ? 2 : 1) : 0; }
+
+int live_weight(const std::array<Context, kNumCtx>& ctx) {
+  int weight = 0;
+  for (const Context& c : ctx) weight += context_weight(c);
+  return weight;
+}
+
+Allocation choose_by_weight(const std::array<Context, kNumCtx>& ctx, bool paired) {
+  const int need = paired ? 2 : 1;
+  int weight = live_weight(ctx);
+
+  // Plan the displacements before making any, so that a candidate that cannot fit ends nothing
+  std::vector<int> displaced;
+  for (int i = 0; i < kNumCtx && weight + need > kMaxWeight; ++i) {
+    if (!displaceable(ctx[i])) continue;
+    displaced.push_back(i);
+    weight -= context_weight(ctx[i]);
+  }
+  Allocation a;
+  if (weight + need > kMaxWeight) return a;
+
+  // Take the lowest-numbered context that is free once the displacements are made. Below
+  // kMaxWeight some context is always free.
+  for (int i = 0; i < kNumCtx && a.ctx < 0; ++i) {
+    if (!ctx[i].live || std::find(displaced.begin(), displaced.end(), i) != displaced.end()) {
+      a.ctx = i;
+    }
+  }
+  a.displaced = displaced;
+  return a;
+}
+
 // Tombstone table
 
 int tomb_entry(const TombTable& tombs, const uint64_t* chips) {
@@ -889,6 +1099,7 @@ ReportFields ending_report(const Context& c, Ending e, uint32_t noise, uint16_t 
   f.cuw = c.cuw_level;
   f.noise = noise;
   f.pos = c.pos;
+  f.pair = c.paired;
   return f;
 }
 
@@ -903,6 +1114,7 @@ CarrierConfig CarrierConfig::from_regs(uint32_t cfg0, uint32_t cfg1, uint32_t cf
   c.m_code = int((cfg0 >> 5) & 3);
   c.r = int((cfg0 >> 7) & 31);
   c.nmd = int((cfg0 >> 12) & 15);
+  c.pair = (cfg0 >> 16) & 1;
   c.xi_cpre = uint8_t(cfg1 & 0xff);
   c.xi_cuw = uint8_t((cfg1 >> 8) & 0xff);
   c.agc_target = uint8_t((cfg1 >> 16) & 0xff);
@@ -916,7 +1128,8 @@ CarrierConfig CarrierConfig::from_regs(uint32_t cfg0, uint32_t cfg1, uint32_t cf
 
 uint32_t CarrierConfig::cfg0() const {
   return uint32_t(enable) | (uint32_t(rate & 3) << 1) | (uint32_t(nw_code & 3) << 3) |
-         (uint32_t(m_code & 3) << 5) | (uint32_t(r & 31) << 7) | (uint32_t(nmd & 15) << 12);
+         (uint32_t(m_code & 3) << 5) | (uint32_t(r & 31) << 7) | (uint32_t(nmd & 15) << 12) |
+         (uint32_t(pair) << 16);
 }
 
 uint32_t CarrierConfig::cfg1() const {
@@ -943,11 +1156,19 @@ bool config_legal(const CarrierConfig& c) {
   return c.xi_cpre >= 1 && c.xi_cuw >= 1 && c.xi_ver >= 1;
 }
 
+bool config_legal(const CarrierConfig& c, int carrier) {
+  if (c.pair && (carrier & 1)) return false;
+  return config_legal(c);
+}
+
 uint64_t admission_load(const std::vector<CarrierConfig>& cfgs, uint64_t* block_out) {
   std::vector<const CarrierConfig*> on;
   bool has_128 = false;
   bool has_other = false;
-  for (const CarrierConfig& c : cfgs) {
+  for (size_t i = 0; i < cfgs.size(); ++i) {
+    // Skip the secondary of a pair, whose own configuration is not used
+    if ((i & 1) && cfgs[i - 1].pair) continue;
+    const CarrierConfig& c = cfgs[i];
     if (!c.enable) continue;
     on.push_back(&c);
     if (c.m() == 128) {
@@ -964,8 +1185,10 @@ uint64_t admission_load(const std::vector<CarrierConfig>& cfgs, uint64_t* block_
   std::vector<int> period(n);
   uint64_t load = 0;
   for (size_t j = 0; j < n; ++j) {
+    // Charge a pair as two carriers, whose passes run in pairs that cannot be set aside
     const int log2_nw = 10 + on[j]->nw_code;
-    pass[j] = uint64_t(on[j]->nw()) + 25 + gap;
+    const uint64_t branches = on[j]->pair ? 2 : 1;
+    pass[j] = branches * (uint64_t(on[j]->nw()) + 25 + gap);
     job[j] = uint64_t(on[j]->m() == 128 ? 6 : 4) * pass[j];
     shift[j] = on[j]->rate + 16 - log2_nw;
     period[j] = log2_nw - on[j]->rate;

@@ -189,6 +189,23 @@ StatGrid search_stats(const std::vector<Cint>& r, size_t first, int nw, int m,
 std::array<uint32_t, kNumSigs> search_stats_hyp(const std::vector<Cint>& r, size_t first,
                                                 int h, int nw, int m, const Codes& codes);
 
+// DPDI sums of one hypothesis for all 16 signatures, added to sum with the saturation of every
+// add. A pass pair runs this on the primary from zero and then on the secondary from the
+// primary's sums.
+void search_sums_hyp(const std::vector<Cint>& r, size_t first, int h, int nw, int m,
+                     const Codes& codes, std::array<Cint, kNumSigs>& sum);
+
+// Search statistics of a pair, |S_primary + S_secondary| with all of the primary's products
+// added before the secondary's; each branch reads its own samples from its first
+StatGrid search_stats_pair(const std::vector<Cint>& primary, size_t first_primary,
+                           const std::vector<Cint>& secondary, size_t first_secondary, int nw,
+                           int m, const Codes& codes);
+std::array<uint32_t, kNumSigs> search_stats_hyp_pair(const std::vector<Cint>& primary,
+                                                     size_t first_primary,
+                                                     const std::vector<Cint>& secondary,
+                                                     size_t first_secondary, int h, int nw,
+                                                     int m, const Codes& codes);
+
 // Verification statistics of one word
 struct WordStats {
   uint32_t t_early = 0;
@@ -207,6 +224,29 @@ struct WordStats {
 // r[first + 2 N_W + h]
 WordStats word_stats(const std::vector<Cint>& r, size_t first, int h, int sig, int nw, int m,
                      const Codes& codes);
+
+// The six DPDI sums of a word, in the order early, on-time, late of the word code and then of
+// the CUW code
+constexpr int kWordSums = 6;
+using SegmentProducts = std::array<Cint, kWordSums>;
+
+// Shifted products z_l conj(z_(l-1)) of segments 1 to L-1 of one branch's word, in segment order
+std::vector<SegmentProducts> word_products(const std::vector<Cint>& r, size_t first, int h,
+                                           int sig, int nw, int m, const Codes& codes);
+
+// Wide DPDI sums of a paired word. They take the products of both branches in any order and
+// never saturate; the statistics saturate each part to 32 bits once, where the magnitude is
+// formed.
+struct WordSums {
+  std::array<Cint, kWordSums> sum{};
+  void add(const SegmentProducts& p);
+  WordStats stats() const;
+};
+
+// Statistics of a paired word, both branches at the same B_w, h and signature
+WordStats word_stats_pair(const std::vector<Cint>& primary, size_t first_primary,
+                          const std::vector<Cint>& secondary, size_t first_secondary, int h,
+                          int sig, int nw, int m, const Codes& codes);
 
 // Floating-point mode, exact arithmetic on unquantized samples
 StatGridFloat search_stats_float(const std::vector<Cdouble>& r, size_t first, int nw, int m,
@@ -228,6 +268,20 @@ struct WordStatsFloat {
 
 WordStatsFloat word_stats_float(const std::vector<Cdouble>& r, size_t first, int h, int sig,
                                 int nw, int m, const Codes& codes);
+
+// Floating-point pairs, the exact sums of both branches added before the magnitude
+StatGridFloat search_stats_pair_float(const std::vector<Cdouble>& primary, size_t first_primary,
+                                      const std::vector<Cdouble>& secondary,
+                                      size_t first_secondary, int nw, int m, const Codes& codes);
+std::array<double, kNumSigs> search_stats_hyp_pair_float(const std::vector<Cdouble>& primary,
+                                                         size_t first_primary,
+                                                         const std::vector<Cdouble>& secondary,
+                                                         size_t first_secondary, int h, int nw,
+                                                         int m, const Codes& codes);
+WordStatsFloat word_stats_pair_float(const std::vector<Cdouble>& primary, size_t first_primary,
+                                     const std::vector<Cdouble>& secondary,
+                                     size_t first_secondary, int h, int sig, int nw, int m,
+                                     const Codes& codes);
 
 // Noise estimate of one carrier
 struct NoiseParams {
@@ -334,6 +388,7 @@ struct ReportFields {
   uint32_t cuw = 0;
   uint32_t noise = 0;
   uint32_t pos = 0;
+  bool pair = false;          // a pair's report, carrier is the primary
 };
 
 std::array<uint32_t, 8> pack_report(const ReportFields& f);
@@ -368,6 +423,7 @@ struct Context {
   uint32_t live_cpre = 0;     // Cpre level of the near-far rules, search statistic at first
   uint32_t near_cpre = 0;     // (NEARFAR * live_cpre) >> 12 when the level was set
   uint32_t race = 0;          // race flags its report inherits
+  bool paired = false;        // verifies both branches of a pair, carrier is the primary
 };
 
 struct WordDecision {
@@ -430,6 +486,21 @@ bool displaceable(const Context& c);
 // displaceable one with displace set, else -1
 int choose_context(const std::array<Context, kNumCtx>& ctx, bool& displace);
 
+// Live weight, one per single and two per paired context, never above kMaxWeight
+constexpr int kMaxWeight = 64;
+int context_weight(const Context& c);
+int live_weight(const std::array<Context, kNumCtx>& ctx);
+
+// Allocation by weight of a single or paired candidate. When the candidate does not fit, the
+// displaceable contexts are displaced lowest-numbered first until it fits, and the candidate
+// takes the lowest-numbered free context that results. ctx is -1, with nothing displaced, when
+// it cannot fit.
+struct Allocation {
+  int ctx = -1;
+  std::vector<int> displaced;   // in displacement order
+};
+Allocation choose_by_weight(const std::array<Context, kNumCtx>& ctx, bool paired);
+
 // Tombstone table entry
 struct Tombstone {
   bool valid = false;
@@ -476,6 +547,7 @@ struct CarrierConfig {
   uint16_t agc_gain_init = 0x1000;
   uint16_t window_offset = 0;
   uint16_t nearfar = 0;   // units of 2^-12
+  bool pair = false;      // PAIR, this even carrier and the next one form a pair
 
   int nw() const { return 1024 << nw_code; }
   int m() const { return 128 << m_code; }
@@ -487,10 +559,14 @@ struct CarrierConfig {
   uint32_t cfg3() const;
 };
 
-// Field legality of a commit
+// Field legality of a commit; the second form also refuses PAIR on an odd carrier
 bool config_legal(const CarrierConfig& c);
+bool config_legal(const CarrierConfig& c, int carrier);
 
-// Admission check over the enabled carriers that would result from a commit
+// Admission check over the enabled carriers that would result from a commit, cfgs[c] the
+// configuration of carrier c. An entry at an even index with PAIR set stands for its pair and
+// charges two carriers of its configuration, with a pass pair as its blocking pass. The entry
+// after it, the secondary's own configuration, is not used.
 bool admission_check(const std::vector<CarrierConfig>& cfgs, uint16_t capacity);
 uint64_t admission_load(const std::vector<CarrierConfig>& cfgs, uint64_t* block = nullptr);
 
