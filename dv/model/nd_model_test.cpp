@@ -7,6 +7,7 @@
 #include <cstring>
 #include <functional>
 #include <map>
+#include <random>
 #include <set>
 #include <string>
 
@@ -2187,6 +2188,809 @@ void test_search_race() {
   }
 }
 
+// Two branches of one beam, values v at half-chip positions. A preamble word of signature sig
+// starts at half-chip first + h0 in both; each branch has its own complex gain and noise.
+struct Branches {
+  std::vector<Cint> primary;
+  std::vector<Cint> secondary;
+  std::vector<Cdouble> primary_raw;
+  std::vector<Cdouble> secondary_raw;
+};
+
+Branches make_branches(const Codes& codes, int nw, int sig, int h0, int words, bool cuw,
+                       Cdouble gain_primary, Cdouble gain_secondary, double noise_rms,
+                       double cycles_per_chip, uint32_t seed) {
+  const size_t size = size_t(2 * nw * (words + (cuw ? 1 : 0)) + 400);
+  Branches b;
+  b.primary_raw.assign(size, Cdouble());
+  b.secondary_raw.assign(size, Cdouble());
+  std::mt19937 rng(seed);
+  std::normal_distribution<double> normal(0.0, noise_rms);
+  for (size_t i = 0; i < size; ++i) {
+    b.primary_raw[i] = Cdouble(normal(rng), normal(rng));
+    b.secondary_raw[i] = Cdouble(normal(rng), normal(rng));
+  }
+  for (int w = 0; w < words + (cuw ? 1 : 0); ++w) {
+    for (int n = 0; n < nw; ++n) {
+      Cdouble chip = double(codes.gold[n] * walsh(sig, n & 15));
+      if (w == words) chip *= std::polar(1.0, kPi / 2 * codes.cover[n]);
+      for (int half = 0; half < 2; ++half) {
+        const size_t i = size_t(2 * (w * nw + n) + h0 + half);
+        const Cdouble turn = std::polar(1.0, 2 * kPi * cycles_per_chip * (i / 2.0));
+        b.primary_raw[i] += gain_primary * chip * turn;
+        b.secondary_raw[i] += gain_secondary * chip * turn;
+      }
+    }
+  }
+
+  // Quantize to the odd levels -15 to 15
+  auto level = [](double x) {
+    const int u = std::min(7, std::max(-8, int(std::floor(x / 2.0))));
+    return int64_t(2 * u + 1);
+  };
+  for (const std::vector<Cdouble>* raw : {&b.primary_raw, &b.secondary_raw}) {
+    std::vector<Cint>& v = raw == &b.primary_raw ? b.primary : b.secondary;
+    v.resize(size);
+    for (size_t i = 0; i < size; ++i) v[i] = Cint{level((*raw)[i].real()), level((*raw)[i].imag())};
+  }
+  return b;
+}
+
+// Direct segment value of one signature, chip by chip, with the CUW cover when asked
+Cint direct_segment(const std::vector<Cint>& r, size_t first, int x, int sig, int l, int m,
+                    const Codes& codes, bool cuw) {
+  Cint z;
+  for (int n = l * m; n < (l + 1) * m; ++n) {
+    const size_t i = size_t(int64_t(first) + 2 * n + x);
+    int64_t re = (r[i].re + r[i + 1].re) / 2;
+    int64_t im = (r[i].im + r[i + 1].im) / 2;
+    if (cuw) {
+      // Multiply by conj(j^k) one quarter turn at a time
+      for (int k = 0; k < codes.cover[n]; ++k) {
+        const int64_t t = re;
+        re = im;
+        im = -t;
+      }
+    }
+    const int c = codes.gold[n] * walsh(sig, n & 15);
+    z.re += c * re;
+    z.im += c * im;
+  }
+  return z;
+}
+
+// Exponent and rounded mantissa of block floating point, from the rule as written
+int direct_exponent(const std::vector<Cint>& z) {
+  for (int e = 0;; ++e) {
+    bool fits = true;
+    for (const Cint& c : z) {
+      for (int64_t part : {c.re, c.im}) {
+        fits = fits && part >= -128 * (int64_t(1) << e) && part <= 127 * (int64_t(1) << e);
+      }
+    }
+    if (fits) return e;
+  }
+}
+
+int64_t direct_mantissa(int64_t c, int e) {
+  const int64_t scale = int64_t(1) << e;
+  const int64_t num = c + (e > 0 ? scale / 2 : 0);
+  return num >= 0 ? num / scale : -((-num + scale - 1) / scale);
+}
+
+uint32_t direct_magnitude(int64_t re, int64_t im) {
+  re = std::min<int64_t>(std::max<int64_t>(re, -(int64_t(1) << 31)), (int64_t(1) << 31) - 1);
+  im = std::min<int64_t>(std::max<int64_t>(im, -(int64_t(1) << 31)), (int64_t(1) << 31) - 1);
+  const uint64_t a = uint64_t(re < 0 ? -re : re);
+  const uint64_t b = uint64_t(im < 0 ? -im : im);
+  const uint64_t hi = std::max(a, b);
+  const uint64_t lo = std::min(a, b);
+  return uint32_t(std::min<uint64_t>(hi + lo / 4 + lo / 8, 0xffffffffull));
+}
+
+// Shifted products of one branch for the 16 signatures of one hypothesis, [l - 1][s]
+std::vector<std::array<Cint, kNumSigs>> direct_search_products(const std::vector<Cint>& r,
+                                                               size_t first, int h, int nw,
+                                                               int m, const Codes& codes) {
+  std::vector<std::array<Cint, kNumSigs>> out;
+  std::vector<Cint> prev;
+  int e_prev = 0;
+  for (int l = 0; l < nw / m; ++l) {
+    std::vector<Cint> z(kNumSigs);
+    for (int s = 0; s < kNumSigs; ++s) z[size_t(s)] = direct_segment(r, first, h, s, l, m, codes, false);
+    const int e = direct_exponent(z);
+    std::vector<Cint> mant(kNumSigs);
+    for (int s = 0; s < kNumSigs; ++s) {
+      mant[size_t(s)] = Cint{direct_mantissa(z[size_t(s)].re, e), direct_mantissa(z[size_t(s)].im, e)};
+    }
+    if (l > 0) {
+      std::array<Cint, kNumSigs> p{};
+      for (int s = 0; s < kNumSigs; ++s) {
+        const Cint& a = mant[size_t(s)];
+        const Cint& c = prev[size_t(s)];
+        p[size_t(s)].re = (a.re * c.re + a.im * c.im) * (int64_t(1) << (e + e_prev));
+        p[size_t(s)].im = (a.im * c.re - a.re * c.im) * (int64_t(1) << (e + e_prev));
+      }
+      out.push_back(p);
+    }
+    prev = mant;
+    e_prev = e;
+  }
+  return out;
+}
+
+// Shifted products of one branch's word, [l - 1][k] in the order of WordSums
+std::vector<std::array<Cint, 6>> direct_word_products(const std::vector<Cint>& r, size_t first,
+                                                      int h, int sig, int nw, int m,
+                                                      const Codes& codes) {
+  std::vector<std::array<Cint, 6>> out(size_t(nw / m - 1));
+  for (int k = 0; k < 6; ++k) {
+    const int x = h + (k % 3) - 1;
+    Cint prev;
+    int e_prev = 0;
+    for (int l = 0; l < nw / m; ++l) {
+      const Cint z = direct_segment(r, first, x, sig, l, m, codes, k >= 3);
+      const int e = direct_exponent({z});
+      const Cint a{direct_mantissa(z.re, e), direct_mantissa(z.im, e)};
+      if (l > 0) {
+        out[size_t(l - 1)][size_t(k)].re = (a.re * prev.re + a.im * prev.im) * (int64_t(1) << (e + e_prev));
+        out[size_t(l - 1)][size_t(k)].im = (a.im * prev.re - a.re * prev.im) * (int64_t(1) << (e + e_prev));
+      }
+      prev = a;
+      e_prev = e;
+    }
+  }
+  return out;
+}
+
+// Exact complex DPDI sum of one branch and signature in floating point
+Cdouble direct_float_sum(const std::vector<Cdouble>& r, int x, int sig, int nw, int m,
+                         const Codes& codes, bool cuw) {
+  Cdouble sum;
+  Cdouble prev;
+  for (int l = 0; l < nw / m; ++l) {
+    Cdouble z;
+    for (int n = l * m; n < (l + 1) * m; ++n) {
+      Cdouble v = 0.5 * (r[size_t(2 * n + x)] + r[size_t(2 * n + x + 1)]);
+      if (cuw) v *= std::polar(1.0, -kPi / 2 * codes.cover[n]);
+      z += double(codes.gold[n] * walsh(sig, n & 15)) * v;
+    }
+    if (l > 0) sum += z * std::conj(prev);
+    prev = z;
+  }
+  return sum;
+}
+
+void test_pair_search() {
+  const Codes codes = make_codes(0x0a5a);
+  const int nw = 1024;
+  const int m = 128;
+  const int h0 = 57;
+  const int sig = 11;
+  const Branches b = make_branches(codes, nw, sig, h0, 1, false, std::polar(2.0, 0.7),
+                                   std::polar(1.5, -2.1), 2.5, 1.0e-4, 5);
+
+  // Compare every statistic with direct sums of both branches' products
+  std::printf("pair_search: fixed point against direct sums, N_W 1024, M 128, 192 x 16\n");
+  const StatGrid grid = search_stats_pair(b.primary, 0, b.secondary, 0, nw, m, codes);
+  int mismatches = 0;
+  int64_t largest = 0;
+  for (int h = 0; h < kNumHyps; ++h) {
+    const auto p = direct_search_products(b.primary, 0, h, nw, m, codes);
+    const auto s = direct_search_products(b.secondary, 0, h, nw, m, codes);
+    for (int g = 0; g < kNumSigs; ++g) {
+      int64_t re = 0;
+      int64_t im = 0;
+      for (const auto& x : p) {
+        re += x[size_t(g)].re;
+        im += x[size_t(g)].im;
+      }
+      for (const auto& x : s) {
+        re += x[size_t(g)].re;
+        im += x[size_t(g)].im;
+      }
+      largest = std::max({largest, int64_t(std::llabs(re)), int64_t(std::llabs(im))});
+      if (grid[size_t(h)][size_t(g)] != direct_magnitude(re, im)) ++mismatches;
+    }
+  }
+  std::printf("  mismatches %d, largest sum part %lld, T at the preamble %u\n", mismatches,
+              (long long)largest, grid[size_t(h0)][size_t(sig)]);
+  check(mismatches == 0, "every pair statistic equals the direct sum");
+  check(largest < (int64_t(1) << 31), "no sum reaches the saturation");
+
+  // The two branches add in phase, so the pair statistic is near the sum of the branches'
+  std::printf("pair_search: combining, swap and a silent secondary\n");
+  const StatGrid alone_p = search_stats(b.primary, 0, nw, m, codes);
+  const StatGrid alone_s = search_stats(b.secondary, 0, nw, m, codes);
+  const double both = double(alone_p[size_t(h0)][size_t(sig)]) + alone_s[size_t(h0)][size_t(sig)];
+  std::printf("  primary %u, secondary %u, pair %u\n", alone_p[size_t(h0)][size_t(sig)],
+              alone_s[size_t(h0)][size_t(sig)], grid[size_t(h0)][size_t(sig)]);
+  check(std::fabs(grid[size_t(h0)][size_t(sig)] - both) < 0.05 * both,
+        "pair statistic within 5 % of the branches' sum");
+  check(search_stats_pair(b.secondary, 0, b.primary, 0, nw, m, codes) == grid,
+        "the branches can be swapped below the saturation");
+  std::vector<Cint> silent(b.secondary.size());
+  for (size_t i = 0; i < silent.size(); ++i) silent[i] = (i & 1) ? Cint{-1, 1} : Cint{1, -1};
+  check(search_stats_pair(b.primary, 0, silent, 0, nw, m, codes) == alone_p,
+        "a secondary of pair value zero leaves the primary's statistics");
+  check(search_stats_pair(silent, 0, b.secondary, 0, nw, m, codes) == alone_s,
+        "a primary of pair value zero leaves the secondary's statistics");
+
+  // Each branch reads its own window from its own first sample
+  std::vector<Cint> shifted(b.secondary.size() + 6, Cint{1, 1});
+  std::copy(b.secondary.begin(), b.secondary.end(), shifted.begin() + 6);
+  check(search_stats_pair(b.primary, 0, shifted, 6, nw, m, codes) == grid,
+        "the secondary's window starts at its own first sample");
+
+  // Floating point against exact sums of both branches, and against fixed point
+  std::printf("pair_search: floating point\n");
+  const StatGridFloat fgrid = search_stats_pair_float(b.primary_raw, 0, b.secondary_raw, 0, nw,
+                                                      m, codes);
+  double worst = 0;
+  for (int h : {0, h0 - 1, h0, h0 + 1, 100, 191}) {
+    for (int g = 0; g < kNumSigs; ++g) {
+      const double exact = std::abs(direct_float_sum(b.primary_raw, h, g, nw, m, codes, false) +
+                                    direct_float_sum(b.secondary_raw, h, g, nw, m, codes, false));
+      worst = std::max(worst, std::fabs(fgrid[size_t(h)][size_t(g)] - exact) / (1.0 + exact));
+    }
+  }
+  std::printf("  worst relative difference %.2e\n", worst);
+  check(worst < 1e-9, "float pair statistic is |S_primary + S_secondary|");
+  int best_h = -1;
+  int best_s = -1;
+  double best = 0;
+  for (int h = 0; h < kNumHyps; ++h) {
+    for (int g = 0; g < kNumSigs; ++g) {
+      if (fgrid[size_t(h)][size_t(g)] > best) {
+        best = fgrid[size_t(h)][size_t(g)];
+        best_h = h;
+        best_s = g;
+      }
+    }
+  }
+  // The levels of make_branches keep the scale of the raw samples, so the fixed-point
+  // statistic tracks the float one up to the requantization and block floating point
+  const double ratio = double(grid[size_t(h0)][size_t(sig)]) / fgrid[size_t(h0)][size_t(sig)];
+  std::printf("  float peak at h %d s %d, fixed over float %.3f\n", best_h, best_s, ratio);
+  check(best_h == h0 && best_s == sig, "float peak at the preamble");
+  check(ratio > 0.8 && ratio < 1.25, "fixed and float agree within the requantization loss");
+
+  // Saturation order: every add of the primary and then every add of the secondary saturates
+  std::printf("pair_search: saturation, primary's products first\n");
+  const auto sp = direct_search_products(b.primary, 0, h0, nw, m, codes);
+  const auto ss = direct_search_products(b.secondary, 0, h0, nw, m, codes);
+  const int64_t top = (int64_t(1) << 31) - 1;
+  const int64_t bottom = -(int64_t(1) << 31);
+  bool order_ok = true;
+  bool saturated = false;
+  for (const Cint& start : {Cint{top - 1000, bottom + 1000}, Cint{bottom, top}, Cint{-top, top}}) {
+    std::array<Cint, kNumSigs> sum{};
+    sum.fill(start);
+    search_sums_hyp(b.secondary, 0, h0, nw, m, codes, sum);
+    for (int g = 0; g < kNumSigs; ++g) {
+      int64_t re = start.re;
+      int64_t im = start.im;
+      for (const auto& x : ss) {
+        const int64_t nre = std::min(top, std::max(bottom, re + x[size_t(g)].re));
+        const int64_t nim = std::min(top, std::max(bottom, im + x[size_t(g)].im));
+        saturated = saturated || nre != re + x[size_t(g)].re || nim != im + x[size_t(g)].im;
+        re = nre;
+        im = nim;
+      }
+      order_ok = order_ok && sum[size_t(g)].re == re && sum[size_t(g)].im == im;
+    }
+  }
+  check(saturated, "the preset sums reach the saturation");
+  check(order_ok, "the secondary's pass saturates at every add from the primary's sums");
+  std::array<Cint, kNumSigs> staged{};
+  search_sums_hyp(b.primary, 0, h0, nw, m, codes, staged);
+  int64_t pre = 0;
+  for (const auto& x : sp) pre += x[size_t(sig)].re;
+  check(staged[size_t(sig)].re == pre, "the primary's pass alone");
+}
+
+void test_pair_word() {
+  const Codes codes = make_codes(0x0a5a);
+  const int nw = 1024;
+  const int m = 128;
+  const int h0 = 40;
+  const int sig = 6;
+  const Branches b = make_branches(codes, nw, sig, h0 + 1, 1, true, std::polar(2.0, 2.5),
+                                   std::polar(1.0, 0.3), 2.5, -2.0e-4, 9);
+
+  // Word and CUW of both branches against direct sums
+  std::printf("pair_word: six statistics against direct sums, word and CUW\n");
+  int mismatches = 0;
+  for (int w = 0; w < 2; ++w) {
+    const size_t first = size_t(1 + 2 * nw * w);
+    for (int h : {h0 - 1, h0, h0 + 1, h0 + 30}) {
+      for (int g : {sig, sig ^ 8}) {
+        const WordStats ws = word_stats_pair(b.primary, first, b.secondary, first, h, g, nw, m,
+                                             codes);
+        const auto p = direct_word_products(b.primary, first, h, g, nw, m, codes);
+        const auto s = direct_word_products(b.secondary, first, h, g, nw, m, codes);
+        std::array<int64_t, 6> re{};
+        std::array<int64_t, 6> im{};
+        for (const auto* branch : {&p, &s}) {
+          for (const auto& x : *branch) {
+            for (int k = 0; k < 6; ++k) {
+              re[size_t(k)] += x[size_t(k)].re;
+              im[size_t(k)] += x[size_t(k)].im;
+            }
+          }
+        }
+        const uint32_t expect[6] = {direct_magnitude(re[0], im[0]), direct_magnitude(re[1], im[1]),
+                                    direct_magnitude(re[2], im[2]), direct_magnitude(re[3], im[3]),
+                                    direct_magnitude(re[4], im[4]), direct_magnitude(re[5], im[5])};
+        const uint32_t got[6] = {ws.t_early, ws.t_ontime, ws.t_late,
+                                 ws.u_early, ws.u_ontime, ws.u_late};
+        for (int k = 0; k < 6; ++k) mismatches += got[k] != expect[k] ? 1 : 0;
+        mismatches += (ws.s_ontime.re != re[1] || ws.s_ontime.im != im[1]) ? 1 : 0;
+        mismatches += (ws.su_ontime.re != re[4] || ws.su_ontime.im != im[4]) ? 1 : 0;
+      }
+    }
+  }
+  std::printf("  mismatches %d\n", mismatches);
+  check(mismatches == 0, "statistics and on-time sums equal the direct sums");
+
+  // Combined statistics of the word and the CUW
+  const WordStats word = word_stats_pair(b.primary, 1, b.secondary, 1, h0, sig, nw, m, codes);
+  const WordStats cuw = word_stats_pair(b.primary, 1 + 2 * nw, b.secondary, 1 + 2 * nw, h0, sig,
+                                        nw, m, codes);
+  const WordStats word_p = word_stats(b.primary, 1, h0, sig, nw, m, codes);
+  const WordStats word_s = word_stats(b.secondary, 1, h0, sig, nw, m, codes);
+  const WordStats cuw_p = word_stats(b.primary, 1 + 2 * nw, h0, sig, nw, m, codes);
+  const WordStats cuw_s = word_stats(b.secondary, 1 + 2 * nw, h0, sig, nw, m, codes);
+  std::printf("  word T_O %u (%u + %u), CUW U_O %u (%u + %u)\n", word.t_ontime, word_p.t_ontime,
+              word_s.t_ontime, cuw.u_ontime, cuw_p.u_ontime, cuw_s.u_ontime);
+  const double word_both = double(word_p.t_ontime) + word_s.t_ontime;
+  const double cuw_both = double(cuw_p.u_ontime) + cuw_s.u_ontime;
+  check(std::fabs(word.t_ontime - word_both) < 0.05 * word_both, "word branches add in phase");
+  check(std::fabs(cuw.u_ontime - cuw_both) < 0.05 * cuw_both, "CUW branches add in phase");
+  check(word.cpre() > 8 * word.cuw() && cuw.cuw() > 8 * cuw.cpre(), "codes still separate");
+
+  // A single branch through the wide sums gives the single-carrier word
+  std::printf("pair_word: one branch through the wide sums is the single-carrier word\n");
+  bool same = true;
+  for (int h : {h0 - 1, h0, h0 + 1, 3, 150}) {
+    for (size_t first : {size_t(1), size_t(1 + 2 * nw)}) {
+      WordSums one;
+      for (const SegmentProducts& p : word_products(b.primary, first, h, sig, nw, m, codes)) {
+        one.add(p);
+      }
+      const WordStats a = one.stats();
+      const WordStats c = word_stats(b.primary, first, h, sig, nw, m, codes);
+      same = same && a.t_early == c.t_early && a.t_ontime == c.t_ontime &&
+             a.t_late == c.t_late && a.u_early == c.u_early && a.u_ontime == c.u_ontime &&
+             a.u_late == c.u_late && a.s_ontime.re == c.s_ontime.re &&
+             a.s_ontime.im == c.s_ontime.im && a.su_ontime.re == c.su_ontime.re &&
+             a.su_ontime.im == c.su_ontime.im;
+    }
+  }
+  check(same, "single word unchanged");
+
+  // Floating point adds the two branches' exact sums
+  std::printf("pair_word: floating point\n");
+  const WordStatsFloat fw =
+      word_stats_pair_float(b.primary_raw, 1, b.secondary_raw, 1, h0, sig, nw, m, codes);
+  const Cdouble exact = direct_float_sum(b.primary_raw, 1 + h0, sig, nw, m, codes, false) +
+                        direct_float_sum(b.secondary_raw, 1 + h0, sig, nw, m, codes, false);
+  const Cdouble exact_late = direct_float_sum(b.primary_raw, 2 + h0, sig, nw, m, codes, false) +
+                             direct_float_sum(b.secondary_raw, 2 + h0, sig, nw, m, codes, false);
+  std::vector<Cdouble> raw_p(b.primary_raw.begin() + 2 * nw, b.primary_raw.end());
+  std::vector<Cdouble> raw_s(b.secondary_raw.begin() + 2 * nw, b.secondary_raw.end());
+  const Cdouble exact_cuw = direct_float_sum(raw_p, 1 + h0, sig, nw, m, codes, true) +
+                            direct_float_sum(raw_s, 1 + h0, sig, nw, m, codes, true);
+  const WordStatsFloat fc = word_stats_pair_float(b.primary_raw, 1 + 2 * nw, b.secondary_raw,
+                                                  1 + 2 * nw, h0, sig, nw, m, codes);
+  check(std::abs(fw.s_ontime - exact) < 1e-9 * std::abs(exact), "float on-time sum");
+  check(std::fabs(fw.t_ontime - std::abs(exact)) < 1e-9 * std::abs(exact) &&
+            std::fabs(fw.t_late - std::abs(exact_late)) < 1e-9 * std::abs(exact_late),
+        "float on-time and late statistics");
+  check(std::fabs(fc.u_ontime - std::abs(exact_cuw)) < 1e-9 * std::abs(exact_cuw),
+        "float CUW statistic");
+  const double ratio = double(word.t_ontime) / fw.t_ontime;
+  std::printf("  fixed over float %.3f\n", ratio);
+  check(ratio > 0.8 && ratio < 1.25, "fixed and float agree within the requantization loss");
+
+  // Full-scale coherent branches give the largest sums the words can reach
+  std::printf("pair_word: full-scale sums of a pair stay below 2^31\n");
+  for (int mc = 0; mc < 3; ++mc) {
+    const int mm = 128 << mc;
+    std::vector<Cint> full(size_t(2 * 4096 + 8));
+    for (int n = 0; n < 4096; ++n) {
+      const int c = codes.gold[n] * walsh(0, n & 15);
+      full[size_t(2 * n + 1)] = Cint{15 * c, 15 * c};
+      full[size_t(2 * n + 2)] = Cint{15 * c, 15 * c};
+    }
+    WordSums sums;
+    for (int branch = 0; branch < 2; ++branch) {
+      for (const SegmentProducts& p : word_products(full, 1, 0, 0, 4096, mm, codes)) sums.add(p);
+    }
+    const int64_t part = std::max(int64_t(std::llabs(sums.sum[1].re)), int64_t(std::llabs(sums.sum[1].im)));
+    std::printf("  M %d: on-time sum part %lld of 2^31\n", mm, (long long)part);
+    check(part < (int64_t(1) << 31), "pair sum below 2^31");
+  }
+}
+
+void test_pair_order() {
+  const Codes codes = make_codes(0x0a5a);
+  const Branches b = make_branches(codes, 1024, 3, 21, 1, false, std::polar(2.0, 1.0),
+                                   std::polar(2.0, -1.0), 2.5, 3.0e-4, 13);
+
+  // Every order of the six segment ends of a two-branch word at L 4
+  std::printf("pair_order: all 720 orders of the segment ends, N_W 1024, M 256\n");
+  std::vector<SegmentProducts> ends = word_products(b.primary, 1, 20, 3, 1024, 256, codes);
+  for (const SegmentProducts& p : word_products(b.secondary, 1, 20, 3, 1024, 256, codes)) {
+    ends.push_back(p);
+  }
+  check(ends.size() == 6, "three segment ends a branch");
+  auto same_stats = [](const WordStats& a, const WordStats& c) {
+    return a.t_early == c.t_early && a.t_ontime == c.t_ontime && a.t_late == c.t_late &&
+           a.u_early == c.u_early && a.u_ontime == c.u_ontime && a.u_late == c.u_late &&
+           a.s_ontime.re == c.s_ontime.re && a.s_ontime.im == c.s_ontime.im &&
+           a.su_ontime.re == c.su_ontime.re && a.su_ontime.im == c.su_ontime.im;
+  };
+  const WordStats reference = word_stats_pair(b.primary, 1, b.secondary, 1, 20, 3, 1024, 256,
+                                              codes);
+  std::vector<int> order = {0, 1, 2, 3, 4, 5};
+  int orders = 0;
+  int differ = 0;
+  do {
+    WordSums sums;
+    for (int i : order) sums.add(ends[size_t(i)]);
+    differ += same_stats(sums.stats(), reference) ? 0 : 1;
+    ++orders;
+  } while (std::next_permutation(order.begin(), order.end()));
+  std::printf("  %d orders, %d differ\n", orders, differ);
+  check(orders == 720 && differ == 0, "one statistic for every order");
+
+  // Every interleaving of two branches of seven segment ends each at L 8
+  std::printf("pair_order: all 3,432 interleavings at N_W 1024, M 128\n");
+  const auto p = word_products(b.primary, 1, 20, 3, 1024, 128, codes);
+  const auto s = word_products(b.secondary, 1, 20, 3, 1024, 128, codes);
+  const WordStats ref128 = word_stats_pair(b.primary, 1, b.secondary, 1, 20, 3, 1024, 128, codes);
+  std::vector<int> pick = {0, 0, 0, 0, 0, 0, 0, 1, 1, 1, 1, 1, 1, 1};
+  orders = 0;
+  differ = 0;
+  do {
+    WordSums sums;
+    size_t ip = 0;
+    size_t is = 0;
+    for (int k : pick) sums.add(k ? s[is++] : p[ip++]);
+    differ += same_stats(sums.stats(), ref128) ? 0 : 1;
+    ++orders;
+  } while (std::next_permutation(pick.begin(), pick.end()));
+  std::printf("  %d interleavings, %d differ\n", orders, differ);
+  check(orders == 3432 && differ == 0, "one statistic for every interleaving");
+
+  // Products large enough that a saturating add at each step would depend on the order
+  std::printf("pair_order: one saturation at the magnitude\n");
+  const int64_t big = 1500000000;
+  std::vector<SegmentProducts> large(3);
+  for (int k = 0; k < kWordSums; ++k) {
+    large[0][size_t(k)] = Cint{big, -big};
+    large[1][size_t(k)] = Cint{big, -big};
+    large[2][size_t(k)] = Cint{-big, big + 7 * k};
+  }
+  std::vector<int> three = {0, 1, 2};
+  std::set<uint32_t> wide;
+  std::set<int64_t> stepwise;
+  do {
+    WordSums sums;
+    int64_t step = 0;
+    for (int i : three) {
+      sums.add(large[size_t(i)]);
+      step = sat32(step + large[size_t(i)][0].re);
+    }
+    wide.insert(sums.stats().t_early);
+    stepwise.insert(step);
+  } while (std::next_permutation(three.begin(), three.end()));
+  check(stepwise.size() > 1, "a saturation at every add would depend on the order");
+  check(wide.size() == 1 && *wide.begin() == direct_magnitude(big, -big),
+        "the wide sums give one statistic");
+  WordSums over;
+  over.add(large[0]);
+  over.add(large[1]);
+  const WordStats o = over.stats();
+  check(o.t_ontime == direct_magnitude(2 * big, -2 * big) &&
+            o.s_ontime.re == (int64_t(1) << 31) - 1 && o.s_ontime.im == -(int64_t(1) << 31),
+        "a sum past 32 bits saturates where the magnitude is formed");
+}
+
+// Context of the weight tests, displaceable or not
+Context weight_context(bool paired, bool can_displace) {
+  Context x;
+  x.live = true;
+  x.paired = paired;
+  x.words_done = 1;
+  x.pw = can_displace ? 1 : 2;
+  x.md = can_displace ? 1 : 0;
+  return x;
+}
+
+void test_weight_alloc() {
+  std::printf("weight_alloc: weights and free contexts\n");
+  std::array<Context, kNumCtx> ctx{};
+  check(live_weight(ctx) == 0, "no live context");
+  Allocation a = choose_by_weight(ctx, true);
+  check(a.ctx == 0 && a.displaced.empty(), "paired candidate takes context 0");
+  for (int i = 0; i < 10; ++i) ctx[size_t(i)] = weight_context(i % 2 == 0, false);
+  ctx[3].live = false;
+  check(live_weight(ctx) == 5 * 2 + 4, "two per paired and one per single context");
+  check(context_weight(ctx[0]) == 2 && context_weight(ctx[1]) == 1 && context_weight(ctx[3]) == 0,
+        "context weights");
+  a = choose_by_weight(ctx, false);
+  check(a.ctx == 3 && a.displaced.empty(), "lowest-numbered free context");
+
+  // Weight 63: a single candidate fits and a paired one does not
+  std::printf("weight_alloc: weight 63 and 64 with free contexts\n");
+  ctx = {};
+  for (int i = 0; i < 31; ++i) ctx[size_t(i)] = weight_context(true, false);
+  ctx[40] = weight_context(false, false);
+  check(live_weight(ctx) == 63, "weight 63");
+  a = choose_by_weight(ctx, false);
+  check(a.ctx == 31 && a.displaced.empty(), "single candidate fits at 63");
+  a = choose_by_weight(ctx, true);
+  check(a.ctx < 0 && a.displaced.empty(), "paired candidate dropped at 63");
+
+  // 32 paired contexts leave 32 rows free but no weight
+  ctx = {};
+  for (int i = 0; i < 32; ++i) ctx[size_t(2 * i)] = weight_context(true, false);
+  check(live_weight(ctx) == 64, "weight 64 on 32 rows");
+  check(choose_by_weight(ctx, false).ctx < 0 && choose_by_weight(ctx, true).ctx < 0,
+        "no candidate fits beside 32 paired contexts");
+
+  // Single contexts alone keep the single-carrier rule, checked on random tables
+  std::printf("weight_alloc: single contexts alone, 2,000 random tables\n");
+  std::mt19937 rng(77);
+  int differ = 0;
+  for (int trial = 0; trial < 2000; ++trial) {
+    std::array<Context, kNumCtx> t{};
+    const int live_share = int(rng() % 5);
+    for (int i = 0; i < kNumCtx; ++i) {
+      const unsigned draw = rng() % 8;
+      if (live_share == 0 || draw < 6 + (live_share > 2 ? 2 : 0)) {
+        t[size_t(i)] = weight_context(false, rng() % 9 == 0);
+      }
+    }
+    // Expected from the rule: a free context, else the first displaceable one
+    int expect = -1;
+    bool expect_displace = false;
+    for (int i = 0; i < kNumCtx && expect < 0; ++i) {
+      if (!t[size_t(i)].live) expect = i;
+    }
+    for (int i = 0; i < kNumCtx && expect < 0; ++i) {
+      if (t[size_t(i)].pw == 1 && t[size_t(i)].md >= 1) {
+        expect = i;
+        expect_displace = true;
+      }
+    }
+    const Allocation got = choose_by_weight(t, false);
+    const bool ok = got.ctx == expect &&
+                    (expect_displace ? got.displaced == std::vector<int>{expect}
+                                     : got.displaced.empty());
+    differ += ok ? 0 : 1;
+  }
+  std::printf("  %d differ\n", differ);
+  check(differ == 0, "single contexts follow the rule of free, then displaceable");
+}
+
+void test_weight_displace() {
+  // Weight 64: rows 0 to 23 paired, rows 24 to 39 single, the rest free
+  std::printf("weight_displace: weight 64, displaceable single and paired contexts\n");
+  std::array<Context, kNumCtx> ctx{};
+  for (int i = 0; i < 24; ++i) ctx[size_t(i)] = weight_context(true, false);
+  for (int i = 24; i < 40; ++i) ctx[size_t(i)] = weight_context(false, false);
+  ctx[5] = weight_context(true, true);
+  ctx[25] = weight_context(false, true);
+  ctx[30] = weight_context(false, true);
+  check(live_weight(ctx) == 64, "weight 64 on 40 rows");
+
+  Allocation a = choose_by_weight(ctx, false);
+  check(a.ctx == 5 && a.displaced == std::vector<int>{5},
+        "single candidate displaces paired context 5 and takes it");
+  a = choose_by_weight(ctx, true);
+  check(a.ctx == 5 && a.displaced == std::vector<int>{5},
+        "paired candidate displaces paired context 5 and takes it");
+
+  // Single displaceable contexts alone
+  ctx[5] = weight_context(true, false);
+  a = choose_by_weight(ctx, false);
+  check(a.ctx == 25 && a.displaced == std::vector<int>{25}, "single candidate displaces 25");
+  a = choose_by_weight(ctx, true);
+  check(a.ctx == 25 && a.displaced == (std::vector<int>{25, 30}),
+        "paired candidate displaces two single contexts");
+
+  // One displaceable single context: a paired candidate cannot fit and displaces nothing
+  ctx[30] = weight_context(false, false);
+  a = choose_by_weight(ctx, true);
+  check(a.ctx < 0 && a.displaced.empty(), "paired candidate dropped, nothing displaced");
+  a = choose_by_weight(ctx, false);
+  check(a.ctx == 25 && a.displaced == std::vector<int>{25}, "single candidate still fits");
+
+  // A free row below the displaced one is taken first
+  std::printf("weight_displace: the candidate takes the lowest free row\n");
+  ctx = {};
+  for (int i = 1; i < 33; ++i) ctx[size_t(i)] = weight_context(true, i == 20);
+  check(live_weight(ctx) == 64, "weight 64, row 0 free");
+  a = choose_by_weight(ctx, true);
+  check(a.ctx == 0 && a.displaced == std::vector<int>{20}, "displaces 20, takes row 0");
+
+  // No displaceable context at weight 64
+  for (int i = 1; i < 33; ++i) ctx[size_t(i)] = weight_context(i % 2 == 0, false);
+  for (int i = 33; i < 49; ++i) ctx[size_t(i)] = weight_context(false, false);
+  check(live_weight(ctx) == 64, "weight 64 of mixed contexts");
+  check(choose_by_weight(ctx, false).ctx < 0 && choose_by_weight(ctx, true).ctx < 0,
+        "both candidates dropped");
+
+  // Random tables: the weight never passes 64 and the displacements are the fewest in order
+  std::printf("weight_displace: 5,000 random tables of mixed contexts\n");
+  std::mt19937 rng(91);
+  int faults = 0;
+  for (int trial = 0; trial < 5000; ++trial) {
+    std::array<Context, kNumCtx> t{};
+    int weight = 0;
+    const int target = 50 + int(rng() % 15);
+    for (int i = 0; i < kNumCtx && weight < target; ++i) {
+      if (rng() % 4 == 0) continue;
+      const bool paired = rng() % 2 == 0 && weight + 2 <= 64;
+      t[size_t(i)] = weight_context(paired, rng() % 6 == 0);
+      weight += paired ? 2 : 1;
+    }
+    const bool paired = rng() % 2 == 0;
+    const int need = paired ? 2 : 1;
+    const Allocation got = choose_by_weight(t, paired);
+
+    // Expected: the shortest run of displaceable contexts in row order that makes room
+    std::vector<int> expect;
+    int left = weight;
+    bool fits = left + need <= 64;
+    for (int i = 0; i < kNumCtx && !fits; ++i) {
+      if (!(t[size_t(i)].pw == 1 && t[size_t(i)].md >= 1 && t[size_t(i)].live)) continue;
+      expect.push_back(i);
+      left -= t[size_t(i)].paired ? 2 : 1;
+      fits = left + need <= 64;
+    }
+    if (!fits) {
+      faults += (got.ctx < 0 && got.displaced.empty()) ? 0 : 1;
+      continue;
+    }
+    faults += got.displaced == expect ? 0 : 1;
+    int row = -1;
+    for (int i = 0; i < kNumCtx && row < 0; ++i) {
+      if (!t[size_t(i)].live || std::count(expect.begin(), expect.end(), i)) row = i;
+    }
+    faults += got.ctx == row ? 0 : 1;
+
+    // Apply it and weigh the result
+    for (int i : got.displaced) t[size_t(i)].live = false;
+    if (got.ctx >= 0) t[size_t(got.ctx)] = weight_context(paired, false);
+    faults += live_weight(t) <= kMaxWeight ? 0 : 1;
+  }
+  std::printf("  %d faults\n", faults);
+  check(faults == 0, "allocation by weight on random tables");
+}
+
+void test_pair_admission() {
+  std::printf("pair_admission: eight pairs at the envelope\n");
+  CarrierConfig env;
+  env.enable = true;
+  env.rate = 2;
+  env.nw_code = 2;
+  env.m_code = 1;
+  const std::vector<CarrierConfig> singles(16, env);
+  std::vector<CarrierConfig> pairs(16, env);
+  for (int c = 0; c < 16; c += 2) {
+    pairs[size_t(c)].pair = true;
+    pairs[size_t(c + 1)].enable = false;
+  }
+  uint64_t block_singles = 0;
+  uint64_t block_pairs = 0;
+  const uint64_t load_singles = admission_load(singles, &block_singles);
+  const uint64_t load_pairs = admission_load(pairs, &block_pairs);
+  std::printf("  load %llu (16 carriers %llu), block %llu\n", (unsigned long long)load_pairs,
+              (unsigned long long)load_singles, (unsigned long long)block_pairs);
+  // Sixteen passes of 4,121 cycles every word period, at s = 2 + 16 - 12 = 6
+  check(load_pairs == (uint64_t(16 * 4 * 4121) << 6), "eight pairs charge 16 carriers");
+  check(load_pairs == load_singles && block_pairs == 0, "same load as 16 carriers");
+  check(admission_check(pairs, 332), "eight pairs admitted");
+
+  // The secondary's own configuration is not charged
+  for (int c = 1; c < 16; c += 2) {
+    pairs[size_t(c)] = env;
+    pairs[size_t(c)].m_code = 0;
+    pairs[size_t(c)].nw_code = 0;
+  }
+  check(admission_load(pairs) == load_pairs, "secondary configurations ignored");
+
+  // Pairs at M 128: six (12 carriers) admitted, seven (14) refused, as single carriers
+  std::printf("pair_admission: pairs at M 128\n");
+  CarrierConfig m128 = env;
+  m128.m_code = 0;
+  std::vector<CarrierConfig> six(16);
+  for (int c = 0; c < 12; c += 2) {
+    six[size_t(c)] = m128;
+    six[size_t(c)].pair = true;
+  }
+  std::vector<CarrierConfig> seven = six;
+  seven[12] = m128;
+  seven[12].pair = true;
+  std::vector<CarrierConfig> thirteen = six;
+  thirteen[12] = m128;
+  check(admission_load(six) == (uint64_t(12 * 6 * 4121) << 6), "six pairs charge 12 carriers");
+  check(admission_check(six, 332) && admission_check(thirteen, 332), "12 and 13 admitted");
+  check(!admission_check(seven, 332), "seven pairs refused");
+
+  // Blocking: a slow pair blocks a fast carrier for one pass pair
+  std::printf("pair_admission: blocking of a pass pair\n");
+  CarrierConfig fast = env;
+  fast.nw_code = 0;                 // N_W 1024 at 5.12 Mcps, s = 8
+  CarrierConfig slow = env;
+  slow.rate = 0;                    // N_W 4096 at 1.28 Mcps
+  std::vector<CarrierConfig> two = {fast, CarrierConfig(), slow, CarrierConfig()};
+  uint64_t block = 0;
+  admission_load(two, &block);
+  check(block == (uint64_t(4121) << 8), "single slow carrier blocks one pass");
+  two[2].pair = true;
+  admission_load(two, &block);
+  check(block == (uint64_t(2 * 4121) << 8), "slow pair blocks one pass pair");
+
+  // With a slower carrier still, the middle pair's whole job is charged
+  CarrierConfig middle = env;
+  middle.rate = 1;                  // N_W 4096 at 2.56 Mcps
+  middle.pair = true;
+  std::vector<CarrierConfig> three = {fast, CarrierConfig(), middle, CarrierConfig(), slow};
+  admission_load(three, &block);
+  check(block == (uint64_t(4 * 2 * 4121 + 2 * 4121) << 8),
+        "a pair's job of four pass pairs and a pass pair");
+
+  std::printf("pair_admission: PAIR field\n");
+  CarrierConfig paired = env;
+  paired.pair = true;
+  check(config_legal(paired, 0) && config_legal(paired, 14), "PAIR on an even carrier legal");
+  check(!config_legal(paired, 1) && !config_legal(paired, 15), "PAIR on an odd carrier illegal");
+  check(config_legal(env, 3), "odd carrier without PAIR legal");
+  check((paired.cfg0() >> 16) == 1 && env.cfg0() == (paired.cfg0() & 0xffff), "PAIR in CFG0 [16]");
+  check(CarrierConfig::from_regs(paired.cfg0(), 0x00503030, 0x1000).pair &&
+            !CarrierConfig::from_regs(env.cfg0(), 0x00503030, 0x1000).pair,
+        "PAIR read from CFG0");
+  paired.enable = false;
+  std::vector<CarrierConfig> off = {paired, env};
+  check(admission_load(off) == 0, "a disabled pair charges nothing");
+}
+
+void test_pair_report() {
+  std::printf("pair_report: pair flag in word 0\n");
+  ReportFields f;
+  f.seq = 0x0102;
+  f.carrier = 6;
+  f.sig = 9;
+  f.ending = Ending::kPti;
+  f.cpre = 1234;
+  f.pos = 77;
+  const auto single = pack_report(f);
+  check(single[0] == (0x0102u | (6u << 16) | (9u << 20) | (1u << 24)), "single word 0 unchanged");
+  f.pair = true;
+  const auto paired = pack_report(f);
+  check(paired[0] == (single[0] | (1u << 26)), "pair flag in word 0 [26]");
+  for (int k = 1; k < 8; ++k) check(paired[size_t(k)] == single[size_t(k)], "other words unchanged");
+  check(unpack_report(paired).pair && !unpack_report(single).pair, "flag round trip");
+  check(unpack_report(paired).carrier == 6 && unpack_report(paired).ending == Ending::kPti,
+        "fields beside the flag");
+
+  Context x;
+  x.live = true;
+  x.carrier = 4;
+  x.sig = 2;
+  x.paired = true;
+  x.cpre_level = 500;
+  const ReportFields r = ending_report(x, Ending::kMdp, 10, 3);
+  check(r.pair && r.carrier == 4, "report of a paired context carries the flag and the primary");
+  x.paired = false;
+  check(!ending_report(x, Ending::kMdp, 10, 3).pair, "single context report without the flag");
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -2223,6 +3027,13 @@ int main(int argc, char** argv) {
       {"search_race", test_search_race},
       {"nearfar_ending", test_nearfar_ending},
       {"running_rule", test_running_rule},
+      {"pair_search", test_pair_search},
+      {"pair_word", test_pair_word},
+      {"pair_order", test_pair_order},
+      {"weight_alloc", test_weight_alloc},
+      {"weight_displace", test_weight_displace},
+      {"pair_admission", test_pair_admission},
+      {"pair_report", test_pair_report},
   };
   std::vector<std::string> names;
   for (int i = 1; i < argc; ++i) names.push_back(argv[i]);
