@@ -564,9 +564,10 @@ bool config_legal(const CarrierConfig& c);
 bool config_legal(const CarrierConfig& c, int carrier);
 
 // Admission check over the enabled carriers that would result from a commit, cfgs[c] the
-// configuration of carrier c. An entry at an even index with PAIR set stands for its pair and
-// charges two carriers of its configuration, with a pass pair as its blocking pass. The entry
-// after it, the secondary's own configuration, is not used.
+// configuration of carrier c. An entry at an even index with PAIR set stands for its pair, one
+// carrier of that configuration with the cycles of a pass doubled, and the entry after it, the
+// secondary's own configuration, is not used. An unpairing commit is checked with the
+// secondary's entry disabled.
 bool admission_check(const std::vector<CarrierConfig>& cfgs, uint16_t capacity);
 uint64_t admission_load(const std::vector<CarrierConfig>& cfgs, uint64_t* block = nullptr);
 
