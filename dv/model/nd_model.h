@@ -673,10 +673,21 @@ class Model {
   // Global registers; a new gold code restarts every enabled carrier
   void set_global(const GlobalConfig& g);
 
-  // Commit of one carrier; false when refused for an illegal field or by admission.
-  // An admitted commit takes effect at the next slot boundary of a running carrier.
+  // Commit of one carrier; false when refused for an illegal field, for pairing or by
+  // admission. An admitted commit takes effect at the next slot boundary of a running carrier.
+  // A restart of a pair takes effect for the primary after its restart beat and for the
+  // secondary after its next beat.
   bool commit(int carrier, const CarrierConfig& cfg);
   bool pending(int carrier) const { return carrier_[carrier].pending; }
+
+  // ACTIVE_CFG0[16]: PAIR in force on a primary, or a secondary that has restarted into its pair
+  bool paired(int carrier) const { return carrier_[carrier].pair_active; }
+
+  // PAIR_ORDERk of the pair of carriers 2k and 2k+1, ERROR.PAIR_ORDER, and their clears
+  uint32_t pair_order(int pair) const { return check_[pair].order; }
+  bool pair_order_error() const { return pair_order_error_; }
+  void clear_pair_order(int pair) { check_[pair].order = 0; }
+  void clear_pair_order_error() { pair_order_error_ = false; }
 
   // One sample beat and one frame tick, in the block's input order
   void beat(int carrier, const Iq& x);
@@ -768,10 +779,35 @@ class Model {
     uint32_t tprev_before = 0;
     uint64_t tprev_chip = 0;
     std::vector<std::pair<uint64_t, uint32_t>> levels;
+
+    // Pairs: ACTIVE_CFG0[16], a restart that waits for the carrier's next beat, and on a
+    // primary whether that restart takes the pending commit
+    bool pair_active = false;
+    bool restart_waits = false;
+    bool commit_waits = false;
+  };
+
+  // Order-check state of one pair
+  enum class Branch : uint8_t { kNone, kPrimary, kSecondary };
+  struct PairCheck {
+    bool checking = false;
+    Branch last = Branch::kNone;
+    uint64_t n_primary = 0;
+    uint64_t n_secondary = 0;
+    uint32_t order = 0;
   };
 
   void restart_carrier(int c);
+  void restart_primary(int c, bool take_commit);
+  void restart_secondary(int c);
+  bool pair_restart(int c, bool take_commit) const;
+  bool in_pair(int c) const;
+  uint64_t ready_chips(int c) const;
+  void beat_primary(int c, const Iq& x);
+  void beat_secondary(int c, const Iq& x);
+  void take_beat(int c, const Iq& x);
   void on_chip(int c);
+  void run_due(int c);
   void run_job(int c);
   void run_word(int ctx);
   void run_due_words(int c);
@@ -798,6 +834,10 @@ class Model {
   GlobalConfig glb_;
   Codes codes_;
   Carrier carrier_[kNumCarriers];
+  PairCheck check_[kNumCarriers / 2];
+  bool pair_order_error_ = false;
+  bool suppress_commit_ = false;
+  bool restart_beat_ = false;
   std::array<Context, kNumCtx> ctx_{};
   TombTable tomb_{};
   std::vector<Candidate> dropped_;   // candidates dropped for want of a context

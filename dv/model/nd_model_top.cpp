@@ -11,6 +11,17 @@ namespace {
 
 int search_passes(int m) { return m == 128 ? 6 : 4; }
 
+// Cycles of a job's passes, a pair's passes running in pass pairs
+uint64_t search_cycles(const CarrierConfig& cfg) {
+  const uint64_t branches = cfg.pair ? 2 : 1;
+  return branches * uint64_t(search_passes(cfg.m())) * uint64_t(cfg.nw() + 25);
+}
+
+// Configuration in force after reset, which a secondary takes when its pair ends
+CarrierConfig reset_config() {
+  return CarrierConfig::from_regs(0x00001400, 0x00503030, 0x00001000, 0x30);
+}
+
 uint32_t cycles_per_chip(uint16_t capacity, int rate) {
   return std::max<uint32_t>(1, uint32_t(capacity) >> rate);
 }
@@ -88,7 +99,7 @@ void Model::set_search_latency(int carrier, uint32_t chips) {
 
 uint64_t Model::search_due(int carrier) const {
   const Carrier& k = carrier_[carrier];
-  const uint64_t now = k.ingress.chips();
+  const uint64_t now = ready_chips(carrier);
   uint64_t due = 0;
   for (const PendingJob& job : k.jobs) {
     if (job.start_chip + uint64_t(k.cfg.nw()) + kWindowChips <= now) due = job_due(carrier, job);
@@ -105,15 +116,36 @@ void Model::set_global(const GlobalConfig& g) {
   if (code_changed) codes_ = make_codes(glb_.gold_code);
   if (!code_changed && !enable_changed) return;
 
-  // Restart every enabled carrier, or stop them all
+  // Restart every enabled carrier, or stop them all. A running pair restarts at its primary's
+  // next beat, and its secondary follows.
   for (int c = 0; c < kNumCarriers; ++c) {
-    if (carrier_[c].running || (glb_.enable && carrier_[c].cfg.enable)) restart_carrier(c);
+    Carrier& k = carrier_[c];
+    if (!(k.running || (glb_.enable && k.cfg.enable))) continue;
+    if (glb_.enable && in_pair(c)) {
+      if (!(c & 1)) k.restart_waits = true;
+      continue;
+    }
+    restart_carrier(c);
+  }
+  if (glb_.enable) return;
+
+  // Stop the order checks, and let waiting restarts take effect
+  for (PairCheck& pc : check_) pc.checking = false;
+  for (int c = 0; c < kNumCarriers; c += 2) {
+    Carrier& k = carrier_[c];
+    if (k.restart_waits && k.commit_waits) restart_primary(c, true);
+    k.restart_waits = false;
+    if (carrier_[c + 1].restart_waits) restart_secondary(c + 1);
   }
 
   // Apply pending commits of carriers that no longer run
   for (int c = 0; c < kNumCarriers; ++c) {
     Carrier& k = carrier_[c];
     if (!k.pending || k.running) continue;
+    if (!(c & 1) && pair_restart(c, true)) {
+      restart_primary(c, true);
+      continue;
+    }
     k.cfg = k.pending_cfg;
     k.pending = false;
     restart_carrier(c);
@@ -123,9 +155,21 @@ void Model::set_global(const GlobalConfig& g) {
 bool Model::commit(int carrier, const CarrierConfig& cfg) {
   Carrier& k = carrier_[carrier];
   if (k.pending) return false;
-  if (!config_legal(cfg)) return false;
+  if (!config_legal(cfg, carrier)) return false;
 
-  // Check the configuration that would result, pending ones included
+  // Refuse a commit of a secondary in or joining a pair, and a pairing commit while the
+  // secondary has a commit of its own pending
+  if (carrier & 1) {
+    const Carrier& primary = carrier_[carrier - 1];
+    if (primary.pair_active || k.pair_active || (primary.pending && primary.pending_cfg.pair)) {
+      return false;
+    }
+  } else if (cfg.pair && carrier_[carrier + 1].pending) {
+    return false;
+  }
+
+  // Check the configuration that would result, pending ones included. A secondary whose pair
+  // ends is disabled.
   if (cfg.enable) {
     std::vector<CarrierConfig> next;
     for (int c = 0; c < kNumCarriers; ++c) {
@@ -135,9 +179,26 @@ bool Model::commit(int carrier, const CarrierConfig& cfg) {
         next.push_back(carrier_[c].pending ? carrier_[c].pending_cfg : carrier_[c].cfg);
       }
     }
+    for (int c = 0; c < kNumCarriers; c += 2) {
+      if (!next[size_t(c)].pair && carrier_[c + 1].pair_active) next[size_t(c + 1)].enable = false;
+    }
     if (!admission_check(next, glb_.capacity)) return false;
   }
 
+  // A pair that does not run restarts at its primary's next beat, or at once with CTRL.ENABLE
+  // clear
+  const bool pair = !(carrier & 1) && (k.cfg.pair || cfg.pair);
+  if (!k.running && pair) {
+    k.pending = true;
+    k.pending_cfg = cfg;
+    if (glb_.enable) {
+      k.restart_waits = true;
+      k.commit_waits = true;
+    } else {
+      restart_primary(carrier, true);
+    }
+    return true;
+  }
   if (!k.running) {
     k.cfg = cfg;
     restart_carrier(carrier);
@@ -146,6 +207,52 @@ bool Model::commit(int carrier, const CarrierConfig& cfg) {
   k.pending = true;
   k.pending_cfg = cfg;
   return true;
+}
+
+bool Model::in_pair(int c) const {
+  return (c & 1) ? carrier_[c].pair_active : carrier_[c].cfg.pair;
+}
+
+bool Model::pair_restart(int c, bool take_commit) const {
+  const Carrier& k = carrier_[c];
+  return !(c & 1) && (k.cfg.pair || (take_commit && k.pending && k.pending_cfg.pair));
+}
+
+void Model::restart_primary(int c, bool take_commit) {
+  Carrier& k = carrier_[c];
+  const bool pair = pair_restart(c, take_commit);
+  k.restart_waits = false;
+  k.commit_waits = false;
+  if (take_commit && k.pending) {
+    k.cfg = k.pending_cfg;
+    k.pending = false;
+  }
+  k.pair_active = k.cfg.pair;
+  restart_carrier(c);
+  if (!pair) return;
+
+  // Start the order checks from this restart beat; the secondary restarts after its next beat
+  PairCheck& pc = check_[c / 2];
+  pc.checking = k.cfg.pair && k.cfg.enable && glb_.enable;
+  pc.n_primary = 0;
+  restart_beat_ = true;
+  carrier_[c + 1].restart_waits = true;
+  if (!glb_.enable) restart_secondary(c + 1);
+}
+
+void Model::restart_secondary(int c) {
+  Carrier& k = carrier_[c];
+  const Carrier& primary = carrier_[c - 1];
+  k.restart_waits = false;
+  if (primary.cfg.pair) {
+    k.cfg = primary.cfg;
+    k.pair_active = true;
+  } else {
+    k.cfg = reset_config();
+    k.pair_active = false;
+  }
+  k.pending = false;
+  restart_carrier(c);
 }
 
 void Model::restart_carrier(int c) {
@@ -180,7 +287,7 @@ void Model::restart_carrier(int c) {
   k.tprev_chip = 0;
   k.levels.assign(1, {0, 0});
   if (!k.latency_set) {
-    const uint64_t cycles = uint64_t(search_passes(k.cfg.m())) * uint64_t(k.cfg.nw() + 25);
+    const uint64_t cycles = search_cycles(k.cfg);
     const uint32_t cpc = cycles_per_chip(glb_.capacity, k.cfg.rate);
     k.search_latency = uint32_t((cycles + cpc - 1) / cpc);
   }
@@ -197,6 +304,58 @@ void Model::beat_tdata(int carrier, uint32_t tdata) {
 
 void Model::beat(int carrier, const Iq& x) {
   ++beat_index_;
+  if (carrier & 1) {
+    beat_secondary(carrier, x);
+  } else {
+    beat_primary(carrier, x);
+  }
+}
+
+void Model::beat_primary(int c, const Iq& x) {
+  PairCheck& pc = check_[c / 2];
+  const bool fail = pc.checking && pc.last == Branch::kPrimary;
+  pc.last = Branch::kPrimary;
+
+  // Take the beat, then a restart that waits for it. A restart other than a commit's keeps a
+  // pending commit pending, also at the slot boundary.
+  Carrier& k = carrier_[c];
+  restart_beat_ = false;
+  suppress_commit_ = k.restart_waits && !k.commit_waits;
+  take_beat(c, x);
+  suppress_commit_ = false;
+  if (k.restart_waits) restart_primary(c, k.commit_waits);
+  if (!restart_beat_) ++pc.n_primary;
+  restart_beat_ = false;
+
+  if (fail) {
+    ++pc.order;
+    pair_order_error_ = true;
+  }
+}
+
+void Model::beat_secondary(int c, const Iq& x) {
+  PairCheck& pc = check_[c / 2];
+  bool fail = pc.checking && pc.last == Branch::kSecondary;
+  pc.last = Branch::kSecondary;
+
+  // Take the beat, then the restart that waits for it
+  Carrier& k = carrier_[c];
+  take_beat(c, x);
+  if (k.restart_waits) {
+    restart_secondary(c);
+    pc.n_secondary = 0;
+  } else {
+    ++pc.n_secondary;
+  }
+
+  fail = fail || (pc.checking && pc.n_secondary != pc.n_primary);
+  if (fail) {
+    ++pc.order;
+    pair_order_error_ = true;
+  }
+}
+
+void Model::take_beat(int carrier, const Iq& x) {
   Carrier& k = carrier_[carrier];
   ++k.beats;
   if (!k.running) {
@@ -215,6 +374,9 @@ void Model::frame_tick() {
   for (int c = 0; c < kNumCarriers; ++c) {
     Carrier& k = carrier_[c];
     if (!k.running) continue;
+
+    // A secondary in its pair has the primary's slots
+    if ((c & 1) && k.pair_active) continue;
     const uint64_t now = k.ingress.chips();
     const uint64_t next = slot_start(k, k.next_slot);
     if (now + k.cfg.window_offset != next) {
@@ -239,8 +401,19 @@ void Model::on_chip(int c) {
   Carrier& k = carrier_[c];
   const uint64_t now = k.ingress.chips();
 
+  // Complete the pair's due events when a secondary's chip is in
+  if ((c & 1) && k.pair_active) {
+    const Carrier& primary = carrier_[c - 1];
+    if (primary.cfg.pair && primary.running) run_due(c - 1);
+    return;
+  }
+
   // Apply a pending commit at the slot boundary
-  if (k.pending && now == slot_start(k, k.next_slot)) {
+  if (k.pending && !suppress_commit_ && now == slot_start(k, k.next_slot)) {
+    if (pair_restart(c, true)) {
+      restart_primary(c, true);
+      return;
+    }
     k.cfg = k.pending_cfg;
     k.pending = false;
     restart_carrier(c);
@@ -255,9 +428,22 @@ void Model::on_chip(int c) {
     k.jobs.push_back(job);
     ++k.next_slot;
   }
+  run_due(c);
+}
 
+uint64_t Model::ready_chips(int c) const {
+  // A pair's samples are in when both rings hold them
+  const Carrier& k = carrier_[c];
+  if ((c & 1) || !k.cfg.pair) return k.ingress.chips();
+  const Carrier& secondary = carrier_[c + 1];
+  if (!secondary.pair_active) return 0;
+  return std::min(k.ingress.chips(), secondary.ingress.chips());
+}
+
+void Model::run_due(int c) {
+  Carrier& k = carrier_[c];
   run_due_words(c);
-  while (!k.jobs.empty() && now >= job_due(c, k.jobs.front())) {
+  while (!k.jobs.empty() && ready_chips(c) >= job_due(c, k.jobs.front())) {
     run_job(c);
     run_due_words(c);
   }
@@ -281,7 +467,10 @@ void Model::run_job(int c) {
   job.beat = beat_index_;
   job.estimate_valid = k.noise.valid();
   job.th_cpre = k.noise.th_cpre(params);
-  StatGrid t = search_stats(k.v, size_t(2 * pending.start_chip), nw, k.cfg.m(), codes_);
+  const size_t first = size_t(2 * pending.start_chip);
+  StatGrid t = k.cfg.pair ? search_stats_pair(k.v, first, carrier_[c + 1].v, first, nw,
+                                              k.cfg.m(), codes_)
+                          : search_stats(k.v, first, nw, k.cfg.m(), codes_);
 
   // Fix the search reference at the job start
   job.begin_chip = job_begin(c, pending);
@@ -346,7 +535,7 @@ uint64_t Model::job_begin(int c, const PendingJob& job) const {
   // search latency holds other carriers' jobs too
   const Carrier& k = carrier_[c];
   const uint64_t samples_in = job.start_chip + uint64_t(k.cfg.nw()) + kWindowChips;
-  const uint64_t cycles = uint64_t(search_passes(k.cfg.m())) * uint64_t(k.cfg.nw() + 25);
+  const uint64_t cycles = search_cycles(k.cfg);
   const uint32_t cpc = cycles_per_chip(glb_.capacity, k.cfg.rate);
   const uint64_t passes = (cycles + cpc - 1) / cpc;
   const uint64_t due = job_due(c, job);
@@ -485,19 +674,21 @@ void Model::flag_recent_releases() {
 void Model::allocate(int c, const Candidate& cand, JobRecord& job) {
   Carrier& k = carrier_[c];
 
+  const bool paired = k.cfg.pair;
+  const int need = paired ? 2 : 1;
+
   // A context that ended within the margin may still be busy in the block
   if (any_end_ && beat_index_ <= last_end_beat_ + race_margin_) {
-    int free = 0;
-    for (const Context& x : ctx_) free += x.live ? 0 : 1;
+    int free = kMaxWeight - live_weight(ctx_);
     for (auto e = endings.rbegin(); e != endings.rend() && e->beat + race_margin_ >= beat_index_;
          ++e)
-      --free;
-    if (free <= 0) job.race |= kRaceContext;
+      free -= context_weight(e->context);
+    if (free < need) job.race |= kRaceContext;
   }
 
-  // Take a free context, or displace one when every context is live
-  bool displace = false;
-  const int i = choose_context(ctx_, displace);
+  // Take a free context within the live weight, displacing contexts until the candidate fits
+  const Allocation a = choose_by_weight(ctx_, paired);
+  const int i = a.ctx;
   if (i < 0) {
     ++k.counters.dropped_cands;
     dropped_.push_back(cand);
@@ -505,11 +696,11 @@ void Model::allocate(int c, const Candidate& cand, JobRecord& job) {
     flag_recent_releases();
     return;
   }
-  if (displace) {
+  if (!a.displaced.empty()) {
     flag_recent_releases();
-    const uint32_t race = displace_race(i);
+    const uint32_t race = displace_race(*std::max_element(a.displaced.begin(), a.displaced.end()));
     job.race |= race;
-    end_context(i, Ending::kReject, Reason::kDisplaced, race);
+    for (int d : a.displaced) end_context(d, Ending::kReject, Reason::kDisplaced, race);
   }
 
   Context x;
@@ -525,6 +716,7 @@ void Model::allocate(int c, const Candidate& cand, JobRecord& job) {
   x.m = k.cfg.m();
   x.r = k.cfg.r;
   x.nmd = k.cfg.nmd;
+  x.paired = paired;
   x.race = job.race & kRaceSearch;
   set_cpre_level(x, cand.t, k.cfg.nearfar);
   ctx_[i] = x;
@@ -532,7 +724,7 @@ void Model::allocate(int c, const Candidate& cand, JobRecord& job) {
 }
 
 void Model::run_due_words(int c) {
-  const uint64_t now = carrier_[c].ingress.chips();
+  const uint64_t now = ready_chips(c);
   for (;;) {
     // Take the earliest word end that is due, lower context first
     int best = -1;
@@ -567,7 +759,10 @@ void Model::run_word(int i) {
   rec.carrier = c;
   rec.word = w;
   rec.end_chip = now;
-  rec.stats = word_stats(k.v, size_t(2 * base), x.h, x.sig, x.nw, x.m, codes_);
+  const size_t first = size_t(2 * base);
+  rec.stats = x.paired ? word_stats_pair(k.v, first, carrier_[c + 1].v, first, x.h, x.sig, x.nw,
+                                         x.m, codes_)
+                       : word_stats(k.v, first, x.h, x.sig, x.nw, x.m, codes_);
   rec.th_cpre = k.noise.th_cpre(params);
   rec.th_cuw = k.noise.th_cuw(params);
   rec.th_ver = k.noise.th_ver(params);
