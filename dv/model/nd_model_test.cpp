@@ -2991,6 +2991,795 @@ void test_pair_report() {
   check(!ending_report(x, Ending::kMdp, 10, 3).pair, "single context report without the flag");
 }
 
+// Pair mode of the block model
+
+// Carriers of one sample instant in beat order, so that a cause can fall before, between and
+// after the two beats of the pair of carriers 2 and 3
+constexpr int kInstantOrder[] = {0, 2, 1, 3, 4};
+constexpr int kOrderBeats = 5;
+constexpr int kPrimaryPos = 1;
+constexpr int kPrimary = 2;
+constexpr int kSecondary = 3;
+
+uint64_t mix_bits(uint64_t x) {
+  x ^= x >> 33;
+  x *= 0xff51afd7ed558ccdull;
+  x ^= x >> 33;
+  x *= 0xc4ceb9fe1a85ec53ull;
+  return x ^ (x >> 33);
+}
+
+// Sample of instant n whose levels carry n mod 256 at gain 0x2000 (t = x)
+Iq instant_sample(uint64_t n) {
+  return Iq{int16_t(int(n & 15) - 8), int16_t(int((n >> 4) & 15) - 8)};
+}
+
+// Instants mod 256 of the even and the odd sample of a 16-bit ring chip
+uint64_t even_instant(uint16_t chip) { return ((chip & 15) ^ 8) | ((((chip >> 4) & 15) ^ 8) << 4); }
+uint64_t odd_instant(uint16_t chip) { return even_instant(uint16_t(chip >> 8)); }
+
+CarrierConfig pair_config(bool enable, uint16_t offset, bool pair = true) {
+  CarrierConfig c;
+  c.enable = enable;
+  c.rate = 2;
+  c.nw_code = 0;
+  c.m_code = 1;
+  c.r = 4;
+  c.nmd = 1;
+  c.agc_freeze = true;
+  c.agc_gain_init = 0x2000;
+  c.window_offset = offset;
+  c.pair = pair;
+  return c;
+}
+
+// Beats of carriers 0 to 4 instant by instant, carriers 0, 1 and 4 never enabled
+struct PairBench {
+  Model model;
+  GlobalConfig glb;
+  uint64_t instant = 0;
+  int pos = 0;
+  std::function<Iq(int, uint64_t)> sample = [](int, uint64_t n) { return instant_sample(n); };
+
+  explicit PairBench(bool enable) {
+    glb.enable = enable;
+    model.set_global(glb);
+    model.keep_ring_writes = true;
+  }
+
+  void step() {
+    const int c = kInstantOrder[pos];
+    model.beat(c, sample(c, instant));
+    if (++pos == kOrderBeats) {
+      pos = 0;
+      ++instant;
+    }
+  }
+
+  // Run up to position p of instant n, before that beat
+  void to(uint64_t n, int p) {
+    while (instant < n || (instant == n && pos < p)) step();
+  }
+
+  void enable(bool on) {
+    glb.enable = on;
+    model.set_global(glb);
+  }
+
+  void gold(uint16_t code) {
+    glb.gold_code = code;
+    model.set_global(glb);
+  }
+
+  // Instant of the restart beat of a cause at position p of instant n that waits for a beat
+  static uint64_t restart_instant(uint64_t n, int p) { return p <= kPrimaryPos ? n : n + 1; }
+};
+
+// Expect the latest restart of both carriers after the beats of instant r, each run starting
+// with the samples of instant r + 1, and one new restart record a carrier since the marks
+void check_aligned(const PairBench& b, uint64_t r, size_t primary_mark, size_t secondary_mark,
+                   const std::string& what) {
+  const auto& rp = b.model.restarts[kPrimary];
+  const auto& rs = b.model.restarts[kSecondary];
+  bool ok = rp.size() == primary_mark + 1 && rs.size() == secondary_mark + 1 &&
+            rp.back().beat == r + 1 && rs.back().beat == r + 1;
+  for (int c : {kPrimary, kSecondary}) {
+    const RingWrite* first = nullptr;
+    for (const RingWrite& w : b.model.ring_writes[c]) {
+      if (w.chip == 0) first = &w;
+    }
+    ok = ok && first && even_instant(first->data[0]) == ((r + 1) & 255) &&
+         odd_instant(first->data[0]) == ((r + 2) & 255);
+  }
+  ok = ok && b.model.pair_order(kPrimary / 2) == 0 && !b.model.pair_order_error();
+  if (!ok) {
+    std::printf("  %s: restarts %zu/%zu at beats %llu/%llu, expected after instant %llu\n",
+                what.c_str(), rp.size() - primary_mark, rs.size() - secondary_mark,
+                (unsigned long long)(rp.empty() ? 0 : rp.back().beat),
+                (unsigned long long)(rs.empty() ? 0 : rs.back().beat), (unsigned long long)r);
+  }
+  check(ok, what.c_str());
+}
+
+void clear_rings(PairBench& b) {
+  b.model.ring_writes[kPrimary].clear();
+  b.model.ring_writes[kSecondary].clear();
+}
+
+// A running pair whose restart took the beats of instant r, from CTRL.ENABLE set at instant 4
+PairBench running_pair(uint16_t offset, uint64_t& r) {
+  PairBench b(false);
+  b.model.commit(kPrimary, pair_config(true, offset));
+  b.to(4, 0);
+  b.enable(true);
+  r = 4;
+  b.to(8, 0);
+  return b;
+}
+
+void test_pair_restart_align() {
+  std::printf("pair_restart_align: CTRL.ENABLE set at each position of an instant\n");
+  for (int p = 0; p < kOrderBeats; ++p) {
+    PairBench b(false);
+    check(b.model.commit(kPrimary, pair_config(true, 40)), "pairing commit with CTRL.ENABLE clear");
+    check(b.model.paired(kPrimary) && b.model.paired(kSecondary),
+          "both carriers in the pair at once with CTRL.ENABLE clear");
+    b.to(10, p);
+    const size_t mp = b.model.restarts[kPrimary].size();
+    const size_t ms = b.model.restarts[kSecondary].size();
+    b.enable(true);
+    b.to(14, 0);
+    check_aligned(b, PairBench::restart_instant(10, p), mp, ms,
+                  "CTRL.ENABLE at position " + std::to_string(p));
+  }
+
+  std::printf("pair_restart_align: GOLD_CODE written at each position of an instant\n");
+  for (int p = 0; p < kOrderBeats; ++p) {
+    uint64_t r = 0;
+    PairBench b = running_pair(40, r);
+    b.to(30, p);
+    clear_rings(b);
+    const size_t mp = b.model.restarts[kPrimary].size();
+    const size_t ms = b.model.restarts[kSecondary].size();
+    b.gold(0x0123);
+    b.to(34, 0);
+    check_aligned(b, PairBench::restart_instant(30, p), mp, ms,
+                  "GOLD_CODE at position " + std::to_string(p));
+  }
+
+  std::printf("pair_restart_align: commit of a disabled pair at each position\n");
+  for (int p = 0; p < kOrderBeats; ++p) {
+    PairBench b(false);
+    b.model.commit(kPrimary, pair_config(false, 40));
+    b.enable(true);
+    b.to(20, p);
+    const size_t mp = b.model.restarts[kPrimary].size();
+    const size_t ms = b.model.restarts[kSecondary].size();
+    check(b.model.commit(kPrimary, pair_config(true, 40)), "commit of the disabled pair");
+    check(b.model.pending(kPrimary), "pending until its restart beat");
+    b.to(24, 0);
+    check(!b.model.pending(kPrimary), "taken at the restart beat");
+    check_aligned(b, PairBench::restart_instant(20, p), mp, ms,
+                  "disabled pair's commit at position " + std::to_string(p));
+  }
+
+  std::printf("pair_restart_align: pairing commit of a disabled primary beside a running "
+              "single secondary\n");
+  for (int p = 0; p < kOrderBeats; ++p) {
+    PairBench b(true);
+    check(b.model.commit(kSecondary, pair_config(true, 40, false)), "single secondary commit");
+    b.to(20, p);
+    const size_t mp = b.model.restarts[kPrimary].size();
+    const size_t ms = b.model.restarts[kSecondary].size();
+    check(b.model.commit(kPrimary, pair_config(true, 40)), "pairing commit");
+    b.to(24, 0);
+    check_aligned(b, PairBench::restart_instant(20, p), mp, ms,
+                  "disabled primary pairing at position " + std::to_string(p));
+  }
+
+  // A commit of a running pair takes effect at the beat that completes the chip before the
+  // primary's slot start. The run began at instant r + 1, so chip 39 (slot 0 at WINDOW_OFFSET
+  // 40) completes at instant r + 80 and chip 1063 at instant r + 2128.
+  std::printf("pair_restart_align: commit of a running pair around its slot boundary\n");
+  for (uint64_t at : {40u, 83u, 84u}) {
+    for (int p = 0; p < kOrderBeats; ++p) {
+      uint64_t r = 0;
+      PairBench b = running_pair(40, r);
+      b.to(at, p);
+      clear_rings(b);
+      const size_t mp = b.model.restarts[kPrimary].size();
+      const size_t ms = b.model.restarts[kSecondary].size();
+      CarrierConfig next = pair_config(true, 40);
+      next.xi_cpre = 0x60;
+      check(b.model.commit(kPrimary, next), "commit of the running pair");
+      const uint64_t boundary = r + 80;
+      const uint64_t expect = (at < boundary || (at == boundary && p <= kPrimaryPos))
+                                  ? boundary
+                                  : r + 2 * 1064;
+      b.to(expect + 4, 0);
+      check_aligned(b, expect, mp, ms,
+                    "running pair's commit at instant " + std::to_string(at) + " position " +
+                        std::to_string(p));
+      check(b.model.config(kSecondary).xi_cpre == 0x60, "secondary follows the new XI_CPRE");
+    }
+  }
+
+  // An enabled single primary that pairs restarts at its own slot boundary. Its run began at
+  // the commit, which took effect at once, so chip 39 completes 80 instants after the first
+  // instant whose primary beat follows the commit.
+  std::printf("pair_restart_align: pairing commit of a running single primary\n");
+  for (int p = 0; p < kOrderBeats; ++p) {
+    PairBench b(true);
+    b.model.commit(kSecondary, pair_config(true, 200, false));
+    b.to(6, p);
+    b.model.commit(kPrimary, pair_config(true, 40, false));
+    const uint64_t first = PairBench::restart_instant(6, p);
+    b.to(20, 3);
+    clear_rings(b);
+    const size_t mp = b.model.restarts[kPrimary].size();
+    const size_t ms = b.model.restarts[kSecondary].size();
+    check(b.model.commit(kPrimary, pair_config(true, 40)), "pairing commit of a running primary");
+    b.to(first + 84, 0);
+    check_aligned(b, first + 79, mp, ms,
+                  "running primary pairing, first instant " + std::to_string(first));
+  }
+
+  // A cause that arrives while the secondary's restart waits gives a second restart
+  std::printf("pair_restart_align: GOLD_CODE written between the two beats of a restart\n");
+  {
+    uint64_t r = 0;
+    PairBench b = running_pair(40, r);
+    CarrierConfig next = pair_config(true, 40);
+    next.xi_cuw = 0x60;
+    b.model.commit(kPrimary, next);
+    const uint64_t boundary = r + 80;
+    b.to(boundary, kPrimaryPos + 1);
+    check(b.model.restarts[kPrimary].back().beat == boundary + 1, "primary restarted");
+    const size_t ms = b.model.restarts[kSecondary].size();
+    b.gold(0x0456);
+    b.to(boundary + 1, kPrimaryPos + 1);
+    const auto& rs = b.model.restarts[kSecondary];
+    check(rs.size() == ms + 1 && rs.back().beat == boundary + 1,
+          "secondary restarted after its beat of the same instant");
+    check(b.model.restarts[kPrimary].back().beat == boundary + 2,
+          "second restart at the next primary beat");
+    b.to(boundary + 2, 0);
+    check(rs.size() == ms + 2 && rs.back().beat == boundary + 2,
+          "secondary's second restart after its next beat");
+  }
+
+  // A waiting code restart keeps a pending commit pending at the slot boundary
+  std::printf("pair_restart_align: GOLD_CODE write just before the boundary of a pending "
+              "commit\n");
+  {
+    uint64_t r = 0;
+    PairBench b = running_pair(40, r);
+    CarrierConfig next = pair_config(true, 40);
+    next.xi_ver = 0x40;
+    b.model.commit(kPrimary, next);
+    const uint64_t boundary = r + 80;
+    b.to(boundary, 0);
+    b.gold(0x0456);
+    b.to(boundary + 2, 0);
+    check(b.model.restarts[kPrimary].back().beat == boundary + 1, "code restart at the boundary");
+    check(b.model.pending(kPrimary) && b.model.config(kPrimary).xi_ver == 0x30,
+          "commit still pending after the code restart");
+    b.to(boundary + 84, 0);
+    check(!b.model.pending(kPrimary) && b.model.config(kPrimary).xi_ver == 0x40 &&
+              b.model.restarts[kPrimary].back().beat == boundary + 81,
+          "commit taken at the restarted pair's first slot boundary");
+  }
+
+  // With CTRL.ENABLE clear, a waiting restart of the secondary takes effect at once
+  std::printf("pair_restart_align: CTRL.ENABLE cleared between the two beats of a restart\n");
+  {
+    uint64_t r = 0;
+    PairBench b = running_pair(40, r);
+    b.to(20, 0);
+    b.gold(0x0777);
+    b.to(20, kPrimaryPos + 1);
+    const size_t ms = b.model.restarts[kSecondary].size();
+    b.enable(false);
+    check(b.model.restarts[kSecondary].size() == ms + 1 &&
+              !b.model.restarts[kSecondary].back().running,
+          "secondary stopped at once");
+  }
+}
+
+void test_pair_commit_refusal() {
+  // Carrier 2 single at WINDOW_OFFSET 300, carrier 3 single at 100 or 600, so that the
+  // secondary's slot boundary Bs comes before or after the primary's Bp
+  for (uint16_t secondary_offset : {100, 600}) {
+    std::printf("pair_commit_refusal: secondary's commit pending, Bs %s Bp\n",
+                secondary_offset < 300 ? "before" : "after");
+    for (bool disable : {true, false}) {
+      PairBench b(true);
+      b.model.commit(kPrimary, pair_config(true, 300, false));
+      b.model.commit(kSecondary, pair_config(true, secondary_offset, false));
+      b.to(60, 0);
+      CarrierConfig own = pair_config(!disable, secondary_offset, false);
+      own.xi_cpre = 0x70;
+      check(b.model.commit(kSecondary, own), "secondary's own commit admitted");
+      check(b.model.pending(kSecondary), "secondary's commit pending");
+      check(!b.model.commit(kPrimary, pair_config(true, 300)),
+            "pairing commit refused while the secondary's commit is pending");
+      check(!b.model.pending(kPrimary) && !b.model.config(kPrimary).pair, "nothing pending");
+
+      // Past Bs the pairing commit is admitted, whatever the secondary's commit did
+      const uint64_t bs = 2 * uint64_t(secondary_offset) + 2;
+      b.to(bs, 0);
+      check(!b.model.pending(kSecondary), "secondary's commit taken at Bs");
+      check(b.model.config(kSecondary).enable == !disable, "secondary's commit in force");
+      check(b.model.commit(kPrimary, pair_config(true, 300)), "pairing commit admitted after Bs");
+      b.to(2 * 300 + 2 + 2048 * (bs > 600 ? 1 : 0), 0);
+      check(b.model.paired(kPrimary) && b.model.paired(kSecondary), "pair formed");
+      check(b.model.config(kSecondary).enable && b.model.config(kSecondary).pair,
+            "secondary runs with the primary's configuration");
+    }
+  }
+
+  std::printf("pair_commit_refusal: secondary's commits while a pairing commit is pending\n");
+  {
+    PairBench b(true);
+    b.model.commit(kPrimary, pair_config(true, 300, false));
+    b.model.commit(kSecondary, pair_config(true, 100, false));
+    b.to(30, 0);
+    check(b.model.commit(kPrimary, pair_config(true, 300)), "pairing commit admitted");
+    check(!b.model.commit(kSecondary, pair_config(false, 100, false)),
+          "secondary's disabling commit refused");
+    check(!b.model.commit(kSecondary, pair_config(true, 100, false)),
+          "secondary's commit refused");
+
+    // Between the primary's restart beat (chip 299 at instant 599) and the secondary's next beat
+    const uint64_t bp = 2 * 300 - 1;
+    b.to(bp, kPrimaryPos + 1);
+    check(b.model.paired(kPrimary) && !b.model.paired(kSecondary), "primary restarted alone");
+    check(!b.model.commit(kSecondary, pair_config(true, 100, false)),
+          "secondary's commit refused between the two restarts");
+    b.to(bp + 1, 0);
+    check(b.model.paired(kSecondary), "secondary in the pair");
+    check(!b.model.commit(kSecondary, pair_config(true, 100, false)),
+          "secondary's commit refused while paired");
+
+    // Unpairing: refused until the secondary has restarted out of the pair
+    check(b.model.commit(kPrimary, pair_config(true, 300, false)), "unpairing commit admitted");
+    check(!b.model.commit(kSecondary, pair_config(true, 100, false)),
+          "secondary's commit refused while unpairing is pending");
+    const uint64_t next = bp + 1 + 2 * 300 - 1;
+    b.to(next, kPrimaryPos + 1);
+    check(!b.model.paired(kPrimary) && b.model.paired(kSecondary),
+          "primary out of the pair, secondary not yet");
+    check(!b.model.commit(kSecondary, pair_config(true, 100, false)),
+          "secondary's commit refused between the two restarts of the unpairing");
+    b.to(next + 1, 0);
+    check(!b.model.paired(kSecondary), "secondary out of the pair");
+    check(b.model.config(kSecondary).cfg0() == 0x00001400, "secondary at the reset configuration");
+    check(b.model.commit(kSecondary, pair_config(true, 100, false)),
+          "secondary's own commit admitted after the pair ends");
+  }
+
+  std::printf("pair_commit_refusal: PAIR on an odd carrier\n");
+  {
+    PairBench b(true);
+    check(!b.model.commit(kSecondary, pair_config(true, 100)), "PAIR on carrier 3 refused");
+    check(!b.model.commit(1, pair_config(false, 100)), "PAIR on carrier 1 refused, disabled too");
+    check(!b.model.pending(kSecondary) && !b.model.config(kSecondary).enable,
+          "configuration unchanged");
+  }
+
+  std::printf("pair_commit_refusal: a commit of the primary that does not pair\n");
+  {
+    PairBench b(true);
+    b.model.commit(kSecondary, pair_config(true, 100, false));
+    b.to(10, 0);
+    check(b.model.commit(kSecondary, pair_config(false, 100, false)), "secondary pending");
+    check(b.model.commit(kPrimary, pair_config(true, 300, false)),
+          "single commit of the primary admitted beside it");
+  }
+}
+
+void test_pair_sample_order() {
+  // The sequence of the interface specification after a restart beat P0
+  std::printf("pair_sample_order: alternation and equal-count checks after a restart beat\n");
+  PairBench b(false);
+  b.model.commit(kPrimary, pair_config(true, 40));
+  b.enable(true);
+  auto p = [&](uint64_t n) { b.model.beat(kPrimary, instant_sample(n)); };
+  auto s = [&](uint64_t n) { b.model.beat(kSecondary, instant_sample(n)); };
+  auto count = [&]() { return b.model.pair_order(kPrimary / 2); };
+  p(0);
+  check(b.model.restarts[kPrimary].back().running, "restart beat P0");
+  const std::vector<std::pair<char, uint32_t>> table = {
+      {'S', 0}, {'P', 0}, {'S', 0}, {'P', 0}, {'P', 1}, {'S', 2}, {'S', 3}, {'P', 3}, {'S', 3}};
+  uint64_t np = 0;
+  uint64_t ns = 0;
+  bool steps = true;
+  for (const auto& step : table) {
+    if (step.first == 'P') {
+      p(++np);
+    } else {
+      s(ns++);
+    }
+    steps = steps && count() == step.second;
+  }
+  check(steps, "PAIR_ORDER counts P3, S2 and S3");
+  check(count() == 3 && b.model.pair_order_error(), "PAIR_ORDER 3 and ERROR.PAIR_ORDER");
+  b.model.clear_pair_order_error();
+  check(!b.model.pair_order_error() && count() == 3, "W1C clears the bit, not the counter");
+  b.model.clear_pair_order(kPrimary / 2);
+  check(count() == 0, "a write clears the counter");
+
+  // A lost secondary beat: P3 and then every secondary beat count, each written all the same
+  std::printf("pair_sample_order: a lost secondary beat until the pair is committed again\n");
+  const uint64_t before = b.model.chips(kSecondary);
+  p(5);
+  s(5);
+  p(6);
+  p(7);
+  for (uint64_t n = 7; n < 7 + 40; ++n) {
+    s(n);
+    p(n + 1);
+  }
+  check(count() == 41, "P7 and then forty secondary beats counted");
+  // S0 is the last beat of the secondary's old run, so its new run holds S1 to S4, S5 and forty
+  check(before == 2 && b.model.chips(kSecondary) == (4 + 1 + 40) / 2,
+        "failed beats still written");
+
+  // Commit again with the same configuration to realign at the next slot boundary
+  check(b.model.commit(kPrimary, pair_config(true, 40)), "realigning commit");
+  uint64_t n = 48;
+  while (b.model.pending(kPrimary)) {
+    s(n - 1);
+    p(n++);
+  }
+  const uint32_t at_restart = count();
+  s(n - 1);
+  for (int k = 0; k < 100; ++k) {
+    p(n);
+    s(n++);
+  }
+  check(count() == at_restart && at_restart > 41, "no count after the realigning restart");
+
+  // A repeated secondary beat fails both checks and counts once, then the count check goes on
+  std::printf("pair_sample_order: a repeated secondary beat\n");
+  b.model.clear_pair_order(kPrimary / 2);
+  s(n - 1);
+  check(count() == 1, "repeated beat counted once");
+  p(n);
+  s(n++);
+  p(n);
+  s(n++);
+  check(count() == 3, "each later secondary beat counted");
+
+  // Singles and a disabled pair count nothing
+  std::printf("pair_sample_order: single carriers and a disabled pair\n");
+  PairBench singles(true);
+  singles.model.commit(kPrimary, pair_config(true, 40, false));
+  singles.model.commit(kSecondary, pair_config(true, 40, false));
+  for (uint64_t k = 0; k < 20; ++k) {
+    singles.model.beat(kPrimary, instant_sample(k));
+    singles.model.beat(kPrimary, instant_sample(k));
+    singles.model.beat(kSecondary, instant_sample(k));
+  }
+  check(singles.model.pair_order(kPrimary / 2) == 0 && !singles.model.pair_order_error(),
+        "single carriers are not checked");
+  PairBench off(true);
+  off.model.commit(kPrimary, pair_config(false, 40));
+  for (uint64_t k = 0; k < 20; ++k) {
+    off.model.beat(kPrimary, instant_sample(k));
+    off.model.beat(kPrimary, instant_sample(k));
+    off.model.beat(kSecondary, instant_sample(k));
+  }
+  check(off.model.pair_order(kPrimary / 2) == 0, "a disabled pair is not checked");
+  check(off.model.counters(kPrimary).discards == 40 && off.model.counters(kSecondary).discards == 20,
+        "DISCARDS on each carrier of a disabled pair");
+}
+
+// Pair configuration of the live-context cases, N_W 1024, M 128 at 1.28 Mcps
+CarrierConfig live_config(bool pair) {
+  CarrierConfig c;
+  c.enable = true;
+  c.rate = 0;
+  c.nw_code = 0;
+  c.m_code = 0;
+  c.r = 8;
+  c.nmd = 1;
+  c.xi_cpre = 0x80;
+  c.xi_cuw = 0x80;
+  c.agc_gain_init = 0x198;
+  c.window_offset = 40;
+  c.pair = pair;
+  return c;
+}
+
+// Two branches of channel samples beat by beat in the order of PairBench
+struct DualFeed {
+  PairBench bench;
+  DualChannel channel;
+  std::vector<Iq> branch[2];
+  uint64_t origin = 0;
+
+  explicit DualFeed(uint64_t seed) : bench(true), channel(channel_config(seed)) {
+    bench.model.keep_ring_writes = false;
+    bench.sample = [this](int c, uint64_t n) { return value(c, n); };
+  }
+
+  static ChannelConfig channel_config(uint64_t seed) {
+    ChannelConfig cc;
+    cc.nw = 1024;
+    cc.seed = seed;
+    cc.chip_rate = 1.28e6;
+    return cc;
+  }
+
+  Iq value(int c, uint64_t n) {
+    if (c != kPrimary && c != kSecondary) return Iq{};
+    // Draw each sample only when it is fed, so that a terminal added later is in it
+    while (origin + branch[0].size() <= n) {
+      std::vector<Iq> a;
+      std::vector<Iq> b;
+      channel.next(1, a, b);
+      branch[0].insert(branch[0].end(), a.begin(), a.end());
+      branch[1].insert(branch[1].end(), b.begin(), b.end());
+    }
+    return branch[c - kPrimary][size_t(n - origin)];
+  }
+
+  // Terminal whose first chip is at instant 2 (first + 40 + slot 1024) + h of a run
+  Terminal terminal(int sig, uint64_t first, int slot, int h, double ec) const {
+    Terminal t;
+    t.sig = sig;
+    t.start_half = double(2 * (40 + uint64_t(slot) * 1024) + first) + h;
+    t.ec_n0_db = ec;
+    t.words = 8;
+    t.cuw = true;
+    return t;
+  }
+};
+
+int live_count(const Model& m, int carrier, bool paired) {
+  int n = 0;
+  for (const Context& x : m.contexts()) n += (x.live && x.carrier == carrier && x.paired == paired);
+  return n;
+}
+
+void test_pair_live_restart() {
+  std::printf("pair_live_restart: pairing two singles with live contexts\n");
+  DualFeed f(61);
+  Model& m = f.bench.model;
+  m.commit(kPrimary, live_config(false));
+  m.commit(kSecondary, live_config(false));
+
+  // Terminal A on the primary alone and B on the secondary alone, from slot 1 of both
+  BranchGains only_primary;
+  only_primary.gain = {Cdouble(1.0, 0.0), Cdouble(0.0, 0.0)};
+  BranchGains only_secondary;
+  only_secondary.gain = {Cdouble(0.0, 0.0), Cdouble(1.0, 0.0)};
+  f.channel.add(f.terminal(5, 0, 1, 30, -8.0), only_primary);
+  f.channel.add(f.terminal(9, 0, 1, 61, -8.0), only_secondary);
+  f.bench.to(2 * (40 + 4 * 1024), 0);
+  check(live_count(m, kPrimary, false) == 1 && live_count(m, kSecondary, false) == 1,
+        "one live context on each single carrier");
+
+  // The pairing commit takes effect at the primary's slot boundary of slot 5 (chip 5160)
+  check(m.commit(kPrimary, live_config(true)), "pairing commit");
+  const size_t ends = m.endings.size();
+  const uint64_t restart = 2 * (40 + 5 * 1024) - 1;
+  f.bench.to(restart + 1, 0);
+  check(m.endings.size() == ends + 2, "both live contexts ended");
+  if (m.endings.size() == ends + 2) {
+    const EndingRecord& a = m.endings[ends];
+    const EndingRecord& b = m.endings[ends + 1];
+    check(a.carrier == kPrimary && a.reason == Reason::kReconfigured && a.sig == 5,
+          "primary's context ends reconfigured");
+    check(b.carrier == kSecondary && b.reason == Reason::kReconfigured && b.sig == 9,
+          "secondary's context ends reconfigured");
+    check(b.beat == a.beat + 2, "secondary's ends after its beat of the restart instant");
+  }
+  check(m.counters(kPrimary).rejects == 1 && m.counters(kSecondary).rejects == 1,
+        "each counted in its own REJECTS");
+  check(m.reports.empty(), "no report");
+
+  // Terminal C on both branches from slot 1 of the pair, which starts at instant restart + 1
+  std::printf("pair_live_restart: a paired context and its report\n");
+  f.channel.clear_terminals();
+  BranchGains both;
+  both.gain = {std::polar(1.0, 0.4), std::polar(1.0, 2.3)};
+  const uint64_t first = restart + 1;
+  f.channel.add(f.terminal(3, first, 1, 50, -11.0), both);
+  const size_t jobs_before = m.jobs.size();
+  f.bench.to(first + 2 * (40 + 11 * 1024), 0);
+  bool primary_jobs = m.jobs.size() > jobs_before;
+  for (size_t j = jobs_before; j < m.jobs.size(); ++j) {
+    primary_jobs = primary_jobs && m.jobs[j].carrier == kPrimary;
+  }
+  check(primary_jobs, "the pair's jobs are the primary's");
+  check(m.reports.size() == 1, "one report");
+  if (!m.reports.empty()) {
+    const ReportFields& r = m.reports[0].fields;
+    std::printf("  report: carrier %d sig %d slot %u ending %d pair %d\n", r.carrier, r.sig, r.slot,
+                int(r.ending), int(r.pair));
+    check(r.carrier == kPrimary && r.pair && r.sig == 3 && r.ending == Ending::kPti,
+          "PTI of signature 3 with the pair flag and the primary's carrier");
+    check(((m.reports[0].words[0] >> 26) & 1) == 1 && ((m.reports[0].words[0] >> 16) & 15) == 2,
+          "word 0 bit 26 and carrier field 2");
+  }
+  check(m.counters(kPrimary).detects == 1 && m.counters(kSecondary).detects == 0,
+        "DETECTS on the primary");
+  check(m.counters(kSecondary).rejects == 1 && m.counters(kSecondary).dropped_hyps == 0 &&
+            m.counters(kSecondary).dropped_cands == 0,
+        "the secondary's beam counts unchanged");
+  check(m.noise(kSecondary) == 0 && !m.noise_valid(kSecondary) && m.noise_valid(kPrimary),
+        "the pair's noise estimate is the primary's");
+
+  // Unpair while terminal D holds a paired context
+  std::printf("pair_live_restart: unpairing with a live paired context\n");
+  f.channel.clear_terminals();
+  f.channel.add(f.terminal(12, first, 12, 77, -11.0), both);
+  f.bench.to(first + 2 * (40 + 15 * 1024), 0);
+  check(live_count(m, kPrimary, true) == 1, "one live paired context");
+  const uint32_t rejects = m.counters(kPrimary).rejects;
+  const size_t before = m.endings.size();
+  check(m.commit(kPrimary, live_config(false)), "unpairing commit");
+  const uint64_t unpair = first + 2 * (40 + 16 * 1024) - 1;
+  f.bench.to(unpair, kPrimaryPos + 1);
+  check(m.endings.size() == before + 1 && m.endings.back().carrier == kPrimary &&
+            m.endings.back().reason == Reason::kReconfigured && m.endings.back().context.paired,
+        "paired context ends reconfigured at the primary's restart");
+  check(m.counters(kPrimary).rejects == rejects + 1 && m.counters(kSecondary).rejects == 1,
+        "counted on the primary");
+  f.bench.to(unpair + 1, 0);
+  check(!m.paired(kPrimary) && !m.paired(kSecondary), "pair ended");
+  check(!m.config(kSecondary).enable && m.config(kSecondary).cfg0() == 0x00001400,
+        "secondary disabled at the reset configuration");
+  const uint32_t discards = m.counters(kSecondary).discards;
+  const uint64_t chips = m.chips(kPrimary);
+  f.bench.to(unpair + 201, 0);
+  check(m.counters(kSecondary).discards == discards + 200, "secondary's beats discarded");
+  check(m.chips(kPrimary) == chips + 100, "primary runs on alone");
+  check(m.commit(kSecondary, live_config(false)), "secondary's own commit");
+  f.bench.to(unpair + 401, 0);
+  check(m.config(kSecondary).enable && m.chips(kSecondary) > 0, "secondary runs single again");
+}
+
+void test_pair_frame_tick() {
+  // A tick before, between and after the two beats of the instant that completes the primary's
+  // chip 500 of a run that began at instant r + 1
+  const char* const where[3] = {"before the primary's beat", "between the two beats",
+                                "after the secondary's beat"};
+  const int positions[3] = {kPrimaryPos, kPrimaryPos + 1, kPrimaryPos + 3};
+  for (int w = 0; w < 3; ++w) {
+    std::printf("pair_frame_tick: tick %s\n", where[w]);
+    PairBench b(false);
+    b.sample = [](int c, uint64_t n) {
+      const uint64_t x = mix_bits(n * 2 + uint64_t(c == kSecondary));
+      return Iq{int16_t(int(x & 15) - 8), int16_t(int((x >> 4) & 15) - 8)};
+    };
+    b.model.commit(kPrimary, pair_config(true, 40));
+    b.enable(true);
+    const uint64_t r = 0;
+    b.to(r + 1000, positions[w]);
+    b.model.frame_tick();
+
+    // The primary fills chip 499 before its beat and chip 500 after it
+    const uint64_t anchor = w == 0 ? 499 : 500;
+    check(b.model.counters(kPrimary).dropped_hyps == 192 &&
+              b.model.counters(kSecondary).dropped_hyps == 0,
+          "slot 0's job dropped on the primary");
+    b.to(r + 1 + 2 * (anchor + 40 + 1024 + 96) + 4000, 0);
+    const JobRecord* job = nullptr;
+    for (const JobRecord& j : b.model.jobs) {
+      if (j.slot == 0 && j.start_chip >= 400) job = &j;
+    }
+    check(job && job->carrier == kPrimary && job->start_chip == anchor + 40,
+          "slot 0 from the primary's chip count");
+    if (!job) continue;
+
+    // Both branches read the same chips, those of the primary's timing
+    std::vector<Cint> v[2];
+    for (int c = 0; c < 2; ++c) {
+      for (uint64_t n = r + 1; n < r + 1 + 2 * (anchor + 40 + 1024 + 200); ++n) {
+        const Iq x = b.sample(kPrimary + c, n);
+        v[c].push_back(Cint{level_value(requantize(x.i, 0x2000)),
+                            level_value(requantize(x.q, 0x2000))});
+      }
+    }
+    const size_t first = size_t(2 * (anchor + 40));
+    const StatGrid expect = search_stats_pair(v[0], first, v[1], first, 1024, 256, make_codes(1));
+    check(job->t == expect, "statistics of both branches at the same chips");
+    for (const JobRecord& j : b.model.jobs) check(j.carrier == kPrimary, "no job of the secondary");
+  }
+}
+
+void test_dual_channel() {
+  std::printf("dual_channel: primary branch against one carrier of the same seed\n");
+  ChannelConfig cc;
+  cc.nw = 1024;
+  cc.seed = 77;
+  Terminal t;
+  t.sig = 6;
+  t.start_half = 101.25;
+  t.ec_n0_db = -3.0;
+  t.freq_hz = 700.0;
+  t.phase = 0.5;
+  t.words = 2;
+  t.cuw = false;
+  BranchGains g;
+  g.gain = {std::polar(std::sqrt(1.5), 0.8), std::polar(std::sqrt(0.5), -2.0)};
+  DualChannel dual(cc);
+  dual.add(t, g);
+  std::vector<Cdouble> x[2];
+  dual.next_float(6000, x[0], x[1]);
+  Channel one(cc);
+  Terminal t0 = t;
+  t0.ec_n0_db = t.ec_n0_db + 10.0 * std::log10(1.5);
+  t0.phase = t.phase + 0.8;
+  one.add(t0);
+  const std::vector<Cdouble> y = one.next_float(6000);
+  double worst = 0;
+  for (size_t i = 0; i < y.size(); ++i) worst = std::max(worst, std::abs(y[i] - x[0][i]));
+  check(worst < 1e-9, "primary branch equals the single stream at its level and phase");
+
+  std::printf("dual_channel: branch signals differ by the gain ratio, one timing and frequency\n");
+  cc.noise = false;
+  DualChannel clean(cc);
+  clean.add(t, g);
+  clean.next_float(6000, x[0], x[1]);
+  const Cdouble ratio = g.gain[1] / g.gain[0];
+  double err = 0;
+  double peak = 0;
+  for (size_t i = 0; i < x[0].size(); ++i) {
+    err = std::max(err, std::abs(x[1][i] - ratio * x[0][i]));
+    peak = std::max(peak, std::abs(x[0][i]));
+  }
+  check(peak > 10 && err < 1e-9 * peak, "secondary = ratio times primary, sample by sample");
+
+  std::printf("dual_channel: noise of the two branches independent\n");
+  cc.noise = true;
+  DualChannel noise(cc);
+  noise.next_float(200000, x[0], x[1]);
+  Cdouble cross;
+  double power[2] = {0, 0};
+  for (size_t i = 0; i < x[0].size(); ++i) {
+    cross += x[0][i] * std::conj(x[1][i]);
+    for (int b = 0; b < 2; ++b) power[b] += std::norm(x[b][i]);
+  }
+  const double rho = std::abs(cross) / std::sqrt(power[0] * power[1]);
+  std::printf("  correlation %.4f, power %.0f and %.0f per sample\n", rho, power[0] / 2e5,
+              power[1] / 2e5);
+  check(rho < 0.01, "correlation below 0.01");
+  check(std::fabs(power[0] / 2e5 - 2 * 64.0 * 64.0) < 0.02 * 2 * 64.0 * 64.0 &&
+            std::fabs(power[1] / 2e5 - 2 * 64.0 * 64.0) < 0.02 * 2 * 64.0 * 64.0,
+        "each branch at 64 LSB rms a component");
+
+  std::printf("dual_channel: gains of a fixed and a Rayleigh split\n");
+  std::mt19937_64 rng(5);
+  for (double share : {0.5, 0.75}) {
+    PowerSplit fixed;
+    fixed.primary_share = share;
+    PowerSplit rayleigh = fixed;
+    rayleigh.rayleigh = true;
+    Cdouble phase_mean;
+    double mean[2] = {0, 0};
+    bool exact = true;
+    const int draws = 20000;
+    for (int k = 0; k < draws; ++k) {
+      const BranchGains a = DualChannel::draw(fixed, rng);
+      exact = exact && std::fabs(std::norm(a.gain[0]) - 2 * share) < 1e-12 &&
+              std::fabs(std::norm(a.gain[1]) - 2 * (1 - share)) < 1e-12;
+      phase_mean += a.gain[0] * std::conj(a.gain[1]) / std::abs(a.gain[0] * a.gain[1]);
+      const BranchGains b = DualChannel::draw(rayleigh, rng);
+      for (int i = 0; i < 2; ++i) mean[i] += std::norm(b.gain[i]) / draws;
+    }
+    std::printf("  share %.2f: Rayleigh mean powers %.3f and %.3f, phase mean %.3f\n", share,
+                mean[0], mean[1], std::abs(phase_mean) / draws);
+    check(exact, "fixed split gives each branch 2 share of the level");
+    check(std::abs(phase_mean) / draws < 0.03, "independent uniform phases");
+    check(std::fabs(mean[0] - 2 * share) < 0.05 && std::fabs(mean[1] - 2 * (1 - share)) < 0.05,
+          "Rayleigh mean powers 2 share");
+  }
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -3034,6 +3823,12 @@ int main(int argc, char** argv) {
       {"weight_displace", test_weight_displace},
       {"pair_admission", test_pair_admission},
       {"pair_report", test_pair_report},
+      {"pair_restart_align", test_pair_restart_align},
+      {"pair_commit_refusal", test_pair_commit_refusal},
+      {"pair_sample_order", test_pair_sample_order},
+      {"pair_live_restart", test_pair_live_restart},
+      {"pair_frame_tick", test_pair_frame_tick},
+      {"dual_channel", test_dual_channel},
   };
   std::vector<std::string> names;
   for (int i = 1; i < argc; ++i) names.push_back(argv[i]);

@@ -116,26 +116,31 @@ void Model::set_global(const GlobalConfig& g) {
   if (code_changed) codes_ = make_codes(glb_.gold_code);
   if (!code_changed && !enable_changed) return;
 
-  // Restart every enabled carrier, or stop them all. A running pair restarts at its primary's
-  // next beat, and its secondary follows.
-  for (int c = 0; c < kNumCarriers; ++c) {
-    Carrier& k = carrier_[c];
-    if (!(k.running || (glb_.enable && k.cfg.enable))) continue;
-    if (glb_.enable && in_pair(c)) {
-      if (!(c & 1)) k.restart_waits = true;
-      continue;
+  // Restart every enabled carrier. A running pair restarts at its primary's next beat, and its
+  // secondary follows.
+  if (glb_.enable) {
+    for (int c = 0; c < kNumCarriers; ++c) {
+      Carrier& k = carrier_[c];
+      if (!(k.running || k.cfg.enable)) continue;
+      if (in_pair(c)) {
+        if (!(c & 1)) k.restart_waits = true;
+        continue;
+      }
+      restart_carrier(c);
     }
-    restart_carrier(c);
+    return;
   }
-  if (glb_.enable) return;
 
-  // Stop the order checks, and let waiting restarts take effect
+  // Stop the order checks and let waiting restarts of pairs take effect, then stop every carrier
   for (PairCheck& pc : check_) pc.checking = false;
   for (int c = 0; c < kNumCarriers; c += 2) {
     Carrier& k = carrier_[c];
     if (k.restart_waits && k.commit_waits) restart_primary(c, true);
     k.restart_waits = false;
     if (carrier_[c + 1].restart_waits) restart_secondary(c + 1);
+  }
+  for (int c = 0; c < kNumCarriers; ++c) {
+    if (carrier_[c].running) restart_carrier(c);
   }
 
   // Apply pending commits of carriers that no longer run

@@ -10,7 +10,9 @@ MODEL_TEST_NAMES := gold walsh arith pair cordic cordic_norm preamble noise peak
     block_pti block_tick block_mdp block_collision block_converge_race block_reconfig block_missed \
     block_two_carriers block_noise_only displace no_displace tomb_free renewal nearfar_rules \
     cuw_rule search_ref search_race nearfar_block nearfar_off nearfar_ending running_rule \
-    pair_search pair_word pair_order weight_alloc weight_displace pair_admission pair_report
+    pair_search pair_word pair_order weight_alloc weight_displace pair_admission pair_report \
+    pair_restart_align pair_commit_refusal pair_sample_order pair_live_restart pair_frame_tick \
+    dual_channel
 
 TESTS += $(addprefix model_,$(MODEL_TEST_NAMES)) model_mc_quick model_dualpol_mc_quick
 
