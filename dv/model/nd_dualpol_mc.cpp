@@ -46,7 +46,7 @@ struct Options {
   int trials = 4000;
   int noise_slots = 12000;
   int float_slots = 160;
-  double ec_low = -25.0;
+  double ec_low = -24.5;
   double ec_high = -19.5;
   double ec_step = 0.5;
   uint64_t seed = 2029;
@@ -55,6 +55,8 @@ struct Options {
   bool fixed_only = false;
   bool rayleigh = false;
   std::vector<double> shares = {0.5, 0.75};
+  // One branch at the operating point, and a pair at the thresholds recommended for pairs of
+  // L 16, which are the same
   Setting single = kOperating;
   Setting pair = kOperating;
 };
@@ -457,8 +459,8 @@ int main(int argc, char** argv) {
       opt.trials = 150;
       opt.noise_slots = 240;
       opt.float_slots = 80;
-      opt.ec_low = -23.0;
-      opt.ec_high = -20.0;
+      opt.ec_low = -24.0;
+      opt.ec_high = -21.0;
       opt.ec_step = 1.0;
       opt.threads = std::min(opt.threads, 2u);
     } else if (a == "--trials" && more) {
@@ -709,26 +711,31 @@ int main(int argc, char** argv) {
   noise_line("one branch", single, 2 * kPairs, 1);
   const double pfa_upper = noise_line("pair", pair, kPairs, 2);
 
-  // Targets
+  // Targets, judged on the full study only
   std::printf("\n");
-  if (!opt.fixed_only) {
+  if (opt.quick) {
+    std::printf("dualpol: quick run, targets not judged\n");
+  } else if (!opt.fixed_only) {
     for (size_t v = 1; v < count; ++v) {
       const double loss = fixed[v].ec - flt[v].ec;
       if (std::isnan(loss)) {
-        std::printf("dualpol: %s, Pmd 1e-2 not bracketed by the grid\n",
-                    opt.quick ? "note" : "FAIL");
-        if (!opt.quick) status = 1;
+        std::printf("dualpol: FAIL, %s Pmd 1e-2 not bracketed by the grid\n",
+                    variants[v].name.c_str());
+        status = 1;
       } else {
         std::printf("dualpol: %s fixed-point loss %.2f dB, target at most %.2f dB: %s\n",
-                    variants[v].name.c_str(), loss, kLossLimit, loss <= kLossLimit ? "met" : "missed");
-        if (!opt.quick && loss > kLossLimit) status = 1;
+                    variants[v].name.c_str(), loss, kLossLimit,
+                    loss <= kLossLimit ? "met" : "missed");
+        if (loss > kLossLimit) status = 1;
       }
     }
   }
-  std::printf("dualpol: pair false reports at most %.2e a word period at the 99%% upper limit, "
-              "target at most %.0e: %s\n",
-              pfa_upper, kPfaLimit, pfa_upper <= kPfaLimit ? "met" : "missed");
-  if (!opt.quick && pfa_upper > kPfaLimit) status = 1;
+  if (!opt.quick) {
+    std::printf("dualpol: pair false reports at most %.2e a word period at the 99%% upper "
+                "limit, target at most %.0e: %s\n",
+                pfa_upper, kPfaLimit, pfa_upper <= kPfaLimit ? "met" : "missed");
+    if (pfa_upper > kPfaLimit) status = 1;
+  }
 
   // The quick run checks that pairs miss fewer preambles than one branch over the grid
   if (opt.quick) {
@@ -739,7 +746,7 @@ int main(int argc, char** argv) {
         ones += miss_fixed[0][p];
         twos += miss_fixed[v][p];
       }
-      const bool better = variants[v].share > 0.5 || twos < ones;
+      const bool better = twos < ones;
       std::printf("dualpol: %s misses %llu against %llu for one branch over the grid%s\n",
                   variants[v].name.c_str(), (unsigned long long)twos, (unsigned long long)ones,
                   better ? "" : ", FAIL");
