@@ -3471,7 +3471,8 @@ void test_pair_sample_order() {
     off.model.beat(kSecondary, instant_sample(k));
   }
   check(off.model.pair_order(kPrimary / 2) == 0, "a disabled pair is not checked");
-  check(off.model.counters(kPrimary).discards == 40 && off.model.counters(kSecondary).discards == 20,
+  check(off.model.counters(kPrimary).discards == 40 &&
+            off.model.counters(kSecondary).discards == 20,
         "DISCARDS on each carrier of a disabled pair");
 }
 

@@ -362,4 +362,5 @@ DUALPOL_NMD ?= 3
 .PHONY: mc-pair
 mc-pair: $(DUALPOL_MC)
 	$(DUALPOL_MC) --threads $(MC_THREADS) --nearfar $(MC_NEARFAR) --splits 1:1,3:1 \
-	    --xi-cpre $(DUALPOL_XI_CPRE) --xi-ver $(DUALPOL_XI_VER) --xi-cuw $(DUALPOL_XI_CUW) --nmd $(DUALPOL_NMD)
+	    --xi-cpre $(DUALPOL_XI_CPRE) --xi-ver $(DUALPOL_XI_VER) --xi-cuw $(DUALPOL_XI_CUW) \
+	    --nmd $(DUALPOL_NMD)
