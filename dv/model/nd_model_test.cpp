@@ -2297,11 +2297,14 @@ std::vector<std::array<Cint, kNumSigs>> direct_search_products(const std::vector
   int e_prev = 0;
   for (int l = 0; l < nw / m; ++l) {
     std::vector<Cint> z(kNumSigs);
-    for (int s = 0; s < kNumSigs; ++s) z[size_t(s)] = direct_segment(r, first, h, s, l, m, codes, false);
+    for (int s = 0; s < kNumSigs; ++s) {
+      z[size_t(s)] = direct_segment(r, first, h, s, l, m, codes, false);
+    }
     const int e = direct_exponent(z);
     std::vector<Cint> mant(kNumSigs);
     for (int s = 0; s < kNumSigs; ++s) {
-      mant[size_t(s)] = Cint{direct_mantissa(z[size_t(s)].re, e), direct_mantissa(z[size_t(s)].im, e)};
+      mant[size_t(s)] =
+          Cint{direct_mantissa(z[size_t(s)].re, e), direct_mantissa(z[size_t(s)].im, e)};
     }
     if (l > 0) {
       std::array<Cint, kNumSigs> p{};
@@ -2333,8 +2336,9 @@ std::vector<std::array<Cint, 6>> direct_word_products(const std::vector<Cint>& r
       const int e = direct_exponent({z});
       const Cint a{direct_mantissa(z.re, e), direct_mantissa(z.im, e)};
       if (l > 0) {
-        out[size_t(l - 1)][size_t(k)].re = (a.re * prev.re + a.im * prev.im) * (int64_t(1) << (e + e_prev));
-        out[size_t(l - 1)][size_t(k)].im = (a.im * prev.re - a.re * prev.im) * (int64_t(1) << (e + e_prev));
+        const int64_t scale = int64_t(1) << (e + e_prev);
+        out[size_t(l - 1)][size_t(k)].re = (a.re * prev.re + a.im * prev.im) * scale;
+        out[size_t(l - 1)][size_t(k)].im = (a.im * prev.re - a.re * prev.im) * scale;
       }
       prev = a;
       e_prev = e;
@@ -2482,6 +2486,26 @@ void test_pair_search() {
   }
   check(saturated, "the preset sums reach the saturation");
   check(order_ok, "the secondary's pass saturates at every add from the primary's sums");
+  // Full-scale coherent branches give the largest sums a pair's job can reach
+  std::printf("pair_search: full-scale sums of a pair stay below 2^31\n");
+  for (int mc = 0; mc < 3; ++mc) {
+    std::vector<Cint> full(size_t(2 * 4096 + 200));
+    for (int n = 0; n < 4096; ++n) {
+      const int c = codes.gold[n] * walsh(9, n & 15);
+      full[size_t(2 * n)] = Cint{15 * c, -15 * c};
+      full[size_t(2 * n + 1)] = Cint{15 * c, -15 * c};
+    }
+    std::array<Cint, kNumSigs> sum{};
+    search_sums_hyp(full, 0, 0, 4096, 128 << mc, codes, sum);
+    search_sums_hyp(full, 0, 0, 4096, 128 << mc, codes, sum);
+    int64_t part = 0;
+    for (const Cint& x : sum) {
+      part = std::max({part, int64_t(std::llabs(x.re)), int64_t(std::llabs(x.im))});
+    }
+    std::printf("  M %d: largest sum part %lld of 2^31\n", 128 << mc, (long long)part);
+    check(part < (int64_t(1) << 31), "pair sum below 2^31");
+  }
+
   std::array<Cint, kNumSigs> staged{};
   search_sums_hyp(b.primary, 0, h0, nw, m, codes, staged);
   int64_t pre = 0;
@@ -2607,7 +2631,8 @@ void test_pair_word() {
     for (int branch = 0; branch < 2; ++branch) {
       for (const SegmentProducts& p : word_products(full, 1, 0, 0, 4096, mm, codes)) sums.add(p);
     }
-    const int64_t part = std::max(int64_t(std::llabs(sums.sum[1].re)), int64_t(std::llabs(sums.sum[1].im)));
+    const int64_t part =
+        std::max(int64_t(std::llabs(sums.sum[1].re)), int64_t(std::llabs(sums.sum[1].im)));
     std::printf("  M %d: on-time sum part %lld of 2^31\n", mm, (long long)part);
     check(part < (int64_t(1) << 31), "pair sum below 2^31");
   }
@@ -2974,7 +2999,9 @@ void test_pair_report() {
   f.pair = true;
   const auto paired = pack_report(f);
   check(paired[0] == (single[0] | (1u << 26)), "pair flag in word 0 [26]");
-  for (int k = 1; k < 8; ++k) check(paired[size_t(k)] == single[size_t(k)], "other words unchanged");
+  for (int k = 1; k < 8; ++k) {
+    check(paired[size_t(k)] == single[size_t(k)], "other words unchanged");
+  }
   check(unpack_report(paired).pair && !unpack_report(single).pair, "flag round trip");
   check(unpack_report(paired).carrier == 6 && unpack_report(paired).ending == Ending::kPti,
         "fields beside the flag");
