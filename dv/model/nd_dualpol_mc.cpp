@@ -403,7 +403,7 @@ Requirement requirement(const std::vector<double>& ec, const std::vector<uint64_
 
 std::string requirement_text(const Requirement& r) {
   char buf[96];
-  std::snprintf(buf, sizeof(buf), "%7.2f dB [%.2f, %.2f]", r.ec, r.low, r.high);
+  std::snprintf(buf, sizeof(buf), "%6.2f [%6.2f, %6.2f]", r.ec, r.low, r.high);
   return buf;
 }
 
@@ -670,23 +670,30 @@ int main(int argc, char** argv) {
     std::printf("\n");
   }
 
-  // Level at Pmd 1e-2, the fixed-point loss and the gain over one branch
+  // Level at Pmd 1e-2, the fixed-point loss and the gain over one branch. The interval of a
+  // difference spans the two intervals, which overstates it, because the variants share trials.
   std::printf("\nEc/N0 per branch at Pmd 1e-2, with the interval from the 90%% bounds of the "
-              "miss rate\n");
-  std::printf("%-16s %30s %30s %9s %9s\n", "variant", "fixed", "float", "loss", "gain");
+              "miss rate, and the fixed-point loss and the gain over one branch (fixed point) "
+              "with the span of the two intervals\n");
+  std::printf("%-12s %26s %26s %22s %22s\n", "variant", "fixed", "float", "loss", "gain");
   std::vector<Requirement> fixed(count);
   std::vector<Requirement> flt(count);
   for (size_t v = 0; v < count; ++v) {
     fixed[v] = requirement(ec, miss_fixed[v], opt.trials);
     flt[v] = requirement(ec, miss_float[v], opt.trials);
   }
+  auto difference = [](const Requirement& a, const Requirement& b) {
+    char buf[64];
+    std::snprintf(buf, sizeof(buf), "%5.2f [%5.2f, %5.2f]", a.ec - b.ec, a.low - b.high,
+                  a.high - b.low);
+    return std::string(buf);
+  };
   for (size_t v = 0; v < count; ++v) {
-    const double loss = fixed[v].ec - flt[v].ec;
-    const double gain_db = fixed[0].ec - fixed[v].ec;
-    std::printf("%-16s %30s %30s %6.2f dB %6.2f dB\n", variants[v].name.c_str(),
+    std::printf("%-12s %26s %26s %22s %22s\n", variants[v].name.c_str(),
                 requirement_text(fixed[v]).c_str(),
-                opt.fixed_only ? "not run" : requirement_text(flt[v]).c_str(), loss,
-                v == 0 ? 0.0 : gain_db);
+                opt.fixed_only ? "not run" : requirement_text(flt[v]).c_str(),
+                opt.fixed_only ? "" : difference(fixed[v], flt[v]).c_str(),
+                v == 0 ? "" : difference(fixed[0], fixed[v]).c_str());
   }
 
   // False reports and false contexts on noise alone
