@@ -450,8 +450,6 @@ Cint dpdi_product(const Cint& cur, int e_cur, const Cint& prev, int e_prev) {
               (cur.im * prev.re - cur.re * prev.im) * (int64_t(1) << shift)};
 }
 
-Cint sat_parts(const Cint& x) { return Cint{sat32(x.re), sat32(x.im)}; }
-
 }  // namespace
 
 WordStats word_stats(const std::vector<Cint>& r, size_t first, int h, int sig, int nw, int m,
@@ -538,15 +536,13 @@ std::vector<SegmentProducts> word_products(const std::vector<Cint>& r, size_t fi
 
 void WordSums::add(const SegmentProducts& p) {
   for (int k = 0; k < kWordSums; ++k) {
-    sum[size_t(k)].re += p[size_t(k)].re;
-    sum[size_t(k)].im += p[size_t(k)].im;
+    sum[size_t(k)].re = sat32(sum[size_t(k)].re + p[size_t(k)].re);
+    sum[size_t(k)].im = sat32(sum[size_t(k)].im + p[size_t(k)].im);
   }
 }
 
 WordStats WordSums::stats() const {
-  // Saturate once, where the magnitude is formed
-  std::array<Cint, kWordSums> s{};
-  for (int k = 0; k < kWordSums; ++k) s[size_t(k)] = sat_parts(sum[size_t(k)]);
+  const std::array<Cint, kWordSums>& s = sum;
   WordStats out;
   out.t_early = magnitude(s[0]);
   out.t_ontime = magnitude(s[1]);

@@ -234,9 +234,9 @@ using SegmentProducts = std::array<Cint, kWordSums>;
 std::vector<SegmentProducts> word_products(const std::vector<Cint>& r, size_t first, int h,
                                            int sig, int nw, int m, const Codes& codes);
 
-// Wide DPDI sums of a paired word. They take the products of both branches in any order and
-// never saturate; the statistics saturate each part to 32 bits once, where the magnitude is
-// formed.
+// DPDI sums of a paired word, taking the products of both branches with the saturating add of
+// the DPDI rule. No reachable partial sum meets the clamp, so any order of the segment ends
+// gives one result.
 struct WordSums {
   std::array<Cint, kWordSums> sum{};
   void add(const SegmentProducts& p);

@@ -2573,8 +2573,8 @@ void test_pair_word() {
   check(std::fabs(cuw.u_ontime - cuw_both) < 0.05 * cuw_both, "CUW branches add in phase");
   check(word.cpre() > 8 * word.cuw() && cuw.cuw() > 8 * cuw.cpre(), "codes still separate");
 
-  // A single branch through the wide sums gives the single-carrier word
-  std::printf("pair_word: one branch through the wide sums is the single-carrier word\n");
+  // A single branch through WordSums gives the single-carrier word
+  std::printf("pair_word: one branch through the pair's sums is the single-carrier word\n");
   bool same = true;
   for (int h : {h0 - 1, h0, h0 + 1, 3, 150}) {
     for (size_t first : {size_t(1), size_t(1 + 2 * nw)}) {
@@ -2689,8 +2689,23 @@ void test_pair_order() {
   std::printf("  %d interleavings, %d differ\n", orders, differ);
   check(orders == 3432 && differ == 0, "one statistic for every interleaving");
 
-  // Products large enough that a saturating add at each step would depend on the order
-  std::printf("pair_order: one saturation at the magnitude\n");
+  // The bound of the algorithm specification, 4 (L-1) (15 M + M/16)^2, at every N_W and M
+  std::printf("pair_order: bound of a paired word's sums at every N_W and M\n");
+  int64_t most = 0;
+  for (int nwc = 0; nwc < 3; ++nwc) {
+    for (int mc = 0; mc < 3; ++mc) {
+      const int64_t mm = 128 << mc;
+      const int64_t segments = (1024 << nwc) / mm;
+      const int64_t reach = 15 * mm + mm / 16;
+      most = std::max(most, 4 * (segments - 1) * reach * reach);
+    }
+  }
+  std::printf("  largest bound %lld, clamp %lld\n", (long long)most,
+              (long long)((int64_t(1) << 31) - 1));
+  check(most == 1665298432 && most < (int64_t(1) << 31) - 1, "no paired sum reaches the clamp");
+
+  // Products that no word can give show the saturating add of the DPDI rule in each order
+  std::printf("pair_order: saturating adds on products past the bound\n");
   const int64_t big = 1500000000;
   std::vector<SegmentProducts> large(3);
   for (int k = 0; k < kWordSums; ++k) {
@@ -2699,28 +2714,25 @@ void test_pair_order() {
     large[2][size_t(k)] = Cint{-big, big + 7 * k};
   }
   std::vector<int> three = {0, 1, 2};
-  std::set<uint32_t> wide;
-  std::set<int64_t> stepwise;
+  bool stepwise = true;
+  std::set<int64_t> results;
   do {
     WordSums sums;
-    int64_t step = 0;
+    int64_t re = 0;
+    int64_t im = 0;
     for (int i : three) {
       sums.add(large[size_t(i)]);
-      step = sat32(step + large[size_t(i)][0].re);
+      re = std::min(std::max(re + large[size_t(i)][2].re, -(int64_t(1) << 31)),
+                    (int64_t(1) << 31) - 1);
+      im = std::min(std::max(im + large[size_t(i)][2].im, -(int64_t(1) << 31)),
+                    (int64_t(1) << 31) - 1);
     }
-    wide.insert(sums.stats().t_early);
-    stepwise.insert(step);
+    stepwise = stepwise && sums.sum[2].re == re && sums.sum[2].im == im &&
+               sums.stats().t_late == direct_magnitude(re, im);
+    results.insert(re);
   } while (std::next_permutation(three.begin(), three.end()));
-  check(stepwise.size() > 1, "a saturation at every add would depend on the order");
-  check(wide.size() == 1 && *wide.begin() == direct_magnitude(big, -big),
-        "the wide sums give one statistic");
-  WordSums over;
-  over.add(large[0]);
-  over.add(large[1]);
-  const WordStats o = over.stats();
-  check(o.t_ontime == direct_magnitude(2 * big, -2 * big) &&
-            o.s_ontime.re == (int64_t(1) << 31) - 1 && o.s_ontime.im == -(int64_t(1) << 31),
-        "a sum past 32 bits saturates where the magnitude is formed");
+  check(stepwise, "every add saturates as the DPDI rule");
+  check(results.size() > 1, "past the bound the order would matter");
 }
 
 // Context of the weight tests, displaceable or not
