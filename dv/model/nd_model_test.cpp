@@ -2907,6 +2907,75 @@ void test_weight_displace() {
   }
   std::printf("  %d faults\n", faults);
   check(faults == 0, "allocation by weight on random tables");
+
+  // The same case in the block model, carriers 0 and 1 paired and carrier 2 single
+  std::printf("weight_displace: block model, a pair and a single carrier at weight 64\n");
+  Model m;
+  GlobalConfig g;
+  g.enable = true;
+  m.set_global(g);
+  CarrierConfig single;
+  single.enable = true;
+  single.nmd = 7;
+  single.agc_gain_init = 0x198;
+  CarrierConfig pair = single;
+  pair.pair = true;
+  check(m.commit(0, pair) && m.commit(2, single), "pairing commit of 0 and commit of 2");
+
+  // Let the pair restart at the primary's beat and the secondary's next one
+  m.beat(0, Iq{});
+  m.beat(1, Iq{});
+  check(m.paired(0) && m.config(0).pair && !m.config(2).pair, "0 and 1 paired, 2 single");
+
+  for (int i = 0; i < 24; ++i) {
+    Context x = context_at(0, i % 16, uint32_t(40 * i), 2, 2, 1);
+    x.paired = true;
+    m.load_context(i, x);
+  }
+  for (int i = 24; i < 40; ++i) m.load_context(i, context_at(2, i % 16, uint32_t(40 * i), 2, 2, 1));
+  Context x = context_at(0, 5, 200, 1, 1, 1);
+  x.paired = true;
+  m.load_context(5, x);
+  m.load_context(25, context_at(2, 9, 1000, 1, 1, 1));
+  m.load_context(30, context_at(2, 14, 1200, 2, 1, 2));
+  check(live_weight(m.contexts()) == 64, "weight 64 with displaceable contexts 5, 25 and 30");
+
+  // A single candidate displaces paired context 5, the lowest-numbered displaceable one
+  JobRecord single_job;
+  single_job.carrier = 2;
+  single_job.peaks.released.push_back(candidate_at(2, 3, 70, 9000));
+  m.release(2, single_job);
+  check(m.endings.size() == 1 && m.endings[0].ctx == 5 && m.endings[0].carrier == 0 &&
+            m.endings[0].reason == Reason::kDisplaced,
+        "paired context 5 displaced");
+  check(m.contexts()[5].live && m.contexts()[5].carrier == 2 && !m.contexts()[5].paired,
+        "single candidate takes context 5");
+  check(live_weight(m.contexts()) == 63, "weight 63");
+
+  // Two paired candidates: the first displaces single 25, the second cannot fit beside 30
+  JobRecord pair_job;
+  pair_job.carrier = 0;
+  pair_job.peaks.released.push_back(candidate_at(0, 7, 90, 8000));
+  pair_job.peaks.released.push_back(candidate_at(0, 8, 120, 7000));
+  m.release(0, pair_job);
+  check(m.endings.size() == 2 && m.endings[1].ctx == 25 && m.endings[1].carrier == 2,
+        "single context 25 displaced for the first paired candidate");
+  check(m.contexts()[25].live && m.contexts()[25].carrier == 0 && m.contexts()[25].paired &&
+            m.contexts()[25].sig == 7,
+        "first paired candidate takes context 25");
+  check(m.contexts()[30].live && m.contexts()[30].carrier == 2, "context 30 kept");
+  check(m.counters(0).dropped_cands == 1, "second paired candidate dropped on the primary");
+
+  // A further single candidate displaces 30
+  JobRecord last_job;
+  last_job.carrier = 2;
+  last_job.peaks.released.push_back(candidate_at(2, 4, 150, 6000));
+  m.release(2, last_job);
+  check(m.endings.size() == 3 && m.endings[2].ctx == 30, "single context 30 displaced");
+  check(m.counters(0).rejects == 1 && m.counters(2).rejects == 2 &&
+            m.counters(1).rejects == 0 && m.counters(2).dropped_cands == 0,
+        "REJECTS of each context's carrier");
+  check(live_weight(m.contexts()) == 64 && m.reports.empty(), "weight 64, no report");
 }
 
 void test_pair_admission() {
