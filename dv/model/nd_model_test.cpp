@@ -2573,8 +2573,8 @@ void test_pair_word() {
   check(std::fabs(cuw.u_ontime - cuw_both) < 0.05 * cuw_both, "CUW branches add in phase");
   check(word.cpre() > 8 * word.cuw() && cuw.cuw() > 8 * cuw.cpre(), "codes still separate");
 
-  // A single branch through the wide sums gives the single-carrier word
-  std::printf("pair_word: one branch through the wide sums is the single-carrier word\n");
+  // A single branch through WordSums gives the single-carrier word
+  std::printf("pair_word: one branch through the pair's sums is the single-carrier word\n");
   bool same = true;
   for (int h : {h0 - 1, h0, h0 + 1, 3, 150}) {
     for (size_t first : {size_t(1), size_t(1 + 2 * nw)}) {
@@ -2689,8 +2689,23 @@ void test_pair_order() {
   std::printf("  %d interleavings, %d differ\n", orders, differ);
   check(orders == 3432 && differ == 0, "one statistic for every interleaving");
 
-  // Products large enough that a saturating add at each step would depend on the order
-  std::printf("pair_order: one saturation at the magnitude\n");
+  // The bound of the algorithm specification, 4 (L-1) (15 M + M/16)^2, at every N_W and M
+  std::printf("pair_order: bound of a paired word's sums at every N_W and M\n");
+  int64_t most = 0;
+  for (int nwc = 0; nwc < 3; ++nwc) {
+    for (int mc = 0; mc < 3; ++mc) {
+      const int64_t mm = 128 << mc;
+      const int64_t segments = (1024 << nwc) / mm;
+      const int64_t reach = 15 * mm + mm / 16;
+      most = std::max(most, 4 * (segments - 1) * reach * reach);
+    }
+  }
+  std::printf("  largest bound %lld, clamp %lld\n", (long long)most,
+              (long long)((int64_t(1) << 31) - 1));
+  check(most == 1665298432 && most < (int64_t(1) << 31) - 1, "no paired sum reaches the clamp");
+
+  // Products that no word can give show the saturating add of the DPDI rule in each order
+  std::printf("pair_order: saturating adds on products past the bound\n");
   const int64_t big = 1500000000;
   std::vector<SegmentProducts> large(3);
   for (int k = 0; k < kWordSums; ++k) {
@@ -2699,28 +2714,25 @@ void test_pair_order() {
     large[2][size_t(k)] = Cint{-big, big + 7 * k};
   }
   std::vector<int> three = {0, 1, 2};
-  std::set<uint32_t> wide;
-  std::set<int64_t> stepwise;
+  bool stepwise = true;
+  std::set<int64_t> results;
   do {
     WordSums sums;
-    int64_t step = 0;
+    int64_t re = 0;
+    int64_t im = 0;
     for (int i : three) {
       sums.add(large[size_t(i)]);
-      step = sat32(step + large[size_t(i)][0].re);
+      re = std::min(std::max(re + large[size_t(i)][2].re, -(int64_t(1) << 31)),
+                    (int64_t(1) << 31) - 1);
+      im = std::min(std::max(im + large[size_t(i)][2].im, -(int64_t(1) << 31)),
+                    (int64_t(1) << 31) - 1);
     }
-    wide.insert(sums.stats().t_early);
-    stepwise.insert(step);
+    stepwise = stepwise && sums.sum[2].re == re && sums.sum[2].im == im &&
+               sums.stats().t_late == direct_magnitude(re, im);
+    results.insert(re);
   } while (std::next_permutation(three.begin(), three.end()));
-  check(stepwise.size() > 1, "a saturation at every add would depend on the order");
-  check(wide.size() == 1 && *wide.begin() == direct_magnitude(big, -big),
-        "the wide sums give one statistic");
-  WordSums over;
-  over.add(large[0]);
-  over.add(large[1]);
-  const WordStats o = over.stats();
-  check(o.t_ontime == direct_magnitude(2 * big, -2 * big) &&
-            o.s_ontime.re == (int64_t(1) << 31) - 1 && o.s_ontime.im == -(int64_t(1) << 31),
-        "a sum past 32 bits saturates where the magnitude is formed");
+  check(stepwise, "every add saturates as the DPDI rule");
+  check(results.size() > 1, "past the bound the order would matter");
 }
 
 // Context of the weight tests, displaceable or not
@@ -2895,6 +2907,75 @@ void test_weight_displace() {
   }
   std::printf("  %d faults\n", faults);
   check(faults == 0, "allocation by weight on random tables");
+
+  // The same case in the block model, carriers 0 and 1 paired and carrier 2 single
+  std::printf("weight_displace: block model, a pair and a single carrier at weight 64\n");
+  Model m;
+  GlobalConfig g;
+  g.enable = true;
+  m.set_global(g);
+  CarrierConfig single;
+  single.enable = true;
+  single.nmd = 7;
+  single.agc_gain_init = 0x198;
+  CarrierConfig pair = single;
+  pair.pair = true;
+  check(m.commit(0, pair) && m.commit(2, single), "pairing commit of 0 and commit of 2");
+
+  // Let the pair restart at the primary's beat and the secondary's next one
+  m.beat(0, Iq{});
+  m.beat(1, Iq{});
+  check(m.paired(0) && m.config(0).pair && !m.config(2).pair, "0 and 1 paired, 2 single");
+
+  for (int i = 0; i < 24; ++i) {
+    Context x = context_at(0, i % 16, uint32_t(40 * i), 2, 2, 1);
+    x.paired = true;
+    m.load_context(i, x);
+  }
+  for (int i = 24; i < 40; ++i) m.load_context(i, context_at(2, i % 16, uint32_t(40 * i), 2, 2, 1));
+  Context x = context_at(0, 5, 200, 1, 1, 1);
+  x.paired = true;
+  m.load_context(5, x);
+  m.load_context(25, context_at(2, 9, 1000, 1, 1, 1));
+  m.load_context(30, context_at(2, 14, 1200, 2, 1, 2));
+  check(live_weight(m.contexts()) == 64, "weight 64 with displaceable contexts 5, 25 and 30");
+
+  // A single candidate displaces paired context 5, the lowest-numbered displaceable one
+  JobRecord single_job;
+  single_job.carrier = 2;
+  single_job.peaks.released.push_back(candidate_at(2, 3, 70, 9000));
+  m.release(2, single_job);
+  check(m.endings.size() == 1 && m.endings[0].ctx == 5 && m.endings[0].carrier == 0 &&
+            m.endings[0].reason == Reason::kDisplaced,
+        "paired context 5 displaced");
+  check(m.contexts()[5].live && m.contexts()[5].carrier == 2 && !m.contexts()[5].paired,
+        "single candidate takes context 5");
+  check(live_weight(m.contexts()) == 63, "weight 63");
+
+  // Two paired candidates: the first displaces single 25, the second cannot fit beside 30
+  JobRecord pair_job;
+  pair_job.carrier = 0;
+  pair_job.peaks.released.push_back(candidate_at(0, 7, 90, 8000));
+  pair_job.peaks.released.push_back(candidate_at(0, 8, 120, 7000));
+  m.release(0, pair_job);
+  check(m.endings.size() == 2 && m.endings[1].ctx == 25 && m.endings[1].carrier == 2,
+        "single context 25 displaced for the first paired candidate");
+  check(m.contexts()[25].live && m.contexts()[25].carrier == 0 && m.contexts()[25].paired &&
+            m.contexts()[25].sig == 7,
+        "first paired candidate takes context 25");
+  check(m.contexts()[30].live && m.contexts()[30].carrier == 2, "context 30 kept");
+  check(m.counters(0).dropped_cands == 1, "second paired candidate dropped on the primary");
+
+  // A further single candidate displaces 30
+  JobRecord last_job;
+  last_job.carrier = 2;
+  last_job.peaks.released.push_back(candidate_at(2, 4, 150, 6000));
+  m.release(2, last_job);
+  check(m.endings.size() == 3 && m.endings[2].ctx == 30, "single context 30 displaced");
+  check(m.counters(0).rejects == 1 && m.counters(2).rejects == 2 &&
+            m.counters(1).rejects == 0 && m.counters(2).dropped_cands == 0,
+        "REJECTS of each context's carrier");
+  check(live_weight(m.contexts()) == 64 && m.reports.empty(), "weight 64, no report");
 }
 
 void test_pair_admission() {
