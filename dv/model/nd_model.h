@@ -189,6 +189,23 @@ StatGrid search_stats(const std::vector<Cint>& r, size_t first, int nw, int m,
 std::array<uint32_t, kNumSigs> search_stats_hyp(const std::vector<Cint>& r, size_t first,
                                                 int h, int nw, int m, const Codes& codes);
 
+// DPDI sums of one hypothesis for all 16 signatures, added to sum with the saturation of every
+// add. A pass pair runs this on the primary from zero and then on the secondary from the
+// primary's sums.
+void search_sums_hyp(const std::vector<Cint>& r, size_t first, int h, int nw, int m,
+                     const Codes& codes, std::array<Cint, kNumSigs>& sum);
+
+// Search statistics of a pair, |S_primary + S_secondary| with all of the primary's products
+// added before the secondary's; each branch reads its own samples from its first
+StatGrid search_stats_pair(const std::vector<Cint>& primary, size_t first_primary,
+                           const std::vector<Cint>& secondary, size_t first_secondary, int nw,
+                           int m, const Codes& codes);
+std::array<uint32_t, kNumSigs> search_stats_hyp_pair(const std::vector<Cint>& primary,
+                                                     size_t first_primary,
+                                                     const std::vector<Cint>& secondary,
+                                                     size_t first_secondary, int h, int nw,
+                                                     int m, const Codes& codes);
+
 // Verification statistics of one word
 struct WordStats {
   uint32_t t_early = 0;
@@ -207,6 +224,29 @@ struct WordStats {
 // r[first + 2 N_W + h]
 WordStats word_stats(const std::vector<Cint>& r, size_t first, int h, int sig, int nw, int m,
                      const Codes& codes);
+
+// The six DPDI sums of a word, in the order early, on-time, late of the word code and then of
+// the CUW code
+constexpr int kWordSums = 6;
+using SegmentProducts = std::array<Cint, kWordSums>;
+
+// Shifted products z_l conj(z_(l-1)) of segments 1 to L-1 of one branch's word, in segment order
+std::vector<SegmentProducts> word_products(const std::vector<Cint>& r, size_t first, int h,
+                                           int sig, int nw, int m, const Codes& codes);
+
+// DPDI sums of a paired word, taking the products of both branches with the saturating add of
+// the DPDI rule. No reachable partial sum meets the clamp, so any order of the segment ends
+// gives one result.
+struct WordSums {
+  std::array<Cint, kWordSums> sum{};
+  void add(const SegmentProducts& p);
+  WordStats stats() const;
+};
+
+// Statistics of a paired word, both branches at the same B_w, h and signature
+WordStats word_stats_pair(const std::vector<Cint>& primary, size_t first_primary,
+                          const std::vector<Cint>& secondary, size_t first_secondary, int h,
+                          int sig, int nw, int m, const Codes& codes);
 
 // Floating-point mode, exact arithmetic on unquantized samples
 StatGridFloat search_stats_float(const std::vector<Cdouble>& r, size_t first, int nw, int m,
@@ -228,6 +268,20 @@ struct WordStatsFloat {
 
 WordStatsFloat word_stats_float(const std::vector<Cdouble>& r, size_t first, int h, int sig,
                                 int nw, int m, const Codes& codes);
+
+// Floating-point pairs, the exact sums of both branches added before the magnitude
+StatGridFloat search_stats_pair_float(const std::vector<Cdouble>& primary, size_t first_primary,
+                                      const std::vector<Cdouble>& secondary,
+                                      size_t first_secondary, int nw, int m, const Codes& codes);
+std::array<double, kNumSigs> search_stats_hyp_pair_float(const std::vector<Cdouble>& primary,
+                                                         size_t first_primary,
+                                                         const std::vector<Cdouble>& secondary,
+                                                         size_t first_secondary, int h, int nw,
+                                                         int m, const Codes& codes);
+WordStatsFloat word_stats_pair_float(const std::vector<Cdouble>& primary, size_t first_primary,
+                                     const std::vector<Cdouble>& secondary,
+                                     size_t first_secondary, int h, int sig, int nw, int m,
+                                     const Codes& codes);
 
 // Noise estimate of one carrier
 struct NoiseParams {
@@ -334,6 +388,7 @@ struct ReportFields {
   uint32_t cuw = 0;
   uint32_t noise = 0;
   uint32_t pos = 0;
+  bool pair = false;          // a pair's report, carrier is the primary
 };
 
 std::array<uint32_t, 8> pack_report(const ReportFields& f);
@@ -368,6 +423,7 @@ struct Context {
   uint32_t live_cpre = 0;     // Cpre level of the near-far rules, search statistic at first
   uint32_t near_cpre = 0;     // (NEARFAR * live_cpre) >> 12 when the level was set
   uint32_t race = 0;          // race flags its report inherits
+  bool paired = false;        // verifies both branches of a pair, carrier is the primary
 };
 
 struct WordDecision {
@@ -430,6 +486,21 @@ bool displaceable(const Context& c);
 // displaceable one with displace set, else -1
 int choose_context(const std::array<Context, kNumCtx>& ctx, bool& displace);
 
+// Live weight, one per single and two per paired context, never above kMaxWeight
+constexpr int kMaxWeight = 64;
+int context_weight(const Context& c);
+int live_weight(const std::array<Context, kNumCtx>& ctx);
+
+// Allocation by weight of a single or paired candidate. When the candidate does not fit, the
+// displaceable contexts are displaced lowest-numbered first until it fits, and the candidate
+// takes the lowest-numbered free context that results. ctx is -1, with nothing displaced, when
+// it cannot fit.
+struct Allocation {
+  int ctx = -1;
+  std::vector<int> displaced;   // in displacement order
+};
+Allocation choose_by_weight(const std::array<Context, kNumCtx>& ctx, bool paired);
+
 // Tombstone table entry
 struct Tombstone {
   bool valid = false;
@@ -476,6 +547,7 @@ struct CarrierConfig {
   uint16_t agc_gain_init = 0x1000;
   uint16_t window_offset = 0;
   uint16_t nearfar = 0;   // units of 2^-12
+  bool pair = false;      // PAIR, this even carrier and the next one form a pair
 
   int nw() const { return 1024 << nw_code; }
   int m() const { return 128 << m_code; }
@@ -487,10 +559,15 @@ struct CarrierConfig {
   uint32_t cfg3() const;
 };
 
-// Field legality of a commit
+// Field legality of a commit; the second form also refuses PAIR on an odd carrier
 bool config_legal(const CarrierConfig& c);
+bool config_legal(const CarrierConfig& c, int carrier);
 
-// Admission check over the enabled carriers that would result from a commit
+// Admission check over the enabled carriers that would result from a commit, cfgs[c] the
+// configuration of carrier c. An entry at an even index with PAIR set stands for its pair, one
+// carrier of that configuration with the cycles of a pass doubled, and the entry after it, the
+// secondary's own configuration, is not used. An unpairing commit is checked with the
+// secondary's entry disabled.
 bool admission_check(const std::vector<CarrierConfig>& cfgs, uint16_t capacity);
 uint64_t admission_load(const std::vector<CarrierConfig>& cfgs, uint64_t* block = nullptr);
 
@@ -596,10 +673,21 @@ class Model {
   // Global registers; a new gold code restarts every enabled carrier
   void set_global(const GlobalConfig& g);
 
-  // Commit of one carrier; false when refused for an illegal field or by admission.
-  // An admitted commit takes effect at the next slot boundary of a running carrier.
+  // Commit of one carrier; false when refused for an illegal field, for pairing or by
+  // admission. An admitted commit takes effect at the next slot boundary of a running carrier.
+  // A restart of a pair takes effect for the primary after its restart beat and for the
+  // secondary after its next beat.
   bool commit(int carrier, const CarrierConfig& cfg);
   bool pending(int carrier) const { return carrier_[carrier].pending; }
+
+  // ACTIVE_CFG0[16]: PAIR in force on a primary, or a secondary that has restarted into its pair
+  bool paired(int carrier) const { return carrier_[carrier].pair_active; }
+
+  // PAIR_ORDERk of the pair of carriers 2k and 2k+1, ERROR.PAIR_ORDER, and their clears
+  uint32_t pair_order(int pair) const { return check_[pair].order; }
+  bool pair_order_error() const { return pair_order_error_; }
+  void clear_pair_order(int pair) { check_[pair].order = 0; }
+  void clear_pair_order_error() { pair_order_error_ = false; }
 
   // One sample beat and one frame tick, in the block's input order
   void beat(int carrier, const Iq& x);
@@ -659,7 +747,7 @@ class Model {
   }
   void load_tombstone(int i, const Tombstone& t) { tomb_[i] = t; }
 
-  // Cycles that the passes of one search job of a configuration take
+  // Cycles that the passes of one search job of a configuration take, a pair in pass pairs
   uint64_t search_job_cycles(const CarrierConfig& cfg) const;
 
  private:
@@ -694,10 +782,35 @@ class Model {
     uint32_t tprev_before = 0;
     uint64_t tprev_chip = 0;
     std::vector<std::pair<uint64_t, uint32_t>> levels;
+
+    // Pairs: ACTIVE_CFG0[16], a restart that waits for the carrier's next beat, and on a
+    // primary whether that restart takes the pending commit
+    bool pair_active = false;
+    bool restart_waits = false;
+    bool commit_waits = false;
+  };
+
+  // Order-check state of one pair
+  enum class Branch : uint8_t { kNone, kPrimary, kSecondary };
+  struct PairCheck {
+    bool checking = false;
+    Branch last = Branch::kNone;
+    uint64_t n_primary = 0;
+    uint64_t n_secondary = 0;
+    uint32_t order = 0;
   };
 
   void restart_carrier(int c);
+  void restart_primary(int c, bool take_commit);
+  void restart_secondary(int c);
+  bool pair_restart(int c, bool take_commit) const;
+  bool in_pair(int c) const;
+  uint64_t ready_chips(int c) const;
+  void beat_primary(int c, const Iq& x);
+  void beat_secondary(int c, const Iq& x);
+  void take_beat(int c, const Iq& x);
   void on_chip(int c);
+  void run_due(int c);
   void run_job(int c);
   void run_word(int ctx);
   void run_due_words(int c);
@@ -724,6 +837,10 @@ class Model {
   GlobalConfig glb_;
   Codes codes_;
   Carrier carrier_[kNumCarriers];
+  PairCheck check_[kNumCarriers / 2];
+  bool pair_order_error_ = false;
+  bool suppress_commit_ = false;
+  bool restart_beat_ = false;
   std::array<Context, kNumCtx> ctx_{};
   TombTable tomb_{};
   std::vector<Candidate> dropped_;   // candidates dropped for want of a context

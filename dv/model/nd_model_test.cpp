@@ -7,6 +7,7 @@
 #include <cstring>
 #include <functional>
 #include <map>
+#include <random>
 #include <set>
 #include <string>
 
@@ -2187,6 +2188,1707 @@ void test_search_race() {
   }
 }
 
+// Two branches of one beam, values v at half-chip positions. A preamble word of signature sig
+// starts at half-chip first + h0 in both; each branch has its own complex gain and noise.
+struct Branches {
+  std::vector<Cint> primary;
+  std::vector<Cint> secondary;
+  std::vector<Cdouble> primary_raw;
+  std::vector<Cdouble> secondary_raw;
+};
+
+Branches make_branches(const Codes& codes, int nw, int sig, int h0, int words, bool cuw,
+                       Cdouble gain_primary, Cdouble gain_secondary, double noise_rms,
+                       double cycles_per_chip, uint32_t seed) {
+  const size_t size = size_t(2 * nw * (words + (cuw ? 1 : 0)) + 400);
+  Branches b;
+  b.primary_raw.assign(size, Cdouble());
+  b.secondary_raw.assign(size, Cdouble());
+  std::mt19937 rng(seed);
+  std::normal_distribution<double> normal(0.0, noise_rms);
+  for (size_t i = 0; i < size; ++i) {
+    b.primary_raw[i] = Cdouble(normal(rng), normal(rng));
+    b.secondary_raw[i] = Cdouble(normal(rng), normal(rng));
+  }
+  for (int w = 0; w < words + (cuw ? 1 : 0); ++w) {
+    for (int n = 0; n < nw; ++n) {
+      Cdouble chip = double(codes.gold[n] * walsh(sig, n & 15));
+      if (w == words) chip *= std::polar(1.0, kPi / 2 * codes.cover[n]);
+      for (int half = 0; half < 2; ++half) {
+        const size_t i = size_t(2 * (w * nw + n) + h0 + half);
+        const Cdouble turn = std::polar(1.0, 2 * kPi * cycles_per_chip * (i / 2.0));
+        b.primary_raw[i] += gain_primary * chip * turn;
+        b.secondary_raw[i] += gain_secondary * chip * turn;
+      }
+    }
+  }
+
+  // Quantize to the odd levels -15 to 15
+  auto level = [](double x) {
+    const int u = std::min(7, std::max(-8, int(std::floor(x / 2.0))));
+    return int64_t(2 * u + 1);
+  };
+  for (const std::vector<Cdouble>* raw : {&b.primary_raw, &b.secondary_raw}) {
+    std::vector<Cint>& v = raw == &b.primary_raw ? b.primary : b.secondary;
+    v.resize(size);
+    for (size_t i = 0; i < size; ++i) v[i] = Cint{level((*raw)[i].real()), level((*raw)[i].imag())};
+  }
+  return b;
+}
+
+// Direct segment value of one signature, chip by chip, with the CUW cover when asked
+Cint direct_segment(const std::vector<Cint>& r, size_t first, int x, int sig, int l, int m,
+                    const Codes& codes, bool cuw) {
+  Cint z;
+  for (int n = l * m; n < (l + 1) * m; ++n) {
+    const size_t i = size_t(int64_t(first) + 2 * n + x);
+    int64_t re = (r[i].re + r[i + 1].re) / 2;
+    int64_t im = (r[i].im + r[i + 1].im) / 2;
+    if (cuw) {
+      // Multiply by conj(j^k) one quarter turn at a time
+      for (int k = 0; k < codes.cover[n]; ++k) {
+        const int64_t t = re;
+        re = im;
+        im = -t;
+      }
+    }
+    const int c = codes.gold[n] * walsh(sig, n & 15);
+    z.re += c * re;
+    z.im += c * im;
+  }
+  return z;
+}
+
+// Exponent and rounded mantissa of block floating point, from the rule as written
+int direct_exponent(const std::vector<Cint>& z) {
+  for (int e = 0;; ++e) {
+    bool fits = true;
+    for (const Cint& c : z) {
+      for (int64_t part : {c.re, c.im}) {
+        fits = fits && part >= -128 * (int64_t(1) << e) && part <= 127 * (int64_t(1) << e);
+      }
+    }
+    if (fits) return e;
+  }
+}
+
+int64_t direct_mantissa(int64_t c, int e) {
+  const int64_t scale = int64_t(1) << e;
+  const int64_t num = c + (e > 0 ? scale / 2 : 0);
+  return num >= 0 ? num / scale : -((-num + scale - 1) / scale);
+}
+
+uint32_t direct_magnitude(int64_t re, int64_t im) {
+  re = std::min<int64_t>(std::max<int64_t>(re, -(int64_t(1) << 31)), (int64_t(1) << 31) - 1);
+  im = std::min<int64_t>(std::max<int64_t>(im, -(int64_t(1) << 31)), (int64_t(1) << 31) - 1);
+  const uint64_t a = uint64_t(re < 0 ? -re : re);
+  const uint64_t b = uint64_t(im < 0 ? -im : im);
+  const uint64_t hi = std::max(a, b);
+  const uint64_t lo = std::min(a, b);
+  return uint32_t(std::min<uint64_t>(hi + lo / 4 + lo / 8, 0xffffffffull));
+}
+
+// Shifted products of one branch for the 16 signatures of one hypothesis, [l - 1][s]
+std::vector<std::array<Cint, kNumSigs>> direct_search_products(const std::vector<Cint>& r,
+                                                               size_t first, int h, int nw,
+                                                               int m, const Codes& codes) {
+  std::vector<std::array<Cint, kNumSigs>> out;
+  std::vector<Cint> prev;
+  int e_prev = 0;
+  for (int l = 0; l < nw / m; ++l) {
+    std::vector<Cint> z(kNumSigs);
+    for (int s = 0; s < kNumSigs; ++s) {
+      z[size_t(s)] = direct_segment(r, first, h, s, l, m, codes, false);
+    }
+    const int e = direct_exponent(z);
+    std::vector<Cint> mant(kNumSigs);
+    for (int s = 0; s < kNumSigs; ++s) {
+      mant[size_t(s)] =
+          Cint{direct_mantissa(z[size_t(s)].re, e), direct_mantissa(z[size_t(s)].im, e)};
+    }
+    if (l > 0) {
+      std::array<Cint, kNumSigs> p{};
+      for (int s = 0; s < kNumSigs; ++s) {
+        const Cint& a = mant[size_t(s)];
+        const Cint& c = prev[size_t(s)];
+        p[size_t(s)].re = (a.re * c.re + a.im * c.im) * (int64_t(1) << (e + e_prev));
+        p[size_t(s)].im = (a.im * c.re - a.re * c.im) * (int64_t(1) << (e + e_prev));
+      }
+      out.push_back(p);
+    }
+    prev = mant;
+    e_prev = e;
+  }
+  return out;
+}
+
+// Shifted products of one branch's word, [l - 1][k] in the order of WordSums
+std::vector<std::array<Cint, 6>> direct_word_products(const std::vector<Cint>& r, size_t first,
+                                                      int h, int sig, int nw, int m,
+                                                      const Codes& codes) {
+  std::vector<std::array<Cint, 6>> out(size_t(nw / m - 1));
+  for (int k = 0; k < 6; ++k) {
+    const int x = h + (k % 3) - 1;
+    Cint prev;
+    int e_prev = 0;
+    for (int l = 0; l < nw / m; ++l) {
+      const Cint z = direct_segment(r, first, x, sig, l, m, codes, k >= 3);
+      const int e = direct_exponent({z});
+      const Cint a{direct_mantissa(z.re, e), direct_mantissa(z.im, e)};
+      if (l > 0) {
+        const int64_t scale = int64_t(1) << (e + e_prev);
+        out[size_t(l - 1)][size_t(k)].re = (a.re * prev.re + a.im * prev.im) * scale;
+        out[size_t(l - 1)][size_t(k)].im = (a.im * prev.re - a.re * prev.im) * scale;
+      }
+      prev = a;
+      e_prev = e;
+    }
+  }
+  return out;
+}
+
+// Exact complex DPDI sum of one branch and signature in floating point
+Cdouble direct_float_sum(const std::vector<Cdouble>& r, int x, int sig, int nw, int m,
+                         const Codes& codes, bool cuw) {
+  Cdouble sum;
+  Cdouble prev;
+  for (int l = 0; l < nw / m; ++l) {
+    Cdouble z;
+    for (int n = l * m; n < (l + 1) * m; ++n) {
+      Cdouble v = 0.5 * (r[size_t(2 * n + x)] + r[size_t(2 * n + x + 1)]);
+      if (cuw) v *= std::polar(1.0, -kPi / 2 * codes.cover[n]);
+      z += double(codes.gold[n] * walsh(sig, n & 15)) * v;
+    }
+    if (l > 0) sum += z * std::conj(prev);
+    prev = z;
+  }
+  return sum;
+}
+
+void test_pair_search() {
+  const Codes codes = make_codes(0x0a5a);
+  const int nw = 1024;
+  const int m = 128;
+  const int h0 = 57;
+  const int sig = 11;
+  const Branches b = make_branches(codes, nw, sig, h0, 1, false, std::polar(2.0, 0.7),
+                                   std::polar(1.5, -2.1), 2.5, 1.0e-4, 5);
+
+  // Compare every statistic with direct sums of both branches' products
+  std::printf("pair_search: fixed point against direct sums, N_W 1024, M 128, 192 x 16\n");
+  const StatGrid grid = search_stats_pair(b.primary, 0, b.secondary, 0, nw, m, codes);
+  int mismatches = 0;
+  int64_t largest = 0;
+  for (int h = 0; h < kNumHyps; ++h) {
+    const auto p = direct_search_products(b.primary, 0, h, nw, m, codes);
+    const auto s = direct_search_products(b.secondary, 0, h, nw, m, codes);
+    for (int g = 0; g < kNumSigs; ++g) {
+      int64_t re = 0;
+      int64_t im = 0;
+      for (const auto& x : p) {
+        re += x[size_t(g)].re;
+        im += x[size_t(g)].im;
+      }
+      for (const auto& x : s) {
+        re += x[size_t(g)].re;
+        im += x[size_t(g)].im;
+      }
+      largest = std::max({largest, int64_t(std::llabs(re)), int64_t(std::llabs(im))});
+      if (grid[size_t(h)][size_t(g)] != direct_magnitude(re, im)) ++mismatches;
+    }
+  }
+  std::printf("  mismatches %d, largest sum part %lld, T at the preamble %u\n", mismatches,
+              (long long)largest, grid[size_t(h0)][size_t(sig)]);
+  check(mismatches == 0, "every pair statistic equals the direct sum");
+  check(largest < (int64_t(1) << 31), "no sum reaches the saturation");
+
+  // The two branches add in phase, so the pair statistic is near the sum of the branches'
+  std::printf("pair_search: combining, swap and a silent secondary\n");
+  const StatGrid alone_p = search_stats(b.primary, 0, nw, m, codes);
+  const StatGrid alone_s = search_stats(b.secondary, 0, nw, m, codes);
+  const double both = double(alone_p[size_t(h0)][size_t(sig)]) + alone_s[size_t(h0)][size_t(sig)];
+  std::printf("  primary %u, secondary %u, pair %u\n", alone_p[size_t(h0)][size_t(sig)],
+              alone_s[size_t(h0)][size_t(sig)], grid[size_t(h0)][size_t(sig)]);
+  check(std::fabs(grid[size_t(h0)][size_t(sig)] - both) < 0.05 * both,
+        "pair statistic within 5 % of the branches' sum");
+  check(search_stats_pair(b.secondary, 0, b.primary, 0, nw, m, codes) == grid,
+        "the branches can be swapped below the saturation");
+  std::vector<Cint> silent(b.secondary.size());
+  for (size_t i = 0; i < silent.size(); ++i) silent[i] = (i & 1) ? Cint{-1, 1} : Cint{1, -1};
+  check(search_stats_pair(b.primary, 0, silent, 0, nw, m, codes) == alone_p,
+        "a secondary of pair value zero leaves the primary's statistics");
+  check(search_stats_pair(silent, 0, b.secondary, 0, nw, m, codes) == alone_s,
+        "a primary of pair value zero leaves the secondary's statistics");
+
+  // Each branch reads its own window from its own first sample
+  std::vector<Cint> shifted(b.secondary.size() + 6, Cint{1, 1});
+  std::copy(b.secondary.begin(), b.secondary.end(), shifted.begin() + 6);
+  check(search_stats_pair(b.primary, 0, shifted, 6, nw, m, codes) == grid,
+        "the secondary's window starts at its own first sample");
+
+  // Floating point against exact sums of both branches, and against fixed point
+  std::printf("pair_search: floating point\n");
+  const StatGridFloat fgrid = search_stats_pair_float(b.primary_raw, 0, b.secondary_raw, 0, nw,
+                                                      m, codes);
+  double worst = 0;
+  for (int h : {0, h0 - 1, h0, h0 + 1, 100, 191}) {
+    for (int g = 0; g < kNumSigs; ++g) {
+      const double exact = std::abs(direct_float_sum(b.primary_raw, h, g, nw, m, codes, false) +
+                                    direct_float_sum(b.secondary_raw, h, g, nw, m, codes, false));
+      worst = std::max(worst, std::fabs(fgrid[size_t(h)][size_t(g)] - exact) / (1.0 + exact));
+    }
+  }
+  std::printf("  worst relative difference %.2e\n", worst);
+  check(worst < 1e-9, "float pair statistic is |S_primary + S_secondary|");
+  int best_h = -1;
+  int best_s = -1;
+  double best = 0;
+  for (int h = 0; h < kNumHyps; ++h) {
+    for (int g = 0; g < kNumSigs; ++g) {
+      if (fgrid[size_t(h)][size_t(g)] > best) {
+        best = fgrid[size_t(h)][size_t(g)];
+        best_h = h;
+        best_s = g;
+      }
+    }
+  }
+  // The levels of make_branches keep the scale of the raw samples, so the fixed-point
+  // statistic tracks the float one up to the requantization and block floating point
+  const double ratio = double(grid[size_t(h0)][size_t(sig)]) / fgrid[size_t(h0)][size_t(sig)];
+  std::printf("  float peak at h %d s %d, fixed over float %.3f\n", best_h, best_s, ratio);
+  check(best_h == h0 && best_s == sig, "float peak at the preamble");
+  check(ratio > 0.8 && ratio < 1.25, "fixed and float agree within the requantization loss");
+
+  // Saturation order: every add of the primary and then every add of the secondary saturates
+  std::printf("pair_search: saturation, primary's products first\n");
+  const auto sp = direct_search_products(b.primary, 0, h0, nw, m, codes);
+  const auto ss = direct_search_products(b.secondary, 0, h0, nw, m, codes);
+  const int64_t top = (int64_t(1) << 31) - 1;
+  const int64_t bottom = -(int64_t(1) << 31);
+  bool order_ok = true;
+  bool saturated = false;
+  for (const Cint& start : {Cint{top - 1000, bottom + 1000}, Cint{bottom, top}, Cint{-top, top}}) {
+    std::array<Cint, kNumSigs> sum{};
+    sum.fill(start);
+    search_sums_hyp(b.secondary, 0, h0, nw, m, codes, sum);
+    for (int g = 0; g < kNumSigs; ++g) {
+      int64_t re = start.re;
+      int64_t im = start.im;
+      for (const auto& x : ss) {
+        const int64_t nre = std::min(top, std::max(bottom, re + x[size_t(g)].re));
+        const int64_t nim = std::min(top, std::max(bottom, im + x[size_t(g)].im));
+        saturated = saturated || nre != re + x[size_t(g)].re || nim != im + x[size_t(g)].im;
+        re = nre;
+        im = nim;
+      }
+      order_ok = order_ok && sum[size_t(g)].re == re && sum[size_t(g)].im == im;
+    }
+  }
+  check(saturated, "the preset sums reach the saturation");
+  check(order_ok, "the secondary's pass saturates at every add from the primary's sums");
+  // Full-scale coherent branches give the largest sums a pair's job can reach
+  std::printf("pair_search: full-scale sums of a pair stay below 2^31\n");
+  for (int mc = 0; mc < 3; ++mc) {
+    std::vector<Cint> full(size_t(2 * 4096 + 200));
+    for (int n = 0; n < 4096; ++n) {
+      const int c = codes.gold[n] * walsh(9, n & 15);
+      full[size_t(2 * n)] = Cint{15 * c, -15 * c};
+      full[size_t(2 * n + 1)] = Cint{15 * c, -15 * c};
+    }
+    std::array<Cint, kNumSigs> sum{};
+    search_sums_hyp(full, 0, 0, 4096, 128 << mc, codes, sum);
+    search_sums_hyp(full, 0, 0, 4096, 128 << mc, codes, sum);
+    int64_t part = 0;
+    for (const Cint& x : sum) {
+      part = std::max({part, int64_t(std::llabs(x.re)), int64_t(std::llabs(x.im))});
+    }
+    std::printf("  M %d: largest sum part %lld of 2^31\n", 128 << mc, (long long)part);
+    check(part < (int64_t(1) << 31), "pair sum below 2^31");
+  }
+
+  std::array<Cint, kNumSigs> staged{};
+  search_sums_hyp(b.primary, 0, h0, nw, m, codes, staged);
+  int64_t pre = 0;
+  for (const auto& x : sp) pre += x[size_t(sig)].re;
+  check(staged[size_t(sig)].re == pre, "the primary's pass alone");
+}
+
+void test_pair_word() {
+  const Codes codes = make_codes(0x0a5a);
+  const int nw = 1024;
+  const int m = 128;
+  const int h0 = 40;
+  const int sig = 6;
+  const Branches b = make_branches(codes, nw, sig, h0 + 1, 1, true, std::polar(2.0, 2.5),
+                                   std::polar(1.0, 0.3), 2.5, -2.0e-4, 9);
+
+  // Word and CUW of both branches against direct sums
+  std::printf("pair_word: six statistics against direct sums, word and CUW\n");
+  int mismatches = 0;
+  for (int w = 0; w < 2; ++w) {
+    const size_t first = size_t(1 + 2 * nw * w);
+    for (int h : {h0 - 1, h0, h0 + 1, h0 + 30}) {
+      for (int g : {sig, sig ^ 8}) {
+        const WordStats ws = word_stats_pair(b.primary, first, b.secondary, first, h, g, nw, m,
+                                             codes);
+        const auto p = direct_word_products(b.primary, first, h, g, nw, m, codes);
+        const auto s = direct_word_products(b.secondary, first, h, g, nw, m, codes);
+        std::array<int64_t, 6> re{};
+        std::array<int64_t, 6> im{};
+        for (const auto* branch : {&p, &s}) {
+          for (const auto& x : *branch) {
+            for (int k = 0; k < 6; ++k) {
+              re[size_t(k)] += x[size_t(k)].re;
+              im[size_t(k)] += x[size_t(k)].im;
+            }
+          }
+        }
+        const uint32_t expect[6] = {direct_magnitude(re[0], im[0]), direct_magnitude(re[1], im[1]),
+                                    direct_magnitude(re[2], im[2]), direct_magnitude(re[3], im[3]),
+                                    direct_magnitude(re[4], im[4]), direct_magnitude(re[5], im[5])};
+        const uint32_t got[6] = {ws.t_early, ws.t_ontime, ws.t_late,
+                                 ws.u_early, ws.u_ontime, ws.u_late};
+        for (int k = 0; k < 6; ++k) mismatches += got[k] != expect[k] ? 1 : 0;
+        mismatches += (ws.s_ontime.re != re[1] || ws.s_ontime.im != im[1]) ? 1 : 0;
+        mismatches += (ws.su_ontime.re != re[4] || ws.su_ontime.im != im[4]) ? 1 : 0;
+      }
+    }
+  }
+  std::printf("  mismatches %d\n", mismatches);
+  check(mismatches == 0, "statistics and on-time sums equal the direct sums");
+
+  // Combined statistics of the word and the CUW
+  const WordStats word = word_stats_pair(b.primary, 1, b.secondary, 1, h0, sig, nw, m, codes);
+  const WordStats cuw = word_stats_pair(b.primary, 1 + 2 * nw, b.secondary, 1 + 2 * nw, h0, sig,
+                                        nw, m, codes);
+  const WordStats word_p = word_stats(b.primary, 1, h0, sig, nw, m, codes);
+  const WordStats word_s = word_stats(b.secondary, 1, h0, sig, nw, m, codes);
+  const WordStats cuw_p = word_stats(b.primary, 1 + 2 * nw, h0, sig, nw, m, codes);
+  const WordStats cuw_s = word_stats(b.secondary, 1 + 2 * nw, h0, sig, nw, m, codes);
+  std::printf("  word T_O %u (%u + %u), CUW U_O %u (%u + %u)\n", word.t_ontime, word_p.t_ontime,
+              word_s.t_ontime, cuw.u_ontime, cuw_p.u_ontime, cuw_s.u_ontime);
+  const double word_both = double(word_p.t_ontime) + word_s.t_ontime;
+  const double cuw_both = double(cuw_p.u_ontime) + cuw_s.u_ontime;
+  check(std::fabs(word.t_ontime - word_both) < 0.05 * word_both, "word branches add in phase");
+  check(std::fabs(cuw.u_ontime - cuw_both) < 0.05 * cuw_both, "CUW branches add in phase");
+  check(word.cpre() > 8 * word.cuw() && cuw.cuw() > 8 * cuw.cpre(), "codes still separate");
+
+  // A single branch through WordSums gives the single-carrier word
+  std::printf("pair_word: one branch through the pair's sums is the single-carrier word\n");
+  bool same = true;
+  for (int h : {h0 - 1, h0, h0 + 1, 3, 150}) {
+    for (size_t first : {size_t(1), size_t(1 + 2 * nw)}) {
+      WordSums one;
+      for (const SegmentProducts& p : word_products(b.primary, first, h, sig, nw, m, codes)) {
+        one.add(p);
+      }
+      const WordStats a = one.stats();
+      const WordStats c = word_stats(b.primary, first, h, sig, nw, m, codes);
+      same = same && a.t_early == c.t_early && a.t_ontime == c.t_ontime &&
+             a.t_late == c.t_late && a.u_early == c.u_early && a.u_ontime == c.u_ontime &&
+             a.u_late == c.u_late && a.s_ontime.re == c.s_ontime.re &&
+             a.s_ontime.im == c.s_ontime.im && a.su_ontime.re == c.su_ontime.re &&
+             a.su_ontime.im == c.su_ontime.im;
+    }
+  }
+  check(same, "single word unchanged");
+
+  // Floating point adds the two branches' exact sums
+  std::printf("pair_word: floating point\n");
+  const WordStatsFloat fw =
+      word_stats_pair_float(b.primary_raw, 1, b.secondary_raw, 1, h0, sig, nw, m, codes);
+  const Cdouble exact = direct_float_sum(b.primary_raw, 1 + h0, sig, nw, m, codes, false) +
+                        direct_float_sum(b.secondary_raw, 1 + h0, sig, nw, m, codes, false);
+  const Cdouble exact_late = direct_float_sum(b.primary_raw, 2 + h0, sig, nw, m, codes, false) +
+                             direct_float_sum(b.secondary_raw, 2 + h0, sig, nw, m, codes, false);
+  std::vector<Cdouble> raw_p(b.primary_raw.begin() + 2 * nw, b.primary_raw.end());
+  std::vector<Cdouble> raw_s(b.secondary_raw.begin() + 2 * nw, b.secondary_raw.end());
+  const Cdouble exact_cuw = direct_float_sum(raw_p, 1 + h0, sig, nw, m, codes, true) +
+                            direct_float_sum(raw_s, 1 + h0, sig, nw, m, codes, true);
+  const WordStatsFloat fc = word_stats_pair_float(b.primary_raw, 1 + 2 * nw, b.secondary_raw,
+                                                  1 + 2 * nw, h0, sig, nw, m, codes);
+  check(std::abs(fw.s_ontime - exact) < 1e-9 * std::abs(exact), "float on-time sum");
+  check(std::fabs(fw.t_ontime - std::abs(exact)) < 1e-9 * std::abs(exact) &&
+            std::fabs(fw.t_late - std::abs(exact_late)) < 1e-9 * std::abs(exact_late),
+        "float on-time and late statistics");
+  check(std::fabs(fc.u_ontime - std::abs(exact_cuw)) < 1e-9 * std::abs(exact_cuw),
+        "float CUW statistic");
+  const double ratio = double(word.t_ontime) / fw.t_ontime;
+  std::printf("  fixed over float %.3f\n", ratio);
+  check(ratio > 0.8 && ratio < 1.25, "fixed and float agree within the requantization loss");
+
+  // Full-scale coherent branches give the largest sums the words can reach
+  std::printf("pair_word: full-scale sums of a pair stay below 2^31\n");
+  for (int mc = 0; mc < 3; ++mc) {
+    const int mm = 128 << mc;
+    std::vector<Cint> full(size_t(2 * 4096 + 8));
+    for (int n = 0; n < 4096; ++n) {
+      const int c = codes.gold[n] * walsh(0, n & 15);
+      full[size_t(2 * n + 1)] = Cint{15 * c, 15 * c};
+      full[size_t(2 * n + 2)] = Cint{15 * c, 15 * c};
+    }
+    WordSums sums;
+    for (int branch = 0; branch < 2; ++branch) {
+      for (const SegmentProducts& p : word_products(full, 1, 0, 0, 4096, mm, codes)) sums.add(p);
+    }
+    const int64_t part =
+        std::max(int64_t(std::llabs(sums.sum[1].re)), int64_t(std::llabs(sums.sum[1].im)));
+    std::printf("  M %d: on-time sum part %lld of 2^31\n", mm, (long long)part);
+    check(part < (int64_t(1) << 31), "pair sum below 2^31");
+  }
+}
+
+void test_pair_order() {
+  const Codes codes = make_codes(0x0a5a);
+  const Branches b = make_branches(codes, 1024, 3, 21, 1, false, std::polar(2.0, 1.0),
+                                   std::polar(2.0, -1.0), 2.5, 3.0e-4, 13);
+
+  // Every order of the six segment ends of a two-branch word at L 4
+  std::printf("pair_order: all 720 orders of the segment ends, N_W 1024, M 256\n");
+  std::vector<SegmentProducts> ends = word_products(b.primary, 1, 20, 3, 1024, 256, codes);
+  for (const SegmentProducts& p : word_products(b.secondary, 1, 20, 3, 1024, 256, codes)) {
+    ends.push_back(p);
+  }
+  check(ends.size() == 6, "three segment ends a branch");
+  auto same_stats = [](const WordStats& a, const WordStats& c) {
+    return a.t_early == c.t_early && a.t_ontime == c.t_ontime && a.t_late == c.t_late &&
+           a.u_early == c.u_early && a.u_ontime == c.u_ontime && a.u_late == c.u_late &&
+           a.s_ontime.re == c.s_ontime.re && a.s_ontime.im == c.s_ontime.im &&
+           a.su_ontime.re == c.su_ontime.re && a.su_ontime.im == c.su_ontime.im;
+  };
+  const WordStats reference = word_stats_pair(b.primary, 1, b.secondary, 1, 20, 3, 1024, 256,
+                                              codes);
+  std::vector<int> order = {0, 1, 2, 3, 4, 5};
+  int orders = 0;
+  int differ = 0;
+  do {
+    WordSums sums;
+    for (int i : order) sums.add(ends[size_t(i)]);
+    differ += same_stats(sums.stats(), reference) ? 0 : 1;
+    ++orders;
+  } while (std::next_permutation(order.begin(), order.end()));
+  std::printf("  %d orders, %d differ\n", orders, differ);
+  check(orders == 720 && differ == 0, "one statistic for every order");
+
+  // Every interleaving of two branches of seven segment ends each at L 8
+  std::printf("pair_order: all 3,432 interleavings at N_W 1024, M 128\n");
+  const auto p = word_products(b.primary, 1, 20, 3, 1024, 128, codes);
+  const auto s = word_products(b.secondary, 1, 20, 3, 1024, 128, codes);
+  const WordStats ref128 = word_stats_pair(b.primary, 1, b.secondary, 1, 20, 3, 1024, 128, codes);
+  std::vector<int> pick = {0, 0, 0, 0, 0, 0, 0, 1, 1, 1, 1, 1, 1, 1};
+  orders = 0;
+  differ = 0;
+  do {
+    WordSums sums;
+    size_t ip = 0;
+    size_t is = 0;
+    for (int k : pick) sums.add(k ? s[is++] : p[ip++]);
+    differ += same_stats(sums.stats(), ref128) ? 0 : 1;
+    ++orders;
+  } while (std::next_permutation(pick.begin(), pick.end()));
+  std::printf("  %d interleavings, %d differ\n", orders, differ);
+  check(orders == 3432 && differ == 0, "one statistic for every interleaving");
+
+  // The bound of the algorithm specification, 4 (L-1) (15 M + M/16)^2, at every N_W and M
+  std::printf("pair_order: bound of a paired word's sums at every N_W and M\n");
+  int64_t most = 0;
+  for (int nwc = 0; nwc < 3; ++nwc) {
+    for (int mc = 0; mc < 3; ++mc) {
+      const int64_t mm = 128 << mc;
+      const int64_t segments = (1024 << nwc) / mm;
+      const int64_t reach = 15 * mm + mm / 16;
+      most = std::max(most, 4 * (segments - 1) * reach * reach);
+    }
+  }
+  std::printf("  largest bound %lld, clamp %lld\n", (long long)most,
+              (long long)((int64_t(1) << 31) - 1));
+  check(most == 1665298432 && most < (int64_t(1) << 31) - 1, "no paired sum reaches the clamp");
+
+  // Products that no word can give show the saturating add of the DPDI rule in each order
+  std::printf("pair_order: saturating adds on products past the bound\n");
+  const int64_t big = 1500000000;
+  std::vector<SegmentProducts> large(3);
+  for (int k = 0; k < kWordSums; ++k) {
+    large[0][size_t(k)] = Cint{big, -big};
+    large[1][size_t(k)] = Cint{big, -big};
+    large[2][size_t(k)] = Cint{-big, big + 7 * k};
+  }
+  std::vector<int> three = {0, 1, 2};
+  bool stepwise = true;
+  std::set<int64_t> results;
+  do {
+    WordSums sums;
+    int64_t re = 0;
+    int64_t im = 0;
+    for (int i : three) {
+      sums.add(large[size_t(i)]);
+      re = std::min(std::max(re + large[size_t(i)][2].re, -(int64_t(1) << 31)),
+                    (int64_t(1) << 31) - 1);
+      im = std::min(std::max(im + large[size_t(i)][2].im, -(int64_t(1) << 31)),
+                    (int64_t(1) << 31) - 1);
+    }
+    stepwise = stepwise && sums.sum[2].re == re && sums.sum[2].im == im &&
+               sums.stats().t_late == direct_magnitude(re, im);
+    results.insert(re);
+  } while (std::next_permutation(three.begin(), three.end()));
+  check(stepwise, "every add saturates as the DPDI rule");
+  check(results.size() > 1, "past the bound the order would matter");
+}
+
+// Context of the weight tests, displaceable or not
+Context weight_context(bool paired, bool can_displace) {
+  Context x;
+  x.live = true;
+  x.paired = paired;
+  x.words_done = 1;
+  x.pw = can_displace ? 1 : 2;
+  x.md = can_displace ? 1 : 0;
+  return x;
+}
+
+void test_weight_alloc() {
+  std::printf("weight_alloc: weights and free contexts\n");
+  std::array<Context, kNumCtx> ctx{};
+  check(live_weight(ctx) == 0, "no live context");
+  Allocation a = choose_by_weight(ctx, true);
+  check(a.ctx == 0 && a.displaced.empty(), "paired candidate takes context 0");
+  for (int i = 0; i < 10; ++i) ctx[size_t(i)] = weight_context(i % 2 == 0, false);
+  ctx[3].live = false;
+  check(live_weight(ctx) == 5 * 2 + 4, "two per paired and one per single context");
+  check(context_weight(ctx[0]) == 2 && context_weight(ctx[1]) == 1 && context_weight(ctx[3]) == 0,
+        "context weights");
+  a = choose_by_weight(ctx, false);
+  check(a.ctx == 3 && a.displaced.empty(), "lowest-numbered free context");
+
+  // Weight 63: a single candidate fits and a paired one does not
+  std::printf("weight_alloc: weight 63 and 64 with free contexts\n");
+  ctx = {};
+  for (int i = 0; i < 31; ++i) ctx[size_t(i)] = weight_context(true, false);
+  ctx[40] = weight_context(false, false);
+  check(live_weight(ctx) == 63, "weight 63");
+  a = choose_by_weight(ctx, false);
+  check(a.ctx == 31 && a.displaced.empty(), "single candidate fits at 63");
+  a = choose_by_weight(ctx, true);
+  check(a.ctx < 0 && a.displaced.empty(), "paired candidate dropped at 63");
+
+  // 32 paired contexts leave 32 rows free but no weight
+  ctx = {};
+  for (int i = 0; i < 32; ++i) ctx[size_t(2 * i)] = weight_context(true, false);
+  check(live_weight(ctx) == 64, "weight 64 on 32 rows");
+  check(choose_by_weight(ctx, false).ctx < 0 && choose_by_weight(ctx, true).ctx < 0,
+        "no candidate fits beside 32 paired contexts");
+
+  // Single contexts alone keep the single-carrier rule, checked on random tables
+  std::printf("weight_alloc: single contexts alone, 2,000 random tables\n");
+  std::mt19937 rng(77);
+  int differ = 0;
+  for (int trial = 0; trial < 2000; ++trial) {
+    std::array<Context, kNumCtx> t{};
+    const int live_share = int(rng() % 5);
+    for (int i = 0; i < kNumCtx; ++i) {
+      const unsigned draw = rng() % 8;
+      if (live_share == 0 || draw < 6 + (live_share > 2 ? 2 : 0)) {
+        t[size_t(i)] = weight_context(false, rng() % 9 == 0);
+      }
+    }
+    // Expected from the rule: a free context, else the first displaceable one
+    int expect = -1;
+    bool expect_displace = false;
+    for (int i = 0; i < kNumCtx && expect < 0; ++i) {
+      if (!t[size_t(i)].live) expect = i;
+    }
+    for (int i = 0; i < kNumCtx && expect < 0; ++i) {
+      if (t[size_t(i)].pw == 1 && t[size_t(i)].md >= 1) {
+        expect = i;
+        expect_displace = true;
+      }
+    }
+    const Allocation got = choose_by_weight(t, false);
+    const bool ok = got.ctx == expect &&
+                    (expect_displace ? got.displaced == std::vector<int>{expect}
+                                     : got.displaced.empty());
+    differ += ok ? 0 : 1;
+  }
+  std::printf("  %d differ\n", differ);
+  check(differ == 0, "single contexts follow the rule of free, then displaceable");
+}
+
+void test_weight_displace() {
+  // Weight 64: rows 0 to 23 paired, rows 24 to 39 single, the rest free
+  std::printf("weight_displace: weight 64, displaceable single and paired contexts\n");
+  std::array<Context, kNumCtx> ctx{};
+  for (int i = 0; i < 24; ++i) ctx[size_t(i)] = weight_context(true, false);
+  for (int i = 24; i < 40; ++i) ctx[size_t(i)] = weight_context(false, false);
+  ctx[5] = weight_context(true, true);
+  ctx[25] = weight_context(false, true);
+  ctx[30] = weight_context(false, true);
+  check(live_weight(ctx) == 64, "weight 64 on 40 rows");
+
+  Allocation a = choose_by_weight(ctx, false);
+  check(a.ctx == 5 && a.displaced == std::vector<int>{5},
+        "single candidate displaces paired context 5 and takes it");
+  a = choose_by_weight(ctx, true);
+  check(a.ctx == 5 && a.displaced == std::vector<int>{5},
+        "paired candidate displaces paired context 5 and takes it");
+
+  // Single displaceable contexts alone
+  ctx[5] = weight_context(true, false);
+  a = choose_by_weight(ctx, false);
+  check(a.ctx == 25 && a.displaced == std::vector<int>{25}, "single candidate displaces 25");
+  a = choose_by_weight(ctx, true);
+  check(a.ctx == 25 && a.displaced == (std::vector<int>{25, 30}),
+        "paired candidate displaces two single contexts");
+
+  // One displaceable single context: a paired candidate cannot fit and displaces nothing
+  ctx[30] = weight_context(false, false);
+  a = choose_by_weight(ctx, true);
+  check(a.ctx < 0 && a.displaced.empty(), "paired candidate dropped, nothing displaced");
+  a = choose_by_weight(ctx, false);
+  check(a.ctx == 25 && a.displaced == std::vector<int>{25}, "single candidate still fits");
+
+  // A free row below the displaced one is taken first
+  std::printf("weight_displace: the candidate takes the lowest free row\n");
+  ctx = {};
+  for (int i = 1; i < 33; ++i) ctx[size_t(i)] = weight_context(true, i == 20);
+  check(live_weight(ctx) == 64, "weight 64, row 0 free");
+  a = choose_by_weight(ctx, true);
+  check(a.ctx == 0 && a.displaced == std::vector<int>{20}, "displaces 20, takes row 0");
+
+  // No displaceable context at weight 64
+  for (int i = 1; i < 33; ++i) ctx[size_t(i)] = weight_context(i % 2 == 0, false);
+  for (int i = 33; i < 49; ++i) ctx[size_t(i)] = weight_context(false, false);
+  check(live_weight(ctx) == 64, "weight 64 of mixed contexts");
+  check(choose_by_weight(ctx, false).ctx < 0 && choose_by_weight(ctx, true).ctx < 0,
+        "both candidates dropped");
+
+  // Random tables: the weight never passes 64 and the displacements are the fewest in order
+  std::printf("weight_displace: 5,000 random tables of mixed contexts\n");
+  std::mt19937 rng(91);
+  int faults = 0;
+  for (int trial = 0; trial < 5000; ++trial) {
+    std::array<Context, kNumCtx> t{};
+    int weight = 0;
+    const int target = 50 + int(rng() % 15);
+    for (int i = 0; i < kNumCtx && weight < target; ++i) {
+      if (rng() % 4 == 0) continue;
+      const bool paired = rng() % 2 == 0 && weight + 2 <= 64;
+      t[size_t(i)] = weight_context(paired, rng() % 6 == 0);
+      weight += paired ? 2 : 1;
+    }
+    const bool paired = rng() % 2 == 0;
+    const int need = paired ? 2 : 1;
+    const Allocation got = choose_by_weight(t, paired);
+
+    // Expected: the shortest run of displaceable contexts in row order that makes room
+    std::vector<int> expect;
+    int left = weight;
+    bool fits = left + need <= 64;
+    for (int i = 0; i < kNumCtx && !fits; ++i) {
+      if (!(t[size_t(i)].pw == 1 && t[size_t(i)].md >= 1 && t[size_t(i)].live)) continue;
+      expect.push_back(i);
+      left -= t[size_t(i)].paired ? 2 : 1;
+      fits = left + need <= 64;
+    }
+    if (!fits) {
+      faults += (got.ctx < 0 && got.displaced.empty()) ? 0 : 1;
+      continue;
+    }
+    faults += got.displaced == expect ? 0 : 1;
+    int row = -1;
+    for (int i = 0; i < kNumCtx && row < 0; ++i) {
+      if (!t[size_t(i)].live || std::count(expect.begin(), expect.end(), i)) row = i;
+    }
+    faults += got.ctx == row ? 0 : 1;
+
+    // Apply it and weigh the result
+    for (int i : got.displaced) t[size_t(i)].live = false;
+    if (got.ctx >= 0) t[size_t(got.ctx)] = weight_context(paired, false);
+    faults += live_weight(t) <= kMaxWeight ? 0 : 1;
+  }
+  std::printf("  %d faults\n", faults);
+  check(faults == 0, "allocation by weight on random tables");
+
+  // The same case in the block model, carriers 0 and 1 paired and carrier 2 single
+  std::printf("weight_displace: block model, a pair and a single carrier at weight 64\n");
+  Model m;
+  GlobalConfig g;
+  g.enable = true;
+  m.set_global(g);
+  CarrierConfig single;
+  single.enable = true;
+  single.nmd = 7;
+  single.agc_gain_init = 0x198;
+  CarrierConfig pair = single;
+  pair.pair = true;
+  check(m.commit(0, pair) && m.commit(2, single), "pairing commit of 0 and commit of 2");
+
+  // Let the pair restart at the primary's beat and the secondary's next one
+  m.beat(0, Iq{});
+  m.beat(1, Iq{});
+  check(m.paired(0) && m.config(0).pair && !m.config(2).pair, "0 and 1 paired, 2 single");
+
+  for (int i = 0; i < 24; ++i) {
+    Context x = context_at(0, i % 16, uint32_t(40 * i), 2, 2, 1);
+    x.paired = true;
+    m.load_context(i, x);
+  }
+  for (int i = 24; i < 40; ++i) m.load_context(i, context_at(2, i % 16, uint32_t(40 * i), 2, 2, 1));
+  Context x = context_at(0, 5, 200, 1, 1, 1);
+  x.paired = true;
+  m.load_context(5, x);
+  m.load_context(25, context_at(2, 9, 1000, 1, 1, 1));
+  m.load_context(30, context_at(2, 14, 1200, 2, 1, 2));
+  check(live_weight(m.contexts()) == 64, "weight 64 with displaceable contexts 5, 25 and 30");
+
+  // A single candidate displaces paired context 5, the lowest-numbered displaceable one
+  JobRecord single_job;
+  single_job.carrier = 2;
+  single_job.peaks.released.push_back(candidate_at(2, 3, 70, 9000));
+  m.release(2, single_job);
+  check(m.endings.size() == 1 && m.endings[0].ctx == 5 && m.endings[0].carrier == 0 &&
+            m.endings[0].reason == Reason::kDisplaced,
+        "paired context 5 displaced");
+  check(m.contexts()[5].live && m.contexts()[5].carrier == 2 && !m.contexts()[5].paired,
+        "single candidate takes context 5");
+  check(live_weight(m.contexts()) == 63, "weight 63");
+
+  // Two paired candidates: the first displaces single 25, the second cannot fit beside 30
+  JobRecord pair_job;
+  pair_job.carrier = 0;
+  pair_job.peaks.released.push_back(candidate_at(0, 7, 90, 8000));
+  pair_job.peaks.released.push_back(candidate_at(0, 8, 120, 7000));
+  m.release(0, pair_job);
+  check(m.endings.size() == 2 && m.endings[1].ctx == 25 && m.endings[1].carrier == 2,
+        "single context 25 displaced for the first paired candidate");
+  check(m.contexts()[25].live && m.contexts()[25].carrier == 0 && m.contexts()[25].paired &&
+            m.contexts()[25].sig == 7,
+        "first paired candidate takes context 25");
+  check(m.contexts()[30].live && m.contexts()[30].carrier == 2, "context 30 kept");
+  check(m.counters(0).dropped_cands == 1, "second paired candidate dropped on the primary");
+
+  // A further single candidate displaces 30
+  JobRecord last_job;
+  last_job.carrier = 2;
+  last_job.peaks.released.push_back(candidate_at(2, 4, 150, 6000));
+  m.release(2, last_job);
+  check(m.endings.size() == 3 && m.endings[2].ctx == 30, "single context 30 displaced");
+  check(m.counters(0).rejects == 1 && m.counters(2).rejects == 2 &&
+            m.counters(1).rejects == 0 && m.counters(2).dropped_cands == 0,
+        "REJECTS of each context's carrier");
+  check(live_weight(m.contexts()) == 64 && m.reports.empty(), "weight 64, no report");
+}
+
+void test_pair_admission() {
+  std::printf("pair_admission: eight pairs at the envelope\n");
+  CarrierConfig env;
+  env.enable = true;
+  env.rate = 2;
+  env.nw_code = 2;
+  env.m_code = 1;
+  const std::vector<CarrierConfig> singles(16, env);
+  std::vector<CarrierConfig> pairs(16, env);
+  for (int c = 0; c < 16; c += 2) {
+    pairs[size_t(c)].pair = true;
+    pairs[size_t(c + 1)].enable = false;
+  }
+  uint64_t block_singles = 0;
+  uint64_t block_pairs = 0;
+  const uint64_t load_singles = admission_load(singles, &block_singles);
+  const uint64_t load_pairs = admission_load(pairs, &block_pairs);
+  std::printf("  load %llu (16 carriers %llu), block %llu\n", (unsigned long long)load_pairs,
+              (unsigned long long)load_singles, (unsigned long long)block_pairs);
+  // Sixteen passes of 4,121 cycles every word period, at s = 2 + 16 - 12 = 6
+  check(load_pairs == (uint64_t(16 * 4 * 4121) << 6), "eight pairs charge 16 carriers");
+  check(load_pairs == load_singles && block_pairs == 0, "same load as 16 carriers");
+  check(admission_check(pairs, 332), "eight pairs admitted");
+
+  // The secondary's own configuration is not charged
+  for (int c = 1; c < 16; c += 2) {
+    pairs[size_t(c)] = env;
+    pairs[size_t(c)].m_code = 0;
+    pairs[size_t(c)].nw_code = 0;
+  }
+  check(admission_load(pairs) == load_pairs, "secondary configurations ignored");
+
+  // Pairs at M 128: six (12 carriers) admitted, seven (14) refused, as single carriers
+  std::printf("pair_admission: pairs at M 128\n");
+  CarrierConfig m128 = env;
+  m128.m_code = 0;
+  std::vector<CarrierConfig> six(16);
+  for (int c = 0; c < 12; c += 2) {
+    six[size_t(c)] = m128;
+    six[size_t(c)].pair = true;
+  }
+  std::vector<CarrierConfig> seven = six;
+  seven[12] = m128;
+  seven[12].pair = true;
+  std::vector<CarrierConfig> thirteen = six;
+  thirteen[12] = m128;
+  check(admission_load(six) == (uint64_t(12 * 6 * 4121) << 6), "six pairs charge 12 carriers");
+  check(admission_check(six, 332) && admission_check(thirteen, 332), "12 and 13 admitted");
+  check(!admission_check(seven, 332), "seven pairs refused");
+
+  // Blocking: a slow pair blocks a fast carrier for one pass pair
+  std::printf("pair_admission: blocking of a pass pair\n");
+  CarrierConfig fast = env;
+  fast.nw_code = 0;                 // N_W 1024 at 5.12 Mcps, s = 8
+  CarrierConfig slow = env;
+  slow.rate = 0;                    // N_W 4096 at 1.28 Mcps
+  std::vector<CarrierConfig> two = {fast, CarrierConfig(), slow, CarrierConfig()};
+  uint64_t block = 0;
+  admission_load(two, &block);
+  check(block == (uint64_t(4121) << 8), "single slow carrier blocks one pass");
+  two[2].pair = true;
+  admission_load(two, &block);
+  check(block == (uint64_t(2 * 4121) << 8), "slow pair blocks one pass pair");
+
+  // With a slower carrier still, the middle pair's whole job is charged
+  CarrierConfig middle = env;
+  middle.rate = 1;                  // N_W 4096 at 2.56 Mcps
+  middle.pair = true;
+  std::vector<CarrierConfig> three = {fast, CarrierConfig(), middle, CarrierConfig(), slow};
+  admission_load(three, &block);
+  check(block == (uint64_t(4 * 2 * 4121 + 2 * 4121) << 8),
+        "a pair's job of four pass pairs and a pass pair");
+
+  std::printf("pair_admission: PAIR field\n");
+  CarrierConfig paired = env;
+  paired.pair = true;
+  check(config_legal(paired, 0) && config_legal(paired, 14), "PAIR on an even carrier legal");
+  check(!config_legal(paired, 1) && !config_legal(paired, 15), "PAIR on an odd carrier illegal");
+  check(config_legal(env, 3), "odd carrier without PAIR legal");
+  check((paired.cfg0() >> 16) == 1 && env.cfg0() == (paired.cfg0() & 0xffff), "PAIR in CFG0 [16]");
+  check(CarrierConfig::from_regs(paired.cfg0(), 0x00503030, 0x1000).pair &&
+            !CarrierConfig::from_regs(env.cfg0(), 0x00503030, 0x1000).pair,
+        "PAIR read from CFG0");
+  paired.enable = false;
+  std::vector<CarrierConfig> off = {paired, env};
+  check(admission_load(off) == 0, "a disabled pair charges nothing");
+}
+
+void test_pair_report() {
+  std::printf("pair_report: pair flag in word 0\n");
+  ReportFields f;
+  f.seq = 0x0102;
+  f.carrier = 6;
+  f.sig = 9;
+  f.ending = Ending::kPti;
+  f.cpre = 1234;
+  f.pos = 77;
+  const auto single = pack_report(f);
+  check(single[0] == (0x0102u | (6u << 16) | (9u << 20) | (1u << 24)), "single word 0 unchanged");
+  f.pair = true;
+  const auto paired = pack_report(f);
+  check(paired[0] == (single[0] | (1u << 26)), "pair flag in word 0 [26]");
+  for (int k = 1; k < 8; ++k) {
+    check(paired[size_t(k)] == single[size_t(k)], "other words unchanged");
+  }
+  check(unpack_report(paired).pair && !unpack_report(single).pair, "flag round trip");
+  check(unpack_report(paired).carrier == 6 && unpack_report(paired).ending == Ending::kPti,
+        "fields beside the flag");
+
+  Context x;
+  x.live = true;
+  x.carrier = 4;
+  x.sig = 2;
+  x.paired = true;
+  x.cpre_level = 500;
+  const ReportFields r = ending_report(x, Ending::kMdp, 10, 3);
+  check(r.pair && r.carrier == 4, "report of a paired context carries the flag and the primary");
+  x.paired = false;
+  check(!ending_report(x, Ending::kMdp, 10, 3).pair, "single context report without the flag");
+}
+
+// Pair mode of the block model
+
+// Carriers of one sample instant in beat order, so that a cause can fall before, between and
+// after the two beats of the pair of carriers 2 and 3
+constexpr int kInstantOrder[] = {0, 2, 1, 3, 4};
+constexpr int kOrderBeats = 5;
+constexpr int kPrimaryPos = 1;
+constexpr int kPrimary = 2;
+constexpr int kSecondary = 3;
+
+uint64_t mix_bits(uint64_t x) {
+  x ^= x >> 33;
+  x *= 0xff51afd7ed558ccdull;
+  x ^= x >> 33;
+  x *= 0xc4ceb9fe1a85ec53ull;
+  return x ^ (x >> 33);
+}
+
+// Sample of instant n whose levels carry n mod 256 at gain 0x2000 (t = x)
+Iq instant_sample(uint64_t n) {
+  return Iq{int16_t(int(n & 15) - 8), int16_t(int((n >> 4) & 15) - 8)};
+}
+
+// Instants mod 256 of the even and the odd sample of a 16-bit ring chip
+uint64_t even_instant(uint16_t chip) { return ((chip & 15) ^ 8) | ((((chip >> 4) & 15) ^ 8) << 4); }
+uint64_t odd_instant(uint16_t chip) { return even_instant(uint16_t(chip >> 8)); }
+
+CarrierConfig pair_config(bool enable, uint16_t offset, bool pair = true) {
+  CarrierConfig c;
+  c.enable = enable;
+  c.rate = 2;
+  c.nw_code = 0;
+  c.m_code = 1;
+  c.r = 4;
+  c.nmd = 1;
+  c.agc_freeze = true;
+  c.agc_gain_init = 0x2000;
+  c.window_offset = offset;
+  c.pair = pair;
+  return c;
+}
+
+// Beats of carriers 0 to 4 instant by instant, carriers 0, 1 and 4 never enabled
+struct PairBench {
+  Model model;
+  GlobalConfig glb;
+  uint64_t instant = 0;
+  int pos = 0;
+  std::function<Iq(int, uint64_t)> sample = [](int, uint64_t n) { return instant_sample(n); };
+
+  explicit PairBench(bool enable) {
+    glb.enable = enable;
+    model.set_global(glb);
+    model.keep_ring_writes = true;
+  }
+
+  void step() {
+    const int c = kInstantOrder[pos];
+    model.beat(c, sample(c, instant));
+    if (++pos == kOrderBeats) {
+      pos = 0;
+      ++instant;
+    }
+  }
+
+  // Run up to position p of instant n, before that beat
+  void to(uint64_t n, int p) {
+    while (instant < n || (instant == n && pos < p)) step();
+  }
+
+  void enable(bool on) {
+    glb.enable = on;
+    model.set_global(glb);
+  }
+
+  void gold(uint16_t code) {
+    glb.gold_code = code;
+    model.set_global(glb);
+  }
+
+  // Instant of the restart beat of a cause at position p of instant n that waits for a beat
+  static uint64_t restart_instant(uint64_t n, int p) { return p <= kPrimaryPos ? n : n + 1; }
+};
+
+// Expect the latest restart of both carriers after the beats of instant r, each run starting
+// with the samples of instant r + 1, and one new restart record a carrier since the marks
+void check_aligned(const PairBench& b, uint64_t r, size_t primary_mark, size_t secondary_mark,
+                   const std::string& what) {
+  const auto& rp = b.model.restarts[kPrimary];
+  const auto& rs = b.model.restarts[kSecondary];
+  bool ok = rp.size() == primary_mark + 1 && rs.size() == secondary_mark + 1 &&
+            rp.back().beat == r + 1 && rs.back().beat == r + 1;
+  for (int c : {kPrimary, kSecondary}) {
+    const RingWrite* first = nullptr;
+    for (const RingWrite& w : b.model.ring_writes[c]) {
+      if (w.chip == 0) first = &w;
+    }
+    ok = ok && first && even_instant(first->data[0]) == ((r + 1) & 255) &&
+         odd_instant(first->data[0]) == ((r + 2) & 255);
+  }
+  ok = ok && b.model.pair_order(kPrimary / 2) == 0 && !b.model.pair_order_error();
+  if (!ok) {
+    std::printf("  %s: restarts %zu/%zu at beats %llu/%llu, expected after instant %llu\n",
+                what.c_str(), rp.size() - primary_mark, rs.size() - secondary_mark,
+                (unsigned long long)(rp.empty() ? 0 : rp.back().beat),
+                (unsigned long long)(rs.empty() ? 0 : rs.back().beat), (unsigned long long)r);
+  }
+  check(ok, what.c_str());
+}
+
+void clear_rings(PairBench& b) {
+  b.model.ring_writes[kPrimary].clear();
+  b.model.ring_writes[kSecondary].clear();
+}
+
+// A running pair whose restart took the beats of instant r, from CTRL.ENABLE set at instant 4
+PairBench running_pair(uint16_t offset, uint64_t& r) {
+  PairBench b(false);
+  b.model.commit(kPrimary, pair_config(true, offset));
+  b.to(4, 0);
+  b.enable(true);
+  r = 4;
+  b.to(8, 0);
+  return b;
+}
+
+void test_pair_restart_align() {
+  std::printf("pair_restart_align: CTRL.ENABLE set at each position of an instant\n");
+  for (int p = 0; p < kOrderBeats; ++p) {
+    PairBench b(false);
+    check(b.model.commit(kPrimary, pair_config(true, 40)), "pairing commit with CTRL.ENABLE clear");
+    check(b.model.paired(kPrimary) && b.model.paired(kSecondary),
+          "both carriers in the pair at once with CTRL.ENABLE clear");
+    b.to(10, p);
+    const size_t mp = b.model.restarts[kPrimary].size();
+    const size_t ms = b.model.restarts[kSecondary].size();
+    b.enable(true);
+    b.to(14, 0);
+    check_aligned(b, PairBench::restart_instant(10, p), mp, ms,
+                  "CTRL.ENABLE at position " + std::to_string(p));
+  }
+
+  std::printf("pair_restart_align: GOLD_CODE written at each position of an instant\n");
+  for (int p = 0; p < kOrderBeats; ++p) {
+    uint64_t r = 0;
+    PairBench b = running_pair(40, r);
+    b.to(30, p);
+    clear_rings(b);
+    const size_t mp = b.model.restarts[kPrimary].size();
+    const size_t ms = b.model.restarts[kSecondary].size();
+    b.gold(0x0123);
+    b.to(34, 0);
+    check_aligned(b, PairBench::restart_instant(30, p), mp, ms,
+                  "GOLD_CODE at position " + std::to_string(p));
+  }
+
+  std::printf("pair_restart_align: commit of a disabled pair at each position\n");
+  for (int p = 0; p < kOrderBeats; ++p) {
+    PairBench b(false);
+    b.model.commit(kPrimary, pair_config(false, 40));
+    b.enable(true);
+    b.to(20, p);
+    const size_t mp = b.model.restarts[kPrimary].size();
+    const size_t ms = b.model.restarts[kSecondary].size();
+    check(b.model.commit(kPrimary, pair_config(true, 40)), "commit of the disabled pair");
+    check(b.model.pending(kPrimary), "pending until its restart beat");
+    b.to(24, 0);
+    check(!b.model.pending(kPrimary), "taken at the restart beat");
+    check_aligned(b, PairBench::restart_instant(20, p), mp, ms,
+                  "disabled pair's commit at position " + std::to_string(p));
+  }
+
+  std::printf("pair_restart_align: pairing commit of a disabled primary beside a running "
+              "single secondary\n");
+  for (int p = 0; p < kOrderBeats; ++p) {
+    PairBench b(true);
+    check(b.model.commit(kSecondary, pair_config(true, 40, false)), "single secondary commit");
+    b.to(20, p);
+    const size_t mp = b.model.restarts[kPrimary].size();
+    const size_t ms = b.model.restarts[kSecondary].size();
+    check(b.model.commit(kPrimary, pair_config(true, 40)), "pairing commit");
+    b.to(24, 0);
+    check_aligned(b, PairBench::restart_instant(20, p), mp, ms,
+                  "disabled primary pairing at position " + std::to_string(p));
+  }
+
+  // A commit of a running pair takes effect at the beat that completes the chip before the
+  // primary's slot start. The run began at instant r + 1, so chip 39 (slot 0 at WINDOW_OFFSET
+  // 40) completes at instant r + 80 and chip 1063 at instant r + 2128.
+  std::printf("pair_restart_align: commit of a running pair around its slot boundary\n");
+  for (uint64_t at : {40u, 83u, 84u}) {
+    for (int p = 0; p < kOrderBeats; ++p) {
+      uint64_t r = 0;
+      PairBench b = running_pair(40, r);
+      b.to(at, p);
+      clear_rings(b);
+      const size_t mp = b.model.restarts[kPrimary].size();
+      const size_t ms = b.model.restarts[kSecondary].size();
+      CarrierConfig next = pair_config(true, 40);
+      next.xi_cpre = 0x60;
+      check(b.model.commit(kPrimary, next), "commit of the running pair");
+      const uint64_t boundary = r + 80;
+      const uint64_t expect = (at < boundary || (at == boundary && p <= kPrimaryPos))
+                                  ? boundary
+                                  : r + 2 * 1064;
+      b.to(expect + 4, 0);
+      check_aligned(b, expect, mp, ms,
+                    "running pair's commit at instant " + std::to_string(at) + " position " +
+                        std::to_string(p));
+      check(b.model.config(kSecondary).xi_cpre == 0x60, "secondary follows the new XI_CPRE");
+    }
+  }
+
+  // An enabled single primary that pairs restarts at its own slot boundary. Its run began at
+  // the commit, which took effect at once, so chip 39 completes 80 instants after the first
+  // instant whose primary beat follows the commit.
+  std::printf("pair_restart_align: pairing commit of a running single primary\n");
+  for (int p = 0; p < kOrderBeats; ++p) {
+    PairBench b(true);
+    b.model.commit(kSecondary, pair_config(true, 200, false));
+    b.to(6, p);
+    b.model.commit(kPrimary, pair_config(true, 40, false));
+    const uint64_t first = PairBench::restart_instant(6, p);
+    b.to(20, 3);
+    clear_rings(b);
+    const size_t mp = b.model.restarts[kPrimary].size();
+    const size_t ms = b.model.restarts[kSecondary].size();
+    check(b.model.commit(kPrimary, pair_config(true, 40)), "pairing commit of a running primary");
+    b.to(first + 84, 0);
+    check_aligned(b, first + 79, mp, ms,
+                  "running primary pairing, first instant " + std::to_string(first));
+  }
+
+  // A cause that arrives while the secondary's restart waits gives a second restart
+  std::printf("pair_restart_align: GOLD_CODE written between the two beats of a restart\n");
+  {
+    uint64_t r = 0;
+    PairBench b = running_pair(40, r);
+    CarrierConfig next = pair_config(true, 40);
+    next.xi_cuw = 0x60;
+    b.model.commit(kPrimary, next);
+    const uint64_t boundary = r + 80;
+    b.to(boundary, kPrimaryPos + 1);
+    check(b.model.restarts[kPrimary].back().beat == boundary + 1, "primary restarted");
+    const size_t ms = b.model.restarts[kSecondary].size();
+    b.gold(0x0456);
+    b.to(boundary + 1, kPrimaryPos + 1);
+    const auto& rs = b.model.restarts[kSecondary];
+    check(rs.size() == ms + 1 && rs.back().beat == boundary + 1,
+          "secondary restarted after its beat of the same instant");
+    check(b.model.restarts[kPrimary].back().beat == boundary + 2,
+          "second restart at the next primary beat");
+    b.to(boundary + 2, 0);
+    check(rs.size() == ms + 2 && rs.back().beat == boundary + 2,
+          "secondary's second restart after its next beat");
+  }
+
+  // A waiting code restart keeps a pending commit pending at the slot boundary
+  std::printf("pair_restart_align: GOLD_CODE write just before the boundary of a pending "
+              "commit\n");
+  {
+    uint64_t r = 0;
+    PairBench b = running_pair(40, r);
+    CarrierConfig next = pair_config(true, 40);
+    next.xi_ver = 0x40;
+    b.model.commit(kPrimary, next);
+    const uint64_t boundary = r + 80;
+    b.to(boundary, 0);
+    b.gold(0x0456);
+    b.to(boundary + 2, 0);
+    check(b.model.restarts[kPrimary].back().beat == boundary + 1, "code restart at the boundary");
+    check(b.model.pending(kPrimary) && b.model.config(kPrimary).xi_ver == 0x30,
+          "commit still pending after the code restart");
+    b.to(boundary + 84, 0);
+    check(!b.model.pending(kPrimary) && b.model.config(kPrimary).xi_ver == 0x40 &&
+              b.model.restarts[kPrimary].back().beat == boundary + 81,
+          "commit taken at the restarted pair's first slot boundary");
+  }
+
+  // With CTRL.ENABLE clear, a waiting restart of the secondary takes effect at once
+  std::printf("pair_restart_align: CTRL.ENABLE cleared between the two beats of a restart\n");
+  {
+    uint64_t r = 0;
+    PairBench b = running_pair(40, r);
+    b.to(20, 0);
+    b.gold(0x0777);
+    b.to(20, kPrimaryPos + 1);
+    const size_t ms = b.model.restarts[kSecondary].size();
+    b.enable(false);
+    check(b.model.restarts[kSecondary].size() == ms + 1 &&
+              !b.model.restarts[kSecondary].back().running,
+          "secondary stopped at once");
+  }
+}
+
+void test_pair_commit_refusal() {
+  // Carrier 2 single at WINDOW_OFFSET 300, carrier 3 single at 100 or 600, so that the
+  // secondary's slot boundary Bs comes before or after the primary's Bp
+  for (uint16_t secondary_offset : {100, 600}) {
+    std::printf("pair_commit_refusal: secondary's commit pending, Bs %s Bp\n",
+                secondary_offset < 300 ? "before" : "after");
+    for (bool disable : {true, false}) {
+      PairBench b(true);
+      b.model.commit(kPrimary, pair_config(true, 300, false));
+      b.model.commit(kSecondary, pair_config(true, secondary_offset, false));
+      b.to(60, 0);
+      CarrierConfig own = pair_config(!disable, secondary_offset, false);
+      own.xi_cpre = 0x70;
+      check(b.model.commit(kSecondary, own), "secondary's own commit admitted");
+      check(b.model.pending(kSecondary), "secondary's commit pending");
+      check(!b.model.commit(kPrimary, pair_config(true, 300)),
+            "pairing commit refused while the secondary's commit is pending");
+      check(!b.model.pending(kPrimary) && !b.model.config(kPrimary).pair, "nothing pending");
+
+      // Past Bs the pairing commit is admitted, whatever the secondary's commit did
+      const uint64_t bs = 2 * uint64_t(secondary_offset) + 2;
+      b.to(bs, 0);
+      check(!b.model.pending(kSecondary), "secondary's commit taken at Bs");
+      check(b.model.config(kSecondary).enable == !disable, "secondary's commit in force");
+      check(b.model.commit(kPrimary, pair_config(true, 300)), "pairing commit admitted after Bs");
+      b.to(2 * 300 + 2 + 2048 * (bs > 600 ? 1 : 0), 0);
+      check(b.model.paired(kPrimary) && b.model.paired(kSecondary), "pair formed");
+      check(b.model.config(kSecondary).enable && b.model.config(kSecondary).pair,
+            "secondary runs with the primary's configuration");
+    }
+  }
+
+  std::printf("pair_commit_refusal: secondary's commits while a pairing commit is pending\n");
+  {
+    PairBench b(true);
+    b.model.commit(kPrimary, pair_config(true, 300, false));
+    b.model.commit(kSecondary, pair_config(true, 100, false));
+    b.to(30, 0);
+    check(b.model.commit(kPrimary, pair_config(true, 300)), "pairing commit admitted");
+    check(!b.model.commit(kSecondary, pair_config(false, 100, false)),
+          "secondary's disabling commit refused");
+    check(!b.model.commit(kSecondary, pair_config(true, 100, false)),
+          "secondary's commit refused");
+
+    // Between the primary's restart beat (chip 299 at instant 599) and the secondary's next beat
+    const uint64_t bp = 2 * 300 - 1;
+    b.to(bp, kPrimaryPos + 1);
+    check(b.model.paired(kPrimary) && !b.model.paired(kSecondary), "primary restarted alone");
+    check(!b.model.commit(kSecondary, pair_config(true, 100, false)),
+          "secondary's commit refused between the two restarts");
+    b.to(bp + 1, 0);
+    check(b.model.paired(kSecondary), "secondary in the pair");
+    check(!b.model.commit(kSecondary, pair_config(true, 100, false)),
+          "secondary's commit refused while paired");
+
+    // Unpairing: refused until the secondary has restarted out of the pair
+    check(b.model.commit(kPrimary, pair_config(true, 300, false)), "unpairing commit admitted");
+    check(!b.model.commit(kSecondary, pair_config(true, 100, false)),
+          "secondary's commit refused while unpairing is pending");
+    const uint64_t next = bp + 1 + 2 * 300 - 1;
+    b.to(next, kPrimaryPos + 1);
+    check(!b.model.paired(kPrimary) && b.model.paired(kSecondary),
+          "primary out of the pair, secondary not yet");
+    check(!b.model.commit(kSecondary, pair_config(true, 100, false)),
+          "secondary's commit refused between the two restarts of the unpairing");
+    b.to(next + 1, 0);
+    check(!b.model.paired(kSecondary), "secondary out of the pair");
+    check(b.model.config(kSecondary).cfg0() == 0x00001400, "secondary at the reset configuration");
+    check(b.model.commit(kSecondary, pair_config(true, 100, false)),
+          "secondary's own commit admitted after the pair ends");
+  }
+
+  std::printf("pair_commit_refusal: PAIR on an odd carrier\n");
+  {
+    PairBench b(true);
+    check(!b.model.commit(kSecondary, pair_config(true, 100)), "PAIR on carrier 3 refused");
+    check(!b.model.commit(1, pair_config(false, 100)), "PAIR on carrier 1 refused, disabled too");
+    check(!b.model.pending(kSecondary) && !b.model.config(kSecondary).enable,
+          "configuration unchanged");
+  }
+
+  std::printf("pair_commit_refusal: a commit of the primary that does not pair\n");
+  {
+    PairBench b(true);
+    b.model.commit(kSecondary, pair_config(true, 100, false));
+    b.to(10, 0);
+    check(b.model.commit(kSecondary, pair_config(false, 100, false)), "secondary pending");
+    check(b.model.commit(kPrimary, pair_config(true, 300, false)),
+          "single commit of the primary admitted beside it");
+  }
+}
+
+void test_pair_sample_order() {
+  // The sequence of the interface specification after a restart beat P0
+  std::printf("pair_sample_order: alternation and equal-count checks after a restart beat\n");
+  PairBench b(false);
+  b.model.commit(kPrimary, pair_config(true, 40));
+  b.enable(true);
+  auto p = [&](uint64_t n) { b.model.beat(kPrimary, instant_sample(n)); };
+  auto s = [&](uint64_t n) { b.model.beat(kSecondary, instant_sample(n)); };
+  auto count = [&]() { return b.model.pair_order(kPrimary / 2); };
+  p(0);
+  check(b.model.restarts[kPrimary].back().running, "restart beat P0");
+  const std::vector<std::pair<char, uint32_t>> table = {
+      {'S', 0}, {'P', 0}, {'S', 0}, {'P', 0}, {'P', 1}, {'S', 2}, {'S', 3}, {'P', 3}, {'S', 3}};
+  uint64_t np = 0;
+  uint64_t ns = 0;
+  bool steps = true;
+  for (const auto& step : table) {
+    if (step.first == 'P') {
+      p(++np);
+    } else {
+      s(ns++);
+    }
+    steps = steps && count() == step.second;
+  }
+  check(steps, "PAIR_ORDER counts P3, S2 and S3");
+  check(count() == 3 && b.model.pair_order_error(), "PAIR_ORDER 3 and ERROR.PAIR_ORDER");
+  b.model.clear_pair_order_error();
+  check(!b.model.pair_order_error() && count() == 3, "W1C clears the bit, not the counter");
+  b.model.clear_pair_order(kPrimary / 2);
+  check(count() == 0, "a write clears the counter");
+
+  // A lost secondary beat: P3 and then every secondary beat count, each written all the same
+  std::printf("pair_sample_order: a lost secondary beat until the pair is committed again\n");
+  const uint64_t before = b.model.chips(kSecondary);
+  p(5);
+  s(5);
+  p(6);
+  p(7);
+  for (uint64_t n = 7; n < 7 + 40; ++n) {
+    s(n);
+    p(n + 1);
+  }
+  check(count() == 41, "P7 and then forty secondary beats counted");
+  // S0 is the last beat of the secondary's old run, so its new run holds S1 to S4, S5 and forty
+  check(before == 2 && b.model.chips(kSecondary) == (4 + 1 + 40) / 2,
+        "failed beats still written");
+
+  // Commit again with the same configuration to realign at the next slot boundary
+  check(b.model.commit(kPrimary, pair_config(true, 40)), "realigning commit");
+  uint64_t n = 48;
+  while (b.model.pending(kPrimary)) {
+    s(n - 1);
+    p(n++);
+  }
+  const uint32_t at_restart = count();
+  s(n - 1);
+  for (int k = 0; k < 100; ++k) {
+    p(n);
+    s(n++);
+  }
+  check(count() == at_restart && at_restart > 41, "no count after the realigning restart");
+
+  // A repeated secondary beat fails both checks and counts once, then the count check goes on
+  std::printf("pair_sample_order: a repeated secondary beat\n");
+  b.model.clear_pair_order(kPrimary / 2);
+  s(n - 1);
+  check(count() == 1, "repeated beat counted once");
+  p(n);
+  s(n++);
+  p(n);
+  s(n++);
+  check(count() == 3, "each later secondary beat counted");
+
+  // Singles and a disabled pair count nothing
+  std::printf("pair_sample_order: single carriers and a disabled pair\n");
+  PairBench singles(true);
+  singles.model.commit(kPrimary, pair_config(true, 40, false));
+  singles.model.commit(kSecondary, pair_config(true, 40, false));
+  for (uint64_t k = 0; k < 20; ++k) {
+    singles.model.beat(kPrimary, instant_sample(k));
+    singles.model.beat(kPrimary, instant_sample(k));
+    singles.model.beat(kSecondary, instant_sample(k));
+  }
+  check(singles.model.pair_order(kPrimary / 2) == 0 && !singles.model.pair_order_error(),
+        "single carriers are not checked");
+  PairBench off(true);
+  off.model.commit(kPrimary, pair_config(false, 40));
+  for (uint64_t k = 0; k < 20; ++k) {
+    off.model.beat(kPrimary, instant_sample(k));
+    off.model.beat(kPrimary, instant_sample(k));
+    off.model.beat(kSecondary, instant_sample(k));
+  }
+  check(off.model.pair_order(kPrimary / 2) == 0, "a disabled pair is not checked");
+  check(off.model.counters(kPrimary).discards == 40 &&
+            off.model.counters(kSecondary).discards == 20,
+        "DISCARDS on each carrier of a disabled pair");
+}
+
+// Pair configuration of the live-context cases, N_W 1024, M 128 at 1.28 Mcps
+CarrierConfig live_config(bool pair) {
+  CarrierConfig c;
+  c.enable = true;
+  c.rate = 0;
+  c.nw_code = 0;
+  c.m_code = 0;
+  c.r = 8;
+  c.nmd = 1;
+  c.xi_cpre = 0x80;
+  c.xi_cuw = 0x80;
+  c.agc_gain_init = 0x198;
+  c.window_offset = 40;
+  c.pair = pair;
+  return c;
+}
+
+// Two branches of channel samples beat by beat in the order of PairBench
+struct DualFeed {
+  PairBench bench;
+  DualChannel channel;
+  std::vector<Iq> branch[2];
+  uint64_t origin = 0;
+
+  explicit DualFeed(uint64_t seed) : bench(true), channel(channel_config(seed)) {
+    bench.model.keep_ring_writes = false;
+    bench.sample = [this](int c, uint64_t n) { return value(c, n); };
+  }
+
+  static ChannelConfig channel_config(uint64_t seed) {
+    ChannelConfig cc;
+    cc.nw = 1024;
+    cc.seed = seed;
+    cc.chip_rate = 1.28e6;
+    return cc;
+  }
+
+  Iq value(int c, uint64_t n) {
+    if (c != kPrimary && c != kSecondary) return Iq{};
+    // Draw each sample only when it is fed, so that a terminal added later is in it
+    while (origin + branch[0].size() <= n) {
+      std::vector<Iq> a;
+      std::vector<Iq> b;
+      channel.next(1, a, b);
+      branch[0].insert(branch[0].end(), a.begin(), a.end());
+      branch[1].insert(branch[1].end(), b.begin(), b.end());
+    }
+    return branch[c - kPrimary][size_t(n - origin)];
+  }
+
+  // Terminal whose first chip is at instant 2 (first + 40 + slot 1024) + h of a run
+  Terminal terminal(int sig, uint64_t first, int slot, int h, double ec) const {
+    Terminal t;
+    t.sig = sig;
+    t.start_half = double(2 * (40 + uint64_t(slot) * 1024) + first) + h;
+    t.ec_n0_db = ec;
+    t.words = 8;
+    t.cuw = true;
+    return t;
+  }
+};
+
+int live_count(const Model& m, int carrier, bool paired) {
+  int n = 0;
+  for (const Context& x : m.contexts()) n += (x.live && x.carrier == carrier && x.paired == paired);
+  return n;
+}
+
+void test_pair_live_restart() {
+  std::printf("pair_live_restart: pairing two singles with live contexts\n");
+  DualFeed f(61);
+  Model& m = f.bench.model;
+  m.commit(kPrimary, live_config(false));
+  m.commit(kSecondary, live_config(false));
+
+  // Terminal A on the primary alone and B on the secondary alone, from slot 1 of both
+  BranchGains only_primary;
+  only_primary.gain = {Cdouble(1.0, 0.0), Cdouble(0.0, 0.0)};
+  BranchGains only_secondary;
+  only_secondary.gain = {Cdouble(0.0, 0.0), Cdouble(1.0, 0.0)};
+  f.channel.add(f.terminal(5, 0, 1, 30, -8.0), only_primary);
+  f.channel.add(f.terminal(9, 0, 1, 61, -8.0), only_secondary);
+  f.bench.to(2 * (40 + 4 * 1024), 0);
+  check(live_count(m, kPrimary, false) == 1 && live_count(m, kSecondary, false) == 1,
+        "one live context on each single carrier");
+
+  // The pairing commit takes effect at the primary's slot boundary of slot 5 (chip 5160)
+  check(m.commit(kPrimary, live_config(true)), "pairing commit");
+  const size_t ends = m.endings.size();
+  const uint64_t restart = 2 * (40 + 5 * 1024) - 1;
+  f.bench.to(restart + 1, 0);
+  check(m.endings.size() == ends + 2, "both live contexts ended");
+  if (m.endings.size() == ends + 2) {
+    const EndingRecord& a = m.endings[ends];
+    const EndingRecord& b = m.endings[ends + 1];
+    check(a.carrier == kPrimary && a.reason == Reason::kReconfigured && a.sig == 5,
+          "primary's context ends reconfigured");
+    check(b.carrier == kSecondary && b.reason == Reason::kReconfigured && b.sig == 9,
+          "secondary's context ends reconfigured");
+    check(b.beat == a.beat + 2, "secondary's ends after its beat of the restart instant");
+  }
+  check(m.counters(kPrimary).rejects == 1 && m.counters(kSecondary).rejects == 1,
+        "each counted in its own REJECTS");
+  check(m.reports.empty(), "no report");
+
+  // Terminal C on both branches from slot 1 of the pair, which starts at instant restart + 1
+  std::printf("pair_live_restart: a paired context and its report\n");
+  f.channel.clear_terminals();
+  BranchGains both;
+  both.gain = {std::polar(1.0, 0.4), std::polar(1.0, 2.3)};
+  const uint64_t first = restart + 1;
+  f.channel.add(f.terminal(3, first, 1, 50, -11.0), both);
+  const size_t jobs_before = m.jobs.size();
+  f.bench.to(first + 2 * (40 + 11 * 1024), 0);
+  bool primary_jobs = m.jobs.size() > jobs_before;
+  for (size_t j = jobs_before; j < m.jobs.size(); ++j) {
+    primary_jobs = primary_jobs && m.jobs[j].carrier == kPrimary;
+  }
+  check(primary_jobs, "the pair's jobs are the primary's");
+  check(m.reports.size() == 1, "one report");
+  if (!m.reports.empty()) {
+    const ReportFields& r = m.reports[0].fields;
+    std::printf("  report: carrier %d sig %d slot %u ending %d pair %d\n", r.carrier, r.sig, r.slot,
+                int(r.ending), int(r.pair));
+    check(r.carrier == kPrimary && r.pair && r.sig == 3 && r.ending == Ending::kPti,
+          "PTI of signature 3 with the pair flag and the primary's carrier");
+    check(((m.reports[0].words[0] >> 26) & 1) == 1 && ((m.reports[0].words[0] >> 16) & 15) == 2,
+          "word 0 bit 26 and carrier field 2");
+  }
+  check(m.counters(kPrimary).detects == 1 && m.counters(kSecondary).detects == 0,
+        "DETECTS on the primary");
+  check(m.counters(kSecondary).rejects == 1 && m.counters(kSecondary).dropped_hyps == 0 &&
+            m.counters(kSecondary).dropped_cands == 0,
+        "the secondary's beam counts unchanged");
+  check(m.noise(kSecondary) == 0 && !m.noise_valid(kSecondary) && m.noise_valid(kPrimary),
+        "the pair's noise estimate is the primary's");
+
+  // Unpair while terminal D holds a paired context
+  std::printf("pair_live_restart: unpairing with a live paired context\n");
+  f.channel.clear_terminals();
+  f.channel.add(f.terminal(12, first, 12, 77, -11.0), both);
+  f.bench.to(first + 2 * (40 + 15 * 1024), 0);
+  check(live_count(m, kPrimary, true) == 1, "one live paired context");
+  const uint32_t rejects = m.counters(kPrimary).rejects;
+  const size_t before = m.endings.size();
+  check(m.commit(kPrimary, live_config(false)), "unpairing commit");
+  const uint64_t unpair = first + 2 * (40 + 16 * 1024) - 1;
+  f.bench.to(unpair, kPrimaryPos + 1);
+  check(m.endings.size() == before + 1 && m.endings.back().carrier == kPrimary &&
+            m.endings.back().reason == Reason::kReconfigured && m.endings.back().context.paired,
+        "paired context ends reconfigured at the primary's restart");
+  check(m.counters(kPrimary).rejects == rejects + 1 && m.counters(kSecondary).rejects == 1,
+        "counted on the primary");
+  f.bench.to(unpair + 1, 0);
+  check(!m.paired(kPrimary) && !m.paired(kSecondary), "pair ended");
+  check(!m.config(kSecondary).enable && m.config(kSecondary).cfg0() == 0x00001400,
+        "secondary disabled at the reset configuration");
+  const uint32_t discards = m.counters(kSecondary).discards;
+  const uint64_t chips = m.chips(kPrimary);
+  f.bench.to(unpair + 201, 0);
+  check(m.counters(kSecondary).discards == discards + 200, "secondary's beats discarded");
+  check(m.chips(kPrimary) == chips + 100, "primary runs on alone");
+  check(m.commit(kSecondary, live_config(false)), "secondary's own commit");
+  f.bench.to(unpair + 401, 0);
+  check(m.config(kSecondary).enable && m.chips(kSecondary) > 0, "secondary runs single again");
+}
+
+void test_pair_frame_tick() {
+  // A tick before, between and after the two beats of the instant that completes the primary's
+  // chip 500 of a run that began at instant r + 1
+  const char* const where[3] = {"before the primary's beat", "between the two beats",
+                                "after the secondary's beat"};
+  const int positions[3] = {kPrimaryPos, kPrimaryPos + 1, kPrimaryPos + 3};
+  for (int w = 0; w < 3; ++w) {
+    std::printf("pair_frame_tick: tick %s\n", where[w]);
+    PairBench b(false);
+    b.sample = [](int c, uint64_t n) {
+      const uint64_t x = mix_bits(n * 2 + uint64_t(c == kSecondary));
+      return Iq{int16_t(int(x & 15) - 8), int16_t(int((x >> 4) & 15) - 8)};
+    };
+    b.model.commit(kPrimary, pair_config(true, 40));
+    b.enable(true);
+    const uint64_t r = 0;
+    b.to(r + 1000, positions[w]);
+    b.model.frame_tick();
+
+    // The primary fills chip 499 before its beat and chip 500 after it
+    const uint64_t anchor = w == 0 ? 499 : 500;
+    check(b.model.counters(kPrimary).dropped_hyps == 192 &&
+              b.model.counters(kSecondary).dropped_hyps == 0,
+          "slot 0's job dropped on the primary");
+    b.to(r + 1 + 2 * (anchor + 40 + 1024 + 96) + 4000, 0);
+    const JobRecord* job = nullptr;
+    for (const JobRecord& j : b.model.jobs) {
+      if (j.slot == 0 && j.start_chip >= 400) job = &j;
+    }
+    check(job && job->carrier == kPrimary && job->start_chip == anchor + 40,
+          "slot 0 from the primary's chip count");
+    if (!job) continue;
+
+    // Both branches read the same chips, those of the primary's timing
+    std::vector<Cint> v[2];
+    for (int c = 0; c < 2; ++c) {
+      for (uint64_t n = r + 1; n < r + 1 + 2 * (anchor + 40 + 1024 + 200); ++n) {
+        const Iq x = b.sample(kPrimary + c, n);
+        v[c].push_back(Cint{level_value(requantize(x.i, 0x2000)),
+                            level_value(requantize(x.q, 0x2000))});
+      }
+    }
+    const size_t first = size_t(2 * (anchor + 40));
+    const StatGrid expect = search_stats_pair(v[0], first, v[1], first, 1024, 256, make_codes(1));
+    check(job->t == expect, "statistics of both branches at the same chips");
+    for (const JobRecord& j : b.model.jobs) check(j.carrier == kPrimary, "no job of the secondary");
+  }
+}
+
+void test_dual_channel() {
+  std::printf("dual_channel: primary branch against one carrier of the same seed\n");
+  ChannelConfig cc;
+  cc.nw = 1024;
+  cc.seed = 77;
+  Terminal t;
+  t.sig = 6;
+  t.start_half = 101.25;
+  t.ec_n0_db = -3.0;
+  t.freq_hz = 700.0;
+  t.phase = 0.5;
+  t.words = 2;
+  t.cuw = false;
+  BranchGains g;
+  g.gain = {std::polar(std::sqrt(1.5), 0.8), std::polar(std::sqrt(0.5), -2.0)};
+  DualChannel dual(cc);
+  dual.add(t, g);
+  std::vector<Cdouble> x[2];
+  dual.next_float(6000, x[0], x[1]);
+  Channel one(cc);
+  Terminal t0 = t;
+  t0.ec_n0_db = t.ec_n0_db + 10.0 * std::log10(1.5);
+  t0.phase = t.phase + 0.8;
+  one.add(t0);
+  const std::vector<Cdouble> y = one.next_float(6000);
+  double worst = 0;
+  for (size_t i = 0; i < y.size(); ++i) worst = std::max(worst, std::abs(y[i] - x[0][i]));
+  check(worst < 1e-9, "primary branch equals the single stream at its level and phase");
+
+  std::printf("dual_channel: branch signals differ by the gain ratio, one timing and frequency\n");
+  cc.noise = false;
+  DualChannel clean(cc);
+  clean.add(t, g);
+  clean.next_float(6000, x[0], x[1]);
+  const Cdouble ratio = g.gain[1] / g.gain[0];
+  double err = 0;
+  double peak = 0;
+  for (size_t i = 0; i < x[0].size(); ++i) {
+    err = std::max(err, std::abs(x[1][i] - ratio * x[0][i]));
+    peak = std::max(peak, std::abs(x[0][i]));
+  }
+  check(peak > 10 && err < 1e-9 * peak, "secondary = ratio times primary, sample by sample");
+
+  std::printf("dual_channel: noise of the two branches independent\n");
+  cc.noise = true;
+  DualChannel noise(cc);
+  noise.next_float(200000, x[0], x[1]);
+  Cdouble cross;
+  double power[2] = {0, 0};
+  for (size_t i = 0; i < x[0].size(); ++i) {
+    cross += x[0][i] * std::conj(x[1][i]);
+    for (int b = 0; b < 2; ++b) power[b] += std::norm(x[b][i]);
+  }
+  const double rho = std::abs(cross) / std::sqrt(power[0] * power[1]);
+  std::printf("  correlation %.4f, power %.0f and %.0f per sample\n", rho, power[0] / 2e5,
+              power[1] / 2e5);
+  check(rho < 0.01, "correlation below 0.01");
+  check(std::fabs(power[0] / 2e5 - 2 * 64.0 * 64.0) < 0.02 * 2 * 64.0 * 64.0 &&
+            std::fabs(power[1] / 2e5 - 2 * 64.0 * 64.0) < 0.02 * 2 * 64.0 * 64.0,
+        "each branch at 64 LSB rms a component");
+
+  std::printf("dual_channel: gains of a fixed and a Rayleigh split\n");
+  std::mt19937_64 rng(5);
+  for (double share : {0.5, 0.75}) {
+    PowerSplit fixed;
+    fixed.primary_share = share;
+    PowerSplit rayleigh = fixed;
+    rayleigh.rayleigh = true;
+    Cdouble phase_mean;
+    double mean[2] = {0, 0};
+    bool exact = true;
+    const int draws = 20000;
+    for (int k = 0; k < draws; ++k) {
+      const BranchGains a = DualChannel::draw(fixed, rng);
+      exact = exact && std::fabs(std::norm(a.gain[0]) - 2 * share) < 1e-12 &&
+              std::fabs(std::norm(a.gain[1]) - 2 * (1 - share)) < 1e-12;
+      phase_mean += a.gain[0] * std::conj(a.gain[1]) / std::abs(a.gain[0] * a.gain[1]);
+      const BranchGains b = DualChannel::draw(rayleigh, rng);
+      for (int i = 0; i < 2; ++i) mean[i] += std::norm(b.gain[i]) / draws;
+    }
+    std::printf("  share %.2f: Rayleigh mean powers %.3f and %.3f, phase mean %.3f\n", share,
+                mean[0], mean[1], std::abs(phase_mean) / draws);
+    check(exact, "fixed split gives each branch 2 share of the level");
+    check(std::abs(phase_mean) / draws < 0.03, "independent uniform phases");
+    check(std::fabs(mean[0] - 2 * share) < 0.05 && std::fabs(mean[1] - 2 * (1 - share)) < 0.05,
+          "Rayleigh mean powers 2 share");
+  }
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -2223,6 +3925,19 @@ int main(int argc, char** argv) {
       {"search_race", test_search_race},
       {"nearfar_ending", test_nearfar_ending},
       {"running_rule", test_running_rule},
+      {"pair_search", test_pair_search},
+      {"pair_word", test_pair_word},
+      {"pair_order", test_pair_order},
+      {"weight_alloc", test_weight_alloc},
+      {"weight_displace", test_weight_displace},
+      {"pair_admission", test_pair_admission},
+      {"pair_report", test_pair_report},
+      {"pair_restart_align", test_pair_restart_align},
+      {"pair_commit_refusal", test_pair_commit_refusal},
+      {"pair_sample_order", test_pair_sample_order},
+      {"pair_live_restart", test_pair_live_restart},
+      {"pair_frame_tick", test_pair_frame_tick},
+      {"dual_channel", test_dual_channel},
   };
   std::vector<std::string> names;
   for (int i = 1; i < argc; ++i) names.push_back(argv[i]);
