@@ -502,3 +502,88 @@ reject, and the timeout expires about one word period after word R. A context
 that ends running is no longer live, so it takes no part in the convergence
 or near-far check of that word end. In every case worked each context ended
 once within R+1 word periods, and no preamble was reported twice.
+
+Review of the dual-polarization change
+--------------------------------------
+
+The plan for paired carriers was read against the requirements and the
+specification before the specification of pairs was written. The reviewer
+recomputed the SRAM, the search cycles of eight pairs, the ring margin with
+pass pairs and the DPDI sum widths, and found them sound. The fixes are in
+doc/interface.rst ("Paired carriers") and doc/algorithm.rst ("Paired
+carriers"). The block does not build pairs yet, so each case is covered so far
+only by the reference model's cases, and the tests of the RTL named in the
+last column are still to be written.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 27 25
+
+   * - Case
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - 1
+     - A caught-up paired context has two ready blocks every 16 chips, one a
+       branch, so it fell into the oldest-first class. With 24 caught-up
+       pairs and 8 new paired contexts 0.8 word late (N_W 4096, 5.12 Mcps)
+       the new ones held all 8 lanes for about 24,600 cycles, and every
+       caught-up pair reported about 58 us late. At N_W 1024 the stall
+       exceeded the lead of the running-reject argument.
+     - High
+     - Readiness is counted a branch, and the lane that finishes one
+       branch's block takes the other branch's block of the same period
+       next. The wait bound of a caught-up block and the running-reject
+       lead are restated for pairs.
+     - None yet. A verification unit test of this mix at N_W 4096 and 1024,
+       and a top-level running reject on a pair beside 8 late paired
+       contexts.
+   * - 2
+     - A restart that did not fall at a primary beat (a commit of a disabled
+       carrier, CTRL.ENABLE, a gateway code write) let the secondary start a
+       sample early or late, with the beats still alternating, so nothing
+       flagged it. The combined peak lost about 2 dB.
+     - High
+     - Every restart of a pair takes effect just after a primary beat for
+       the primary and after the secondary's next beat for the secondary.
+       The ingress also checks equal sample counts after every secondary
+       beat.
+     - ``model_pair_restart_align`` and ``model_pair_sample_order``. The
+       top-level sweep of the restart cycle over one beat period for each
+       cause is still to be written.
+   * - 3
+     - A disabling commit of carrier 3 was pending when carrier 2 was
+       paired. The pair formed, then the pending commit disabled carrier 3
+       alone, and every paired context timed out with no error.
+     - Medium
+     - A pairing commit of the primary is refused (ERROR.CONFIG) while the
+       secondary has a commit pending, and every commit of the secondary is
+       refused while the pair is in force or pending.
+     - ``model_pair_commit_refusal``, with both orders of the two slot
+       boundaries. The register and top-level tests are still to be
+       written.
+   * - 4
+     - Eight pairs reached weight 64 with only 32 rows live, and displacement
+       acted only when all 64 rows were live, so a real candidate was dropped
+       beside displaceable false contexts. Without a weight rule for single
+       candidates the weight could reach 80.
+     - Medium
+     - Every candidate is allocated by weight, displacing displaceable
+       contexts lowest-numbered first until it fits, and nothing is
+       displaced when that cannot make room. The live weight never exceeds
+       64.
+     - ``model_weight_alloc`` and ``model_weight_displace`` (weight 64 with
+       displaceable single and paired contexts, offered single and paired
+       candidates, also through the block model). The controller unit test
+       and the weight property in ``make formal`` are still to be written.
+   * - 5
+     - A pair job can release 8 paired candidates, weight 16. The plan's
+       estimate for 8 paired contexts first found in their last Cpre word
+       beside 24 busy ones was about 140 us after the unique word, against
+       the 10 us it claimed.
+     - Medium
+     - The late-find limit of pairs is estimated in doc/algorithm.rst from
+       the measured block cost, inside 10 us, and is to be measured.
+     - None yet. The late-find test repeated on pairs, with every report's
+       latency measured.
