@@ -235,6 +235,12 @@ exists in its area's ``tests.mk``.
        ``peak_near_prev``, ``peak_near_live``, ``peak_near_off``, ``peak_near_restart``,
        ``peak_near_drop``, ``back_regs_nearfar``, ``top_nearfar_strong``, ``top_nearfar_edge``,
        ``top_nearfar_drop``, ``top_nearfar_weak``, ``top_nearfar_carriers``, ``top_nearfar_cuw``
+   * - Paired carriers (reference model only, because the block does not pair carriers yet)
+     - ``model_pair_search``, ``model_pair_word``, ``model_pair_order``, ``model_weight_alloc``,
+       ``model_weight_displace``, ``model_pair_admission``, ``model_pair_report``,
+       ``model_pair_restart_align``, ``model_pair_commit_refusal``, ``model_pair_sample_order``,
+       ``model_pair_live_restart``, ``model_pair_frame_tick``, ``model_dual_channel``,
+       ``model_dualpol_mc_quick``
 
 Targets and invariants
 ----------------------
@@ -1238,4 +1244,6 @@ so hypothesis 45 is used.
 Not yet covered
 ---------------
 
+* Paired carriers have no RTL and so no unit, top-level or formal test. The review cases of
+  the dual-polarization change in doc/design_review.rst name the tests that they need.
 * Total SRAM against the 2.5 Mbit limit is taken from synthesis, not from a test.
