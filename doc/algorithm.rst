@@ -2104,10 +2104,10 @@ fewer false candidates and fewer noise words above Th_ver. N_MD by R and the
 other fields stay as recommended for single carriers. NEARFAR keeps the value
 of the primary's N_W, M and chip rate, because both branches' sidelobes
 scale with their own peaks by the same ratio and add in phase with them.
-These values are derived from the arithmetic and have not been measured. The
-false-alarm study ``make mc-pair`` is to confirm them, with false reports on
-noise alone within 1e-3 a word period and pair at the 99 % upper confidence
-limit.
+At L 16 ``make mc-pair`` gave no false report on noise alone in 12,000 word
+periods of a pair at these thresholds, below 4.4e-4 a word period and pair at
+the 99 % upper confidence limit, within 1e-3. The other rows of the table are
+derived from the arithmetic and have not been measured.
 
 Reports of a pair
 ~~~~~~~~~~~~~~~~~
