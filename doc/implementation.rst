@@ -1302,6 +1302,55 @@ through the AND-OR to the output port, against the absolute output delay. Its
 detailed route was started and then stopped to leave the machine to the CI run,
 so this unit has no routed layout.
 
+The layouts below are of the release RTL, whose only change from the layouts
+above is the read register of nd_sample_mem (commit f2c030d). Each ran with
+``scripts/orfs.sh pnr <unit>`` on its own copy of a commit with that RTL:
+4be63b1 for nd_estimator and nd_ingress, whose RTL has not changed since, and
+09b4b29 for nd_sample_mem. nd_estimator and nd_ingress ran together, with
+three and four threads. nd_sample_mem ran with six threads as the only layout
+on the machine, beside simulations and a model study, because its detailed
+route is the largest in memory. The peak memory is the largest resident set
+that ``/usr/bin/time -v`` gave for the run.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit and size
+     - Cells after synthesis and after layout
+     - Hold buffers, CTS and GRT
+     - Router violations after each pass
+     - WC setup and hold (ps)
+     - BC setup and hold (ps)
+     - Run time and peak memory
+   * - nd_estimator, full size
+     - 13,562 and 14,027
+     - 0 and 2
+     - 3,057, 243, 161, 12, 0
+     - +470.7 and +48.0
+     - +941.8 and +22.0
+     - 22 min 40 s, 4.8 GB
+   * - nd_ingress, ``CARRIERS 9``
+     - 31,589 and 34,371
+     - 1 and 465
+     - 7,092, 715, 344, 2, 1, 1, 0
+     - +39.7 and +34.3
+     - +749.4 and +15.9
+     - 50 min 28 s, 11.1 GB
+   * - nd_sample_mem, ``BANKS 12``
+     - 3,114 and 18,651
+     - 852 and 423
+     - 5,664, 805, 519, 25, 2, 1, 1, 0
+     - +743.7 and +21.6
+     - +984.3 and +6.3
+     - 54 min 20 s, 17.7 GB
+
+Every one of these layouts has no unrouted net and passed ``scripts/orfs.sh
+pnr``. The cells after layout leave out fill cells, and those of nd_sample_mem
+are mostly the tap cells and hold buffers of its 34,814 um2 die of macros. With
+the read word registered at the port, the worst WC setup path of nd_sample_mem
+runs from the write request port ``i_wr`` to a bank enable register, and no
+longer ends at ``o_rd``.
+
 With the earlier constraints, which gave hold the 50 ps uncertainty of setup,
 these layouts passed.
 
