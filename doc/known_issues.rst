@@ -95,7 +95,7 @@ Missed targets and checks not yet met
        e66ff06 (``scripts/orfs.sh synth nd_sample_mem``, at 33 banks and at
        12), the unit has no path from an input port to an output port in
        OpenSTA. The arbiter is timed only in the whole-block synthesis (``make
-       synth``), which has no negative slack at commit 8d668f5.
+       synth``), which has no negative slack at commit f2c030d.
 
        ``make lint-ports`` checks all 13 units of scripts/orfs.sh for such
        paths at full size. Nine have none. It found ``i_rst_n`` reaching
@@ -112,20 +112,23 @@ Missed targets and checks not yet met
        project's own, gathers into banks, because Icarus compiles a flat
        netlist in a time that grows with its square. That script is checked
        only by the three runs that doc/implementation.rst names.
-       Every unit netlist of this release (commits 0595055, 64299b3, e033aa0,
-       87a4060 and e66ff06) leaves reset from unknown state with every control
-       output known (``make gate-<unit>``), and top_single passes with every
-       unit netlist in the RTL top, in groups of one to four units in the RTL
-       top of commit 64299b3 (``make gate-top-mixed``), and with the
-       nd_sample_mem netlist of commit e66ff06, whose grants are inputs, alone
-       in the RTL top of that commit (``make gate-top-units``).
+       Every unit netlist of the release RTL (commit f2c030d) leaves reset
+       from unknown state with every control output known (``make
+       gate-<unit>``). The netlists of the units other than nd_sample_mem
+       were checked at commits 0595055, 64299b3, e033aa0, 87a4060 and
+       e66ff06, and their RTL has not changed since. top_single passes with
+       every unit netlist in the RTL top, in groups of one to four units in
+       the RTL top of commit 64299b3 (``make gate-top-mixed``), and with the
+       nd_sample_mem netlist with its read register alone in the RTL top of
+       commit 4f90eed, whose RTL is that of the release (``make
+       gate-nd_sample_mem`` and ``make gate-top-units
+       GATE_TOP_UNITS=nd_sample_mem``).
        No other unit netlist except that of nd_controller was run alone in
        top_single, and no other top-level test was run on a netlist.
-       The whole-block netlist of this release (commit 8d668f5, whose RTL is
-       that of the release) has no negative slack at WC in ``make synth``
-       (776,028 cells, 28 min, 3.8 GB) and leaves reset from unknown state
-       with every control output known (``make gate-nd_rach_top``, 5 min 49 s,
-       7.7 GB).
+       The whole-block netlist of the release RTL (commit f2c030d) has no
+       negative slack at WC in ``make synth`` (776,113 cells, 42 min, 3.8 GB)
+       and leaves reset from unknown state with every control output known
+       (``make gate-nd_rach_top``, 5 min 23 s, 7.7 GB).
        top_single on the whole-block netlist of commit 6d304a0 converts in
        Verilator (10 min 13 s, 9.04 GB) and compiles, but it reached cycle
        4,068 of 736,882 in 293 s and was stopped, so it has no result.
