@@ -462,21 +462,119 @@ commit e66ff06 (grants as inputs). On both netlists of e66ff06, OpenSTA
 Synthesis
 ---------
 
-The whole block was last synthesized with ``make synth`` at commit 8d668f5,
-whose RTL is that of this release. It has no negative slack at WC and 776,028
-cells, and nd_sample_mem, whose grants come from nd_smem_arb, has a worst
-slack of +1,148.2 ps. Yosys and the timing took 28 min and 3.8 GB. The worst
-slack of the block, its area and its split by unit were not recorded for that
-run, so the tables below are those of the run before it, on a copy at commit
-6d304a0, whose RTL differs from the release in nd_pkg, nd_controller,
-nd_verify, nd_regs and nd_sample_mem. The RTL of 6d304a0 differs from that of
-commit e48626a, which has the comparison of an ending with the near-far values
-and the registered ring access of nd_sample_mem, only in two comments, and the
-run gave the same netlist figures as the run at e48626a. Every memory is mapped to the macros and nothing is
-mocked. Yosys and the timing took 58 min and 3.75 GB at 6d304a0 (1 h 35 min
-and 3.8 GB at e48626a), on a machine shared with a unit layout and simulations.
-Timing is for the slow corner on the synthesized netlist, with ideal
-clocks and without the buffering that placement adds.
+The whole block was last synthesized with ``make synth`` on a copy of commit
+f2c030d, whose RTL is that of the release, with two threads on a machine
+shared with two unit layouts and simulations. Yosys and the timing took 42
+min and 3.8 GB. Its figures and its split by unit are in the first two tables
+below. The run before it, at commit 8d668f5 (the RTL without the read
+register of nd_sample_mem), also had no negative slack at WC, with 776,028
+cells, and its other figures were not recorded. The later tables are those of
+the run at commit 6d304a0, whose RTL differs from the release in nd_pkg,
+nd_controller, nd_verify, nd_regs and nd_sample_mem. The RTL of 6d304a0
+differs from that of commit e48626a, which has the comparison of an ending
+with the near-far values and the registered ring access of nd_sample_mem,
+only in two comments, and the run gave the same netlist figures as the run at
+e48626a.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Result at f2c030d
+   * - Cells
+     - 776,113, of which 110,894 are flops
+   * - Area
+     - 202,170 um2
+   * - Macros
+     - 70 (33 fakeram7_256x256, 12 fakeregfile_128x64, 19 fakeregfile_64x64,
+       6 fakeregfile_32x46)
+   * - Worst slack at WC
+     - +214.1 ps, at ``pslverr_r`` of nd_regs
+   * - Failing endpoints
+     - None
+
+.. list-table:: Cells, area and worst slack of each unit at f2c030d
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Flops
+     - Area (um2)
+     - Worst slack at WC (ps)
+   * - nd_sample_mem
+     - 7,331
+     - 617
+     - 91,839.9
+     - +1,106.1
+   * - nd_controller
+     - 186,257
+     - 25,417
+     - 25,993.6
+     - +421.0
+   * - nd_verify
+     - 124,619
+     - 15,857
+     - 18,741.5
+     - +345.7
+   * - nd_search
+     - 133,221
+     - 20,781
+     - 17,689.2
+     - +1,178.6
+   * - nd_peak
+     - 92,780
+     - 13,125
+     - 12,148.6
+     - +346.7
+   * - nd_scheduler
+     - 61,828
+     - 8,396
+     - 8,224.2
+     - +341.3
+   * - nd_fht_dpdi
+     - 27,213
+     - 3,530
+     - 7,046.2
+     - +449.3
+   * - nd_ingress
+     - 48,618
+     - 8,141
+     - 6,676.6
+     - +363.3
+   * - nd_regs
+     - 45,544
+     - 7,115
+     - 6,313.7
+     - +214.1
+   * - nd_noise
+     - 29,449
+     - 4,911
+     - 4,317.0
+     - +345.9
+   * - nd_estimator
+     - 12,273
+     - 1,385
+     - 1,608.0
+     - +347.5
+   * - nd_report_dma
+     - 2,364
+     - 318
+     - 812.9
+     - +326.2
+   * - nd_codegen
+     - 4,593
+     - 1,301
+     - 757.2
+     - +1,727.2
+
+nd_sample_mem now owns its bank select, whose cells ended in the registers of
+nd_search and nd_verify while the read data left the unit without a flop, so
+it has 7,331 cells here against 1,208 at 6d304a0, and nd_search 133,221
+against 151,766. In every run every memory is mapped to the macros and nothing
+is mocked. Timing is for the slow corner on the synthesized netlist, with
+ideal clocks and without the buffering that placement adds. Yosys and the
+timing took 58 min and 3.75 GB at 6d304a0 (1 h 35 min and 3.8 GB at
+e48626a), on a machine shared with a unit layout and simulations.
 
 .. list-table::
    :header-rows: 1
@@ -1878,9 +1976,18 @@ Every run shared the machine with two or three unit layouts and other
 simulations, with the load between 11 and 21 on 8 cores, so the times vary
 with the load more than with the netlist.
 
-``make gate-nd_rach_top`` passed on the whole-block netlist of commit 8d668f5,
-whose RTL is that of this release, in 5 min 49 s and 7.7 GB. Its
-other figures were not recorded. With ``GATE_SYNTH`` set to the build of
+``make gate-nd_rach_top`` passed on the whole-block netlist of the release
+RTL (commit f2c030d) in 5 min 23 s and 7.7 GB, of which the flattening took
+214 s. 196 output bits are unknown before the first edge, and every one of
+the 249 output bits in 19 ports is known after the fourth reset edge and in
+the 16 idle cycles, with 168 excused as below. The same netlist of
+nd_sample_mem with its read register passed ``make gate-nd_sample_mem``
+(266 output bits, the 256 of the read word excused while its valid bit is
+low) and top_single alone in the RTL top (``make gate-top-units
+GATE_TOP_UNITS=nd_sample_mem``, 20 s to convert and 1 min 51 s to compile), on
+a copy of commit 4f90eed, whose RTL is that of the release. Earlier,
+``make gate-nd_rach_top`` passed on the netlist of commit 8d668f5 in 5 min
+49 s and 7.7 GB, and its other figures were not recorded. With ``GATE_SYNTH`` set to the build of
 ``make synth`` at commit 6d304a0 and ``GATE_MEM_LIMIT=11264`` it passed as
 well, with the figures that follow. The flattened
 netlist has 1,770,081 cells, 110,474 of them flops. 196 output bits are
