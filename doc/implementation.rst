@@ -1980,7 +1980,7 @@ with the load more than with the netlist.
 RTL (commit f2c030d) in 5 min 23 s and 7.7 GB, of which the flattening took
 214 s. 196 output bits are unknown before the first edge, and every one of
 the 249 output bits in 19 ports is known after the fourth reset edge and in
-the 16 idle cycles, with 168 excused as below. The same netlist of
+the 16 idle cycles, with 168 excused as below. The unit netlist of
 nd_sample_mem with its read register passed ``make gate-nd_sample_mem``
 (266 output bits, the 256 of the read word excused while its valid bit is
 low) and top_single alone in the RTL top (``make gate-top-units
