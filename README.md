@@ -88,11 +88,11 @@ recorded.
 | Verification lane cycles per block | mean 59.6, longest 74 and 77 with 64 contexts; 104 with ring writes every other cycle; 149 in the round-robin tests | 72 (missed, see known issues) | `make run-verify_full64`, `make run-verify_full64_seed2`, `make run-verify_modes`, `make run-verify_rr_together` | not recorded |
 | Estimator throughput | 7.94 cycles per ending | 8 | `make run-back_est_throughput` | not recorded |
 | SRAM in macros | 2,347,648 bits | 2.5 Mbit | `make run-front_ram_macros` | not recorded |
-| Whole-block synthesis at WC, 2,350 ps | no negative slack and 776,028 cells on the present RTL; worst +181.5 ps, 783,351 cells and 202,319 um2 with 70 macros on the RTL of 6d304a0 | no negative slack | `make synth` | 8d668f5, and 6d304a0 for the worst slack, area and macros |
-| Unit layouts at WC and BC, routed, with the input delays referred to a register clock pin | nd_search, nd_peak, nd_report_dma, nd_codegen, nd_regs, nd_controller and nd_fht_dpdi pass on the present RTL (no router violation, no unrouted net, worst WC setup +142.0 ps and hold +17.2 ps, worst BC hold +9.8 ps); nd_sample_mem has no routed layout (-39.2 ps at WC after its global route; missed, see known issues) | every unit | `make pnr` | 531ddef for nd_search and nd_peak, 4927990 for nd_report_dma, nd_regs and nd_controller, 4eb1a4e for nd_codegen, 37303e9 for nd_fht_dpdi and nd_sample_mem |
-| Unit layouts at WC and BC, routed, with the earlier absolute input delays | nd_estimator, nd_ingress, nd_noise, nd_scheduler and nd_verify pass, nd_verify on its RTL before the restart discard; not laid out again with the referred delays (missed, see known issues) | every unit | `make pnr` | 241a036, d06a627, f3fef7e, e48626a and 6d304a0, in that order |
-| Top-level test top_single with unit netlists in the RTL top | passes with every unit netlist of the present RTL, in five groups of one to four units and nd_sample_mem alone; not run on the whole-block netlist (about 15 hours) | every unit and the block | `make gate-top-mixed`, `make gate-top-units` | 64299b3 for the RTL top of the groups, e66ff06 for nd_sample_mem alone |
-| Reset from unknown state in Icarus | every unit netlist and the whole-block netlist of the present RTL leave reset with every control output known | every unit and the block | `make gate` | 0595055, 64299b3, e033aa0, 87a4060 and e66ff06 for the units, 8d668f5 for the block |
+| Whole-block synthesis at WC, 2,350 ps | no negative slack, worst +214.1 ps, 776,113 cells, 202,170 um2 with 70 macros | no negative slack | `make synth` | f2c030d |
+| Unit layouts at WC and BC, routed, with the input delays referred to a register clock pin | nd_search, nd_peak, nd_report_dma, nd_codegen, nd_regs, nd_controller, nd_fht_dpdi, nd_estimator, nd_ingress and nd_sample_mem pass on the release RTL (no router violation, no unrouted net, worst WC setup +39.7 ps and hold +17.2 ps, worst BC hold +6.3 ps) | every unit | `make pnr` | 531ddef for nd_search and nd_peak, 4927990 for nd_report_dma, nd_regs and nd_controller, 4eb1a4e for nd_codegen, 37303e9 for nd_fht_dpdi, 4be63b1 for nd_estimator and nd_ingress, 09b4b29 for nd_sample_mem |
+| Unit layouts at WC and BC, routed, with the earlier absolute input delays | nd_noise, nd_scheduler and nd_verify pass, nd_verify on its RTL before the restart discard; not laid out again with the referred delays (missed, see known issues) | every unit | `make pnr` | f3fef7e, e48626a and 6d304a0, in that order |
+| Top-level test top_single with unit netlists in the RTL top | passes with every unit netlist, in five groups of one to four units, and with the nd_sample_mem netlist of the release RTL alone; not run on the whole-block netlist (about 15 hours) | every unit and the block | `make gate-top-mixed`, `make gate-top-units` | 64299b3 for the groups, 4f90eed for nd_sample_mem |
+| Reset from unknown state in Icarus | every unit netlist and the whole-block netlist of the release RTL leave reset with every control output known | every unit and the block | `make gate` | 0595055, 64299b3, e033aa0, 87a4060 and e66ff06 for the units whose RTL has not changed since, 4f90eed for nd_sample_mem, f2c030d for the block |
 | Line and branch coverage of the RTL | 99.2 % and 97.8 %, 29 of 29 cover points | 90 % | `make coverage` | b8a4f77 in `make ci`, and 8014646 for the cover points |
 | Mutants | 27 killed and m17 proved equivalent by eqy, none survived, m23 and m29 waived | every one caught or proved, at most two waived | `make mutants` | b8a4f77 in `make ci` |
 | Proofs of ownership, displacement and the controller bound (4 contexts) | 4 of 4 tasks pass, two unbounded (induction depths 8 and 12), two bounded (depths 20 and 40) | pass | `make formal` | b8a4f77 in `make ci` |
@@ -109,13 +109,17 @@ full-size block is synthesized and timed by `make synth`.
 
 ## Release
 
-Release 1.0 is not claimed. What it still needs is listed in
-doc/known_issues.rst:
+Release 1.0 is not claimed. Its RTL is that of commit f2c030d, which the
+synthesis and gate-level rows above were measured on. What it still needs is
+listed in doc/known_issues.rst:
 
-- a routed layout of nd_sample_mem that meets timing, a layout of nd_verify
-  on its present RTL, and layouts of nd_estimator, nd_ingress, nd_noise and
-  nd_scheduler with the present port constraints;
+- layouts of nd_noise, nd_scheduler and nd_verify with the present port
+  constraints, nd_verify on its present RTL;
 - top_single on the whole-block netlist (about 15 hours).
+
+Paired carriers, the combining of two polarizations, are specified in
+doc/interface.rst and doc/algorithm.rst and built in the reference model
+(`make mc-pair`), but not in the RTL.
 
 ## Running the checks
 
