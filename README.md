@@ -111,11 +111,10 @@ full-size block is synthesized and timed by `make synth`.
 
 Release 1.0 is not claimed. Its RTL is that of commit f2c030d, which the
 synthesis and gate-level rows above were measured on. What it still needs is
-listed in doc/known_issues.rst:
-
-- layouts of nd_noise, nd_scheduler and nd_verify with the present port
-  constraints, nd_verify on its present RTL;
-- top_single on the whole-block netlist (about 15 hours).
+listed in doc/known_issues.rst: layouts of nd_noise, nd_scheduler and
+nd_verify with the present port constraints, nd_verify on its present RTL.
+top_single on the whole-block netlist has not been run, because it needs
+about 15 hours, and the release does not wait for it.
 
 Paired carriers, the combining of two polarizations, are specified in
 doc/interface.rst and doc/algorithm.rst and built in the reference model
