@@ -55,32 +55,21 @@ Missed targets and checks not yet met
    * - Layout
      - ``make pnr`` lays the block out unit by unit. With the input delays
        referred to a register clock pin and the reset masks of outputs set
-       false, seven units pass on the RTL of this release with no router
-       violation, no unrouted net and no negative setup or hold slack at WC
-       and BC: nd_search and nd_peak (commit 531ddef), nd_report_dma, nd_regs
-       and nd_controller (commit 4927990), nd_codegen (commit 4eb1a4e) and
-       nd_fht_dpdi (commit 37303e9), as doc/implementation.rst gives under
-       "Layouts with the referred input delays". This miss stands for release
-       1.0 for the other six.
+       false, ten units pass on the release RTL with no router violation, no
+       unrouted net and no negative setup or hold slack at WC and BC:
+       nd_search and nd_peak (commit 531ddef), nd_report_dma, nd_regs and
+       nd_controller (commit 4927990), nd_codegen (commit 4eb1a4e),
+       nd_fht_dpdi (commit 37303e9), nd_estimator and nd_ingress (commit
+       4be63b1) and nd_sample_mem with its read register (commit 09b4b29),
+       as doc/implementation.rst gives under "Layouts with the referred input
+       delays". This miss stands for release 1.0 for the other three.
 
-       * nd_estimator, nd_ingress, nd_noise and nd_scheduler passed only with
-         the earlier absolute port delays (commits 241a036, d06a627, f3fef7e
-         and e48626a), and have not been laid out again with the referred
-         ones, for lack of machine time.
+       * nd_noise and nd_scheduler passed only with the earlier absolute
+         port delays (commits f3fef7e and e48626a), and have not been laid
+         out again with the referred ones, for lack of machine time.
        * nd_verify passed with the earlier absolute port delays on its RTL
          before the discard of a restarted carrier's blocks (nd_vdispatch),
          at commit 6d304a0, so it has no layout of the present RTL.
-       * nd_sample_mem has no routed layout after two attempts at 12 banks.
-         The first (commit a9abfc8) was ended by the kernel out of memory in
-         its detailed route. The second (commit 37303e9), with the grants
-         moved to nd_smem_arb, finished its global route with no overflow and
-         -39.2 ps of setup at WC (total -132.4 ps) on the read data ``o_rd``.
-         The read select register that starts those paths takes the clock
-         522 ps after its edge on the large macro die, and the path crosses
-         the die to an output port against the absolute output delay. Its
-         detailed route was stopped for the CI run. Best figure: -39.2 ps after the global
-         route, and +1,148.2 ps for the unit in the whole-block synthesis at
-         commit 8d668f5.
    * - Input-to-output paths under the referred input delays
      - The input delays are referred to a register clock pin of the unit,
        while the output delays stay absolute, so a path from an input port to
