@@ -454,9 +454,9 @@ module tb_verify
         && cycle > start_cycle[0] + 20 && cycle < start_cycle[0] + 1400);
     if (dut.lane_late_drop != '0) late_drops++;
     if (!rst_n) begin
-      rd_stage <= '0;
+      rd_stage  <= '0;
       rd_select <= '0;
-      rd_model <= '0;
+      rd_model  <= '0;
     end else begin
       rd_stage.valid <= vgnt;
       rd_stage.src <= SRC_VERIFY;
