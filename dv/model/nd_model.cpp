@@ -308,13 +308,28 @@ void search_sums_hyp(const std::vector<Cint>& r, size_t first, int h, int nw, in
   }
 }
 
+namespace {
+
+// Statistics of the 16 signatures from their DPDI sums
+std::array<uint32_t, kNumSigs> magnitudes(const std::array<Cint, kNumSigs>& sum) {
+  std::array<uint32_t, kNumSigs> t{};
+  for (int s = 0; s < kNumSigs; ++s) t[s] = magnitude(sum[s]);
+  return t;
+}
+
+std::array<double, kNumSigs> magnitudes(const std::array<Cdouble, kNumSigs>& sum) {
+  std::array<double, kNumSigs> t{};
+  for (int s = 0; s < kNumSigs; ++s) t[s] = std::abs(sum[s]);
+  return t;
+}
+
+}  // namespace
+
 std::array<uint32_t, kNumSigs> search_stats_hyp(const std::vector<Cint>& r, size_t first,
                                                 int h, int nw, int m, const Codes& codes) {
   std::array<Cint, kNumSigs> sum{};
   search_sums_hyp(r, first, h, nw, m, codes, sum);
-  std::array<uint32_t, kNumSigs> t{};
-  for (int s = 0; s < kNumSigs; ++s) t[s] = magnitude(sum[s]);
-  return t;
+  return magnitudes(sum);
 }
 
 std::array<uint32_t, kNumSigs> search_stats_hyp_pair(const std::vector<Cint>& primary,
@@ -326,9 +341,7 @@ std::array<uint32_t, kNumSigs> search_stats_hyp_pair(const std::vector<Cint>& pr
   std::array<Cint, kNumSigs> sum{};
   search_sums_hyp(primary, first_primary, h, nw, m, codes, sum);
   search_sums_hyp(secondary, first_secondary, h, nw, m, codes, sum);
-  std::array<uint32_t, kNumSigs> t{};
-  for (int s = 0; s < kNumSigs; ++s) t[s] = magnitude(sum[s]);
-  return t;
+  return magnitudes(sum);
 }
 
 StatGrid search_stats_pair(const std::vector<Cint>& primary, size_t first_primary,
@@ -381,9 +394,7 @@ std::array<double, kNumSigs> search_stats_hyp_float(const std::vector<Cdouble>& 
                                                     const Codes& codes) {
   std::array<Cdouble, kNumSigs> sum{};
   search_sums_hyp_float(r, first, h, nw, m, codes, sum);
-  std::array<double, kNumSigs> t{};
-  for (int s = 0; s < kNumSigs; ++s) t[s] = std::abs(sum[s]);
-  return t;
+  return magnitudes(sum);
 }
 
 std::array<double, kNumSigs> search_stats_hyp_pair_float(const std::vector<Cdouble>& primary,
@@ -394,9 +405,7 @@ std::array<double, kNumSigs> search_stats_hyp_pair_float(const std::vector<Cdoub
   std::array<Cdouble, kNumSigs> sum{};
   search_sums_hyp_float(primary, first_primary, h, nw, m, codes, sum);
   search_sums_hyp_float(secondary, first_secondary, h, nw, m, codes, sum);
-  std::array<double, kNumSigs> t{};
-  for (int s = 0; s < kNumSigs; ++s) t[s] = std::abs(sum[s]);
-  return t;
+  return magnitudes(sum);
 }
 
 StatGridFloat search_stats_pair_float(const std::vector<Cdouble>& primary, size_t first_primary,
@@ -452,56 +461,6 @@ Cint dpdi_product(const Cint& cur, int e_cur, const Cint& prev, int e_prev) {
 
 }  // namespace
 
-WordStats word_stats(const std::vector<Cint>& r, size_t first, int h, int sig, int nw, int m,
-                     const Codes& codes) {
-  const int segments = nw / m;
-  WordStats out;
-  for (int d = -1; d <= 1; ++d) {
-    Cint sum_word;
-    Cint sum_cuw;
-    Cint prev_word;
-    Cint prev_cuw;
-    int e_prev_word = 0;
-    int e_prev_cuw = 0;
-    for (int l = 0; l < segments; ++l) {
-      Cint z_word;
-      Cint z_cuw;
-      correlate_segment(r, first, h, d, sig, l, m, codes, z_word, z_cuw);
-
-      // Normalize each value alone and accumulate
-      Cint m_word;
-      Cint m_cuw;
-      int e_word = 0;
-      int e_cuw = 0;
-      normalize1(z_word, m_word, e_word);
-      normalize1(z_cuw, m_cuw, e_cuw);
-      if (l > 0) {
-        dpdi_accumulate(sum_word, m_word, e_word, prev_word, e_prev_word);
-        dpdi_accumulate(sum_cuw, m_cuw, e_cuw, prev_cuw, e_prev_cuw);
-      }
-      prev_word = m_word;
-      prev_cuw = m_cuw;
-      e_prev_word = e_word;
-      e_prev_cuw = e_cuw;
-    }
-    const uint32_t t = magnitude(sum_word);
-    const uint32_t u = magnitude(sum_cuw);
-    if (d < 0) {
-      out.t_early = t;
-      out.u_early = u;
-    } else if (d == 0) {
-      out.t_ontime = t;
-      out.u_ontime = u;
-      out.s_ontime = sum_word;
-      out.su_ontime = sum_cuw;
-    } else {
-      out.t_late = t;
-      out.u_late = u;
-    }
-  }
-  return out;
-}
-
 std::vector<SegmentProducts> word_products(const std::vector<Cint>& r, size_t first, int h,
                                            int sig, int nw, int m, const Codes& codes) {
   const int segments = nw / m;
@@ -553,6 +512,13 @@ WordStats WordSums::stats() const {
   out.s_ontime = s[1];
   out.su_ontime = s[4];
   return out;
+}
+
+WordStats word_stats(const std::vector<Cint>& r, size_t first, int h, int sig, int nw, int m,
+                     const Codes& codes) {
+  WordSums sums;
+  for (const SegmentProducts& p : word_products(r, first, h, sig, nw, m, codes)) sums.add(p);
+  return sums.stats();
 }
 
 WordStats word_stats_pair(const std::vector<Cint>& primary, size_t first_primary,

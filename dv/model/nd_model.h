@@ -234,9 +234,9 @@ using SegmentProducts = std::array<Cint, kWordSums>;
 std::vector<SegmentProducts> word_products(const std::vector<Cint>& r, size_t first, int h,
                                            int sig, int nw, int m, const Codes& codes);
 
-// DPDI sums of a paired word, taking the products of both branches with the saturating add of
-// the DPDI rule. No reachable partial sum meets the clamp, so any order of the segment ends
-// gives one result.
+// DPDI sums of a word, taking the products of its one branch or of both with the saturating add
+// of the DPDI rule. No reachable partial sum of a pair meets the clamp, so any order of the
+// segment ends gives one result.
 struct WordSums {
   std::array<Cint, kWordSums> sum{};
   void add(const SegmentProducts& p);
