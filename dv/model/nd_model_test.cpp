@@ -6,6 +6,7 @@
 #include <cstdlib>
 #include <cstring>
 #include <functional>
+#include <initializer_list>
 #include <map>
 #include <random>
 #include <set>
@@ -2347,6 +2348,42 @@ std::vector<std::array<Cint, 6>> direct_word_products(const std::vector<Cint>& r
   return out;
 }
 
+// Statistics of a word from the direct products of its branches, the sums unclamped
+WordStats direct_word_stats(
+    std::initializer_list<const std::vector<std::array<Cint, 6>>*> branches) {
+  std::array<int64_t, 6> re{};
+  std::array<int64_t, 6> im{};
+  for (const auto* branch : branches) {
+    for (const auto& x : *branch) {
+      for (int k = 0; k < 6; ++k) {
+        re[size_t(k)] += x[size_t(k)].re;
+        im[size_t(k)] += x[size_t(k)].im;
+      }
+    }
+  }
+  WordStats w;
+  w.t_early = direct_magnitude(re[0], im[0]);
+  w.t_ontime = direct_magnitude(re[1], im[1]);
+  w.t_late = direct_magnitude(re[2], im[2]);
+  w.u_early = direct_magnitude(re[3], im[3]);
+  w.u_ontime = direct_magnitude(re[4], im[4]);
+  w.u_late = direct_magnitude(re[5], im[5]);
+  w.s_ontime = Cint{re[1], im[1]};
+  w.su_ontime = Cint{re[4], im[4]};
+  return w;
+}
+
+// Fields in which two words' statistics differ, each on-time sum counted as one field
+int word_differences(const WordStats& a, const WordStats& c) {
+  const uint32_t x[6] = {a.t_early, a.t_ontime, a.t_late, a.u_early, a.u_ontime, a.u_late};
+  const uint32_t y[6] = {c.t_early, c.t_ontime, c.t_late, c.u_early, c.u_ontime, c.u_late};
+  int n = 0;
+  for (int k = 0; k < 6; ++k) n += x[k] != y[k] ? 1 : 0;
+  n += (a.s_ontime.re != c.s_ontime.re || a.s_ontime.im != c.s_ontime.im) ? 1 : 0;
+  n += (a.su_ontime.re != c.su_ontime.re || a.su_ontime.im != c.su_ontime.im) ? 1 : 0;
+  return n;
+}
+
 // Exact complex DPDI sum of one branch and signature in floating point
 Cdouble direct_float_sum(const std::vector<Cdouble>& r, int x, int sig, int nw, int m,
                          const Codes& codes, bool cuw) {
@@ -2533,24 +2570,7 @@ void test_pair_word() {
                                              codes);
         const auto p = direct_word_products(b.primary, first, h, g, nw, m, codes);
         const auto s = direct_word_products(b.secondary, first, h, g, nw, m, codes);
-        std::array<int64_t, 6> re{};
-        std::array<int64_t, 6> im{};
-        for (const auto* branch : {&p, &s}) {
-          for (const auto& x : *branch) {
-            for (int k = 0; k < 6; ++k) {
-              re[size_t(k)] += x[size_t(k)].re;
-              im[size_t(k)] += x[size_t(k)].im;
-            }
-          }
-        }
-        const uint32_t expect[6] = {direct_magnitude(re[0], im[0]), direct_magnitude(re[1], im[1]),
-                                    direct_magnitude(re[2], im[2]), direct_magnitude(re[3], im[3]),
-                                    direct_magnitude(re[4], im[4]), direct_magnitude(re[5], im[5])};
-        const uint32_t got[6] = {ws.t_early, ws.t_ontime, ws.t_late,
-                                 ws.u_early, ws.u_ontime, ws.u_late};
-        for (int k = 0; k < 6; ++k) mismatches += got[k] != expect[k] ? 1 : 0;
-        mismatches += (ws.s_ontime.re != re[1] || ws.s_ontime.im != im[1]) ? 1 : 0;
-        mismatches += (ws.su_ontime.re != re[4] || ws.su_ontime.im != im[4]) ? 1 : 0;
+        mismatches += word_differences(ws, direct_word_stats({&p, &s}));
       }
     }
   }
@@ -2573,25 +2593,25 @@ void test_pair_word() {
   check(std::fabs(cuw.u_ontime - cuw_both) < 0.05 * cuw_both, "CUW branches add in phase");
   check(word.cpre() > 8 * word.cuw() && cuw.cuw() > 8 * cuw.cpre(), "codes still separate");
 
-  // A single branch through WordSums gives the single-carrier word
+  // A single branch through WordSums gives the single-carrier word. That word is built from the
+  // same products, so it is also checked against the direct sums.
   std::printf("pair_word: one branch through the pair's sums is the single-carrier word\n");
   bool same = true;
+  bool direct = true;
   for (int h : {h0 - 1, h0, h0 + 1, 3, 150}) {
     for (size_t first : {size_t(1), size_t(1 + 2 * nw)}) {
       WordSums one;
       for (const SegmentProducts& p : word_products(b.primary, first, h, sig, nw, m, codes)) {
         one.add(p);
       }
-      const WordStats a = one.stats();
       const WordStats c = word_stats(b.primary, first, h, sig, nw, m, codes);
-      same = same && a.t_early == c.t_early && a.t_ontime == c.t_ontime &&
-             a.t_late == c.t_late && a.u_early == c.u_early && a.u_ontime == c.u_ontime &&
-             a.u_late == c.u_late && a.s_ontime.re == c.s_ontime.re &&
-             a.s_ontime.im == c.s_ontime.im && a.su_ontime.re == c.su_ontime.re &&
-             a.su_ontime.im == c.su_ontime.im;
+      const auto p = direct_word_products(b.primary, first, h, sig, nw, m, codes);
+      same = same && word_differences(one.stats(), c) == 0;
+      direct = direct && word_differences(c, direct_word_stats({&p})) == 0;
     }
   }
   check(same, "single word unchanged");
+  check(direct, "single word equals the direct sums");
 
   // Floating point adds the two branches' exact sums
   std::printf("pair_word: floating point\n");
@@ -2638,6 +2658,21 @@ void test_pair_word() {
   }
 }
 
+// Permutations of order, from the given one on, whose sums differ from the reference, and in
+// orders the permutations taken
+int differing_orders(std::vector<int> order, const WordStats& reference, int& orders,
+                     const std::function<void(WordSums&, const std::vector<int>&)>& add) {
+  orders = 0;
+  int differ = 0;
+  do {
+    WordSums sums;
+    add(sums, order);
+    differ += word_differences(sums.stats(), reference) == 0 ? 0 : 1;
+    ++orders;
+  } while (std::next_permutation(order.begin(), order.end()));
+  return differ;
+}
+
 void test_pair_order() {
   const Codes codes = make_codes(0x0a5a);
   const Branches b = make_branches(codes, 1024, 3, 21, 1, false, std::polar(2.0, 1.0),
@@ -2650,23 +2685,13 @@ void test_pair_order() {
     ends.push_back(p);
   }
   check(ends.size() == 6, "three segment ends a branch");
-  auto same_stats = [](const WordStats& a, const WordStats& c) {
-    return a.t_early == c.t_early && a.t_ontime == c.t_ontime && a.t_late == c.t_late &&
-           a.u_early == c.u_early && a.u_ontime == c.u_ontime && a.u_late == c.u_late &&
-           a.s_ontime.re == c.s_ontime.re && a.s_ontime.im == c.s_ontime.im &&
-           a.su_ontime.re == c.su_ontime.re && a.su_ontime.im == c.su_ontime.im;
-  };
   const WordStats reference = word_stats_pair(b.primary, 1, b.secondary, 1, 20, 3, 1024, 256,
                                               codes);
-  std::vector<int> order = {0, 1, 2, 3, 4, 5};
   int orders = 0;
-  int differ = 0;
-  do {
-    WordSums sums;
-    for (int i : order) sums.add(ends[size_t(i)]);
-    differ += same_stats(sums.stats(), reference) ? 0 : 1;
-    ++orders;
-  } while (std::next_permutation(order.begin(), order.end()));
+  int differ = differing_orders({0, 1, 2, 3, 4, 5}, reference, orders,
+                                [&](WordSums& sums, const std::vector<int>& order) {
+                                  for (int i : order) sums.add(ends[size_t(i)]);
+                                });
   std::printf("  %d orders, %d differ\n", orders, differ);
   check(orders == 720 && differ == 0, "one statistic for every order");
 
@@ -2675,17 +2700,12 @@ void test_pair_order() {
   const auto p = word_products(b.primary, 1, 20, 3, 1024, 128, codes);
   const auto s = word_products(b.secondary, 1, 20, 3, 1024, 128, codes);
   const WordStats ref128 = word_stats_pair(b.primary, 1, b.secondary, 1, 20, 3, 1024, 128, codes);
-  std::vector<int> pick = {0, 0, 0, 0, 0, 0, 0, 1, 1, 1, 1, 1, 1, 1};
-  orders = 0;
-  differ = 0;
-  do {
-    WordSums sums;
-    size_t ip = 0;
-    size_t is = 0;
-    for (int k : pick) sums.add(k ? s[is++] : p[ip++]);
-    differ += same_stats(sums.stats(), ref128) ? 0 : 1;
-    ++orders;
-  } while (std::next_permutation(pick.begin(), pick.end()));
+  differ = differing_orders({0, 0, 0, 0, 0, 0, 0, 1, 1, 1, 1, 1, 1, 1}, ref128, orders,
+                            [&](WordSums& sums, const std::vector<int>& pick) {
+                              size_t ip = 0;
+                              size_t is = 0;
+                              for (int k : pick) sums.add(k ? s[is++] : p[ip++]);
+                            });
   std::printf("  %d interleavings, %d differ\n", orders, differ);
   check(orders == 3432 && differ == 0, "one statistic for every interleaving");
 
