@@ -10,7 +10,6 @@
 #include <map>
 #include <memory>
 #include <mutex>
-#include <random>
 #include <string>
 #include <thread>
 #include <vector>
@@ -28,10 +27,7 @@ constexpr int kNw = 4096;
 constexpr int kM = 256;
 constexpr int kR = 8;
 constexpr double kMaxOffsetHz = 3000.0;
-constexpr int kHalfWindow = 7;
-constexpr double kFloatUnit = 4096.0;
 constexpr int kNoiseStreams = 12;
-constexpr int kWarmSlots = 48;
 constexpr int kLiveBins = 256;
 constexpr int kPairs = 8;
 constexpr double kPmdTarget = 1e-2;
@@ -77,44 +73,6 @@ std::vector<Variant> make_variants(const Options& opt) {
   }
   return list;
 }
-
-// Samples of both branches as one window that moves by a slot
-class DualNoiseStream {
- public:
-  DualNoiseStream(uint64_t seed, uint16_t gain) : gain_(gain) {
-    ChannelConfig cc;
-    cc.noise_rms = kNoiseRms;
-    cc.nw = kNw;
-    cc.chip_rate = kChipRate;
-    cc.seed = seed;
-    channel_ = std::make_unique<DualChannel>(cc);
-    channel_->next_float(size_t(2 * slot_chip(1) + 256), raw_[0], raw_[1]);
-    for (int b = 0; b < 2; ++b) v_[b] = quantize_raw(raw_[b], gain_);
-  }
-
-  // Move the window on by one slot
-  void advance() {
-    std::vector<Cdouble> more[2];
-    channel_->next_float(2 * kNw, more[0], more[1]);
-    for (int b = 0; b < 2; ++b) {
-      raw_[b].erase(raw_[b].begin(), raw_[b].begin() + 2 * kNw);
-      raw_[b].insert(raw_[b].end(), more[b].begin(), more[b].end());
-      const std::vector<Cint> q = quantize_raw(more[b], gain_);
-      v_[b].erase(v_[b].begin(), v_[b].begin() + 2 * kNw);
-      v_[b].insert(v_[b].end(), q.begin(), q.end());
-    }
-  }
-
-  size_t first() const { return size_t(2 * kBaseChip); }
-  const std::vector<Cint>& v(int b) const { return v_[b]; }
-  const std::vector<Cdouble>& raw(int b) const { return raw_[b]; }
-
- private:
-  uint16_t gain_;
-  std::unique_ptr<DualChannel> channel_;
-  std::vector<Cdouble> raw_[2];
-  std::vector<Cint> v_[2];
-};
 
 // Noise-alone counts of one mode, single carrier or pair
 struct NoiseCounts {
@@ -196,7 +154,7 @@ class NoiseRun {
 void run_noise_stream(uint64_t seed, uint16_t gain, int slots, const Options& opt,
                       const Codes& codes, NoiseCounts& single, NoiseCounts& pair,
                       std::atomic<int>& done) {
-  DualNoiseStream stream(seed, gain);
+  NoiseStream stream(kCarrier, seed, gain, 2);
   NoiseRun one(opt.single);
   NoiseRun two(opt.pair);
   for (int j = 0; j < kWarmSlots + slots; ++j) {
@@ -215,166 +173,6 @@ void run_noise_stream(uint64_t seed, uint16_t gain, int slots, const Options& op
     stream.advance();
     ++done;
   }
-}
-
-// Float noise level in rule units, from the model's estimator on scaled float statistics
-struct FloatNoise {
-  double scale = 0;
-  std::vector<uint32_t> estimates;
-};
-
-FloatNoise float_noise(uint64_t seed, int slots, bool pair, const Codes& codes) {
-  FloatNoise out;
-  DualNoiseStream stream(seed, 0x1000);
-  NoiseEstimator estimator;
-  estimator.restart();
-  for (int j = 0; j < slots; ++j) {
-    const size_t first = stream.first();
-    const StatGridFloat f =
-        pair ? search_stats_pair_float(stream.raw(0), first, stream.raw(1), first, kNw, kM, codes)
-             : search_stats_float(stream.raw(0), first, kNw, kM, codes);
-    if (j == 0) {
-      double sum = 0;
-      for (const auto& row : f) {
-        for (double t : row) sum += t;
-      }
-      out.scale = kFloatUnit / (sum / kStatsPerJob);
-    }
-    StatGrid grid(kNumHyps);
-    for (int h = 0; h < kNumHyps; ++h) {
-      for (int s = 0; s < kNumSigs; ++s) grid[h][s] = to_units(f[h][s], out.scale);
-    }
-    estimator.update(grid, noise_params());
-    if (j >= kWarmSlots) out.estimates.push_back(estimator.noise());
-    stream.advance();
-  }
-  return out;
-}
-
-// One terminal on both branches, its search near the true hypothesis and its words
-class DualTrial {
- public:
-  DualTrial(uint64_t seed, double level_db, const PowerSplit& split, uint16_t gain,
-            const Codes& codes)
-      : gain_(gain), codes_(codes) {
-    std::mt19937_64 pick(seed ^ 0x5a5a5a5a5a5a5a5aull);
-    std::uniform_real_distribution<double> unit(0.0, 1.0);
-    p_ = int(pick() % (kNumHyps - 1));
-    sig_ = int(pick() % kNumSigs);
-    frac_ = unit(pick);
-    const double freq = (2.0 * unit(pick) - 1.0) * kMaxOffsetHz;
-    const double phase = 2.0 * kPi * unit(pick);
-
-    ChannelConfig cc;
-    cc.noise_rms = kNoiseRms;
-    cc.nw = kNw;
-    cc.chip_rate = kChipRate;
-    cc.seed = seed;
-    channel_ = std::make_unique<DualChannel>(cc);
-    Terminal t;
-    t.sig = sig_;
-    t.start_half = double(2 * kBaseChip) + p_ + frac_;
-    t.freq_hz = freq;
-    t.phase = phase;
-    t.ec_n0_db = level_db;
-    t.words = kR;
-    t.cuw = true;
-    channel_->add(t, split);
-    extend(kR + 1);
-
-    lo_ = std::max(0, p_ - kHalfWindow);
-    hi_ = std::min(kNumHyps - 1, p_ + 1 + kHalfWindow);
-    valid_lo_ = lo_ == 0 ? 0 : lo_ + 3;
-    valid_hi_ = hi_ == kNumHyps - 1 ? hi_ : hi_ - 3;
-  }
-
-  // Peaks of search slot j near the truth, and their largest statistic
-  std::vector<Peak> peaks(int slot, bool pair, bool fixed, double scale, uint32_t& tjob) {
-    StatGrid grid(kNumHyps);
-    const size_t first = size_t(2 * slot_chip(slot));
-    for (int h = lo_; h <= hi_; ++h) {
-      if (fixed) {
-        grid[h] = pair ? search_stats_hyp_pair(v_[0], first, v_[1], first, h, kNw, kM, codes_)
-                       : search_stats_hyp(v_[0], first, h, kNw, kM, codes_);
-      } else {
-        const auto f =
-            pair ? search_stats_hyp_pair_float(raw_[0], first, raw_[1], first, h, kNw, kM, codes_)
-                 : search_stats_hyp_float(raw_[0], first, h, kNw, kM, codes_);
-        for (int s = 0; s < kNumSigs; ++s) grid[h][s] = to_units(f[s], scale);
-      }
-    }
-    tjob = job_max(grid);
-    return peak_list(grid, valid_lo_, valid_hi_, kSidelobe);
-  }
-
-  // Word statistics of data slot j
-  WordStats word(int slot, int h, int sig, bool pair, bool fixed, double scale) {
-    extend(slot + 1);
-    const size_t first = size_t(2 * slot_chip(slot));
-    if (fixed) {
-      return pair ? word_stats_pair(v_[0], first, v_[1], first, h, sig, kNw, kM, codes_)
-                  : word_stats(v_[0], first, h, sig, kNw, kM, codes_);
-    }
-    return scale_word(pair ? word_stats_pair_float(raw_[0], first, raw_[1], first, h, sig, kNw,
-                                                   kM, codes_)
-                           : word_stats_float(raw_[0], first, h, sig, kNw, kM, codes_),
-                      scale);
-  }
-
-  // A report at the terminal's signature within two half-chips of its first chip
-  bool correct(const Ended& e) const {
-    return e.sig == sig_ && std::fabs(double(e.h) - (p_ + frac_)) <= 2.0 && e.slot < kR;
-  }
-
- private:
-  void extend(int slot) {
-    const size_t need = size_t(2 * slot_chip(slot) + 2 * kNw + 256);
-    if (raw_[0].size() >= need) return;
-    std::vector<Cdouble> more[2];
-    channel_->next_float(need - raw_[0].size(), more[0], more[1]);
-    for (int b = 0; b < 2; ++b) {
-      raw_[b].insert(raw_[b].end(), more[b].begin(), more[b].end());
-      const std::vector<Cint> q = quantize_raw(more[b], gain_);
-      v_[b].insert(v_[b].end(), q.begin(), q.end());
-    }
-  }
-
-  uint16_t gain_;
-  const Codes& codes_;
-  std::unique_ptr<DualChannel> channel_;
-  std::vector<Cdouble> raw_[2];
-  std::vector<Cint> v_[2];
-  int p_ = 0;
-  int sig_ = 0;
-  double frac_ = 0;
-  int lo_ = 0;
-  int hi_ = 0;
-  int valid_lo_ = 0;
-  int valid_hi_ = 0;
-};
-
-// Acquisition of one trial under one setting; returns true on a miss
-bool missed(DualTrial& trial, bool pair, bool fixed, double scale, uint32_t noise,
-            const Setting& setting) {
-  std::vector<std::vector<Peak>> peaks(kR);
-  std::vector<uint32_t> tjob(kR);
-  for (int j = 0; j < kR; ++j) peaks[j] = trial.peaks(j, pair, fixed, scale, tjob[j]);
-  std::map<int, WordStats> cache;
-  Acquisition a(kCarrier, setting, noise);
-  for (int j = 0; j < 2 * kR + 1; ++j) {
-    a.words(j, [&](int h, int sig) -> const WordStats& {
-      const int key = (j * kNumHyps + h) * kNumSigs + sig;
-      auto it = cache.find(key);
-      if (it != cache.end()) return it->second;
-      return cache.emplace(key, trial.word(j, h, sig, pair, fixed, scale)).first->second;
-    });
-    if (j < kR) a.search(j, peaks[j], tjob[j]);
-    if (j >= kR - 1 && a.live() == 0) break;
-  }
-  for (const Ended& e : a.ends) {
-    if (trial.correct(e)) return false;
-  }
-  return true;
 }
 
 // Ec/N0 at the target miss rate with the interval from the 90 % Clopper-Pearson bounds of each
@@ -545,7 +343,8 @@ int main(int argc, char** argv) {
         for (int k = next++; k < tasks; k = next++) {
           if (k >= kNoiseStreams) {
             const bool both = k == kNoiseStreams + 1;
-            FloatNoise f = float_noise(mix(opt.seed, 12, 0), opt.float_slots, both, codes);
+            FloatNoise f =
+                float_noise(kCarrier, mix(opt.seed, 12, 0), opt.float_slots, both, codes);
             (both ? float_pair : float_single) = f;
             continue;
           }
@@ -597,6 +396,7 @@ int main(int argc, char** argv) {
                 opt.trials, points, ec.front(), ec.back(), count,
                 opt.fixed_only ? ", fixed point" : "");
     std::fflush(stdout);
+
     const uint64_t total = uint64_t(points) * uint64_t(opt.trials);
     std::atomic<uint64_t> next{0};
     std::atomic<uint64_t> done{0};
@@ -614,7 +414,7 @@ int main(int argc, char** argv) {
           const uint32_t np = pair.estimates[trial % pair.estimates.size()];
 
           // Draw the trial once for each split; one branch alone takes the even one
-          std::map<double, std::unique_ptr<DualTrial>> by_share;
+          std::map<double, std::unique_ptr<PreambleTrial>> by_share;
           for (size_t v = 0; v < count; ++v) {
             const double share = variants[v].share;
             auto it = by_share.find(share);
@@ -623,17 +423,22 @@ int main(int argc, char** argv) {
               split.primary_share = share;
               split.rayleigh = opt.rayleigh;
               it = by_share
-                       .emplace(share, std::make_unique<DualTrial>(seed, ec[p], split, gain, codes))
+                       .emplace(share, std::make_unique<PreambleTrial>(
+                                           kCarrier, seed, ec[p], kMaxOffsetHz, gain, codes,
+                                           &split))
                        .first;
             }
-            DualTrial& t = *it->second;
+            PreambleTrial& t = *it->second;
             const bool two = variants[v].pair;
             const Setting& s = two ? opt.pair : opt.single;
-            mf[v][p] += missed(t, two, true, 0, two ? np : ns, s) ? 1 : 0;
+            const TrialMode fixed_mode{two, true, 0};
+            const uint32_t nf = two ? np : ns;
+            mf[v][p] += t.missed(t.search(fixed_mode), s, nf, fixed_mode) ? 1 : 0;
             if (opt.fixed_only) continue;
             const FloatNoise& fn = two ? float_pair : float_single;
             const uint32_t nl = fn.estimates[trial % fn.estimates.size()];
-            ml[v][p] += missed(t, two, false, fn.scale, nl, s) ? 1 : 0;
+            const TrialMode float_mode{two, false, fn.scale};
+            ml[v][p] += t.missed(t.search(float_mode), s, nl, float_mode) ? 1 : 0;
           }
           trial_progress("dualpol", ++done, total, t0, lock);
         }

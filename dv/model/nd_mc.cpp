@@ -9,7 +9,6 @@
 #include <cstdlib>
 #include <cstring>
 #include <map>
-#include <memory>
 #include <mutex>
 #include <random>
 #include <string>
@@ -29,8 +28,6 @@ constexpr int kNw = 4096;
 constexpr int kM = 256;
 constexpr int kR = 8;
 constexpr double kMaxOffsetHz = 3000.0;
-constexpr int kHalfWindow = 7;
-constexpr double kFloatUnit = 4096.0;
 constexpr int kCarriers = 16;
 constexpr int kLiveBins = 256;
 constexpr int kTailBins = 1024;
@@ -104,8 +101,6 @@ struct Options {
   std::vector<EndingGuard> guards;
 };
 
-uint64_t slot_chip(int slot) { return kBaseChip + uint64_t(slot) * kNw; }
-
 // Noise-only streams, one carrier each
 struct NoiseTotals {
   uint64_t slots = 0;
@@ -144,50 +139,9 @@ struct NoiseTotals {
   }
 };
 
-// Sample window of a noise stream, slot j's search and words read from it
-class NoiseStream {
- public:
-  NoiseStream(uint64_t seed, uint16_t gain) : gain_(gain) {
-    ChannelConfig cc;
-    cc.noise_rms = kNoiseRms;
-    cc.nw = kNw;
-    cc.chip_rate = kChipRate;
-    cc.seed = seed;
-    channel_ = std::make_unique<Channel>(cc);
-    raw_ = channel_->next_float(size_t(2 * slot_chip(1) + 256));
-    v_ = quantize_raw(raw_, gain_);
-  }
-
-  // Move the window on by one slot
-  void advance() {
-    std::vector<Cdouble> more = channel_->next_float(2 * kNw);
-    raw_.erase(raw_.begin(), raw_.begin() + 2 * kNw);
-    raw_.insert(raw_.end(), more.begin(), more.end());
-    const std::vector<Cint> q = quantize_raw(more, gain_);
-    v_.erase(v_.begin(), v_.begin() + 2 * kNw);
-    v_.insert(v_.end(), q.begin(), q.end());
-    ++slot_;
-  }
-
-  // Index of half-chip 2 S_j in the window
-  size_t first() const { return size_t(2 * kBaseChip); }
-  int slot() const { return slot_; }
-  const std::vector<Cint>& v() const { return v_; }
-  const std::vector<Cdouble>& raw() const { return raw_; }
-
- private:
-  uint16_t gain_;
-  std::unique_ptr<Channel> channel_;
-  std::vector<Cdouble> raw_;
-  std::vector<Cint> v_;
-  int slot_ = 0;
-};
-
-constexpr int kWarmSlots = 48;
-
 void run_noise_stream(uint64_t seed, uint16_t gain, int slots, const Codes& codes,
                       NoiseTotals& out, std::atomic<int>& done) {
-  NoiseStream stream(seed, gain);
+  NoiseStream stream(kCarrier, seed, gain, 1);
   NoiseEstimator estimator;
   estimator.restart();
   const NoiseParams params = noise_params();
@@ -221,7 +175,7 @@ void run_noise_stream(uint64_t seed, uint16_t gain, int slots, const Codes& code
     if (counted && (j % 16) == 0 && estimator.valid()) {
       const uint32_t th = scale_4p4(noise, kXiCpre[j % kNumXiCpre]);
       ++out.peak_checks;
-      if (!candidates_match(grid, th, kSidelobe, slot_chip(0), kNw)) ++out.peak_mismatches;
+      if (!candidates_match(grid, th, kSidelobe, kCarrier.slot_chip(0), kNw)) ++out.peak_mismatches;
     }
     const uint32_t tjob = job_max(grid);
     for (int i = 0; i < kNumSettings; ++i) {
@@ -262,163 +216,14 @@ void run_noise_stream(uint64_t seed, uint16_t gain, int slots, const Codes& code
   }
 }
 
-// Float noise level in rule units, from the model's estimator on scaled float statistics
-struct FloatNoise {
-  double scale = 0;
-  std::vector<uint32_t> estimates;
-};
-
-FloatNoise float_noise(uint64_t seed, int slots, const Codes& codes) {
-  FloatNoise out;
-  NoiseStream stream(seed, 0x1000);
-  NoiseEstimator estimator;
-  estimator.restart();
-  const NoiseParams params = noise_params();
-  for (int j = 0; j < slots; ++j) {
-    const StatGridFloat f = search_stats_float(stream.raw(), stream.first(), kNw, kM, codes);
-    if (j == 0) {
-      double sum = 0;
-      for (const auto& row : f) {
-        for (double t : row) sum += t;
-      }
-      out.scale = kFloatUnit / (sum / kStatsPerJob);
-    }
-    StatGrid grid(kNumHyps);
-    for (int h = 0; h < kNumHyps; ++h) {
-      for (int s = 0; s < kNumSigs; ++s) grid[h][s] = to_units(f[h][s], out.scale);
-    }
-    estimator.update(grid, params);
-    if (j >= kWarmSlots) out.estimates.push_back(estimator.noise());
-    stream.advance();
-  }
-  return out;
-}
-
-// One preamble, its search near the true hypothesis and its words, in one mode
-class PreambleTrial {
- public:
-  PreambleTrial(uint64_t seed, double ec_n0_db, uint16_t gain, const Codes& codes)
-      : gain_(gain), codes_(codes) {
-    std::mt19937_64 pick(seed ^ 0x5a5a5a5a5a5a5a5aull);
-    std::uniform_real_distribution<double> unit(0.0, 1.0);
-    p_ = int(pick() % (kNumHyps - 1));
-    sig_ = int(pick() % kNumSigs);
-    frac_ = unit(pick);
-    freq_ = (2.0 * unit(pick) - 1.0) * kMaxOffsetHz;
-    const double phase = 2.0 * kPi * unit(pick);
-
-    ChannelConfig cc;
-    cc.noise_rms = kNoiseRms;
-    cc.nw = kNw;
-    cc.chip_rate = kChipRate;
-    cc.seed = seed;
-    channel_ = std::make_unique<Channel>(cc);
-    Terminal t;
-    t.sig = sig_;
-    t.start_half = double(2 * kBaseChip) + p_ + frac_;
-    t.freq_hz = freq_;
-    t.phase = phase;
-    t.ec_n0_db = ec_n0_db;
-    t.words = kR;
-    t.cuw = true;
-    channel_->add(t);
-    extend(kR + 1);
-
-    lo_ = std::max(0, p_ - kHalfWindow);
-    hi_ = std::min(kNumHyps - 1, p_ + 1 + kHalfWindow);
-    valid_lo_ = lo_ == 0 ? 0 : lo_ + 3;
-    valid_hi_ = hi_ == kNumHyps - 1 ? hi_ : hi_ - 3;
-  }
-
-  // Peaks of search slot j near the truth, fixed or float, and their largest statistic
-  std::vector<Peak> peaks(int slot, bool fixed, double scale, uint32_t& tjob) {
-    StatGrid grid(kNumHyps);
-    const size_t first = size_t(2 * slot_chip(slot));
-    for (int h = lo_; h <= hi_; ++h) {
-      if (fixed) {
-        grid[h] = search_stats_hyp(v(), first, h, kNw, kM, codes_);
-      } else {
-        const auto f = search_stats_hyp_float(raw(), first, h, kNw, kM, codes_);
-        for (int s = 0; s < kNumSigs; ++s) grid[h][s] = to_units(f[s], scale);
-      }
-    }
-    tjob = job_max(grid);
-    return peak_list(grid, valid_lo_, valid_hi_, kSidelobe);
-  }
-
-  // Word statistics of data slot j, cached across settings
-  const WordStats& word(int slot, int h, int sig, bool fixed, double scale) {
-    const int key = (slot * kNumHyps + h) * kNumSigs + sig;
-    std::map<int, WordStats>& cache = fixed ? cache_fixed_ : cache_float_;
-    auto it = cache.find(key);
-    if (it != cache.end()) return it->second;
-    extend(slot + 1);
-    const size_t first = size_t(2 * slot_chip(slot));
-    WordStats w;
-    if (fixed) {
-      w = word_stats(v(), first, h, sig, kNw, kM, codes_);
-    } else {
-      w = scale_word(word_stats_float(raw(), first, h, sig, kNw, kM, codes_), scale);
-    }
-    return cache.emplace(key, w).first->second;
-  }
-
-  // A report at the terminal's signature within two half-chips of its first chip
-  bool correct(const Ended& e) const {
-    return e.sig == sig_ && std::fabs(double(e.h) - (p_ + frac_)) <= 2.0 && e.slot < kR;
-  }
-
- private:
-  // Samples up to the end of data slot j's window
-  void extend(int slot) {
-    const size_t need = size_t(2 * slot_chip(slot) + 2 * kNw + 256);
-    if (raw_.size() >= need) return;
-    const size_t from = raw_.size();
-    std::vector<Cdouble> more = channel_->next_float(need - from);
-    raw_.insert(raw_.end(), more.begin(), more.end());
-    const std::vector<Cint> q = quantize_raw(more, gain_);
-    v_.insert(v_.end(), q.begin(), q.end());
-  }
-
-  const std::vector<Cint>& v() const { return v_; }
-  const std::vector<Cdouble>& raw() const { return raw_; }
-
-  uint16_t gain_;
-  const Codes& codes_;
-  std::unique_ptr<Channel> channel_;
-  std::vector<Cdouble> raw_;
-  std::vector<Cint> v_;
-  std::map<int, WordStats> cache_fixed_;
-  std::map<int, WordStats> cache_float_;
-  int p_ = 0;
-  int sig_ = 0;
-  double frac_ = 0;
-  double freq_ = 0;
-  int lo_ = 0;
-  int hi_ = 0;
-  int valid_lo_ = 0;
-  int valid_hi_ = 0;
-};
-
 // Run every setting over one trial in one mode; returns the miss flags
-void run_trial_mode(PreambleTrial& trial, bool fixed, double scale, uint32_t noise,
+void run_trial_mode(PreambleTrial& trial, const TrialMode& mode, uint32_t noise,
                     std::vector<uint8_t>& miss, std::vector<uint32_t>& words) {
-  std::vector<std::vector<Peak>> peaks(kR);
-  std::vector<uint32_t> tjob(kR);
-  for (int j = 0; j < kR; ++j) peaks[j] = trial.peaks(j, fixed, scale, tjob[j]);
+  const TrialSearch search = trial.search(mode);
   for (int i = 0; i < kNumSettings; ++i) {
-    Acquisition a(kCarrier, setting_at(i), noise);
-    for (int j = 0; j < 2 * kR + 1; ++j) {
-      a.words(j, [&](int h, int sig) -> const WordStats& {
-        return trial.word(j, h, sig, fixed, scale);
-      });
-      if (j < kR) a.search(j, peaks[j], tjob[j]);
-      if (j >= kR - 1 && a.live() == 0) break;
-    }
-    bool found = false;
-    for (const Ended& e : a.ends) found = found || trial.correct(e);
-    miss[i] = found ? 0 : 1;
-    words[i] = uint32_t(a.context_words);
+    uint64_t context_words = 0;
+    miss[i] = trial.missed(search, setting_at(i), noise, mode, &context_words) ? 1 : 0;
+    words[i] = uint32_t(context_words);
   }
 }
 
@@ -728,7 +533,7 @@ int main(int argc, char** argv) {
       pool.emplace_back([&]() {
         for (int k = next++; k < tasks; k = next++) {
           if (k == kNoiseStreams) {
-            fnoise = float_noise(mix(opt.seed, 12, 0), opt.float_slots, codes);
+            fnoise = float_noise(kCarrier, mix(opt.seed, 12, 0), opt.float_slots, false, codes);
             continue;
           }
           run_noise_stream(mix(opt.seed, 11, uint64_t(k)), gain, per, codes, parts[size_t(k)],
@@ -799,6 +604,7 @@ int main(int argc, char** argv) {
     std::printf("\nmc: %d preamble trials at each of %zu points from %.1f to %.1f dB%s\n",
                 opt.trials, points, ec.front(), ec.back(), opt.fixed_only ? ", fixed point" : "");
     std::fflush(stdout);
+
     const uint64_t total = uint64_t(points) * uint64_t(opt.trials);
     std::atomic<uint64_t> next{0};
     std::atomic<uint64_t> done{0};
@@ -814,16 +620,17 @@ int main(int argc, char** argv) {
         for (uint64_t k = next++; k < total; k = next++) {
           const size_t p = size_t(k / uint64_t(opt.trials));
           const uint64_t trial = k % uint64_t(opt.trials);
-          PreambleTrial t(mix(opt.seed, 13 + p, trial), ec[p], gain, codes);
+          PreambleTrial t(kCarrier, mix(opt.seed, 13 + p, trial), ec[p], kMaxOffsetHz, gain,
+                          codes);
           const uint32_t nf = noise.estimates[trial % noise.estimates.size()];
-          run_trial_mode(t, true, 0, nf, miss, words);
+          run_trial_mode(t, TrialMode{false, true, 0}, nf, miss, words);
           for (int i = 0; i < kNumSettings; ++i) {
             mf[p][i] += miss[i];
             wf[p][i] += words[i];
           }
           if (!opt.fixed_only) {
             const uint32_t nl = fnoise.estimates[trial % fnoise.estimates.size()];
-            run_trial_mode(t, false, fnoise.scale, nl, miss, words);
+            run_trial_mode(t, TrialMode{false, false, fnoise.scale}, nl, miss, words);
             for (int i = 0; i < kNumSettings; ++i) ml[p][i] += miss[i];
           }
           trial_progress("mc", ++done, total, t0, lock);

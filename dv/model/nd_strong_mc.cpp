@@ -23,12 +23,10 @@ namespace nd {
 
 namespace {
 
-constexpr int kWarmSlots = 48;
 constexpr int kEstimateSlots = 64;
 constexpr double kOwnWindow = 2.0;
 constexpr int kOffsetBins = 5;
 const int kOffsetEdges[kOffsetBins] = {2, 4, 16, 64, 191};
-constexpr double kFloatUnit = 4096.0;
 
 // Samples a trial's statistics are taken from
 enum class Domain { kFixed, kFloat, kClean };
@@ -74,15 +72,6 @@ struct StrongOptions {
   double float_scale = 0;       // rule units per float statistic
   bool ratios = false;          // CUW over Cpre statistic of the word ends
 };
-
-// Float statistics in the integer units of the rules
-StatGrid grid_units(const StatGridFloat& f, double scale) {
-  StatGrid g(f.size());
-  for (size_t h = 0; h < f.size(); ++h) {
-    for (int s = 0; s < kNumSigs; ++s) g[h][size_t(s)] = to_units(f[h][size_t(s)], scale);
-  }
-  return g;
-}
 
 // Quantized levels of one carrier with its AGC running, generated as far as they are read
 class Stream {
@@ -157,13 +146,7 @@ std::vector<uint32_t> noise_estimates(const StrongOptions& opt, const StudyCarri
       const std::vector<Cdouble> more = channel.next_float(need - raw.size());
       raw.insert(raw.end(), more.begin(), more.end());
       const StatGridFloat f = search_stats_float(raw, first, opt.nw, opt.m, codes);
-      if (j == 0) {
-        double sum = 0;
-        for (const auto& row : f) {
-          for (double t : row) sum += t;
-        }
-        *float_scale = kFloatUnit / (sum / double(kNumHyps * kNumSigs));
-      }
+      if (j == 0) *float_scale = unit_scale(f);
       grid = grid_units(f, *float_scale);
     } else {
       grid = search_stats(stream.upto(need), first, opt.nw, opt.m, codes);
