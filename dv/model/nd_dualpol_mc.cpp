@@ -9,7 +9,6 @@
 #include <cstdlib>
 #include <map>
 #include <memory>
-#include <mutex>
 #include <string>
 #include <thread>
 #include <vector>
@@ -334,36 +333,20 @@ int main(int argc, char** argv) {
     std::vector<NoiseCounts> singles(kNoiseStreams);
     std::vector<NoiseCounts> pairs(kNoiseStreams);
     std::atomic<int> done{0};
-    std::atomic<int> next{0};
     const int per = (opt.noise_slots + kNoiseStreams - 1) / kNoiseStreams;
     const int tasks = kNoiseStreams + (opt.fixed_only ? 0 : 2);
-    std::vector<std::thread> pool;
-    for (unsigned w = 0; w < opt.threads; ++w) {
-      pool.emplace_back([&]() {
-        for (int k = next++; k < tasks; k = next++) {
-          if (k >= kNoiseStreams) {
-            const bool both = k == kNoiseStreams + 1;
-            FloatNoise f =
-                float_noise(kCarrier, mix(opt.seed, 12, 0), opt.float_slots, both, codes);
-            (both ? float_pair : float_single) = f;
-            continue;
-          }
-          run_noise_stream(mix(opt.seed, 11, uint64_t(k)), gain, per, opt, codes,
-                           singles[size_t(k)], pairs[size_t(k)], done);
-        }
-      });
-    }
-    const int total = kNoiseStreams * (per + kWarmSlots);
-    for (int mark = total / 10; done < total;) {
-      std::this_thread::sleep_for(std::chrono::milliseconds(200));
-      if (done >= mark) {
-        std::printf("dualpol: noise slots %d of %d, %.0f s\n", done.load(), total,
-                    seconds_since(t0));
-        std::fflush(stdout);
-        mark += total / 10;
-      }
-    }
-    for (std::thread& th : pool) th.join();
+    run_noise_tasks("dualpol", opt.threads, tasks, kNoiseStreams * (per + kWarmSlots), done,
+                    [&](int k) {
+                      if (k >= kNoiseStreams) {
+                        const bool both = k == kNoiseStreams + 1;
+                        (both ? float_pair : float_single) = float_noise(
+                            kCarrier, mix(opt.seed, 12, 0), opt.float_slots, both, codes);
+                        return;
+                      }
+                      run_noise_stream(mix(opt.seed, 11, uint64_t(k)), gain, per, opt, codes,
+                                       singles[size_t(k)], pairs[size_t(k)], done);
+                    },
+                    t0);
     for (int k = 0; k < kNoiseStreams; ++k) {
       single.add(singles[size_t(k)]);
       pair.add(pairs[size_t(k)]);
@@ -397,16 +380,16 @@ int main(int argc, char** argv) {
                 opt.fixed_only ? ", fixed point" : "");
     std::fflush(stdout);
 
-    const uint64_t total = uint64_t(points) * uint64_t(opt.trials);
-    std::atomic<uint64_t> next{0};
-    std::atomic<uint64_t> done{0};
-    std::mutex lock;
-    std::vector<std::thread> pool;
-    for (unsigned w = 0; w < opt.threads; ++w) {
-      pool.emplace_back([&]() {
-        std::vector<std::vector<uint64_t>> mf(count, std::vector<uint64_t>(points, 0));
-        std::vector<std::vector<uint64_t>> ml(count, std::vector<uint64_t>(points, 0));
-        for (uint64_t k = next++; k < total; k = next++) {
+    // Misses of one worker's trials, fixed point and float
+    struct Misses {
+      std::vector<std::vector<uint64_t>> fixed;
+      std::vector<std::vector<uint64_t>> flt;
+    };
+    const std::vector<std::vector<uint64_t>> zero(count, std::vector<uint64_t>(points, 0));
+    run_trials(
+        "dualpol", opt.threads, uint64_t(points) * uint64_t(opt.trials), t0,
+        [&]() { return Misses{zero, zero}; },
+        [&](Misses& m, uint64_t k) {
           const size_t p = size_t(k / uint64_t(opt.trials));
           const uint64_t trial = k % uint64_t(opt.trials);
           const uint64_t seed = mix(opt.seed, 13 + p, trial);
@@ -433,25 +416,22 @@ int main(int argc, char** argv) {
             const Setting& s = two ? opt.pair : opt.single;
             const TrialMode fixed_mode{two, true, 0};
             const uint32_t nf = two ? np : ns;
-            mf[v][p] += t.missed(t.search(fixed_mode), s, nf, fixed_mode) ? 1 : 0;
+            m.fixed[v][p] += t.missed(t.search(fixed_mode), s, nf, fixed_mode) ? 1 : 0;
             if (opt.fixed_only) continue;
             const FloatNoise& fn = two ? float_pair : float_single;
             const uint32_t nl = fn.estimates[trial % fn.estimates.size()];
             const TrialMode float_mode{two, false, fn.scale};
-            ml[v][p] += t.missed(t.search(float_mode), s, nl, float_mode) ? 1 : 0;
+            m.flt[v][p] += t.missed(t.search(float_mode), s, nl, float_mode) ? 1 : 0;
           }
-          trial_progress("dualpol", ++done, total, t0, lock);
-        }
-        std::lock_guard<std::mutex> g(lock);
-        for (size_t v = 0; v < count; ++v) {
-          for (size_t p = 0; p < points; ++p) {
-            miss_fixed[v][p] += mf[v][p];
-            miss_float[v][p] += ml[v][p];
+        },
+        [&](const Misses& m) {
+          for (size_t v = 0; v < count; ++v) {
+            for (size_t p = 0; p < points; ++p) {
+              miss_fixed[v][p] += m.fixed[v][p];
+              miss_float[v][p] += m.flt[v][p];
+            }
           }
-        }
-      });
-    }
-    for (std::thread& th : pool) th.join();
+        });
   }
 
   // Miss rate of every variant at every level

@@ -525,32 +525,19 @@ int main(int argc, char** argv) {
   {
     std::vector<NoiseTotals> parts(kNoiseStreams);
     std::atomic<int> done{0};
-    std::atomic<int> next{0};
     const int per = (opt.noise_slots + kNoiseStreams - 1) / kNoiseStreams;
-    std::vector<std::thread> pool;
     const int tasks = kNoiseStreams + (opt.fixed_only ? 0 : 1);
-    for (unsigned w = 0; w < opt.threads; ++w) {
-      pool.emplace_back([&]() {
-        for (int k = next++; k < tasks; k = next++) {
-          if (k == kNoiseStreams) {
-            fnoise = float_noise(kCarrier, mix(opt.seed, 12, 0), opt.float_slots, false, codes);
-            continue;
-          }
-          run_noise_stream(mix(opt.seed, 11, uint64_t(k)), gain, per, codes, parts[size_t(k)],
-                           done);
-        }
-      });
-    }
-    const int total = kNoiseStreams * (per + kWarmSlots);
-    for (int mark = total / 10; done < total;) {
-      std::this_thread::sleep_for(std::chrono::milliseconds(200));
-      if (done >= mark) {
-        std::printf("mc: noise slots %d of %d, %.0f s\n", done.load(), total, seconds_since(t0));
-        std::fflush(stdout);
-        mark += total / 10;
-      }
-    }
-    for (std::thread& th : pool) th.join();
+    run_noise_tasks("mc", opt.threads, tasks, kNoiseStreams * (per + kWarmSlots), done,
+                    [&](int k) {
+                      if (k == kNoiseStreams) {
+                        fnoise = float_noise(kCarrier, mix(opt.seed, 12, 0), opt.float_slots,
+                                             false, codes);
+                        return;
+                      }
+                      run_noise_stream(mix(opt.seed, 11, uint64_t(k)), gain, per, codes,
+                                       parts[size_t(k)], done);
+                    },
+                    t0);
     for (const NoiseTotals& part : parts) noise.add(part);
   }
   const double mean_noise = noise.noise_sum / double(noise.noise_count);
@@ -605,47 +592,44 @@ int main(int argc, char** argv) {
                 opt.trials, points, ec.front(), ec.back(), opt.fixed_only ? ", fixed point" : "");
     std::fflush(stdout);
 
-    const uint64_t total = uint64_t(points) * uint64_t(opt.trials);
-    std::atomic<uint64_t> next{0};
-    std::atomic<uint64_t> done{0};
-    std::mutex lock;
-    std::vector<std::thread> pool;
-    for (unsigned w = 0; w < opt.threads; ++w) {
-      pool.emplace_back([&]() {
-        std::vector<uint8_t> miss(kNumSettings);
-        std::vector<uint32_t> words(kNumSettings);
-        std::vector<std::vector<uint64_t>> mf(points, std::vector<uint64_t>(kNumSettings, 0));
-        std::vector<std::vector<uint64_t>> ml(points, std::vector<uint64_t>(kNumSettings, 0));
-        std::vector<std::vector<uint64_t>> wf(points, std::vector<uint64_t>(kNumSettings, 0));
-        for (uint64_t k = next++; k < total; k = next++) {
+    // Misses and context words of one worker's trials
+    struct Counts {
+      std::vector<std::vector<uint64_t>> mf;
+      std::vector<std::vector<uint64_t>> ml;
+      std::vector<std::vector<uint64_t>> wf;
+    };
+    const std::vector<std::vector<uint64_t>> zero(points, std::vector<uint64_t>(kNumSettings, 0));
+    run_trials(
+        "mc", opt.threads, uint64_t(points) * uint64_t(opt.trials), t0,
+        [&]() { return Counts{zero, zero, zero}; },
+        [&](Counts& c, uint64_t k) {
           const size_t p = size_t(k / uint64_t(opt.trials));
           const uint64_t trial = k % uint64_t(opt.trials);
           PreambleTrial t(kCarrier, mix(opt.seed, 13 + p, trial), ec[p], kMaxOffsetHz, gain,
                           codes);
           const uint32_t nf = noise.estimates[trial % noise.estimates.size()];
+          std::vector<uint8_t> miss(kNumSettings);
+          std::vector<uint32_t> words(kNumSettings);
           run_trial_mode(t, TrialMode{false, true, 0}, nf, miss, words);
           for (int i = 0; i < kNumSettings; ++i) {
-            mf[p][i] += miss[i];
-            wf[p][i] += words[i];
+            c.mf[p][i] += miss[i];
+            c.wf[p][i] += words[i];
           }
           if (!opt.fixed_only) {
             const uint32_t nl = fnoise.estimates[trial % fnoise.estimates.size()];
             run_trial_mode(t, TrialMode{false, false, fnoise.scale}, nl, miss, words);
-            for (int i = 0; i < kNumSettings; ++i) ml[p][i] += miss[i];
+            for (int i = 0; i < kNumSettings; ++i) c.ml[p][i] += miss[i];
           }
-          trial_progress("mc", ++done, total, t0, lock);
-        }
-        std::lock_guard<std::mutex> g(lock);
-        for (size_t p = 0; p < points; ++p) {
-          for (int i = 0; i < kNumSettings; ++i) {
-            miss_fixed[p][i] += mf[p][i];
-            miss_float[p][i] += ml[p][i];
-            words_fixed[p][i] += wf[p][i];
+        },
+        [&](const Counts& c) {
+          for (size_t p = 0; p < points; ++p) {
+            for (int i = 0; i < kNumSettings; ++i) {
+              miss_fixed[p][i] += c.mf[p][i];
+              miss_float[p][i] += c.ml[p][i];
+              words_fixed[p][i] += c.wf[p][i];
+            }
           }
-        }
-      });
-    }
-    for (std::thread& th : pool) th.join();
+        });
   }
 
   // Miss rate near -21 dB and false reports, every setting

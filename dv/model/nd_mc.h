@@ -3,12 +3,15 @@
 #ifndef ND_MC_H
 #define ND_MC_H
 
+#include <atomic>
 #include <chrono>
 #include <cstdint>
+#include <functional>
 #include <map>
 #include <memory>
 #include <mutex>
 #include <string>
+#include <thread>
 #include <tuple>
 #include <vector>
 
@@ -164,6 +167,37 @@ class PreambleTrial {
   int valid_lo_ = 0;
   int valid_hi_ = 0;
 };
+
+// Run the noise tasks 0 to count - 1 on worker threads. The tasks count their search jobs in
+// done, and a progress line is printed at every tenth of the total.
+void run_noise_tasks(const char* study, unsigned threads, int count, int total,
+                     std::atomic<int>& done, const std::function<void(int)>& task,
+                     const std::chrono::steady_clock::time_point& start);
+
+// Run trials 0 to total - 1 on worker threads with a progress line. Each worker keeps the totals
+// that start() makes, adds its trials to them with trial(), and hands them to finish() under
+// one lock when no trial is left.
+template <class Start, class Trial, class Finish>
+void run_trials(const char* study, unsigned threads, uint64_t total,
+                const std::chrono::steady_clock::time_point& start_time, Start start,
+                Trial trial, Finish finish) {
+  std::atomic<uint64_t> next{0};
+  std::atomic<uint64_t> done{0};
+  std::mutex lock;
+  std::vector<std::thread> pool;
+  for (unsigned w = 0; w < threads; ++w) {
+    pool.emplace_back([&]() {
+      auto mine = start();
+      for (uint64_t k = next++; k < total; k = next++) {
+        trial(mine, k);
+        trial_progress(study, ++done, total, start_time, lock);
+      }
+      std::lock_guard<std::mutex> guard(lock);
+      finish(mine);
+    });
+  }
+  for (std::thread& th : pool) th.join();
+}
 
 // Strong-terminal study, nd_mc --strong
 int run_strong_study(int argc, char** argv);

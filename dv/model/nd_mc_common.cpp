@@ -279,6 +279,30 @@ void PreambleTrial::extend(int slot) {
   if (samples_.size() < need) samples_.draw(need - samples_.size());
 }
 
+// Worker threads
+
+void run_noise_tasks(const char* study, unsigned threads, int count, int total,
+                     std::atomic<int>& done, const std::function<void(int)>& task,
+                     const std::chrono::steady_clock::time_point& start) {
+  std::atomic<int> next{0};
+  std::vector<std::thread> pool;
+  for (unsigned w = 0; w < threads; ++w) {
+    pool.emplace_back([&]() {
+      for (int k = next++; k < count; k = next++) task(k);
+    });
+  }
+  for (int mark = total / 10; done < total;) {
+    std::this_thread::sleep_for(std::chrono::milliseconds(200));
+    if (done >= mark) {
+      std::printf("%s: noise slots %d of %d, %.0f s\n", study, done.load(), total,
+                  seconds_since(start));
+      std::fflush(stdout);
+      mark += total / 10;
+    }
+  }
+  for (std::thread& th : pool) th.join();
+}
+
 double required_ec(const std::vector<double>& ec, const std::vector<double>& pmd, int trials,
                    double target) {
   const double floor = 0.5 / trials;

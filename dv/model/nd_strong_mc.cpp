@@ -1177,14 +1177,9 @@ int run_strong_study(int argc, char** argv) {
 
   // Run the trials on the worker threads, each trial with seeds of its own
   std::vector<std::vector<Totals>> totals(nl, std::vector<Totals>(nv));
-  {
-    const uint64_t total = uint64_t(nl) * uint64_t(opt.trials);
-    std::atomic<uint64_t> next{0};
-    std::atomic<uint64_t> done{0};
-    std::mutex lock;
-    std::vector<std::thread> pool;
-    for (unsigned w = 0; w < opt.threads; ++w) {
-      pool.emplace_back([&]() {
+  run_trials(
+      "strong", opt.threads, uint64_t(nl) * uint64_t(opt.trials), t0,
+      [&]() {
         std::vector<std::vector<Totals>> mine(nl, std::vector<Totals>(nv));
         for (std::vector<Totals>& row : mine) {
           for (size_t i = 0; i < nv; ++i) {
@@ -1192,27 +1187,24 @@ int run_strong_study(int argc, char** argv) {
             row[i].multi = multi;
           }
         }
-        for (uint64_t k = next++; k < total; k = next++) {
-          const size_t p = size_t(k / uint64_t(opt.trials));
-          const uint64_t trial = k % uint64_t(opt.trials);
-          const uint32_t noise = estimates[trial % estimates.size()];
-          const std::vector<VariantResult> res =
-              run_trial(opt, carrier, codes, variants, gain, noise, opt.levels[p],
-                        mix(opt.seed, 100 + p, trial));
-          for (size_t i = 0; i < nv; ++i) {
-            mine[p][i].add(res[i], !std::isnan(opt.levels[p]), opt.weak,
-                           i == 0, trial);
-          }
-          trial_progress("strong", ++done, total, t0, lock);
+        return mine;
+      },
+      [&](std::vector<std::vector<Totals>>& mine, uint64_t k) {
+        const size_t p = size_t(k / uint64_t(opt.trials));
+        const uint64_t trial = k % uint64_t(opt.trials);
+        const uint32_t noise = estimates[trial % estimates.size()];
+        const std::vector<VariantResult> res =
+            run_trial(opt, carrier, codes, variants, gain, noise, opt.levels[p],
+                      mix(opt.seed, 100 + p, trial));
+        for (size_t i = 0; i < nv; ++i) {
+          mine[p][i].add(res[i], !std::isnan(opt.levels[p]), opt.weak, i == 0, trial);
         }
-        std::lock_guard<std::mutex> g(lock);
+      },
+      [&](const std::vector<std::vector<Totals>>& mine) {
         for (size_t p = 0; p < nl; ++p) {
           for (size_t i = 0; i < nv; ++i) totals[p][i].merge(mine[p][i]);
         }
       });
-    }
-    for (std::thread& th : pool) th.join();
-  }
 
   // False reports per terminal and per word period, every level and variant
   const double words = double(opt.r + 1 + opt.start_slots);
