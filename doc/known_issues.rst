@@ -67,9 +67,21 @@ Missed targets and checks not yet met
        * nd_noise and nd_scheduler passed only with the earlier absolute
          port delays (commits f3fef7e and e48626a), and have not been laid
          out again with the referred ones, for lack of machine time.
-       * nd_verify passed with the earlier absolute port delays on its RTL
-         before the discard of a restarted carrier's blocks (nd_vdispatch),
-         at commit 6d304a0, so it has no layout of the present RTL.
+       * nd_verify has no layout of the release RTL after two attempts at
+         its reduced size (36,797 cells after synthesis), and passed only
+         with the earlier absolute port delays on its RTL before the discard
+         of a restarted carrier's blocks, at commit 6d304a0. Both attempts
+         stopped in detailed placement (DPL-0036), before any timing after
+         placement or routing. At the shared 40 % utilization (commit
+         b0551be, whose RTL is that of the release) one leaf buffer of the
+         clock tree could not be legalized in clock tree synthesis. At 35 %,
+         a setting that was not kept, three input buffers and two other
+         cells could not be legalized after the resizer. The 12 macros of
+         the unit are placed by the flow's macro placer on a die of about
+         150 um, and where the failing cells lay was not examined. Best
+         figure: placed and its clock
+         tree built at 40 %, with one cell left unplaced. A fixed macro
+         placement, as nd_sample_mem has, was not tried.
    * - Input-to-output paths under the referred input delays
      - The input delays are referred to a register clock pin of the unit,
        while the output delays stay absolute, so a path from an input port to
