@@ -1449,6 +1449,17 @@ the read word registered at the port, the worst WC setup path of nd_sample_mem
 runs from the write request port ``i_wr`` to a bank enable register, and no
 longer ends at ``o_rd``.
 
+nd_verify at ``LANES 2 CONTEXTS 2 CARRIERS 2 STATE_ROWS 64`` (36,797 cells
+after synthesis, 12 macros) stopped twice in detailed placement with DPL-0036,
+each time after about 15 minutes with six threads and at most 1.0 GB. On a
+copy of commit b0551be at the shared 40 % utilization, clock tree synthesis
+built the tree of 38,112 cells and could not legalize one leaf buffer of
+``i_clk``. With ``CORE_UTILIZATION`` 35 for nd_verify alone, a die of 149.6 um
+by 149.6 um, the detailed placement after the resizer could not legalize three
+input buffers and two other cells. The 35 % setting was not kept. Before the
+restart discard, at commit 6d304a0, the unit passed at 40 % with 35,976 cells
+after synthesis.
+
 With the earlier constraints, which gave hold the 50 ps uncertainty of setup,
 these layouts passed.
 
