@@ -82,20 +82,20 @@ recorded.
 | False reports near one strong terminal at -6 to 0 dB, L 16, recommended NEARFAR | none at -1 and 0 dB in 600 trials a level, 3 in 2,400 trials at -6 dB (below 5.1e-4 a word period at 99 %) | 1e-3 a word period and carrier | `make mc-strong-4096-256`, `make mc-strong-2048-128`, `make mc-strong-long` | not recorded |
 | False reports near two or three strong terminals, R 8, 5.12 Mcps | 4096/256 below 8.0e-4 at 99 %; 2048/128 1.1e-3 with three (upper limit 2.0e-3) | 1e-3 a word period and carrier (missed on 2048/128, see known issues) | `make mc-strong-multi-long` | not recorded |
 | Live false contexts, 16 carriers of N_W 4096, R 8 | mean 3.9, 99.9th percentile 11 of 64 | well inside 64 | `make mc` | not recorded |
-| Envelope, three word periods of 16 carriers at 5.12 Mcps, N_W 4096, R 8, 64 contexts | no dropped hypothesis, no overflow, 64 reports of 64 terminals, worst latency 653 cycles (1.54 us) | no drop, no overflow, 10 us | `make run-top_envelope` | not recorded |
-| Worst report latency, 64 terminals at once on 16 carriers (1 us write response) | 747 cycles (1.76 us) | 10 us | `make run-top_burst64` | not recorded |
-| Search cycles per carrier-slot (N_W 1024, M 256) | 4,196 | 4 x (N_W + 25) = 4,196 | `make run-search_cycles` | not recorded |
-| Verification lane cycles per block | mean 59.6, longest 74 and 77 with 64 contexts; 104 with ring writes every other cycle; 149 in the round-robin tests | 72 (missed, see known issues) | `make run-verify_full64`, `make run-verify_full64_seed2`, `make run-verify_modes`, `make run-verify_rr_together` | not recorded |
-| Estimator throughput | 7.94 cycles per ending | 8 | `make run-back_est_throughput` | not recorded |
+| Envelope, three word periods of 16 carriers at 5.12 Mcps, N_W 4096, R 8, 64 contexts | no dropped hypothesis, no overflow, 64 reports of 64 terminals, worst latency 654 cycles (1.54 us) | no drop, no overflow, 10 us | `make run-top_envelope` | f28e391 in `make ci` |
+| Worst report latency, 64 terminals at once on 16 carriers (1 us write response) | 748 cycles (1.76 us) | 10 us | `make run-top_burst64` | f28e391 in `make ci` |
+| Search cycles per carrier-slot (N_W 1024, M 256) | 4,196 | 4 x (N_W + 25) = 4,196 | `make run-search_cycles` | f28e391 in `make ci` |
+| Verification lane cycles per block | mean 59.6, longest 74 and 77 with 64 contexts; 104 with ring writes every other cycle; 149 in the round-robin tests | 72 (missed, see known issues) | `make run-verify_full64`, `make run-verify_full64_seed2`, `make run-verify_modes`, `make run-verify_rr_together` | f28e391 in `make ci` |
+| Estimator throughput | 7.94 cycles per ending | 8 | `make run-back_est_throughput` | f28e391 in `make ci` |
 | SRAM in macros | 2,347,648 bits | 2.5 Mbit | `make run-front_ram_macros` | not recorded |
 | Whole-block synthesis at WC, 2,350 ps | no negative slack, worst +214.1 ps, 776,113 cells, 202,170 um2 with 70 macros | no negative slack | `make synth` | f2c030d |
 | Unit layouts at WC and BC, routed, with the input delays referred to a register clock pin | nd_search, nd_peak, nd_report_dma, nd_codegen, nd_regs, nd_controller, nd_fht_dpdi, nd_estimator, nd_ingress and nd_sample_mem pass on the release RTL (no router violation, no unrouted net, worst WC setup +39.7 ps and hold +17.2 ps, worst BC hold +6.3 ps) | every unit | `make pnr` | 531ddef for nd_search and nd_peak, 4927990 for nd_report_dma, nd_regs and nd_controller, 4eb1a4e for nd_codegen, 37303e9 for nd_fht_dpdi, 4be63b1 for nd_estimator and nd_ingress, 09b4b29 for nd_sample_mem |
 | Unit layouts at WC and BC, routed, with the earlier absolute input delays | nd_noise, nd_scheduler and nd_verify pass, nd_verify on its RTL before the restart discard; not laid out again with the referred delays (missed, see known issues) | every unit | `make pnr` | f3fef7e, e48626a and 6d304a0, in that order |
 | Top-level test top_single with unit netlists in the RTL top | passes with every unit netlist, in five groups of one to four units, and with the nd_sample_mem netlist of the release RTL alone; not run on the whole-block netlist (about 15 hours) | every unit and the block | `make gate-top-mixed`, `make gate-top-units` | 64299b3 for the groups, 4f90eed for nd_sample_mem |
 | Reset from unknown state in Icarus | every unit netlist and the whole-block netlist of the release RTL leave reset with every control output known | every unit and the block | `make gate` | 0595055, 64299b3, e033aa0, 87a4060 and e66ff06 for the units whose RTL has not changed since, 4f90eed for nd_sample_mem, f2c030d for the block |
-| Line and branch coverage of the RTL | 99.2 % and 97.8 %, 29 of 29 cover points | 90 % | `make coverage` | b8a4f77 in `make ci`, and 8014646 for the cover points |
-| Mutants | 27 killed and m17 proved equivalent by eqy, none survived, m23 and m29 waived | every one caught or proved, at most two waived | `make mutants` | b8a4f77 in `make ci` |
-| Proofs of ownership, displacement and the controller bound (4 contexts) | 4 of 4 tasks pass, two unbounded (induction depths 8 and 12), two bounded (depths 20 and 40) | pass | `make formal` | b8a4f77 in `make ci` |
+| Line and branch coverage of the RTL | 99.2 % and 97.8 %, 29 of 29 cover points | 90 % | `make coverage` | f28e391 in `make ci` |
+| Mutants | 27 killed and m17 proved equivalent by eqy, none survived, m23 and m29 waived | every one caught or proved, at most two waived | `make mutants` | f28e391 in `make ci` |
+| Proofs of ownership, displacement and the controller bound (4 contexts) | 4 of 4 tasks pass, two unbounded (induction depths 8 and 12), two bounded (depths 20 and 40) | pass | `make formal` | f28e391 in `make ci` |
 
 `make pnr` lays the block out unit by unit from one configuration
 (syn/config.mk) and one constraint file (syn/constraints.sdc). Eight units
