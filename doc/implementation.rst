@@ -283,7 +283,15 @@ in a clean clone with an empty HOME and ``CI_JOBS=4``, on a machine that was
 also finishing a unit layout, passed in 1,668 s: 212 of 213 tests with
 top_running_pair failing as a listed known failure, coverage 99.2 % of lines
 and 97.8 % of branches, 4 of 4 proofs, and 27 mutants killed, 1 proved
-equivalent and 2 waived.
+equivalent and 2 waived. The RTL of those runs is that before the read
+register of nd_sample_mem. On the release RTL, ``.ci/run`` passed in a clean
+clone with an empty HOME and ``CI_JOBS=3``, on a machine that was also running
+a unit layout and a second test run, in 2,844 s (``make ci`` 2,838 s): 226 of
+227 tests with top_running_pair failing as a listed known failure, coverage
+99.2 % of lines and 97.8 % of branches with 29 cover points, 4 of 4 proofs,
+and 27 mutants killed, 1 proved equivalent and 2 waived. The clone was of a
+commit that differs from f28e391 only in a line of syn/config.mk for
+nd_verify, which no check of ``make ci`` reads.
 
 Eleven top-level tests are left out of ``make test`` to keep CI near its time.
 Run them with ``make run-top_<name>``: top_churn, top_renew_evict_long,
