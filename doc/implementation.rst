@@ -1412,8 +1412,10 @@ The layouts below are of the release RTL, whose only change from the layouts
 above is the read register of nd_sample_mem (commit f2c030d). Each ran with
 ``scripts/orfs.sh pnr <unit>`` on its own copy of a commit with that RTL:
 4be63b1 for nd_estimator and nd_ingress, whose RTL has not changed since, and
-09b4b29 for nd_sample_mem. nd_estimator and nd_ingress ran together, with
-three and four threads. nd_sample_mem ran with six threads as the only layout
+09b4b29 for nd_sample_mem, and for nd_noise a commit that differs from
+f28e391 only in a line of syn/config.mk for nd_verify. nd_estimator and
+nd_ingress ran together, with three and four threads, and nd_noise with four
+threads beside a CI run. nd_sample_mem ran with six threads as the only layout
 on the machine, beside simulations and a model study, because its detailed
 route is the largest in memory. The peak memory is the largest resident set
 that ``/usr/bin/time -v`` gave for the run.
@@ -1449,6 +1451,13 @@ that ``/usr/bin/time -v`` gave for the run.
      - +743.7 and +21.6
      - +984.3 and +6.3
      - 54 min 20 s, 17.7 GB
+   * - nd_noise, full size
+     - 30,239 and 32,565
+     - 65 and 700
+     - 7,294, 685, 382, 3, 0
+     - +64.3 and +13.5
+     - +769.0 and +13.2
+     - 42 min 41 s, 11.0 GB
 
 Every one of these layouts has no unrouted net and passed ``scripts/orfs.sh
 pnr``. The cells after layout leave out fill cells, and those of nd_sample_mem

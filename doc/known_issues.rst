@@ -55,18 +55,19 @@ Missed targets and checks not yet met
    * - Layout
      - ``make pnr`` lays the block out unit by unit. With the input delays
        referred to a register clock pin and the reset masks of outputs set
-       false, ten units pass on the release RTL with no router violation, no
-       unrouted net and no negative setup or hold slack at WC and BC:
+       false, eleven units pass on the release RTL with no router violation,
+       no unrouted net and no negative setup or hold slack at WC and BC:
        nd_search and nd_peak (commit 531ddef), nd_report_dma, nd_regs and
        nd_controller (commit 4927990), nd_codegen (commit 4eb1a4e),
        nd_fht_dpdi (commit 37303e9), nd_estimator and nd_ingress (commit
-       4be63b1) and nd_sample_mem with its read register (commit 09b4b29),
-       as doc/implementation.rst gives under "Layouts with the referred input
-       delays". This miss stands for release 1.0 for the other three.
+       4be63b1), nd_sample_mem with its read register (commit 09b4b29) and
+       nd_noise (the RTL of commit f28e391), as doc/implementation.rst gives
+       under "Layouts with the referred input delays". This miss stands for
+       release 1.0 for the other two.
 
-       * nd_noise and nd_scheduler passed only with the earlier absolute
-         port delays (commits f3fef7e and e48626a), and have not been laid
-         out again with the referred ones, for lack of machine time.
+       * nd_scheduler passed only with the earlier absolute port delays
+         (commit e48626a), and has not been laid out again with the referred
+         ones, for lack of machine time.
        * nd_verify has no layout of the release RTL after two attempts at
          its reduced size (36,797 cells after synthesis), and passed only
          with the earlier absolute port delays on its RTL before the discard
