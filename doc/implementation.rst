@@ -291,7 +291,9 @@ a unit layout and a second test run, in 2,844 s (``make ci`` 2,838 s): 226 of
 99.2 % of lines and 97.8 % of branches with 29 cover points, 4 of 4 proofs,
 and 27 mutants killed, 1 proved equivalent and 2 waived. The clone was of a
 commit that differs from f28e391 only in a line of syn/config.mk for
-nd_verify, which no check of ``make ci`` reads.
+nd_verify, which no check of ``make ci`` reads. ``make test`` then passed
+again at commit 3b3d4c1, after the refactor of the model's studies and word
+statistics, with the same 226 of 227 tests.
 
 Eleven top-level tests are left out of ``make test`` to keep CI near its time.
 Run them with ``make run-top_<name>``: top_churn, top_renew_evict_long,
