@@ -20,6 +20,12 @@ package nd_pkg;
   localparam int unsigned NUM_JOB_STATES = 2;
   localparam int unsigned MAX_CAND = 8;
 
+  // Paired carriers, primary 2k and secondary 2k+1
+  localparam int unsigned NUM_PAIRS = NUM_CARRIERS / 2;
+  localparam int unsigned PAIR_W = 3;
+  localparam int unsigned MAX_WEIGHT = NUM_CTX;
+  localparam int unsigned WEIGHT_W = 7;
+
   // Sample and chip formats
   localparam int unsigned IN_SAMPLE_W = 12;
   localparam int unsigned LEVEL_W = 4;
@@ -150,6 +156,7 @@ package nd_pkg;
     logic                    agc_freeze;
     logic [GAIN_W-1:0]       agc_gain_init;
     logic [OFFSET_W-1:0]     window_offset;
+    logic                    pair;
   } carrier_cfg_t;
 
   // Global configuration
@@ -301,6 +308,7 @@ package nd_pkg;
     logic [STAT_W-1:0]          acc_late;
     logic signed [ACC_DP_W-1:0] acc_dp_re;
     logic signed [ACC_DP_W-1:0] acc_dp_im;
+    logic                       pair;
   } ending_t;
 
   // Counter increment for one carrier
@@ -309,6 +317,12 @@ package nd_pkg;
     logic [CARRIER_W-1:0] carrier;
     logic [7:0]           amount;
   } evt_t;
+
+  // Beat of a pair that failed an order check
+  typedef struct packed {
+    logic              valid;
+    logic [PAIR_W-1:0] pair;
+  } pair_evt_t;
 
   // DMA state seen by the registers
   typedef struct packed {
@@ -401,6 +415,17 @@ package nd_pkg;
   // Walsh chip bit of signature s at phase p, 1 means -1
   function automatic logic walsh_bit(logic [SIG_W-1:0] sig, logic [3:0] phase);
     return ^(sig & phase);
+  endfunction
+
+  // Carrier index in a build that keeps state for fewer carriers. A reduced build folds the
+  // carriers above its size onto the lower ones, and at full size the fold changes nothing.
+  function automatic int unsigned fold_carrier(int unsigned carrier, int unsigned carriers);
+    return carrier % carriers;
+  endfunction
+
+  // Secondary of a pair, an odd carrier whose configuration in force has PAIR set
+  function automatic logic is_secondary(logic [CARRIER_W-1:0] carrier, carrier_cfg_t cfg);
+    return carrier[0] && cfg.pair;
   endfunction
 
 endpackage

@@ -25,6 +25,8 @@ package nd_regs_pkg;
   localparam logic [REG_ADDR_W-1:0] REG_COAL_TIMER = 12'h048;
   localparam logic [REG_ADDR_W-1:0] REG_REPORTS = 12'h04c;
   localparam logic [REG_ADDR_W-1:0] REG_REPORT_DROPS = 12'h050;
+  localparam logic [REG_ADDR_W-1:0] REG_PAIR_ORDER_BASE = 12'h060;
+  localparam logic [REG_ADDR_W-1:0] REG_PAIR_ORDER_LAST = 12'h07c;
 
   // Per-carrier block, base + carrier * stride
   localparam logic [REG_ADDR_W-1:0] REG_CARRIER_BASE = 12'h100;
@@ -48,7 +50,7 @@ package nd_regs_pkg;
 
   // Fixed values
   localparam logic [31:0] ID_VALUE = 32'h4e44_5241;
-  localparam logic [31:0] VERSION_VALUE = 32'h0001_0000;
+  localparam logic [31:0] VERSION_VALUE = 32'h0001_0100;
 
   // Reset values
   localparam logic [12:0] GOLD_CODE_RESET = 13'd1;
@@ -87,6 +89,7 @@ package nd_regs_pkg;
   localparam int unsigned ERROR_ADMISSION = 0;
   localparam int unsigned ERROR_AXI = 1;
   localparam int unsigned ERROR_CONFIG = 2;
+  localparam int unsigned ERROR_PAIR_ORDER = 3;
 
   // INT_STATUS and INT_ENABLE fields
   localparam int unsigned INT_COUNT = 0;
@@ -102,6 +105,7 @@ package nd_regs_pkg;
   localparam int unsigned CFG0_M_LSB = 5;
   localparam int unsigned CFG0_R_LSB = 7;
   localparam int unsigned CFG0_NMD_LSB = 12;
+  localparam int unsigned CFG0_PAIR = 16;
 
   // Carrier CFG1 fields
   localparam int unsigned CFG1_XI_CPRE_LSB = 0;

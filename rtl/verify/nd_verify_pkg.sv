@@ -14,6 +14,7 @@ package nd_verify_pkg;
     nw_e                   nw;
     seg_e                  m;
     logic [R_W-1:0]        r;
+    logic                  paired;     // verifies both branches, carrier is the primary
   } ctx_init_t;
 
   // Word-end statistics of one context
