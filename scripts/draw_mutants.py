@@ -75,6 +75,23 @@ def eligible_lines(unit, folder):
     return lines
 
 
+def added_lines(since):
+    """Return the (file, line) pairs that the commits after since added to the RTL."""
+    diff = subprocess.run(
+        ["git", "-C", str(ROOT), "diff", "-U0", since, "--", "rtl"],
+        capture_output=True, text=True, check=True,
+    ).stdout
+    added, path = set(), None
+    for text in diff.splitlines():
+        if text.startswith("+++ b/"):
+            path = text[6:]
+        elif text.startswith("@@") and path:
+            span = re.search(r"\+(\d+)(?:,(\d+))?", text)
+            first, count = int(span.group(1)), int(span.group(2) or 1)
+            added |= {(path, str(number)) for number in range(first, first + count)}
+    return added
+
+
 def shuffle(lines, count, seed):
     """Draw count lines with shuf and a fixed random source."""
     source = ROOT / "build" / "mutants" / "random_source"
@@ -104,6 +121,7 @@ def main():
     parser.add_argument("--control", type=int, default=15)
     parser.add_argument("--data", type=int, default=15)
     parser.add_argument("--seed", default="noddy-rach-mutants-1")
+    parser.add_argument("--since", help="draw only lines added to rtl/ after this commit")
     parser.add_argument("--tests", required=True,
                         help="unit=test or file-stem=test pairs, comma separated")
     args = parser.parse_args()
@@ -120,6 +138,9 @@ def main():
     for unit, folder in UNITS.items():
         pool += eligible_lines(unit, folder)
     pool = [row for row in pool if tuple(row.split("\t")[1:3]) not in taken]
+    if args.since:
+        fresh = added_lines(args.since)
+        pool = [row for row in pool if tuple(row.split("\t")[1:3]) in fresh]
     control = [row for row in pool if row.endswith("\tcontrol")]
     data = [row for row in pool if row.endswith("\tdata")]
     print(f"draw: {len(control)} control and {len(data)} data lines in the pool")
