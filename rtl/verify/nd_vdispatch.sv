@@ -709,6 +709,7 @@ module nd_vdispatch
     cmd_lane_r <= d4_lane_r;
     cmd_r.ctx <= CTX_W'(d4_ctx_r);
     cmd_r.carrier <= CARRIER_W'(d4_carrier_r);
+    cmd_r.branch <= 1'b0;
     cmd_r.drop <= d4_drop_r || d4_discard_r;
     cmd_r.phase <= d4_phase_r;
     cmd_r.nw <= d4_nw_r;

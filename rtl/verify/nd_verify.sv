@@ -75,6 +75,8 @@ module nd_verify
   ctx_run_t ram_load;
   logic ram_rvalid_r;
   logic [LANE_BITS-1:0] ram_rlane_r;
+  logic ram_rbranch_r;
+  logic [BLOCK_W-1:0] ram_block;
 
   // Lanes
   vcmd_t cmd[LANES];
@@ -95,6 +97,7 @@ module nd_verify
   logic [LANES-1:0] lane_active;
   logic [CTX_W-1:0] lane_ctx[LANES];
   /* verilator lint_on UNUSEDSIGNAL */
+  logic [LANES-1:0] lane_branch;
 
   // Segment ends and word statistics
   logic seg_done;
@@ -131,10 +134,12 @@ module nd_verify
     init_row_r.sig <= i_ctx_init.sig;
     init_row_r.nw <= i_ctx_init.nw;
     init_row_r.m <= i_ctx_init.m;
-    init_row_r.word <= R_W'(1);
-    init_row_r.block <= '0;
-    init_row_r.code <= '0;
-    init_row_r.coherent <= '0;
+    for (int b = 0; b < NUM_BRANCHES; b++) begin
+      init_row_r.branch[b].word <= R_W'(1);
+      init_row_r.branch[b].block <= '0;
+      init_row_r.branch[b].code <= '0;
+      init_row_r.branch[b].coherent <= '0;
+    end
   end
 
   // Serve the run RAM, context starts first
@@ -162,12 +167,14 @@ module nd_verify
       ram_rr_r <= '0;
       ram_rvalid_r <= 1'b0;
       ram_rlane_r <= '0;
+      ram_rbranch_r <= 1'b0;
     end else begin
       if (ram_gnt != '0) begin
         ram_rr_r <= ram_pick + 1'b1;
       end
-      ram_rvalid_r <= ram_gnt != '0 && !ram_we[ram_pick];
-      ram_rlane_r  <= ram_pick;
+      ram_rvalid_r  <= ram_gnt != '0 && !ram_we[ram_pick];
+      ram_rlane_r   <= ram_pick;
+      ram_rbranch_r <= lane_branch[ram_pick];
     end
   end
 
@@ -185,11 +192,13 @@ module nd_verify
       .o_rdata(ram_rdata)
   );
 
-  // Start a segment from the table, once for every lane
+  // Start a segment of the reading lane's branch from the table, once for every lane
+  assign ram_block = ram_rdata.branch[ram_rbranch_r].block;
+
   always_comb begin
     ram_load = ram_rdata;
-    if ((ram_rdata.block & seg_block_mask(ram_rdata.m)) == '0) begin
-      ram_load.code = i_table[ram_rdata.block[BLOCK_W-1:3]];
+    if ((ram_block & seg_block_mask(ram_rdata.m)) == '0) begin
+      ram_load.branch[ram_rbranch_r].code = i_table[ram_block[BLOCK_W-1:3]];
     end
   end
 
@@ -253,7 +262,8 @@ module nd_verify
         .o_seg         (seg[k]),
         .i_seg_ready   (seg_ready[k]),
         .o_active      (lane_active[k]),
-        .o_ctx         (lane_ctx[k])
+        .o_ctx         (lane_ctx[k]),
+        .o_branch      (lane_branch[k])
     );
   end
 

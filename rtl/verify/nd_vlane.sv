@@ -39,7 +39,8 @@ module nd_vlane
 
     // Activity
     output logic             o_active,
-    output logic [CTX_W-1:0] o_ctx
+    output logic [CTX_W-1:0] o_ctx,
+    output logic             o_branch
 );
 
   localparam int unsigned RUN_CYCLES = NUM_OFFSETS * BLOCK_CHIPS;
@@ -70,6 +71,7 @@ module nd_vlane
 
   // Command fields
   logic [CTX_W-1:0] ctx_r;
+  logic branch_r;
   logic drop_r;
   logic phase_r;
   logic [3:0] offset_r;
@@ -90,8 +92,10 @@ module nd_vlane
   logic [BUF_CHIPS-1:0][CHIP_BITS-1:0] buf_r;
   logic [BUF_SAMPLES-1:0][SAMPLE_W-1:0] samples;
 
-  // Context row
+  // Context row and the branch of the block
   ctx_run_t run_r;
+  branch_run_t own;
+  branch_run_t own_next;
   logic [BLOCK_W-1:0] seg_mask;
   logic [BLOCK_W-1:0] last_block;
   logic seg_start;
@@ -130,6 +134,8 @@ module nd_vlane
   logic drained;
 
   // Segment and word position of the block
+  assign own = run_r.branch[branch_r];
+
   always_comb begin
     seg_mask = seg_block_mask(run_r.m);
     case (run_r.nw)
@@ -137,10 +143,10 @@ module nd_vlane
       NW_2048: last_block = BLOCK_W'(127);
       default: last_block = BLOCK_W'(255);
     endcase
-    seg_start = (run_r.block & seg_mask) == '0;
-    seg_end   = (run_r.block & seg_mask) == seg_mask;
-    seg_first = (run_r.block & ~seg_mask) == '0;
-    word_end  = run_r.block == last_block;
+    seg_start = (own.block & seg_mask) == '0;
+    seg_end   = (own.block & seg_mask) == seg_mask;
+    seg_first = (own.block & ~seg_mask) == '0;
+    word_end  = own.block == last_block;
   end
 
   // Ring words of the block
@@ -215,6 +221,7 @@ module nd_vlane
   always_ff @(posedge i_clk) begin
     if (state_r == ST_IDLE && i_cmd.valid) begin
       ctx_r <= i_cmd.ctx;
+      branch_r <= i_cmd.branch;
       phase_r <= i_cmd.phase;
       offset_r <= i_cmd.ring[3:0];
       limit_r <= i_cmd.limit;
@@ -275,7 +282,7 @@ module nd_vlane
 
   // Generate the block's code chips
   nd_code_block u_code (
-      .i_state     (run_r.code),
+      .i_state     (own.code),
       .i_sig       (run_r.sig),
       .i_phase0    (4'd0),
       .o_gold      (gold),
@@ -354,7 +361,7 @@ module nd_vlane
   // Accumulate both codes of one offset
   always_ff @(posedge i_clk) begin
     if (state_r == ST_LOAD_WAIT && i_ram_rvalid) begin
-      sum_r <= i_ram_rdata.coherent;
+      sum_r <= i_ram_rdata.branch[branch_r].coherent;
     end else if (state_r == ST_CODE && seg_start) begin
       sum_r <= '0;
     end else if (prod_valid_r) begin
@@ -388,21 +395,24 @@ module nd_vlane
   assign drained = !prod_valid_r;
   assign o_seg_valid = state_r == ST_FINISH && seg_need && !seg_sent_r && drained;
   assign o_seg.ctx = ctx_r;
-  assign o_seg.word = run_r.word;
+  assign o_seg.word = own.word;
   assign o_seg.first = seg_first;
   assign o_seg.last = word_end;
   assign o_seg.z = sum_r;
 
+  // Advance the block's branch and keep the other branch as read
   always_comb begin
-    o_ram_wdata = run_r;
-    o_ram_wdata.code = code_r.next;
-    o_ram_wdata.coherent = sum_r;
+    own_next = own;
+    own_next.code = code_r.next;
+    own_next.coherent = sum_r;
     if (word_end) begin
-      o_ram_wdata.block = '0;
-      o_ram_wdata.word  = run_r.word + 1'b1;
+      own_next.block = '0;
+      own_next.word  = own.word + 1'b1;
     end else begin
-      o_ram_wdata.block = run_r.block + 1'b1;
+      own_next.block = own.block + 1'b1;
     end
+    o_ram_wdata = run_r;
+    o_ram_wdata.branch[branch_r] = own_next;
   end
 
   assign o_ram_req  = state_r == ST_LOAD || (state_r == ST_FINISH && !stored_r && drained);
@@ -424,6 +434,7 @@ module nd_vlane
 
   assign o_active = state_r != ST_IDLE;
   assign o_ctx = ctx_r;
+  assign o_branch = branch_r;
 
 `ifndef SYNTHESIS
   // Commands only reach an idle lane

@@ -17,6 +17,9 @@ package nd_vlane_pkg;
   localparam int unsigned NUM_CORR = 6;
   localparam int unsigned CORR_W = 3;
 
+  // Branches of a paired context
+  localparam int unsigned NUM_BRANCHES = 2;
+
   // Dispatch
   localparam int unsigned PEND_W = 4;
   localparam int unsigned AGE_KEY_W = 8;
@@ -50,15 +53,20 @@ package nd_vlane_pkg;
     logic signed [DPDI_W-1:0] im;
   } dpdi_t;
 
-  // Per-block context state, one row of the run RAM
+  // Per-block state of one branch
   typedef struct packed {
-    logic [SIG_W-1:0]       sig;
-    nw_e                    nw;
-    seg_e                   m;
     logic [R_W-1:0]         word;
     logic [BLOCK_W-1:0]     block;
     code_state_t            code;
     segsum_t [NUM_CORR-1:0] coherent;
+  } branch_run_t;
+
+  // Per-block context state, one row of the run RAM. A single context uses branch 0 only.
+  typedef struct packed {
+    logic [SIG_W-1:0]               sig;
+    nw_e                            nw;
+    seg_e                           m;
+    branch_run_t [NUM_BRANCHES-1:0] branch;
   } ctx_run_t;
 
   // Segment-end context state, one row of the DPDI RAM
@@ -71,7 +79,8 @@ package nd_vlane_pkg;
   typedef struct packed {
     logic                   valid;
     logic [CTX_W-1:0]       ctx;
-    logic [CARRIER_W-1:0]   carrier;
+    logic [CARRIER_W-1:0]   carrier;  // ring read, the secondary's for a secondary block
+    logic                   branch;
     logic                   drop;
     logic                   phase;
     nw_e                    nw;
