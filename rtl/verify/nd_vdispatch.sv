@@ -59,17 +59,23 @@ module nd_vdispatch
   localparam logic [PEND_W-1:0] PEND_MAX = '1;
   localparam int unsigned AGE_STAGES = AGE_KEY_W / 2;
 
-  // Per-context state
+  // Per-context state. A paired context runs its blocks in the order of their periods, the
+  // primary's block of a period before the secondary's, and branch_r names the next one. pend_r
+  // counts the ready blocks of that branch and pend_other_r those of the other.
   logic [CONTEXTS-1:0] live_r;
   logic [CONTEXTS-1:0] killed_r;
-  logic [CONTEXTS-1:0] busy_r;
+  logic [CONTEXTS-1:0] busy;
   logic [CONTEXTS-1:0] restarted_r;
+  logic [CONTEXTS-1:0] paired_r;
+  logic [CONTEXTS-1:0] branch_r;
+  logic [HOLD_W-1:0] hold_r[CONTEXTS];
   logic [CARRIER_BITS-1:0] carrier_r[CONTEXTS];
   logic [HYP_W-1:0] h_r[CONTEXTS];
   nw_e nw_r[CONTEXTS];
   logic [CHIP_POS_W-1:0] next_chip_r[CONTEXTS];
   logic [BLOCKS_LEFT_W-1:0] left_r[CONTEXTS];
   logic [PEND_W-1:0] pend_r[CONTEXTS];
+  logic [PEND_W-1:0] pend_other_r[CONTEXTS];
   logic [AGE_KEY_W-1:0] key_r[CONTEXTS];
 
   // Per-lane state
@@ -77,6 +83,19 @@ module nd_vdispatch
   logic [CTX_BITS-1:0] lane_ctx_r[LANES];
   logic [LANES-1:0] late_pend_r;
   logic [CARRIER_BITS-1:0] late_carrier_r[LANES];
+
+  // Secondary blocks that follow a primary block on its lane
+  logic [LANES-1:0] lane_chain_r;
+  logic [LANES-1:0] chain_pend_r;
+  logic [LANES-1:0] chain_ok_r;
+  logic [LANES-1:0] chain_ok_nxt;
+  logic [LANES-1:0] chain_drop;
+  logic [LANES-1:0] sec_ready_r;
+  logic [CHIP_POS_W-1:0] sec_need_r[LANES];
+  logic [CARRIER_BITS-1:0] sec_carrier_r[LANES];
+  logic [CONTEXTS-1:0] chain_held;
+  logic [LANE_BITS-1:0] chain_lane;
+  logic chain_fire;
 
   // Selection
   logic [CONTEXTS-1:0] eligible;
@@ -106,8 +125,16 @@ module nd_vdispatch
   logic free_any;
   logic fire;
 
+  // Dispatch of a pick or of a chained secondary block
+  logic launch;
+  logic [CTX_BITS-1:0] launch_ctx;
+  logic [LANE_BITS-1:0] launch_lane;
+  logic launch_step;
+
   // Release of finished blocks
-  logic [CONTEXTS-1:0] release_mask;
+  logic [CONTEXTS-1:0] lane_release_mask;
+  logic [CONTEXTS-1:0] seg_release_mask;
+  logic [CONTEXTS-1:0] word_release_mask;
   logic [CTX_BITS-1:0] retire_pick;
   logic retire_any;
 
@@ -115,6 +142,8 @@ module nd_vdispatch
   logic [SCAN_W-1:0] scan_r;
   logic s0_valid;
   logic s0_pin_valid;
+  logic [CARRIER_BITS-1:0] s0_next_carrier;
+  logic [CARRIER_BITS-1:0] s0_other_carrier;
   logic s1_pin_valid_r;
   logic s2_pin_valid_r;
   logic signed [HYP_W:0] s0_early;
@@ -125,14 +154,21 @@ module nd_vdispatch
   logic [CHIP_POS_W-1:0] s1_first_r;
   logic [CHIP_POS_W-1:0] s1_reach_r;
   logic [CHIP_POS_W-1:0] s1_wr_r;
+  logic [CHIP_POS_W-1:0] s1_wr_other_r;
+  logic s1_paired_r;
+  logic s1_branch_r;
   rate_e s1_rate_r;
   logic s2_valid_r;
   logic [CTX_BITS-1:0] s2_ctx_r;
   logic [CARRIER_BITS-1:0] s2_carrier_r;
   logic signed [DIST_W-1:0] s2_dist_r;
+  logic signed [DIST_W-1:0] s2_dist_other_r;
+  logic s2_paired_r;
+  logic s2_branch_r;
   logic [CHIP_POS_W-1:0] s2_pin_r;
   rate_e s2_rate_r;
   logic [PEND_W-1:0] s2_pend;
+  logic [PEND_W-1:0] s2_pend_other;
   logic [SCALED_W-1:0] s2_scaled;
   logic [AGE_KEY_W-1:0] s2_key;
   logic s2_write;
@@ -142,6 +178,7 @@ module nd_vdispatch
   logic [CTX_BITS-1:0] init_ctx;
   logic [CHIP_POS_W-1:0] init_pin;
   logic init_valid_r;
+  logic init_paired_r;
   logic [CARRIER_BITS-1:0] init_carrier_r;
   logic [CHIP_POS_W-1:0] init_pin_r;
 
@@ -150,6 +187,8 @@ module nd_vdispatch
   logic [LANE_BITS-1:0] d1_lane_r;
   logic [CTX_BITS-1:0] d1_ctx_r;
   logic [CARRIER_BITS-1:0] d1_carrier_r;
+  logic d1_branch_r;
+  logic d1_paired_r;
   logic [CHIP_POS_W-1:0] d1_chip_r;
   logic [HYP_W-1:0] d1_h_r;
   nw_e d1_nw_r;
@@ -158,6 +197,9 @@ module nd_vdispatch
   logic [LANE_BITS-1:0] d2_lane_r;
   logic [CTX_BITS-1:0] d2_ctx_r;
   logic [CARRIER_BITS-1:0] d2_carrier_r;
+  logic d2_branch_r;
+  logic d2_paired_r;
+  logic [CHIP_POS_W-1:0] d2_need_r;
   logic d2_phase_r;
   nw_e d2_nw_r;
   logic [CHIP_POS_W-1:0] d2_first_r;
@@ -168,6 +210,8 @@ module nd_vdispatch
   logic [LANE_BITS-1:0] d3_lane_r;
   logic [CTX_BITS-1:0] d3_ctx_r;
   logic [CARRIER_BITS-1:0] d3_carrier_r;
+  logic d3_branch_r;
+  logic d3_paired_r;
   logic d3_phase_r;
   nw_e d3_nw_r;
   logic [RING_CHIP_W-1:0] d3_dist_r;
@@ -180,6 +224,8 @@ module nd_vdispatch
   logic [LANE_BITS-1:0] d4_lane_r;
   logic [CTX_BITS-1:0] d4_ctx_r;
   logic [CARRIER_BITS-1:0] d4_carrier_r;
+  logic d4_branch_r;
+  logic d4_paired_r;
   logic d4_phase_r;
   nw_e d4_nw_r;
   logic d4_drop_r;
@@ -209,9 +255,10 @@ module nd_vdispatch
   // Take the context number of a start
   assign init_ctx = CTX_BITS'(i_ctx_init.ctx);
 
-  // Tell whether the pick in flight fires as a caught-up pick. Only a kill in the two cycles
-  // before it fires can stop a pick, so the recent kills stand in for a 64:1 mux of live_r.
-  assign rr_advance = pick_valid_r && pick_caught_up_r
+  // Tell whether the pick in flight fires as a caught-up pick. Only a chained block or a kill in
+  // the two cycles before it fires can stop a pick, so the recent kills stand in for a 64:1 mux
+  // of live_r.
+  assign rr_advance = pick_valid_r && pick_caught_up_r && !chain_fire
       && !(kill_valid_r[0] && kill_ctx_r[0] == pick_r)
       && !(kill_valid_r[1] && kill_ctx_r[1] == pick_r);
 
@@ -297,21 +344,55 @@ module nd_vdispatch
     end
   end
 
-  assign fire = pick_valid_r && live_r[pick_r] && !killed_r[pick_r];
+  // A chained secondary block takes the command pipeline ahead of a pick, which is then tried
+  // again
+  always_comb begin
+    chain_lane = '0;
+    for (int k = LANES - 1; k >= 0; k--) begin
+      if (chain_ok_r[k]) begin
+        chain_lane = LANE_BITS'(k);
+      end
+    end
+  end
+
+  assign chain_fire = chain_ok_r != '0;
+  assign fire = pick_valid_r && live_r[pick_r] && !killed_r[pick_r] && !chain_fire;
+  assign launch = fire || chain_fire;
+  assign launch_ctx = chain_fire ? lane_ctx_r[chain_lane] : pick_r;
+  assign launch_lane = chain_fire ? chain_lane : pick_lane_r;
+
+  // Step the period after a single block or a secondary block
+  assign launch_step = !paired_r[launch_ctx] || branch_r[launch_ctx];
 
   // Collect finished blocks
   always_comb begin
-    release_mask = '0;
+    lane_release_mask = '0;
+    seg_release_mask  = '0;
+    word_release_mask = '0;
     for (int k = 0; k < LANES; k++) begin
       if (i_lane_done[k] && i_lane_release[k]) begin
-        release_mask[lane_ctx_r[k]] = 1'b1;
+        lane_release_mask[lane_ctx_r[k]] = 1'b1;
       end
     end
     if (i_seg_done && i_seg_release) begin
-      release_mask[i_seg_ctx] = 1'b1;
+      seg_release_mask[i_seg_ctx] = 1'b1;
     end
     if (i_word_release) begin
-      release_mask[i_word_ctx] = 1'b1;
+      word_release_mask[i_word_ctx] = 1'b1;
+    end
+  end
+
+  // Hold a context from each dispatch to the release of that block. A chained secondary block
+  // can run while the primary's segment end is still held, so a context holds up to two.
+  always_comb begin
+    for (int i = 0; i < CONTEXTS; i++) begin
+      chain_held[i] = 1'b0;
+      for (int k = 0; k < LANES; k++) begin
+        if (chain_pend_r[k] && lane_ctx_r[k] == CTX_BITS'(i)) begin
+          chain_held[i] = 1'b1;
+        end
+      end
+      busy[i] = hold_r[i] != '0 || chain_held[i];
     end
   end
 
@@ -320,30 +401,46 @@ module nd_vdispatch
     if (!i_rst_n) begin
       live_r <= '0;
       killed_r <= '0;
-      busy_r <= '0;
+      paired_r <= '0;
+      branch_r <= '0;
       rr_r <= '0;
       o_retired_valid <= 1'b0;
       o_retired <= '0;
       for (int i = 0; i < CONTEXTS; i++) begin
+        hold_r[i] <= '0;
         pend_r[i] <= '0;
+        pend_other_r[i] <= '0;
         left_r[i] <= '0;
       end
     end else begin
-      busy_r <= busy_r & ~release_mask;
+      for (int i = 0; i < CONTEXTS; i++) begin
+        hold_r[i] <= hold_r[i] + HOLD_W'(launch && launch_ctx == CTX_BITS'(i))
+            - HOLD_W'(lane_release_mask[i]) - HOLD_W'(seg_release_mask[i])
+            - HOLD_W'(word_release_mask[i]);
+      end
 
       // Scan result
       if (s2_write) begin
         pend_r[s2_ctx_r] <= s2_pend;
+        pend_other_r[s2_ctx_r] <= s2_pend_other;
       end
 
-      // Dispatch
-      if (fire) begin
-        busy_r[pick_r] <= 1'b1;
-        pend_r[pick_r] <= pend_r[pick_r] - 1'b1;
-        left_r[pick_r] <= left_r[pick_r] - 1'b1;
-        if (pick_caught_up_r) begin
-          rr_r <= pick_r + 1'b1;
+      // Dispatch. A paired context then waits on the other branch, whose count becomes the next
+      // one. A chained block may leave before the scan counted it, so the count stops at zero.
+      if (launch) begin
+        if (paired_r[launch_ctx]) begin
+          pend_r[launch_ctx] <= pend_other_r[launch_ctx];
+          pend_other_r[launch_ctx] <= pend_r[launch_ctx] - PEND_W'(pend_r[launch_ctx] != '0);
+          branch_r[launch_ctx] <= !branch_r[launch_ctx];
+        end else begin
+          pend_r[launch_ctx] <= pend_r[launch_ctx] - PEND_W'(pend_r[launch_ctx] != '0);
         end
+        if (launch_step) begin
+          left_r[launch_ctx] <= left_r[launch_ctx] - 1'b1;
+        end
+      end
+      if (fire && pick_caught_up_r) begin
+        rr_r <= pick_r + 1'b1;
       end
 
       // Retire one killed context that no lane holds
@@ -359,13 +456,16 @@ module nd_vdispatch
         killed_r[i_ctx_kill] <= 1'b1;
       end
 
-      // Start
+      // Start. The period count of a paired context covers both of its branches.
       if (i_ctx_init_valid) begin
-        live_r[init_ctx]   <= 1'b1;
+        live_r[init_ctx] <= 1'b1;
         killed_r[init_ctx] <= 1'b0;
-        busy_r[init_ctx]   <= 1'b0;
-        pend_r[init_ctx]   <= '0;
-        left_r[init_ctx]   <= word_blocks(i_ctx_init.nw, i_ctx_init.r);
+        paired_r[init_ctx] <= i_ctx_init.paired;
+        branch_r[init_ctx] <= 1'b0;
+        hold_r[init_ctx] <= '0;
+        pend_r[init_ctx] <= '0;
+        pend_other_r[init_ctx] <= '0;
+        left_r[init_ctx] <= word_blocks(i_ctx_init.nw, i_ctx_init.r);
       end
     end
   end
@@ -376,12 +476,14 @@ module nd_vdispatch
       restarted_r <= '0;
     end else begin
       for (int i = 0; i < CONTEXTS; i++) begin
-        if (i_restart[CARRIER_W'(carrier_r[i])]) begin
+        if (i_restart[CARRIER_W'(carrier_r[i])]
+            || (paired_r[i] && i_restart[CARRIER_W'(carrier_r[i] | CARRIER_BITS'(1))])) begin
           restarted_r[i] <= 1'b1;
         end
       end
       if (i_ctx_init_valid) begin
-        restarted_r[init_ctx] <= i_restart[CARRIER_W'(i_ctx_init.carrier)];
+        restarted_r[init_ctx] <= i_restart[CARRIER_W'(i_ctx_init.carrier)]
+            || (i_ctx_init.paired && i_restart[CARRIER_W'(i_ctx_init.carrier | CARRIER_W'(1))]);
       end
     end
   end
@@ -391,7 +493,7 @@ module nd_vdispatch
     retire_pick = '0;
     retire_any  = 1'b0;
     for (int i = CONTEXTS - 1; i >= 0; i--) begin
-      if (killed_r[i] && !busy_r[i]) begin
+      if (killed_r[i] && !busy[i]) begin
         retire_pick = CTX_BITS'(i);
         retire_any  = 1'b1;
       end
@@ -403,8 +505,8 @@ module nd_vdispatch
     if (s2_write) begin
       key_r[s2_ctx_r] <= s2_key;
     end
-    if (fire) begin
-      next_chip_r[pick_r] <= next_chip_r[pick_r] + CHIP_POS_W'(BLOCK_CHIPS);
+    if (launch && launch_step) begin
+      next_chip_r[launch_ctx] <= next_chip_r[launch_ctx] + CHIP_POS_W'(BLOCK_CHIPS);
     end
     if (i_ctx_init_valid) begin
       carrier_r[init_ctx] <= CARRIER_BITS'(i_ctx_init.carrier);
@@ -431,10 +533,12 @@ module nd_vdispatch
   // Classify contexts with work, one cycle ahead of the pick
   always_comb begin
     for (int i = 0; i < CONTEXTS; i++) begin
-      eligible[i] = live_r[i] && !killed_r[i] && !busy_r[i] && pend_r[i] != '0
+      eligible[i] = live_r[i] && !killed_r[i] && !busy[i] && pend_r[i] != '0
           && left_r[i] != '0 && i_table_ready && !in_flight[i];
     end
   end
+
+  // A paired context is caught up with at most one ready block on each branch
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -442,8 +546,8 @@ module nd_vdispatch
       backlog_r   <= '0;
     end else begin
       for (int i = 0; i < CONTEXTS; i++) begin
-        caught_up_r[i] <= eligible[i] && pend_r[i] == PEND_W'(1);
-        backlog_r[i]   <= eligible[i] && pend_r[i] > PEND_W'(1);
+        caught_up_r[i] <= eligible[i] && pend_r[i] == PEND_W'(1) && pend_other_r[i] <= PEND_W'(1);
+        backlog_r[i]   <= eligible[i] && (pend_r[i] > PEND_W'(1) || pend_other_r[i] > PEND_W'(1));
       end
     end
   end
@@ -495,9 +599,9 @@ module nd_vdispatch
       lane_busy_r <= '0;
       late_pend_r <= '0;
     end else begin
-      lane_busy_r <= lane_busy_r & ~i_lane_done;
-      if (fire) begin
-        lane_busy_r[pick_lane_r] <= 1'b1;
+      lane_busy_r <= lane_busy_r & ~(i_lane_done & ~lane_chain_r) & ~chain_drop;
+      if (launch) begin
+        lane_busy_r[launch_lane] <= 1'b1;
       end
       if (!d4_valid_r || !d4_drop_r) begin
         if (late_any) begin
@@ -513,8 +617,8 @@ module nd_vdispatch
   end
 
   always_ff @(posedge i_clk) begin
-    if (fire) begin
-      lane_ctx_r[pick_lane_r] <= pick_r;
+    if (launch) begin
+      lane_ctx_r[launch_lane] <= launch_ctx;
     end
     for (int k = 0; k < LANES; k++) begin
       if (i_lane_late_drop[k]) begin
@@ -523,10 +627,56 @@ module nd_vdispatch
     end
   end
 
+  // Follow a paired primary block with the secondary block of its period on the same lane
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      lane_chain_r <= '0;
+      chain_pend_r <= '0;
+      chain_ok_r   <= '0;
+      sec_ready_r  <= '0;
+    end else begin
+      if (launch) begin
+        lane_chain_r[launch_lane] <= paired_r[launch_ctx] && !branch_r[launch_ctx];
+      end
+      chain_pend_r <= (chain_pend_r & ~chain_drop) | (i_lane_done & lane_chain_r);
+      if (chain_fire) begin
+        chain_pend_r[chain_lane] <= 1'b0;
+      end
+      chain_ok_r <= chain_ok_nxt;
+      for (int k = 0; k < LANES; k++) begin
+        sec_ready_r[k] <= signed'(i_wr_pos[CARRIER_W'(sec_carrier_r[k])].chip - sec_need_r[k]) >= 0;
+      end
+    end
+  end
+
+  // Take the secondary block when it is ready and its context lives, otherwise free the lane
+  always_comb begin
+    for (int k = 0; k < LANES; k++) begin
+      chain_ok_nxt[k] = chain_pend_r[k] && !(chain_fire && chain_lane == LANE_BITS'(k))
+          && sec_ready_r[k] && live_r[lane_ctx_r[k]] && !killed_r[lane_ctx_r[k]]
+          && !(i_ctx_kill_valid && i_ctx_kill == lane_ctx_r[k]);
+      chain_drop[k] = chain_pend_r[k] && !(chain_fire && chain_lane == LANE_BITS'(k))
+          && !chain_ok_nxt[k];
+    end
+  end
+
+  // Note the chip that makes the secondary block ready, one past its last chip
+  always_ff @(posedge i_clk) begin
+    if (d2_valid_r && d2_paired_r && !d2_branch_r) begin
+      sec_need_r[d2_lane_r] <= d2_need_r;
+      sec_carrier_r[d2_lane_r] <= d2_carrier_r | CARRIER_BITS'(1);
+    end
+  end
+
   // Scan one context a cycle
   assign s0_valid = live_r[scan_r] && !killed_r[scan_r] && left_r[scan_r] != '0;
   assign s0_early = early_offset(h_r[scan_r]);
   assign s0_late = h_r[scan_r] >> 1;
+
+  // Count the next block's branch and the other branch of a paired context
+  assign s0_next_carrier = carrier_r[scan_r] | CARRIER_BITS'(paired_r[scan_r] && branch_r[scan_r]);
+  assign s0_other_carrier = carrier_r[scan_r]
+      | CARRIER_BITS'(paired_r[scan_r] && !branch_r[scan_r]);
 
   // A context dispatched during its scan still holds the pin it had
   assign s0_pin_valid = live_r[scan_r] && !killed_r[scan_r];
@@ -542,9 +692,9 @@ module nd_vdispatch
       s1_pin_valid_r <= s0_pin_valid;
       s2_pin_valid_r <= s1_pin_valid_r;
       scan_r <= scan_r + 1'b1;
-      s1_valid_r <= s0_valid && !(fire && pick_r == scan_r)
+      s1_valid_r <= s0_valid && !(launch && launch_ctx == scan_r)
           && !(i_ctx_init_valid && init_ctx == scan_r);
-      s2_valid_r <= s1_valid_r && !(fire && pick_r == s1_ctx_r)
+      s2_valid_r <= s1_valid_r && !(launch && launch_ctx == s1_ctx_r)
           && !(i_ctx_init_valid && init_ctx == s1_ctx_r);
     end
   end
@@ -556,12 +706,18 @@ module nd_vdispatch
     s1_carrier_r <= carrier_r[scan_r];
     s1_first_r <= next_chip_r[scan_r] + CHIP_POS_W'(s0_early);
     s1_reach_r <= next_chip_r[scan_r] + CHIP_POS_W'(s0_late);
-    s1_wr_r <= i_wr_pos[CARRIER_W'(carrier_r[scan_r])].chip;
+    s1_wr_r <= i_wr_pos[CARRIER_W'(s0_next_carrier)].chip;
+    s1_wr_other_r <= i_wr_pos[CARRIER_W'(s0_other_carrier)].chip;
+    s1_paired_r <= paired_r[scan_r];
+    s1_branch_r <= branch_r[scan_r];
     s1_rate_r <= i_cfg[CARRIER_W'(carrier_r[scan_r])].rate;
     s2_ctx_r <= s1_ctx_r;
     s2_carrier_r <= s1_carrier_r;
+    s2_paired_r <= s1_paired_r;
+    s2_branch_r <= s1_branch_r;
     s2_rate_r <= s1_rate_r;
     s2_dist_r <= $signed({1'b0, s1_wr_r}) + $signed({1'b1, ~s1_reach_r});
+    s2_dist_other_r <= $signed({1'b0, s1_wr_other_r}) + $signed({1'b1, ~s1_reach_r});
     s2_pin_r <= (s1_first_r[CHIP_POS_W-1:4] == '0) ? '0 : s1_first_r - CHIP_POS_W'(BLOCK_CHIPS);
   end
 
@@ -579,6 +735,17 @@ module nd_vdispatch
       RATE_2M56: s2_scaled = SCALED_W'(s2_dist_r[DIST_W-2:0]) << 1;
       default:   s2_scaled = SCALED_W'(s2_dist_r[DIST_W-2:0]);
     endcase
+    // The other branch counts from the same period, or from the next one after a primary block
+    if (!s2_paired_r || s2_dist_other_r < 0) begin
+      s2_pend_other = '0;
+    end else if (s2_dist_other_r[DIST_W-1:PEND_W+4] != '0) begin
+      s2_pend_other = PEND_MAX;
+    end else begin
+      s2_pend_other = s2_dist_other_r[PEND_W+3:4];
+    end
+    if (s2_branch_r && s2_pend_other != '0) begin
+      s2_pend_other = s2_pend_other - 1'b1;
+    end
     s2_key = '0;
     for (int b = 2; b < SCALED_W; b++) begin
       if (s2_scaled[b]) begin
@@ -587,7 +754,7 @@ module nd_vdispatch
     end
   end
 
-  assign s2_write = s2_valid_r && !(fire && pick_r == s2_ctx_r)
+  assign s2_write = s2_valid_r && !(launch && launch_ctx == s2_ctx_r)
       && !(i_ctx_init_valid && init_ctx == s2_ctx_r);
   assign round_end = s2_ctx_r == CTX_BITS'(CONTEXTS - 1);
 
@@ -605,6 +772,7 @@ module nd_vdispatch
   end
 
   always_ff @(posedge i_clk) begin
+    init_paired_r <= i_ctx_init.paired;
     init_carrier_r <= CARRIER_BITS'(i_ctx_init.carrier);
     init_pin_r <= init_pin;
   end
@@ -616,10 +784,12 @@ module nd_vdispatch
       .i_rst_n       (i_rst_n),
       .i_scan_valid  (s2_pin_valid_r),
       .i_scan_carrier(s2_carrier_r),
+      .i_scan_pair   (s2_paired_r),
       .i_scan_chip   (s2_pin_r),
       .i_round_end   (round_end),
       .i_init_valid  (init_valid_r),
       .i_init_carrier(init_carrier_r),
+      .i_init_pair   (init_paired_r),
       .i_init_chip   (init_pin_r),
       .o_pin         (o_verify_pin)
   );
@@ -632,21 +802,23 @@ module nd_vdispatch
       d3_valid_r <= 1'b0;
       d4_valid_r <= 1'b0;
     end else begin
-      d1_valid_r <= fire;
+      d1_valid_r <= launch;
       d2_valid_r <= d1_valid_r;
       d3_valid_r <= d2_valid_r;
       d4_valid_r <= d3_valid_r;
     end
   end
 
-  // Take the picked context
+  // Take the dispatched context, and the ring of the block's branch
   always_ff @(posedge i_clk) begin
-    d1_lane_r <= pick_lane_r;
-    d1_ctx_r <= pick_r;
-    d1_carrier_r <= carrier_r[pick_r];
-    d1_chip_r <= next_chip_r[pick_r];
-    d1_h_r <= h_r[pick_r];
-    d1_nw_r <= nw_r[pick_r];
+    d1_lane_r <= launch_lane;
+    d1_ctx_r <= launch_ctx;
+    d1_carrier_r <= carrier_r[launch_ctx];
+    d1_branch_r <= paired_r[launch_ctx] && branch_r[launch_ctx];
+    d1_paired_r <= paired_r[launch_ctx];
+    d1_chip_r <= next_chip_r[launch_ctx];
+    d1_h_r <= h_r[launch_ctx];
+    d1_nw_r <= nw_r[launch_ctx];
   end
 
   // Find the first chip and sample the write position. A block of a restarted carrier is
@@ -657,11 +829,14 @@ module nd_vdispatch
     d2_lane_r <= d1_lane_r;
     d2_ctx_r <= d1_ctx_r;
     d2_carrier_r <= d1_carrier_r;
+    d2_branch_r <= d1_branch_r;
+    d2_paired_r <= d1_paired_r;
+    d2_need_r <= d1_chip_r + CHIP_POS_W'(d1_h_r >> 1) + CHIP_POS_W'(BLOCK_CHIPS + 1);
     d2_phase_r <= !d1_h_r[0];
     d2_nw_r <= d1_nw_r;
     d2_first_r <= d1_chip_r + CHIP_POS_W'(d1_early);
-    d2_wr_chip_r <= i_wr_pos[CARRIER_W'(d1_carrier_r)].chip;
-    d2_wr_ring_r <= i_wr_pos[CARRIER_W'(d1_carrier_r)].ring;
+    d2_wr_chip_r <= i_wr_pos[CARRIER_W'(d1_carrier_r|CARRIER_BITS'(d1_branch_r))].chip;
+    d2_wr_ring_r <= i_wr_pos[CARRIER_W'(d1_carrier_r|CARRIER_BITS'(d1_branch_r))].ring;
     d2_discard_r <= restarted_r[d1_ctx_r];
   end
 
@@ -670,6 +845,8 @@ module nd_vdispatch
     d3_lane_r <= d2_lane_r;
     d3_ctx_r <= d2_ctx_r;
     d3_carrier_r <= d2_carrier_r;
+    d3_branch_r <= d2_branch_r;
+    d3_paired_r <= d2_paired_r;
     d3_phase_r <= d2_phase_r;
     d3_nw_r <= d2_nw_r;
     d3_dist_r <= RING_CHIP_W'(d2_wr_chip_r - d2_first_r);
@@ -685,6 +862,8 @@ module nd_vdispatch
     d4_lane_r <= d3_lane_r;
     d4_ctx_r <= d3_ctx_r;
     d4_carrier_r <= d3_carrier_r;
+    d4_branch_r <= d3_branch_r;
+    d4_paired_r <= d3_paired_r;
     d4_phase_r <= d3_phase_r;
     d4_nw_r <= d3_nw_r;
     d4_limit_r <= d3_limit_r;
@@ -708,8 +887,9 @@ module nd_vdispatch
   always_ff @(posedge i_clk) begin
     cmd_lane_r <= d4_lane_r;
     cmd_r.ctx <= CTX_W'(d4_ctx_r);
-    cmd_r.carrier <= CARRIER_W'(d4_carrier_r);
-    cmd_r.branch <= 1'b0;
+    cmd_r.carrier <= CARRIER_W'(d4_carrier_r | CARRIER_BITS'(d4_branch_r));
+    cmd_r.branch <= d4_branch_r;
+    cmd_r.paired <= d4_paired_r;
     cmd_r.drop <= d4_drop_r || d4_discard_r;
     cmd_r.phase <= d4_phase_r;
     cmd_r.nw <= d4_nw_r;
@@ -749,7 +929,20 @@ module nd_vdispatch
   // Dispatch only idle contexts to free lanes
   a_fire_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      fire |-> !busy_r[pick_r] && !lane_busy_r[pick_lane_r] && live_r[pick_r] && !killed_r[pick_r]);
+      fire |-> !busy[pick_r] && !lane_busy_r[pick_lane_r] && live_r[pick_r] && !killed_r[pick_r]);
+
+  // Chain a secondary block only onto the lane that ran the primary block of its period
+  a_chain_own_lane :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      chain_fire |-> lane_busy_r[chain_lane] && chain_pend_r[chain_lane] && paired_r[launch_ctx]
+      && branch_r[launch_ctx] && hold_r[launch_ctx] < HOLD_W'(2));
+
+  // A paired context holds at most two blocks, one on a lane and one at its segment end
+  for (genvar i = 0; i < CONTEXTS; i++) begin : g_hold
+    a_hold_range :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        hold_r[i] <= HOLD_W'(paired_r[i] ? 2 : 1));
+  end
 
   // Check every block that is not discarded against a write position at or past its first word
   a_block_behind :
@@ -768,19 +961,23 @@ module nd_vdispatch
   // Retire only killed contexts that no lane holds
   a_retire_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_retired_valid |-> !live_r[o_retired] && !busy_r[o_retired]);
+      o_retired_valid |-> !live_r[o_retired] && !busy[o_retired]);
 
   // A late drop is reported before the lane drops again
   a_late_served :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_lane_late_drop & late_pend_r) == '0);
 
-  // A released context was busy
-  a_release_busy :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (release_mask & ~busy_r) == '0);
+  // A released context holds a block for each release
+  for (genvar i = 0; i < CONTEXTS; i++) begin : g_release
+    a_release_held :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        32'(lane_release_mask[i]) + 32'(seg_release_mask[i]) + 32'(word_release_mask[i])
+        <= 32'(hold_r[i]));
+  end
 
   // Proof form of lane ownership
   a_one_lane_flat :
-  assert property (@(posedge i_clk) !i_rst_n || !(fire && busy_r[pick_r]));
+  assert property (@(posedge i_clk) !i_rst_n || !(launch && busy[launch_ctx] && !chain_fire));
 
   // The round starts after a pick in flight exactly when that pick fires
   a_rr_advance :

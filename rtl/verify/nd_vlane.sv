@@ -72,6 +72,7 @@ module nd_vlane
   // Command fields
   logic [CTX_W-1:0] ctx_r;
   logic branch_r;
+  logic paired_r;
   logic drop_r;
   logic phase_r;
   logic [3:0] offset_r;
@@ -222,6 +223,7 @@ module nd_vlane
     if (state_r == ST_IDLE && i_cmd.valid) begin
       ctx_r <= i_cmd.ctx;
       branch_r <= i_cmd.branch;
+      paired_r <= i_cmd.paired;
       phase_r <= i_cmd.phase;
       offset_r <= i_cmd.ring[3:0];
       limit_r <= i_cmd.limit;
@@ -397,7 +399,7 @@ module nd_vlane
   assign o_seg.ctx = ctx_r;
   assign o_seg.word = own.word;
   assign o_seg.first = seg_first;
-  assign o_seg.last = word_end;
+  assign o_seg.last = word_end && (branch_r || !paired_r);
   assign o_seg.z = sum_r;
 
   // Advance the block's branch and keep the other branch as read

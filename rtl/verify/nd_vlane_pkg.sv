@@ -22,6 +22,7 @@ package nd_vlane_pkg;
 
   // Dispatch
   localparam int unsigned PEND_W = 4;
+  localparam int unsigned HOLD_W = 2;
   localparam int unsigned AGE_KEY_W = 8;
   localparam int unsigned DROP_MARGIN = 16;
 
@@ -81,6 +82,7 @@ package nd_vlane_pkg;
     logic [CTX_W-1:0]       ctx;
     logic [CARRIER_W-1:0]   carrier;  // ring read, the secondary's for a secondary block
     logic                   branch;
+    logic                   paired;
     logic                   drop;
     logic                   phase;
     nw_e                    nw;

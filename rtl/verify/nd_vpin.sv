@@ -12,12 +12,14 @@ module nd_vpin
     // Scanned contexts
     input logic                    i_scan_valid,
     input logic [CARRIER_BITS-1:0] i_scan_carrier,
+    input logic                    i_scan_pair,
     input logic [  CHIP_POS_W-1:0] i_scan_chip,
     input logic                    i_round_end,
 
     // New contexts
     input logic                    i_init_valid,
     input logic [CARRIER_BITS-1:0] i_init_carrier,
+    input logic                    i_init_pair,
     input logic [  CHIP_POS_W-1:0] i_init_chip,
 
     output pin_t o_pin[NUM_CARRIERS]
@@ -32,22 +34,32 @@ module nd_vpin
   logic [CARRIERS-1:0] carry_valid_nxt;
   logic [CHIP_POS_W-1:0] carry_min_nxt[CARRIERS];
   pin_t pin_r[CARRIERS];
+  logic [CARRIERS-1:0] scan_hit;
+  logic [CARRIERS-1:0] init_hit;
+
+  // Pin both rings of a paired context, the primary's and the secondary's after it
+  always_comb begin
+    for (int c = 0; c < CARRIERS; c++) begin
+      scan_hit[c] = i_scan_valid && (CARRIER_BITS'(c) == i_scan_carrier
+          || (i_scan_pair && CARRIER_BITS'(c) == (i_scan_carrier | CARRIER_BITS'(1))));
+      init_hit[c] = i_init_valid && (CARRIER_BITS'(c) == i_init_carrier
+          || (i_init_pair && CARRIER_BITS'(c) == (i_init_carrier | CARRIER_BITS'(1))));
+    end
+  end
 
   // Fold the scan into the running pin of each carrier
   always_comb begin
     for (int c = 0; c < CARRIERS; c++) begin
       run_valid_nxt[c] = run_valid_r[c];
       run_min_nxt[c]   = run_min_r[c];
-    end
-    if (i_scan_valid
-        && (!run_valid_nxt[i_scan_carrier] || i_scan_chip < run_min_nxt[i_scan_carrier])) begin
-      run_valid_nxt[i_scan_carrier] = 1'b1;
-      run_min_nxt[i_scan_carrier]   = i_scan_chip;
-    end
-    if (i_init_valid && (!run_valid_r[i_init_carrier]
-        || i_init_chip < run_min_r[i_init_carrier])) begin
-      run_valid_nxt[i_init_carrier] = 1'b1;
-      run_min_nxt[i_init_carrier]   = i_init_chip;
+      if (scan_hit[c] && (!run_valid_nxt[c] || i_scan_chip < run_min_nxt[c])) begin
+        run_valid_nxt[c] = 1'b1;
+        run_min_nxt[c]   = i_scan_chip;
+      end
+      if (init_hit[c] && (!run_valid_r[c] || i_init_chip < run_min_r[c])) begin
+        run_valid_nxt[c] = 1'b1;
+        run_min_nxt[c]   = i_init_chip;
+      end
     end
   end
 
@@ -56,11 +68,10 @@ module nd_vpin
     for (int c = 0; c < CARRIERS; c++) begin
       carry_valid_nxt[c] = carry_valid_r[c];
       carry_min_nxt[c]   = carry_min_r[c];
-    end
-    if (i_init_valid && (!carry_valid_r[i_init_carrier]
-        || i_init_chip < carry_min_r[i_init_carrier])) begin
-      carry_valid_nxt[i_init_carrier] = 1'b1;
-      carry_min_nxt[i_init_carrier]   = i_init_chip;
+      if (init_hit[c] && (!carry_valid_r[c] || i_init_chip < carry_min_r[c])) begin
+        carry_valid_nxt[c] = 1'b1;
+        carry_min_nxt[c]   = i_init_chip;
+      end
     end
   end
 
@@ -83,10 +94,11 @@ module nd_vpin
           carry_valid_r[c] <= carry_valid_nxt[c];
         end
       end
-      if (i_init_valid && (!pin_r[i_init_carrier].valid
-          || i_init_chip < pin_r[i_init_carrier].chip)) begin
-        pin_r[i_init_carrier].valid <= 1'b1;
-        pin_r[i_init_carrier].chip  <= i_init_chip;
+      for (int c = 0; c < CARRIERS; c++) begin
+        if (init_hit[c] && (!pin_r[c].valid || i_init_chip < pin_r[c].chip)) begin
+          pin_r[c].valid <= 1'b1;
+          pin_r[c].chip  <= i_init_chip;
+        end
       end
     end
   end
@@ -109,14 +121,13 @@ module nd_vpin
 
 `ifndef SYNTHESIS
   // A new context never starts past its carrier's pin
-  a_init_pinned :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_init_valid |=> o_pin[$past(
-      i_init_carrier
-  )].valid && o_pin[$past(
-      i_init_carrier
-  )].chip <= $past(
-      i_init_chip
-  ));
+  for (genvar c = 0; c < CARRIERS; c++) begin : g_init_pinned
+    a_init_pinned :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        init_hit[c] |=> o_pin[c].valid && o_pin[c].chip <= $past(
+        i_init_chip
+    ));
+  end
 `endif
 
 endmodule
