@@ -398,6 +398,7 @@ module nd_vlane
   assign o_seg_valid = state_r == ST_FINISH && seg_need && !seg_sent_r && drained;
   assign o_seg.ctx = ctx_r;
   assign o_seg.word = own.word;
+  assign o_seg.branch = branch_r;
   assign o_seg.first = seg_first;
   assign o_seg.last = word_end && (branch_r || !paired_r);
   assign o_seg.z = sum_r;

@@ -70,10 +70,11 @@ package nd_vlane_pkg;
     branch_run_t [NUM_BRANCHES-1:0] branch;
   } ctx_run_t;
 
-  // Segment-end context state, one row of the DPDI RAM
+  // Segment-end context state, one row of the DPDI RAM, with the word's sums shared by both
+  // branches
   typedef struct packed {
-    mant_t [NUM_CORR-1:0] prev;
-    dpdi_t [NUM_CORR-1:0] running;
+    mant_t [NUM_BRANCHES-1:0][NUM_CORR-1:0] prev;
+    dpdi_t [NUM_CORR-1:0]                   running;
   } ctx_dpdi_t;
 
   // Block command from the dispatcher to a lane
@@ -94,8 +95,9 @@ package nd_vlane_pkg;
   typedef struct packed {
     logic [CTX_W-1:0]       ctx;
     logic [R_W-1:0]         word;
+    logic                   branch;
     logic                   first;
-    logic                   last;
+    logic                   last;    // ends the word and gives its statistic
     segsum_t [NUM_CORR-1:0] z;
   } vseg_t;
 

@@ -65,11 +65,14 @@ module nd_vsegend
   vseg_t queue_head;
   logic [STEP_W-1:0] step_r;
 
-  // DPDI RAM
+  // DPDI RAM, with the segment's branch held apart from the other branch
   logic ram_en;
   logic ram_we;
   ctx_dpdi_t ram_rdata;
-  ctx_dpdi_t dpdi_r;
+  ctx_dpdi_t ram_wdata;
+  mant_t [NUM_CORR-1:0] prev_r;
+  mant_t [NUM_CORR-1:0] other_r;
+  dpdi_t [NUM_CORR-1:0] running_r;
 
   // Exponent stage
   logic exp_valid_r;
@@ -234,9 +237,17 @@ module nd_vsegend
     end
   end
 
-  // Read the context row, write it back after the last item
+  // Read the context row, write it back after the last item. The next segment end of any
+  // branch is accepted only after the write, so back-to-back segment ends of one context need
+  // no forwarding.
   assign ram_en = accept || (state_r == ST_ITEMS && step_r == STEP_W'(WRITE_STEP));
   assign ram_we = state_r == ST_ITEMS;
+
+  always_comb begin
+    ram_wdata.running = running_r;
+    ram_wdata.prev[seg_r.branch] = prev_r;
+    ram_wdata.prev[!seg_r.branch] = other_r;
+  end
 
   nd_ram_sp #(
       .DEPTH(STATE_ROWS),
@@ -246,7 +257,7 @@ module nd_vsegend
       .i_en   (ram_en),
       .i_we   (ram_we),
       .i_addr (ROW_BITS'(accept ? queue_head.ctx : seg_r.ctx)),
-      .i_wdata(dpdi_r),
+      .i_wdata(ram_wdata),
       .o_rdata(ram_rdata)
   );
 
@@ -300,11 +311,11 @@ module nd_vsegend
   always_ff @(posedge i_clk) begin
     prod_item_r <= mant_item_r;
     prod_mant_r <= mant_r;
-    prod_shift_r <= SHIFT_W'(mant_r.exp) + SHIFT_W'(dpdi_r.prev[mant_item_r].exp);
-    prod_ac_r <= mant_r.re * dpdi_r.prev[mant_item_r].re;
-    prod_bd_r <= mant_r.im * dpdi_r.prev[mant_item_r].im;
-    prod_bc_r <= mant_r.im * dpdi_r.prev[mant_item_r].re;
-    prod_ad_r <= mant_r.re * dpdi_r.prev[mant_item_r].im;
+    prod_shift_r <= SHIFT_W'(mant_r.exp) + SHIFT_W'(prev_r[mant_item_r].exp);
+    prod_ac_r <= mant_r.re * prev_r[mant_item_r].re;
+    prod_bd_r <= mant_r.im * prev_r[mant_item_r].im;
+    prod_bc_r <= mant_r.im * prev_r[mant_item_r].re;
+    prod_ad_r <= mant_r.re * prev_r[mant_item_r].im;
   end
 
   // Form and align the differential product
@@ -320,22 +331,28 @@ module nd_vsegend
     diff_im_r   <= SUM_W'(diff_im) <<< prod_shift_r;
   end
 
-  // Accumulate with saturation
+  // Accumulate with saturation. The sums of a paired word stay below the clamp in any order of
+  // the two branches' segment ends, so sat32 never acts.
   always_comb begin
-    acc_re = SUM_W'(dpdi_r.running[diff_item_r].re) + diff_re_r;
-    acc_im = SUM_W'(dpdi_r.running[diff_item_r].im) + diff_im_r;
+    acc_re = SUM_W'(running_r[diff_item_r].re) + diff_re_r;
+    acc_im = SUM_W'(running_r[diff_item_r].im) + diff_im_r;
   end
 
+  // Start the word on the primary's first segment, and only store the secondary's first values
   always_ff @(posedge i_clk) begin
     if (state_r == ST_READ) begin
-      dpdi_r <= ram_rdata;
+      prev_r <= ram_rdata.prev[seg_r.branch];
+      other_r <= ram_rdata.prev[!seg_r.branch];
+      running_r <= ram_rdata.running;
     end else if (diff_valid_r) begin
-      dpdi_r.prev[diff_item_r] <= diff_mant_r;
+      prev_r[diff_item_r] <= diff_mant_r;
       if (seg_r.first) begin
-        dpdi_r.running[diff_item_r] <= '0;
+        if (!seg_r.branch) begin
+          running_r[diff_item_r] <= '0;
+        end
       end else begin
-        dpdi_r.running[diff_item_r].re <= sat32(acc_re);
-        dpdi_r.running[diff_item_r].im <= sat32(acc_im);
+        running_r[diff_item_r].re <= sat32(acc_re);
+        running_r[diff_item_r].im <= sat32(acc_im);
       end
     end
   end
@@ -347,10 +364,10 @@ module nd_vsegend
   // Take absolute values
   always_ff @(posedge i_clk) begin
     abs_item_r <= acc_item_r;
-    abs_re_r <= dpdi_r.running[acc_item_r].re[DPDI_W-1]
-        ? DPDI_W'(-dpdi_r.running[acc_item_r].re) : DPDI_W'(dpdi_r.running[acc_item_r].re);
-    abs_im_r <= dpdi_r.running[acc_item_r].im[DPDI_W-1]
-        ? DPDI_W'(-dpdi_r.running[acc_item_r].im) : DPDI_W'(dpdi_r.running[acc_item_r].im);
+    abs_re_r <= running_r[acc_item_r].re[DPDI_W-1]
+        ? DPDI_W'(-running_r[acc_item_r].re) : DPDI_W'(running_r[acc_item_r].re);
+    abs_im_r <= running_r[acc_item_r].im[DPDI_W-1]
+        ? DPDI_W'(-running_r[acc_item_r].im) : DPDI_W'(running_r[acc_item_r].im);
   end
 
   // Order the parts
@@ -386,10 +403,10 @@ module nd_vsegend
     o_stat.u_early = mag_r[3];
     o_stat.u_ontime = mag_r[4];
     o_stat.u_late = mag_r[5];
-    o_stat.s_re = dpdi_r.running[1].re;
-    o_stat.s_im = dpdi_r.running[1].im;
-    o_stat.su_re = dpdi_r.running[4].re;
-    o_stat.su_im = dpdi_r.running[4].im;
+    o_stat.s_re = running_r[1].re;
+    o_stat.s_im = running_r[1].im;
+    o_stat.su_re = running_r[4].re;
+    o_stat.su_im = running_r[4].im;
   end
 
   assign o_push = state_r == ST_ITEMS && step_r == STEP_W'(LAST_STEP) && seg_r.last;
