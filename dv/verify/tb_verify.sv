@@ -27,6 +27,7 @@ module tb_verify
     output int period,
     output int start,
     output int rate,
+    output int pair,
     output longint length
   );
   import "DPI-C" function int tbv_chip(
@@ -46,7 +47,8 @@ module tb_verify
     output int r,
     output longint init_chip,
     output int kill_mode,
-    output int group
+    output int group,
+    output int paired
   );
   import "DPI-C" function int tbv_check(
     input int i,
@@ -64,7 +66,7 @@ module tb_verify
   );
   import "DPI-C" function int tbv_mismatches();
 
-  localparam int MAX_CHIPS = 20000;
+  localparam int MAX_CHIPS = 24000;
   localparam int RUN_THRESHOLD = 24;
   localparam int MAX_CASES = 128;
   localparam longint RESET_AT = 30000;
@@ -74,9 +76,12 @@ module tb_verify
   localparam int IDLE_TEST = 11;
   localparam int RESTART_TEST = 14;
   localparam int WORST_LAG_TEST = 15;
+  localparam int PAIR_MIX_TEST = 17;
+  localparam int PAIR_MIX_1024_TEST = 18;
   localparam longint RESTART_CHIP = 2600;
   localparam longint IDLE_BOUND = 100;
   localparam longint WAIT_BOUND = 1262;
+  localparam longint CHAIN_WAIT_BOUND = 1411;
   localparam longint SCAN_LAG = 80;
   localparam longint BUSY_LAG = 300;
   localparam longint SETTLE = 1000;
@@ -147,6 +152,7 @@ module tb_verify
   int car_period[NUM_CARRIERS];
   int car_start[NUM_CARRIERS];
   int car_rate[NUM_CARRIERS];
+  int car_pair[NUM_CARRIERS];
   longint car_length[NUM_CARRIERS];
   int ctx_id[MAX_CASES];
   int ctx_carrier[MAX_CASES];
@@ -159,6 +165,7 @@ module tb_verify
   longint ctx_init_chip[MAX_CASES];
   int ctx_kill_mode[MAX_CASES];
   int ctx_group[MAX_CASES];
+  int ctx_paired[MAX_CASES];
   int index_of[NUM_CTX];
   bit held[NUM_CTX];
 
@@ -227,6 +234,16 @@ module tb_verify
   longint caught_wait_max;
   longint margin_min;
 
+  // Waits of caught-up blocks of paired contexts
+  bit pair_checked;
+  bit last_caught[MAX_CASES];
+  longint pair_settled_at;
+  int first_checked;
+  int chain_checked;
+  int chain_total;
+  longint first_wait_max;
+  longint chain_wait_max;
+
   function automatic int ring_len(int nw_code);
     return 2 * (1024 << nw_code) + 96;
   endfunction
@@ -243,6 +260,15 @@ module tb_verify
   // Last chip a word needs, the second sample of the late pair of its last chip
   function automatic longint word_last_chip(int i, int w);
     return word_start(i, w) + longint'(1024 << ctx_nw[i]) + longint'(late_offset(ctx_h[i]));
+  endfunction
+
+  // Cycle a chip of a context was written, the later of both branches for a paired context
+  function automatic longint chip_written(int i, longint chip);
+    automatic longint t = chip_time[ctx_carrier[i]][chip];
+    if (ctx_paired[i] != 0 && chip_time[ctx_carrier[i]+1][chip] > t) begin
+      t = chip_time[ctx_carrier[i]+1][chip];
+    end
+    return t;
   endfunction
 
   // Words the context must deliver
@@ -295,6 +321,7 @@ module tb_verify
     use_smem = $test$plusargs("smem");
     tbv_setup(test_id, seed);
     order_checked = test_id inside {RR_TEST, RR_ZERO_TEST, RR_TOGETHER_TEST, WORST_LAG_TEST};
+    pair_checked = test_id inside {PAIR_MIX_TEST, PAIR_MIX_1024_TEST};
     num_carriers = tbv_num_carriers();
     num_ctx = tbv_num_ctx();
     for (int c = 0; c < NUM_CARRIERS; c++) begin
@@ -303,9 +330,11 @@ module tb_verify
       car_period[c] = 1;
       car_start[c] = 0;
       car_rate[c] = 2;
+      car_pair[c] = 0;
     end
     for (int c = 0; c < num_carriers; c++) begin
-      tbv_carrier(c, car_nw[c], car_period[c], car_start[c], car_rate[c], car_length[c]);
+      tbv_carrier(c, car_nw[c], car_period[c], car_start[c], car_rate[c], car_pair[c],
+                  car_length[c]);
     end
     for (int j = 0; j < SEG_TABLE_DEPTH; j++) begin
       tbv_table(j, gold_a, gold_b, cover_state);
@@ -316,7 +345,7 @@ module tb_verify
     for (int i = 0; i < NUM_CTX; i++) index_of[i] = -1;
     for (int i = 0; i < num_ctx; i++) begin
       tbv_ctx(i, ctx_id[i], ctx_carrier[i], ctx_sig[i], ctx_h[i], ctx_base[i], ctx_nw[i], ctx_m[i],
-              ctx_r[i], ctx_init_chip[i], ctx_kill_mode[i], ctx_group[i]);
+              ctx_r[i], ctx_init_chip[i], ctx_kill_mode[i], ctx_group[i], ctx_paired[i]);
 
       // Refuse a scenario whose context or carrier numbers a reduced engine does not have
       if (ctx_id[i] >= CONTEXTS || ctx_carrier[i] >= CARRIERS) begin
@@ -330,6 +359,7 @@ module tb_verify
       cfg[c].enable = c < num_carriers;
       cfg[c].rate = rate_e'(car_rate[c]);
       cfg[c].nw = nw_e'(car_nw[c]);
+      cfg[c].pair = car_pair[c] != 0;
     end
     glb = '0;
     $display(
@@ -372,6 +402,11 @@ module tb_verify
     ready_wait_max = 0;
     caught_wait_max = 0;
     margin_min = 1 << 30;
+    first_checked = 0;
+    chain_checked = 0;
+    chain_total = 0;
+    first_wait_max = 0;
+    chain_wait_max = 0;
     late_drops = 0;
     restart_cycle = -1;
     table_ready = 1'b0;
@@ -490,6 +525,7 @@ module tb_verify
           init.nw <= nw_e'(ctx_nw[i]);
           init.m <= seg_e'(ctx_m[i]);
           init.r <= R_W'(ctx_r[i]);
+          init.paired <= ctx_paired[i] != 0;
           break;
         end
       end
@@ -551,10 +587,10 @@ module tb_verify
           );
           last = word_last_chip(i, w);
           if (last < MAX_CHIPS) begin
-            latency_sum[g] += cycle - chip_time[ctx_carrier[i]][last];
+            latency_sum[g] += cycle - chip_written(i, last);
             latency_count[g]++;
-            if (cycle - chip_time[ctx_carrier[i]][last] > latency_max[g]) begin
-              latency_max[g] = cycle - chip_time[ctx_carrier[i]][last];
+            if (cycle - chip_written(i, last) > latency_max[g]) begin
+              latency_max[g] = cycle - chip_written(i, last);
             end
           end
           if (words_total % 16 == 0) begin
@@ -646,15 +682,15 @@ module tb_verify
         automatic longint margin = ring - 16 - longint'(dut.u_dispatch.d3_word_dist_r);
         if (margin < margin_min) margin_min = margin;
       end
-      // Mark a context caught up at the dispatch of any of its blocks. The context that fires is
-      // pick_r, because pick already holds the candidate for the next free lane.
-      if (dut.u_dispatch.fire) begin
-        automatic int i = index_of[dut.u_dispatch.pick_r];
+      // Mark a context caught up at the dispatch of any of its blocks. The context that leaves is
+      // launch_ctx, because pick already holds the candidate for the next free lane.
+      if (dut.u_dispatch.launch) begin
+        automatic int i = index_of[dut.u_dispatch.launch_ctx];
         if (i >= 0 && !caught_up[i]) begin
           automatic
           longint
           lag = chips_done[ctx_carrier[i]]
-              - (longint'(dut.u_dispatch.next_chip_r[dut.u_dispatch.pick_r]) + 16
+              - (longint'(dut.u_dispatch.next_chip_r[dut.u_dispatch.launch_ctx]) + 16
               + late_offset(
               ctx_h[i]
           ));
@@ -672,18 +708,23 @@ module tb_verify
     end
   end
 
-  // Last chip of a context's next block, and the cycle it became ready or -1
-  function automatic longint block_last(int i);
-    return ctx_base[i] + 16 * longint'(dispatched[i]) + 16 + longint'(late_offset(ctx_h[i]));
+  // Last chip of a context's next block, and the cycle it became ready or -1. A paired context
+  // runs the primary's block of a period, then the secondary's.
+  function automatic longint block_last(int i, int ahead = 0);
+    automatic int j = dispatched[i] + ahead;
+    automatic int period = (ctx_paired[i] != 0) ? j / 2 : j;
+    return ctx_base[i] + 16 * longint'(period) + 16 + longint'(late_offset(ctx_h[i]));
   endfunction
 
   function automatic longint ready_cycle(int i, int ahead);
-    automatic longint last = block_last(i) + 16 * longint'(ahead);
-    automatic int blocks = ctx_r[i] * ((1024 << ctx_nw[i]) / 16);
-    if (dispatched[i] + ahead >= blocks || last >= chips_done[ctx_carrier[i]] || last >= MAX_CHIPS) begin
+    automatic longint last = block_last(i, ahead);
+    automatic int j = dispatched[i] + ahead;
+    automatic int c = ctx_carrier[i] + ((ctx_paired[i] != 0) ? j % 2 : 0);
+    automatic int blocks = ctx_r[i] * ((1024 << ctx_nw[i]) / 16) * ((ctx_paired[i] != 0) ? 2 : 1);
+    if (j >= blocks || last >= chips_done[c] || last >= MAX_CHIPS) begin
       return -1;
     end
-    return chip_time[ctx_carrier[i]][last];
+    return chip_time[c][last];
   endfunction
 
   // A caught-up context that the dispatcher has seen for long enough and that no lane holds
@@ -704,13 +745,16 @@ module tb_verify
         dispatched[i] = 0;
         last_dispatch[i] = 0;
       end
-      rr_model   = -1;
+      rr_model = -1;
       settled_at = -1;
-    end else if (dut.u_dispatch.fire) begin
-      automatic int p = int'(dut.u_dispatch.pick_r);
+      pair_settled_at = -1;
+    end else if (dut.u_dispatch.launch) begin
+      automatic int p = int'(dut.u_dispatch.launch_ctx);
       automatic int ip = index_of[p];
       automatic longint ready = (ip >= 0) ? ready_cycle(ip, 0) : -1;
       automatic bit caught = ready >= 0 && ready_cycle(ip, 1) < 0;
+      automatic bit chained = dut.u_dispatch.chain_fire;
+      automatic bit all_group0 = 1'b1;
       automatic bit restarted = ip >= 0 && ctx_kill_mode[ip] == 4 && restart_cycle >= 0;
       automatic bit all_caught = 1'b1;
       for (int i = 0; i < num_ctx; i++) begin
@@ -721,6 +765,43 @@ module tb_verify
         $display("tb_verify: cycle %0d, every context caught up, order checked from cycle %0d",
                  cycle, settled_at);
       end
+      for (int i = 0; i < num_ctx; i++) begin
+        if (ctx_group[i] == 0 && (!started[i] || !caught_up[i])) all_group0 = 1'b0;
+      end
+      if (pair_checked && pair_settled_at < 0 && all_group0) begin
+        pair_settled_at = cycle + SETTLE;
+        $display("tb_verify: cycle %0d, the first group caught up, waits checked from cycle %0d",
+                 cycle, pair_settled_at);
+      end
+
+      // A paired block is caught up while the context has one ready block a branch at most. A
+      // secondary block that follows its primary on the lane gets the bound of one more block.
+      if (pair_checked && ip >= 0 && ctx_paired[ip] != 0 && ready >= 0) begin
+        automatic bit pair_caught = ready_cycle(ip, 2) < 0 && ready_cycle(ip, 3) < 0;
+        automatic
+        bit
+        measured = pair_settled_at >= 0 && cycle >= pair_settled_at && ctx_group[ip] == 0;
+        if (chained) chain_total++;
+        if (measured && chained && last_caught[ip]) begin
+          chain_checked++;
+          if (cycle - ready > chain_wait_max) chain_wait_max = cycle - ready;
+          if (cycle - ready > CHAIN_WAIT_BOUND) begin
+            $display("ERROR: cycle %0d, chained block of context %0d waited %0d cycles", cycle, p,
+                     cycle - ready);
+            errors++;
+          end
+        end else if (measured && !chained && pair_caught) begin
+          first_checked++;
+          if (cycle - ready > first_wait_max) first_wait_max = cycle - ready;
+          if (cycle - ready > WAIT_BOUND) begin
+            $display("ERROR: cycle %0d, caught-up block of context %0d waited %0d cycles", cycle,
+                     p, cycle - ready);
+            errors++;
+          end
+        end
+        last_caught[ip] = !chained && pair_caught;
+      end
+
       if (ip >= 0 && ready < 0 && block_last(ip) < MAX_CHIPS && !restarted) begin
         $display("ERROR: context %0d dispatched before its block %0d was ready", p, dispatched[ip]);
         errors++;
@@ -915,6 +996,23 @@ module tb_verify
           idle_checked, idle_wait_max, IDLE_BOUND);
       if (idle_checked < 1000) begin
         $display("ERROR: only %0d blocks dispatched from idle lanes", idle_checked);
+        errors++;
+      end
+    end
+    if (pair_checked) begin
+      $display(
+          "tb_verify: %0d caught-up paired blocks from a pick, longest wait %0d cycles (bound %0d)",
+          first_checked, first_wait_max, WAIT_BOUND);
+      $display(
+          "tb_verify: %0d of %0d chained secondary blocks measured, longest wait %0d cycles (bound %0d)",
+          chain_checked, chain_total, chain_wait_max, CHAIN_WAIT_BOUND);
+      if (first_checked < 100 || chain_checked < 100) begin
+        $display("ERROR: only %0d picked and %0d chained caught-up blocks checked", first_checked,
+                 chain_checked);
+        errors++;
+      end
+      if (catch_up_max == 0) begin
+        $display("ERROR: the late contexts never caught up");
         errors++;
       end
     end

@@ -18,6 +18,7 @@ struct Carrier {
   int period = 8;
   int start = 20;
   int rate = 2;
+  int pair = 0;  // 1 on both carriers of a pair
   int64_t length = 0;
   std::vector<uint16_t> chips;
 };
@@ -28,6 +29,7 @@ struct Preamble {
   int64_t first_half = 0;  // half-chip of chip 0 of word 0
   int words = 4;           // R words before the CUW
   double amplitude = 3.0;
+  double phase = 0.0;      // carrier phase in radians
   double freq = 0.0;       // cycles per half-chip
 };
 
@@ -43,6 +45,7 @@ struct Context {
                        // 4 after its carrier's restart
   int check_from = 1;  // first word compared with the model
   int group = 0;       // measurement group
+  int paired = 0;      // verifies carrier and carrier + 1
 };
 
 struct Scenario {
@@ -100,7 +103,7 @@ void render(uint32_t seed) {
           cr = tr;
           ci = ti;
         }
-        const double ph = 2.0 * M_PI * p.freq * double(k);
+        const double ph = 2.0 * M_PI * p.freq * double(k) + p.phase;
         re[size_t(i)] += cr * std::cos(ph) - ci * std::sin(ph);
         im[size_t(i)] += cr * std::sin(ph) + ci * std::cos(ph);
       }
@@ -158,6 +161,70 @@ void add_context(int ctx, int carrier, int sig, int h, int64_t slot_start, int r
   p.words = r;
   p.freq = freq;
   g_scn.preambles.push_back(p);
+}
+
+// Make carriers 2k and 2k + 1 one pair, the secondary's chips written lag cycles after the
+// primary's
+void add_pair(int nw_code, int m_code, int period, int start, int64_t length, int lag = 1) {
+  for (int b = 0; b < 2; ++b) {
+    Carrier c = make_carrier(nw_code, m_code, period, start + b * lag, length);
+    c.pair = 1;
+    g_scn.carriers.push_back(c);
+  }
+}
+
+// Add a paired context with its preamble on both branches, at independent gains
+void add_pair_context(int ctx, int carrier, int sig, int h, int64_t slot_start, int r, double freq,
+                      int64_t init_delay, int group, double split) {
+  add_context(ctx, carrier, sig, h, slot_start, r, freq, init_delay, group);
+  g_scn.contexts.back().paired = 1;
+  Preamble& first = g_scn.preambles.back();
+  const double total = first.amplitude;
+  first.amplitude = total * std::sqrt(split);
+  first.phase = 0.37 * ctx;
+  Preamble second = first;
+  second.carrier = carrier + 1;
+  second.amplitude = total * std::sqrt(1.0 - split);
+  second.phase = -1.1 + 0.53 * ctx;
+  g_scn.preambles.push_back(second);
+}
+
+// Caught-up paired contexts beside eight late ones on pair 0, every carrier at 5.12 Mcps. Late
+// contexts that end after word 1 measure a late find, the others run on after catching up.
+void build_pair_mix(int nw_code, int64_t late, int late_kill_mode) {
+  const int nw = nw_chips(nw_code);
+  const int period = 83;
+  const int64_t slot = 200;
+  for (int k = 0; k < 8; ++k) add_pair(nw_code, 1, period, 2 + k * period / 8, slot + nw + late + 2600);
+  for (int k = 0; k < 24; ++k) {
+    const int carrier = 2 + 2 * (k % 7);
+    add_pair_context(k, carrier, k & 15, (k * 29 + 3) % 192, slot + 16 * (k / 7), 4,
+                     (k % 5 - 2) / 8192.0, 100, 0, 0.25 + 0.02 * k);
+  }
+  for (int k = 0; k < 8; ++k) {
+    Context x;
+    x.ctx = 24 + k;
+    x.carrier = 0;
+    x.sig = 2 * k + 1;
+    x.h = 10 + 22 * k + (k & 1);
+    x.base = slot + nw;
+    x.r = 4;
+    x.init_chip = x.base + late;
+    x.kill_mode = late_kill_mode;
+    x.group = 1;
+    x.paired = 1;
+    g_scn.contexts.push_back(x);
+    for (int b = 0; b < 2; ++b) {
+      Preamble p;
+      p.carrier = b;
+      p.sig = x.sig;
+      p.first_half = 2 * (slot - 3 * int64_t(nw)) + x.h;
+      p.words = 4;
+      p.amplitude = b == 0 ? 2.5 : 1.7;
+      p.phase = b == 0 ? 0.4 * k : 2.0 - 0.3 * k;
+      g_scn.preambles.push_back(p);
+    }
+  }
 }
 
 void build(int test) {
@@ -353,6 +420,33 @@ void build(int test) {
       }
       break;
     }
+    case 16: {
+      // Pairs at N_W 1024 and 4096 with even and odd hypotheses, beside single carriers. The
+      // third pair's secondary lags by ten chips, so that its blocks are often not ready when
+      // the primary's block ends.
+      add_pair(0, 1, 12, 5, 1000 + 5 * 1024 + 400);
+      add_pair(2, 2, 12, 8, 1000 + 5 * 4096 + 400);
+      add_pair(0, 0, 12, 11, 1000 + 5 * 1024 + 400, 120);
+      g_scn.carriers.push_back(make_carrier(0, 1, 12, 14, 1000 + 5 * 1024 + 400));
+      g_scn.carriers.push_back(make_carrier(2, 1, 12, 15, 1000 + 5 * 4096 + 400));
+      add_pair_context(0, 0, 3, 0, 1000, 4, 1.0 / 8192.0, 100, 0, 0.5);
+      add_pair_context(1, 0, 9, 191, 1000, 4, -1.0 / 4096.0, 140, 0, 0.75);
+      add_pair_context(2, 0, 12, 77, 1010, 4, 0.0, 120, 0, 0.2);
+      add_pair_context(3, 2, 5, 1, 1000, 4, 1.0 / 16384.0, 110, 0, 0.5);
+      add_pair_context(4, 2, 14, 130, 1000, 4, -1.0 / 16384.0, 150, 0, 0.9);
+      add_pair_context(5, 4, 7, 32, 1000, 4, 1.0 / 2048.0, 90, 0, 0.4);
+      add_pair_context(6, 4, 0, 33, 1020, 4, 0.0, 130, 0, 0.6);
+      add_context(7, 6, 11, 64, 1000, 4, 1.0 / 8192.0, 100, 0);
+      add_context(8, 6, 2, 15, 1000, 4, 0.0, 160, 0);
+      add_context(9, 7, 6, 150, 1000, 4, -1.0 / 8192.0, 120, 0);
+      break;
+    }
+    case 17:
+      build_pair_mix(2, (4096 * 8) / 10, 2);
+      break;
+    case 18:
+      build_pair_mix(0, 1128, 0);
+      break;
     default:
       break;
   }
@@ -382,9 +476,11 @@ void tbv_table(int entry, int* gold_a, int* gold_b, int* cover) {
 
 int tbv_num_carriers() { return int(g_scn.carriers.size()); }
 
-void tbv_carrier(int c, int* nw_code, int* period, int* start, int* rate, long long* length) {
+void tbv_carrier(int c, int* nw_code, int* period, int* start, int* rate, int* pair,
+                 long long* length) {
   const Carrier& car = g_scn.carriers[size_t(c)];
   *nw_code = car.nw_code;
+  *pair = car.pair;
   *period = car.period;
   *start = car.start;
   *rate = car.rate;
@@ -400,7 +496,8 @@ int tbv_chip(int c, long long a) {
 int tbv_num_ctx() { return int(g_scn.contexts.size()); }
 
 void tbv_ctx(int i, int* ctx, int* carrier, int* sig, int* h, long long* base, int* nw_code,
-             int* m_code, int* r, long long* init_chip, int* kill_mode, int* group) {
+             int* m_code, int* r, long long* init_chip, int* kill_mode, int* group,
+             int* paired) {
   const Context& c = g_scn.contexts[size_t(i)];
   const Carrier& car = g_scn.carriers[size_t(c.carrier)];
   *ctx = c.ctx;
@@ -414,6 +511,7 @@ void tbv_ctx(int i, int* ctx, int* carrier, int* sig, int* h, long long* base, i
   *init_chip = c.init_chip;
   *kill_mode = c.kill_mode;
   *group = c.group;
+  *paired = c.paired;
 }
 
 // Compare one word statistic with the model, 1 on a mismatch
@@ -428,7 +526,15 @@ int tbv_check(int i, int word, int t_e, int t_o, int t_l, int u_e, int u_o, int 
   const int64_t first_half = 2 * bw - 1;
   std::vector<nd::Cint> r(size_t(2 * nw + 200));
   for (size_t k = 0; k < r.size(); ++k) r[k] = sample(car, first_half + int64_t(k));
-  const nd::WordStats e = nd::word_stats(r, 1, c.h, c.sig, nw, m, g_codes);
+  nd::WordStats e;
+  if (c.paired) {
+    const Carrier& second = g_scn.carriers[size_t(c.carrier + 1)];
+    std::vector<nd::Cint> q(r.size());
+    for (size_t k = 0; k < q.size(); ++k) q[k] = sample(second, first_half + int64_t(k));
+    e = nd::word_stats_pair(r, 1, q, 1, c.h, c.sig, nw, m, g_codes);
+  } else {
+    e = nd::word_stats(r, 1, c.h, c.sig, nw, m, g_codes);
+  }
   const bool ok = uint32_t(t_e) == e.t_early && uint32_t(t_o) == e.t_ontime &&
                   uint32_t(t_l) == e.t_late && uint32_t(u_e) == e.u_early &&
                   uint32_t(u_o) == e.u_ontime && uint32_t(u_l) == e.u_late &&

@@ -14,7 +14,8 @@ VERIFY_FLAGS := --binary --timing --timescale 1ns/1ps --x-assign unique --x-init
 
 # Test name, scenario, seed and s to read through the design's sample memory
 VERIFY_CASES := basic:0 modes:1 full64:2 backlog:3 kill:4 lastword:5 drop:6 reset:7 reuse:8 kill_random:9 rr:10 full64_seed2:2:2 kill_random_seed3:9:3 \
-    chipmatch:11 rr_zero:12 rr_together:13 restart:14 worst_lag:15 basic_smem:0:1:s full64_smem:2:1:s lastword_smem:5:1:s
+    chipmatch:11 rr_zero:12 rr_together:13 restart:14 worst_lag:15 basic_smem:0:1:s full64_smem:2:1:s lastword_smem:5:1:s \
+    pair_basic:16 pair_lastword:17 pair_lag1024:18 pair_basic_smem:16:1:s
 VERIFY_TESTS := $(foreach case,$(VERIFY_CASES),$(word 1,$(subst :, ,$(case))))
 
 TESTS += $(addprefix verify_,$(VERIFY_TESTS))
