@@ -17,8 +17,12 @@ package nd_vlane_pkg;
   localparam int unsigned NUM_CORR = 6;
   localparam int unsigned CORR_W = 3;
 
+  // Branches of a paired context
+  localparam int unsigned NUM_BRANCHES = 2;
+
   // Dispatch
   localparam int unsigned PEND_W = 4;
+  localparam int unsigned HOLD_W = 2;
   localparam int unsigned AGE_KEY_W = 8;
   localparam int unsigned DROP_MARGIN = 16;
 
@@ -50,28 +54,36 @@ package nd_vlane_pkg;
     logic signed [DPDI_W-1:0] im;
   } dpdi_t;
 
-  // Per-block context state, one row of the run RAM
+  // Per-block state of one branch
   typedef struct packed {
-    logic [SIG_W-1:0]       sig;
-    nw_e                    nw;
-    seg_e                   m;
     logic [R_W-1:0]         word;
     logic [BLOCK_W-1:0]     block;
     code_state_t            code;
     segsum_t [NUM_CORR-1:0] coherent;
+  } branch_run_t;
+
+  // Per-block context state, one row of the run RAM. A single context uses branch 0 only.
+  typedef struct packed {
+    logic [SIG_W-1:0]               sig;
+    nw_e                            nw;
+    seg_e                           m;
+    branch_run_t [NUM_BRANCHES-1:0] branch;
   } ctx_run_t;
 
-  // Segment-end context state, one row of the DPDI RAM
+  // Segment-end context state, one row of the DPDI RAM, with the word's sums shared by both
+  // branches
   typedef struct packed {
-    mant_t [NUM_CORR-1:0] prev;
-    dpdi_t [NUM_CORR-1:0] running;
+    mant_t [NUM_BRANCHES-1:0][NUM_CORR-1:0] prev;
+    dpdi_t [NUM_CORR-1:0]                   running;
   } ctx_dpdi_t;
 
   // Block command from the dispatcher to a lane
   typedef struct packed {
     logic                   valid;
     logic [CTX_W-1:0]       ctx;
-    logic [CARRIER_W-1:0]   carrier;
+    logic [CARRIER_W-1:0]   carrier;  // ring read, the secondary's for a secondary block
+    logic                   branch;
+    logic                   paired;
     logic                   drop;
     logic                   phase;
     nw_e                    nw;
@@ -83,8 +95,9 @@ package nd_vlane_pkg;
   typedef struct packed {
     logic [CTX_W-1:0]       ctx;
     logic [R_W-1:0]         word;
+    logic                   branch;
     logic                   first;
-    logic                   last;
+    logic                   last;    // ends the word and gives its statistic
     segsum_t [NUM_CORR-1:0] z;
   } vseg_t;
 
