@@ -56,14 +56,13 @@ module nd_controller
   wr_pos_t wr_pos[NUM_CARRIERS];
   logic [STAT_W-1:0] live_cpre[NUM_CARRIERS];
 
-  // A build for layout can serve fewer carriers, so fold the carrier numbers past its size onto
-  // the lower ones. At full size the fold is a straight connection.
+  // Fold the carriers of a reduced build
   always_comb begin
     for (int c = 0; c < NUM_CARRIERS; c++) begin
-      cfg[c]     = i_cfg[c%CARRIERS];
-      restart[c] = i_restart[c%CARRIERS];
-      thr[c]     = i_thr[c%CARRIERS];
-      wr_pos[c]  = i_wr_pos[c%CARRIERS];
+      cfg[c]     = i_cfg[fold_carrier(c, CARRIERS)];
+      restart[c] = i_restart[fold_carrier(c, CARRIERS)];
+      thr[c]     = i_thr[fold_carrier(c, CARRIERS)];
+      wr_pos[c]  = i_wr_pos[fold_carrier(c, CARRIERS)];
     end
     for (int c = 0; c < CARRIERS; c++) begin
       o_live_cpre[c] = live_cpre[c];
