@@ -49,6 +49,9 @@ module nd_controller
   localparam int unsigned DYNAMIC_W = $bits(ctx_dynamic_t);
   localparam int unsigned NW_SHIFT_MIN = 10;
 
+  // A build with fewer contexts scales the weight limit with them
+  localparam int unsigned WEIGHT_LIMIT = MAX_WEIGHT * CONTEXTS / NUM_CTX;
+
   // Carrier inputs on the full carrier range, and their folding from the ports
   carrier_cfg_t cfg[NUM_CARRIERS];
   logic restart[NUM_CARRIERS];
@@ -76,6 +79,7 @@ module nd_controller
   logic [CONTEXTS-1:0] gen;
   logic [CONTEXTS-1:0] has_word;
   logic [CONTEXTS-1:0] displaceable;
+  logic [CONTEXTS-1:0] paired;
   logic [CARRIER_W-1:0] carrier[CONTEXTS];
   logic [SIG_W-1:0] sig[CONTEXTS];
   logic [HALF_POS_W-1:0] pos[CONTEXTS];
@@ -101,6 +105,7 @@ module nd_controller
   // Allocation
   logic alloc_commit;
   logic [CTX_BITS-1:0] alloc_ctx;
+  logic alloc_paired;
   // The candidate is passed whole, and its span is read only by the bound check
   /* verilator lint_off UNUSEDSIGNAL */
   cand_t alloc_cand;
@@ -176,14 +181,16 @@ module nd_controller
     run_r <= i_rst_n;
   end
 
-  // Take candidates, displacing a context that has missed and never passed when every one is
-  // live. A word at the port counts as in flight, so that its end is decided first.
+  // Take candidates within the live weight, displacing contexts that have missed and never
+  // passed to make room. A word at the port counts as in flight, so that its end is decided
+  // first.
   assign word_busy = i_word_valid || word0_valid_r || word_stages_busy;
 
   nd_ctrl_alloc #(
       .CONTEXTS    (CONTEXTS),
       .TOMBSTONES  (TOMBSTONES),
-      .NW_SHIFT_MIN(NW_SHIFT_MIN)
+      .NW_SHIFT_MIN(NW_SHIFT_MIN),
+      .WEIGHT_LIMIT(WEIGHT_LIMIT)
   ) u_alloc (
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
@@ -196,10 +203,12 @@ module nd_controller
       .i_own           (o_own),
       .i_busy          (busy),
       .i_live          (live),
+      .i_paired        (paired),
       .i_displaceable  (displaceable),
       .i_word_busy     (word_busy),
       .o_commit        (alloc_commit),
       .o_ctx           (alloc_ctx),
+      .o_paired        (alloc_paired),
       .o_cand          (alloc_cand),
       .o_cfg           (alloc_cfg),
       .o_span          (alloc_span),
@@ -383,6 +392,7 @@ module nd_controller
       .i_restart       (restart),
       .i_alloc_commit  (alloc_commit),
       .i_alloc_ctx     (alloc_ctx),
+      .i_alloc_paired  (alloc_paired),
       .i_alloc_cand    (alloc_cand),
       .i_word_apply    (word_apply),
       .i_word_ending   (word_ending),
@@ -405,6 +415,7 @@ module nd_controller
       .o_gen           (gen),
       .o_has_word      (has_word),
       .o_displaceable  (displaceable),
+      .o_paired        (paired),
       .o_restart_hit   (restart_hit),
       .o_carrier       (carrier),
       .o_sig           (sig),
@@ -480,6 +491,7 @@ module nd_controller
       ending_r.acc_late   <= pres_dynamic.acc_late;
       ending_r.acc_dp_re  <= pres_dynamic.acc_dp_re;
       ending_r.acc_dp_im  <= pres_dynamic.acc_dp_im;
+      ending_r.pair       <= paired[pres_ctx_r];
     end
   end
 
@@ -532,6 +544,7 @@ module nd_controller
   end
 
 `ifndef SYNTHESIS
+  logic [31:0] live_weight;
   logic age_over;
   logic [TIME_W-1:0] age_r[CONTEXTS];
   logic [TIME_W-1:0] bound_r[CONTEXTS];
@@ -558,6 +571,18 @@ module nd_controller
       end
     end
   end
+
+  // Sum the weights of the live contexts
+  always_comb begin
+    live_weight = '0;
+    for (int i = 0; i < CONTEXTS; i++) begin
+      if (live[i]) live_weight = live_weight + (paired[i] ? 32'd2 : 32'd1);
+    end
+  end
+
+  // Check the live weight stays within its limit, in the form the proof takes
+  a_weight_limit :
+  assert property (@(posedge i_clk) !i_rst_n || live_weight <= WEIGHT_LIMIT);
 
   // Check a displaced context had no word end in flight
   a_displace_settled :

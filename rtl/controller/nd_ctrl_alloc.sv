@@ -8,7 +8,9 @@ module nd_ctrl_alloc
     parameter  int unsigned CONTEXTS     = NUM_CTX,
     parameter  int unsigned TOMBSTONES   = NUM_TOMBS,
     parameter  int unsigned NW_SHIFT_MIN = 10,
-    localparam int unsigned CTX_BITS     = $clog2(CONTEXTS)
+    parameter  int unsigned WEIGHT_LIMIT = MAX_WEIGHT * CONTEXTS / NUM_CTX,
+    localparam int unsigned CTX_BITS     = $clog2(CONTEXTS),
+    localparam int unsigned SUM_W        = $clog2(2 * CONTEXTS + 3)
 ) (
     input  logic                          i_clk,
     input  logic                          i_rst_n,
@@ -21,10 +23,12 @@ module nd_ctrl_alloc
     input  own_t                          i_own           [CONTEXTS+TOMBSTONES],
     input  logic         [  CONTEXTS-1:0] i_busy,
     input  logic         [  CONTEXTS-1:0] i_live,
+    input  logic         [  CONTEXTS-1:0] i_paired,
     input  logic         [  CONTEXTS-1:0] i_displaceable,
     input  logic                          i_word_busy,
     output logic                          o_commit,
     output logic         [  CTX_BITS-1:0] o_ctx,
+    output logic                          o_paired,
     output cand_t                         o_cand,
     output carrier_cfg_t                  o_cfg,
     output logic         [CHIP_POS_W-1:0] o_span,
@@ -50,6 +54,7 @@ module nd_ctrl_alloc
   /* verilator lint_on UNUSEDSIGNAL */
   logic                          b_owned_r;
   logic                          b_free_r;
+  logic                          b_paired_r;
   logic         [  CTX_BITS-1:0] b_ctx_r;
   logic         [CHIP_POS_W-1:0] b_base_r;
   logic         [CHIP_POS_W-1:0] b_created_r;
@@ -59,15 +64,28 @@ module nd_ctrl_alloc
   logic         [HALF_POS_W-1:0] a_mask;
   logic                          a_owned;
   logic                          a_free;
+  logic                          a_paired;
   logic         [  CTX_BITS-1:0] a_ctx;
   logic                          commit;
   logic                          restart;
-  logic                          ended;
   logic                          drop_restart;
+
+  // Live weight
+  logic         [  CONTEXTS-1:0] live_seen_r;
+  logic         [     SUM_W-1:0] weight_r;
+  logic         [     SUM_W-1:0] need;
+  logic                          weight_exact;
+  logic                          fits;
+  logic                          lacks_two;
 
   // Displacement
   logic         [  CONTEXTS-1:0] sampled;
   logic         [  CONTEXTS-1:0] first;
+  logic         [  CONTEXTS-1:0] second;
+  logic         [  CONTEXTS-1:0] wait_row_r;
+  logic                          first_paired;
+  logic                          take_second;
+  logic                          can_fit;
   logic                          settled;
   logic                          displace_valid;
 
@@ -82,7 +100,6 @@ module nd_ctrl_alloc
   assign o_cand_ready = state_r == ALLOC_ACCEPT;
   assign restart      = restart_r || i_restart[a_r.carrier];
   assign drop_restart = state_r == ALLOC_ACCEPT && accept_commit_r && restart;
-  assign ended        = (i_busy & ~i_live) != '0;
 
   // Check ownership and find the lowest free context
   assign a_cfg        = i_cfg[a_r.carrier];
@@ -106,13 +123,49 @@ module nd_ctrl_alloc
     end
   end
 
-  assign a_free = i_busy != '1;
+  assign a_free   = i_busy != '1;
 
-  // Step the allocation. With every context live a displaceable one is looked for, and with
-  // one that has ended but is not yet free the candidate waits for it. A candidate whose
-  // carrier restarts from the cycle it is presented is dropped and counted. A free context is
-  // committed only with no word end in flight, so that a word end meets exactly the contexts
-  // created before its statistics reached the controller.
+  // Mark a candidate of a paired primary, which weighs two
+  assign a_paired = a_cfg.pair && !is_secondary(a_r.carrier, a_cfg);
+
+  // Sum the weights of the live contexts in a tree
+  function automatic logic [SUM_W-1:0] weight_sum(logic [CONTEXTS-1:0] live,
+                                                  logic [CONTEXTS-1:0] paired);
+    logic [SUM_W-1:0] part[CONTEXTS];
+    for (int i = 0; i < CONTEXTS; i++) begin
+      part[i] = live[i] ? (paired[i] ? SUM_W'(2) : SUM_W'(1)) : '0;
+    end
+    for (int step = 1; step < CONTEXTS; step = step * 2) begin
+      for (int i = 0; i + step < CONTEXTS; i = i + 2 * step) begin
+        part[i] = part[i] + part[i+step];
+      end
+    end
+    return part[0];
+  endfunction
+
+  // Register the live weight with the live flags it was formed from. A weight is exact while
+  // the flags still equal that copy, and otherwise too high, since only this unit adds a
+  // context and the flags lag its commit by one cycle.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      live_seen_r <= '0;
+      weight_r    <= '0;
+    end else begin
+      live_seen_r <= i_live;
+      weight_r    <= weight_sum(i_live, i_paired);
+    end
+  end
+
+  assign weight_exact = i_live == live_seen_r;
+  assign need = b_paired_r ? SUM_W'(2) : SUM_W'(1);
+  assign fits = weight_r + need <= SUM_W'(WEIGHT_LIMIT);
+  assign lacks_two = weight_r + need > SUM_W'(WEIGHT_LIMIT + 1);
+
+  // Step the allocation. A candidate that does not fit in the live weight looks for contexts to
+  // displace, and one that fits but finds every context busy waits for one that has ended. A
+  // candidate whose carrier restarts from the cycle it is presented is dropped and counted. A
+  // free context is committed only with no word end in flight, so that a word end meets
+  // exactly the contexts created before its statistics reached the controller.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       state_r         <= ALLOC_IDLE;
@@ -140,15 +193,15 @@ module nd_ctrl_alloc
             state_r       <= ALLOC_ACCEPT;
           end else if (b_owned_r) begin
             state_r <= ALLOC_ACCEPT;
+          end else if (!fits) begin
+            state_r <= ALLOC_DISPLACE;
           end else if (b_free_r) begin
             if (!i_word_busy) begin
               accept_commit_r <= 1'b1;
               state_r         <= ALLOC_ACCEPT;
             end
-          end else if (ended) begin
-            state_r <= ALLOC_WAIT;
           end else begin
-            state_r <= ALLOC_DISPLACE;
+            state_r <= ALLOC_WAIT;
           end
         end
         ALLOC_ACCEPT: begin
@@ -157,13 +210,13 @@ module nd_ctrl_alloc
           state_r         <= ALLOC_IDLE;
         end
         ALLOC_WAIT: begin
-          if (restart || i_busy != '1) state_r <= ALLOC_CHECK;
+          if (restart || (i_busy != '1 && (i_busy & wait_row_r) == '0)) state_r <= ALLOC_CHECK;
         end
         ALLOC_DISPLACE: begin
-          if (restart || ended || i_busy != '1) begin
+          if (restart || (weight_exact && fits)) begin
             state_r <= ALLOC_WAIT;
-          end else if (settled) begin
-            if (first != '0) begin
+          end else if (weight_exact && settled) begin
+            if (can_fit) begin
               state_r <= ALLOC_WAIT;
             end else begin
               accept_commit_r <= 1'b0;
@@ -184,6 +237,7 @@ module nd_ctrl_alloc
     b_r         <= a_r;
     b_owned_r   <= a_owned;
     b_free_r    <= a_free;
+    b_paired_r  <= a_paired;
     b_ctx_r     <= a_ctx;
     b_cfg_r     <= a_cfg;
     b_base_r    <= a_r.start_chip + CHIP_POS_W'(nw_chips(a_cfg.nw));
@@ -200,7 +254,7 @@ module nd_ctrl_alloc
   // Commit the context unless owned or restarted meanwhile
   assign commit = state_r == ALLOC_ACCEPT && accept_commit_r && !b_owned_r && !restart;
 
-  // Find the lowest displaceable context
+  // Find the two lowest displaceable contexts
   nd_ctrl_displace #(
       .CONTEXTS(CONTEXTS)
   ) u_displace (
@@ -208,19 +262,36 @@ module nd_ctrl_alloc
       .i_rst_n       (i_rst_n),
       .i_displaceable(i_displaceable),
       .o_sampled     (sampled),
-      .o_first       (first)
+      .o_first       (first),
+      .o_second      (second)
   );
 
   // Displace or drop only with no word end in flight and the flags unchanged since sampled,
-  // so that every word end already taken is decided before a context is selected
+  // so that every word end already taken is decided before a context is selected. A candidate
+  // that lacks one weight displaces the lowest context, and one that lacks two displaces the
+  // next as well unless the lowest is paired. Nothing is displaced when that cannot make room.
   assign settled = !i_word_busy && sampled == i_displaceable;
-  assign displace_valid = state_r == ALLOC_DISPLACE && !restart && !ended && i_busy == '1 &&
-      settled;
-  assign o_displace = displace_valid ? first : '0;
+  assign first_paired = (first & i_paired) != '0;
+  assign take_second = lacks_two && !first_paired;
+  assign can_fit = first != '0 && (!take_second || second != '0);
+  assign displace_valid = state_r == ALLOC_DISPLACE && !restart && weight_exact && !fits &&
+      settled && can_fit;
+  assign o_displace = displace_valid ? (first | (take_second ? second : '0)) : '0;
+
+  // Keep the lowest displaced context, which the candidate waits for so that it takes the
+  // lowest context that the displacement frees
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || state_r == ALLOC_IDLE) begin
+      wait_row_r <= '0;
+    end else if (displace_valid) begin
+      wait_row_r <= first;
+    end
+  end
 
   // Hand the new context to the parent
   assign o_commit = commit;
   assign o_ctx = b_ctx_r;
+  assign o_paired = b_paired_r;
   assign o_cand = b_r;
   assign o_cfg = b_cfg_r;
   assign o_span = b_span_r;
@@ -256,6 +327,7 @@ module nd_ctrl_alloc
     ctx_init_r.nw        <= b_cfg_r.nw;
     ctx_init_r.m         <= b_cfg_r.m;
     ctx_init_r.r         <= b_cfg_r.r;
+    ctx_init_r.paired    <= b_paired_r;
     evt_drop_carrier_r   <= a_r.carrier;
   end
 
@@ -270,6 +342,17 @@ module nd_ctrl_alloc
   a_alloc_outcome :
   assert property (@(posedge i_clk) !i_rst_n ||
       ((state_r == ALLOC_ACCEPT || !accept_commit_r) && !(accept_commit_r && accept_drop_r)));
+
+  // Check the registered weight follows its copy of the live flags, that no context goes live
+  // except in the cycle after a commit, and that a commit has room for its weight
+  a_weight_seen :
+  assert property (@(posedge i_clk) !i_rst_n || weight_r == weight_sum(live_seen_r, i_paired));
+  a_weight_new_live :
+  assert property (@(posedge i_clk) !i_rst_n || state_r == ALLOC_IDLE ||
+      (i_live & ~live_seen_r) == '0);
+  a_weight_room :
+  assert property (@(posedge i_clk) !i_rst_n || !accept_commit_r ||
+      32'(weight_r) + 32'(need) <= WEIGHT_LIMIT);
 
 `ifndef FORMAL
   // Check a commit takes a free context and a displacement a live one

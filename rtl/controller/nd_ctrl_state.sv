@@ -19,6 +19,7 @@ module nd_ctrl_state
 
     input logic i_alloc_commit,
     input logic [CTX_BITS-1:0] i_alloc_ctx,
+    input logic i_alloc_paired,
     // Only the ownership fields of the candidate are read
     /* verilator lint_off UNUSEDSIGNAL */
     input cand_t i_alloc_cand,
@@ -48,6 +49,7 @@ module nd_ctrl_state
     output logic [CONTEXTS-1:0] o_gen,
     output logic [CONTEXTS-1:0] o_has_word,
     output logic [CONTEXTS-1:0] o_displaceable,
+    output logic [CONTEXTS-1:0] o_paired,
     output logic [CONTEXTS-1:0] o_restart_hit,
     output logic [CARRIER_W-1:0] o_carrier[CONTEXTS],
     output logic [SIG_W-1:0] o_sig[CONTEXTS],
@@ -71,6 +73,7 @@ module nd_ctrl_state
   logic [CONTEXTS-1:0] killed_r;
   logic [CONTEXTS-1:0] retired_r;
   logic [CONTEXTS-1:0] report_wait_r;
+  logic [CONTEXTS-1:0] paired_r;
   ending_e end_kind_r[CONTEXTS];
 
   // The reject reason is kept for debug and the testbench, because no port carries it
@@ -213,6 +216,16 @@ module nd_ctrl_state
     end
   end
 
+  // Record the weight. A paired context belongs to its primary, so only a restart of the
+  // primary ends it.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      paired_r <= '0;
+    end else if (i_alloc_commit) begin
+      paired_r[i_alloc_ctx] <= i_alloc_paired;
+    end
+  end
+
   // Record ownership fields
   always_ff @(posedge i_clk) begin
     if (i_alloc_commit) begin
@@ -257,6 +270,7 @@ module nd_ctrl_state
   assign o_gen            = gen_r;
   assign o_has_word       = has_word_r;
   assign o_displaceable   = displaceable_r;
+  assign o_paired         = paired_r;
   assign o_restart_hit    = restart_hit;
   assign o_carrier        = carrier_r;
   assign o_sig            = sig_r;
