@@ -6,6 +6,19 @@ module tb_controller;
   import nd_verify_pkg::*;
   import nd_controller_pkg::*;
 
+  // Reference model
+  import "DPI-C" function int ctrl_model_choose(
+    input bit [NUM_CTX-1:0] live,
+    input bit [NUM_CTX-1:0] paired,
+    input bit [NUM_CTX-1:0] displaceable,
+    input bit paired_cand,
+    output bit [NUM_CTX-1:0] displaced
+  );
+  import "DPI-C" function int ctrl_model_weight(
+    input bit [NUM_CTX-1:0] live,
+    input bit [NUM_CTX-1:0] paired
+  );
+
   localparam int NCTX = NUM_CTX;
   localparam int NTOMB = NUM_TOMBS;
   localparam int WATCHDOG_CYCLES = 400000;
@@ -50,6 +63,7 @@ module tb_controller;
   typedef struct {
     bit busy;
     bit live;
+    bit paired;
     bit killed;
     bit retired;
     bit report_wait;
@@ -210,6 +224,11 @@ module tb_controller;
   int late_words = 0;
   int turned = 0;
   int displaced_q[$];
+  int alloc_rows[$];
+  bit strict_rows = 1'b0;
+  int weight_max = 0;
+  int exp_ends[NUM_CARRIERS];
+  int seen_ends[NUM_CARRIERS];
   int ready_percent = 100;
   int ready_seed = 7;
   int rand_seed = 1;
@@ -360,6 +379,7 @@ module tb_controller;
     m[ctx].kind = kind;
     m[ctx].reason = reason;
     m[ctx].report_wait = kind != END_REJECT;
+    exp_ends[m[ctx].carrier]++;
     if (kind == END_PTI) exp_pti++;
     else if (kind == END_MDP) exp_mdp++;
     else exp_reject++;
@@ -400,26 +420,34 @@ module tb_controller;
     return m[c].live && m[c].has_word && m[c].pw == 1 && m[c].md >= 1;
   endfunction
 
-  // Model: the lowest-numbered displaceable context, or -1
-  function automatic int model_first_displaceable();
-    for (int i = 0; i < NCTX; i++) begin
-      if (model_displaceable(i)) return i;
-    end
-    return -1;
+  // Model: a candidate of a paired primary weighs two
+  function automatic bit model_paired(int carrier);
+    return cfg[carrier].pair && carrier % 2 == 0;
   endfunction
 
-  // Model: a context that has ended but is not yet free
-  function automatic int model_first_ended();
+  // Model: the context flags that the allocation by weight reads
+  function automatic void model_flags(output bit [NCTX-1:0] live, output bit [NCTX-1:0] paired,
+                                      output bit [NCTX-1:0] displaceable);
     for (int i = 0; i < NCTX; i++) begin
-      if (m[i].busy && !m[i].live && (m[i].free_at == 0 || m[i].free_at > cycle)) return i;
+      live[i] = m[i].live;
+      paired[i] = m[i].paired;
+      displaceable[i] = model_displaceable(i);
     end
-    return -1;
+  endfunction
+
+  function automatic int model_weight();
+    bit [NCTX-1:0] live;
+    bit [NCTX-1:0] paired;
+    bit [NCTX-1:0] displaceable;
+    model_flags(live, paired, displaceable);
+    return ctrl_model_weight(live, paired);
   endfunction
 
   // Model: allocate or drop an accepted candidate
   task automatic model_candidate(cand_req_t req);
     int owner;
     int ctx;
+    int model_ctx;
     if (cand_restart) begin
       $display("[%0d] model: candidate %0d/%0d/%0d dropped, its carrier restarted", cycle,
                req.carrier, req.sig, req.h);
@@ -434,6 +462,34 @@ module tb_controller;
       suppressed++;
       return;
     end
+    // Ask the reference model for the outcome, with the displacements already made
+    begin
+      bit [NCTX-1:0] live;
+      bit [NCTX-1:0] paired;
+      bit [NCTX-1:0] displaceable;
+      bit [NCTX-1:0] displaced;
+      int weight;
+      model_flags(live, paired, displaceable);
+      weight = ctrl_model_weight(live, paired);
+      model_ctx =
+          ctrl_model_choose(live, paired, displaceable, model_paired(req.carrier), displaced);
+      if (model_ctx >= 0 && displaced != '0) begin
+        fail($sformatf(
+             "candidate %0d/%0d/%0d taken at weight %0d, the model displaces %h first",
+             req.carrier,
+             req.sig,
+             req.h,
+             weight,
+             displaced
+             ));
+      end
+      if (model_ctx < 0) begin
+        $display("[%0d] model: candidate %0d/%0d/%0d (weight %0d) dropped at live weight %0d",
+                 cycle, req.carrier, req.sig, req.h, model_paired(req.carrier) ? 2 : 1, weight);
+        exp_drops++;
+        return;
+      end
+    end
     ctx = -1;
     for (int i = 0; i < NCTX; i++) begin
       if (!m[i].busy || (m[i].free_at != 0 && m[i].free_at <= cycle)) begin
@@ -442,28 +498,25 @@ module tb_controller;
       end
     end
     if (ctx < 0) begin
-      int first;
-      int ended;
-      first = model_first_displaceable();
-      ended = model_first_ended();
-      if (first >= 0 || ended >= 0) begin
-        fail($sformatf(
-             "candidate %0d/%0d/%0d dropped, but context %0d is displaceable and %0d has ended",
-             req.carrier,
-             req.sig,
-             req.h,
-             first,
-             ended
-             ));
-      end
-      $display("[%0d] model: candidate %0d/%0d/%0d dropped, no free context", cycle, req.carrier,
-               req.sig, req.h);
+      fail($sformatf(
+           "candidate %0d/%0d/%0d fits, but no context is free", req.carrier, req.sig, req.h));
       exp_drops++;
       return;
+    end
+    if (strict_rows && ctx != model_ctx) begin
+      fail($sformatf(
+           "candidate %0d/%0d/%0d takes context %0d, the model takes %0d",
+           req.carrier,
+           req.sig,
+           req.h,
+           ctx,
+           model_ctx
+           ));
     end
     m[ctx] = m_empty;
     m[ctx].busy = 1'b1;
     m[ctx].live = 1'b1;
+    m[ctx].paired = model_paired(req.carrier);
     m[ctx].carrier = req.carrier;
     m[ctx].sig = req.sig;
     m[ctx].h = req.h;
@@ -639,8 +692,8 @@ module tb_controller;
     c = int'(x.ctx);
     reports++;
     last_ending = x;
-    $display("[%0d] estimator: context %0d %s pw %0d md %0d cpre %0d cuw %0d", cycle, c,
-             x.ending.name(), x.pw, x.md, x.cpre, x.cuw);
+    $display("[%0d] estimator: context %0d %s pw %0d md %0d cpre %0d cuw %0d pair %0d", cycle, c,
+             x.ending.name(), x.pw, x.md, x.cpre, x.cuw, x.pair);
     if (!m[c].report_wait || m[c].live) begin
       fail($sformatf("ending of context %0d not expected", c));
       return;
@@ -651,7 +704,7 @@ module tb_controller;
         longint'(x.cuw) != m[c].cuw_level || x.noise != NOISE || int'(x.m) != m[c].m ||
         longint'(x.acc_early) != m[c].acc_e || longint'(x.acc_ontime) != m[c].acc_o ||
         longint'(x.acc_late) != m[c].acc_l || longint'(x.acc_dp_re) != m[c].acc_re ||
-        longint'(x.acc_dp_im) != m[c].acc_im) begin
+        longint'(x.acc_dp_im) != m[c].acc_im || x.pair != m[c].paired) begin
       fail($sformatf(
            {
              "context %0d ending %s pw %0d md %0d cpre %0d cuw %0d acc %0d/%0d/%0d %0d/%0d, ",
@@ -740,36 +793,39 @@ module tb_controller;
     end
   end
 
-  // Check a displacement against the model when the controller makes it
+  // Check a displacement against the reference model when the controller makes it
   task automatic check_displace();
-    int c;
-    int first;
-    int ended;
-    c = -1;
-    for (int i = NCTX - 1; i >= 0; i--) begin
-      if (u_dut.displace_hit[i]) c = i;
-    end
-    if (c < 0) return;
-    first = model_first_displaceable();
-    ended = -1;
-    for (int i = NCTX - 1; i >= 0; i--) begin
-      if (!m[i].live) ended = i;
-    end
-    $display("[%0d] dut: context %0d displaced (pw %0d md %0d)", cycle, c, m[c].pw, m[c].md);
-    if (!cand_busy || c != first || ended >= 0) begin
+    bit [NCTX-1:0] hit;
+    bit [NCTX-1:0] live;
+    bit [NCTX-1:0] paired;
+    bit [NCTX-1:0] displaceable;
+    bit [NCTX-1:0] expected;
+    int model_ctx;
+    hit = u_dut.displace_hit;
+    if (hit == '0) return;
+    model_flags(live, paired, displaceable);
+    model_ctx =
+        ctrl_model_choose(live, paired, displaceable, model_paired(cand_cur.carrier), expected);
+    $display("[%0d] dut: contexts %h displaced at live weight %0d for a candidate of weight %0d",
+             cycle, hit, ctrl_model_weight(live, paired), model_paired(cand_cur.carrier) ? 2 : 1);
+    if (!cand_busy || model_ctx < 0 || hit != expected) begin
       fail($sformatf(
-           "context %0d displaced, expected %0d (candidate %0d, context %0d not live)",
-           c,
-           first,
-           cand_busy,
-           ended
+           "contexts %h displaced, the model displaces %h and gives context %0d (candidate %0d)",
+           hit,
+           expected,
+           model_ctx,
+           cand_busy
            ));
     end
 
     // Leave a context whose carrier restarts in this cycle to the restart
-    if (m[c].live && !restart[m[c].carrier]) begin
-      model_end(c, END_REJECT, REASON_DISPLACED);
-      displaced_q.push_back(c);
+    for (int c = 0; c < NCTX; c++) begin
+      if (hit[c] && m[c].live && !restart[m[c].carrier]) begin
+        $display("[%0d] dut: context %0d displaced (pw %0d md %0d paired %0d)", cycle, c, m[c].pw,
+                 m[c].md, m[c].paired);
+        model_end(c, END_REJECT, REASON_DISPLACED);
+        displaced_q.push_back(c);
+      end
     end
   endtask
 
@@ -804,12 +860,13 @@ module tb_controller;
         c   = exp_init_ctx.pop_front();
         req = exp_init_req.pop_front();
         allocated++;
+        alloc_rows.push_back(c);
         if (int'(ctx_init.ctx) != c || int'(ctx_init.carrier) != req.carrier ||
             int'(ctx_init.sig) != req.sig || int'(ctx_init.h) != req.h ||
             longint'(ctx_init.base_chip) != req.start_chip + nw_of(
                 req.carrier
             ) || ctx_init.r != cfg[req.carrier].r || ctx_init.nw != cfg[req.carrier].nw ||
-                ctx_init.m != cfg[req.carrier].m) begin
+                ctx_init.m != cfg[req.carrier].m || ctx_init.paired != m[c].paired) begin
           fail($sformatf(
                "context init %0d for %0d/%0d/%0d, expected %0d for %0d/%0d/%0d",
                ctx_init.ctx,
@@ -848,6 +905,18 @@ module tb_controller;
     if (evt_pti.valid) cnt_pti++;
     if (evt_mdp.valid) cnt_mdp++;
     if (evt_reject.valid) cnt_reject++;
+    if (evt_pti.valid || evt_mdp.valid || evt_reject.valid) begin
+      seen_ends[evt_reject.valid ? evt_reject.carrier : evt_pti.valid ? evt_pti.carrier :
+                evt_mdp.carrier]++;
+    end
+
+    // Largest live weight
+    begin
+      int weight;
+      weight = model_weight();
+      if (weight > weight_max) weight_max = weight;
+      if (weight > MAX_WEIGHT) fail($sformatf("live weight %0d", weight));
+    end
 
     // Ending taken by the estimator
     if (ending_valid && ending_ready) begin
@@ -1077,6 +1146,7 @@ module tb_controller;
     exp_pti = cnt_pti;
     exp_mdp = cnt_mdp;
     exp_reject = cnt_reject;
+    exp_ends = seen_ends;
     for (int c = 0; c < NUM_CARRIERS; c++) begin
       live_expected[c] = 0;
       live_pending[c]  = 1'b0;
@@ -1133,6 +1203,12 @@ module tb_controller;
     end
     for (int c = 0; c < NCTX; c++) begin
       if (m[c].busy && m[c].report_wait) fail($sformatf("context %0d report not seen", c));
+    end
+    for (int c = 0; c < NUM_CARRIERS; c++) begin
+      if (seen_ends[c] != exp_ends[c]) begin
+        fail($sformatf("carrier %0d counted %0d endings, expected %0d", c, seen_ends[c], exp_ends[c]
+             ));
+      end
     end
   endtask
 
@@ -1198,8 +1274,10 @@ module tb_controller;
     end
     for (int c = 0; c < NUM_CARRIERS; c++) begin
       live_expected[c] = 0;
-      live_changed[c]  = 0;
-      live_pending[c]  = 1'b0;
+      live_changed[c] = 0;
+      live_pending[c] = 1'b0;
+      exp_ends[c] = 0;
+      seen_ends[c] = 0;
     end
     $display("tb_controller: test %s", test_name);
     configure_test();
@@ -1214,6 +1292,7 @@ module tb_controller;
         test_name, allocated, reports, suppressed, seen_drops, late_words);
     $display("tb_controller: %s: live level followed %0d changes, largest latency %0d cycles",
              test_name, live_latency_count, live_latency_max);
+    $display("tb_controller: %s: largest live weight %0d", test_name, weight_max);
     if (errors != 0) begin
       $display("tb_controller: %s FAILED with %0d errors", test_name, errors);
       $fatal(1, "tb_controller: test failed");

@@ -73,6 +73,18 @@ task automatic configure_test();
       sig_latency[12] = 40;
       sig_latency[13] = 41;
     end
+    "weight_displace": begin
+      for (int c = 0; c < 8; c += 2) pair_carriers(c);
+    end
+    "pair_restart": begin
+      pair_carriers(0);
+      pair_carriers(2);
+    end
+    "random_pair": begin
+      ready_percent = 50;
+      for (int c = 1; c < NUM_CARRIERS; c += 2) thr[c].ver = 32'd1600;
+      for (int c = 0; c < 8; c += 2) pair_carriers(c);
+    end
     "random_nearfar": begin
       ready_percent = 50;
       for (int c = 0; c < NUM_CARRIERS; c += 2) cfg[c].nearfar = 12'd1600;
@@ -81,6 +93,33 @@ task automatic configure_test();
     end
     default: ;
   endcase
+endtask
+
+// Pair a primary with its secondary, which takes the primary's configuration
+task automatic pair_carriers(int primary);
+  cfg[primary].pair = 1'b1;
+  cfg[primary+1] = cfg[primary];
+  thr[primary+1] = thr[primary];
+endtask
+
+// A paired secondary has no candidates of its own, so its share goes to the primary
+function automatic int cand_carrier(int carrier);
+  return (carrier % 2 == 1 && cfg[carrier].pair) ? carrier - 1 : carrier;
+endfunction
+
+// Compare two lists of context numbers
+function automatic bit same_list(int seen[$], int planned[$]);
+  if (seen.size() != planned.size()) return 1'b0;
+  foreach (seen[i]) begin
+    if (seen[i] != planned[i]) return 1'b0;
+  end
+  return 1'b1;
+endfunction
+
+// Restart a carrier into a configuration of its own
+task automatic request_config(int carrier, carrier_cfg_t setting);
+  restart_cfg.push_back(setting);
+  restart_req.push_back(carrier);
 endtask
 
 // Stimulus of each test
@@ -577,7 +616,82 @@ task automatic run_test();
         fail($sformatf("live level latency %0d cycles", live_latency_max));
       end
     end
-    "random", "random_nearfar": begin
+    "weight_displace": begin
+      // Rows 0 to 23 hold paired contexts of primaries 0, 2 and 4, and rows 24 to 39 single
+      // contexts of carriers 8 and 9, so the live weight is 64 on 40 rows. Rows 5, 25, 30, 35
+      // and 37 miss their first word and become displaceable.
+      strict_rows = 1'b1;
+      for (int i = 0; i < 40; i++) begin
+        push_cand((i < 24) ? 2 * (i / 8) : 8 + (i - 24) / 8, i % 16, 10 + 20 * (i % 8), 1,
+                  (i == 5 || i == 25 || i == 30 || i == 35 || i == 37) ? "MPPPPPPC" :
+                  "PPPPPPPC");
+      end
+
+      // Offer a paired candidate while every context is in its first word
+      push_cand(6, 3, 160, 1, "PPPPPPPC", 3000, 0, 10, 0, 600);
+
+      // Then, after the first word, a single candidate, three paired ones and a single one
+      push_cand(10, 0, 100, 1, "PPPPPPPC", 3000, 0, 10, 0, 1300);
+      push_cand(6, 0, 100, 1, "PPPPPPPC", 3000, 0, 10, 0, 1300);
+      push_cand(6, 1, 120, 1, "PPPPPPPC", 3000, 0, 10, 0, 1300);
+      push_cand(6, 2, 140, 1, "PPPPPPPC", 3000, 0, 10, 0, 1300);
+      push_cand(10, 1, 120, 1, "PPPPPPPC", 3000, 0, 10, 0, 1300);
+      drain(60000);
+
+      // Expect 5 displaced for the single candidate, 25 for a paired one at weight 63, 30 and
+      // 35 together for a paired one at 64, nothing for the next, and 37 for the last
+      expect_counts(39, 0, 5, 2);
+      expect_reason(REASON_DISPLACED, 5);
+      if (!same_list(displaced_q, '{5, 25, 30, 35, 37})) begin
+        fail($sformatf("displaced %p, planned 5, 25, 30, 35 and 37", displaced_q));
+      end
+      if (alloc_rows.size() != 44 || !same_list(alloc_rows[40:43], '{5, 25, 30, 35})) begin
+        fail($sformatf("rows taken %p, planned 0 to 39, then 5, 25, 30 and 35", alloc_rows));
+      end
+      if (weight_max != MAX_WEIGHT) fail("the live weight did not reach its limit");
+    end
+    "pair_restart": begin
+      // Paired contexts of primaries 0 and 2 and single contexts of carrier 4
+      for (int i = 0; i < 4; i++) push_cand(0, i, 20 + 30 * i, 1, "PPPPPPPC");
+      for (int i = 0; i < 2; i++) push_cand(2, i, 20 + 30 * i, 1, "PPPPPPPC");
+      for (int i = 0; i < 2; i++) push_cand(4, i, 20 + 30 * i, 1, "PPPPPPPC");
+      wait_chip(0, 4 * 1024);
+
+      // Restart the primary and then the secondary, keeping the pair
+      request_restart(0, 1'b1);
+      wait_cycles(60);
+      for (int i = 0; i < NCTX; i++) begin
+        if (m[i].live && m[i].carrier == 0) fail("a context of primary 0 outlived its restart");
+      end
+      request_restart(1, 1'b1);
+      wait_cycles(60);
+
+      // Unpair with a paired context live, then run a single context on the former primary
+      push_cand(0, 7, 40, 1, "PPPPPPPC");
+      wait_chip(0, 4 * 1024);
+      begin
+        carrier_cfg_t single;
+        carrier_cfg_t disabled;
+        single = cfg[0];
+        single.pair = 1'b0;
+        disabled = cfg[1];
+        disabled.enable = 1'b0;
+        disabled.pair = 1'b0;
+        request_config(0, single);
+        wait_cycles(60);
+        request_config(1, disabled);
+      end
+      wait_cycles(60);
+      push_cand(0, 8, 60, 1, "PPPPPPPC");
+      drain(60000);
+      expect_counts(5, 0, 5, 0);
+      expect_reason(REASON_RECONFIGURED, 5);
+      if (exp_ends[0] != 6 || exp_ends[1] != 0 || exp_ends[2] != 2 || exp_ends[4] != 2) begin
+        fail("endings not counted on the primaries");
+      end
+      if (last_ending.pair || last_ending.carrier != 0) fail("the last report is not single");
+    end
+    "random", "random_nearfar", "random_pair": begin
       for (int slot = 1; slot <= 5; slot++) begin
         for (int c = 0; c < NUM_CARRIERS; c++) begin
           int n;
@@ -590,15 +704,16 @@ task automatic run_test();
               x = rnd(20);
               pattern = {pattern, (x < 12) ? "P" : (x < 15) ? "L" : (x < 18) ? "M" : "C"};
             end
-            push_cand(c, rnd(16), slot * 30 + j * 6, slot, pattern, 1500 + rnd(3000), 0, rnd(100),
-                      rnd(4) == 0, rnd(50));
+            push_cand(cand_carrier(c), rnd(16), slot * 30 + j * 6, slot, pattern, 1500 + rnd(3000),
+                      0, rnd(100), rnd(4) == 0, rnd(50));
           end
         end
       end
 
       // Overfill the contexts, so that weak ones are displaced and the rest is dropped
       for (int j = 0; j < NCTX + 8; j++) begin
-        push_cand(j % NUM_CARRIERS, rnd(16), 150 + (j / NUM_CARRIERS) * 8, 6, "PPPPPPPC", 2000);
+        push_cand(cand_carrier(j % NUM_CARRIERS), rnd(16), 150 + (j / NUM_CARRIERS) * 8, 6,
+                  "PPPPPPPC", 2000);
       end
       drain(80000);
       $display("tb_controller: %s: PTI %0d MDP %0d reject %0d drops %0d displaced %0d", test_name,

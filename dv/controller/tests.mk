@@ -4,6 +4,7 @@ VERILATOR ?= verilator
 CONTROLLER_BUILD := build/controller
 CONTROLLER_SIM := $(CONTROLLER_BUILD)/obj/Vtb_controller
 CONTROLLER_TB := dv/controller/tb_controller.sv dv/controller/tb_controller_tests.svh
+CONTROLLER_C := dv/controller/ctrl_model_dpi.cpp dv/model/nd_model.cpp
 CONTROLLER_RTL := $(shell cat rtl/common.f rtl/controller.f 2>/dev/null) rtl/verify/nd_verify_pkg.sv
 CONTROLLER_TESTS := pti mdp reject nmd0 cuw_md late_find same_sig collision sidelobe sidelobe_write \
     timeout ver_rule dp_full dup_order \
@@ -12,7 +13,7 @@ CONTROLLER_TESTS := pti mdp reject nmd0 cuw_md late_find same_sig collision side
     displace_race displace_restart reset \
     nearfar_192 nearfar_new nearfar_old nearfar_first nearfar_off nearfar_miss nearfar_ending \
     cuw_cpre live_cpre running \
-    random random_nearfar
+    random random_nearfar random_pair weight_displace pair_restart
 
 TESTS += $(addprefix controller_,$(CONTROLLER_TESTS))
 
@@ -20,10 +21,12 @@ TESTS += $(addprefix controller_,$(CONTROLLER_TESTS))
 
 # Compile the bench without optimization. Its test sequences make a 7 MB source file, and the
 # build and the tests together take about 370 CPU-s at -O0 against 600 at -Os.
-$(CONTROLLER_SIM): $(CONTROLLER_RTL) $(CONTROLLER_TB) rtl/common.f rtl/controller.f dv/controller/tests.mk
+$(CONTROLLER_SIM): $(CONTROLLER_RTL) $(CONTROLLER_TB) $(CONTROLLER_C) dv/model/nd_model.h rtl/common.f \
+    rtl/controller.f dv/controller/tests.mk
 	$(call verilate,$@,tb_controller,2,--binary --timing --timescale 1ns/1ps -Idv/controller \
-	    -MAKEFLAGS "OPT_FAST=-O0" \
-	    -f rtl/common.f rtl/verify/nd_verify_pkg.sv -f rtl/controller.f dv/controller/tb_controller.sv)
+	    -CFLAGS "-I$(CURDIR)/dv/model" -MAKEFLAGS "OPT_FAST=-O0" \
+	    -f rtl/common.f rtl/verify/nd_verify_pkg.sv -f rtl/controller.f dv/controller/tb_controller.sv \
+	    $(addprefix $(CURDIR)/,$(CONTROLLER_C)))
 
 define CONTROLLER_RUN_RULE
 run-controller_$(1): $$(CONTROLLER_SIM)
