@@ -14,6 +14,13 @@ module tb_back_est;
     input int unsigned ontime,
     input int unsigned late
   );
+  import "DPI-C" function int unsigned est_model_word0(
+    input int seq,
+    input int carrier,
+    input int sig,
+    input int ending,
+    input bit pair
+  );
 
   localparam int unsigned WATCHDOG_CYCLES = 200000;
   localparam int unsigned NORM_MSB = 30;
@@ -163,7 +170,7 @@ module tb_back_est;
     timing = int'(e.h) * 64 + reference_delta(e.acc_early, e.acc_ontime, e.acc_late);
     words = '0;
     words[0] = 32'(seq & 16'hffff) | (32'(e.carrier) << 16) | (32'(e.sig) << 20) |
-        (32'(e.ending) << 24);
+        (32'(e.ending) << 24) | (32'(e.pair) << 26);
     words[1] = 32'(e.slot_num) | (32'(timing & 16'hffff) << 16);
     words[2] = 32'(reference_freq(longint'(e.acc_dp_re), longint'(e.acc_dp_im))) |
         (32'(e.pw) << 16) | (32'(e.md) << 21) | (32'(e.m) << 26);
@@ -182,6 +189,9 @@ module tb_back_est;
     e.carrier = 4'($urandom);
     e.sig = 4'($urandom);
     e.ending = ($urandom_range(0, 1) == 0) ? END_PTI : END_MDP;
+
+    // Mark about half the endings of even carriers as a pair's, without a draw of their own
+    e.pair = e.ctx[0] && !e.carrier[0];
     e.m = seg_e'($urandom_range(0, 2));
     e.slot_num = 16'($urandom);
     e.h = 8'($urandom_range(0, 191));
@@ -214,6 +224,7 @@ module tb_back_est;
   int hand_freq[int];
   int hand_delta[int];
   int accept_cycles[$];
+  int pair_reports;
 
   // Compare the frequency of a report with the true angle of its sum, modulo a full turn
   function automatic void measure(int index, logic [15:0] freq);
@@ -230,13 +241,18 @@ module tb_back_est;
     check(error <= ANGLE_ERROR_LIMIT, $sformatf("report %0d angle off by %0.2f LSB", index, error));
   endfunction
 
-  // Compare the frequency and timing of a report with the reference model
+  // Compare the frequency, timing and word 0 of a report with the reference model
   function automatic void check_model(int index, logic [REPORT_W-1:0] seen);
     ending_t e;
     int freq;
     int timing;
+    int unsigned word0;
     e = stimulus[index];
-    freq = est_model_freq(longint'(e.acc_dp_re), longint'(e.acc_dp_im));
+    word0 = est_model_word0(index, int'(e.carrier), int'(e.sig), int'(e.ending), e.pair);
+    check(seen[31:0] == word0, $sformatf("report %0d word 0 %h, model %h", index, seen[31:0], word0
+          ));
+    if (seen[26]) pair_reports++;
+    freq   = est_model_freq(longint'(e.acc_dp_re), longint'(e.acc_dp_im));
     timing = est_model_timing(int'(e.h), e.acc_early, e.acc_ontime, e.acc_late);
     check(seen[64+:16] == 16'(freq) && seen[48+:16] == 16'(timing), $sformatf(
           "report %0d frequency %0d timing %0d, model %0d and %0d",
@@ -334,15 +350,31 @@ module tb_back_est;
     end
   end
 
-  task automatic add(longint x, longint y, longint early, longint ontime, longint late);
-    ending_t e;
-    e = random_ending(x, y, early, ontime, late);
+  // Queue one ending with its expected report and reference values
+  task automatic push_ending(ending_t e, longint x, longint y);
     expected.push_back(reference_report(e, stimulus.size()));
     stimulus.push_back(e);
     scaled_x.push_back(reference_scale(x, x, y));
     scaled_y.push_back(reference_scale(y, x, y));
     stimulus_octave.push_back(octave(x, y));
     true_angle.push_back($atan2(real'(y), real'(x)) / $acos(-1.0) * HALF_TURN_LSB);
+  endtask
+
+  task automatic add(longint x, longint y, longint early, longint ontime, longint late);
+    push_ending(random_ending(x, y, early, ontime, late), x, y);
+  endtask
+
+  // Add one ending of a given carrier with the pair flag given
+  task automatic add_flagged(int carrier, bit pair);
+    ending_t e;
+    longint  x;
+    longint  y;
+    x = random_part();
+    y = random_part();
+    e = random_ending(x, y, longint'($urandom), longint'($urandom), longint'($urandom));
+    e.carrier = CARRIER_W'(carrier);
+    e.pair = pair;
+    push_ending(e, x, y);
   endtask
 
   // Clip to the 36-bit range of the on-time sum
@@ -485,6 +517,15 @@ module tb_back_est;
     add(big, big, 700, 1000, 300);
     ready_percent = 50;
     run_until_done(20000);
+
+    $display("tb_back_est: reports of pairs and of single carriers");
+    pair_reports = 0;
+    add_flagged(6, 1'b1);
+    add_flagged(6, 1'b0);
+    add_flagged(14, 1'b1);
+    add_flagged(15, 1'b0);
+    run_until_done(5000);
+    check(pair_reports == 2, $sformatf("%0d reports with the pair flag, 2 sent", pair_reports));
 
     $display("tb_back_est: 3000 random endings");
     for (int n = 0; n < 3000; n++) begin

@@ -30,6 +30,7 @@ module nd_estimator
 
   // Report fields that ride along with the computation
   typedef struct packed {
+    logic                  pair;
     logic [CARRIER_W-1:0]  carrier;
     logic [SIG_W-1:0]      sig;
     ending_e               ending;
@@ -176,6 +177,7 @@ module nd_estimator
 
   always_ff @(posedge i_clk) begin
     if (i_ending_valid && o_ending_ready) begin
+      cap_meta_r.pair <= i_ending.pair;
       cap_meta_r.carrier <= i_ending.carrier;
       cap_meta_r.sig <= i_ending.sig;
       cap_meta_r.ending <= i_ending.ending;
@@ -288,7 +290,7 @@ module nd_estimator
     logic [15:0] timing;
     timing = 16'({meta.h, 6'd0}) + 16'(delta_in);
     words = '0;
-    words[0] = {6'd0, meta.ending, meta.sig, meta.carrier, seq};
+    words[0] = {5'd0, meta.pair, meta.ending, meta.sig, meta.carrier, seq};
     words[1] = {timing, meta.slot_num};
     words[2] = {4'd0, meta.m, meta.md, meta.pw, freq};
     words[3] = meta.cpre;
