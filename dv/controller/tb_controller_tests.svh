@@ -618,19 +618,20 @@ task automatic run_test();
     end
     "weight_displace": begin
       // Rows 0 to 23 hold paired contexts of primaries 0, 2 and 4, and rows 24 to 39 single
-      // contexts of carriers 8 and 9, so the live weight is 64 on 40 rows. Rows 5, 25, 30, 35
-      // and 37 miss their first word and become displaceable.
+      // contexts of carriers 8 and 9, so the live weight is 64 on 40 rows. Rows 5, 10, 25, 30,
+      // 35 and 37 miss their first word and become displaceable.
       strict_rows = 1'b1;
       for (int i = 0; i < 40; i++) begin
         push_cand((i < 24) ? 2 * (i / 8) : 8 + (i - 24) / 8, i % 16, 10 + 20 * (i % 8), 1,
-                  (i == 5 || i == 25 || i == 30 || i == 35 || i == 37) ? "MPPPPPPC" :
+                  (i == 5 || i == 10 || i == 25 || i == 30 || i == 35 || i == 37) ? "MPPPPPPC" :
                   "PPPPPPPC");
       end
 
       // Offer a paired candidate while every context is in its first word
       push_cand(6, 3, 160, 1, "PPPPPPPC", 3000, 0, 10, 0, 600);
 
-      // Then, after the first word, a single candidate, three paired ones and a single one
+      // Then, after the first word, paired and single candidates
+      push_cand(6, 4, 60, 1, "PPPPPPPC", 3000, 0, 10, 0, 1300);
       push_cand(10, 0, 100, 1, "PPPPPPPC", 3000, 0, 10, 0, 1300);
       push_cand(6, 0, 100, 1, "PPPPPPPC", 3000, 0, 10, 0, 1300);
       push_cand(6, 1, 120, 1, "PPPPPPPC", 3000, 0, 10, 0, 1300);
@@ -638,15 +639,16 @@ task automatic run_test();
       push_cand(10, 1, 120, 1, "PPPPPPPC", 3000, 0, 10, 0, 1300);
       drain(60000);
 
-      // Expect 5 displaced for the single candidate, 25 for a paired one at weight 63, 30 and
-      // 35 together for a paired one at 64, nothing for the next, and 37 for the last
-      expect_counts(39, 0, 5, 2);
-      expect_reason(REASON_DISPLACED, 5);
-      if (!same_list(displaced_q, '{5, 25, 30, 35, 37})) begin
-        fail($sformatf("displaced %p, planned 5, 25, 30, 35 and 37", displaced_q));
+      // Expect paired 5 alone displaced for the first paired candidate, paired 10 for the
+      // single one, 25 for a paired one at weight 63, 30 and 35 together for a paired one at
+      // 64, nothing for the next, and 37 for the last single one
+      expect_counts(39, 0, 6, 2);
+      expect_reason(REASON_DISPLACED, 6);
+      if (!same_list(displaced_q, '{5, 10, 25, 30, 35, 37})) begin
+        fail($sformatf("displaced %p, planned 5, 10, 25, 30, 35 and 37", displaced_q));
       end
-      if (alloc_rows.size() != 44 || !same_list(alloc_rows[40:43], '{5, 25, 30, 35})) begin
-        fail($sformatf("rows taken %p, planned 0 to 39, then 5, 25, 30 and 35", alloc_rows));
+      if (alloc_rows.size() != 45 || !same_list(alloc_rows[40:44], '{5, 10, 25, 30, 35})) begin
+        fail($sformatf("rows taken %p, planned 0 to 39, then 5, 10, 25, 30 and 35", alloc_rows));
       end
       if (weight_max != MAX_WEIGHT) fail("the live weight did not reach its limit");
     end
