@@ -538,14 +538,14 @@ with the load.
      - ``make pnr``
      - 531ddef, earlier RTL identical for the unit
    * - nd_scheduler
-     - Being laid out
-     - Being laid out
-     - Being laid out
-     - Being laid out
-     - Being laid out
-     - Being laid out
+     - 35,951 and 37,033
+     - 0
+     - 0
+     - +67.9 and +28.7
+     - +916.8 and +17.8
+     - 43 min, 11.8 GB
      - ``make pnr``
-     - Being laid out
+     - dd84268, release RTL
    * - nd_controller
      - 30,899 and 35,385
      - 0
@@ -1003,8 +1003,8 @@ Not run
 * Layout of the whole block, and setup and hold with the parasitics of such
   a layout. The ports between units are timed only through the port delays
   of syn/constraints.sdc, and nd_smem_arb only by ``make synth``.
-* Layouts of nd_scheduler and nd_verify on the release RTL, which are being
-  laid out.
+* Layout of nd_verify on the release RTL, which is being laid out on its
+  fixed macro floorplan.
 * top_single on the whole-block netlist (``make gate-top``), because it would
   take about 15 hours.
 * top_single with each unit netlist alone in the RTL top (``make

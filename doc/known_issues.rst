@@ -44,10 +44,6 @@ Missed targets and checks not yet met
 .. list-table::
    :widths: 30 70
 
-   * - Layout of nd_scheduler
-     - It has no layout under the present port constraints and passed only
-       with the earlier absolute input delays at e48626a, whose nd_pkg differs
-       from the release.
    * - Layout of nd_verify
      - It has no layout of the release RTL, because detailed placement
        stopped twice with DPL-0036 at its reduced size (36,797 cells after
