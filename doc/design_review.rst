@@ -105,8 +105,8 @@ First review
      - One multiply, or one add or compare wider than 16 bits, per stage.
        Complex multiplies take two stages and their accumulate a third, and
        comparisons are streamed.
-     - make synth and the unit runs of implementation.rst; the
-       whole-block timing is still open (known_issues.rst)
+     - make synth of the whole block (no negative slack at WC) and the unit
+       layouts of implementation.rst
 
 Second review
 -------------
