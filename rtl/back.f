@@ -1,5 +1,6 @@
 rtl/back/nd_admission.sv
 rtl/back/nd_carrier_counters.sv
+rtl/back/nd_pair_restart.sv
 rtl/back/nd_regs.sv
 rtl/back/nd_report_dma.sv
 rtl/back/nd_cordic.sv

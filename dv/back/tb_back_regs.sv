@@ -36,6 +36,8 @@ module tb_back_regs;
 
   // Unit inputs
   logic commit_ready[NUM_CARRIERS];
+  logic beat[NUM_CARRIERS];
+  pair_evt_t pair_evt;
   logic table_building;
   dma_status_t dma_status;
   thr_t thr[NUM_CARRIERS];
@@ -73,6 +75,8 @@ module tb_back_regs;
       .o_apb_prdata     (prdata),
       .o_apb_pslverr    (pslverr),
       .i_commit_ready   (commit_ready),
+      .i_beat           (beat),
+      .i_pair_evt       (pair_evt),
       .i_table_building (table_building),
       .i_dma_status     (dma_status),
       .i_thr            (thr),
@@ -157,8 +161,10 @@ module tb_back_regs;
     pstrb = '0;
     table_building = 1'b0;
     dma_status = '0;
+    pair_evt = '0;
     for (int c = 0; c < NUM_CARRIERS; c++) begin
       commit_ready[c] = 1'b0;
+      beat[c] = 1'b0;
       thr[c] = '0;
       gain[c] = '0;
       carrier_active[c] = 1'b0;
@@ -365,7 +371,7 @@ module tb_back_regs;
 
     $display("tb_back_regs: reset values");
     expect_reg(12'h000, 32'h4e44_5241);
-    expect_reg(12'h004, 32'h0001_0000);
+    expect_reg(12'h004, 32'h0001_0100);
     expect_reg(12'h008, 32'h0);
     expect_reg(12'h00c, 32'h1);
     expect_reg(12'h010, 32'd332);
@@ -1057,6 +1063,9 @@ module tb_back_regs;
     `HEADER_CHECK("REG_COAL_TIMER", REG_COAL_TIMER)
     `HEADER_CHECK("REG_REPORTS", REG_REPORTS)
     `HEADER_CHECK("REG_REPORT_DROPS", REG_REPORT_DROPS)
+    `HEADER_CHECK("REG_PAIR_ORDER_BASE", REG_PAIR_ORDER_BASE)
+    `HEADER_CHECK("REG_PAIR_ORDER_LAST", REG_PAIR_ORDER_LAST)
+    `HEADER_CHECK("NUM_PAIRS", NUM_PAIRS)
     `HEADER_CHECK("REG_CARRIER_BASE", REG_CARRIER_BASE)
     `HEADER_CHECK("REG_CARRIER_STRIDE", REG_CARRIER_STRIDE)
     `HEADER_CHECK("CARRIER_15", REG_CARRIER_BASE + 15 * REG_CARRIER_STRIDE)
@@ -1103,6 +1112,7 @@ module tb_back_regs;
     `HEADER_CHECK("ERROR_ADMISSION", 1 << ERROR_ADMISSION)
     `HEADER_CHECK("ERROR_AXI", 1 << ERROR_AXI)
     `HEADER_CHECK("ERROR_CONFIG", 1 << ERROR_CONFIG)
+    `HEADER_CHECK("ERROR_PAIR_ORDER", 1 << ERROR_PAIR_ORDER)
     `HEADER_CHECK("INT_COUNT", 1 << INT_COUNT)
     `HEADER_CHECK("INT_TIMER", 1 << INT_TIMER)
     `HEADER_CHECK("INT_ERROR", 1 << INT_ERROR)
@@ -1113,6 +1123,7 @@ module tb_back_regs;
     `HEADER_CHECK("CFG0_M_LSB", CFG0_M_LSB)
     `HEADER_CHECK("CFG0_R_LSB", CFG0_R_LSB)
     `HEADER_CHECK("CFG0_NMD_LSB", CFG0_NMD_LSB)
+    `HEADER_CHECK("CFG0_PAIR", 1 << CFG0_PAIR)
     `HEADER_CHECK("CFG1_XI_CPRE_LSB", CFG1_XI_CPRE_LSB)
     `HEADER_CHECK("CFG1_XI_CUW_LSB", CFG1_XI_CUW_LSB)
     `HEADER_CHECK("CFG1_AGC_TARGET_LSB", CFG1_AGC_TARGET_LSB)

@@ -11,6 +11,7 @@ module nd_admission
     input  rate_e                  i_rate    [NUM_CARRIERS],
     input  nw_e                    i_nw      [NUM_CARRIERS],
     input  seg_e                   i_m       [NUM_CARRIERS],
+    input  logic                   i_pair    [NUM_CARRIERS],
     input  logic  [CAPACITY_W-1:0] i_capacity,
     output logic                   o_busy,
     output logic                   o_done,
@@ -174,6 +175,11 @@ module nd_admission
       logic [PASS_W-1:0] pass;
       pass = PASS_W'(nw_chips(i_nw[carrier_r])) + PASS_W'(ADMIT_PASS_EXTRA) +
           (mix_r ? PASS_W'(ADMIT_GAP) : '0);
+
+      // Charge a pair as a pass pair, both branches of its primary's configuration
+      if (i_pair[carrier_r]) begin
+        pass = pass << 1;
+      end
       scan_enable_r <= i_enable[carrier_r];
       scan_class_r <= class_of(i_nw[carrier_r], i_rate[carrier_r]);
       scan_pass_r <= pass;

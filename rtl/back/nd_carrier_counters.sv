@@ -7,23 +7,29 @@ module nd_carrier_counters
     parameter  int unsigned NUM_COUNTERS = 7,
     parameter  int unsigned COUNT_W      = 32,
     parameter  int unsigned INDEX_W      = 3,
-    localparam int unsigned CARRIER_BITS = $clog2(CARRIERS)
+    localparam int unsigned CARRIER_BITS = $clog2(CARRIERS),
+    localparam int unsigned PAIRS        = CARRIERS / 2,
+    localparam int unsigned PAIR_BITS    = $clog2(PAIRS) > 0 ? $clog2(PAIRS) : 1
 ) (
-    input  logic                 i_clk,
-    input  logic                 i_rst_n,
-    input  evt_t                 i_evt_pti,
-    input  evt_t                 i_evt_mdp,
-    input  evt_t                 i_evt_reject,
-    input  evt_t                 i_evt_drop_hyp_s,
-    input  evt_t                 i_evt_drop_hyp_v,
-    input  evt_t                 i_evt_drop_cand_p,
-    input  evt_t                 i_evt_drop_cand_c,
-    input  evt_t                 i_evt_discard,
-    input  evt_t                 i_evt_overflow,
-    input  logic                 i_clear,
-    input  logic [CARRIER_W-1:0] i_clear_carrier,
-    input  logic [  INDEX_W-1:0] i_clear_index,
-    output logic [  COUNT_W-1:0] o_count          [CARRIERS][NUM_COUNTERS]
+    input  logic                      i_clk,
+    input  logic                      i_rst_n,
+    input  evt_t                      i_evt_pti,
+    input  evt_t                      i_evt_mdp,
+    input  evt_t                      i_evt_reject,
+    input  evt_t                      i_evt_drop_hyp_s,
+    input  evt_t                      i_evt_drop_hyp_v,
+    input  evt_t                      i_evt_drop_cand_p,
+    input  evt_t                      i_evt_drop_cand_c,
+    input  evt_t                      i_evt_discard,
+    input  evt_t                      i_evt_overflow,
+    input  logic                      i_clear,
+    input  logic      [CARRIER_W-1:0] i_clear_carrier,
+    input  logic      [  INDEX_W-1:0] i_clear_index,
+    input  pair_evt_t                 i_evt_pair,
+    input  logic                      i_clear_pair,
+    input  logic      [PAIR_BITS-1:0] i_clear_pair_index,
+    output logic      [  COUNT_W-1:0] o_count           [CARRIERS][NUM_COUNTERS],
+    output logic      [  COUNT_W-1:0] o_pair_count      [   PAIRS]
 );
 
   localparam int unsigned AMOUNT_W = 9;
@@ -82,6 +88,29 @@ module nd_carrier_counters
   end
 
   assign o_count = count_r;
+
+  // Count beats of each pair that failed an order check, a clear that meets one keeps it
+  logic [COUNT_W-1:0] pair_count_r[PAIRS];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int k = 0; k < PAIRS; k++) begin
+        pair_count_r[k] <= '0;
+      end
+    end else begin
+      for (int k = 0; k < PAIRS; k++) begin
+        logic hit;
+        hit = i_evt_pair.valid && fold_carrier(int'(i_evt_pair.pair), PAIRS) == k;
+        if (i_clear_pair && i_clear_pair_index == PAIR_BITS'(k)) begin
+          pair_count_r[k] <= COUNT_W'(hit);
+        end else begin
+          pair_count_r[k] <= pair_count_r[k] + COUNT_W'(hit);
+        end
+      end
+    end
+  end
+
+  assign o_pair_count = pair_count_r;
 
 `ifndef SYNTHESIS
   // Check the clear names a counter

@@ -24,6 +24,8 @@ module nd_regs
 
     // Status from the units
     input logic                     i_commit_ready  [NUM_CARRIERS],
+    input logic                     i_beat          [NUM_CARRIERS],
+    input pair_evt_t                i_pair_evt,
     input logic                     i_table_building,
     input dma_status_t              i_dma_status,
     input thr_t                     i_thr           [NUM_CARRIERS],
@@ -50,18 +52,21 @@ module nd_regs
     output logic         o_irq
 );
 
-  localparam int unsigned CFG0_W = 16;
+  localparam int unsigned PAIRS = CARRIERS / 2;
+  localparam int unsigned PAIR_BITS = $clog2(PAIRS) > 0 ? $clog2(PAIRS) : 1;
+  localparam int unsigned CFG0_W = 17;
   localparam int unsigned CFG1_W = 25;
   localparam int unsigned CFG2_W = 28;
   localparam int unsigned CFG3_W = 28;
   localparam int unsigned NUM_COUNTERS = 7;
   localparam int unsigned COUNT_W = 32;
-  localparam int unsigned ERROR_W = 3;
+  localparam int unsigned ERROR_W = 4;
   localparam int unsigned SEARCH_CFG_W = 19;
   localparam int unsigned RING_LO_W = 27;
   localparam int unsigned RING_HI_W = 8;
   localparam logic [5:0] CARRIER_BLOCK_FIRST = 6'd4;
   localparam logic [5:0] CARRIER_BLOCK_END = 6'(4 + NUM_CARRIERS);
+  localparam logic [6:0] PAIR_ORDER_BLOCK = 7'(REG_PAIR_ORDER_BASE >> 5);
   localparam logic [15:0] RING_SIZE_MIN = 16'd2;
   localparam logic [GAIN_W-1:0] GAIN_INIT_MIN = 16'd16;
   localparam logic [R_W-1:0] R_MIN = 5'd4;
@@ -101,6 +106,7 @@ module nd_regs
     REG_G_COAL_TIMER,
     REG_G_REPORTS,
     REG_G_REPORT_DROPS,
+    REG_G_PAIR_ORDER,
     REG_CFG0,
     REG_CFG1,
     REG_CFG2,
@@ -117,6 +123,7 @@ module nd_regs
     reg_e                 kind;
     logic [CARRIER_W-1:0] carrier;
     counter_e             counter;
+    logic [PAIR_W-1:0]    pair;
   } decode_t;
 
   typedef enum logic [1:0] {
@@ -165,6 +172,11 @@ module nd_regs
   logic [CFG3_W-1:0] active3_r[CARRIERS];
   logic pending_r[CARRIERS];
   logic [COUNT_W-1:0] counter_r[CARRIERS][NUM_COUNTERS];
+  logic [COUNT_W-1:0] pair_order_r[PAIRS];
+
+  // CTRL.ENABLE as each carrier last restarted with it. A pair takes a new CTRL.ENABLE at its
+  // restart beats, so its carriers are not enabled before they restart.
+  logic started_r[CARRIERS];
 
   // Control outputs
   logic restart_r[CARRIERS];
@@ -175,6 +187,10 @@ module nd_regs
 
   // Transfer decode
   decode_t access;
+  logic [CARRIER_BITS-1:0] access_index;
+  logic [CARRIER_BITS-1:0] commit_index;
+  logic [PAIR_BITS-1:0] access_pair;
+  logic access_joined;
   logic access_first;
   logic access_done;
   logic write_fire;
@@ -192,6 +208,8 @@ module nd_regs
   logic admission_done;
   logic admission_ok;
   logic candidate_enable[NUM_CARRIERS];
+  logic candidate_pair[NUM_CARRIERS];
+  logic commit_pair_refused;
   rate_e candidate_rate[NUM_CARRIERS];
   nw_e candidate_nw[NUM_CARRIERS];
   seg_e candidate_m[NUM_CARRIERS];
@@ -199,7 +217,26 @@ module nd_regs
   // Write events
   logic gold_write;
   logic enable_change;
+  logic enable_set;
+  logic enable_clear;
+  logic ctrl_enable_next;
   logic apply[CARRIERS];
+  logic restart_nxt[CARRIERS];
+
+  // Pair sequencing
+  logic beat_commit[PAIRS];
+  logic primary_restart[PAIRS];
+  logic take_commit[PAIRS];
+  logic secondary_restart[PAIRS];
+  logic secondary_release[PAIRS];
+  logic secondary_update[PAIRS];
+  logic pair_next[PAIRS];
+  logic joined[PAIRS];
+  logic joined_next[PAIRS];
+  logic [CFG0_W-1:0] primary_next0[PAIRS];
+  logic [CFG1_W-1:0] primary_next1[PAIRS];
+  logic [CFG2_W-1:0] primary_next2[PAIRS];
+  logic [CFG3_W-1:0] primary_next3[PAIRS];
   logic [ERROR_W-1:0] error_set;
   logic [ERROR_W-1:0] error_clear;
   logic [INT_W-1:0] int_status;
@@ -217,6 +254,7 @@ module nd_regs
     result.kind = REG_NONE;
     result.carrier = CARRIER_W'(block - CARRIER_BLOCK_FIRST);
     result.counter = CNT_DETECTS;
+    result.pair = word[2+:PAIR_W];
     if (block >= CARRIER_BLOCK_FIRST && block < CARRIER_BLOCK_END) begin
       unique case (offset)
         REG_C_CFG0: result.kind = REG_CFG0;
@@ -264,6 +302,9 @@ module nd_regs
         REG_REPORT_DROPS: result.kind = REG_G_REPORT_DROPS;
         default: result.kind = REG_NONE;
       endcase
+      if (word[APB_ADDR_W-1:5] == PAIR_ORDER_BLOCK) begin
+        result.kind = REG_G_PAIR_ORDER;
+      end
     end
     return result;
   endfunction
@@ -318,6 +359,7 @@ module nd_regs
     cfg.agc_freeze = cfg1[CFG1_AGC_FREEZE];
     cfg.agc_gain_init = cfg2[CFG2_GAIN_INIT_LSB+:GAIN_W];
     cfg.window_offset = cfg2[CFG2_OFFSET_LSB+:OFFSET_W];
+    cfg.pair = cfg0[CFG0_PAIR];
     return cfg;
   endfunction
   // verilator lint_on UNUSEDSIGNAL
@@ -335,6 +377,10 @@ module nd_regs
 
   // Decode the transfer on the bus
   assign access = decode(i_apb_paddr[APB_ADDR_W-1:2]);
+  assign access_index = CARRIER_BITS'(fold_carrier(int'(access.carrier), CARRIERS));
+  assign commit_index = CARRIER_BITS'(fold_carrier(int'(commit_carrier_r), CARRIERS));
+  assign access_pair = PAIR_BITS'(fold_carrier(int'(access.pair), PAIRS));
+  assign access_joined = access_index[0] && active0_r[access_index][CFG0_PAIR];
   assign access_first = i_apb_psel && i_apb_penable && (apb_state_r == APB_IDLE);
   assign access_done = i_apb_psel && i_apb_penable && pready_r;
   assign write_fire = access_done && i_apb_pwrite && !pslverr_r;
@@ -359,8 +405,7 @@ module nd_regs
         refuse = refuse || (i_apb_pwdata[15:0] < RING_SIZE_MIN) || ctrl_dma_enable_r ||
             (i_apb_pwdata[15:0] <= i_dma_status.wr_index) || (i_apb_pwdata[15:0] <= ring_rd_r);
         REG_G_RING_RD: refuse = refuse || (i_apb_pwdata[15:0] >= ring_size_r);
-        REG_CFG0, REG_CFG1, REG_CFG2, REG_CFG3:
-        refuse = refuse || pending_r[access.carrier[CARRIER_BITS-1:0]];
+        REG_CFG0, REG_CFG1, REG_CFG2, REG_CFG3: refuse = refuse || pending_r[access_index];
         default: ;
       endcase
     end
@@ -390,27 +435,41 @@ module nd_regs
       REG_G_COAL_TIMER: read_value = coal_timer_r;
       REG_G_REPORTS: read_value = i_dma_status.reports;
       REG_G_REPORT_DROPS: read_value = report_drops_r;
-      REG_CFG0: read_value = 32'(shadow0_r[access.carrier[CARRIER_BITS-1:0]]);
-      REG_CFG1: read_value = 32'(shadow1_r[access.carrier[CARRIER_BITS-1:0]]);
-      REG_CFG2: read_value = 32'(shadow2_r[access.carrier[CARRIER_BITS-1:0]]);
-      REG_CFG3: read_value = 32'(shadow3_r[access.carrier[CARRIER_BITS-1:0]]);
+      REG_G_PAIR_ORDER: read_value = pair_order_r[access_pair];
+      REG_CFG0: read_value = 32'(shadow0_r[access_index]);
+      REG_CFG1: read_value = 32'(shadow1_r[access_index]);
+      REG_CFG2: read_value = 32'(shadow2_r[access_index]);
+      REG_CFG3: read_value = 32'(shadow3_r[access_index]);
       REG_CSTATUS:
       read_value = 32'({
-        i_thr[access.carrier].valid,
-        pending_r[access.carrier[CARRIER_BITS-1:0]],
+        i_thr[access.carrier].valid && !access_joined,
+        pending_r[access_index],
         i_active[access.carrier]
       });
-      REG_NOISE: read_value = i_thr[access.carrier].noise;
+      REG_NOISE: read_value = access_joined ? '0 : i_thr[access.carrier].noise;
       REG_GAIN: read_value = 32'(i_gain[access.carrier]);
-      REG_ACTIVE_CFG0: read_value = 32'(active0_r[access.carrier[CARRIER_BITS-1:0]]);
-      REG_COUNTER: read_value = counter_r[access.carrier[CARRIER_BITS-1:0]][access.counter];
+      REG_ACTIVE_CFG0: read_value = 32'(active0_r[access_index]);
+      REG_COUNTER: read_value = counter_r[access_index][access.counter];
       default: read_value = '0;
     endcase
   end
 
+  // Refuse a commit that would break a pair, checked against the other carrier as it is now
+  always_comb begin
+    logic [CARRIER_BITS-1:0] other;
+    other = access_index ^ CARRIER_BITS'(1);
+    if (access_index[0]) begin
+      commit_pair_refused = shadow0_r[access_index][CFG0_PAIR] ||
+          active0_r[access_index][CFG0_PAIR] || active0_r[other][CFG0_PAIR] ||
+          (pending_r[other] && shadow0_r[other][CFG0_PAIR]);
+    end else begin
+      commit_pair_refused = shadow0_r[access_index][CFG0_PAIR] && pending_r[other];
+    end
+  end
+
   // Start the check on a COMMIT write of a carrier with no commit pending
   assign admission_start = access_first && i_apb_pwrite && (access.kind == REG_COMMIT) &&
-      !refuse && i_apb_pwdata[0] && !pending_r[access.carrier[CARRIER_BITS-1:0]];
+      !refuse && i_apb_pwdata[0] && !pending_r[access_index];
 
   // Sequence the APB transfer, one wait state or the commit check
   always_ff @(posedge i_clk) begin
@@ -426,11 +485,11 @@ module nd_regs
           if (admission_start) begin
             apb_state_r <= APB_COMMIT;
             commit_carrier_r <= access.carrier;
-            commit_bad_fields_r <= !fields_legal(
-                shadow0_r[access.carrier[CARRIER_BITS-1:0]],
-                shadow1_r[access.carrier[CARRIER_BITS-1:0]],
-                shadow2_r[access.carrier[CARRIER_BITS-1:0]],
-                shadow3_r[access.carrier[CARRIER_BITS-1:0]]
+            commit_bad_fields_r <= commit_pair_refused || !fields_legal(
+                shadow0_r[access_index],
+                shadow1_r[access_index],
+                shadow2_r[access_index],
+                shadow3_r[access_index]
             );
           end else if (access_first) begin
             apb_state_r <= APB_DONE;
@@ -466,16 +525,27 @@ module nd_regs
     end
   end
 
-  // Offer each carrier its new, pending or active configuration
+  // Offer each carrier its new, pending or active configuration. A pair enters as its primary
+  // with PAIR set, and a secondary that leaves its pair enters disabled.
   always_comb begin
     for (int c = 0; c < NUM_CARRIERS; c++) begin
+      logic [CARRIER_BITS-1:0] index;
       logic [CFG0_W-1:0] cfg0;
-      cfg0 = (pending_r[c%CARRIERS] || (c == int'(commit_carrier_r))) ? shadow0_r[c%CARRIERS] :
-          active0_r[c%CARRIERS];
+      index = CARRIER_BITS'(fold_carrier(c, CARRIERS));
+      cfg0 = (pending_r[index] || (c == int'(commit_carrier_r))) ? shadow0_r[index] :
+          active0_r[index];
       candidate_enable[c] = cfg0[CFG0_ENABLE];
+      candidate_pair[c] = cfg0[CFG0_PAIR] && (c % 2 == 0);
       candidate_rate[c] = rate_e'(cfg0[CFG0_RATE_LSB+:2]);
       candidate_nw[c] = nw_e'(cfg0[CFG0_NW_LSB+:2]);
       candidate_m[c] = seg_e'(cfg0[CFG0_M_LSB+:2]);
+    end
+    for (int c = 1; c < NUM_CARRIERS; c += 2) begin
+      if (candidate_pair[c-1] || active0_r[CARRIER_BITS'(fold_carrier(
+              c, CARRIERS
+          ))][CFG0_PAIR]) begin
+        candidate_enable[c] = 1'b0;
+      end
     end
   end
 
@@ -497,6 +567,7 @@ module nd_regs
       .i_rate    (candidate_rate),
       .i_nw      (candidate_nw),
       .i_m       (candidate_m),
+      .i_pair    (candidate_pair),
       .i_capacity(capacity_r),
       .o_busy    (admission_busy),
       .o_done    (admission_done),
@@ -506,7 +577,7 @@ module nd_regs
   // Decide the commit outcome
   logic commit_admitted;
   logic commit_disables;
-  assign commit_disables = !shadow0_r[commit_carrier_r[CARRIER_BITS-1:0]][CFG0_ENABLE];
+  assign commit_disables = !shadow0_r[commit_index][CFG0_ENABLE];
   assign commit_admitted = (apb_state_r == APB_COMMIT) && admission_done && !commit_bad_fields_r &&
       (admission_ok || commit_disables);
 
@@ -514,6 +585,9 @@ module nd_regs
   assign gold_write = write_fire && (access.kind == REG_G_GOLD);
   assign enable_change = write_fire && (access.kind == REG_G_CTRL) &&
       (i_apb_pwdata[CTRL_ENABLE] != ctrl_enable_r);
+  assign enable_set = enable_change && !ctrl_enable_r;
+  assign enable_clear = enable_change && ctrl_enable_r;
+  assign ctrl_enable_next = ctrl_enable_r ^ enable_change;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -579,6 +653,7 @@ module nd_regs
   always_comb begin
     error_set = '0;
     error_set[ERROR_AXI] = i_dma_status.error;
+    error_set[ERROR_PAIR_ORDER] = i_pair_evt.valid;
     if (apb_state_r == APB_COMMIT && admission_done) begin
       error_set[ERROR_CONFIG] = commit_bad_fields_r;
       error_set[ERROR_ADMISSION] = !commit_bad_fields_r && !admission_ok && !commit_disables;
@@ -614,7 +689,80 @@ module nd_regs
     end
   end
 
-  // Write shadows, apply pending commits and restart carriers
+  // Sequence the restarts of each pair
+  for (genvar k = 0; k < PAIRS; k++) begin : g_pairs
+    localparam int unsigned P = 2 * k;
+    localparam int unsigned S = 2 * k + 1;
+
+    nd_pair_restart u_pair_restart (
+        .i_clk               (i_clk),
+        .i_rst_n             (i_rst_n),
+        .i_ctrl_enable       (ctrl_enable_r),
+        .i_gold_write        (gold_write),
+        .i_enable_set        (enable_set),
+        .i_enable_clear      (enable_clear),
+        .i_primary_beat      (i_beat[P]),
+        .i_secondary_beat    (i_beat[S]),
+        .i_primary_boundary  (i_commit_ready[P]),
+        .i_primary_running   (i_active[P]),
+        .i_primary_restarting(restart_r[P]),
+        .i_pending           (pending_r[P]),
+        .i_primary_pair      (active0_r[P][CFG0_PAIR]),
+        .i_primary_pair_next (pair_next[k]),
+        .i_commit_pair       (shadow0_r[P][CFG0_PAIR]),
+        .o_beat_commit       (beat_commit[k]),
+        .o_primary_restart   (primary_restart[k]),
+        .o_take_commit       (take_commit[k]),
+        .o_secondary_restart (secondary_restart[k]),
+        .o_secondary_release (secondary_release[k])
+    );
+
+    // Find what the pair is after this edge. A commit of a pair applied with CTRL.ENABLE clear
+    // restarts both carriers at once.
+    always_comb begin
+      logic primary_pair_commit;
+      primary_pair_commit = apply[P] && !ctrl_enable_r &&
+          (active0_r[P][CFG0_PAIR] || shadow0_r[P][CFG0_PAIR]);
+      primary_next0[k] = apply[P] ? shadow0_r[P] : active0_r[P];
+      primary_next1[k] = apply[P] ? shadow1_r[P] : active1_r[P];
+      primary_next2[k] = apply[P] ? shadow2_r[P] : active2_r[P];
+      primary_next3[k] = apply[P] ? shadow3_r[P] : active3_r[P];
+      pair_next[k] = primary_next0[k][CFG0_PAIR];
+      joined[k] = active0_r[S][CFG0_PAIR];
+      secondary_update[k] = secondary_restart[k] || secondary_release[k] || primary_pair_commit;
+      joined_next[k] = secondary_update[k] ? pair_next[k] : joined[k];
+    end
+  end
+
+  // Apply a pending commit where the ingress allows it, unless the carrier restarts. A commit of
+  // a pair with CTRL.ENABLE set waits for the restart beat instead.
+  always_comb begin
+    for (int c = 0; c < CARRIERS; c++) begin
+      apply[c] = i_commit_ready[c] && pending_r[c] && !restart_r[c];
+      if (c % 2 == 0) begin
+        apply[c] = take_commit[c/2] || (apply[c] && !beat_commit[c/2]);
+      end
+    end
+  end
+
+  // Restart on a commit, a code write or a CTRL.ENABLE change. A carrier of a pair with
+  // CTRL.ENABLE set restarts at the pair's beats, and every carrier stops at once.
+  always_comb begin
+    for (int c = 0; c < CARRIERS; c++) begin
+      logic in_pair;
+      in_pair = (c % 2 == 0) ? pair_next[c/2] : joined_next[c/2];
+      restart_nxt[c] = apply[c] || (gold_write && !(ctrl_enable_r && in_pair)) ||
+          (enable_change && !(enable_set && in_pair));
+      if (c % 2 == 0) begin
+        restart_nxt[c] = restart_nxt[c] || primary_restart[c/2];
+      end else begin
+        restart_nxt[c] = restart_nxt[c] || secondary_update[c/2];
+      end
+    end
+  end
+
+  // Write shadows, apply pending commits and restart carriers. A secondary takes the primary's
+  // configuration at its restart into the pair and the reset configuration at its restart out.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       for (int c = 0; c < CARRIERS; c++) begin
@@ -628,10 +776,11 @@ module nd_regs
         active3_r[c] <= CFG3_RESET;
         pending_r[c] <= 1'b0;
         restart_r[c] <= 1'b0;
+        started_r[c] <= 1'b0;
       end
     end else begin
       for (int c = 0; c < CARRIERS; c++) begin
-        if (write_fire && access.carrier[CARRIER_BITS-1:0] == CARRIER_BITS'(c)) begin
+        if (write_fire && access_index == CARRIER_BITS'(c)) begin
           unique case (access.kind)
             REG_CFG0: shadow0_r[c] <= wdata0;
             REG_CFG1: shadow1_r[c] <= wdata1;
@@ -640,7 +789,12 @@ module nd_regs
             default:  ;
           endcase
         end
-        if (apply[c]) begin
+        if (c % 2 == 1 && secondary_update[c/2]) begin
+          active0_r[c] <= pair_next[c/2] ? primary_next0[c/2] : CFG0_RESET;
+          active1_r[c] <= pair_next[c/2] ? primary_next1[c/2] : CFG1_RESET;
+          active2_r[c] <= pair_next[c/2] ? primary_next2[c/2] : CFG2_RESET;
+          active3_r[c] <= pair_next[c/2] ? primary_next3[c/2] : CFG3_RESET;
+        end else if (apply[c]) begin
           active0_r[c] <= shadow0_r[c];
           active1_r[c] <= shadow1_r[c];
           active2_r[c] <= shadow2_r[c];
@@ -648,18 +802,14 @@ module nd_regs
         end
         if (apply[c]) begin
           pending_r[c] <= 1'b0;
-        end else if (commit_admitted && commit_carrier_r[CARRIER_BITS-1:0] == CARRIER_BITS'(c)) begin
+        end else if (commit_admitted && commit_index == CARRIER_BITS'(c)) begin
           pending_r[c] <= 1'b1;
         end
-        restart_r[c] <= apply[c] || gold_write || enable_change;
+        restart_r[c] <= restart_nxt[c];
+        if (restart_nxt[c]) begin
+          started_r[c] <= ctrl_enable_next;
+        end
       end
-    end
-  end
-
-  // Apply a pending commit where the ingress allows it, unless the carrier restarts
-  always_comb begin
-    for (int c = 0; c < CARRIERS; c++) begin
-      apply[c] = i_commit_ready[c] && pending_r[c] && !restart_r[c];
     end
   end
 
@@ -681,30 +831,35 @@ module nd_regs
       .COUNT_W     (COUNT_W),
       .INDEX_W     (3)
   ) u_counters (
-      .i_clk            (i_clk),
-      .i_rst_n          (i_rst_n),
-      .i_evt_pti        (i_evt_pti),
-      .i_evt_mdp        (i_evt_mdp),
-      .i_evt_reject     (i_evt_reject),
-      .i_evt_drop_hyp_s (i_evt_drop_hyp_s),
-      .i_evt_drop_hyp_v (i_evt_drop_hyp_v),
-      .i_evt_drop_cand_p(i_evt_drop_cand_p),
-      .i_evt_drop_cand_c(i_evt_drop_cand_c),
-      .i_evt_discard    (i_evt_discard),
-      .i_evt_overflow   (i_evt_overflow),
-      .i_clear          (write_fire && access.kind == REG_COUNTER),
-      .i_clear_carrier  (access.carrier),
-      .i_clear_index    (access.counter),
-      .o_count          (counter_r)
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_evt_pti         (i_evt_pti),
+      .i_evt_mdp         (i_evt_mdp),
+      .i_evt_reject      (i_evt_reject),
+      .i_evt_drop_hyp_s  (i_evt_drop_hyp_s),
+      .i_evt_drop_hyp_v  (i_evt_drop_hyp_v),
+      .i_evt_drop_cand_p (i_evt_drop_cand_p),
+      .i_evt_drop_cand_c (i_evt_drop_cand_c),
+      .i_evt_discard     (i_evt_discard),
+      .i_evt_overflow    (i_evt_overflow),
+      .i_clear           (write_fire && access.kind == REG_COUNTER),
+      .i_clear_carrier   (access.carrier),
+      .i_clear_index     (access.counter),
+      .i_evt_pair        (i_pair_evt),
+      .i_clear_pair      (write_fire && access.kind == REG_G_PAIR_ORDER),
+      .i_clear_pair_index(access_pair),
+      .o_count           (counter_r),
+      .o_pair_count      (pair_order_r)
   );
 
   // Drive the outputs
   always_comb begin
     for (int c = 0; c < NUM_CARRIERS; c++) begin
-      o_cfg[c] = unpack_cfg(active0_r[c%CARRIERS], active1_r[c%CARRIERS], active2_r[c%CARRIERS],
-                            active3_r[c%CARRIERS]);
-      o_cfg[c].enable = active0_r[c%CARRIERS][CFG0_ENABLE] && ctrl_enable_r;
-      o_restart[c] = restart_r[c%CARRIERS];
+      logic [CARRIER_BITS-1:0] index;
+      index = CARRIER_BITS'(fold_carrier(c, CARRIERS));
+      o_cfg[c] = unpack_cfg(active0_r[index], active1_r[index], active2_r[index], active3_r[index]);
+      o_cfg[c].enable = active0_r[index][CFG0_ENABLE] && started_r[index];
+      o_restart[c] = restart_r[index];
     end
   end
 

@@ -31,6 +31,11 @@
 #define ND_RACH_REPORTS           0x04Cu
 #define ND_RACH_REPORT_DROPS      0x050u
 
+/* Pair order counters, pair k of carriers 2k and 2k+1 */
+#define ND_RACH_NUM_PAIRS         8u
+#define ND_RACH_PAIR_ORDER_BASE   0x060u
+#define ND_RACH_PAIR_ORDER(k)     (ND_RACH_PAIR_ORDER_BASE + 4u * (unsigned)(k))
+
 /* Carrier blocks */
 #define ND_RACH_NUM_CARRIERS      16u
 #define ND_RACH_CARRIER_BASE      0x100u
@@ -57,7 +62,7 @@
 
 /* Fixed and reset values */
 #define ND_RACH_ID_VALUE          0x4E445241u
-#define ND_RACH_VERSION_VALUE     0x00010000u
+#define ND_RACH_VERSION_VALUE     0x00010100u
 #define ND_RACH_GOLD_CODE_RESET   0x0001u
 #define ND_RACH_CAPACITY_RESET    332u
 #define ND_RACH_SEARCH_CFG_RESET  0x00044030u
@@ -94,6 +99,7 @@
 #define ND_RACH_ERROR_ADMISSION   (1u << 0)
 #define ND_RACH_ERROR_AXI         (1u << 1)
 #define ND_RACH_ERROR_CONFIG      (1u << 2)
+#define ND_RACH_ERROR_PAIR_ORDER  (1u << 3)
 
 /* INT_STATUS and INT_ENABLE */
 #define ND_RACH_INT_COUNT         (1u << 0)
@@ -113,6 +119,7 @@
 #define ND_RACH_CFG0_R_MASK       (0x1Fu << 7)
 #define ND_RACH_CFG0_NMD_SHIFT    12u
 #define ND_RACH_CFG0_NMD_MASK     (0xFu << 12)
+#define ND_RACH_CFG0_PAIR         (1u << 16)
 
 /* CFG0 codes */
 #define ND_RACH_RATE_1M28         0u
@@ -162,6 +169,7 @@
 #define ND_RACH_REPORT_W0_ENDING_SHIFT 24u
 #define ND_RACH_REPORT_ENDING_PTI     1u
 #define ND_RACH_REPORT_ENDING_MDP     2u
+#define ND_RACH_REPORT_W0_PAIR        (1u << 26)
 #define ND_RACH_REPORT_W1_SLOT_MASK   0x0000FFFFu
 #define ND_RACH_REPORT_W1_TIMING_SHIFT 16u
 #define ND_RACH_REPORT_W2_FREQ_MASK   0x0000FFFFu
