@@ -54,6 +54,8 @@ module nd_rach_top
   global_cfg_t                              glb;
   logic                                     restart         [       NUM_CARRIERS];
   logic                                     commit_ready    [       NUM_CARRIERS];
+  logic                                     beat            [       NUM_CARRIERS];
+  pair_evt_t                                pair_evt;
   logic                                     build;
   logic                                     axi_err_clear;
   dma_status_t                              dma_status;
@@ -145,6 +147,8 @@ module nd_rach_top
       .o_apb_prdata     (o_apb_prdata),
       .o_apb_pslverr    (o_apb_pslverr),
       .i_commit_ready   (commit_ready),
+      .i_beat           (beat),
+      .i_pair_evt       (pair_evt),
       .i_table_building (!table_ready),
       .i_dma_status     (dma_status),
       .i_thr            (thr),
@@ -182,6 +186,8 @@ module nd_rach_top
       .i_search_pin   (search_pin),
       .i_verify_pin   (verify_pin),
       .o_commit_ready (commit_ready),
+      .o_beat         (beat),
+      .o_pair_evt     (pair_evt),
       .o_smem_wr      (smem_wr),
       .o_wr_pos       (wr_pos),
       .o_slot_evt     (slot_evt),

@@ -22,6 +22,8 @@ module tb_chain
   logic                restart      [NUM_CARRIERS];
   pin_t                pins         [NUM_CARRIERS];
   logic                commit_ready [NUM_CARRIERS];
+  logic                beat         [NUM_CARRIERS];
+  pair_evt_t           pair_evt;
   smem_wr_t            smem_wr;
   wr_pos_t             wr_pos       [NUM_CARRIERS];
   slot_evt_t           slot_evt;
@@ -50,6 +52,8 @@ module tb_chain
       .i_search_pin   (pins),
       .i_verify_pin   (pins),
       .o_commit_ready (commit_ready),
+      .o_beat         (beat),
+      .o_pair_evt     (pair_evt),
       .o_smem_wr      (smem_wr),
       .o_wr_pos       (wr_pos),
       .o_slot_evt     (slot_evt),

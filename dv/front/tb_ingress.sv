@@ -44,6 +44,8 @@ module tb_ingress
 
   // Outputs
   logic                           commit_ready [NUM_CARRIERS];
+  logic                           beat         [NUM_CARRIERS];
+  pair_evt_t                      pair_evt;
   logic                           apply        [NUM_CARRIERS];
   smem_wr_t                       smem_wr;
   wr_pos_t                        wr_pos       [NUM_CARRIERS];
@@ -68,6 +70,8 @@ module tb_ingress
       .i_search_pin   (search_pin),
       .i_verify_pin   (verify_pin),
       .o_commit_ready (commit_ready),
+      .o_beat         (beat),
+      .o_pair_evt     (pair_evt),
       .o_smem_wr      (smem_wr),
       .o_wr_pos       (wr_pos),
       .o_slot_evt     (slot_evt),

@@ -4,7 +4,8 @@ module nd_ingress
   import nd_pkg::*;
 #(
     parameter  int unsigned CARRIERS     = NUM_CARRIERS,
-    localparam int unsigned CARRIER_BITS = $clog2(CARRIERS)
+    localparam int unsigned CARRIER_BITS = $clog2(CARRIERS),
+    localparam int unsigned PAIRS        = (CARRIERS + 1) / 2
 ) (
     input  logic                           i_clk,
     input  logic                           i_rst_n,
@@ -25,6 +26,8 @@ module nd_ingress
     input  pin_t                           i_search_pin   [NUM_CARRIERS],
     input  pin_t                           i_verify_pin   [NUM_CARRIERS],
     output logic                           o_commit_ready [NUM_CARRIERS],
+    output logic                           o_beat         [NUM_CARRIERS],
+    output pair_evt_t                      o_pair_evt,
     output smem_wr_t                       o_smem_wr,
     output wr_pos_t                        o_wr_pos       [NUM_CARRIERS],
     output slot_evt_t                      o_slot_evt,
@@ -139,6 +142,7 @@ module nd_ingress
   logic           [       GAIN_W-1:0] eff_gain         [CARRIERS];
   logic           [     CARRIERS-1:0] tick_hit;
   logic           [     CARRIERS-1:0] tick_drop;
+  logic           [     CARRIERS-1:0] secondary;
 
   // Beat in the counting stage
   logic           [    CARRIER_W-1:0] sel;
@@ -203,12 +207,6 @@ module nd_ingress
     return level[LEVEL_W-1] ? ~level[LEVEL_W-2:0] : level[LEVEL_W-2:0];
   endfunction
 
-  // Index of a carrier's own state. A reduced build folds the carriers above its size onto the
-  // lower ones.
-  function automatic logic [CARRIER_BITS-1:0] state_index(logic [CARRIER_W-1:0] carrier);
-    return CARRIER_BITS'(32'(carrier) % CARRIERS);
-  endfunction
-
   // Gain after one AGC step down
   function automatic logic [GAIN_W-1:0] gain_step_down(logic [GAIN_W-1:0] gain);
     return gain - (gain >> 4);
@@ -241,9 +239,11 @@ module nd_ingress
   // Drop TREADY in the cycle reset is asserted, so that no beat is taken at a reset edge
   assign o_s_axis_tready = i_rst_n;
 
-  // Apply restart and frame tick. A tick takes effect ahead of the beat of its own cycle.
+  // Apply restart and frame tick. A tick takes effect ahead of the beat of its own cycle. A
+  // secondary in its pair has the primary's slots and none of its own.
   always_comb begin
     for (int c = 0; c < CARRIERS; c++) begin
+      secondary[c] = is_secondary(CARRIER_W'(c), i_cfg[c]);
       tick_hit[c] = port_r.tick && running_r[c] && !i_restart[c];
       tick_drop[c] = tick_hit[c] && slot_started_r[c] &&
           (SLOT_LEFT_W'(i_cfg[c].window_offset) != slot_left_r[c]);
@@ -261,7 +261,7 @@ module nd_ingress
 
   // Count samples, chips and slots of the beat's carrier
   always_comb begin
-    sel_index = state_index(port_r.carrier);
+    sel_index = CARRIER_BITS'(fold_carrier(int'(port_r.carrier), CARRIERS));
     sel = CARRIER_W'(sel_index);
     beat_live = port_r.valid && eff_running[sel_index];
     beat_discard = port_r.valid && !eff_running[sel_index];
@@ -299,7 +299,8 @@ module nd_ingress
     gain_nxt.position.chip_next = chip_next;
     gain_nxt.position.ring = eff_ring[sel_index];
     gain_nxt.position.ring_next = ring_next;
-    gain_nxt.position.slot_start = completes && (eff_left[sel_index] == '0);
+    gain_nxt.position.slot_start = completes && (eff_left[sel_index] == '0) &&
+        !secondary[sel_index];
     gain_nxt.position.slot_num = eff_num[sel_index];
   end
 
@@ -364,6 +365,84 @@ module nd_ingress
     end
   end
 
+  // Check the order of each pair's beats
+  localparam int unsigned ORDER_COUNT_W = 32;
+
+  logic                          checking_r    [PAIRS];
+  logic                          last_second_r [PAIRS];
+  logic                          second_waits_r[PAIRS];
+  logic      [ORDER_COUNT_W-1:0] lead_r        [PAIRS];
+  logic                          eff_checking  [PAIRS];
+  logic                          eff_waits     [PAIRS];
+  logic      [ORDER_COUNT_W-1:0] eff_lead      [PAIRS];
+  logic      [       PAIR_W-1:0] beat_pair;
+  logic                          beat_second;
+  logic                          order_fail;
+  pair_evt_t                     pair_evt_r;
+
+  // Restart the checks at the primary's restart and stop them with CTRL.ENABLE. The lead is
+  // n_p - n_s, or n_p while the secondary waits for its restart.
+  always_comb begin
+    for (int k = 0; k < PAIRS; k++) begin
+      eff_checking[k] = checking_r[k];
+      eff_waits[k] = second_waits_r[k];
+      eff_lead[k] = lead_r[k];
+      if (i_restart[2*k]) begin
+        eff_checking[k] = i_cfg[2*k].pair && i_cfg[2*k].enable;
+        eff_waits[k] = 1'b1;
+        eff_lead[k] = '0;
+      end
+      if (!i_glb.enable) begin
+        eff_checking[k] = 1'b0;
+        eff_waits[k] = 1'b0;
+      end
+    end
+  end
+
+  // Test the beat in the counting stage, alternation first and then the equal count
+  always_comb begin
+    beat_pair   = PAIR_W'(sel_index >> 1);
+    beat_second = sel_index[0];
+    order_fail  = 1'b0;
+    if (port_r.valid && eff_checking[beat_pair]) begin
+      order_fail = (beat_second == last_second_r[beat_pair]);
+      if (beat_second) begin
+        order_fail = order_fail ||
+            (eff_lead[beat_pair] != (eff_waits[beat_pair] ? ORDER_COUNT_W'(0) : ORDER_COUNT_W'(1)));
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int k = 0; k < PAIRS; k++) begin
+        checking_r[k] <= 1'b0;
+        last_second_r[k] <= 1'b0;
+        second_waits_r[k] <= 1'b0;
+        lead_r[k] <= '0;
+      end
+      pair_evt_r <= '0;
+    end else begin
+      for (int k = 0; k < PAIRS; k++) begin
+        checking_r[k] <= eff_checking[k];
+        second_waits_r[k] <= eff_waits[k];
+        lead_r[k] <= eff_lead[k];
+        if (port_r.valid && beat_pair == PAIR_W'(k)) begin
+          last_second_r[k] <= beat_second;
+          if (!beat_second) begin
+            lead_r[k] <= eff_lead[k] + 1'b1;
+          end else if (eff_waits[k]) begin
+            second_waits_r[k] <= 1'b0;
+          end else begin
+            lead_r[k] <= eff_lead[k] - 1'b1;
+          end
+        end
+      end
+      pair_evt_r.valid <= order_fail;
+      pair_evt_r.pair  <= beat_pair;
+    end
+  end
+
   // Register the discard count
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -383,8 +462,8 @@ module nd_ingress
         drop_pipe_r[stage] <= '0;
       end
     end else begin
-      realign_pipe_r[0] <= tick_hit;
-      drop_pipe_r[0] <= tick_drop;
+      realign_pipe_r[0] <= tick_hit & ~secondary;
+      drop_pipe_r[0] <= tick_drop & ~secondary;
       for (int stage = 1; stage < 5; stage++) begin
         for (int c = 0; c < CARRIERS; c++) begin
           realign_pipe_r[stage][c] <= realign_pipe_r[stage-1][c] && !i_restart[c];
@@ -493,6 +572,9 @@ module nd_ingress
   end
 
   // Accumulate the AGC block and decide the gain step
+  logic [CARRIER_BITS-1:0] level_index;
+  assign level_index = CARRIER_BITS'(fold_carrier(int'(level_stage_r.carrier), CARRIERS));
+
   always_comb begin
     logic [   ACC_W-1:0] acc_new;
     logic [   ACC_W-1:0] target;
@@ -500,9 +582,8 @@ module nd_ingress
     logic [THRESH_W-1:0] lower;
     logic                live;
     live = level_stage_r.valid && !i_restart[level_stage_r.carrier];
-    acc_new = agc_acc_r[state_index(level_stage_r.carrier)] +
-        ((ACC_W'(level_magnitude(level_stage_r.u_i)) + ACC_W'(level_magnitude(level_stage_r.u_q)) +
-          1'b1) << 1);
+    acc_new = agc_acc_r[level_index] + ((ACC_W'(level_magnitude(level_stage_r.u_i)) +
+                                         ACC_W'(level_magnitude(level_stage_r.u_q)) + 1'b1) << 1);
     target = {i_cfg[level_stage_r.carrier].agc_target, 5'b0};
     upper = THRESH_W'(target) + THRESH_W'(target >> 3);
     lower = THRESH_W'(target) - THRESH_W'(target >> 3);
@@ -514,11 +595,10 @@ module nd_ingress
       decision_dir = ADJ_UP;
     end
     decision_valid = live && !i_cfg[level_stage_r.carrier].agc_freeze &&
-        (agc_count_r[state_index(level_stage_r.carrier)] == {BLOCK_COUNT_W{1'b1}}) &&
+        (agc_count_r[level_index] == {BLOCK_COUNT_W{1'b1}}) &&
         decision_dir != ADJ_KEEP;
-    decision_gain = (decision_dir == ADJ_DOWN) ?
-        gain_step_down(gain_r[state_index(level_stage_r.carrier)]) :
-        gain_step_up(gain_r[state_index(level_stage_r.carrier)]);
+    decision_gain = (decision_dir == ADJ_DOWN) ? gain_step_down(gain_r[level_index]) :
+        gain_step_up(gain_r[level_index]);
     agc_acc_nxt = acc_new;
     agc_live = live;
   end
@@ -560,25 +640,28 @@ module nd_ingress
   end
 
   // Place the chip in its open word and write the whole word
+  logic [  CARRIER_BITS-1:0] chip_index;
   logic                      chip_live;
   logic [     CHIP_BITS-1:0] chip_value;
   logic [CHIP_IN_WORD_W-1:0] chip_slot;
   logic [   RING_WORD_W-1:0] word_value;
 
+  assign chip_index = CARRIER_BITS'(fold_carrier(int'(chip_stage_r.carrier), CARRIERS));
+
   always_comb begin
     chip_live = chip_stage_r.valid && !i_restart[chip_stage_r.carrier];
-    chip_value = {chip_stage_r.u_q, chip_stage_r.u_i, even_r[state_index(chip_stage_r.carrier)]};
+    chip_value = {chip_stage_r.u_q, chip_stage_r.u_i, even_r[chip_index]};
     chip_slot = chip_stage_r.position.ring[CHIP_IN_WORD_W-1:0];
-    word_value = (chip_slot == '0) ? '0 : open_word_r[state_index(chip_stage_r.carrier)];
+    word_value = (chip_slot == '0) ? '0 : open_word_r[chip_index];
     word_value[chip_slot*CHIP_BITS+:CHIP_BITS] = chip_value;
   end
 
   always_ff @(posedge i_clk) begin
     if (chip_live) begin
       if (chip_stage_r.position.odd) begin
-        open_word_r[state_index(chip_stage_r.carrier)] <= word_value;
+        open_word_r[chip_index] <= word_value;
       end else begin
-        even_r[state_index(chip_stage_r.carrier)] <= {chip_stage_r.u_q, chip_stage_r.u_i};
+        even_r[chip_index] <= {chip_stage_r.u_q, chip_stage_r.u_i};
       end
     end
   end
@@ -672,6 +755,15 @@ module nd_ingress
   assign o_slot_evt = slot_evt_r;
   assign o_evt_discard = discard_r;
   assign o_evt_overflow = overflow_r;
+  assign o_pair_evt = pair_evt_r;
+
+  // Show the beat in the counting stage to the register block, which restarts a pair after it
+  always_comb begin
+    for (int c = 0; c < NUM_CARRIERS; c++) o_beat[c] = 1'b0;
+    for (int c = 0; c < CARRIERS; c++) begin
+      o_beat[c] = port_r.valid && sel_index == CARRIER_BITS'(c);
+    end
+  end
 
   // Reject a size outside the carrier numbers
   if (CARRIERS < 2 || CARRIERS > NUM_CARRIERS) begin : g_carriers_check
