@@ -56,6 +56,8 @@ module tb_ingress
   evt_t                           evt_discard;
   evt_t                           evt_overflow;
 
+  tb_ingress_pair u_pair ();
+
   nd_ingress u_ingress (
       .i_clk          (clk),
       .i_rst_n        (rst_n),

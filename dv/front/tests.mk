@@ -7,7 +7,11 @@ FRONT_TB := $(sort $(wildcard dv/front/*.sv))
 FRONT_MODELS := dv/front/models/tb_macro_pkg.sv $(filter-out %/tb_macro_pkg.sv,$(sort $(wildcard dv/front/models/*.sv)))
 FRONT_MACRO_SIM := $(FRONT_BUILD)/obj_macros/Vtb_front
 FRONT_RTL := $(shell cat rtl/common.f rtl/front.f 2>/dev/null)
-FRONT_TESTS := fifo ram codegen gold smem ingress chain
+
+# The pair bench runs the ingress with the register block that restarts it
+FRONT_REGS := rtl/back/nd_admission.sv rtl/back/nd_carrier_counters.sv rtl/back/nd_pair_restart.sv \
+    rtl/back/nd_regs.sv
+FRONT_TESTS := fifo ram codegen gold smem ingress pair_ingress chain
 
 TESTS += $(addprefix front_,$(FRONT_TESTS))
 
@@ -17,14 +21,15 @@ TESTS += $(addprefix front_,$(FRONT_TESTS))
 # -O0 against about 240 at -Os, and the longest test (front_ingress) 50 CPU-s against 21.
 FRONT_FLAGS := --binary --timing --timescale 1ns/1ps -MAKEFLAGS "OPT_FAST=-O0"
 
-$(FRONT_SIM): $(FRONT_RTL) $(FRONT_TB) rtl/common.f rtl/front.f dv/front/tests.mk
+$(FRONT_SIM): $(FRONT_RTL) $(FRONT_REGS) $(FRONT_TB) rtl/common.f rtl/front.f dv/front/tests.mk
 	$(call verilate,$@,tb_front,$(UNIT_BUILD_JOBS),$(FRONT_FLAGS) -f rtl/common.f -f rtl/front.f \
-	    $(FRONT_TB))
+	    $(FRONT_REGS) $(FRONT_TB))
 
 # Same testbench with the RAM wrappers mapped onto the ASAP7 macro models
-$(FRONT_MACRO_SIM): $(FRONT_RTL) $(FRONT_TB) $(FRONT_MODELS) rtl/common.f rtl/front.f dv/front/tests.mk
+$(FRONT_MACRO_SIM): $(FRONT_RTL) $(FRONT_REGS) $(FRONT_TB) $(FRONT_MODELS) rtl/common.f rtl/front.f \
+    dv/front/tests.mk
 	$(call verilate,$@,tb_front,$(UNIT_BUILD_JOBS),$(FRONT_FLAGS) -DND_ASAP7_MACROS -f rtl/common.f \
-	    -f rtl/front.f $(FRONT_MODELS) $(FRONT_TB))
+	    -f rtl/front.f $(FRONT_MODELS) $(FRONT_REGS) $(FRONT_TB))
 
 TESTS += front_ram_macros
 
