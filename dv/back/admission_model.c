@@ -8,11 +8,13 @@ extern "C" {
 #endif
 
 /*
- * Fields are packed two bits per carrier, carrier c in bits [2c+1:2c].
- * Returns 1 when the configuration is admitted.
+ * Fields are packed two bits per carrier, carrier c in bits [2c+1:2c]. Bit 2k of pair_mask
+ * pairs carrier 2k with carrier 2k+1, which then does not enter alone, and the pair's passes
+ * take both branches, so Q is doubled. Returns 1 when the configuration is admitted.
  */
-int nd_admission_model(int enable_mask, int rate_bits, int nw_bits, int m_bits, int capacity) {
-  int enable[16], rate[16], nw[16], m[16];
+int nd_admission_model(int enable_mask, int pair_mask, int rate_bits, int nw_bits, int m_bits,
+                       int capacity) {
+  int enable[16], pair[16], rate[16], nw[16], m[16];
   int64_t p[16], q[16], s[16], w[16];
   int has_128 = 0, has_other = 0;
   int64_t load = 0, block = 0;
@@ -20,6 +22,10 @@ int nd_admission_model(int enable_mask, int rate_bits, int nw_bits, int m_bits, 
   /* Unpack and find whether M = 128 mixes with another M */
   for (int c = 0; c < 16; c++) {
     enable[c] = (enable_mask >> c) & 1;
+    pair[c] = (c % 2 == 0) && ((pair_mask >> c) & 1);
+    if (c % 2 == 1 && pair[c - 1]) {
+      enable[c] = 0;
+    }
     rate[c] = ((unsigned)rate_bits >> (2 * c)) & 3;
     nw[c] = ((unsigned)nw_bits >> (2 * c)) & 3;
     m[c] = ((unsigned)m_bits >> (2 * c)) & 3;
@@ -37,6 +43,9 @@ int nd_admission_model(int enable_mask, int rate_bits, int nw_bits, int m_bits, 
     int log2_nw = 10 + nw[j];
     p[j] = (m[j] == 0) ? 6 : 4;
     q[j] = (1 << log2_nw) + 25 + ((has_128 && has_other) ? 64 : 0);
+    if (pair[j]) {
+      q[j] *= 2;
+    }
     s[j] = rate[j] + 16 - log2_nw;
     w[j] = log2_nw - rate[j];
     if (enable[j]) {

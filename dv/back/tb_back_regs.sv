@@ -20,6 +20,8 @@ module tb_back_regs;
   bit test_admission_limit;
   bit test_header;
   bit test_nearfar;
+  bit test_pair;
+  bit test_pair_admission;
   int errors;
   int cycles;
 
@@ -108,8 +110,10 @@ module tb_back_regs;
     test_admission_limit = $test$plusargs("back_regs_admission_limit");
     test_header = $test$plusargs("back_header");
     test_nearfar = $test$plusargs("back_regs_nearfar");
+    test_pair = $test$plusargs("back_regs_pair") && !$test$plusargs("back_regs_pair_admission");
+    test_pair_admission = $test$plusargs("back_regs_pair_admission");
     active = test_apb || test_events || test_commit || test_admission || test_admission_limit ||
-        test_header || test_nearfar;
+        test_header || test_nearfar || test_pair || test_pair_admission;
     if (active) begin
       forever #5 clk = ~clk;
     end
@@ -269,10 +273,12 @@ module tb_back_regs;
     int rate;
     int nw;
     int m;
+    bit pair;
   } admit_cfg_t;
 
   import "DPI-C" function int nd_admission_model(
     input int enable_mask,
+    input int pair_mask,
     input int rate_bits,
     input int nw_bits,
     input int m_bits,
@@ -284,17 +290,20 @@ module tb_back_regs;
     int rate_bits;
     int nw_bits;
     int m_bits;
+    int pair_mask;
     enable_mask = 0;
+    pair_mask = 0;
     rate_bits = 0;
     nw_bits = 0;
     m_bits = 0;
     for (int j = 0; j < NUM_CARRIERS; j++) begin
       enable_mask |= int'(c[j].enable) << j;
+      pair_mask |= int'(c[j].pair) << j;
       rate_bits |= c[j].rate << (2 * j);
       nw_bits |= c[j].nw << (2 * j);
       m_bits |= c[j].m << (2 * j);
     end
-    return nd_admission_model(enable_mask, rate_bits, nw_bits, m_bits, capacity) != 0;
+    return nd_admission_model(enable_mask, pair_mask, rate_bits, nw_bits, m_bits, capacity) != 0;
   endfunction
 
   admit_cfg_t model_active[NUM_CARRIERS];
@@ -309,7 +318,7 @@ module tb_back_regs;
     admit_cfg_t next[NUM_CARRIERS];
     bit expected;
     next = model_active;
-    next[carrier] = '{enable, rate, nw, m};
+    next[carrier] = '{enable, rate, nw, m, 0};
     expected = !enable || model_admits(next, model_capacity);
     write_reg(carrier_addr(carrier, REG_C_CFG0), make_cfg0(enable, rate, nw, m, 8, 1));
     commit(carrier, waits);
@@ -973,7 +982,7 @@ module tb_back_regs;
   // Design-review configurations and random ones against the formula
   task automatic run_admission(input bit limit_case);
     bit admitted;
-    for (int c = 0; c < NUM_CARRIERS; c++) model_active[c] = '{0, 0, 0, 0};
+    for (int c = 0; c < NUM_CARRIERS; c++) model_active[c] = '{0, 0, 0, 0, 0};
     if (!limit_case) begin
       $display(
           "tb_back_regs: 15 carriers 5.12 Mcps N_W 1024 M 256 and one 1.28 Mcps N_W 4096 M 128");
@@ -985,7 +994,7 @@ module tb_back_regs;
       check(admitted, "slow carrier admitted");
 
       reset_dut();
-      for (int c = 0; c < NUM_CARRIERS; c++) model_active[c] = '{0, 0, 0, 0};
+      for (int c = 0; c < NUM_CARRIERS; c++) model_active[c] = '{0, 0, 0, 0, 0};
       $display("tb_back_regs: 11 at N_W 1024 M 128, one at N_W 4096 M 128, one 1.28 Mcps M 256");
       for (int c = 0; c < 11; c++) begin
         configure(c, 1, 2, 0, 0, admitted);
@@ -998,7 +1007,7 @@ module tb_back_regs;
       check(!cfg[12].enable, "refused carrier keeps its old configuration");
 
       reset_dut();
-      for (int c = 0; c < NUM_CARRIERS; c++) model_active[c] = '{0, 0, 0, 0};
+      for (int c = 0; c < NUM_CARRIERS; c++) model_active[c] = '{0, 0, 0, 0, 0};
       $display("tb_back_regs: 400 random commits against the formula");
       write_reg(REG_CTRL, 32'h1);
       for (int n = 0; n < 400; n++) begin
@@ -1031,6 +1040,382 @@ module tb_back_regs;
       check(!admitted, "the 14th carrier at 5.12 Mcps N_W 4096 M 128 refused");
       check(!cfg[13].enable, "refused carrier keeps its old configuration");
     end
+  endtask
+
+  // Ingress stand-in for the pair tests: a carrier runs from a restart that enables it, and a
+  // commit may apply while it is stopped or at a beat flagged as its slot boundary
+  bit pair_mode;
+  bit boundary  [NUM_CARRIERS];
+
+  always @(posedge clk) begin
+    if (pair_mode) begin
+      for (int c = 0; c < NUM_CARRIERS; c++) begin
+        if (!rst_n) carrier_active[c] <= 1'b0;
+        else if (restart[c]) carrier_active[c] <= cfg[c].enable;
+      end
+    end
+  end
+
+  always @(*) begin
+    if (pair_mode) begin
+      for (int c = 0; c < NUM_CARRIERS; c++) begin
+        commit_ready[c] = !carrier_active[c] || (beat[c] && boundary[c]);
+      end
+    end
+  end
+
+  // One beat of a carrier in the ingress counting stage; returns whether the carrier restarts in
+  // the next cycle
+  task automatic beat_pulse(input int carrier, input bit at_boundary, output bit restarted);
+    @(negedge clk);
+    beat[carrier] = 1'b1;
+    boundary[carrier] = at_boundary;
+    @(negedge clk);
+    beat[carrier] = 1'b0;
+    boundary[carrier] = 1'b0;
+    restarted = restart[carrier];
+  endtask
+
+  task automatic expect_beat_restart(input int carrier, input bit at_boundary, input bit expected,
+                                     input string what);
+    bit restarted;
+    beat_pulse(carrier, at_boundary, restarted);
+    check_eq(restarted, expected, $sformatf(
+             "%s: restart of carrier %0d after its beat", what, carrier));
+  endtask
+
+  function automatic logic [31:0] pair_cfg0(bit enable, int r);
+    return make_cfg0(enable, 2, 0, 1, r, 1) | (32'd1 << CFG0_PAIR);
+  endfunction
+
+  // Commit, expecting it admitted (STATUS.PENDING or applied) or refused as illegal
+  task automatic commit_expect(input int carrier, input bit refused, input string what);
+    int waits;
+    logic [31:0] error;
+    commit(carrier, waits);
+    read_reg(REG_ERROR, error);
+    check_eq(error & 32'h7, refused ? 32'h4 : 32'h0, $sformatf("%s: ERROR after the commit", what));
+    if (error != 0) write_reg(REG_ERROR, error);
+  endtask
+
+  task automatic expect_pending(input int carrier, input bit expected, input string what);
+    logic [31:0] status;
+    read_reg(carrier_addr(carrier, REG_C_STATUS), status);
+    check_eq(status[CSTATUS_PENDING], expected, $sformatf(
+             "%s: STATUS.PENDING of carrier %0d", what, carrier));
+  endtask
+
+  // PAIR bit, refusals, restarts at the pair's beats, reads of a secondary and PAIR_ORDER
+  task automatic run_pair();
+    logic [31:0] data;
+    logic [31:0] primary_cfg0;
+    int pulses_before[NUM_CARRIERS];
+    bit restarted;
+    pair_mode = 1'b1;
+
+    $display("tb_back_regs: PAIR_ORDER in the first cycle after a reset");
+    pair_evt = '{valid: 1'b1, pair: 3'd3};
+    @(negedge clk);
+    pair_evt = '0;
+    expect_reg(12'h06c, 32'd1);
+    @(negedge clk);
+    rst_n = 1'b0;
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+    psel = 1'b1;
+    penable = 1'b0;
+    pwrite = 1'b0;
+    paddr = 12'h06c;
+    @(negedge clk);
+    penable = 1'b1;
+    @(negedge clk);
+    check(pready && !pslverr, "PAIR_ORDER3 read after reset completes");
+    check_eq(prdata, 32'h0, "PAIR_ORDER3 in the first access after reset");
+    @(negedge clk);
+    psel = 1'b0;
+    penable = 1'b0;
+    for (int k = 0; k < NUM_PAIRS; k++) expect_reg(12'(12'h060 + 4 * k), 32'h0);
+    expect_reg(REG_ERROR, 32'h0);
+    expect_reg(REG_VERSION, 32'h0001_0100);
+
+    $display("tb_back_regs: PAIR is shadowed and reads back");
+    write_reg(carrier_addr(2, REG_C_CFG1), 32'h0150_3030);
+    write_reg(carrier_addr(2, REG_C_CFG0), pair_cfg0(1, 8));
+    expect_reg(carrier_addr(2, REG_C_CFG0), pair_cfg0(1, 8));
+    expect_reg(carrier_addr(2, REG_C_ACTIVE_CFG0), 32'h0000_1400);
+    check(!cfg[2].pair, "PAIR not in force before the commit");
+
+    $display("tb_back_regs: PAIR on an odd carrier is refused");
+    write_reg(carrier_addr(3, REG_C_CFG0), pair_cfg0(1, 6));
+    expect_reg(carrier_addr(3, REG_C_CFG0), pair_cfg0(1, 6));
+    commit_expect(3, 1'b1, "PAIR on carrier 3");
+    expect_pending(3, 0, "PAIR on carrier 3");
+    expect_reg(carrier_addr(3, REG_C_ACTIVE_CFG0), 32'h0000_1400);
+    write_reg(carrier_addr(3, REG_C_CFG0), make_cfg0(1, 1, 1, 1, 6, 2));
+
+    $display(
+        "tb_back_regs: with CTRL.ENABLE clear a pairing commit restarts both carriers at once");
+    for (int c = 0; c < NUM_CARRIERS; c++) pulses_before[c] = restart_pulses[c];
+    commit_expect(2, 1'b0, "pairing commit with CTRL.ENABLE clear");
+    check_eq(restart_pulses[2] - pulses_before[2], 1, "one restart of carrier 2");
+    check_eq(restart_pulses[3] - pulses_before[3], 1, "one restart of carrier 3");
+    primary_cfg0 = pair_cfg0(1, 8);
+    expect_reg(carrier_addr(2, REG_C_ACTIVE_CFG0), primary_cfg0);
+    expect_reg(carrier_addr(3, REG_C_ACTIVE_CFG0), primary_cfg0);
+    expect_reg(carrier_addr(3, REG_C_CFG0), make_cfg0(1, 1, 1, 1, 6, 2));
+    check(cfg[3] == cfg[2] && cfg[3].pair && is_secondary(4'd3, cfg[3]),
+          "secondary configuration follows the primary");
+    check(!cfg[2].enable && !cfg[3].enable, "pair not enabled with CTRL.ENABLE clear");
+
+    $display("tb_back_regs: every commit of a paired secondary is refused");
+    commit_expect(3, 1'b1, "commit of the secondary");
+    write_reg(carrier_addr(3, REG_C_CFG0), make_cfg0(0, 0, 0, 0, 8, 1));
+    commit_expect(3, 1'b1, "disabling commit of the secondary");
+    expect_pending(3, 0, "secondary");
+    expect_reg(carrier_addr(3, REG_C_ACTIVE_CFG0), primary_cfg0);
+
+    $display("tb_back_regs: reads of a paired secondary");
+    thr[3]  = '{valid: 1'b1, noise: 32'h0000_7777, cpre: 32'd0, cuw: 32'd0, ver: 32'd0};
+    thr[2]  = '{valid: 1'b1, noise: 32'h0000_5555, cpre: 32'd0, cuw: 32'd0, ver: 32'd0};
+    gain[3] = 16'h1234;
+    expect_reg(carrier_addr(3, REG_C_NOISE), 32'h0);
+    expect_reg(carrier_addr(3, REG_C_STATUS), 32'h0);
+    expect_reg(carrier_addr(3, REG_C_GAIN), 32'h1234);
+    expect_reg(carrier_addr(2, REG_C_NOISE), 32'h5555);
+
+    $display("tb_back_regs: CTRL.ENABLE set restarts the pair at its beats");
+    for (int c = 0; c < NUM_CARRIERS; c++) pulses_before[c] = restart_pulses[c];
+    write_reg(REG_CTRL, 32'h1);
+    repeat (3) @(negedge clk);
+    check_eq(restart_pulses[2] - pulses_before[2], 0, "primary waits for its beat");
+    check_eq(restart_pulses[3] - pulses_before[3], 0, "secondary waits for the primary");
+    check_eq(restart_pulses[4] - pulses_before[4], 1, "a single carrier restarts at once");
+    check(!cfg[2].enable && !cfg[3].enable, "pair not enabled before its restart");
+    expect_beat_restart(3, 0, 0, "secondary beat before the primary's");
+    beat_pulse(2, 0, restarted);
+    check(restarted && cfg[2].enable && !cfg[3].enable, "primary restarts enabled after its beat");
+    expect_reg(carrier_addr(3, REG_C_STATUS), 32'h0);
+    expect_beat_restart(3, 0, 1, "secondary beat after the primary's");
+    check(cfg[3].enable && cfg[3] == cfg[2], "secondary restarts enabled after its beat");
+    expect_reg(carrier_addr(3, REG_C_STATUS), 32'h1);
+    expect_beat_restart(3, 0, 0, "second secondary beat");
+
+    $display("tb_back_regs: a pairing commit refused while the secondary's commit is pending");
+    for (int round = 0; round < 4; round++) begin
+      bit disabling;
+      bit secondary_first;
+      string what;
+      disabling = round[0];
+      secondary_first = round[1];
+      what = $sformatf(
+          "%s secondary commit, %s boundary first",
+          disabling ? "disabling" : "changing",
+          secondary_first ? "secondary" : "primary"
+      );
+      // Carriers 4 and 5 run alone
+      write_reg(carrier_addr(4, REG_C_CFG0), make_cfg0(1, 2, 0, 1, 8, 1));
+      write_reg(carrier_addr(5, REG_C_CFG0), make_cfg0(1, 2, 0, 1, 8, 1));
+      commit_expect(4, 1'b0, what);
+      commit_expect(5, 1'b0, what);
+      if (u_dut.pending_r[4]) expect_beat_restart(4, 1, 1, what);
+      if (u_dut.pending_r[5]) expect_beat_restart(5, 1, 1, what);
+      check(carrier_active[4] && carrier_active[5], {what, ": carriers 4 and 5 run"});
+
+      write_reg(carrier_addr(5, REG_C_CFG0), disabling ? make_cfg0(0, 2, 0, 1, 8, 1) : make_cfg0(
+                1, 1, 1, 1, 9, 1));
+      commit_expect(5, 1'b0, {what, ": secondary commit"});
+      expect_pending(5, 1, what);
+      write_reg(carrier_addr(4, REG_C_CFG0), pair_cfg0(1, 8));
+      commit_expect(4, 1'b1, {what, ": pairing commit while the secondary's is pending"});
+      expect_pending(4, 0, what);
+      if (secondary_first) begin
+        expect_beat_restart(5, 1, 1, {what, ": secondary boundary"});
+        expect_beat_restart(4, 1, 0, {what, ": primary boundary with nothing pending"});
+      end else begin
+        expect_beat_restart(4, 1, 0, {what, ": primary boundary with nothing pending"});
+        expect_beat_restart(5, 1, 1, {what, ": secondary boundary"});
+      end
+      check(!cfg[4].pair && !cfg[5].pair, {what, ": no pair formed"});
+      expect_pending(5, 0, what);
+
+      // Once the secondary's commit has taken effect the pairing commit is admitted
+      commit_expect(4, 1'b0, {what, ": pairing commit after the secondary's boundary"});
+      expect_pending(4, 1, what);
+      write_reg(carrier_addr(5, REG_C_CFG0), make_cfg0(1, 2, 0, 1, 5, 1));
+      commit_expect(5, 1'b1, {what, ": secondary commit while the pairing commit is pending"});
+      expect_beat_restart(5, 1, 0, {what, ": secondary boundary with nothing pending"});
+      expect_beat_restart(4, 0, 0, {what, ": primary beat off the boundary"});
+      expect_beat_restart(4, 1, 1, {what, ": primary boundary"});
+      check(cfg[4].pair && !cfg[5].pair, {what, ": secondary waits for its beat"});
+      commit_expect(5, 1'b1, {what, ": secondary commit between the restarts"});
+      expect_beat_restart(5, 0, 1, {what, ": secondary restart beat"});
+      check(cfg[5] == cfg[4] && cfg[5].enable, {what, ": pair formed"});
+
+      // Unpair, the secondary reading PAIR until its own restart
+      write_reg(carrier_addr(4, REG_C_CFG0), make_cfg0(1, 2, 0, 1, 8, 1));
+      commit_expect(4, 1'b0, {what, ": unpairing commit"});
+      expect_beat_restart(4, 1, 1, {what, ": unpairing boundary"});
+      check(!cfg[4].pair && cfg[5].pair, {what, ": secondary still paired"});
+      expect_reg(carrier_addr(5, REG_C_ACTIVE_CFG0), pair_cfg0(1, 8));
+      commit_expect(5, 1'b1, {what, ": secondary commit between the unpairing restarts"});
+      expect_beat_restart(5, 0, 1, {what, ": secondary unpairing beat"});
+      expect_reg(carrier_addr(5, REG_C_ACTIVE_CFG0), 32'h0000_1400);
+      check(!cfg[5].enable && !cfg[5].pair, {what, ": secondary disabled after the pair"});
+      expect_reg(carrier_addr(5, REG_C_CFG0), make_cfg0(1, 2, 0, 1, 5, 1));
+    end
+
+    $display("tb_back_regs: a code write keeps a pending commit of the pair pending");
+    for (int round = 0; round < 2; round++) begin
+      string what;
+      what = round == 0 ? "code restart off the boundary" : "code restart at the boundary";
+      write_reg(carrier_addr(2, REG_C_CFG0), pair_cfg0(1, 9 + round));
+      commit_expect(2, 1'b0, what);
+      write_reg(REG_GOLD_CODE, 32'h0055);
+      expect_beat_restart(3, 0, 0, {what, ": secondary beat before the restart beat"});
+      expect_beat_restart(2, round == 1, 1, what);
+      expect_pending(2, 1, what);
+      check_eq(cfg[2].r, 8 + round, {what, ": old configuration kept"});
+      expect_beat_restart(3, 0, 1, {what, ": secondary"});
+      expect_beat_restart(2, 1, 1, {what, ": commit at the next boundary"});
+      check_eq(cfg[2].r, 9 + round, {what, ": new configuration"});
+      expect_pending(2, 0, what);
+      expect_beat_restart(3, 0, 1, {what, ": secondary after the commit"});
+      check(cfg[3] == cfg[2], {what, ": secondary follows"});
+    end
+
+    $display("tb_back_regs: a cause while the secondary waits gives a second restart");
+    for (int c = 0; c < NUM_CARRIERS; c++) pulses_before[c] = restart_pulses[c];
+    write_reg(REG_GOLD_CODE, 32'h0056);
+    expect_beat_restart(2, 0, 1, "first code restart");
+    write_reg(REG_GOLD_CODE, 32'h0057);
+    expect_beat_restart(2, 0, 1, "second code restart");
+    expect_beat_restart(3, 0, 1, "secondary after both");
+    check_eq(restart_pulses[3] - pulses_before[3], 1, "one restart of the secondary");
+
+    $display("tb_back_regs: causes that wait together give one restart");
+    write_reg(REG_CTRL, 32'h0);
+    write_reg(carrier_addr(2, REG_C_CFG0), pair_cfg0(0, 8));
+    commit_expect(2, 1'b0, "disable the pair");
+    write_reg(REG_CTRL, 32'h1);
+    write_reg(carrier_addr(2, REG_C_CFG0), pair_cfg0(1, 8));
+    commit_expect(2, 1'b0, "enable the disabled pair");
+    write_reg(REG_GOLD_CODE, 32'h0058);
+    expect_pending(2, 1, "commit of a disabled pair waits for a beat");
+    for (int c = 0; c < NUM_CARRIERS; c++) pulses_before[c] = restart_pulses[c];
+    expect_beat_restart(2, 0, 1, "one restart for three causes");
+    expect_beat_restart(2, 0, 0, "no second restart");
+    check_eq(restart_pulses[2] - pulses_before[2], 1, "one restart of the primary");
+    expect_pending(2, 0, "commit taken at the restart beat");
+    check(cfg[2].enable, "pair enabled");
+
+    $display("tb_back_regs: clearing CTRL.ENABLE stops both and releases the secondary");
+    for (int c = 0; c < NUM_CARRIERS; c++) pulses_before[c] = restart_pulses[c];
+    write_reg(REG_CTRL, 32'h0);
+    repeat (2) @(negedge clk);
+    check_eq(restart_pulses[2] - pulses_before[2], 1, "primary stops");
+    check_eq(restart_pulses[3] - pulses_before[3], 1, "secondary released with the stop");
+    check(cfg[3] == cfg[2] && !cfg[2].enable, "secondary takes the pair at the stop");
+    expect_beat_restart(3, 0, 0, "no restart left waiting");
+
+    $display("tb_back_regs: PAIR_ORDER counters and ERROR.PAIR_ORDER");
+    for (int k = 0; k < NUM_PAIRS; k++) begin
+      for (int n = 0; n <= k; n++) begin
+        @(negedge clk);
+        pair_evt = '{valid: 1'b1, pair: 3'(k)};
+        @(negedge clk);
+        pair_evt = '0;
+      end
+    end
+    for (int k = 0; k < NUM_PAIRS; k++) expect_reg(12'(12'h060 + 4 * k), 32'(k + 1));
+    expect_reg(REG_ERROR, 32'h8);
+    expect_reg(REG_INT_STATUS, 32'h4);
+    write_reg(12'h064, 32'h1234_5678);
+    expect_reg(12'h064, 32'h0);
+    fork
+      write_reg(12'h068, 32'h0);
+      begin
+        wait (complete_hook);
+        pair_evt = '{valid: 1'b1, pair: 3'd2};
+        @(negedge clk);
+        pair_evt = '0;
+      end
+    join
+    expect_reg(12'h068, 32'd1);
+    fork
+      write_reg(REG_ERROR, 32'h8);
+      begin
+        wait (complete_hook);
+        pair_evt = '{valid: 1'b1, pair: 3'd7};
+        @(negedge clk);
+        pair_evt = '0;
+      end
+    join
+    expect_reg(REG_ERROR, 32'h8);
+    write_reg(REG_ERROR, 32'h8);
+    expect_reg(REG_ERROR, 32'h0);
+    expect_reg(12'h07c, 32'd9);
+    pair_mode = 1'b0;
+  endtask
+
+  // Commit a single or pairing configuration with CTRL.ENABLE clear, so that it applies at once
+  task automatic configure_pair(input int carrier, input bit enable, input bit pair, input int rate,
+                                input int nw, input int m, output bit admitted);
+    int waits;
+    logic [31:0] error;
+    logic [31:0] cfg0;
+    admit_cfg_t next[NUM_CARRIERS];
+    bit refused;
+    bit expected;
+    next = model_active;
+    next[carrier] = '{enable, rate, nw, m, pair};
+    refused = (carrier % 2 == 1) && model_active[carrier-1].pair;
+    if (carrier % 2 == 0 && !pair && model_active[carrier].pair) next[carrier+1].enable = 1'b0;
+    expected = !refused && (!enable || model_admits(next, model_capacity));
+    cfg0 = make_cfg0(enable, rate, nw, m, 8, 1) | (32'(pair) << CFG0_PAIR);
+    write_reg(carrier_addr(carrier, REG_C_CFG0), cfg0);
+    commit(carrier, waits);
+    read_reg(REG_ERROR, error);
+    admitted = (error == 0);
+    check_eq(error[ERROR_CONFIG], refused, $sformatf("ERROR.CONFIG of carrier %0d", carrier));
+    check_eq(admitted, expected, $sformatf(
+             "admission of carrier %0d (pair %0d) against the model", carrier, pair));
+    if (error != 0) write_reg(REG_ERROR, error);
+    if (admitted) begin
+      model_active = next;
+      if (carrier % 2 == 0 && (pair || model_active[carrier].pair)) begin
+        model_active[carrier+1] = '{0, 0, 0, 0, 0};
+      end
+      expect_reg(carrier_addr(carrier, REG_C_ACTIVE_CFG0), cfg0);
+    end
+  endtask
+
+  // Admission of pairs against the formula, pairs counted once with Q doubled
+  task automatic run_pair_admission();
+    bit admitted;
+    int pairs_admitted = 0;
+    int refusals = 0;
+    pair_mode = 1'b1;
+    for (int c = 0; c < NUM_CARRIERS; c++) model_active[c] = '{0, 0, 0, 0, 0};
+    $display("tb_back_regs: eight pairs at 5.12 Mcps N_W 4096 M 256 R 8");
+    for (int k = 0; k < NUM_PAIRS; k++) begin
+      configure_pair(2 * k, 1, 1, 2, 2, 1, admitted);
+      check(admitted, $sformatf("pair %0d admitted", k));
+    end
+    $display("tb_back_regs: 300 random commits with pairs against the formula");
+    for (int n = 0; n < 300; n++) begin
+      int c;
+      bit pair;
+      c = $urandom_range(0, 15);
+      pair = (c % 2 == 0) && $urandom_range(0, 1);
+      configure_pair(c, $urandom_range(0, 3) != 0, pair, $urandom_range(0, 2), $urandom_range(0, 2),
+                     $urandom_range(0, 2), admitted);
+      if (pair && admitted) pairs_admitted++;
+      if (!admitted) refusals++;
+    end
+    $display("tb_back_regs: %0d pairing commits admitted, %0d commits refused", pairs_admitted,
+             refusals);
+    check(pairs_admitted > 20 && refusals > 20, "random commits admit pairs and refuse some");
+    pair_mode = 1'b0;
   endtask
 
   // Compare the C header with the package
@@ -1164,6 +1549,8 @@ module tb_back_regs;
         if (test_admission_limit) run_admission(1'b1);
         if (test_header) run_header();
         if (test_nearfar) run_nearfar();
+        if (test_pair) run_pair();
+        if (test_pair_admission) run_pair_admission();
       end
       repeat (4) @(negedge clk);
       if (errors != 0) begin
