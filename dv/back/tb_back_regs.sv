@@ -1354,6 +1354,18 @@ module tb_back_regs;
     write_reg(REG_ERROR, 32'h8);
     expect_reg(REG_ERROR, 32'h0);
     expect_reg(12'h07c, 32'd9);
+
+    $display("tb_back_regs: PAIR_ORDER wraps");
+    @(negedge clk);
+    force u_dut.u_counters.pair_count_r[4] = 32'hffff_fffe;
+    @(negedge clk);
+    release u_dut.u_counters.pair_count_r[4];
+    for (int n = 0; n < 3; n++) begin
+      pair_evt = '{valid: 1'b1, pair: 3'd4};
+      @(negedge clk);
+      pair_evt = '0;
+    end
+    expect_reg(12'h070, 32'd1);
     pair_mode = 1'b0;
   endtask
 
