@@ -13,6 +13,8 @@ module nd_dpdi
     input  logic                                     i_seg_first,
     input  logic                                     i_seg_last,
     input  logic                                     i_pass_last,
+    input  logic                                     i_resume,
+    input  logic                                     i_emit,
     input  logic        [   EXP_W-1:0]               i_exp,
     input  logic signed [NUM_SIGS-1:0][SEGSUM_W-1:0] i_re,
     input  logic signed [NUM_SIGS-1:0][SEGSUM_W-1:0] i_im,
@@ -38,6 +40,8 @@ module nd_dpdi
     logic              seg_first;
     logic              seg_last;
     logic              pass_last;
+    logic              resume;
+    logic              emit;
   } group_tag_t;
 
   logic        [           2:0]               stream_r;
@@ -122,6 +126,8 @@ module nd_dpdi
       hold_tag_r.seg_first <= i_seg_first;
       hold_tag_r.seg_last <= i_seg_last;
       hold_tag_r.pass_last <= i_pass_last;
+      hold_tag_r.resume <= i_resume;
+      hold_tag_r.emit <= i_emit;
       hold_exp_r <= i_exp;
     end
   end
@@ -150,7 +156,9 @@ module nd_dpdi
           group: 2'd0,
           seg_first: i_seg_first,
           seg_last: i_seg_last,
-          pass_last: i_pass_last
+          pass_last: i_pass_last,
+          resume: i_resume,
+          emit: i_emit
       };
       e = i_exp;
     end else begin
@@ -243,7 +251,9 @@ module nd_dpdi
     add_sum_im_r <= mul_sum_im_r;
   end
 
-  // Align and accumulate with saturation, the first segment starts the sum at zero
+  // Align and accumulate with saturation. The first segment starts the sum at zero, except in the
+  // secondary's pass of a pass pair, whose first segment keeps the primary's sum and forms no
+  // product, because a product across the two branches would mix their carrier phases.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       acc_valid_r <= 1'b0;
@@ -260,8 +270,13 @@ module nd_dpdi
           ((DPDI_W + 1)'($signed(diff_re_r[q])) <<< add_shift_r);
       wide_im = (DPDI_W + 1)'($signed(add_sum_im_r[q])) +
           ((DPDI_W + 1)'($signed(diff_im_r[q])) <<< add_shift_r);
-      acc_sum_re_r[q] <= add_tag_r.seg_first ? '0 : saturate(wide_re);
-      acc_sum_im_r[q] <= add_tag_r.seg_first ? '0 : saturate(wide_im);
+      if (add_tag_r.seg_first) begin
+        acc_sum_re_r[q] <= add_tag_r.resume ? add_sum_re_r[q] : '0;
+        acc_sum_im_r[q] <= add_tag_r.resume ? add_sum_im_r[q] : '0;
+      end else begin
+        acc_sum_re_r[q] <= saturate(wide_re);
+        acc_sum_im_r[q] <= saturate(wide_im);
+      end
     end
     acc_tag_r <= add_tag_r;
     acc_exp_r <= add_exp_r;
@@ -277,13 +292,13 @@ module nd_dpdi
     row_wr.exp = acc_exp_r;
   end
 
-  // Take magnitudes of the final sums
+  // Take magnitudes of the final sums, none from the primary's pass of a pass pair
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       abs_valid_r   <= 1'b0;
       order_valid_r <= 1'b0;
     end else begin
-      abs_valid_r   <= acc_valid_r && acc_tag_r.seg_last;
+      abs_valid_r   <= acc_valid_r && acc_tag_r.seg_last && acc_tag_r.emit;
       order_valid_r <= abs_valid_r;
     end
   end

@@ -15,6 +15,8 @@ module nd_fht
     output logic                                     o_seg_first,
     output logic                                     o_seg_last,
     output logic                                     o_pass_last,
+    output logic                                     o_resume,
+    output logic                                     o_emit,
     output logic        [   EXP_W-1:0]               o_exp,
     output logic signed [NUM_SIGS-1:0][SEGSUM_W-1:0] o_re,
     output logic signed [NUM_SIGS-1:0][SEGSUM_W-1:0] o_im
@@ -30,6 +32,8 @@ module nd_fht
     logic              seg_first;
     logic              seg_last;
     logic              pass_last;
+    logic              resume;
+    logic              emit;
   } lane_tag_t;
 
   pass_desc_t                                desc_r      [2];
@@ -100,6 +104,8 @@ module nd_fht
     tag_in.seg_first = seg_r == '0;
     tag_in.seg_last = seg_end;
     tag_in.pass_last = seg_end && lane_end;
+    tag_in.resume = desc.branch == BRANCH_SECONDARY;
+    tag_in.emit = desc.branch != BRANCH_PRIMARY;
   end
 
   // Transform the four phases of a group
@@ -214,6 +220,8 @@ module nd_fht
   assign o_seg_first = out_tag_r.seg_first;
   assign o_seg_last = out_tag_r.seg_last;
   assign o_pass_last = out_tag_r.pass_last;
+  assign o_resume = out_tag_r.resume;
+  assign o_emit = out_tag_r.emit;
 
 `ifndef SYNTHESIS
   // Groups of one lane arrive in order
@@ -223,6 +231,23 @@ module nd_fht
       (!i_offer.valid || i_offer.group == $past(
       i_offer.group
   ) + 2'd1));
+
+  // The secondary's pass of a pass pair comes right after the primary's. A restart can cut a
+  // pass pair after its primary's pass, so a primary's pass need not be followed by a secondary's.
+  branch_e last_branch_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      last_branch_r <= BRANCH_SINGLE;
+    end else if (i_pass_start.valid) begin
+      last_branch_r <= i_pass_start.branch;
+    end
+  end
+
+  a_pass_pair_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (i_pass_start.valid && (i_pass_start.branch == BRANCH_SECONDARY)) |->
+      (last_branch_r == BRANCH_PRIMARY));
 
   // An offer always belongs to an announced pass
   a_pass_known :

@@ -19,6 +19,8 @@ module nd_fht_dpdi
   logic                                     lane_seg_first;
   logic                                     lane_seg_last;
   logic                                     lane_pass_last;
+  logic                                     lane_resume;
+  logic                                     lane_emit;
   logic        [   EXP_W-1:0]               lane_exp;
   logic signed [NUM_SIGS-1:0][SEGSUM_W-1:0] lane_re;
   logic signed [NUM_SIGS-1:0][SEGSUM_W-1:0] lane_im;
@@ -35,6 +37,8 @@ module nd_fht_dpdi
       .o_seg_first (lane_seg_first),
       .o_seg_last  (lane_seg_last),
       .o_pass_last (lane_pass_last),
+      .o_resume    (lane_resume),
+      .o_emit      (lane_emit),
       .o_exp       (lane_exp),
       .o_re        (lane_re),
       .o_im        (lane_im)
@@ -50,6 +54,8 @@ module nd_fht_dpdi
       .i_seg_first(lane_seg_first),
       .i_seg_last (lane_seg_last),
       .i_pass_last(lane_pass_last),
+      .i_resume   (lane_resume),
+      .i_emit     (lane_emit),
       .i_exp      (lane_exp),
       .i_re       (lane_re),
       .i_im       (lane_im),

@@ -33,6 +33,7 @@ module nd_search_feed
   typedef struct packed {
     logic             valid;
     logic             slot;
+    branch_e          branch;
     nw_e              nw;
     seg_e             m;
     logic [HYP_W-1:0] h0;
@@ -166,6 +167,7 @@ module nd_search_feed
     end else if (i_pass.valid && o_pass_ready) begin
       next_r.valid <= 1'b1;
       next_r.slot <= i_pass.slot;
+      next_r.branch <= i_pass.branch;
       next_r.nw <= i_pass.nw;
       next_r.m <= i_pass.m;
       next_r.h0 <= i_pass.h0;
@@ -248,6 +250,7 @@ module nd_search_feed
     o_pass_start.valid = ser_start;
     o_pass_start.parity = !parity_r;
     o_pass_start.slot = next_r.slot;
+    o_pass_start.branch = next_r.branch;
     o_pass_start.nw = next_r.nw;
     o_pass_start.m = next_r.m;
     o_pass_start.h0 = next_r.h0;

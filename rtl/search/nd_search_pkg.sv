@@ -29,6 +29,14 @@ package nd_search_pkg;
   localparam int unsigned DPDI_ROW_W = GROUP_SIGS * (MANT_PAIR_W + SUM_PAIR_W) + EXP_W;
   localparam int unsigned SHIFT_W = 4;
 
+  // Branch of a pass. The primary's pass of a pass pair leaves its DPDI sums to the secondary's
+  // pass that follows it and emits nothing, and the secondary's pass continues those sums.
+  typedef enum logic [1:0] {
+    BRANCH_SINGLE    = 2'd0,
+    BRANCH_PRIMARY   = 2'd1,
+    BRANCH_SECONDARY = 2'd2
+  } branch_e;
+
   // Complex phase sum of one lane
   typedef struct packed {
     logic signed [PHASE_W-1:0] re;
@@ -40,13 +48,14 @@ package nd_search_pkg;
     logic                   valid;
     logic                   slot;
     logic [CARRIER_W-1:0]   carrier;
+    branch_e                branch;
     nw_e                    nw;
     seg_e                   m;
     logic [HYP_W-1:0]       h0;
     logic [RING_CHIP_W-1:0] ring_chip;
   } pass_cmd_t;
 
-  // Pass whose last statistic has left the DPDI
+  // Pass whose last statistic has left the DPDI, never a primary's pass of a pass pair
   typedef struct packed {
     logic valid;
     logic slot;
@@ -57,6 +66,7 @@ package nd_search_pkg;
     logic             valid;
     logic             parity;
     logic             slot;
+    branch_e          branch;
     nw_e              nw;
     seg_e             m;
     logic [HYP_W-1:0] h0;
