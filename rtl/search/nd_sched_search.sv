@@ -52,16 +52,26 @@ module nd_sched_search
 
   // Control state of one search job of one carrier. Its start, slot number, ring position and
   // deadline are kept beside it, because they are written once and need none of the forwarding.
+  // A job of a pair counts pass pairs in issued and done, and half marks a pass pair whose
+  // primary's pass has issued and whose secondary's pass has not.
   typedef struct packed {
     logic              valid;
     logic              epoch;
+    logic              pair;
     logic              ready;
     logic              started;
     logic              slot;
     logic              doomed;
+    logic              half;
     logic [PASS_W-1:0] issued;
     logic [PASS_W-1:0] done;
   } job_t;
+
+  // Job whose pass pair waits for its secondary's pass
+  typedef struct packed {
+    logic               valid;
+    logic [ENTRY_W-1:0] index;
+  } pair_hold_t;
 
   // Packed so that synthesis keeps the job table in flops
   job_t       [    ENTRIES-1:0]                  job_r;
@@ -100,6 +110,7 @@ module nd_sched_search
   logic       [    CYCLE_W-1:0]                  sweep_deadline;
   logic                                          job_valid        [ ENTRIES];
   logic                                          job_epoch        [ ENTRIES];
+  logic                                          job_pair         [ ENTRIES];
   logic       [ CHIP_POS_W-1:0]                  job_start        [ ENTRIES];
   logic       [     PASS_W-1:0]                  job_done         [ ENTRIES];
 
@@ -121,6 +132,8 @@ module nd_sched_search
   logic                                          issue_r;
   logic       [    ENTRY_W-1:0]                  issue_index_r;
   logic                                          issue_slot_r;
+  pair_hold_t                                    pair_hold_r;
+  pair_hold_t                                    pair_hold_nxt;
   pass_done_t                                    pass_done_r;
   logic                                          table_ready_r;
   job_evt_t                                      job_evt_nxt;
@@ -128,6 +141,7 @@ module nd_sched_search
   // Registered inputs
   seg_e                                          cfg_m_r          [CARRIERS];
   nw_e                                           cfg_nw_r         [CARRIERS];
+  logic                                          cfg_pair_r       [CARRIERS];
   logic       [ CAPACITY_W-1:0]                  cpc_r            [CARRIERS];
   logic                                          restart_r        [CARRIERS];
   logic                                          realign_drop_r   [CARRIERS];
@@ -138,9 +152,10 @@ module nd_sched_search
   // Functions and the offer read a few fields of a job
   /* verilator lint_off UNUSEDSIGNAL */
 
-  // Eligible for its next pass
+  // Eligible for its next pass. The secondary's pass of a pass pair under way stays eligible
+  // after the deadline, so that the pass pair runs to its end.
   function automatic logic eligible(job_t job, seg_e m, logic [1:0] open);
-    return job.valid && job.ready && !job.doomed && (job.issued < job_passes(m)) &&
+    return job.valid && job.ready && (job.half || (!job.doomed && (job.issued < job_passes(m)))) &&
         (job.started || (open != 2'b00));
   endfunction
 
@@ -157,6 +172,7 @@ module nd_sched_search
     for (int c = 0; c < CARRIERS; c++) begin
       cfg_m_r[c] <= i_cfg[c].m;
       cfg_nw_r[c] <= i_cfg[c].nw;
+      cfg_pair_r[c] <= !c[0] && i_cfg[c].pair;
       cpc_r[c] <= cycles_per_chip(i_glb.capacity, i_cfg[c].rate);
     end
   end
@@ -189,6 +205,7 @@ module nd_sched_search
     for (int i = 0; i < ENTRIES; i++) begin
       job_valid[i] = job_r[i].valid;
       job_epoch[i] = job_r[i].epoch;
+      job_pair[i]  = job_r[i].pair;
       job_start[i] = start_r[i];
       job_done[i]  = job_r[i].done;
     end
@@ -205,10 +222,12 @@ module nd_sched_search
       .i_restart_prev  (restart_r),
       .i_m             (cfg_m_r),
       .i_nw            (cfg_nw_r),
+      .i_pair          (cfg_pair_r),
       .i_cpc           (cpc_r),
       .i_now           (now_r),
       .i_job_valid     (job_valid),
       .i_job_epoch     (job_epoch),
+      .i_job_pair      (job_pair),
       .i_job_start     (job_start),
       .i_job_done      (job_done),
       .i_slot_evt      (i_slot_evt),
@@ -261,26 +280,34 @@ module nd_sched_search
   end
 
   /* verilator lint_off UNUSEDSIGNAL */
+  // The secondary's pass of a pass pair is offered next, ahead of the earliest deadline. It
+  // reads the secondary's ring at the ring chip of the primary's, because both branches count
+  // the same chips from their common restart.
   always_ff @(posedge i_clk) begin
     job_t                    job;
+    logic [     ENTRY_W-1:0] index;
     logic [CARRIER_BITS-1:0] carrier;
+    logic [      PASS_W-1:0] pass;
     logic [       HYP_W-1:0] h0;
     logic [ RING_CHIP_W-1:0] ring;
     logic [ RING_CHIP_W-1:0] ring_len;
-    job = job_r[best_index_r];
-    carrier = best_index_r[ENTRY_W-1:2];
-    h0 = (cfg_m_r[carrier] == SEG_128) ? HYP_W'({job.issued, 5'd0}) :
-        HYP_W'({job.issued, 5'd0}) + HYP_W'({job.issued, 4'd0});
+    index = pair_hold_r.valid ? pair_hold_r.index : best_index_r;
+    job = job_r[index];
+    carrier = index[ENTRY_W-1:2];
+    pass = job.half ? job.issued - 1'b1 : job.issued;
+    h0 = (cfg_m_r[carrier] == SEG_128) ? HYP_W'({pass, 5'd0}) :
+        HYP_W'({pass, 5'd0}) + HYP_W'({pass, 4'd0});
     ring_len = ring_chips(cfg_nw_r[carrier]);
-    ring = ring_start_r[best_index_r] + RING_CHIP_W'(h0 >> 1);
-    cmd_index_r <= best_index_r;
+    ring = ring_start_r[index] + RING_CHIP_W'(h0 >> 1);
+    cmd_index_r <= index;
     cmd_ok_r <= eligible(
         job, cfg_m_r[carrier], open_r
     ) && (job.started ||
           open_r[job.started?job.slot : (idle_r[0]?1'b0 : idle_r[1]?1'b1 : !open_r[0])]);
     cmd_r.valid <= 1'b1;
     cmd_r.slot <= job.started ? job.slot : (idle_r[0] ? 1'b0 : idle_r[1] ? 1'b1 : !open_r[0]);
-    cmd_r.carrier <= CARRIER_W'(carrier);
+    cmd_r.carrier <= CARRIER_W'(carrier) | CARRIER_W'(job.half);
+    cmd_r.branch <= !job.pair ? BRANCH_SINGLE : job.half ? BRANCH_SECONDARY : BRANCH_PRIMARY;
     cmd_r.nw <= cfg_nw_r[carrier];
     cmd_r.m <= cfg_m_r[carrier];
     cmd_r.h0 <= h0;
@@ -339,6 +366,7 @@ module nd_sched_search
     run_deadline_nxt = run_deadline_r;
     job_evt_nxt = '0;
     hold_nxt = issue || issue_r;
+    pair_hold_nxt = pair_hold_r;
     placed = 1'b0;
     drop_sweep_nxt = 1'b0;
     drop_sweep_amount_nxt = '0;
@@ -398,10 +426,17 @@ module nd_sched_search
         active_nxt[issue_slot_r].info.start_chip = start_r[issue_index_r];
         active_nxt[issue_slot_r].info.nw = cfg_nw_r[carrier];
       end
-      issue_job.issued = issue_job.issued + 1'b1;
-      if (issue_job.issued == job_passes(cfg_m_r[carrier])) begin
+      if (issue_job.half) begin
+        issue_job.half = 1'b0;
+      end else begin
+        issue_job.issued = issue_job.issued + 1'b1;
+        issue_job.half   = issue_job.pair;
+      end
+      if ((issue_job.issued == job_passes(cfg_m_r[carrier])) && !issue_job.half) begin
         active_nxt[issue_job.slot].issued_all = 1'b1;
       end
+      pair_hold_nxt.valid = issue_job.half;
+      pair_hold_nxt.index = index;
     end
 
     // Count a finished pass, end or abort the job after its last one
@@ -507,6 +542,7 @@ module nd_sched_search
           job = '0;
           job.valid = 1'b1;
           job.epoch = !job_nxt[index].epoch;
+          job.pair = cfg_pair_r[carrier];
           create_write = 1'b1;
           create_index = index;
           job_nxt[index] = job;
@@ -517,6 +553,8 @@ module nd_sched_search
     end
 
     for (int c = 0; c < CARRIERS; c++) begin
+      logic cut;
+
       // Drop the job of the slot in progress at a realignment
       if (realign_drop_r[c]) begin
         index = {CARRIER_BITS'(c), newest_nxt[c]};
@@ -527,13 +565,23 @@ module nd_sched_search
 
       // Discard every job of a restarted carrier, passes in flight finish first. The merged job is
       // read because a restart blocks the job creation, and a realignment only clears a job that
-      // never issued, which the restart clears as well.
-      if (restart_r[c]) begin
+      // never issued, which the restart clears as well. A restart of either branch discards a
+      // pair's jobs, and a pass pair cut after its primary's pass no longer counts as issued,
+      // because that pass emits nothing and reports no pass done.
+      cut = (c % 2 == 0) && restart_r[c|1];
+      if (restart_r[c] || cut) begin
         hold_nxt = 1'b1;
         for (int e = 0; e < CARRIER_JOBS; e++) begin
           index = {CARRIER_BITS'(c), 2'(e)};
           job   = merged_job[index];
-          if (job.valid) begin
+          if (job.valid && (restart_r[c] || job.pair)) begin
+            if (job.half) begin
+              job.half   = 1'b0;
+              job.issued = job.issued - 1'b1;
+              if (pair_hold_nxt.index == index) begin
+                pair_hold_nxt.valid = 1'b0;
+              end
+            end
             if (job.issued != job.done) begin
               job.doomed = 1'b1;
             end else begin
@@ -544,7 +592,11 @@ module nd_sched_search
               job.valid = 1'b0;
             end
           end
-          job_nxt[index] = job;
+
+          // Leave a job created in this cycle where only the secondary restarts
+          if (restart_r[c] || (merged_job[index].valid && merged_job[index].pair)) begin
+            job_nxt[index] = job;
+          end
         end
       end
     end
@@ -585,6 +637,7 @@ module nd_sched_search
       run_valid_r <= 1'b0;
       best_valid_r <= 1'b0;
       hold_r <= 1'b0;
+      pair_hold_r <= '0;
     end else begin
       for (int i = 0; i < ENTRIES; i++) begin
         job_r[i] <= job_nxt[i];
@@ -593,8 +646,9 @@ module nd_sched_search
         newest_r[c] <= newest_nxt[c];
       end
       active_r <= active_nxt;
-      drain_r  <= drain_nxt;
-      hold_r   <= hold_nxt;
+      drain_r <= drain_nxt;
+      hold_r <= hold_nxt;
+      pair_hold_r <= pair_hold_nxt;
       if (sweep_index == ENTRY_W'(ENTRIES - 1)) begin
         best_valid_r <= run_valid_nxt;
         run_valid_r  <= 1'b0;
@@ -660,6 +714,22 @@ module nd_sched_search
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (issue_r && !job_r[issue_index_r].started && active_r[issue_slot_r].valid) |->
       !active_r[issue_slot_r].announce);
+
+  // The secondary's pass follows its primary's pass with no other pass between them
+  a_pair_at_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (issue && pair_hold_r.valid) |->
+      ((cmd_index_r == pair_hold_r.index) && (o_pass.branch == BRANCH_SECONDARY)));
+
+  a_pair_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (issue && (o_pass.branch == BRANCH_SECONDARY)) |-> pair_hold_r.valid);
+
+  // A secondary's pass reads the odd carrier's ring
+  a_pair_ring :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (issue && (o_pass.branch != BRANCH_SINGLE)) |->
+      (o_pass.carrier[0] == (o_pass.branch == BRANCH_SECONDARY)));
 
   // No job starts while the segment-start table is being built
   a_table_ready :

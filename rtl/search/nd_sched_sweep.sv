@@ -19,12 +19,14 @@ module nd_sched_sweep
     input logic                          i_restart_prev[    CARRIERS],
     input seg_e                          i_m           [    CARRIERS],
     input nw_e                           i_nw          [    CARRIERS],
+    input logic                          i_pair        [    CARRIERS],
     input logic         [CAPACITY_W-1:0] i_cpc         [    CARRIERS],
     input logic         [   CYCLE_W-1:0] i_now,
 
     // Job table fields
     input logic                  i_job_valid[ENTRIES],
     input logic                  i_job_epoch[ENTRIES],
+    input logic                  i_job_pair [ENTRIES],
     input logic [CHIP_POS_W-1:0] i_job_start[ENTRIES],
     input logic [    PASS_W-1:0] i_job_done [ENTRIES],
 
@@ -68,12 +70,16 @@ module nd_sched_sweep
   logic                   s1_epoch_r;
   logic [ CHIP_POS_W-1:0] s1_start_r;
   logic [ CHIP_POS_W-1:0] s1_wr_r;
+  logic [ CHIP_POS_W-1:0] s1_wr_second_r;
+  logic                   s1_pair_r;
   logic [ CAPACITY_W-1:0] s1_cpc_r;
   nw_e                    s1_nw_r;
   logic [    ENTRY_W-1:0] s2_index_r;
   logic                   s2_valid_r;
   logic                   s2_epoch_r;
   logic [ CHIP_POS_W-1:0] s2_age_r;
+  logic [ CHIP_POS_W-1:0] s2_age_second_r;
+  logic                   s2_pair_r;
   logic [    CYCLE_W-1:0] s2_period_r;
   nw_e                    s2_nw_r;
   logic [    ENTRY_W-1:0] s3_index_r;
@@ -90,6 +96,7 @@ module nd_sched_sweep
       event_valid_r <= i_slot_evt.valid &&
           ((CARRIER_W + 1)'(i_slot_evt.carrier) < (CARRIER_W + 1)'(CARRIERS)) &&
           i_cfg[i_slot_evt.carrier].enable && i_wr_pos[i_slot_evt.carrier].active &&
+          !is_secondary(i_slot_evt.carrier, i_cfg[i_slot_evt.carrier]) &&
           !i_restart[i_slot_evt.carrier] && !i_restart_prev[i_slot_evt.carrier[CARRIER_BITS-1:0]];
     end
   end
@@ -148,6 +155,8 @@ module nd_sched_sweep
     s1_epoch_r <= i_job_epoch[sweep_r];
     s1_start_r <= i_job_start[sweep_r];
     s1_wr_r <= i_wr_pos[CARRIER_W'(carrier)].chip;
+    s1_wr_second_r <= i_wr_pos[CARRIER_W'(carrier)|CARRIER_W'(1)].chip;
+    s1_pair_r <= i_job_pair[sweep_r];
     s1_cpc_r <= i_cpc[carrier];
     s1_nw_r <= i_nw[carrier];
   end
@@ -157,12 +166,15 @@ module nd_sched_sweep
     s2_valid_r <= s1_valid_r;
     s2_epoch_r <= s1_epoch_r;
     s2_age_r <= s1_wr_r - s1_start_r;
+    s2_age_second_r <= s1_wr_second_r - s1_start_r;
+    s2_pair_r <= s1_pair_r;
     s2_period_r <= CYCLE_W'(s1_cpc_r) << nw_log2(s1_nw_r);
     s2_nw_r <= s1_nw_r;
   end
 
   // Mark a job ready once chip S_k + N_W + 95 is written, and expire it at S_k + 2 N_W + 81.
   // The ring is written in whole 16-chip words, so the word holding S_k can reopen 15 chips early.
+  // A pair's job waits for both rings and expires on the primary's, which leads.
   always_ff @(posedge i_clk) begin
     logic [CHIP_POS_W-1:0] ready_age;
     logic [CHIP_POS_W-1:0] expire_age;
@@ -170,7 +182,8 @@ module nd_sched_sweep
     expire_age = CHIP_POS_W'(16'({nw_chips(s2_nw_r), 1'b0}) + 16'(WINDOW_CHIPS - 15));
     s3_index_r <= s2_index_r;
     s3_epoch_r <= s2_epoch_r;
-    s3_ready_r <= s2_valid_r && (s2_age_r >= ready_age);
+    s3_ready_r <= s2_valid_r && (s2_age_r >= ready_age) &&
+        (!s2_pair_r || (s2_age_second_r >= ready_age));
     s3_expire_r <= s2_valid_r && (s2_age_r >= expire_age);
     s3_deadline_r <= i_now + s2_period_r;
   end
@@ -195,6 +208,8 @@ module nd_sched_sweep
     end
   end
 
+  pin_t pin_nxt[CARRIERS];
+
   for (genvar c = 0; c < CARRIERS; c++) begin : g_pin
     logic                    valid  [CARRIER_JOBS];
     logic [  CHIP_POS_W-1:0] chip   [CARRIER_JOBS];
@@ -214,17 +229,25 @@ module nd_sched_sweep
       end
     end
 
+    always_comb begin
+      pin_nxt[c].valid = valid[0] || valid[1] || valid[2];
+      pin_nxt[c].chip  = '0;
+      for (int e = 0; e < CARRIER_JOBS; e++) begin
+        if (valid[e] && (&earlier[e])) begin
+          pin_nxt[c].chip = chip[e];
+        end
+      end
+    end
+
+    // Pin a paired secondary's ring where the pair's jobs pin the primary's, because a pass pair
+    // reads the same chips of both rings
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
         o_search_pin[c] <= '0;
+      end else if ((c % 2 == 1) && i_pair[c-c%2]) begin
+        o_search_pin[c] <= pin_nxt[c-c%2];
       end else begin
-        o_search_pin[c].valid <= valid[0] || valid[1] || valid[2];
-        o_search_pin[c].chip  <= '0;
-        for (int e = 0; e < CARRIER_JOBS; e++) begin
-          if (valid[e] && (&earlier[e])) begin
-            o_search_pin[c].chip <= chip[e];
-          end
-        end
+        o_search_pin[c] <= pin_nxt[c];
       end
     end
   end
