@@ -28,7 +28,7 @@ module nd_noise
 
   localparam int unsigned LIMIT_PROD_W = STAT_W + XI_W;
   localparam int unsigned LIMIT_W = LIMIT_PROD_W - 4;
-  localparam int unsigned PAIR_W = STAT_W + 1;
+  localparam int unsigned TWO_SUM_W = STAT_W + 1;
   localparam int unsigned BEAT_W = STAT_W + 2;
   localparam int unsigned PART_W = MEAN_SPLIT + 16;
   localparam int unsigned PROD_FULL_W = NOISE_SUM_W + 16;
@@ -221,12 +221,12 @@ module nd_noise
   end
 
   // Add pairs
-  logic                   c2_valid_r;
-  logic                   c2_slot_r;
-  logic                   c2_first_r;
-  logic [1:0][PAIR_W-1:0] c2_cens_r;
-  logic [1:0][PAIR_W-1:0] c2_unc_r;
-  logic [2:0]             c2_excl_r;
+  logic                      c2_valid_r;
+  logic                      c2_slot_r;
+  logic                      c2_first_r;
+  logic [1:0][TWO_SUM_W-1:0] c2_cens_r;
+  logic [1:0][TWO_SUM_W-1:0] c2_unc_r;
+  logic [2:0]                c2_excl_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) c2_valid_r <= 1'b0;
@@ -237,8 +237,8 @@ module nd_noise
     c2_slot_r  <= c1_slot_r;
     c2_first_r <= c1_first_r;
     for (int p = 0; p < 2; p++) begin
-      c2_cens_r[p] <= PAIR_W'(c1_cens_r[2*p]) + PAIR_W'(c1_cens_r[2*p+1]);
-      c2_unc_r[p]  <= PAIR_W'(c1_unc_r[2*p]) + PAIR_W'(c1_unc_r[2*p+1]);
+      c2_cens_r[p] <= TWO_SUM_W'(c1_cens_r[2*p]) + TWO_SUM_W'(c1_cens_r[2*p+1]);
+      c2_unc_r[p]  <= TWO_SUM_W'(c1_unc_r[2*p]) + TWO_SUM_W'(c1_unc_r[2*p+1]);
     end
     c2_excl_r <= 3'(c1_excl_r[0]) + 3'(c1_excl_r[1]) + 3'(c1_excl_r[2]) + 3'(c1_excl_r[3]);
   end
