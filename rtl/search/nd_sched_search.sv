@@ -34,6 +34,10 @@ module nd_sched_search
   localparam int unsigned ENTRY_W = SCHED_ENTRY_W - CARRIER_W + CARRIER_BITS;
   localparam int unsigned ENTRIES = 2 ** ENTRY_W;
 
+  // Cycles before its deadline that a pair's job stops starting pass pairs, two passes with the
+  // M-change gap, 2 * (N_W + 89), and 128 cycles for the sweep that found the job ready
+  localparam int unsigned PAIR_LEAD_EXTRA = 2 * 89 + 128;
+
   typedef enum logic [1:0] {
     EXIT_NONE  = 2'd0,
     EXIT_END   = 2'd1,
@@ -107,12 +111,14 @@ module nd_sched_search
   logic                                          sweep_epoch;
   logic                                          sweep_ready;
   logic                                          sweep_expire;
+  logic                                          sweep_late;
   logic       [    CYCLE_W-1:0]                  sweep_deadline;
   logic                                          job_valid        [ ENTRIES];
   logic                                          job_epoch        [ ENTRIES];
   logic                                          job_pair         [ ENTRIES];
   logic       [ CHIP_POS_W-1:0]                  job_start        [ ENTRIES];
   logic       [     PASS_W-1:0]                  job_done         [ ENTRIES];
+  logic       [    CYCLE_W-1:0]                  job_deadline     [ ENTRIES];
 
   // Earliest deadline
   logic                                          run_valid_r;
@@ -142,6 +148,7 @@ module nd_sched_search
   seg_e                                          cfg_m_r          [CARRIERS];
   nw_e                                           cfg_nw_r         [CARRIERS];
   logic                                          cfg_pair_r       [CARRIERS];
+  logic       [    CYCLE_W-1:0]                  pair_lead_r      [CARRIERS];
   logic       [ CAPACITY_W-1:0]                  cpc_r            [CARRIERS];
   logic                                          restart_r        [CARRIERS];
   logic                                          realign_drop_r   [CARRIERS];
@@ -173,6 +180,7 @@ module nd_sched_search
       cfg_m_r[c] <= i_cfg[c].m;
       cfg_nw_r[c] <= i_cfg[c].nw;
       cfg_pair_r[c] <= !c[0] && i_cfg[c].pair;
+      pair_lead_r[c] <= CYCLE_W'({nw_chips(i_cfg[c].nw), 1'b0}) + CYCLE_W'(PAIR_LEAD_EXTRA);
       cpc_r[c] <= cycles_per_chip(i_glb.capacity, i_cfg[c].rate);
     end
   end
@@ -205,9 +213,10 @@ module nd_sched_search
     for (int i = 0; i < ENTRIES; i++) begin
       job_valid[i] = job_r[i].valid;
       job_epoch[i] = job_r[i].epoch;
-      job_pair[i]  = job_r[i].pair;
+      job_pair[i] = job_r[i].pair;
       job_start[i] = start_r[i];
-      job_done[i]  = job_r[i].done;
+      job_done[i] = job_r[i].done;
+      job_deadline[i] = deadline_r[i];
     end
   end
 
@@ -225,11 +234,13 @@ module nd_sched_search
       .i_pair          (cfg_pair_r),
       .i_cpc           (cpc_r),
       .i_now           (now_r),
+      .i_pair_lead     (pair_lead_r),
       .i_job_valid     (job_valid),
       .i_job_epoch     (job_epoch),
       .i_job_pair      (job_pair),
       .i_job_start     (job_start),
       .i_job_done      (job_done),
+      .i_job_deadline  (job_deadline),
       .i_slot_evt      (i_slot_evt),
       .o_event_valid   (event_valid),
       .o_event_carrier (event_carrier),
@@ -240,6 +251,7 @@ module nd_sched_search
       .o_sweep_epoch   (sweep_epoch),
       .o_sweep_ready   (sweep_ready),
       .o_sweep_expire  (sweep_expire),
+      .o_sweep_late    (sweep_late),
       .o_sweep_deadline(sweep_deadline),
       .o_search_pin    (o_search_pin)
   );
@@ -275,7 +287,7 @@ module nd_sched_search
     if (!i_rst_n) begin
       cmd_valid_r <= 1'b0;
     end else begin
-      cmd_valid_r <= best_valid_r;
+      cmd_valid_r <= best_valid_r || pair_hold_r.valid;
     end
   end
 
@@ -324,6 +336,7 @@ module nd_sched_search
   job_t               active_job;
   job_t [ENTRIES-1:0] merged_job;
   logic               sweep_write;
+  logic               pair_late;
 
   // Dropped hypotheses of the job update
   logic               drop_sweep_nxt;
@@ -486,12 +499,17 @@ module nd_sched_search
       sweep_job = job_r[index];
     end
     sweep_write = sweep_job.valid && (sweep_job.epoch == sweep_epoch);
+
+    // Stop a pair's job from starting a pass pair whose secondary's pass could still be reading
+    // after the ring reopens the window. The deadline read by the sweep is valid only once the
+    // job was ready at an earlier visit.
+    pair_late   = sweep_late && job_r[index].ready && sweep_job.pair;
     if (sweep_write) begin
       if (sweep_ready && !sweep_job.ready) begin
         sweep_job.ready = 1'b1;
         ready_write = 1'b1;
       end
-      if (sweep_expire && !sweep_job.doomed && (sweep_job.issued < job_passes(
+      if ((sweep_expire || pair_late) && !sweep_job.doomed && (sweep_job.issued < job_passes(
               cfg_m_r[carrier]
           ))) begin
         drop_sweep_nxt = 1'b1;
@@ -507,7 +525,7 @@ module nd_sched_search
           sweep_job.valid = 1'b0;
         end
       end
-      if (!sweep_expire && eligible(
+      if (!sweep_expire && !pair_late && eligible(
               job_r[index], cfg_m_r[carrier], open_r
           ) && (!run_valid_nxt || $signed(
               deadline_r[index] - run_deadline_nxt

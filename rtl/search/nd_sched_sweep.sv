@@ -22,13 +22,15 @@ module nd_sched_sweep
     input logic                          i_pair        [    CARRIERS],
     input logic         [CAPACITY_W-1:0] i_cpc         [    CARRIERS],
     input logic         [   CYCLE_W-1:0] i_now,
+    input logic         [   CYCLE_W-1:0] i_pair_lead   [    CARRIERS],
 
     // Job table fields
-    input logic                  i_job_valid[ENTRIES],
-    input logic                  i_job_epoch[ENTRIES],
-    input logic                  i_job_pair [ENTRIES],
-    input logic [CHIP_POS_W-1:0] i_job_start[ENTRIES],
-    input logic [    PASS_W-1:0] i_job_done [ENTRIES],
+    input logic                  i_job_valid   [ENTRIES],
+    input logic                  i_job_epoch   [ENTRIES],
+    input logic                  i_job_pair    [ENTRIES],
+    input logic [CHIP_POS_W-1:0] i_job_start   [ENTRIES],
+    input logic [    PASS_W-1:0] i_job_done    [ENTRIES],
+    input logic [   CYCLE_W-1:0] i_job_deadline[ENTRIES],
 
     // Slot start placed in the ring
     input  slot_evt_t                   i_slot_evt,
@@ -43,6 +45,7 @@ module nd_sched_sweep
     output logic               o_sweep_epoch,
     output logic               o_sweep_ready,
     output logic               o_sweep_expire,
+    output logic               o_sweep_late,
     output logic [CYCLE_W-1:0] o_sweep_deadline,
 
     output pin_t o_search_pin[NUM_CARRIERS]
@@ -72,6 +75,8 @@ module nd_sched_sweep
   logic [ CHIP_POS_W-1:0] s1_wr_r;
   logic [ CHIP_POS_W-1:0] s1_wr_second_r;
   logic                   s1_pair_r;
+  logic [    CYCLE_W-1:0] s1_deadline_r;
+  logic [    CYCLE_W-1:0] s1_lead_r;
   logic [ CAPACITY_W-1:0] s1_cpc_r;
   nw_e                    s1_nw_r;
   logic [    ENTRY_W-1:0] s2_index_r;
@@ -80,12 +85,14 @@ module nd_sched_sweep
   logic [ CHIP_POS_W-1:0] s2_age_r;
   logic [ CHIP_POS_W-1:0] s2_age_second_r;
   logic                   s2_pair_r;
+  logic [    CYCLE_W-1:0] s2_late_at_r;
   logic [    CYCLE_W-1:0] s2_period_r;
   nw_e                    s2_nw_r;
   logic [    ENTRY_W-1:0] s3_index_r;
   logic                   s3_epoch_r;
   logic                   s3_ready_r;
   logic                   s3_expire_r;
+  logic                   s3_late_r;
   logic [    CYCLE_W-1:0] s3_deadline_r;
 
   // Capture a slot start and place it in the ring
@@ -157,6 +164,8 @@ module nd_sched_sweep
     s1_wr_r <= i_wr_pos[CARRIER_W'(carrier)].chip;
     s1_wr_second_r <= i_wr_pos[CARRIER_W'(carrier)|CARRIER_W'(1)].chip;
     s1_pair_r <= i_job_pair[sweep_r];
+    s1_deadline_r <= i_job_deadline[sweep_r];
+    s1_lead_r <= i_pair_lead[carrier];
     s1_cpc_r <= i_cpc[carrier];
     s1_nw_r <= i_nw[carrier];
   end
@@ -168,6 +177,7 @@ module nd_sched_sweep
     s2_age_r <= s1_wr_r - s1_start_r;
     s2_age_second_r <= s1_wr_second_r - s1_start_r;
     s2_pair_r <= s1_pair_r;
+    s2_late_at_r <= s1_deadline_r - s1_lead_r;
     s2_period_r <= CYCLE_W'(s1_cpc_r) << nw_log2(s1_nw_r);
     s2_nw_r <= s1_nw_r;
   end
@@ -185,6 +195,7 @@ module nd_sched_sweep
     s3_ready_r <= s2_valid_r && (s2_age_r >= ready_age) &&
         (!s2_pair_r || (s2_age_second_r >= ready_age));
     s3_expire_r <= s2_valid_r && (s2_age_r >= expire_age);
+    s3_late_r <= s2_valid_r && s2_pair_r && ($signed(i_now - s2_late_at_r) >= 0);
     s3_deadline_r <= i_now + s2_period_r;
   end
 
@@ -192,6 +203,7 @@ module nd_sched_sweep
   assign o_sweep_epoch = s3_epoch_r;
   assign o_sweep_ready = s3_ready_r;
   assign o_sweep_expire = s3_expire_r;
+  assign o_sweep_late = s3_late_r;
   assign o_sweep_deadline = s3_deadline_r;
 
   // Pin the first chip of the oldest pass still reading
