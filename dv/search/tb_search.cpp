@@ -9,10 +9,12 @@
 #include <deque>
 #include <map>
 #include <memory>
+#include <random>
 #include <string>
 #include <vector>
 
 #include "Vtb_search.h"
+#include "nd_channel.h"
 #include "nd_model.h"
 #include "verilated.h"
 
@@ -116,47 +118,51 @@ Cx pair(const std::vector<Cx>& r, int n, int h) {
   return Cx{(a.re + b.re) / 2, (a.im + b.im) / 2};
 }
 
-// r[i] is the sample value at half-chip 2 S_k + i
-std::vector<std::array<uint32_t, kSigs>> stats(const std::vector<Cx>& r, int nw, int m,
-                                               const std::vector<int>& g) {
+// r[i] is the sample value at half-chip 2 S_k + i. A pair gives two branches, whose DPDI
+// products go into one sum with no product formed across them.
+std::vector<std::array<uint32_t, kSigs>> stats(const std::vector<const std::vector<Cx>*>& branches,
+                                               int nw, int m, const std::vector<int>& g) {
   std::vector<std::array<uint32_t, kSigs>> out(kHyps);
   int segments = nw / m;
   for (int h = 0; h < kHyps; ++h) {
-    std::array<Cx, kSigs> prev_m{};
-    int prev_e = 0;
     std::array<Cx, kSigs> sum{};
-    for (int l = 0; l < segments; ++l) {
-      std::array<Cx, 16> phase{};
-      for (int n = l * m; n < (l + 1) * m; ++n) {
-        const Cx x = pair(r, n, h);
-        phase[n % 16].re += x.re * g[n];
-        phase[n % 16].im += x.im * g[n];
-      }
-      std::array<Cx, kSigs> z{};
-      for (int s = 0; s < kSigs; ++s) {
-        for (int p = 0; p < 16; ++p) {
-          z[s].re += walsh(s, p) * phase[p].re;
-          z[s].im += walsh(s, p) * phase[p].im;
+    for (const std::vector<Cx>* branch : branches) {
+      const std::vector<Cx>& r = *branch;
+      std::array<Cx, kSigs> prev_m{};
+      int prev_e = 0;
+      for (int l = 0; l < segments; ++l) {
+        std::array<Cx, 16> phase{};
+        for (int n = l * m; n < (l + 1) * m; ++n) {
+          const Cx x = pair(r, n, h);
+          phase[n % 16].re += x.re * g[n];
+          phase[n % 16].im += x.im * g[n];
         }
-      }
-      int e = exponent(z);
-      std::array<Cx, kSigs> mant{};
-      for (int s = 0; s < kSigs; ++s) {
-        mant[s].re = mantissa(z[s].re, e);
-        mant[s].im = mantissa(z[s].im, e);
-      }
-      if (l > 0) {
+        std::array<Cx, kSigs> z{};
         for (int s = 0; s < kSigs; ++s) {
-          int64_t a = mant[s].re, b = mant[s].im, c = prev_m[s].re, d = prev_m[s].im;
-          int64_t dre = a * c + b * d;
-          int64_t dim = b * c - a * d;
-          int64_t scale = 1LL << (e + prev_e);
-          sum[s].re = sat32(sum[s].re + dre * scale);
-          sum[s].im = sat32(sum[s].im + dim * scale);
+          for (int p = 0; p < 16; ++p) {
+            z[s].re += walsh(s, p) * phase[p].re;
+            z[s].im += walsh(s, p) * phase[p].im;
+          }
         }
+        int e = exponent(z);
+        std::array<Cx, kSigs> mant{};
+        for (int s = 0; s < kSigs; ++s) {
+          mant[s].re = mantissa(z[s].re, e);
+          mant[s].im = mantissa(z[s].im, e);
+        }
+        if (l > 0) {
+          for (int s = 0; s < kSigs; ++s) {
+            int64_t a = mant[s].re, b = mant[s].im, c = prev_m[s].re, d = prev_m[s].im;
+            int64_t dre = a * c + b * d;
+            int64_t dim = b * c - a * d;
+            int64_t scale = 1LL << (e + prev_e);
+            sum[s].re = sat32(sum[s].re + dre * scale);
+            sum[s].im = sat32(sum[s].im + dim * scale);
+          }
+        }
+        prev_m = mant;
+        prev_e = e;
       }
-      prev_m = mant;
-      prev_e = e;
     }
     for (int s = 0; s < kSigs; ++s) out[h][s] = magnitude(sum[s]);
   }
@@ -176,6 +182,9 @@ struct Preamble {
 
 struct CarrierSetup {
   bool enable = false;
+  bool pair = false;           // on carrier 2k, pairs it with 2k+1
+  int lag = 1;                 // cycles the secondary's chips follow the primary's
+  double share = 0.5;          // mean share of a terminal's power on the primary
   int rate = 2;
   int nw_code = 0;
   int m_code = 1;
@@ -187,6 +196,7 @@ struct CarrierSetup {
 
 struct Carrier {
   CarrierSetup setup;
+  bool secondary = false;
   int nw = 1024;
   int m = 256;
   int ring_len = 0;
@@ -213,6 +223,9 @@ struct SlotRecord {
   int slot_num;
   uint32_t start;
   bool announced;
+  uint64_t ready_primary = 0;    // cycle the carrier's ring held the window
+  uint64_t ready_secondary = 0;  // the same for the secondary of a pair
+  bool issued = false;
 };
 
 struct Options {
@@ -228,14 +241,21 @@ struct Options {
   bool expect_drops = false;
   bool measure = false;
   bool check_lanes = false;
+  bool check_peaks = false;
   int restart_carrier = -1;
   int restart_after_job = 2;
+  int restart_delay = 1500;
   uint64_t table_low_from = 0;
   uint64_t table_low_to = 0;
   uint64_t realign_at = 0;
   uint64_t expect_drop_total = 0;
   int min_aborts = 0;
   int min_set_asides = 0;
+  int min_pair_set_asides = 0;
+  int min_slow_ring_jobs = 0;
+  int min_gap_pairs = 0;
+  int min_pair_cuts = 0;
+  int pair_restart_lag = 30;
   uint64_t quiet_tail = 30000;
 };
 
@@ -260,12 +280,26 @@ class Bench {
     for (int c = 0; c < kCarriers; ++c) {
       Carrier& car = carriers_[c];
       if (c < static_cast<int>(setups.size())) car.setup = setups[c];
+
+      // Give a secondary the primary's configuration, its chips following the primary's
+      if ((c & 1) && carriers_[c - 1].setup.pair) {
+        car.setup = carriers_[c - 1].setup;
+        car.setup.preambles.clear();
+        car.secondary = true;
+      }
       car.nw = 1024 << car.setup.nw_code;
       car.m = 128 << car.setup.m_code;
       car.ring_len = 2 * car.nw + kWindow;
       car.ring.assign(car.ring_len, 0);
       car.next_due = 50 + static_cast<uint64_t>(c) * 3;
-      if (car.setup.enable) build_stream(car, c);
+      if (car.secondary) {
+        car.next_due = carriers_[c - 1].next_due + static_cast<uint64_t>(car.setup.lag);
+      } else if (car.setup.enable && !car.setup.pair) {
+        build_stream(car, c);
+      }
+    }
+    for (int c = 0; c + 1 < kCarriers; c += 2) {
+      if (carriers_[c].setup.enable && carriers_[c].setup.pair) build_pair_streams(c);
     }
   }
 
@@ -273,6 +307,12 @@ class Bench {
 
  private:
   void build_stream(Carrier& car, int index);
+  void build_pair_streams(int primary);
+  void check_issue();
+  void note_ready(int carrier);
+  int job_carrier(int carrier) const {
+    return carriers_[carrier].secondary ? carrier - 1 : carrier;
+  }
   void drive_inputs();
   void check_outputs();
   void tick();
@@ -299,12 +339,26 @@ class Bench {
   uint64_t drops_ = 0;
   std::vector<uint64_t> issue_cycles_;
   std::vector<int> issue_carriers_;
+  std::vector<int> issue_h0_;
+  std::deque<int> pending_h0_;
   std::deque<int> pending_carriers_;
   std::vector<SlotRecord> slots_;
+  std::array<std::vector<size_t>, kCarriers> records_of_;
+  std::array<size_t, kCarriers> ready_cursor_{};
   uint64_t expect_drops_ = 0;
   int last_issue_carrier_ = -1;
   int last_issue_h0_ = 0;
   int set_asides_ = 0;
+  int last_issue_branch_ = 0;
+  int pair_set_asides_ = 0;
+  int pair_passes_ = 0;
+  int gap_pairs_ = 0;
+  int slow_ring_jobs_ = 0;
+  int pair_jobs_checked_ = 0;
+  uint64_t slow_ring_wait_ = 0;
+  bool cut_allowed_ = false;
+  int pair_cuts_ = 0;
+  uint64_t restart_secondary_at_ = 0;
   int max_interval_seen_ = 0;
   std::array<std::vector<bool>, kCarriers> lanes_hit_;
 };
@@ -338,6 +392,70 @@ void Bench::build_stream(Carrier& car, int index) {
   }
 }
 
+// Streams of a pair from the two-branch channel generator, requantized at a fixed gain. A
+// terminal has one timing and frequency and an independent complex gain on each branch.
+void Bench::build_pair_streams(int primary) {
+  Carrier& first = carriers_[primary];
+  Carrier& second = carriers_[primary + 1];
+  const CarrierSetup& s = first.setup;
+  const double chip_rate = 5.12e6;
+  const uint16_t gain = 192;
+  size_t total = static_cast<size_t>(opt_.cycles / s.chip_period) + 4 * first.nw;
+  nd::ChannelConfig cc;
+  cc.chip_rate = chip_rate;
+  cc.noise_rms = 64.0;
+  cc.gold_code = opt_.gold_code;
+  cc.nw = first.nw;
+  cc.seed = opt_.seed * 131 + static_cast<uint64_t>(primary);
+  nd::DualChannel channel(cc);
+  std::mt19937_64 draw(cc.seed + 7);
+  std::uniform_real_distribution<double> unit(0.0, 1.0);
+  for (const Preamble& p : s.preambles) {
+    if (p.amplitude <= 0.0) continue;
+    nd::Terminal t;
+    t.sig = p.sig;
+    t.start_half = 2.0 * (s.offset + static_cast<double>(p.slot) * first.nw) + p.h;
+    t.ec_n0_db = 20.0 * std::log10(p.amplitude / 3.0);
+    t.freq_hz = p.freq * chip_rate;
+    t.phase = 2.0 * M_PI * unit(draw);
+    t.words = 1;
+    t.cuw = false;
+    nd::PowerSplit split;
+    split.primary_share = s.share;
+    const nd::BranchGains g = channel.add(t, split);
+    std::printf("pair %d: terminal slot %d h %d s %d, branch gains %.2f and %.2f\n", primary,
+                p.slot, p.h, p.sig, std::abs(g.gain[0]), std::abs(g.gain[1]));
+  }
+  std::vector<nd::Iq> x[2];
+  channel.next(2 * total, x[0], x[1]);
+  Carrier* branch[2] = {&first, &second};
+  for (int b = 0; b < 2; ++b) {
+    branch[b]->chips.resize(total);
+    for (size_t n = 0; n < total; ++n) {
+      const nd::Iq& e = x[b][2 * n];
+      const nd::Iq& o = x[b][2 * n + 1];
+      int ei = nd::requantize(e.i, gain) & 0xf, eq = nd::requantize(e.q, gain) & 0xf;
+      int oi = nd::requantize(o.i, gain) & 0xf, oq = nd::requantize(o.q, gain) & 0xf;
+      branch[b]->chips[n] = static_cast<uint16_t>(ei | (eq << 4) | (oi << 8) | (oq << 12));
+    }
+  }
+}
+
+// Note the cycle at which a carrier's ring first holds the window of each slot
+void Bench::note_ready(int carrier) {
+  const Carrier& car = carriers_[carrier];
+  int owner = job_carrier(carrier);
+  const std::vector<size_t>& list = records_of_[owner];
+  size_t& next = ready_cursor_[carrier];
+  while (next < list.size()) {
+    SlotRecord& rec = slots_[list[next]];
+    if (car.written < rec.start + car.nw + kWindow) break;
+    uint64_t& ready = car.secondary ? rec.ready_secondary : rec.ready_primary;
+    if (ready == 0) ready = cycle_;
+    next++;
+  }
+}
+
 // Ring writer, memory port and slot events
 void Bench::drive_inputs() {
   Vtb_search& d = *dut_;
@@ -359,6 +477,17 @@ void Bench::drive_inputs() {
     }
   }
 
+  // Restart the secondary of a restarted pair a little later, as its next beat does
+  if (restart_secondary_at_ != 0 && cycle_ == restart_secondary_at_) {
+    Carrier& car = carriers_[opt_.restart_carrier + 1];
+    std::printf("cycle %8lu: restart carrier %d\n", static_cast<unsigned long>(cycle_),
+                opt_.restart_carrier + 1);
+    d.i_restart[opt_.restart_carrier + 1] = 1;
+    car.written = 0;
+    car.next_due = carriers_[opt_.restart_carrier].next_due + static_cast<uint64_t>(car.setup.lag);
+    std::fill(car.ring.begin(), car.ring.end(), 0);
+  }
+
   // Restart a carrier while its job is in flight, its ring and chip count start again
   if (restart_at_ != 0 && cycle_ == restart_at_) {
     Carrier& car = carriers_[opt_.restart_carrier];
@@ -369,11 +498,23 @@ void Bench::drive_inputs() {
     car.next_slot = 0;
     car.next_due = cycle_ + static_cast<uint64_t>(car.setup.chip_period);
     std::fill(car.ring.begin(), car.ring.end(), 0);
+    if (car.setup.pair) {
+      restart_secondary_at_ = cycle_ + static_cast<uint64_t>(opt_.pair_restart_lag);
+      carriers_[opt_.restart_carrier + 1].next_due = restart_secondary_at_ + 1;
+      cut_allowed_ = true;
+    }
     for (Job& job : jobs_) {
       if (job.live && job.carrier == opt_.restart_carrier) job.stale = true;
     }
     for (SlotRecord& rec : slots_) {
-      if (rec.carrier == opt_.restart_carrier) rec.announced = true;
+      if (rec.carrier == opt_.restart_carrier) {
+        rec.announced = true;
+        rec.issued = true;
+      }
+    }
+    ready_cursor_[opt_.restart_carrier] = records_of_[opt_.restart_carrier].size();
+    if (car.setup.pair) {
+      ready_cursor_[opt_.restart_carrier + 1] = records_of_[opt_.restart_carrier].size();
     }
   }
 
@@ -386,12 +527,15 @@ void Bench::drive_inputs() {
       continue;
     }
     uint32_t pos = car.written % static_cast<uint32_t>(car.ring_len);
+
     car.ring[pos] = car.chips[car.written];
     if ((pos & 15) == 0) {
       for (uint32_t j = pos + 1; j < (pos | 15) + 1; ++j) car.ring[j] = 0;
     }
     car.written++;
     car.next_due += static_cast<uint64_t>(car.setup.chip_period);
+    note_ready(c);
+    if (car.secondary) break;
     uint32_t slot_start = static_cast<uint32_t>(car.setup.offset) +
                           static_cast<uint32_t>(car.next_slot) * static_cast<uint32_t>(car.nw);
     if (car.written == slot_start + 1) {
@@ -399,6 +543,7 @@ void Bench::drive_inputs() {
       d.i_slot_carrier = static_cast<uint8_t>(c);
       d.i_slot_num = static_cast<uint16_t>(car.next_slot);
       d.i_slot_start = slot_start;
+      records_of_[c].push_back(slots_.size());
       slots_.push_back({c, car.next_slot, slot_start, false});
       car.next_slot++;
     }
@@ -410,6 +555,7 @@ void Bench::drive_inputs() {
     d.i_rate[c] = static_cast<uint8_t>(car.setup.rate);
     d.i_nw[c] = static_cast<uint8_t>(car.setup.nw_code);
     d.i_m[c] = static_cast<uint8_t>(car.setup.m_code);
+    d.i_pair[c] = car.setup.pair;
     d.i_active[c] = car.setup.enable;
     d.i_wr_chip[c] = car.written;
     d.i_wr_ring[c] = static_cast<uint16_t>(car.written % static_cast<uint32_t>(car.ring_len));
@@ -445,23 +591,114 @@ void Bench::drive_inputs() {
   }
 }
 
+// Passes of a pair come in pass pairs, and a job starts only once its rings hold its window
+void Bench::check_issue() {
+  Vtb_search& d = *dut_;
+  const int carrier = d.o_pass_carrier;
+  const int branch = d.o_pass_branch;
+  const int owner = job_carrier(carrier);
+  const Carrier& car = carriers_[owner];
+  const bool paired = car.setup.pair;
+  pending_carriers_.push_back(carrier);
+  pending_h0_.push_back(d.o_pass_h0);
+
+  // Show the passes around a restart
+  if (restart_at_ != 0 && cycle_ + 3000 > restart_at_ && cycle_ < restart_at_ + 3000) {
+    std::printf("cycle %8lu: pass of carrier %d h0 %d branch %d\n",
+                static_cast<unsigned long>(cycle_), carrier, d.o_pass_h0, branch);
+  }
+
+  // Check the branch against the carrier
+  const int want_branch = !paired ? 0 : carriers_[carrier].secondary ? 2 : 1;
+  if (branch != want_branch) {
+    std::printf("ERROR cycle %lu: pass of carrier %d has branch %d, expected %d\n",
+                static_cast<unsigned long>(cycle_), carrier, branch, want_branch);
+    errors_++;
+  }
+
+  // Follow a primary's pass at once with the secondary's pass over the same hypotheses
+  if (last_issue_branch_ == 1) {
+    bool follows = branch == 2 && carrier == last_issue_carrier_ + 1 && d.o_pass_h0 == last_issue_h0_;
+    if (!follows && cut_allowed_) {
+      std::printf("cycle %8lu: pass pair of carrier %d h0 %d cut by the restart\n",
+                  static_cast<unsigned long>(cycle_), last_issue_carrier_, last_issue_h0_);
+      pair_cuts_++;
+    } else if (!follows) {
+      std::printf("ERROR cycle %lu: pass pair of carrier %d h0 %d split by carrier %d h0 %d\n",
+                  static_cast<unsigned long>(cycle_), last_issue_carrier_, last_issue_h0_,
+                  carrier, d.o_pass_h0);
+      errors_++;
+    }
+  } else if (branch == 2) {
+    std::printf("ERROR cycle %lu: secondary pass of carrier %d without its primary pass\n",
+                static_cast<unsigned long>(cycle_), carrier);
+    errors_++;
+  }
+  if (branch == 2) {
+    pair_passes_++;
+    cut_allowed_ = false;
+  }
+
+  // Count jobs set aside between passes, or between pass pairs
+  if (last_issue_carrier_ >= 0 && last_issue_branch_ != 1) {
+    int last_owner = job_carrier(last_issue_carrier_);
+    int lanes = carriers_[last_owner].m == 128 ? 32 : 48;
+    if (owner != last_owner && last_issue_h0_ + lanes < kHyps) {
+      set_asides_++;
+      if (carriers_[last_owner].setup.pair) pair_set_asides_++;
+      std::printf("cycle %8lu: carrier %d set aside after h0 %d for carrier %d\n",
+                  static_cast<unsigned long>(cycle_), last_owner, last_issue_h0_, owner);
+    }
+
+    // Count pass pairs that meet a pass of another M
+    if (owner != last_owner && (carriers_[last_owner].setup.pair || paired) &&
+        carriers_[last_owner].m != car.m) {
+      gap_pairs_++;
+    }
+  }
+
+  // Check that the job's rings hold its window at its first pass
+  if (d.o_pass_h0 == 0 && branch != 2) {
+    SlotRecord* found = nullptr;
+    for (auto it = slots_.rbegin(); it != slots_.rend(); ++it) {
+      if (it->carrier == owner && car.written - it->start < static_cast<uint32_t>(car.ring_len) &&
+          it->start % static_cast<uint32_t>(car.ring_len) == d.o_pass_ring) {
+        found = &*it;
+        break;
+      }
+    }
+    if (found == nullptr) {
+      std::printf("ERROR cycle %lu: first pass of carrier %d at ring chip %d matches no slot\n",
+                  static_cast<unsigned long>(cycle_), owner, d.o_pass_ring);
+      errors_++;
+    } else {
+      found->issued = true;
+      if (found->ready_primary == 0 || (paired && found->ready_secondary == 0)) {
+        std::printf("ERROR cycle %lu: carrier %d slot %d (chip %u) starts before its rings hold "
+                    "the window, chips written %u and %u\n",
+                    static_cast<unsigned long>(cycle_), owner, found->slot_num, found->start,
+                    car.written, carriers_[owner + (paired ? 1 : 0)].written);
+        errors_++;
+      } else if (paired && found->ready_secondary > found->ready_primary) {
+        slow_ring_jobs_++;
+        slow_ring_wait_ = std::max(slow_ring_wait_, found->ready_secondary - found->ready_primary);
+      }
+    }
+  }
+  last_issue_carrier_ = carrier;
+  last_issue_h0_ = d.o_pass_h0;
+  last_issue_branch_ = branch;
+}
+
 void Bench::check_outputs() {
   Vtb_search& d = *dut_;
-  if (d.o_pass_issue) {
-    pending_carriers_.push_back(d.o_pass_carrier);
-
-    // Count jobs set aside between passes
-    if (last_issue_carrier_ >= 0 && d.o_pass_carrier != last_issue_carrier_) {
-      int lanes = carriers_[last_issue_carrier_].m == 128 ? 32 : 48;
-      if (last_issue_h0_ + lanes < kHyps) set_asides_++;
-    }
-    last_issue_carrier_ = d.o_pass_carrier;
-    last_issue_h0_ = d.o_pass_h0;
-  }
+  if (d.o_pass_issue) check_issue();
   if (d.o_pass_begin) {
     issue_cycles_.push_back(cycle_);
     issue_carriers_.push_back(pending_carriers_.front());
     pending_carriers_.pop_front();
+    issue_h0_.push_back(pending_h0_.front());
+    pending_h0_.pop_front();
   }
   if (d.o_job_evt_valid) {
     Job& job = jobs_[d.o_job_evt_slot];
@@ -472,7 +709,7 @@ void Bench::check_outputs() {
     }
     job.live = true;
     if (d.o_job_evt_carrier == opt_.restart_carrier && ++restart_jobs_ == opt_.restart_after_job) {
-      restart_at_ = cycle_ + 1500;
+      restart_at_ = cycle_ + static_cast<uint64_t>(opt_.restart_delay);
     }
     job.carrier = d.o_job_evt_carrier;
     job.slot_num = d.o_job_evt_slot_num;
@@ -489,22 +726,43 @@ void Bench::check_outputs() {
     job.expect.clear();
     if (opt_.check_stats) {
       const Carrier& car = carriers_[job.carrier];
-      std::vector<golden::Cx> r(2 * car.nw + kHyps);
-      for (size_t i = 0; i < r.size(); ++i) {
-        uint16_t chip = car.chips[job.start + i / 2];
-        int sample = (i & 1) ? (chip >> 8) : (chip & 0xff);
-        r[i].re = value_of(sample & 0xf);
-        r[i].im = value_of((sample >> 4) & 0xf);
+      const int branches = car.setup.pair ? 2 : 1;
+      std::vector<golden::Cx> r[2];
+      std::vector<nd::Cint> model_r[2];
+      for (int b = 0; b < branches; ++b) {
+        const Carrier& source = carriers_[job.carrier + b];
+        r[b].resize(2 * car.nw + kHyps);
+        model_r[b].resize(r[b].size());
+        for (size_t i = 0; i < r[b].size(); ++i) {
+          uint16_t chip = source.chips[job.start + i / 2];
+          int sample = (i & 1) ? (chip >> 8) : (chip & 0xff);
+          r[b][i].re = value_of(sample & 0xf);
+          r[b][i].im = value_of((sample >> 4) & 0xf);
+          model_r[b][i].re = r[b][i].re;
+          model_r[b][i].im = r[b][i].im;
+        }
       }
-      job.expect = golden::stats(r, car.nw, car.m, gold_);
 
-      // Cross-check the golden against the reference model
-      std::vector<nd::Cint> model_r(r.size());
-      for (size_t i = 0; i < r.size(); ++i) {
-        model_r[i].re = r[i].re;
-        model_r[i].im = r[i].im;
+      // Take a pair's expected values from the reference model and cross-check the golden
+      nd::StatGrid model;
+      if (car.setup.pair) {
+        model = nd::search_stats_pair(model_r[0], 0, model_r[1], 0, car.nw, car.m, codes_);
+        job.expect = model;
+        std::vector<std::array<uint32_t, kSigs>> gold = golden::stats({&r[0], &r[1]}, car.nw,
+                                                                      car.m, gold_);
+        int differ = 0;
+        for (int h = 0; h < kHyps; ++h) {
+          for (int s = 0; s < kSigs; ++s) differ += gold[h][s] != model[h][s];
+        }
+        if (differ != 0) {
+          std::printf("ERROR pair %d slot %d: reference model and golden differ in %d values\n",
+                      job.carrier, job.slot_num, differ);
+          errors_++;
+        }
+      } else {
+        job.expect = golden::stats({&r[0]}, car.nw, car.m, gold_);
+        model = nd::search_stats(model_r[0], 0, car.nw, car.m, codes_);
       }
-      nd::StatGrid model = nd::search_stats(model_r, 0, car.nw, car.m, codes_);
       int differ = 0;
       for (int h = 0; h < kHyps; ++h) {
         for (int s = 0; s < kSigs; ++s) differ += model[h][s] != job.expect[h][s];
@@ -562,6 +820,7 @@ void Bench::check_outputs() {
       errors_++;
     } else {
       jobs_checked_++;
+      if (carriers_[job.carrier].setup.pair) pair_jobs_checked_++;
       if (opt_.check_stats) {
         uint32_t best = 0;
         int best_h = 0, best_s = 0;
@@ -577,7 +836,7 @@ void Bench::check_outputs() {
         std::printf("cycle %8lu: carrier %2d slot %3d checked, peak T %u at h %d s %d\n",
                     static_cast<unsigned long>(cycle_), job.carrier, job.slot_num, best, best_h,
                     best_s);
-        if (opt_.check_lanes && !job.stale) check_terminals(job);
+        if ((opt_.check_lanes || opt_.check_peaks) && !job.stale) check_terminals(job);
       } else if (jobs_checked_ % 50 == 0) {
         std::printf("cycle %8lu: %d jobs ended\n", static_cast<unsigned long>(cycle_),
                     jobs_checked_);
@@ -595,6 +854,10 @@ void Bench::check_outputs() {
   }
   if (d.o_drop_valid) {
     drops_ += d.o_drop_amount;
+    if (opt_.expect_drops) {
+      std::printf("cycle %8lu: carrier %d dropped %d hypotheses\n",
+                  static_cast<unsigned long>(cycle_), d.o_drop_carrier, d.o_drop_amount);
+    }
     if (!opt_.expect_drops) {
       std::printf("ERROR cycle %lu: carrier %d dropped %d hypotheses\n",
                   static_cast<unsigned long>(cycle_), d.o_drop_carrier, d.o_drop_amount);
@@ -609,14 +872,16 @@ void Bench::check_pins() {
   for (const Job& job : jobs_) {
     if (!job.live || job.carrier == opt_.restart_carrier) continue;
     uint32_t limit = job.start + static_cast<uint32_t>(job.seen / 8);
-    if (!d.o_pin_valid[job.carrier] ||
-        static_cast<int32_t>(limit - d.o_pin_chip[job.carrier]) < 0) {
-      if (errors_ < 20) {
-        std::printf("ERROR cycle %lu: carrier %d pin %u beyond chip %u of a live job\n",
-                    static_cast<unsigned long>(cycle_), job.carrier, d.o_pin_chip[job.carrier],
-                    limit);
+    int branches = carriers_[job.carrier].setup.pair ? 2 : 1;
+    for (int b = 0; b < branches; ++b) {
+      int c = job.carrier + b;
+      if (!d.o_pin_valid[c] || static_cast<int32_t>(limit - d.o_pin_chip[c]) < 0) {
+        if (errors_ < 20) {
+          std::printf("ERROR cycle %lu: carrier %d pin %u beyond chip %u of a live job\n",
+                      static_cast<unsigned long>(cycle_), c, d.o_pin_chip[c], limit);
+        }
+        errors_++;
       }
-      errors_++;
     }
   }
 }
@@ -724,6 +989,48 @@ int Bench::run() {
         errors_++;
       }
     }
+
+    // Measure the cycles of a pair job from the starts of its first passes while busy
+    std::map<int, std::pair<uint64_t, int>> pair_jobs;
+    int64_t previous = -1;
+    int previous_nw = 0;
+    for (size_t i = 0; i < issue_cycles_.size(); ++i) {
+      int c = issue_carriers_[i];
+      const Carrier& car = carriers_[c];
+      if (!car.setup.pair || car.secondary || issue_h0_[i] != 0) continue;
+
+      // Skip a job whose first pass came after an idle spell
+      bool busy = i > 0 && issue_cycles_[i] - issue_cycles_[i - 1] <= static_cast<uint64_t>(car.nw + 200);
+      if (!busy) {
+        previous = -1;
+      }
+      if (previous >= 0) {
+        uint64_t span = issue_cycles_[i] - static_cast<uint64_t>(previous);
+        int passes = 2 * (car.m == 128 ? 6 : 4);
+        if (span <= static_cast<uint64_t>(passes * (previous_nw + 200))) {
+          pair_jobs[car.nw].first += span;
+          pair_jobs[car.nw].second += 1;
+        }
+      }
+      previous = busy ? static_cast<int64_t>(issue_cycles_[i]) : -1;
+      previous_nw = car.nw;
+    }
+    bool any_pair = false;
+    for (const Carrier& car : carriers_) any_pair = any_pair || (car.setup.enable && car.setup.pair);
+    if (any_pair && pair_jobs.empty()) {
+      std::printf("ERROR no pair job ran while the correlator was busy\n");
+      errors_++;
+    }
+    for (const auto& kv : pair_jobs) {
+      double mean = static_cast<double>(kv.second.first) / kv.second.second;
+      std::printf("measure: N_W %d, %d busy pair jobs, mean %.1f cycles a pair job against "
+                  "2 x 4 x (N_W + 25) = %d\n",
+                  kv.first, kv.second.second, mean, 8 * (kv.first + 25));
+      if (opt_.grant_rate >= 1.0 && mean > 8 * (kv.first + 25)) {
+        std::printf("ERROR pair job cost above 8 x (N_W + 25)\n");
+        errors_++;
+      }
+    }
   }
 
   std::printf("%s: %d jobs ended, %d aborted, %d statistics compared, %lu hypotheses dropped\n",
@@ -744,6 +1051,29 @@ int Bench::run() {
     errors_++;
   }
   std::printf("%s: %d jobs set aside between passes\n", opt_.name.c_str(), set_asides_);
+  std::printf("%s: %d pair jobs checked, %d pass pairs, %d pair jobs set aside between pass pairs, "
+              "%d pass pairs beside another M\n",
+              opt_.name.c_str(), pair_jobs_checked_, pair_passes_, pair_set_asides_, gap_pairs_);
+  std::printf("%s: %d pass pairs cut by a restart\n", opt_.name.c_str(), pair_cuts_);
+  std::printf("%s: %d pair jobs whose secondary ring was the slower, waiting up to %lu cycles\n",
+              opt_.name.c_str(), slow_ring_jobs_, static_cast<unsigned long>(slow_ring_wait_));
+  if (pair_set_asides_ < opt_.min_pair_set_asides) {
+    std::printf("ERROR expected at least %d pair jobs set aside\n", opt_.min_pair_set_asides);
+    errors_++;
+  }
+  if (slow_ring_jobs_ < opt_.min_slow_ring_jobs) {
+    std::printf("ERROR expected at least %d jobs waiting for the secondary ring\n",
+                opt_.min_slow_ring_jobs);
+    errors_++;
+  }
+  if (pair_cuts_ < opt_.min_pair_cuts) {
+    std::printf("ERROR expected at least %d pass pairs cut by a restart\n", opt_.min_pair_cuts);
+    errors_++;
+  }
+  if (gap_pairs_ < opt_.min_gap_pairs) {
+    std::printf("ERROR expected at least %d pass pairs beside another M\n", opt_.min_gap_pairs);
+    errors_++;
+  }
   if (set_asides_ < opt_.min_set_asides) {
     std::printf("ERROR expected at least %d set-asides\n", opt_.min_set_asides);
     errors_++;
@@ -955,6 +1285,90 @@ int main(int argc, char** argv) {
     opt.grant_rate = 0.6;
     opt.min_jobs = 15 * 40;
     opt.min_set_asides = 2;
+  } else if (opt.name == "pair_m256") {
+    // One pair at M 256, a terminal on both branches in most slots
+    CarrierSetup a = carrier(0, 1, 37, 12);
+    a.pair = true;
+    a.share = 0.7;
+    a.preambles = preambles(rng, 8, 1024, true);
+    setups = {a, CarrierSetup()};
+    opt.cycles = 8 * 1024 * 12 + 30000;
+    opt.min_jobs = 7;
+    opt.check_peaks = true;
+  } else if (opt.name == "pair_m128") {
+    // One pair at M 128, 32 lanes and six pass pairs
+    CarrierSetup a = carrier(1, 0, 205, 16);
+    a.pair = true;
+    a.share = 0.3;
+    a.preambles = preambles(rng, 4, 2048, true);
+    setups = {a, CarrierSetup()};
+    opt.cycles = 5 * 2048 * 16 + 40000;
+    opt.min_jobs = 4;
+    opt.check_peaks = true;
+  } else if (opt.name == "pair_mixed") {
+    // A pair at N_W 2048 and M 256 beside a faster single carrier at M 128, whose jobs set the
+    // pair's job aside between pass pairs and meet its passes across the M change
+    CarrierSetup a = carrier(1, 1, 90, 16);
+    a.pair = true;
+    a.preambles = preambles(rng, 5, 2048, false);
+    CarrierSetup b = carrier(0, 0, 400, 20);
+    b.preambles = preambles(rng, 8, 1024, true);
+    setups = {a, CarrierSetup(), b};
+    opt.cycles = (90 + 5 * 2048) * 16 + 20000;
+    opt.min_jobs = 4 + 7;
+    opt.min_pair_set_asides = 1;
+    opt.min_gap_pairs = 4;
+    opt.check_peaks = true;
+  } else if (opt.name == "pair_overload") {
+    // Three pairs at N_W 4096 need more than the correlator has, so pass pairs meet deadlines
+    for (int c = 0; c < 3; ++c) {
+      CarrierSetup a = carrier(2, 1, 300 * c, 11);
+      a.pair = true;
+      setups.push_back(a);
+      setups.push_back(CarrierSetup());
+    }
+
+    // Give the deadlines the bench's chip period of 11 cycles
+    opt.capacity = 44;
+    opt.cycles = 4 * 4096 * 11;
+    opt.quiet_tail = 60000;
+    opt.expect_drops = true;
+    opt.min_jobs = 3;
+  } else if (opt.name == "pair_restart") {
+    // Restart a pair in mid-job, the secondary a little after the primary
+    CarrierSetup a = carrier(0, 1, 50, 16);
+    a.pair = true;
+    a.preambles = preambles(rng, 8, 1024, true);
+    CarrierSetup b = carrier(0, 1, 300, 16);
+    b.preambles = preambles(rng, 8, 1024, true);
+    setups = {a, CarrierSetup(), b};
+    opt.cycles = 9 * 1024 * 16;
+    opt.restart_carrier = 0;
+    opt.restart_after_job = 2;
+    opt.restart_delay = 2500;
+    opt.min_pair_cuts = 1;
+    opt.min_jobs = 10;
+    opt.min_aborts = 1;
+  } else if (opt.name == "pair_slow_ring") {
+    // The secondary's chips come 40 chips after the primary's, so every job waits for them
+    CarrierSetup a = carrier(0, 1, 37, 12);
+    a.pair = true;
+    a.lag = 40 * 12;
+    a.preambles = preambles(rng, 8, 1024, true);
+    setups = {a, CarrierSetup()};
+    opt.cycles = 8 * 1024 * 12 + 30000;
+    opt.min_jobs = 6;
+    opt.min_slow_ring_jobs = 6;
+  } else if (opt.name == "pair_cycles") {
+    // Three pairs in phase keep the correlator busy, a pair job costs eight passes
+    CarrierSetup a = carrier(0, 1, 0, 26);
+    a.pair = true;
+    setups = {a, CarrierSetup(), a, CarrierSetup(), a, CarrierSetup()};
+    opt.cycles = 6 * 1024 * 26;
+    opt.min_jobs = 12;
+    opt.measure = true;
+    opt.grant_rate = 1.0;
+    opt.verify_noise = 0.0;
   } else {
     std::printf("unknown test %s\n", opt.name.c_str());
     return 2;

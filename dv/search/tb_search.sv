@@ -10,6 +10,7 @@ module tb_search
     input  logic [            1:0] i_rate            [NUM_CARRIERS],
     input  logic [            1:0] i_nw              [NUM_CARRIERS],
     input  logic [            1:0] i_m               [NUM_CARRIERS],
+    input  logic                   i_pair            [NUM_CARRIERS],
     input  logic [ CAPACITY_W-1:0] i_capacity,
     input  logic [     LFSR_W-1:0] i_gold_code,
     input  logic                   i_table_ready,
@@ -54,6 +55,8 @@ module tb_search
     output logic                   o_pass_issue,
     output logic [  CARRIER_W-1:0] o_pass_carrier,
     output logic [      HYP_W-1:0] o_pass_h0,
+    output logic [            1:0] o_pass_branch,
+    output logic [RING_CHIP_W-1:0] o_pass_ring,
     output logic                   o_pass_done,
     output logic                   o_pass_begin
 );
@@ -88,6 +91,7 @@ module tb_search
       cfg[c].rate = rate_e'(i_rate[c]);
       cfg[c].nw = nw_e'(i_nw[c]);
       cfg[c].m = seg_e'(i_m[c]);
+      cfg[c].pair = i_pair[c];
       wr_pos[c].active = i_active[c];
       wr_pos[c].chip = i_wr_chip[c];
       wr_pos[c].ring = i_wr_ring[c];
@@ -183,6 +187,8 @@ module tb_search
     o_pass_issue = pass.valid && pass_ready;
     o_pass_carrier = pass.carrier;
     o_pass_h0 = pass.h0;
+    o_pass_branch = pass.branch;
+    o_pass_ring = pass.ring_chip;
     o_pass_done = pass_done.valid;
     o_pass_begin = pass_start.valid;
   end

@@ -5,8 +5,9 @@ SEARCH_BUILD := build/search
 SEARCH_SIM := $(SEARCH_BUILD)/obj/Vtb_search
 SEARCH_RTL := $(shell cat rtl/common.f rtl/search.f 2>/dev/null)
 SEARCH_TB := dv/search/tb_search.sv dv/search/tb_search.cpp
-SEARCH_MODEL := dv/model/nd_model.cpp dv/model/nd_model.h
-SEARCH_TESTS := m256 m128 m512 sizes mixed cycles restart realign overload review review_aligned lanes_all
+SEARCH_MODEL := dv/model/nd_model.cpp dv/model/nd_model.h dv/model/nd_channel.cpp dv/model/nd_channel.h
+SEARCH_TESTS := m256 m128 m512 sizes mixed cycles restart realign overload review review_aligned lanes_all \
+    pair_m256 pair_m128 pair_mixed pair_restart pair_slow_ring pair_cycles pair_overload
 
 TESTS += $(addprefix search_,$(SEARCH_TESTS))
 
@@ -16,7 +17,7 @@ $(SEARCH_SIM): $(SEARCH_RTL) $(SEARCH_TB) $(SEARCH_MODEL) rtl/common.f rtl/searc
 	$(call verilate,$@,tb_search,$(UNIT_BUILD_JOBS),--cc --exe --build \
 	    -MAKEFLAGS "OPT_FAST=-O2" -CFLAGS "-std=c++17 -I$(CURDIR)/dv/model" -f rtl/common.f \
 	    -f rtl/search.f $(SEARCH_TB) \
-	    $(CURDIR)/dv/model/nd_model.cpp)
+	    $(CURDIR)/dv/model/nd_model.cpp $(CURDIR)/dv/model/nd_channel.cpp)
 
 define SEARCH_RUN_RULE
 run-search_$(1): $$(SEARCH_SIM)
