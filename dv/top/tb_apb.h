@@ -41,6 +41,12 @@ class ApbDriver {
   void start(const ApbRequest& request) { queue_.push_back(request); }
   bool busy() const { return phase_ != kIdle || !queue_.empty(); }
 
+  // The transfer that the coming edge completes, valid once the inputs have settled
+  bool completes() const {
+    return !clock_->in_reset && phase_ == kAccess && dut_->o_apb_pready;
+  }
+  const ApbRequest& current() const { return current_; }
+
   // Drop a transfer cut by reset, as the bus does
   void abort() {
     if (phase_ != kIdle) {

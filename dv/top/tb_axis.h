@@ -6,6 +6,7 @@
 #include <cstdint>
 #include <functional>
 #include <random>
+#include <set>
 #include <vector>
 
 #include "tb_check.h"
@@ -34,6 +35,8 @@ class AxisDriver {
     uint64_t num = 0;  // cycles per beat is num / den, zero sends back to back
     uint64_t den = 1;
     size_t base = 0;  // first beat of the current pacing
+    std::set<size_t> lose;    // beats the source never sends
+    std::set<size_t> repeat;  // beats the source sends twice
 
     uint64_t due(size_t i) const { return num == 0 ? start : start + (i - base) * num / den; }
     bool pending() const { return next < tdata.size(); }
@@ -41,7 +44,16 @@ class AxisDriver {
 
   AxisDriver(Dut* dut, const Clock* clock, uint64_t seed) : dut_(dut), clock_(clock), rng_(seed) {}
 
+  // Order of a pair's beats. The stream index names the sample instant on both branches, and the
+  // secondary's beat of an instant follows the primary's. A swap lets the primary's beat of the
+  // next instant go ahead of the secondary's beat of instant swap_at.
+  struct PairOrder {
+    bool on = false;
+    size_t swap_at = ~size_t{0};
+  };
+
   Stream streams[kCarriers];
+  PairOrder pairs[kCarriers / 2];
   uint64_t beats_taken[kCarriers] = {};
   uint64_t ticks = 0;
   bool garble = true;
@@ -72,6 +84,15 @@ class AxisDriver {
 
   // Send the queued beats of a carrier back to back from a start cycle
   void burst(int carrier, uint64_t start) { pace(carrier, start, 0, 1); }
+
+  // Keep the beats of carriers 2k and 2k+1 in pair order, or release them
+  void order_pair(int pair, bool on) { pairs[pair].on = on; }
+
+  // Break the order once: a lost beat, a repeated beat, or the primary's beat of instant n + 1
+  // ahead of the secondary's beat of instant n
+  void lose(int carrier, size_t index) { streams[carrier].lose.insert(index); }
+  void repeat(int carrier, size_t index) { streams[carrier].repeat.insert(index); }
+  void swap_after(int pair, size_t instant) { pairs[pair].swap_at = instant; }
 
   // Drop whatever a carrier still has queued
   void stop(int carrier) {
@@ -139,7 +160,7 @@ class AxisDriver {
       Stream& s = streams[carrier_];
       uint32_t data = s.tdata[s.next];
       s.taken.push_back(clock_->cycle);
-      ++s.next;
+      if (s.repeat.erase(s.next) == 0) ++s.next;
       ++beats_taken[carrier_];
       holding_ = false;
       if (tick_armed_ && carrier_ == tick_carrier_ && s.next == tick_beat_ + 1) {
@@ -151,13 +172,29 @@ class AxisDriver {
   }
 
  private:
+  // Whether the pair order lets a carrier's next beat go
+  bool in_order(int c) const {
+    const PairOrder& order = pairs[c / 2];
+    if (!order.on) return true;
+    const Stream& primary = streams[c & ~1];
+    const Stream& secondary = streams[c | 1];
+    if (c & 1) {
+      if (order.swap_at == secondary.next && primary.next < secondary.next + 2 && primary.pending())
+        return false;
+      return secondary.next < primary.next || !primary.pending();
+    }
+    size_t lead = order.swap_at + 1 == primary.next ? 1 : 0;
+    return primary.next <= secondary.next + lead || !secondary.pending();
+  }
+
   void pick() {
     uint64_t best_due = ~0ull;
     int best = -1;
     for (int k = 0; k < kCarriers; ++k) {
       int c = (rotate_ + k) % kCarriers;
-      const Stream& s = streams[c];
-      if (!s.pending()) continue;
+      Stream& s = streams[c];
+      while (s.pending() && !s.lose.empty() && s.lose.erase(s.next)) ++s.next;
+      if (!s.pending() || !in_order(c)) continue;
       uint64_t due = s.due(s.next);
       if (due <= clock_->cycle && due < best_due) {
         best_due = due;

@@ -34,6 +34,9 @@ class Bench {
   uint64_t budget = 1000000;
   uint64_t progress_every = 0;
   std::vector<std::function<void()>> monitors;  // run before every edge
+
+  // Called for the register transfer that an edge completes, ahead of the beat of that edge
+  std::function<void(const ApbRequest&)> on_apb_edge;
   std::function<bool()> finished;
   std::function<void()> resume;
   uint64_t design_stops = 0;  // cycles with a failed assertion
@@ -50,6 +53,7 @@ class Bench {
     axi.drive();
     dut->i_clk = 0;
     dut->eval();
+    if (on_apb_edge && apb.completes()) on_apb_edge(apb.current());
     axis.sample();
     apb.sample();
     axi.sample();

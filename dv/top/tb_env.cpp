@@ -118,18 +118,35 @@ void Env::reset_model() {
   for (int c = 0; c < kCarriers; ++c) beat_base[c] = bench.axis.streams[c].taken.size();
 }
 
+void Env::use_pairs() {
+  pairs = true;
+  Log::get().error_limit = 100;
+  bench.on_apb_edge = [this](const ApbRequest& request) {
+    if (!request.write || request.addr != edge_addr_ || !edge_action_) return;
+    std::function<void()> action = std::move(edge_action_);
+    edge_action_ = nullptr;
+    edge_cycle = bench.now();
+    action();
+  };
+  uint32_t version = bench.read(reg::kVersion);
+  info("pair mode, VERSION 0x%08x", version);
+  expect_eq(version, reg::kVersionValue, "VERSION of the block that pairs carriers");
+}
+
 void Env::set_ctrl(bool enable, bool dma) {
+  glb.enable = enable;
+  if (pairs) at_write(reg::kCtrl, [this] { model.set_global(glb); });
   bench.write(reg::kCtrl, (enable ? reg::kCtrlEnable : 0) | (dma ? reg::kCtrlDmaEnable : 0));
   ctrl_enable = enable;
   dma_enable = dma;
-  glb.enable = enable;
-  model.set_global(glb);
+  if (!pairs) model.set_global(glb);
 }
 
 void Env::set_gold_code(uint16_t code) {
-  bench.write(reg::kGoldCode, code);
   glb.gold_code = code;
-  model.set_global(glb);
+  if (pairs) at_write(reg::kGoldCode, [this] { model.set_global(glb); });
+  bench.write(reg::kGoldCode, code);
+  if (!pairs) model.set_global(glb);
   uint64_t start = bench.now();
   bench.wait_until(
       [&] {
@@ -163,21 +180,49 @@ uint32_t Env::cfg3_value(int carrier, const nd::CarrierConfig& config) const {
 }
 
 uint32_t Env::commit(int carrier, const nd::CarrierConfig& config) {
+  stage_commit(carrier, config);
+  return commit_staged(carrier, config);
+}
+
+void Env::stage_commit(int carrier, const nd::CarrierConfig& config) {
   uint32_t cfg3 = cfg3_value(carrier, config);
   bench.write(reg::carrier(carrier, reg::kCfg0), config.cfg0());
   bench.write(reg::carrier(carrier, reg::kCfg1), config.cfg1());
   bench.write(reg::carrier(carrier, reg::kCfg2), config.cfg2());
   bench.write(reg::carrier(carrier, reg::kCfg3), cfg3);
   bench.write(reg::kError, 0x7);
+}
+
+uint32_t Env::commit_staged(int carrier, const nd::CarrierConfig& config) {
+  uint32_t cfg3 = cfg3_value(carrier, config);
+
+  // In pair mode the model decides the commit at its edge, and the block must agree
+  nd::CarrierConfig held =
+      nd::CarrierConfig::from_regs(config.cfg0(), config.cfg1(), config.cfg2(), cfg3);
+  model_admitted = true;
+  if (pairs)
+    at_write(reg::carrier(carrier, reg::kCommit),
+             [this, carrier, held] { model_admitted = model.commit(carrier, held); });
   ApbResponse r = bench.access(true, reg::carrier(carrier, reg::kCommit), 1);
   expect(!r.slverr, "commit of carrier %d: PSLVERR", carrier);
   expect(r.waits <= 64, "commit of carrier %d took %u wait states", carrier, r.waits);
   uint32_t errors = bench.read(reg::kError);
+  if (pairs) {
+    bool refused = (errors & (reg::kErrorConfig | reg::kErrorAdmission)) != 0;
+    expect(refused != model_admitted, "commit of carrier %d cfg0 0x%08x: block %s it, model %s it",
+           carrier, config.cfg0(), refused ? "refused" : "admitted",
+           model_admitted ? "admitted" : "refused");
+    if (model_admitted) {
+      cfg[carrier] = held;
+      if (held.pair && carrier % 2 == 0) cfg[carrier + 1] = held;
+    }
+    info("commit carrier %d cfg0 0x%08x cfg3 0x%08x (NEARFAR %u): error 0x%x, model %s", carrier,
+         config.cfg0(), cfg3, nearfar[carrier], errors, model_admitted ? "admitted" : "refused");
+    return errors & (reg::kErrorConfig | reg::kErrorAdmission);
+  }
 
   // Give the model the configuration as the registers hold it, NEARFAR included
   if ((errors & (reg::kErrorConfig | reg::kErrorAdmission)) == 0) {
-    nd::CarrierConfig held =
-        nd::CarrierConfig::from_regs(config.cfg0(), config.cfg1(), config.cfg2(), cfg3);
     cfg[carrier] = held;
     model.commit(carrier, held);
   }
@@ -439,6 +484,33 @@ bool Env::check_counters() {
   for (int c = 0; c < kCarriers; ++c)
     for (const nd::Context& x : model.contexts())
       if (x.live && x.carrier == c) info("model context still live on carrier %d", c);
+  if (pairs) check_pair_registers();
+  return Log::get().errors == before;
+}
+
+bool Env::check_pair_registers() {
+  int before = Log::get().errors;
+  char what[96];
+  for (int k = 0; k < kCarriers / 2; ++k) {
+    ApbResponse r = bench.access(false, reg::pair_order(k));
+    if (!expect(!r.slverr, "PAIR_ORDER%d read: PSLVERR, PAIR_ORDER0 to 7 not compared", k)) break;
+    snprintf(what, sizeof what, "PAIR_ORDER%d", k);
+    expect_eq(r.rdata, model.pair_order(k), what);
+  }
+  uint32_t error_bits = bench.read(reg::kError);
+  expect_eq((error_bits & reg::kErrorPairOrder) != 0, model.pair_order_error(),
+            "ERROR.PAIR_ORDER");
+  for (int c = 0; c < kCarriers; ++c) {
+    uint32_t active = read_carrier(c, reg::kActiveCfg0);
+    snprintf(what, sizeof what, "carrier %d ACTIVE_CFG0[16]", c);
+    expect_eq((active & reg::kCfg0Pair) != 0, model.paired(c), what);
+
+    // The model starts a carrier with a configuration of its own, not the reset value, so the
+    // whole register is compared once the carrier has restarted
+    if (model.restarts[c].size() < 2) continue;
+    snprintf(what, sizeof what, "carrier %d ACTIVE_CFG0", c);
+    expect_eq(active, model.config(c).cfg0(), what);
+  }
   return Log::get().errors == before;
 }
 

@@ -4,6 +4,7 @@
 #define TB_ENV_H
 
 #include <cstdint>
+#include <functional>
 #include <memory>
 #include <string>
 #include <vector>
@@ -56,6 +57,10 @@ class Env {
   bool ctrl_enable = false;
   bool dma_enable = false;
 
+  // Pair mode: the model takes every commit, CTRL and GOLD_CODE write at the edge that completes
+  // it, ahead of a beat at that edge, and the counters include the pair registers
+  bool pairs = false;
+
   std::vector<Placed> placed;
   uint64_t beat_base[kCarriers] = {};  // stream beats taken before the model was last reset
   uint32_t last_report_drops = 0;
@@ -75,12 +80,32 @@ class Env {
   void set_capacity(uint32_t value);
   void set_search(uint8_t exclusion, uint8_t sidelobe, int noise_shift, uint32_t floor);
 
+  // Enter pair mode and check VERSION of the block that pairs carriers
+  void use_pairs();
+
+  // Run an action at the edge that completes the next write to an address
+  void at_write(uint16_t addr, std::function<void()> action) {
+    edge_addr_ = addr;
+    edge_action_ = std::move(action);
+  }
+
+  // Commit that the model decided at the COMMIT edge; false when the model refused it
+  bool model_admitted = true;
+
+  // Cycle of the latest edge at which a write ran its model action
+  uint64_t edge_cycle = 0;
+
   // Carrier commit with the carrier's NEARFAR; returns the ERROR bits it raised
   uint32_t commit(int carrier, const nd::CarrierConfig& config);
   uint32_t commit(int carrier, const nd::CarrierConfig& config, uint16_t nearfar_value) {
     nearfar[carrier] = nearfar_value;
     return commit(carrier, config);
   }
+
+  // Write a commit's CFG0 to CFG3 and clear ERROR, then write COMMIT alone, so that a test can
+  // place the COMMIT edge
+  void stage_commit(int carrier, const nd::CarrierConfig& config);
+  uint32_t commit_staged(int carrier, const nd::CarrierConfig& config);
 
   // CFG3 as a commit of a carrier writes it
   uint32_t cfg3_value(int carrier, const nd::CarrierConfig& config) const;
@@ -124,9 +149,16 @@ class Env {
   // Check counters against the reports seen and the model
   bool check_counters();
 
+  // Check PAIR_ORDERk, ERROR.PAIR_ORDER and every ACTIVE_CFG0 against the model
+  bool check_pair_registers();
+
   uint32_t read_carrier(int carrier, uint16_t offset) {
     return bench.read(reg::carrier(carrier, offset));
   }
+
+ private:
+  uint16_t edge_addr_ = 0;
+  std::function<void()> edge_action_;
 };
 
 // Samples of the carrier as 12-bit beats

@@ -21,6 +21,7 @@ struct Report {
   int carrier;
   int sig;
   int ending;
+  bool pair;
   uint16_t slot;
   int16_t timing;
   int16_t freq;
@@ -39,6 +40,7 @@ inline Report decode(const Words& w) {
   r.carrier = (w[0] >> 16) & 0xf;
   r.sig = (w[0] >> 20) & 0xf;
   r.ending = (w[0] >> 24) & 3;
+  r.pair = (w[0] >> 26) & 1;
   r.slot = static_cast<uint16_t>(w[1]);
   r.timing = static_cast<int16_t>(w[1] >> 16);
   r.freq = static_cast<int16_t>(w[2]);
@@ -57,15 +59,16 @@ inline std::string describe(const Words& w) {
   char buf[256];
   snprintf(buf, sizeof buf,
            "seq %u carrier %d sig %d %s slot %u timing %d freq %d pw %d md %d m %d cpre %u "
-           "cuw %u noise %u pos %u",
+           "cuw %u noise %u pos %u%s",
            r.seq, r.carrier, r.sig, r.ending == 1 ? "PTI" : r.ending == 2 ? "MDP" : "bad-ending",
-           r.slot, r.timing, r.freq, r.pw, r.md, r.m_code, r.cpre, r.cuw, r.noise, r.pos);
+           r.slot, r.timing, r.freq, r.pw, r.md, r.m_code, r.cpre, r.cuw, r.noise, r.pos,
+           r.pair ? " pair" : "");
   return buf;
 }
 
-// Bits that must read as zero
+// Bits that must read as zero; word 0 bit 26 is the pair flag, compared with the model
 inline bool reserved_clear(const Words& w) {
-  return (w[0] >> 26) == 0 && (w[2] >> 28) == 0 && (w[6] >> 13) == 0 && w[7] == 0;
+  return (w[0] >> 27) == 0 && (w[2] >> 28) == 0 && (w[6] >> 13) == 0 && w[7] == 0;
 }
 
 inline Words slot_words(const Slot& s) {

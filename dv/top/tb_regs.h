@@ -29,6 +29,8 @@ constexpr uint16_t kCoalCount = 0x044;
 constexpr uint16_t kCoalTimer = 0x048;
 constexpr uint16_t kReports = 0x04c;
 constexpr uint16_t kReportDrops = 0x050;
+constexpr uint16_t kPairOrderBase = 0x060;
+constexpr uint16_t kPairOrderLast = 0x07c;
 
 // Carrier block
 constexpr uint16_t kCfg0 = 0x00;
@@ -52,9 +54,12 @@ inline uint16_t carrier(int c, uint16_t offset) {
   return static_cast<uint16_t>(0x100 + 0x40 * c + offset);
 }
 
+// PAIR_ORDERk of the pair of carriers 2k and 2k+1
+inline uint16_t pair_order(int pair) { return static_cast<uint16_t>(kPairOrderBase + 4 * pair); }
+
 // Fields
 constexpr uint32_t kIdValue = 0x4e445241;
-constexpr uint32_t kVersionValue = 0x00010000;
+constexpr uint32_t kVersionValue = 0x00010100;  // the block that pairs carriers
 constexpr uint32_t kCtrlEnable = 1u << 0;
 constexpr uint32_t kCtrlDmaEnable = 1u << 1;
 constexpr uint32_t kStatusTableBuilding = 1u << 0;
@@ -63,6 +68,7 @@ constexpr uint32_t kStatusAdmissionBusy = 1u << 2;
 constexpr uint32_t kErrorAdmission = 1u << 0;
 constexpr uint32_t kErrorAxi = 1u << 1;
 constexpr uint32_t kErrorConfig = 1u << 2;
+constexpr uint32_t kErrorPairOrder = 1u << 3;
 constexpr uint32_t kIntCount = 1u << 0;
 constexpr uint32_t kIntTimer = 1u << 1;
 constexpr uint32_t kIntError = 1u << 2;
@@ -70,6 +76,8 @@ constexpr uint32_t kIntDrop = 1u << 3;
 constexpr uint32_t kCStatusActive = 1u << 0;
 constexpr uint32_t kCStatusPending = 1u << 1;
 constexpr uint32_t kCStatusNoiseValid = 1u << 2;
+constexpr uint32_t kCfg0Pair = 1u << 16;
+constexpr uint32_t kCfg0Reset = 0x00001400;
 constexpr uint32_t kCfg3NearfarLsb = 16;
 constexpr uint32_t kCfg3NearfarMask = 0xfffu << kCfg3NearfarLsb;
 

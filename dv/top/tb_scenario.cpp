@@ -45,6 +45,45 @@ void recommend_nearfar(std::vector<Lane>& lanes) {
   for (Lane& lane : lanes) lane.nearfar = recommended_nearfar(lane.cfg);
 }
 
+void start_pair_lane(Env& env, const Lane& lane, const nd::ChannelConfig& ch, uint64_t chips,
+                     uint64_t first) {
+  const int primary = lane.carrier;
+  const int secondary = primary + 1;
+  auto& streams = env.bench.axis.streams;
+  expect(primary % 2 == 0, "pair lane on odd carrier %d", primary);
+  expect_eq(streams[primary].tdata.size(), streams[secondary].tdata.size(),
+            "beats queued on the two branches before a pair lane");
+
+  // Place each terminal on both branches, on the primary's stream for the checks
+  nd::DualChannel channel(ch);
+  double offset = static_cast<double>(streams[primary].tdata.size());
+  for (size_t n = 0; n < lane.terminals.size(); ++n) {
+    const nd::Terminal& t = lane.terminals[n];
+    nd::BranchGains g;
+    if (n < lane.gains.size()) {
+      g = lane.gains[n];
+      channel.add(t, g);
+    } else {
+      g = channel.add(t, lane.split);
+    }
+    nd::Terminal in_stream = t;
+    in_stream.start_half += offset;
+    env.placed.push_back({primary, in_stream});
+    info("carrier %d pair sig %d: branch levels %.1f dB and %.1f dB", primary, t.sig,
+         t.ec_n0_db + 20.0 * std::log10(std::abs(g.gain[0]) + 1e-30),
+         t.ec_n0_db + 20.0 * std::log10(std::abs(g.gain[1]) + 1e-30));
+  }
+
+  // Queue both branches alike and keep their beats in pair order
+  std::vector<nd::Iq> first_branch, second_branch;
+  channel.next(2 * chips, first_branch, second_branch);
+  env.bench.axis.order_pair(primary / 2, true);
+  env.stream(primary, first_branch, first);
+  env.stream(secondary, second_branch, first + lane.secondary_lag);
+  info("carriers %d and %d paired: %zu terminals, %llu chips", primary, secondary,
+       lane.terminals.size(), static_cast<unsigned long long>(chips));
+}
+
 void start_lanes(Env& env, std::vector<Lane>& lanes, uint32_t slots, uint64_t seed,
                  uint32_t extra_chips) {
   for (Lane& lane : lanes) {
@@ -62,6 +101,12 @@ void start_lanes(Env& env, std::vector<Lane>& lanes, uint32_t slots, uint64_t se
     ch.gold_code = env.glb.gold_code;
     ch.nw = cfg.nw();
     ch.seed = seed * 1000 + static_cast<uint64_t>(lane.carrier);
+    uint64_t chips = slot_start(cfg, lane.slots ? lane.slots : slots) + extra_chips;
+    uint64_t first = start + 3 * static_cast<uint64_t>(lane.carrier) + lane.delay;
+    if (cfg.pair) {
+      start_pair_lane(env, lane, ch, chips, first);
+      continue;
+    }
     nd::Channel channel(ch);
     double offset = static_cast<double>(env.bench.axis.streams[lane.carrier].tdata.size());
     for (const nd::Terminal& t : lane.terminals) {
@@ -70,10 +115,8 @@ void start_lanes(Env& env, std::vector<Lane>& lanes, uint32_t slots, uint64_t se
       in_stream.start_half += offset;
       env.placed.push_back({lane.carrier, in_stream});
     }
-    uint64_t chips = slot_start(cfg, lane.slots ? lane.slots : slots) + extra_chips;
     std::vector<nd::Iq> samples = channel.next(2 * chips);
-    env.stream(lane.carrier, samples,
-               start + 3 * static_cast<uint64_t>(lane.carrier) + lane.delay);
+    env.stream(lane.carrier, samples, first);
     info("carrier %d: %zu terminals, %u slots, %llu chips", lane.carrier, lane.terminals.size(),
          lane.slots ? lane.slots : slots, static_cast<unsigned long long>(chips));
   }
@@ -91,7 +134,7 @@ void extend_stream_end(Env& env, int carrier, bool noise, uint64_t noise_seed) {
   if (stream.num != 0 && stream.due(stream.next) + 2 * stream.num / stream.den < now)
     env.bench.axis.pace(carrier, now, stream.num, stream.den / 2);
 
-  // Queue the noise
+  // Queue the noise, on both branches of a pair in pair order
   const nd::CarrierConfig& cfg = env.model.config(carrier);
   nd::ChannelConfig ch;
   ch.chip_rate = 1.28e6 * (1 << cfg.rate);
@@ -100,8 +143,20 @@ void extend_stream_end(Env& env, int carrier, bool noise, uint64_t noise_seed) {
   ch.gold_code = env.glb.gold_code;
   ch.nw = cfg.nw();
   ch.seed = noise_seed;
-  nd::Channel channel(ch);
-  env.bench.axis.append(carrier, to_tdata(channel.next(2 * (due - chips))));
+  if (cfg.pair && carrier % 2 == 0 && env.bench.axis.pairs[carrier / 2].on) {
+    auto& secondary = env.bench.axis.streams[carrier + 1];
+    const uint64_t secondary_due = secondary.due(secondary.next);
+    if (secondary.num != 0 && secondary_due + 2 * secondary.num / secondary.den < now)
+      env.bench.axis.pace(carrier + 1, now, secondary.num, secondary.den / 2);
+    nd::DualChannel channel(ch);
+    std::vector<nd::Iq> first_branch, second_branch;
+    channel.next(2 * (due - chips), first_branch, second_branch);
+    env.bench.axis.append(carrier, to_tdata(first_branch));
+    env.bench.axis.append(carrier + 1, to_tdata(second_branch));
+  } else {
+    nd::Channel channel(ch);
+    env.bench.axis.append(carrier, to_tdata(channel.next(2 * (due - chips))));
+  }
   info("carrier %d: stream extended by %llu chips to chip %llu, where the model completes the "
        "search job whose samples are in",
        carrier, static_cast<unsigned long long>(due - chips),
@@ -226,15 +281,25 @@ Latency measure_latency(Env& env, const std::vector<Lane>& lanes, uint64_t limit
     const auto& taken = env.bench.axis.streams[d.carrier].taken;
     if (!expect(last < taken.size(), "report of carrier %d before its last sample", d.carrier))
       continue;
-    if (!expect(s.bresp_cycle > taken[last], "report of carrier %d answered before its last sample",
+    uint64_t last_cycle = taken[last];
+
+    // A pair's last sample is the secondary's beat of that instant
+    if (d.pair) {
+      const auto& second = env.bench.axis.streams[d.carrier + 1].taken;
+      if (!expect(last < second.size(), "pair report of carrier %d before its secondary's last "
+                  "sample", d.carrier))
+        continue;
+      last_cycle = std::max(last_cycle, second[last]);
+    }
+    if (!expect(s.bresp_cycle > last_cycle, "report of carrier %d answered before its last sample",
                 d.carrier))
       continue;
-    uint64_t latency = s.bresp_cycle - taken[last];
+    uint64_t latency = s.bresp_cycle - last_cycle;
     sum += static_cast<double>(latency);
     ++result.count;
     result.worst = std::max(result.worst, latency);
-    info("latency carrier %d sig %d %s: %llu cycles (%.2f us)", d.carrier, d.sig,
-         d.ending == 1 ? "PTI" : "MDP", static_cast<unsigned long long>(latency),
+    info("latency carrier %d%s sig %d %s: %llu cycles (%.2f us)", d.carrier, d.pair ? " pair" : "",
+         d.sig, d.ending == 1 ? "PTI" : "MDP", static_cast<unsigned long long>(latency),
          latency / 425.0);
     expect(latency <= limit, "report latency %llu cycles over %llu",
            static_cast<unsigned long long>(latency), static_cast<unsigned long long>(limit));

@@ -23,6 +23,12 @@ struct Lane {
   uint64_t delay = 0;  // cycles before the first beat, so that the chip count starts later
   uint32_t slots = 0;  // slots to stream, when not the count given to start_lanes
   uint16_t nearfar = 0;
+
+  // A lane whose configuration has PAIR streams carrier + 1 as its secondary, each terminal on
+  // both branches with gains drawn from the split or given in order
+  nd::PowerSplit split;
+  std::vector<nd::BranchGains> gains;
+  uint64_t secondary_lag = 0;  // cycles from the primary's beat due to the secondary's
 };
 
 // What a terminal is expected to produce

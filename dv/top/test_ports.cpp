@@ -20,7 +20,7 @@ constexpr uint32_t kCfg0Reset = (8u << 7) | (1u << 12);
 
 const RegValue kGlobalReset[] = {
     {reg::kId, 0x4e445241, "ID"},
-    {reg::kVersion, 0x00010000, "VERSION"},
+    {reg::kVersion, reg::kVersionValue, "VERSION"},
     {reg::kCtrl, 0, "CTRL"},
     {reg::kGoldCode, 1, "GOLD_CODE"},
     {reg::kCapacity, 332, "CAPACITY"},
@@ -227,7 +227,7 @@ TB_TEST(regs, 400000) {
   expect_readback(env, reg::kCoalCount, 0xffffffff, 0xffff, "COAL_COUNT");
   expect_readback(env, reg::kCoalTimer, 0xffffffff, 0xffffffff, "COAL_TIMER");
   expect_readback(env, reg::kReportDrops, 0xffffffff, 0, "REPORT_DROPS cleared by a write");
-  expect_readback(env, reg::carrier(5, reg::kCfg0), 0xffffffff, 0xffff, "CFG0 shadow");
+  expect_readback(env, reg::carrier(5, reg::kCfg0), 0xfffeffff, 0xffff, "CFG0 shadow, PAIR clear");
   expect_readback(env, reg::carrier(5, reg::kCfg1), 0xffffffff, 0x01ffffff, "CFG1 shadow");
   expect_readback(env, reg::carrier(5, reg::kCfg2), 0xffffffff, 0x0fffffff, "CFG2 shadow");
   expect_readback(env, reg::carrier(5, reg::kCfg3), 0xffffffff, 0x0fff00ff, "CFG3 shadow, XI_VER and NEARFAR");

@@ -206,6 +206,33 @@ int main() {
             expect_eq(s.bench.axis.ticks, 1, "ticks");
           }) == 0);
 
+  outcome("axis pair order, swap, lost and repeated beats", errors_of([] {
+            Setup s;
+            std::vector<std::pair<int, uint32_t>> seen;
+            s.bench.axis.on_beat = [&](int c, uint32_t tdata, uint64_t) {
+              seen.push_back({c, tdata});
+            };
+            std::vector<uint32_t> index(12);
+            for (uint32_t i = 0; i < 12; ++i) index[i] = i;
+            s.bench.axis.append(2, index);
+            s.bench.axis.append(3, index);
+            s.bench.axis.order_pair(1, true);
+            s.bench.axis.pace(3, s.bench.now(), 16, 1);
+            s.bench.axis.pace(2, s.bench.now(), 16, 1);
+            s.bench.axis.swap_after(1, 3);
+            s.bench.axis.lose(3, 6);
+            s.bench.axis.repeat(2, 9);
+            s.bench.wait_until([&] { return s.bench.axis.idle(); }, 400, "beats");
+            const std::vector<std::pair<int, uint32_t>> expected = {
+                {2, 0}, {3, 0}, {2, 1}, {3, 1}, {2, 2}, {3, 2}, {2, 3},  {2, 4},
+                {3, 3}, {3, 4}, {2, 5}, {3, 5}, {2, 6}, {2, 7}, {3, 7},  {2, 8},
+                {3, 8}, {2, 9}, {2, 9}, {3, 9}, {2, 10}, {3, 10}, {2, 11}, {3, 11}};
+            expect_eq(seen.size(), expected.size(), "beats of the pair");
+            for (size_t i = 0; i < std::min(seen.size(), expected.size()); ++i)
+              expect(seen[i] == expected[i], "beat %zu: carrier %d index %u, expected %d %u", i,
+                     seen[i].first, seen[i].second, expected[i].first, expected[i].second);
+          }) == 0);
+
   outcome("axi slave latency, order and errors", errors_of([] {
             Setup s;
             s.bench.axi.cfg.aw_ready_pct = 50;
