@@ -120,7 +120,7 @@ void Env::reset_model() {
 
 void Env::use_pairs() {
   pairs = true;
-  Log::get().error_limit = 100;
+  Log::get().error_limit = std::max(Log::get().error_limit, 100);
   bench.on_apb_edge = [this](const ApbRequest& request) {
     if (!request.write || request.addr != edge_addr_ || !edge_action_) return;
     std::function<void()> action = std::move(edge_action_);

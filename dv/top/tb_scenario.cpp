@@ -54,6 +54,11 @@ void start_pair_lane(Env& env, const Lane& lane, const nd::ChannelConfig& ch, ui
   expect_eq(streams[primary].tdata.size(), streams[secondary].tdata.size(),
             "beats queued on the two branches before a pair lane");
 
+  // The pair restarts after the primary's first beat, so lead both branches with one beat and
+  // place the terminals from the beat after it
+  env.bench.axis.append(primary, {0});
+  env.bench.axis.append(secondary, {0});
+
   // Place each terminal on both branches, on the primary's stream for the checks
   nd::DualChannel channel(ch);
   double offset = static_cast<double>(streams[primary].tdata.size());
@@ -261,17 +266,21 @@ Latency measure_latency(Env& env, const std::vector<Lane>& lanes, uint64_t limit
     const nd::CarrierConfig& cfg = env.cfg[d.carrier];
     uint64_t nw = static_cast<uint64_t>(cfg.nw());
 
-    // Recover h from the position, then the last late-hypothesis sample of verification word R
+    // Recover h from the position, then the last late-hypothesis sample of verification word R,
+    // counting beats from the carrier's latest running restart
+    uint64_t begin = 0;
+    for (const Epoch& e : env.epochs(d.carrier))
+      if (e.running) begin = e.begin;
     uint64_t start = slot_start(cfg, d.slot);
     uint64_t h = (d.pos - 2 * start) & (2 * nw - 1);
-    uint64_t last = 2 * (start + static_cast<uint64_t>(cfg.r + 1) * nw) + h;
+    uint64_t last = begin + 2 * (start + static_cast<uint64_t>(cfg.r + 1) * nw) + h;
 
     // A PTI ending of a known terminal counts from the end of its own CUW
     for (const Lane& lane : lanes) {
       if (lane.carrier != d.carrier || d.ending != 1) continue;
       for (const nd::Terminal& t : lane.terminals) {
         double end = t.start_half + 2.0 * static_cast<double>((t.words + 1) * nw);
-        uint64_t cuw_end = static_cast<uint64_t>(std::ceil(end));
+        uint64_t cuw_end = begin + static_cast<uint64_t>(std::ceil(end));
         uint64_t tpos = static_cast<uint64_t>(std::llround(t.start_half)) & (2 * nw - 1);
         uint64_t dist = (d.pos - tpos) & (2 * nw - 1);
         dist = std::min(dist, 2 * nw - dist);
