@@ -22,9 +22,18 @@ TOP_TESTS := regs reset discards single timings noise_only endings nmd0 quarter_
     code_live error_disabled resize_waiting error_w_ahead code_after_commit code_pending \
     late_start verify_load running_pair
 
+# Paired carriers, failing until the block pairs carriers
+TOP_TESTS += pair_regs pair_single pair_mix pair_tick pair_swap pair_lost pair_live pair_pending \
+    pair_sweep random_pair_1 random_pair_2
+
 # Long tests, left out of make test to keep CI near its time and run by make run-top_<name>
 TOP_ALONE_TESTS := churn renew_evict_long renew_scan renew_scan_pass1 sidelobe_write slow_long \
     stall_full stop_full reset_full verify_load_aligned verify_load_commit
+
+# Long paired-carrier tests: the restart sweeps over the 41 cycles of a 5.12 Mcps beat, the pair
+# envelope, the late-find case and the running reject beside eight late paired contexts
+TOP_ALONE_TESTS += pair_sweep_boundary pair_sweep_commit pair_sweep_enable pair_sweep_code \
+    pair_envelope pair_late_find pair_running_reject
 
 TESTS += $(addprefix top_,$(TOP_TESTS)) top_harness top_levels
 
