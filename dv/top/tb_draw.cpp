@@ -165,7 +165,7 @@ BlockDraw draw_block(Random& rnd) {
 
 uint32_t scenario_capacity(uint64_t seed, uint32_t full) { return seed % 2 ? full : full / 2; }
 
-Scenario draw_scenario(Random& rnd, uint64_t seed, uint32_t capacity, Note note) {
+Scenario draw_scenario(Random& rnd, uint64_t seed, uint32_t capacity, Note note, bool pairs) {
   Scenario sc;
   sc.seed = seed;
   sc.capacity = capacity;
@@ -180,16 +180,49 @@ Scenario draw_scenario(Random& rnd, uint64_t seed, uint32_t capacity, Note note)
   int active = rnd.range(4, 8);
   for (int n = 0; n < active; ++n) {
     int pick = static_cast<int>(rnd.below(numbers.size()));
+
+    // With pairs the first carrier drawn is an even one, so that every scenario has a pair
+    if (pairs && n == 0) pick = static_cast<int>(2 * rnd.below(numbers.size() / 2));
     ScenarioCarrier k;
     k.number = numbers[pick];
     numbers.erase(numbers.begin() + pick);
     k.cfg = draw_config(rnd, capacity, budget);
+
+    // Take the odd neighbour of an even carrier as its secondary
+    bool pair = false;
+    if (pairs && k.number % 2 == 0) {
+      auto odd = std::find(numbers.begin(), numbers.end(), k.number + 1);
+      if (odd != numbers.end() && (n == 0 || rnd.chance(0.6))) {
+        numbers.erase(odd);
+        pair = true;
+      }
+    }
+    k.cfg.pair = pair;
     carriers.push_back(k);
-    for (int tries = 0; tries < 20 && !admits(carriers, capacity); ++tries)
+    for (int tries = 0; tries < 20 && !admits(carriers, capacity); ++tries) {
       carriers.back().cfg = draw_config(rnd, capacity, budget);
+      carriers.back().cfg.pair = pair;
+    }
+
+    // A pair that no draw admits runs as a single carrier
+    if (pair && !admits(carriers, capacity)) {
+      carriers.back().cfg.pair = false;
+      for (int tries = 0; tries < 20 && !admits(carriers, capacity); ++tries)
+        carriers.back().cfg = draw_config(rnd, capacity, budget);
+    }
     if (!admits(carriers, capacity)) carriers.pop_back();
   }
   for (size_t n = 0; n < carriers.size(); ++n) carriers[n].noise_only = n < 2 && rnd.chance(0.5);
+  if (pairs) {
+    for (ScenarioCarrier& k : carriers) {
+      if (!k.cfg.pair) continue;
+      k.noise_only = false;
+      k.split.primary_share = rnd.uniform(0.25, 0.75);
+      if (note)
+        note("carriers %d and %d paired, %.2f of the power on the primary", k.number,
+             k.number + 1, k.split.primary_share);
+    }
+  }
   for (ScenarioCarrier& k : carriers) {
     const nd::CarrierConfig& c = k.cfg;
     k.beats = static_cast<uint64_t>(kStreamCycles / cycles_per_beat(capacity, c.rate)) & ~1ull;
@@ -269,6 +302,9 @@ Scenario draw_scenario(Random& rnd, uint64_t seed, uint32_t capacity, Note note)
       on.cfg = s.cfg;
       on.beat = boundary + static_cast<uint64_t>(rnd.range(1, 3)) * nw + 2 * rnd.below(nw / 2);
       next.begin = on.beat;
+
+      // A pair restarts after the primary's next beat, one instant later
+      if (a.cfg.pair) next.exact = false;
       s.end = boundary;
       k.spans.insert(k.spans.begin() + 1, next);
       if (note)

@@ -69,6 +69,7 @@ struct ScenarioCarrier {
   std::vector<Span> spans;
   std::vector<nd::Terminal> terminals;  // start_half in stream beats
   uint64_t code_beat = 0;               // first beat under the second gateway code
+  nd::PowerSplit split;                 // of a pair, whose configuration has PAIR
 };
 
 // Ring, interrupt coalescing and AXI slave timing
@@ -113,8 +114,11 @@ BlockDraw draw_block(Random& rnd);
 // Odd seeds run at the full capacity and even ones at half of it
 uint32_t scenario_capacity(uint64_t seed, uint32_t full);
 
-// Carriers, their plans and terminals, drawn after draw_block
-Scenario draw_scenario(Random& rnd, uint64_t seed, uint32_t capacity, Note note);
+// Carriers, their plans and terminals, drawn after draw_block. With pairs, an even carrier can
+// take its odd neighbour as its secondary; without, the draws are those of the single-carrier
+// scenarios.
+Scenario draw_scenario(Random& rnd, uint64_t seed, uint32_t capacity, Note note,
+                       bool pairs = false);
 
 }  // namespace tb
 

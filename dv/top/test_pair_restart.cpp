@@ -70,7 +70,10 @@ void sweep(Env& env, Cause cause, uint32_t capacity, uint64_t seed) {
   off.enable = false;
   env.set_capacity(capacity);
   const double beat = cycles_per_beat(capacity, pair.rate);
-  const int offsets = static_cast<int>(std::floor(beat));
+  // The cause's edge can fall on any cycle of the beat, and the secondary's beat on any cycle
+  // between the primary's beat of its instant and the next one
+  const int offsets = cause == Cause::kBoundary ? static_cast<int>(std::ceil(beat)) - 1
+                                                : static_cast<int>(std::floor(beat));
   const uint64_t half_beat = static_cast<uint64_t>(beat / 2);
   const uint64_t word = word_cycles(env, pair);
   info("sweep of %s: %d offsets, %.1f cycles a beat, capacity %u", cause_name(cause), offsets,

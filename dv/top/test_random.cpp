@@ -4,6 +4,7 @@
 #include <vector>
 
 #include "tb_counts.h"
+#include "tb_pairs.h"
 #include "tb_scenario.h"
 #include "tb_tests.h"
 
@@ -11,13 +12,15 @@ using namespace tb;
 
 namespace {
 
-void run_random(Env& env, uint64_t seed) {
+void run_random(Env& env, uint64_t seed, bool pairs = false) {
   Random rnd = scenario_random(seed);
-  info("random scenario, seed %llu", static_cast<unsigned long long>(seed));
+  info("random scenario, seed %llu%s", static_cast<unsigned long long>(seed),
+       pairs ? ", with pairs" : "");
 
   // Ring, interrupt coalescing and AXI slave timing
   BlockDraw block = draw_block(rnd);
   setup_block(env, block.ring_size, block.coal_count);
+  if (pairs) env.use_pairs();
   env.bench.write(reg::kCoalTimer, block.coal_timer ? 3000 : 0);
   env.bench.write(reg::kIntEnable, 0xf);
   AxiConfig& axi = env.bench.axi.cfg;
@@ -34,7 +37,7 @@ void run_random(Env& env, uint64_t seed) {
   info("capacity %u", capacity);
 
   // Carriers, their planned actions and terminals
-  Scenario sc = draw_scenario(rnd, seed, capacity, info);
+  Scenario sc = draw_scenario(rnd, seed, capacity, info, pairs);
   std::vector<ScenarioCarrier>& carriers = sc.carriers;
   std::vector<Action>& actions = sc.actions;
   bool code_change = sc.code_change;
@@ -47,6 +50,12 @@ void run_random(Env& env, uint64_t seed) {
   env.bench.run(16);
   uint64_t start = env.bench.now();
   for (ScenarioCarrier& k : carriers) {
+    // A pair restarts after the primary's first beat, so its branches lead with one beat
+    const double lead = k.cfg.pair ? 1.0 : 0.0;
+    if (k.cfg.pair) {
+      env.bench.axis.append(k.number, {0});
+      env.bench.axis.append(k.number + 1, {0});
+    }
     uint64_t split = code_change ? k.code_beat : k.beats;
     for (int part = 0; part < (code_change ? 2 : 1); ++part) {
       uint64_t begin = part ? split : 0;
@@ -57,6 +66,24 @@ void run_random(Env& env, uint64_t seed) {
       ch.gold_code = part ? kSecondGoldCode : env.glb.gold_code;
       ch.nw = k.cfg.nw();
       ch.seed = seed * 1000 + static_cast<uint64_t>(k.number) * 10 + part;
+      if (k.cfg.pair) {
+        // Both branches of a pair, in pair order
+        nd::DualChannel channel(ch);
+        for (const nd::Terminal& t : k.terminals) {
+          if (t.start_half < begin || t.start_half >= end) continue;
+          nd::Terminal local = t;
+          local.start_half -= static_cast<double>(begin);
+          channel.add(local, k.split);
+          nd::Terminal in_stream = t;
+          in_stream.start_half += lead;
+          env.placed.push_back({k.number, in_stream});
+        }
+        std::vector<nd::Iq> first, second;
+        channel.next(end - begin, first, second);
+        env.bench.axis.append(k.number, to_tdata(first));
+        env.bench.axis.append(k.number + 1, to_tdata(second));
+        continue;
+      }
       nd::Channel channel(ch);
       for (const nd::Terminal& t : k.terminals) {
         if (t.start_half < begin || t.start_half >= end) continue;
@@ -69,6 +96,11 @@ void run_random(Env& env, uint64_t seed) {
     }
     env.bench.axis.pace(k.number, start + 3 * static_cast<uint64_t>(k.number), capacity,
                         uint64_t{1} << k.cfg.rate);
+    if (k.cfg.pair) {
+      env.bench.axis.order_pair(k.number / 2, true);
+      env.bench.axis.pace(k.number + 1, start + 3 * static_cast<uint64_t>(k.number), capacity,
+                          uint64_t{1} << k.cfg.rate);
+    }
   }
 
   // Run the streams, acting at planned beats and reading counters now and then
@@ -101,9 +133,10 @@ void run_random(Env& env, uint64_t seed) {
       switch (a.kind) {
         case Action::kGoldCode:
           info("gateway code 0x%x", kSecondGoldCode);
-          env.bench.write(reg::kGoldCode, kSecondGoldCode);
           env.glb.gold_code = kSecondGoldCode;
-          env.model.set_global(env.glb);
+          if (env.pairs) env.at_write(reg::kGoldCode, [&env] { env.model.set_global(env.glb); });
+          env.bench.write(reg::kGoldCode, kSecondGoldCode);
+          if (!env.pairs) env.model.set_global(env.glb);
           break;
         default:
           expect_eq(env.commit(a.carrier, a.cfg, recommended_nearfar(a.cfg)), 0,
@@ -142,6 +175,7 @@ void run_random(Env& env, uint64_t seed) {
   env.compare_reports();
   env.check_counters();
   check_counter_ranges(env);
+  if (pairs) check_pair_flags(env);
 }
 
 }  // namespace
@@ -151,3 +185,7 @@ TB_TEST(random_1, 4000000) { run_random(env, 1 + 4 * (env.seed - 1)); }
 TB_TEST(random_2, 4000000) { run_random(env, 2 + 4 * (env.seed - 1)); }
 TB_TEST(random_3, 4000000) { run_random(env, 3 + 4 * (env.seed - 1)); }
 TB_TEST(random_4, 4000000) { run_random(env, 4 + 4 * (env.seed - 1)); }
+
+// Pairs drawn beside single carriers, on seeds of their own
+TB_TEST(random_pair_1, 4000000) { run_random(env, 101 + 2 * (env.seed - 1), true); }
+TB_TEST(random_pair_2, 4000000) { run_random(env, 102 + 2 * (env.seed - 1), true); }
