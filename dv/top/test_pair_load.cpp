@@ -60,6 +60,9 @@ size_t paired_busy(const Env& env, int nw) {
 TB_TEST(pair_envelope, 8000000) {
   setup_block(env, 128, 1);
   env.use_pairs();
+
+  // Let every mismatch through, so that the drops and latencies are still measured
+  Log::get().error_limit = 1000;
   std::vector<Lane> lanes = eight_pairs(operating_point(), 37);
   std::vector<Truth> truth;
   for (Lane& lane : lanes) {
@@ -97,6 +100,9 @@ TB_TEST(pair_envelope, 8000000) {
 TB_TEST(pair_late_find, 8000000) {
   setup_block(env, 128, 1);
   env.use_pairs();
+
+  // Let every mismatch through, so that the drops and latencies are still measured
+  Log::get().error_limit = 1000;
   std::vector<Lane> lanes = eight_pairs(operating_point(), 37);
   const int r = lanes[0].cfg.r;
   const int nw = lanes[0].cfg.nw();
