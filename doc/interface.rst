@@ -355,7 +355,7 @@ a write value that the register refuses (shown below).
    * - 0x004
      - VERSION
      - RO
-     - 0x00010000
+     - 0x00010100
      - Register map version
    * - 0x008
      - CTRL
@@ -394,7 +394,7 @@ a write value that the register refuses (shown below).
      - ERROR
      - W1C
      - 0
-     - [0] ADMISSION, [1] AXI, [2] CONFIG
+     - [0] ADMISSION, [1] AXI, [2] CONFIG, [3] PAIR_ORDER
    * - 0x024
      - INT_STATUS
      - W1C
@@ -451,6 +451,12 @@ a write value that the register refuses (shown below).
      - RW
      - 0
      - Reports dropped for a full ring. A write clears it.
+   * - 0x060 + 4*k
+     - PAIR_ORDER0 to PAIR_ORDER7
+     - RW
+     - 0
+     - Beats of the pair of carriers 2k and 2k+1 that failed an order check
+       (see Paired carriers). A write clears it.
 
 Carrier c has a block of registers at ``0x100 + 0x40*c``.
 
@@ -468,7 +474,8 @@ Carrier c has a block of registers at ``0x100 + 0x40*c``.
      - 0x00001400
      - [0] ENABLE, [2:1] RATE (0 for 1.28, 1 for 2.56, 2 for 5.12 Mcps),
        [4:3] NW (0 for 1024, 1 for 2048, 2 for 4096), [6:5] M (0 for 128, 1
-       for 256, 2 for 512), [11:7] R, [15:12] N_MD
+       for 256, 2 for 512), [11:7] R, [15:12] N_MD, [16] PAIR (see Paired
+       carriers)
    * - 0x04
      - CFG1
      - RW
@@ -605,13 +612,6 @@ Requests that meet
 Paired carriers
 ---------------
 
-The present block does not combine polarizations. It keeps no PAIR bit (a
-write of CFG0 bit 16 completes with OKAY and the bit reads back as zero, so
-every carrier stays single), ERROR bit 3 reads as zero, report word 0 bit
-26 is always zero, and an access to 0x060 to 0x07C returns PSLVERR with
-PRDATA zero. The rest of this section specifies the block that pairs
-carriers, which returns VERSION 0x00010100.
-
 A user beam received on two polarizations can be taken on carriers 2k and
 2k+1 as one pair. Carrier 2k is the primary and carrier 2k+1 the secondary.
 Each branch keeps a stream, a ring and an AGC, and the search and
@@ -623,40 +623,16 @@ them are the primary's.
 Registers
 ~~~~~~~~~
 
-.. list-table:: Registers of paired carriers
-   :header-rows: 1
-
-   * - Offset
-     - Name
-     - Access
-     - Reset
-     - Fields
-   * - 0x004
-     - VERSION
-     - RO
-     - 0x00010100
-     - Register map version of the block that pairs carriers
-   * - 0x020
-     - ERROR
-     - W1C
-     - 0
-     - [3] PAIR_ORDER, set by every beat of a pair that fails an order
-       check
-   * - 0x060 + 4*k
-     - PAIR_ORDER0 to PAIR_ORDER7
-     - RW
-     - 0
-     - Beats of the pair of carriers 2k and 2k+1 that failed an order
-       check. A write clears it.
-   * - 0x100 + 0x40*c
-     - CFG0
-     - RW
-     - 0x00001400
-     - [16] PAIR. On carrier 2k, 1 pairs it with carrier 2k+1 as its
-       secondary. ACTIVE_CFG0[16] shows the value in force.
-
-PAIR_ORDER0 to PAIR_ORDER7 follow the counter rules of the register map.
-They are 32 bits wide, wrap, and are cleared by any write.
+Pairs are controlled and observed through CFG0.PAIR, PAIR_ORDER0 to
+PAIR_ORDER7 and ERROR.PAIR_ORDER in the register map. PAIR set in the
+configuration in force of carrier 2k pairs it with carrier 2k+1 as its
+secondary, and ACTIVE_CFG0[16] shows it. Every shadow CFG0 stores PAIR, but a
+commit of an odd carrier with PAIR set is refused (see Refused commits).
+PAIR_ORDERk counts the beats of the pair of carriers 2k and 2k+1 that failed
+an order check, and each of those beats sets ERROR.PAIR_ORDER. PAIR_ORDER0 to
+PAIR_ORDER7 follow the counter rules of the register map, so they are 32 bits
+wide, wrap, and are cleared by any write. Like every ERROR bit,
+ERROR.PAIR_ORDER sets INT_STATUS.ERROR while it is set.
 
 Forming and ending a pair
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -898,9 +874,9 @@ carrier keeps the counts of the stream and ring that it carries.
      - Endings of the pair's contexts
      - Unchanged while paired
    * - DROPPED_HYPS
-     - The pair's hypotheses (48 or 32 for a pass pair not searched by its
-       deadline, 192 for a dropped job) and one for each lost verification
-       block of either branch
+     - The pair's hypotheses (48 or 32 for a pass pair not started by
+       ``2 * N_W + 306`` cycles before the job's deadline, 192 for a dropped
+       job) and one for each lost verification block of either branch
      - Unchanged while paired
    * - DROPPED_CANDS
      - The pair's candidates beyond eight per job or without room for a
