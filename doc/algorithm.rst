@@ -456,7 +456,11 @@ lowest-numbered first, until it fits. The weight it lacks is one or two, so
 it displaces one context or two, and a paired candidate can displace two
 single contexts. The contexts are chosen together from one view of the displaceable
 set. Each ends as a reject (displaced), counted in the REJECTS of its own
-carrier, and the candidate then takes the lowest-numbered free context. When
+carrier. The candidate then waits until the lowest-numbered context that it
+displaced can be reused (see the reuse rule below) and takes the
+lowest-numbered context that can be reused at that time. That context is the
+lowest-numbered one that is not live, except while a context that has ended
+has not yet been freed for reuse, for single and paired candidates alike. When
 the displaceable contexts together weigh too little for the candidate to fit,
 none of them is displaced, and the candidate is dropped and counted. A
 context that is still in its first word, or has passed a word, is never
@@ -1787,10 +1791,6 @@ MULTI_WEAK=-12``, 400 trials with noise).
 Paired carriers
 ---------------
 
-The present block does not pair carriers, so its reports always carry 0 in
-the pair bit. This section specifies the block that does, which the reference
-model follows in its pair mode.
-
 Carriers 2k and 2k+1 can be configured as one beam received on two
 polarizations, the primary 2k and the secondary 2k+1. The interface
 specification gives the PAIR bit, the commit rules and the sample order of a
@@ -1839,6 +1839,16 @@ A job of a pair can be set aside between pass pairs, never between the two
 passes of one pair, because the sums of that pass pair live in the DPDI
 state. It counts as one job towards the two jobs that can be in progress. A
 pass pair under way at the deadline runs to its end.
+
+A pair's job starts no pass pair later than ``2 * N_W + 306`` cycles before
+its deadline. The lead is two passes with the gap of an M change,
+``2 * (N_W + 89)`` cycles, and 128 cycles for the sweep of the job table that
+finds the job ready. Without it, the secondary's pass of a pass pair started
+late by the primary would read ring words that the ingress has already
+reopened. The pass pairs that the lead leaves unstarted are dropped and
+counted like those that miss the deadline, 48 hypotheses each (32 at M =
+128). The admission check does not charge the lead (see Admission of a
+pair).
 
 Verification of a pair
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -1902,14 +1912,16 @@ row set for pairs. Every row gains the fields below.
    * - Total
      - 334
 
-The run-state row grows from 228 to 448 bits and the segment-end row from
-498 to 612 bits, 21,376 bits over the 64 rows. On the register-file macros of
-64 rows by 64 bits the two memories take 7 and 10 macros instead of 4 and 8,
-five more, and the block's macros then hold 2,368,128 bits against the
-specification's limit of 2.5 Mbit. A separate row set would need only 32 rows,
-since the weight limit allows 32 paired contexts at most, but at 334 bits it
-still takes six of the same 64-row macros and adds an allocator for the rows
-and a table from context to row. The wider row costs fewer macros, and a
+The second branch takes the run-state row from 228 to 448 bits and the
+segment-end row from 498 to 612 bits, 21,376 bits over the 64 rows. On the
+register-file macros of 64 rows by 64 bits the two memories take 7 and 10
+macros instead of 4 and 8, five more, so the block has 75 macros holding
+2,368,128 bits against the specification's limit of 2.5 Mbit. The total is
+counted from the tiling of each memory by the RAM wrappers, not from a
+synthesis run of the block that pairs carriers. A separate row set would need
+only 32 rows, since the weight limit allows 32 paired contexts at most, but at
+334 bits it still takes six of the same 64-row macros and adds an allocator
+for the rows and a table from context to row. The wider row costs fewer macros, and a
 context number still names its row. The search needs no more state, because
 the secondary's pass reuses the rows of the primary's.
 
@@ -1936,7 +1948,25 @@ other blocks ahead of it, which takes them less than 8·C cycles. The first
 block of a caught-up context, single or paired, therefore
 still waits at most ``70 + 8 * C`` cycles, and the secondary block that
 follows it on the same lane at most ``70 + 9 * C``, 1,411 cycles with the C of
-149.
+149. The waits measured with 24 caught-up paired contexts beside 8 late ones
+are well inside both bounds:
+
+.. list-table:: Waits of caught-up paired blocks
+   :header-rows: 1
+
+   * - Make target
+     - Case
+     - Picked blocks, longest wait
+     - Secondary blocks on the same lane, longest wait
+   * - ``make run-verify_pair_lastword``
+     - N_W 4096, late contexts created 0.8 word into word 1
+     - 150 cycles over 8,567 blocks
+     - 215 cycles over 8,568 blocks
+   * - ``make run-verify_pair_lag1024``
+     - N_W 1024, late contexts created 1,128 chips after the first chip of
+       word 1
+     - 156 cycles
+     - 226 cycles
 
 The running-reject argument of the controller rules holds for pairs. A paired
 context's last block is its secondary block of the last period, which is
@@ -1974,6 +2004,11 @@ longer, because a pass pair under way at the deadline takes up to
 ``2 * (N_W + 25)`` cycles, so δ becomes ``ceil((3 * N_W + 50) / T)`` chips (38,
 75 and 149 at 5.12 Mcps for N_W 1024, 2048 and 4096). The margin
 ``N_W - 143 - δ`` is then at least 843 chips, at N_W 1024 and 5.12 Mcps.
+``make run-verify_pair_lag1024`` creates its 8 late paired contexts 1,128
+chips after the first chip of their word 1, 30 chips short of the latest lag
+``N_W + 96 + δ`` of a pair. No block is dropped, the least margin measured at
+dispatch is 991 chips, and the late contexts catch up within 14,969 cycles of
+their creation.
 
 Late finds on pairs
 ~~~~~~~~~~~~~~~~~~~
@@ -2009,18 +2044,23 @@ for eight pairs. A paired context on one lane alone would take
      - 45,945 cycles
      - measured, ``make run-verify_lastword``
    * - 8 paired contexts beside 24
-     - about 44,100 cycles (531 chips)
-     - about 23,900 cycles
-     - estimated from t with the C_e of 65 cycles that the single-carrier run
-       gives
+     - 45,357 cycles (546 chips)
+     - 22,637 cycles
+     - measured, ``make run-verify_pair_lastword``
 
-In ``make run-verify_lastword`` the lanes are busy 57.75 cycles a block on
-average, and the last word statistics of the late contexts leave at most 138
-cycles after their last sample. Once caught up, the late contexts' last
-blocks are caught-up blocks, so the reports of late pairs are expected within
-the 10 µs of the specification, like those of single carriers. The estimate
-keeps them in time while C_e stays below 83 cycles. This is an estimate from the
-dispatch rules, and the late-find test repeated on pairs is to measure it.
+The estimate from t with the C_e of 65 cycles that the single-carrier run
+gives was about 44,100 cycles (531 chips) for the pairs, and the measured
+catch-up is within 3 % of it. In ``make run-verify_lastword`` the lanes are
+busy 57.75 cycles a block on average, and the last word statistics of the
+late contexts leave at most 138 cycles after their last sample. In ``make
+run-verify_pair_lastword`` the lanes are busy 58.91 cycles a block on average
+and 69 at the longest, and the last word statistics of the late paired
+contexts leave at most 204 cycles (183 on average) after their last sample.
+Once caught up, the late contexts' last blocks are caught-up blocks, so the
+reports of late pairs are expected within the 10 µs of the specification,
+like those of single carriers. At the top level, ``make
+run-top_pair_late_find`` gave a worst report latency of TBD-FIGURE in this
+case.
 
 Admission of a pair
 ~~~~~~~~~~~~~~~~~~~
@@ -2040,6 +2080,14 @@ terms become
 
 block and admitted are unchanged. Eight pairs at the envelope give the load of
 16 carriers, 263,744 cycles a word period.
+
+The check does not charge the lead of ``2 * N_W + 306`` cycles before its
+deadline at which a pair's job stops starting pass pairs (see Search of a
+pair). At the reset CAPACITY of 332 the lead is covered by the 5 % of a word
+period that the factor 62259/65536 leaves free (``2 * N_W + 306`` cycles
+against ``4.15 * N_W`` at 5.12 Mcps). At a lower CAPACITY the 5 % shrinks in
+cycles, and no argument shows that an admitted configuration with pairs
+loses no pass pair to the lead.
 
 Thresholds for pairs
 ~~~~~~~~~~~~~~~~~~~~
