@@ -34,7 +34,9 @@ which registers its tests and builds its model into ``build/<area>/``.
    * - ``make run-top_churn``, ``make run-top_renew_evict_long``, ``make run-top_renew_scan``,
        ``make run-top_renew_scan_pass1``, ``make run-top_sidelobe_write``,
        ``make run-top_slow_long``, ``make run-top_stall_full``, ``make run-top_stop_full``,
-       ``make run-top_reset_full``
+       ``make run-top_reset_full``, ``make run-top_pair_sweep_boundary`` (also ``_commit``,
+       ``_enable`` and ``_code``), ``make run-top_pair_envelope``, ``make
+       run-top_pair_late_find``, ``make run-top_pair_running_reject``
      - Runs one of the top-level tests that take longer than a minute and are left out of
        ``make test`` (``TOP_ALONE_TESTS`` in ``dv/top/tests.mk``).
    * - ``make mc``
@@ -235,7 +237,34 @@ exists in its area's ``tests.mk``.
        ``peak_near_prev``, ``peak_near_live``, ``peak_near_off``, ``peak_near_restart``,
        ``peak_near_drop``, ``back_regs_nearfar``, ``top_nearfar_strong``, ``top_nearfar_edge``,
        ``top_nearfar_drop``, ``top_nearfar_weak``, ``top_nearfar_carriers``, ``top_nearfar_cuw``
-   * - Paired carriers (reference model only, because the block does not pair carriers yet)
+   * - Paired carriers: PAIR bit, refused commits, restarts at the pair's beats for every
+       cause, order checks, PAIR_ORDER0 to PAIR_ORDER7, ERROR.PAIR_ORDER, VERSION and admission
+       of pairs
+     - ``back_regs_pair``, ``back_regs_pair_admission``, ``back_header``,
+       ``front_pair_ingress``, ``top_pair_regs``, ``top_pair_swap``, ``top_pair_lost``,
+       ``top_pair_tick``, ``top_pair_pending``, ``top_pair_sweep``, and
+       ``top_pair_sweep_boundary``, ``top_pair_sweep_commit``, ``top_pair_sweep_enable`` and
+       ``top_pair_sweep_code`` (run alone)
+   * - Search of pairs: pass pairs, the primary's DPDI sums continued by the secondary's pass,
+       jobs that wait for both rings, one job of the primary, the deadline lead of a pair job
+     - ``search_pair_m256``, ``search_pair_m128``, ``search_pair_mixed``,
+       ``search_pair_slow_ring``, ``search_pair_restart``, ``search_pair_overload``,
+       ``search_pair_cycles``
+   * - Verification of pairs: state of both branches, shared DPDI sums, readiness and dispatch
+       per branch, the secondary block on the same lane, interlocked segment ends
+     - ``verify_pair_basic``, ``verify_pair_basic_smem``, ``verify_pair_lastword``,
+       ``verify_pair_lag1024``
+   * - Allocation by live weight, displacement for single and paired candidates, paired contexts
+       owned and counted on the primary
+     - ``controller_weight_displace``, ``controller_pair_restart``, ``controller_random_pair``,
+       and the ``weight`` tasks of ``make formal``
+   * - Pair flag in report word 0
+     - ``back_est_cordic``, and every top-level test with pairs (``check_pair_flags``)
+   * - Paired carriers end to end
+     - ``top_pair_single``, ``top_pair_mix``, ``top_pair_live``, ``top_random_pair_1``,
+       ``top_random_pair_2``, ``top_pair_envelope``, ``top_pair_late_find`` and
+       ``top_pair_running_reject`` (run alone)
+   * - Paired carriers in the reference model
      - ``model_pair_search``, ``model_pair_word``, ``model_pair_order``, ``model_weight_alloc``,
        ``model_weight_displace``, ``model_pair_admission``, ``model_pair_report``,
        ``model_pair_restart_align``, ``model_pair_commit_refusal``, ``model_pair_sample_order``,
@@ -253,19 +282,24 @@ Targets and invariants
      - Tests or runs
    * - Full envelope for three word periods, no dropped hypothesis, no overflow
      - ``top_envelope`` (16 carriers at the operating point, 64 terminals in slot 1, half of
-       them at the level of a sure report and half at -12 dB with their truth checked)
+       them at the level of a sure report and half at -12 dB with their truth checked), and
+       ``top_pair_envelope`` for eight pairs (run alone)
    * - Report within 10 µs of the last chip
-     - ``top_latency``, ``top_late_find``, ``top_burst64``, ``top_envelope``, ``top_rates``. The
-       limit is checked as 4,250 cycles at 425 MHz.
+     - ``top_latency``, ``top_late_find``, ``top_burst64``, ``top_envelope``, ``top_rates``,
+       ``top_pair_envelope`` and ``top_pair_late_find``. The limit is checked as 4,250 cycles
+       at 425 MHz.
    * - RTL bit-exact with the fixed-point model
      - Every search, peak, verify and top test compares its results with the model.
    * - At most 0.3 dB fixed-point loss at P\ :sub:`md` = 10\ :sup:`-2`
      - ``make mc`` on the model, ``model_mc_quick`` in CI
    * - Total SRAM at or below 2.5 Mbit
-     - Not covered by a test. It is read from the synthesis report of ``make synth``.
+     - Not covered by a test. ``make synth`` mapped 70 macros (2,347,648 bits) on the release
+       RTL. The block that pairs carriers has 75 (2,368,128 bits), counted from the tiling of
+       each memory by the RAM wrappers, and has not been synthesized.
    * - Every context ends exactly once within R+1 word periods
-     - ``controller_timeout``, ``controller_kill_timeout``, ``controller_random``, and the
-       ``bound`` tasks of the controller proof
+     - ``controller_timeout``, ``controller_kill_timeout``, ``controller_random``,
+       ``controller_random_pair``, ``controller_pair_restart``, and the ``bound`` tasks of the
+       controller proof
    * - No preamble reported twice
      - The exactly-once check of every top-level test (below), ``controller_tomb_race``,
        ``controller_tomb_renew``, and the ``own`` tasks of the controller proof
@@ -297,7 +331,8 @@ Corner cases
        missed, PTI at word R and also MDP)
    * - Reconfiguration of a carrier with live contexts
      - ``controller_kill_reconfig``, ``top_reconfig``, ``top_random_1`` to ``top_random_4``,
-       ``search_restart``, ``peak_restart``
+       ``search_restart``, ``peak_restart``, and for pairs ``top_pair_live`` (pairing and
+       unpairing with live contexts), ``controller_pair_restart``, ``search_pair_restart``
    * - A preamble that starts at the cell of a context created before it, with N_MD >= R - 1
      - ``top_late_start``
    * - A second terminal of one signature that starts at a terminal's cell 2 to 4 words after it
@@ -745,6 +780,161 @@ hypotheses, so that the search jobs of a slot queue behind each other and their 
 with the longest backlog of ready blocks. ``top_verify_load_commit`` commits carrier 2 14 chips
 before its slot 13 instead, so that it restarts alone.
 
+Paired carriers
+---------------
+
+The unit tests of pairs compare with the reference model's pair functions (``search_stats_pair``
+and ``word_stats_pair``) or with a model of the rules written in the testbench. The top-level
+tests run ``Env::use_pairs``, which drives both branches of each pair through the two-branch
+channel generator in the sample order of doc/interface.rst, and end with the checks of every
+top-level test. ``check_pair_flags`` also requires the pair flag on exactly the reports that the
+model flags, and on even carriers only.
+
+.. list-table:: Unit tests of pairs
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Test
+     - Scenario and checks
+   * - ``back_regs_pair``
+     - VERSION 0x00010100, PAIR_ORDER0 to PAIR_ORDER7 and ERROR.PAIR_ORDER after reset and in
+       the first access after it, PAIR stored in the shadow, PAIR on an odd carrier refused, a
+       pairing commit with CTRL.ENABLE clear taking effect on both carriers at once, the
+       secondary's commits refused and its NOISE, STATUS and GAIN, restarts at the primary's
+       beat and the secondary's next beat, a pairing commit refused while the secondary's
+       commit is pending in all four orders of disabling or other commit and boundary, the
+       secondary's commits refused between the two restarts, a code write that keeps a commit
+       pending at and off the boundary, a cause while the secondary waits, causes that wait
+       together, CTRL.ENABLE cleared with the secondary waiting, every PAIR_ORDERk counted,
+       cleared by a write, meeting a write and an event, and wrapping
+   * - ``back_regs_pair_admission``
+     - Eight pairs at the envelope admitted, then 300 random single, pairing and unpairing
+       commits against the admission formula with each pair counted once with Q doubled
+   * - ``front_pair_ingress``
+     - nd_ingress with nd_regs. A restart by each of the four causes with the cause's edge at
+       each of the 41 cycles of a 5.12 Mcps beat: one restart of each branch, the primary's just
+       after its restart beat and the secondary's just after its next beat, the first chip of
+       each ring from the next instant, and no slot event or realign of the secondary. The
+       specification's order sequence, a lost and a repeated secondary beat, no count after
+       CTRL.ENABLE is cleared or after a reset, and frame ticks between the two beats of an
+       instant and at the edge of a primary beat
+   * - ``search_pair_m256``, ``search_pair_m128``
+     - One pair at N_W 1024 and M 256, and at N_W 2048 and M 128 (32 lanes, six pass pairs),
+       with terminals on both branches at independent gains. Every statistic and peak is
+       compared with the model. In every search test each primary pass must be followed at
+       once by the secondary's pass over the same hypotheses, and a job's first pass must wait
+       until both rings hold its window.
+   * - ``search_pair_mixed``
+     - A pair at N_W 2048 and M 256 beside a faster single carrier at M 128, whose jobs set
+       the pair's job aside between pass pairs and meet its passes across the M change
+   * - ``search_pair_slow_ring``
+     - The secondary's chips come 40 chips after the primary's, so every job waits for the
+       secondary's ring
+   * - ``search_pair_restart``
+     - A pair restarted in mid-job, the secondary 30 cycles after the primary, cuts a pass pair
+       and aborts the job, beside a single carrier that runs on
+   * - ``search_pair_overload``
+     - Three pairs at N_W 4096 need more than the correlator gives at 11 cycles a chip, so pass
+       pairs are dropped. The hypotheses counted as dropped must equal those that the jobs did
+       not search.
+   * - ``search_pair_cycles``
+     - Three pairs in phase keep the correlator busy. A pair job must cost at most
+       ``8 * (N_W + 25)`` cycles.
+   * - ``verify_pair_basic``, ``verify_pair_basic_smem``
+     - Pairs at N_W 1024 and 4096 with hypotheses 0, 1, 191 and others, branch splits from 0.2
+       to 0.9, and a pair whose secondary lags by ten chips, so that its secondary blocks are
+       often not ready when the primary's block ends, beside single carriers. Every word
+       statistic is compared with the model. The second test reads through nd_sample_mem.
+   * - ``verify_pair_lastword``
+     - Finding 20 at N_W 4096 (design review): 24 caught-up paired contexts and 8 paired
+       contexts created 0.8 word into word 1, 83 cycles a chip. Caught-up blocks from a pick
+       must wait at most 1,262 cycles and secondary blocks on the same lane at most 1,411,
+       with at least 100 of each measured, and the late contexts must catch up.
+   * - ``verify_pair_lag1024``
+     - The same at N_W 1024, the late contexts created 1,128 chips after the first chip of word
+       1, with no block dropped
+   * - ``controller_weight_displace``
+     - 24 paired and 16 single contexts at live weight 64, six of them displaceable. A paired
+       candidate while every context is in its first word is dropped. Then a paired candidate
+       displaces one paired context, a single one a paired context, a paired one at weight 63
+       one single context, a paired one at 64 two single contexts together, the next is dropped
+       with nothing displaced, and the last single one displaces one. The displaced contexts,
+       the contexts taken and the weight limit are checked.
+   * - ``controller_pair_restart``
+     - Paired contexts of two pairs and single ones of a third carrier. A restart of a primary
+       ends its paired contexts at once, and an unpairing commit with a paired context live
+       ends it. Every ending is counted on the primary, and a later context of the former
+       primary is single.
+   * - ``controller_random_pair``
+     - ``controller_random`` with four pairs, each secondary's candidates given to its primary
+   * - ``back_est_cordic``
+     - Among its cases, endings of pairs and of single carriers on even and odd carriers, with
+       word 0 compared with the model
+
+.. list-table:: Top-level tests of pairs
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Test
+     - Scenario and checks
+   * - ``top_pair_regs``
+     - PAIR_ORDERk after reset and after a write, PAIR stored in every shadow CFG0, refused
+       commits, a pairing and an unpairing commit with CTRL.ENABLE clear, the secondary's
+       STATUS, NOISE and GAIN, its own commit after the pair, and a reset with a pair in force
+   * - ``top_pair_single``
+     - One pair with two terminals at -8 dB, one split evenly and one 3:1
+   * - ``top_pair_mix``
+     - Two pairs (one at a 3:7 split, one with the secondary's beats 17 cycles late) beside
+       three single carriers, with the same signatures and timings on pairs and single
+       carriers
+   * - ``top_pair_tick``
+     - A frame tick between the primary's and the secondary's beat of one instant. The preamble
+       gives one report, equal to the model's.
+   * - ``top_pair_swap``
+     - The primary's beat of one instant sent ahead of the secondary's beat of the one before.
+       PAIR_ORDER2 must end at 3 with ERROR.PAIR_ORDER set, the preamble is still found, and a
+       write and a write of one clear them.
+   * - ``top_pair_lost``
+     - A lost secondary beat counted as in the model (at least 200 beats), a realigning commit
+       with the same configuration that stops the count, a preamble found after it, and a
+       repeated primary beat
+   * - ``top_pair_live``
+     - Two single carriers with live contexts paired, the pair ended with a paired context
+       live, and the secondary run again on its own commit. REJECTS of both carriers and the
+       reports are compared with the model.
+   * - ``top_pair_pending``
+     - Finding 22: a disabling or other commit of the secondary pending with its boundary
+       before or after the primary's. The pairing commit is refused while it is pending and
+       admitted after it, and the secondary's commits are refused while the pairing commit is
+       pending and while the pair is in force.
+   * - ``top_pair_sweep``
+     - Finding 21: each of the four restart causes at each cycle of an 8-cycle beat. After each
+       restart the pair's noise estimate, which a branch one sample early or late would change,
+       PAIR_ORDER0 and the secondary's ACTIVE_CFG0 are compared with the model, and the model's
+       restart beat must be the first primary beat at or after the cause's edge, or the beat
+       that completes the chip before the slot start
+   * - ``top_pair_sweep_boundary``, ``top_pair_sweep_commit``, ``top_pair_sweep_enable``,
+       ``top_pair_sweep_code``
+     - The same, one cause each at every cycle of a 5.12 Mcps beat at CAPACITY 332 (41
+       offsets). Run alone.
+   * - ``top_pair_envelope``
+     - Eight pairs at the operating point and CAPACITY 332, four terminals on each, two at the
+       level of a sure report and two at -12 dB with their truth checked. No dropped
+       hypothesis or overflow, at least 32 paired contexts live together for three word
+       periods in the model, and the report latency is measured. Run alone.
+   * - ``top_pair_late_find``
+     - Finding 24: 24 paired contexts on six pairs and eight preambles on pair 7 first searched
+       at their word R, at N_W 4096 and CAPACITY 332. The report latency is measured. Run
+       alone.
+   * - ``top_pair_running_reject``
+     - Finding 20: eight pairs at N_W 1024 with the L 4 thresholds of a pair. On pair 0 a
+       terminal at h 46 and one at its cell three words later and 3 dB stronger, so the first
+       one's context ends as a running reject, while eight new paired contexts on pair 7 catch
+       up. The reports at the cell must equal the model's. Run alone.
+   * - ``top_random_pair_1``, ``top_random_pair_2``
+     - Random scenarios (seeds 101 and 102) whose first carrier is an even one, paired where
+       admission allows, with a drawn split of the power between the branches
+
 Resets
 ------
 
@@ -758,12 +948,16 @@ access or a beat.
    * - Reset
      - Tests
    * - Block reset, register access and beat in the first cycle after it
-     - ``top_reset``, ``top_reset_traffic``, ``front_ingress``
+     - ``top_reset``, ``top_reset_traffic``, ``front_ingress``, ``top_pair_regs`` and
+       ``back_regs_pair`` (a pair in force at the reset, PAIR_ORDERk read in the first cycle
+       after it), ``front_pair_ingress`` (beats out of order after a reset count nothing)
    * - Reset of a unit with work in flight
      - ``controller_reset``, ``verify_reset``, ``back_est_reset``, ``peak_restart``
    * - Carrier restart by a commit or a gateway code write
      - ``front_ingress``, ``search_restart``, ``search_realign``, ``controller_kill_reconfig``,
-       ``top_random_1`` to ``top_random_4``, ``top_code_in_job``
+       ``top_random_1`` to ``top_random_4``, ``top_code_in_job``, and for pairs
+       ``front_pair_ingress``, ``search_pair_restart``, ``controller_pair_restart``,
+       ``top_pair_sweep`` and the four ``top_pair_sweep_*`` tests
    * - Carrier stop by CTRL.ENABLE while a search job runs
      - ``top_stop_in_job``
    * - Block reset between the two W beats of a report burst with its AW waiting, and a write
@@ -947,6 +1141,41 @@ one cycle ahead is the one compared. ``top_nearfar_cuw`` runs the CUW rule on fo
 and M 512. The expected values of the model tests are worked out by hand or recomputed in the
 test from the job and word records.
 
+Dual-polarization cases
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The review of the dual-polarization change found the cases below (doc/design_review.rst). Each
+row gives the tests that cover its fix.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 55 45
+
+   * - Case and fix
+     - Tests
+   * - A caught-up paired context fell into the oldest-first class and late paired contexts
+       held every lane. Readiness is counted a branch, and the lane that finishes a primary
+       block takes the secondary block of the same period next.
+     - ``verify_pair_lastword``, ``verify_pair_lag1024``, ``top_pair_running_reject``
+   * - A restart off a primary beat let the secondary start a sample early or late. Every
+       restart of a pair takes effect after the primary's restart beat and the secondary's next
+       beat, and the ingress checks equal sample counts.
+     - ``model_pair_restart_align``, ``model_pair_sample_order``, ``front_pair_ingress``,
+       ``back_regs_pair``, ``top_pair_sweep``, ``top_pair_sweep_boundary``,
+       ``top_pair_sweep_commit``, ``top_pair_sweep_enable``, ``top_pair_sweep_code``
+   * - A pending disabling commit of the secondary broke a pair formed after it. A pairing
+       commit is refused while the secondary has a commit pending, and the secondary's commits
+       while the pair is pending or in force.
+     - ``model_pair_commit_refusal``, ``back_regs_pair`` (both orders of the two boundaries),
+       ``top_pair_pending``
+   * - Eight pairs reached weight 64 on 32 rows and displacement never acted. Every candidate
+       is allocated by live weight, displacing lowest-numbered first until it fits.
+     - ``model_weight_alloc``, ``model_weight_displace``, ``controller_weight_displace``, the
+       ``weight`` tasks of ``make formal``
+   * - Eight paired contexts found in their last Cpre word reported far too late. The late-find
+       limit of pairs is measured at unit level and at the top level.
+     - ``verify_pair_lastword``, ``top_pair_late_find``
+
 Coverage
 --------
 
@@ -989,6 +1218,9 @@ The results are written to ``build/cov/summary.txt``, the merged data to
    * - ``c_ingress_beat_after_reset``
      - ``nd_ingress``
      - A beat is offered in the first cycle after reset.
+   * - ``c_ingress_pair_order``
+     - ``nd_ingress``
+     - A beat of a pair fails an order check.
    * - ``c_search_drop_hyp``
      - ``nd_scheduler``
      - Search hypotheses are dropped.
@@ -998,6 +1230,9 @@ The results are written to ``build/cov/summary.txt``, the merged data to
    * - ``c_search_job_end``
      - ``nd_scheduler``
      - A search job ends.
+   * - ``c_search_pair_pass``
+     - ``nd_scheduler``
+     - The secondary's pass of a pass pair is issued.
    * - ``c_noise_word``
      - ``nd_noise``
      - A job end updates a valid estimate from the censored mean.
@@ -1023,6 +1258,26 @@ The results are written to ``build/cov/summary.txt``, the merged data to
    * - ``c_verify_drop_hyp``
      - ``nd_verify``
      - A block is dropped because its samples were overwritten.
+   * - ``c_verify_chain``
+     - ``nd_verify``
+     - A lane takes the secondary block of a paired context after its primary block, without
+       a new pick.
+   * - ``c_verify_chain_drop``
+     - ``nd_verify``
+     - A lane that finished a primary block falls free, because the secondary block is not
+       ready or the context has ended.
+   * - ``c_verify_pair_backlog``
+     - ``nd_verify``
+     - A paired context is picked in the oldest-first class.
+   * - ``c_verify_pair_caught_up``
+     - ``nd_verify``
+     - A paired context is picked in the round-robin class.
+   * - ``c_verify_secondary_first``
+     - ``nd_verify``
+     - The segment-end stage takes the secondary's segment 0 of a paired word.
+   * - ``c_verify_pair_word``
+     - ``nd_verify``
+     - A paired word ends on a segment end of the secondary.
    * - ``c_ctrl_pti``, ``c_ctrl_mdp``, ``c_ctrl_reject``
      - ``nd_controller``
      - A context ends in PTI, MDP or reject.
@@ -1038,6 +1293,18 @@ The results are written to ``build/cov/summary.txt``, the merged data to
    * - ``c_ctrl_ending_stall``
      - ``nd_controller``
      - An ending waits for the estimator.
+   * - ``c_ctrl_paired_commit``
+     - ``nd_controller``
+     - A paired context is allocated.
+   * - ``c_ctrl_displace_paired``
+     - ``nd_controller``
+     - A paired context is displaced.
+   * - ``c_ctrl_displace_two``
+     - ``nd_controller``
+     - Two contexts are displaced together.
+   * - ``c_ctrl_weight_full``
+     - ``nd_controller``
+     - The live weight is at its limit.
    * - ``c_tomb_renew``
      - ``nd_ctrl_tombs``
      - A tombstone is renewed by a suppression.
@@ -1081,6 +1348,15 @@ time-out (``FORMAL_TIMEOUT``, 1,800 s by default).
    * - ``own_prove``
      - k-induction, depth 8
      - The same properties, unbounded.
+   * - ``weight_bmc``
+     - BMC, depth 20
+     - The live weight never exceeds its limit (``a_weight_limit``). The harness is the whole
+       controller with 4 contexts and 4 tombstones, the limit scaled to the contexts (64 x 4 /
+       64 = 4), and one configuration for the even carriers and one for the odd, so that single
+       and paired candidates meet.
+   * - ``weight_prove``
+     - k-induction, depth 8
+     - The same property, unbounded.
    * - ``bound_bmc``
      - BMC, depth 40
      - The timeout ends every context within its bound and never early. The harness has 4
@@ -1115,6 +1391,11 @@ least often ``c_noise_restart_excluded`` (twice) and ``c_dma_resume`` (three tim
 lines that no test reaches include the release-drop path of ``nd_peak_rank``, the saturation
 of ``nd_dpdi`` and one branch of the job start in ``nd_sched_search``.
 
+This coverage run predates paired carriers. On the block that pairs carriers, with its 41 cover
+points, ``make coverage`` gave TBD-FIGURE.
+
+``make formal`` on the block that pairs carriers (TBD-COMMIT) gave the results below.
+
 .. list-table:: Formal results
    :header-rows: 1
    :widths: 30 20 50
@@ -1126,6 +1407,12 @@ of ``nd_dpdi`` and one branch of the job start in ``nd_sched_search``.
      - PASS
      - 20 steps
    * - ``own_prove``
+     - PASS
+     - Unbounded, induction length 8
+   * - ``weight_bmc``
+     - PASS
+     - 20 steps
+   * - ``weight_prove``
      - PASS
      - Unbounded, induction length 8
    * - ``bound_bmc``
@@ -1244,6 +1531,8 @@ so hypothesis 45 is used.
 Not yet covered
 ---------------
 
-* Paired carriers have no RTL and so no unit, top-level or formal test. The review cases of
-  the dual-polarization change in doc/design_review.rst name the tests that they need.
+* The pair tests above check the RTL of paired carriers in simulation only. Its synthesis,
+  layout and gate-level runs have not been made (doc/known_issues.rst).
+* ``verify_pair_lag1024`` creates its late paired contexts 1,128 chips after the first chip of
+  word 1, 30 chips short of the latest lag of a pair (1,158 chips at N_W 1024 and 5.12 Mcps).
 * Total SRAM against the 2.5 Mbit limit is taken from synthesis, not from a test.
