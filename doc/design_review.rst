@@ -511,9 +511,8 @@ specification before the specification of pairs was written. The reviewer
 recomputed the SRAM, the search cycles of eight pairs, the ring margin with
 pass pairs and the DPDI sum widths, and found them sound. The fixes are in
 doc/interface.rst ("Paired carriers") and doc/algorithm.rst ("Paired
-carriers"). The block does not build pairs yet, so each case is covered so far
-only by the reference model's cases, and the tests of the RTL named in the
-last column are still to be written.
+carriers"). Each case is covered by the reference model's cases and by unit
+and top-level tests of the RTL, named in the last column.
 
 .. list-table::
    :header-rows: 1
@@ -536,9 +535,9 @@ last column are still to be written.
        branch's block takes the other branch's block of the same period
        next. The wait bound of a caught-up block and the running-reject
        lead are restated for pairs.
-     - None yet. A verification unit test of this mix at N_W 4096 and 1024,
-       and a top-level running reject on a pair beside 8 late paired
-       contexts.
+     - ``verify_pair_lastword`` (N_W 4096, longest waits 150 and 215
+       cycles against 1,262 and 1,411), ``verify_pair_lag1024`` (N_W 1024,
+       156 and 226 cycles), ``top_pair_running_reject``
    * - 2
      - A restart that did not fall at a primary beat (a commit of a disabled
        carrier, CTRL.ENABLE, a gateway code write) let the secondary start a
@@ -549,9 +548,12 @@ last column are still to be written.
        the primary and after the secondary's next beat for the secondary.
        The ingress also checks equal sample counts after every secondary
        beat.
-     - ``model_pair_restart_align`` and ``model_pair_sample_order``. The
-       top-level sweep of the restart cycle over one beat period for each
-       cause is still to be written.
+     - ``model_pair_restart_align``, ``model_pair_sample_order``,
+       ``front_pair_ingress`` (every cause at each cycle of a beat),
+       ``back_regs_pair``, ``top_pair_sweep``, and
+       ``top_pair_sweep_boundary``, ``top_pair_sweep_commit``,
+       ``top_pair_sweep_enable`` and ``top_pair_sweep_code`` (each cause at
+       each of the 41 cycles of a 5.12 Mcps beat)
    * - 3
      - A disabling commit of carrier 3 was pending when carrier 2 was
        paired. The pair formed, then the pending commit disabled carrier 3
@@ -560,9 +562,8 @@ last column are still to be written.
      - A pairing commit of the primary is refused (ERROR.CONFIG) while the
        secondary has a commit pending, and every commit of the secondary is
        refused while the pair is in force or pending.
-     - ``model_pair_commit_refusal``, with both orders of the two slot
-       boundaries. The register and top-level tests are still to be
-       written.
+     - ``model_pair_commit_refusal`` and ``back_regs_pair``, with both
+       orders of the two slot boundaries, and ``top_pair_pending``
    * - 4
      - Eight pairs reached weight 64 with only 32 rows live, and displacement
        acted only when all 64 rows were live, so a real candidate was dropped
@@ -575,8 +576,9 @@ last column are still to be written.
        64.
      - ``model_weight_alloc`` and ``model_weight_displace`` (weight 64 with
        displaceable single and paired contexts, offered single and paired
-       candidates, also through the block model). The controller unit test
-       and the weight property in ``make formal`` are still to be written.
+       candidates, also through the block model),
+       ``controller_weight_displace``, and ``weight_bmc`` and
+       ``weight_prove`` of ``make formal``
    * - 5
      - A pair job can release 8 paired candidates, weight 16. The plan's
        estimate for 8 paired contexts first found in their last Cpre word
@@ -584,6 +586,8 @@ last column are still to be written.
        the 10 us it claimed.
      - Medium
      - The late-find limit of pairs is estimated in doc/algorithm.rst from
-       the measured block cost, inside 10 us, and is to be measured.
-     - None yet. The late-find test repeated on pairs, with every report's
-       latency measured.
+       the measured block cost, and measured at unit level, where the late
+       contexts catch up 45,357 cycles after their creation, 22,637 cycles
+       before the last chip of the unique word.
+     - ``verify_pair_lastword``, ``top_pair_late_find`` (worst report
+       latency TBD-FIGURE)
