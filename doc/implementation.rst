@@ -221,18 +221,22 @@ Without the define the wrappers are the behavioural arrays that the tests use.
 ``make run-front_ram_macros`` checks every tiling against the behavioural
 model and counts its macros.
 
-============================================  =====================  =========================
+============================================  =====================  ==========================
 Memory                                        Rows x bits            Macros
-============================================  =====================  =========================
+============================================  =====================  ==========================
 Sample rings (33 banks)                       256 x 256 each         33 fakeram7_256x256
 DPDI state (two banks)                        96 x 323 each          12 fakeregfile_128x64
-Verification segment-end state and run state  64 x 498 and 64 x 228  8 and 4 fakeregfile_64x64
+Verification segment-end state and run state  64 x 612 and 64 x 448  10 and 7 fakeregfile_64x64
 Controller dynamic and static state           64 x 266 and 64 x 69   7 fakeregfile_64x64
 Report memories of nd_report_dma (two)        32 x 128 each          6 fakeregfile_32x46
-============================================  =====================  =========================
+============================================  =====================  ==========================
 
-The 70 macros hold 2,347,648 bits, against the 2.5 Mbit limit, and ``make
-synth`` at f2c030d maps exactly these 70.
+The 75 macros hold 2,368,128 bits, against the 2.5 Mbit limit. The figure is
+counted from the tiling of each memory by the wrappers, not from a synthesis
+run. The release RTL, whose two verification memories are 64 x 498 and
+64 x 228 on 8 and 4 macros before the second branch of paired carriers, has
+70 macros holding 2,347,648 bits, and ``make synth`` at f2c030d maps exactly
+those 70. The RTL that pairs carriers has not been synthesized.
 
 Sample memory arbitration
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -322,7 +326,8 @@ of the whole-block netlist of ``make synth`` at f2c030d.
        counts. ``CARRIERS`` folds the carrier numbers above its size onto the
        lower ones at the top of the unit, because at four contexts and
        tombstones the unit had 6,065 pins, 4,768 of them per carrier, more than
-       the 5,524 places of its die edge.
+       the 5,524 places of its die edge. With paired carriers the live-weight
+       limit scales with the contexts (64 x ``CONTEXTS`` / 64).
    * - nd_search
      - ``LANES 6``
      - 133,221
@@ -346,8 +351,9 @@ of the whole-block netlist of ``make synth`` at f2c030d.
      - 124,619
      - ``CARRIERS`` sets the ring pins and the carrier selects of the
        dispatcher and fetch. ``STATE_ROWS`` keeps 64 rows in the run and DPDI
-       RAMs, so that they still map onto the twelve fakeregfile_64x64 of the
-       full size instead of about 2,200 flops.
+       RAMs, so that they still map onto the fakeregfile_64x64 of the full
+       size (twelve in the release RTL, seventeen with paired carriers)
+       instead of about 2,200 flops.
    * - nd_ingress
      - ``CARRIERS 9``
      - 48,618
@@ -430,6 +436,13 @@ this release yet.
 
 Unit layouts on the release RTL
 -------------------------------
+
+Every layout in this section is of the release RTL, before paired carriers.
+The RTL that pairs carriers changes nd_regs, nd_ingress, nd_search,
+nd_scheduler, nd_fht_dpdi, nd_noise, nd_peak, nd_verify, nd_controller and
+nd_estimator, in their own sources or through the wider carrier
+configuration and ending of the packages, and none of them has been laid out
+on it. nd_sample_mem, nd_codegen and nd_report_dma are unchanged.
 
 The table gives, for each unit, the most recent layout that passed on RTL
 equal to that of f2c030d. Each row is one run of ``scripts/orfs.sh pnr
@@ -980,8 +993,11 @@ measured for this RTL.
 ``make test`` gave the same 226 of 227 at commit 3b3d4c1, after the refactor
 of the model's studies and word statistics.
 
-Eleven top-level tests are left out of ``make test`` to keep CI near its time.
-Run them with ``make run-top_<name>``: top_churn, top_renew_evict_long,
+Eighteen top-level tests are left out of ``make test`` to keep CI near its
+time. Run them with ``make run-top_<name>``: the seven tests of pairs
+(top_pair_sweep_boundary, top_pair_sweep_commit, top_pair_sweep_enable,
+top_pair_sweep_code, top_pair_envelope, top_pair_late_find and
+top_pair_running_reject), and top_churn, top_renew_evict_long,
 top_renew_scan and top_renew_scan_pass1 (3.0 million cycles, about 14 minutes
 each), top_sidelobe_write (5.0 million cycles, about 9 minutes), top_slow_long
 (N_W 2048 and 4096 at 1.28 Mcps and R 16 at the full CAPACITY, 8.6 million
@@ -1005,6 +1021,8 @@ Not run
   of syn/constraints.sdc, and nd_smem_arb only by ``make synth``.
 * Layout of nd_verify on the release RTL, which is being laid out on its
   fixed macro floorplan.
+* Synthesis, layout and gate-level runs of the RTL that pairs carriers. Every
+  such figure in this document is of the release RTL.
 * top_single on the whole-block netlist (``make gate-top``), because it would
   take about 15 hours.
 * top_single with each unit netlist alone in the RTL top (``make
