@@ -30,10 +30,6 @@ Features not yet built
 .. list-table::
    :widths: 30 70
 
-   * - Paired carriers
-     - The combining of two polarizations is specified in doc/interface.rst
-       and doc/algorithm.rst ("Paired carriers") and built in the model, but
-       not in the RTL, which keeps every carrier single.
    * - Later hardware
      - Frequency-bin search, channel-estimate handoff, clock gating of idle
        lanes and strong-preamble cancellation are neither specified nor built.
@@ -96,12 +92,32 @@ Missed targets and checks not yet met
      - The whole block is not laid out, so the ports between units are timed
        only through the port delays of syn/constraints.sdc, and the
        nd_smem_arb glue only by ``make synth`` (no negative slack at f2c030d).
+   * - Implementation of paired carriers
+     - The RTL that pairs carriers has not been synthesized, laid out or run
+       at gate level. The unit layouts, the synthesis and the gate-level runs
+       of doc/implementation.rst are of the release RTL (f2c030d and earlier
+       commits identical for each unit), and ten units have changed since.
+       Its 75 macros (2,368,128 bits) are counted from the wrappers' tiling.
+   * - Results of the pair tests
+     - TBD-FIGURE
+   * - Latest lag of a paired context
+     - ``verify_pair_lag1024`` creates its late paired contexts 1,128 chips
+       after the first chip of word 1, 30 chips short of the latest lag of
+       a pair at N_W 1024 and 5.12 Mcps (1,158 chips), so the least ring
+       margin of the specification (843 chips) is not measured.
 
 Weaknesses
 ----------
 
 .. list-table::
    :widths: 30 70
+
+   * - Deadline lead of a pair job
+     - A pair's job starts no pass pair later than ``2 * N_W + 306`` cycles
+       before its deadline, and the admission check does not charge this
+       lead. At the reset CAPACITY of 332 the 5 % of a word period that the
+       check leaves free covers it, but at a lower CAPACITY nothing shows
+       that an admitted configuration with pairs loses no pass pair to it.
 
    * - Running reject and a second terminal at one cell
      - Controller rule 2 ends a context as a running reject when its word R
@@ -199,5 +215,8 @@ Weaknesses
        multipliers. The near-far rules took nd_controller from 137,062 to
        182,807 cells (``scripts/orfs.sh synth nd_controller``).
    * - Module size
-     - nd_vdispatch.sv (812 lines) and nd_ingress.sv (719) are past 600
-       lines, but each holds fewer than 600 lines of logic.
+     - nd_vdispatch.sv (1,010 lines), nd_regs.sv (932), nd_ingress.sv (811)
+       and nd_sched_search.sv (757) are past 600 lines. Leaving out blank
+       lines, comments, declarations and assertions, nd_vdispatch.sv,
+       nd_ingress.sv and nd_sched_search.sv hold about 580, 510 and 500
+       lines, and nd_regs.sv about 610, so nd_regs is at the limit.
