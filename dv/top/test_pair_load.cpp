@@ -121,19 +121,20 @@ TB_TEST(pair_late_find, 8000000) {
     }
   }
 
-  // Eight preambles on pair 7 cut at its restart two word periods later, so that its slot 0
-  // holds their word R and the busy contexts have caught up when the late ones are created
+  // Eight preambles on pair 7 cut at its restart two word periods later, so that its slot 1
+  // holds their word R and the busy contexts have caught up when the late ones are created. The
+  // job of slot 0 releases no candidate, because the noise estimate is not yet valid.
   Lane& late = lanes[7];
   late.delay = 2 * word_cycles(env, late.cfg);
-  late.slots = 4;
+  late.slots = 5;
   for (int k = 0; k < 8; ++k) {
     double h = 6 + 23 * k;
     double freq = 400.0 * k - 1500.0;
     nd::Terminal t =
-        terminal_at(late.cfg, 0, h, 2 * k, sure_level(late.cfg, freq), freq, r, true);
+        terminal_at(late.cfg, 1, h, 2 * k, sure_level(late.cfg, freq), freq, r, true);
     t.start_half -= 2.0 * nw * (r - 1);
     late.terminals.push_back(t);
-    truth.push_back({late.carrier, 2 * k, 0, h, freq, 1});
+    truth.push_back({late.carrier, 2 * k, 1, h, freq, 1});
   }
   info("24 busy paired contexts on pairs 0 to 5, 8 late ones on pair 7 first searched at word %d",
        r);
@@ -145,14 +146,14 @@ TB_TEST(pair_late_find, 8000000) {
   check_counter_ranges(env);
   check_no_drops(env, "pair late find");
 
-  // Creation of the late contexts in the model, against the slot-1 start of pair 7
-  const uint64_t slot1 = slot_start(late.cfg, 1);
+  // Creation of the late contexts in the model, against the slot-2 start of pair 7
+  const uint64_t slot2 = slot_start(late.cfg, 2);
   for (const nd::EndingRecord& e : env.model.endings)
-    if (e.carrier == late.carrier && e.context.slot == 0)
+    if (e.carrier == late.carrier && e.context.slot == 1)
       info("model: pair 7 sig %d context created at chip %llu, %.2f word into verification "
            "word 1",
            e.sig, static_cast<unsigned long long>(e.context.created_chip),
-           (static_cast<double>(e.context.created_chip) - static_cast<double>(slot1)) / nw);
+           (static_cast<double>(e.context.created_chip) - static_cast<double>(slot2)) / nw);
   Latency l = measure_latency(env, lanes, kLatencyLimit);
   info("pair late-find latency: worst %llu cycles (%.2f us), mean %.0f cycles, %zu reports",
        static_cast<unsigned long long>(l.worst), l.worst / 425.0, l.mean, l.count);
