@@ -173,6 +173,12 @@ TB_TEST(pair_lost, 2500000) {
   env.bench.axis.lose(7, lost);
   env.bench.wait_until([&] { return env.bench.axis.streams[7].next > lost + 200; }, 2000000,
                        "beats after the lost one");
+
+  // Read just after a secondary beat, once its count is in and before the next beat of the pair
+  const size_t seen = env.bench.axis.streams[7].next;
+  env.bench.wait_until([&] { return env.bench.axis.streams[7].next > seen; }, 1000,
+                       "a secondary beat");
+  env.bench.run(4);
   uint32_t order = read_pair_order(env, 3);
   info("lost beat %zu: PAIR_ORDER3 %u, model %u", lost, order, env.model.pair_order(3));
   expect_eq(order, env.model.pair_order(3), "PAIR_ORDER3 after a lost beat");
@@ -260,10 +266,14 @@ TB_TEST(pair_regs, 400000) {
   expect_eq(env.read_carrier(5, reg::kActiveCfg0), pair.cfg0(), "secondary ACTIVE_CFG0 kept");
   env.check_pair_registers();
 
-  // Enable the block: the pair runs, and the secondary shows STATUS.ACTIVE and its own GAIN
+  // Enable the block with no beats: the pair's restart waits for a primary beat, so neither
+  // carrier runs yet, and the secondary shows its own GAIN
   env.set_ctrl(true, true);
   env.bench.run(64);
-  expect_eq(env.read_carrier(5, reg::kCStatus), reg::kCStatusActive, "secondary STATUS running");
+  expect_eq(env.read_carrier(4, reg::kCStatus) & reg::kCStatusActive, 0,
+            "primary STATUS waiting for its restart beat");
+  expect_eq(env.read_carrier(5, reg::kCStatus) & reg::kCStatusActive, 0,
+            "secondary STATUS waiting for its restart beat");
   expect_eq(env.read_carrier(5, reg::kGain), single.agc_gain_init, "secondary GAIN");
   env.set_ctrl(false, true);
 
