@@ -65,22 +65,37 @@ lint-layout:
 
 # Fail on a combinational path from an input port to an output port of a unit laid out alone,
 # because the referred input delays of syn/constraints.sdc leave such a path almost no time.
-# Only the paths in PORT_PATHS are accepted, each with its reason.
+# Yosys finds the paths at the layout size, and only those in PORT_PATHS are accepted, each with
+# its reason.
 LAYOUT_UNITS := $(shell sed -n '/^units="/,/"$$/p' scripts/orfs.sh | tr -d '"' | sed 's/^units=//')
 PORT_UNITS ?= $(LAYOUT_UNITS)
 PORT_PATHS := syn/port_paths.txt
 
 lint-ports:
-	@start=$$(date +%s); failed=""; \
+	@start=$$(date +%s); failed=""; mkdir -p $(BUILD)/port_paths; \
 	test -n "$(strip $(LAYOUT_UNITS))" || { echo "lint: no units in scripts/orfs.sh"; exit 1; }; \
 	for unit in $$(awk '!/^#/ && NF { print $$1 }' $(PORT_PATHS) | sort -u); do \
 	  case " $(strip $(LAYOUT_UNITS)) " in *" $$unit "*) continue;; esac; \
 	  echo "lint: $(PORT_PATHS) names $$unit, which is not a laid-out unit"; \
 	  failed="$$failed $$unit"; \
 	done; \
-	echo "lint: input-to-output paths of $(words $(PORT_UNITS)) units"; \
 	for unit in $(PORT_UNITS); do \
-	  scripts/port_paths.py $$unit --accept $(PORT_PATHS) || failed="$$failed $$unit"; \
+	  out=$(BUILD)/port_paths/$$unit.txt; rm -f $$out; \
+	  params=$$(awk -v unit=$$unit '$$1 == unit {$$1 = ""; print}' $(LAYOUT_SIZES)); \
+	  echo "lint: input-to-output paths of $$unit$${params:+ at$$params}"; \
+	  ND_UNIT=$$unit ND_PARAMS="$$params" ND_PATHS_OUT=$$out \
+	    $(YOSYS) -q -l $(BUILD)/port_paths/$$unit.log -c syn/port_paths.tcl >/dev/null; \
+	  if [ "$$(tail -n 1 $$out 2>/dev/null)" != "end $$unit" ]; then \
+	    echo "lint: $$unit FAILED, yosys gave no result (log in $(BUILD)/port_paths/$$unit.log)"; \
+	    failed="$$failed $$unit"; \
+	  elif ! diff <(awk -v unit=$$unit '$$1 == unit {print $$1, $$2, $$3}' $(PORT_PATHS) | sort) \
+	      <(sed '$$d' $$out | sort) > $$out.diff; then \
+	    echo "lint: $$unit FAILED, paths listed (<) and found (>) differ"; \
+	    cat $$out.diff; \
+	    failed="$$failed $$unit"; \
+	  else \
+	    sed '$$d' $$out | sed 's/^/lint: listed /'; \
+	  fi; \
 	done; \
 	echo "lint: port paths checked in $$(($$(date +%s) - start)) s"; \
 	test -z "$$failed" || { echo "lint: input-to-output paths FAILED in$$failed"; exit 1; }
