@@ -74,6 +74,19 @@ echo "$stamp" > "$work/params.txt"
 
 # Synthesize and time the netlist at the slow corner
 if [ "$step" = synth ]; then
+  # Keep the units of the block as modules, so that the synthesis report gives the area of each.
+  # Constants still cross their ports, and a unit alone is synthesized flat.
+  if [ "$top" = nd_rach_top ]; then
+    flow "$results/1_1_yosys_canonicalize.rtlil" || {
+      tail -n 30 "$work/flow.log"
+      echo "orfs: elaboration of $top failed"
+      exit 1
+    }
+    SYNTH_KEEP_MODULES=$(sed -nE "s/^module \\\\([a-z0-9_]+[$]$top[.][a-z0-9_]+)$/\\1/p" \
+      "$results/1_1_yosys_canonicalize.rtlil")
+    echo "orfs: keeping $(echo "$SYNTH_KEEP_MODULES" | wc -w) units as modules"
+    export SYNTH_KEEP_MODULES SYNTH_OPT_HIER=1
+  fi
   flow synth || {
     tail -n 30 "$work/flow.log"
     echo "orfs: synthesis of $top failed"
@@ -84,7 +97,7 @@ if [ "$step" = synth ]; then
     echo "orfs: no synthesis report"
     exit 1
   }
-  grep -E "Chip area|cells$" "$stat" | head -n 3
+  grep -E "Chip area for (top )?module '.$top'" "$stat"
   grep -E "fakeram|fakeregfile" "$stat" || echo "orfs: no memory macros"
   echo "orfs: slow-corner timing of $results/1_2_yosys.v"
   wc_libs=$(make -s -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/config.mk" \
@@ -98,16 +111,24 @@ if [ "$step" = synth ]; then
   }
   grep -E "^(wns|tns|unit)" "$work/timing.txt"
 
-  # Split the cells and area of a flat netlist by unit
-  if [ "$top" = nd_rach_top ]; then
-    # shellcheck disable=SC2086
-    python3 "$root/scripts/unit_split.py" "$results/1_2_yosys.v" $wc_libs > "$work/unit_split.txt" || {
-      cat "$work/unit_split.txt"
-      echo "orfs: unit split of $top failed"
-      exit 1
-    }
-    cat "$work/unit_split.txt"
-  fi
+  # Split the cells and area by the modules kept, from the report of Yosys stat -liberty
+  awk '/^=== / {name = $2; if (name ~ /[$]/) sub(/.*[.]/, "", name)}
+    name != "design" && / cells$/ {cells[name] = $1}
+    name != "design" && /^ +Chip area for module/ {area[name] = $NF}
+    name != "design" && /sequential elements/ {flops[name] = $(NF - 1)}
+    END {
+      for (name in area) {
+        printf "%-16s %9d %11.1f %11.1f\n", name, cells[name], area[name], flops[name]
+      }
+    }' "$stat" | sort -k3,3nr > "$work/units.txt"
+  [ -s "$work/units.txt" ] || {
+    echo "orfs: no module areas in $stat"
+    exit 1
+  }
+  printf "%-16s %9s %11s %11s\n" module cells area_um2 flops_um2
+  cat "$work/units.txt"
+  awk '{cells += $2; area += $3; flops += $4}
+    END {printf "%-16s %9d %11.1f %11.1f\n", "total", cells, area, flops}' "$work/units.txt"
   exit 0
 fi
 

@@ -23,7 +23,7 @@ proc register_name {pin} {
     return $pin_name
   }
   set inst_name [string range $pin_name 0 [expr {$slash - 1}]]
-  if {![regexp {^_[0-9]+_$} $inst_name]} {
+  if {![regexp {(^|/)_[0-9]+_$} $inst_name]} {
     return $inst_name
   }
   set inst [get_cells -of_objects $pin]
@@ -36,14 +36,15 @@ proc register_name {pin} {
       continue
     }
     set name [string map {\\ ""} [get_full_name $net]]
-    if {![regexp {^_[0-9]+_$} $name]} {
+    if {![regexp {(^|/)_[0-9]+_$} $name]} {
       return $name
     }
   }
   return ""
 }
 
-# Group register, macro and output pins by the unit instance their register names start with
+# Group register, macro and output pins by the unit instance their register names start with,
+# in a flat or a hierarchical netlist
 set endpoints [open $::env(ND_ENDPOINTS) w]
 foreach pin [concat [all_registers -data_pins] [all_outputs]] {
   set slack [get_property $pin slack_max]
@@ -54,7 +55,7 @@ foreach pin [concat [all_registers -data_pins] [all_outputs]] {
   puts $endpoints "[get_full_name $pin] [expr {$name eq "" ? "-" : $name}] $slack"
   if {$name eq ""} {
     set unit unnamed
-  } elseif {[regexp {^(u_[A-Za-z0-9_]+)\.} $name -> prefix]} {
+  } elseif {[regexp {^(u_[A-Za-z0-9_]+)[./]} $name -> prefix]} {
     set unit $prefix
   } else {
     set unit $::env(DESIGN_NAME)
