@@ -30,7 +30,6 @@ TESTS :=
 include mk/checks.mk
 
 .PHONY: lint lint-verilator lint-slang lint-layout lint-ports lint-format format test elab synth pnr list-tests
-.PHONY: wide-paths
 
 # ci, coverage, formal and mutants are scheduled in mk/checks.mk
 
@@ -128,8 +127,3 @@ synth:
 pnr:
 	@mkdir -p $(BUILD)/pnr
 	scripts/orfs.sh pnr
-
-# Register-to-register paths through two adds or compares wider than 16 bits
-wide-paths:
-	@mkdir -p $(BUILD)/wide_paths
-	set -o pipefail; TMPDIR=/tmp scripts/wide_paths.py $(TOP) | tee $(BUILD)/wide_paths/report.txt
