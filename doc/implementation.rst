@@ -136,7 +136,7 @@ of a unit laid out alone keeps 420 ps (2,350 - 50 - 940 - 940) less the clock
 insertion delay of the reference register, which is a few hundred picoseconds
 at WC, so it has almost no time. ``make lint-ports``
 therefore looks for such paths in every unit of scripts/orfs.sh before a
-layout is run. It reads each unit at full size in Yosys and selects, with a
+layout is run. It reads each unit at its layout size in Yosys and selects, with a
 Yosys ``select`` expression, the output ports that an input port other than
 ``i_clk`` reaches through combinational cells alone. A unit fails when an
 output has input paths other than those listed for it in syn/port_paths.txt,
@@ -391,6 +391,13 @@ every macro fixed and skips its own placement.
      - 331.83 by 202.5 um
      - Rows of at most 11 in bank order, bank 0 at the lower left, all R0, each
        macro with a pin channel on its left
+   * - nd_verify
+     - syn/verify_macros.tcl
+     - 12 fakeregfile_64x64
+     - 110.16 by 180.9 um
+     - Two columns of six on the left and right edges in name order, the left
+       column mirrored (MY) and the right one R0, so that every macro's pins
+       face the cells between the columns
 
 nd_sample_mem has this floorplan because the automatic placer left channels
 between its ring macros that the power grid could not reach at a 2 um halo
@@ -425,8 +432,16 @@ The pin channels carry the read select and the buffers of the write data, so
 their width is set by the 523 pin wires of each macro and by the straps, not
 by cell area.
 
-A fixed macro floorplan for nd_verify is being laid out and is not part of
-this release yet.
+nd_verify has its own floorplan because the automatic placer put its macros in
+rows along the bottom and top edges, 4 um apart, so that their 2 um halos
+merged into one blockage 32 um high. Clock tree synthesis placed a leaf buffer
+of ``i_clk`` inside it, next to the macros' clock pins, and detailed placement
+could not move it the 27 um to a free row (DPL-0036). With the macros in two
+edge columns the cells sit in one open area between them, which every power
+strap reaches. syn/verify_macros.tcl counts the macros of the netlist and
+stops with an error when a column does not fit the core or leaves less than
+20 um between the columns, so the die of syn/config.mk must grow with the
+macro count.
 
 Unit layouts on the release RTL
 -------------------------------
@@ -556,14 +571,14 @@ with the load.
      - ``make pnr``
      - 4927990, earlier RTL identical for the unit
    * - nd_verify
-     - Being laid out
-     - Being laid out
-     - Being laid out
-     - Being laid out
-     - Being laid out
-     - Being laid out
+     - 36,797 and 42,177
+     - 0
+     - 0
+     - +354.0 and +28.4
+     - +832.8 and +17.7
+     - 70 min, 14.0 GB
      - ``make pnr``
-     - Being laid out
+     - a38adcd, release RTL
    * - nd_search
      - 22,485 and 22,995
      - 0
@@ -1003,8 +1018,6 @@ Not run
 * Layout of the whole block, and setup and hold with the parasitics of such
   a layout. The ports between units are timed only through the port delays
   of syn/constraints.sdc, and nd_smem_arb only by ``make synth``.
-* Layout of nd_verify on the release RTL, which is being laid out on its
-  fixed macro floorplan.
 * top_single on the whole-block netlist (``make gate-top``), because it would
   take about 15 hours.
 * top_single with each unit netlist alone in the RTL top (``make

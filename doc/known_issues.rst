@@ -44,12 +44,6 @@ Missed targets and checks not yet met
 .. list-table::
    :widths: 30 70
 
-   * - Layout of nd_verify
-     - It has no layout of the release RTL, because detailed placement
-       stopped twice with DPL-0036 at its reduced size (36,797 cells after
-       synthesis, ``make pnr`` at b0551be), and it passed only with the
-       earlier absolute input delays on its RTL before the discard of a
-       restarted carrier's blocks (6d304a0).
    * - Verification lane cycles per block
      - A block costs 59.6 lane cycles on average and at most 77 with 64
        contexts, 104 with ring writes every other cycle and 149 where 20

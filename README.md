@@ -89,10 +89,9 @@ recorded.
 | Estimator throughput | 7.94 cycles per ending | 8 | `make run-back_est_throughput` | f28e391 in `make ci` |
 | SRAM in macros | 2,347,648 bits | 2.5 Mbit | `make run-front_ram_macros` | not recorded |
 | Whole-block synthesis at WC, 2,350 ps | no negative slack, worst +214.1 ps, 776,113 cells, 202,170 um2 with 70 macros | no negative slack | `make synth` | f2c030d |
-| Unit layouts at WC and BC, routed, with the input delays referred to a register clock pin | nd_search, nd_peak, nd_report_dma, nd_codegen, nd_regs, nd_controller, nd_fht_dpdi, nd_estimator, nd_ingress, nd_sample_mem and nd_noise pass on the release RTL (no router violation, no unrouted net, worst WC setup +39.7 ps and hold +13.5 ps, worst BC hold +6.3 ps) | every unit | `make pnr` | 531ddef for nd_search and nd_peak, 4927990 for nd_report_dma, nd_regs and nd_controller, 4eb1a4e for nd_codegen, 37303e9 for nd_fht_dpdi, 4be63b1 for nd_estimator and nd_ingress, 09b4b29 for nd_sample_mem, f28e391 for nd_noise |
-| Unit layouts at WC and BC, routed, with the earlier absolute input delays | nd_scheduler and nd_verify pass, nd_verify on its RTL before the restart discard; nd_scheduler not laid out again with the referred delays, and nd_verify stopped twice in detailed placement on the release RTL (missed, see known issues) | every unit | `make pnr` | e48626a and 6d304a0, in that order |
+| Unit layouts at WC and BC, routed, with the input delays referred to a register clock pin | all thirteen units pass on the release RTL (no router violation, no unrouted net, worst WC setup +39.7 ps and hold +13.5 ps, worst BC hold +6.3 ps) | every unit | `make pnr` | 531ddef for nd_search and nd_peak, 4927990 for nd_report_dma, nd_regs and nd_controller, 4eb1a4e for nd_codegen, 37303e9 for nd_fht_dpdi, 4be63b1 for nd_estimator and nd_ingress, 09b4b29 for nd_sample_mem, f28e391 for nd_noise, dd84268 for nd_scheduler, a38adcd for nd_verify (each with the release RTL of its unit) |
 | Top-level test top_single with unit netlists in the RTL top | passes with every unit netlist, in five groups of one to four units, and with the nd_sample_mem netlist of the release RTL alone; not run on the whole-block netlist (about 15 hours) | every unit and the block | `make gate-top-mixed`, `make gate-top-units` | 64299b3 for the groups, 4f90eed for nd_sample_mem |
-| Reset from unknown state in Icarus | every unit netlist and the whole-block netlist of the release RTL leave reset with every control output known | every unit and the block | `make gate` | 0595055, 64299b3, e033aa0, 87a4060 and e66ff06 for the units whose RTL has not changed since, 4f90eed for nd_sample_mem, f2c030d for the block |
+| Reset from unknown state in Icarus | every unit netlist and the whole-block netlist of the release RTL leave reset with every control output known | every unit and the block | `make gate` | 0595055, 64299b3, e033aa0 and 87a4060 for the units whose RTL has not changed since, 4f90eed for nd_sample_mem, f2c030d for the block |
 | Line and branch coverage of the RTL | 99.2 % and 97.8 %, 29 of 29 cover points | 90 % | `make coverage` | f28e391 in `make ci` |
 | Mutants | 27 killed and m17 proved equivalent by eqy, none survived, m23 and m29 waived | every one caught or proved, at most two waived | `make mutants` | f28e391 in `make ci` |
 | Proofs of ownership, displacement and the controller bound (4 contexts) | 4 of 4 tasks pass, two unbounded (induction depths 8 and 12), two bounded (depths 20 and 40) | pass | `make formal` | f28e391 in `make ci` |
@@ -109,13 +108,11 @@ full-size block is synthesized and timed by `make synth`.
 
 ## Release
 
-Release 1.0 is not claimed. Its RTL is that of commit f2c030d, which the
-synthesis and gate-level rows above were measured on. What it still needs is
-listed in doc/known_issues.rst: layouts of nd_scheduler and nd_verify with
-the present port constraints, nd_verify on its present RTL, whose two attempts
-stopped in detailed placement.
-top_single on the whole-block netlist has not been run, because it needs
-about 15 hours, and the release does not wait for it.
+Release 1.0 is the RTL of commit f2c030d. Every figure row above gives the
+commit it was measured on. The synthesis, layout and gate-level rows were
+measured on that RTL or on earlier RTL identical for the unit. What the
+release carries as open items is in doc/known_issues.rst. top_single on the
+whole-block netlist has not been run, because it needs about 15 hours.
 
 Paired carriers, the combining of two polarizations, are specified in
 doc/interface.rst and doc/algorithm.rst and built in the reference model, but
