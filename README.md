@@ -109,10 +109,11 @@ full-size block is synthesized and timed by `make synth`.
 ## Release
 
 Release 1.0 is the RTL of commit f2c030d. The figure rows above give the
-commit that each was measured on, where it was recorded. The synthesis, layout and gate-level rows were
-measured on that RTL or on earlier RTL identical for the unit. What the
-release carries as open items is in doc/known_issues.rst. top_single on the
-whole-block netlist has not been run, because it needs about 15 hours.
+commit that each was measured on, where it was recorded. The synthesis,
+layout and gate-level rows were measured on that RTL or on earlier RTL
+identical for the unit. What the release carries as open items is in
+doc/known_issues.rst. top_single on the whole-block netlist has not been
+run, because it needs about 15 hours.
 
 Paired carriers, the combining of two polarizations, are specified in
 doc/interface.rst and doc/algorithm.rst and built in the reference model, but
