@@ -609,61 +609,64 @@ its 34,814 um2 die of macros.
 Synthesis of the whole block
 ----------------------------
 
-``make synth`` was run on a copy of commit f2c030d with two threads, on a
-machine shared with two unit layouts and simulations, and took 42 min and
-3.8 GB. Every memory is mapped to the macros and nothing is mocked. Timing is
-for the slow corner on the synthesized netlist, with ideal clocks and without
-the buffering that placement adds.
+``make synth`` was run on a copy of commit 9796903, whose RTL is that of
+f2c030d, with three threads on a machine shared with simulations, and took
+30 min and 2.8 GB. It keeps the fourteen instances of nd_rach_top as modules
+(``SYNTH_KEEP_MODULES``), so that Yosys ``stat -liberty`` gives the cells and
+area of each unit, and flattens below them. Every memory is mapped to the
+macros and nothing is mocked. Timing is for the slow corner on the
+synthesized netlist, with ideal clocks and without the buffering that
+placement adds.
 
 .. list-table::
    :header-rows: 1
 
    * - Figure
-     - Result at f2c030d
+     - Result on the release RTL
    * - Cells
-     - 776,113, of which 110,894 are flops
+     - 800,019, of which 110,956 are flops
    * - Area
-     - 202,170 um2
+     - 204,602 um2
    * - Macros
      - 70 (33 fakeram7_256x256, 12 fakeregfile_128x64, 19 fakeregfile_64x64, 6
        fakeregfile_32x46)
    * - Worst slack at WC
-     - +214.1 ps, at ``pslverr_r`` of nd_regs
+     - +558.4 ps, at ``job_start`` of nd_scheduler
    * - Failing endpoints
      - None
 
-.. table:: Cells, area and worst slack of each unit at f2c030d
+.. table:: Cells, area and worst slack of each unit on the release RTL
 
-   =============  =======  ======  ==========  ======================
-   Unit           Cells    Flops   Area (um2)  Worst slack at WC (ps)
-   =============  =======  ======  ==========  ======================
-   nd_sample_mem  7,331    617     91,839.9    +1,106.1
-   nd_controller  186,257  25,417  25,993.6    +421.0
-   nd_verify      124,619  15,857  18,741.5    +345.7
-   nd_search      133,221  20,781  17,689.2    +1,178.6
-   nd_peak        92,780   13,125  12,148.6    +346.7
-   nd_scheduler   61,828   8,396   8,224.2     +341.3
-   nd_fht_dpdi    27,213   3,530   7,046.2     +449.3
-   nd_ingress     48,618   8,141   6,676.6     +363.3
-   nd_regs        45,544   7,115   6,313.7     +214.1
-   nd_noise       29,449   4,911   4,317.0     +345.9
-   nd_estimator   12,273   1,385   1,608.0     +347.5
-   nd_report_dma  2,364    318     812.9       +326.2
-   nd_codegen     4,593    1,301   757.2       +1,727.2
-   =============  =======  ======  ==========  ======================
+   =============  =======  ==========  ===============  ======================
+   Unit           Cells    Area (um2)  Flop area (um2)  Worst slack at WC (ps)
+   =============  =======  ==========  ===============  ======================
+   nd_sample_mem  6,911    91,807.5    224.9            +1,089.3
+   nd_controller  189,478  26,286.2    9,264.5          +718.3
+   nd_verify      128,040  19,057.2    5,782.8          +979.0
+   nd_search      137,463  18,238.7    7,574.7          +1,456.7
+   nd_peak        91,965   12,079.7    4,784.1          +692.2
+   nd_scheduler   65,075   8,515.6     3,066.2          +558.4
+   nd_fht_dpdi    30,034   7,366.7     1,297.6          +1,115.9
+   nd_ingress     49,727   6,794.3     2,967.8          +994.0
+   nd_regs        49,930   6,677.0     2,593.4          +611.6
+   nd_noise       30,332   4,407.9     1,792.2          +740.6
+   nd_estimator   13,696   1,753.3     504.8            +864.8
+   nd_report_dma  2,773    855.0       116.3            +947.1
+   nd_codegen     4,542    759.5       474.2            +1,816.7
+   =============  =======  ==========  ===============  ======================
 
-The worst slack of each unit comes from timing.txt. The cells and area of
-each unit in this table were split from the flat netlist by giving every cell
-the unit of the nearest named register or macro in its fanout, so logic that
-feeds another unit's registers without a flop of its own is counted in that
-unit. ``make synth`` now gives the area of each unit with Yosys ``stat
--liberty``, so its split can differ from this table where logic sits on a
-boundary between units.
+The cells and area of each unit come from the ``stat -liberty`` report of the
+flow (synth_stat.txt), and the worst slack of each unit from timing.txt. The
+macros are counted in nd_sample_mem, nd_verify, nd_search and nd_fht_dpdi,
+whose areas include them. Kept unit boundaries stop Yosys from removing logic
+behind outputs that the next unit leaves unused, so the block is about 2,400
+um2 larger than a flat synthesis of the same RTL (202,170 um2 and 776,113
+cells at f2c030d).
 
 Each pipeline stage is meant to hold at most one multiply, or one add or
 compare wider than 16 bits. The netlist is not searched for chains of such
 operators, because ``make synth`` times the real paths of the whole block, and
-at f2c030d no path fails.
+on the release RTL no path fails.
 
 Of the five largest units, the rings of nd_sample_mem are at the envelope
 (2,162,688 bits for the 2,121,728 that sixteen carriers of 2·4096 + 96 chips

@@ -88,7 +88,7 @@ recorded.
 | Verification lane cycles per block | mean 59.6, longest 74 and 77 with 64 contexts; 104 with ring writes every other cycle; 149 in the round-robin tests | 72 (missed, see known issues) | `make run-verify_full64`, `make run-verify_full64_seed2`, `make run-verify_modes`, `make run-verify_rr_together` | f28e391 in `make ci` |
 | Estimator throughput | 7.94 cycles per ending | 8 | `make run-back_est_throughput` | f28e391 in `make ci` |
 | SRAM in macros | 2,347,648 bits | 2.5 Mbit | `make run-front_ram_macros` | not recorded |
-| Whole-block synthesis at WC, 2,350 ps | no negative slack, worst +214.1 ps, 776,113 cells, 202,170 um2 with 70 macros | no negative slack | `make synth` | f2c030d |
+| Whole-block synthesis at WC, 2,350 ps, unit boundaries kept | no negative slack, worst +558.4 ps, 800,019 cells, 204,602 um2 with 70 macros | no negative slack | `make synth` | 9796903 (release RTL) |
 | Unit layouts at WC and BC, routed, with the input delays referred to a register clock pin | all thirteen units pass on the release RTL (no router violation, no unrouted net, worst WC setup +39.7 ps and hold +13.5 ps, worst BC hold +6.3 ps) | every unit | `make pnr` | 531ddef for nd_search and nd_peak, 4927990 for nd_report_dma, nd_regs and nd_controller, 4eb1a4e for nd_codegen, 37303e9 for nd_fht_dpdi, 4be63b1 for nd_estimator and nd_ingress, 09b4b29 for nd_sample_mem, f28e391 for nd_noise, dd84268 for nd_scheduler, a38adcd for nd_verify (each with the release RTL of its unit) |
 | Top-level test top_single with unit netlists in the RTL top | passes with every unit netlist, in five groups of one to four units, and with the nd_sample_mem netlist of the release RTL alone; not run on the whole-block netlist (about 15 hours) | every unit and the block | `make gate-top-mixed`, `make gate-top-units` | 64299b3 for the groups, 4f90eed for nd_sample_mem |
 | Reset from unknown state in Icarus | every unit netlist and the whole-block netlist of the release RTL leave reset with every control output known | every unit and the block | `make gate` | 0595055, 64299b3, e033aa0 and 87a4060 for the units whose RTL has not changed since, 4f90eed for nd_sample_mem, f2c030d for the block |
