@@ -243,7 +243,9 @@ module nd_vsegend
   assign ram_en = accept || (state_r == ST_ITEMS && step_r == STEP_W'(WRITE_STEP));
   assign ram_we = state_r == ST_ITEMS;
 
+  // Clear the row first, because elaboration reads back a row that is only written by index
   always_comb begin
+    ram_wdata = '0;
     ram_wdata.running = running_r;
     ram_wdata.prev[seg_r.branch] = prev_r;
     ram_wdata.prev[!seg_r.branch] = other_r;
