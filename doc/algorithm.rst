@@ -2059,8 +2059,8 @@ contexts leave at most 204 cycles (183 on average) after their last sample.
 Once caught up, the late contexts' last blocks are caught-up blocks, so the
 reports of late pairs are expected within the 10 µs of the specification,
 like those of single carriers. At the top level, ``make
-run-top_pair_late_find`` gave a worst report latency of TBD-FIGURE in this
-case.
+run-top_pair_late_find`` (commit 6596e66) gave a worst report latency of 724
+cycles (1.70 µs) over 32 reports in this case.
 
 Admission of a pair
 ~~~~~~~~~~~~~~~~~~~

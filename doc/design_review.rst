@@ -590,4 +590,4 @@ and top-level tests of the RTL, named in the last column.
        contexts catch up 45,357 cycles after their creation, 22,637 cycles
        before the last chip of the unique word.
      - ``verify_pair_lastword``, ``top_pair_late_find`` (worst report
-       latency TBD-FIGURE)
+       latency 724 cycles, 1.70 us, at 6596e66)

@@ -18,6 +18,13 @@ Failing test and waived mutants
        three carriers where the test expects two, in the block and the model
        alike (``make run-top_running_pair``, f28e391 in ``make ci``). The
        cause is the running reject below.
+   * - ``top_random_pair_1``
+     - The random scenario of seed 101 draws a single carrier of N_W 2048 and
+       M 128 beside strong terminals, and gets one false report near a placed
+       preamble there, in the block and the model alike (``make
+       run-top_random_pair_1``, d116367 in ``make test``). It is the near-far
+       weakness of 2048/128 below, not a fault of the pair on carriers 12 and
+       13, whose reports match the model.
    * - Mutants m23 and m29
      - Waived in dv/mutants/mutants.tsv. m23 changes the reset value of a peak
        job's quiet flag, which every job start clears before it is read. m29
@@ -92,8 +99,23 @@ Missed targets and checks not yet met
        of doc/implementation.rst are of the release RTL (f2c030d and earlier
        commits identical for each unit), and ten units have changed since.
        Its 75 macros (2,368,128 bits) are counted from the wrappers' tiling.
-   * - Results of the pair tests
-     - TBD-FIGURE
+   * - Truth check of ``top_pair_late_find``
+     - The test, run alone (``make run-top_pair_late_find``, 6596e66), gets
+       32 reports from the block, as the model predicts, with a worst latency
+       of 724 cycles. Its truth check does not match the reports of the 8
+       late paired terminals of carriers 14 and 15 to the terminals it
+       placed, and counts them as 8 false reports on noise alone, so the
+       test fails. The placement of those terminals in the bench, and so
+       whether they are found in their last Cpre word as intended, is not
+       yet confirmed.
+   * - Offsets of the long restart sweeps
+     - Run alone at 6596e66, ``top_pair_sweep_boundary`` passes, and
+       ``top_pair_sweep_commit``, ``top_pair_sweep_enable`` and
+       ``top_pair_sweep_code`` fail only their own count of placed offsets:
+       the bench placed 28, 40 and 40 of the 41 offsets of the beat, and
+       each placed offset matched the model. The short ``top_pair_sweep``
+       of ``make test`` places every offset of an 8-cycle beat for all four
+       causes.
    * - Latest lag of a paired context
      - ``verify_pair_lag1024`` creates its late paired contexts 1,128 chips
        after the first chip of word 1, 30 chips short of the latest lag of

@@ -1391,10 +1391,10 @@ least often ``c_noise_restart_excluded`` (twice) and ``c_dma_resume`` (three tim
 lines that no test reaches include the release-drop path of ``nd_peak_rank``, the saturation
 of ``nd_dpdi`` and one branch of the job start in ``nd_sched_search``.
 
-This coverage run predates paired carriers. On the block that pairs carriers, with its 41 cover
-points, ``make coverage`` gave TBD-FIGURE.
+This coverage run predates paired carriers. The README gives the coverage of the block that
+pairs carriers, with its 41 cover points, from the last ``make ci``.
 
-``make formal`` on the block that pairs carriers (TBD-COMMIT) gave the results below.
+``make formal`` on the block that pairs carriers (a775648) gave the results below.
 
 .. list-table:: Formal results
    :header-rows: 1

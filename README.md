@@ -88,21 +88,21 @@ recorded.
 | Envelope, three word periods of 16 carriers at 5.12 Mcps, N_W 4096, R 8, 64 contexts | no dropped hypothesis, no overflow, 64 reports of 64 terminals, worst latency 654 cycles (1.54 us) | no drop, no overflow, 10 us | `make run-top_envelope` | f28e391 in `make ci` |
 | Worst report latency, 64 terminals at once on 16 carriers (1 us write response) | 748 cycles (1.76 us) | 10 us | `make run-top_burst64` | f28e391 in `make ci` |
 | Search cycles per carrier-slot (N_W 1024, M 256) | 4,196 | 4 x (N_W + 25) = 4,196 | `make run-search_cycles` | f28e391 in `make ci` |
-| Search cycles per pair job (N_W 1024, M 256) | 8,392.0, 1,049.0 a pass | 8 x (N_W + 25) = 8,392 | `make run-search_pair_cycles` | TBD-COMMIT |
-| Waits of caught-up paired blocks beside 8 late paired contexts | picked blocks at most 150 cycles (8,567 blocks), secondary blocks on the same lane at most 215 (8,568) at N_W 4096; 156 and 226 at N_W 1024 | 1,262 and 1,411 cycles | `make run-verify_pair_lastword`, `make run-verify_pair_lag1024` | TBD-COMMIT |
-| Late find on pairs, 8 paired contexts created 0.8 word into word 1 beside 24, N_W 4096 | caught up 45,357 cycles after creation, 22,637 cycles before the last chip of the unique word; last word statistic at most 204 cycles after its last sample | | `make run-verify_pair_lastword` | TBD-COMMIT |
-| Pair envelope, eight pairs at 5.12 Mcps, N_W 4096, R 8 | TBD-FIGURE | no drop, no overflow, 10 us | `make run-top_pair_envelope` | TBD-COMMIT |
-| Worst report latency of late finds on pairs | TBD-FIGURE | 10 us | `make run-top_pair_late_find` | TBD-COMMIT |
+| Search cycles per pair job (N_W 1024, M 256) | 8,392.0, 1,049.0 a pass | 8 x (N_W + 25) = 8,392 | `make run-search_pair_cycles` | fd0e0c8 |
+| Waits of caught-up paired blocks beside 8 late paired contexts | picked blocks at most 150 cycles (8,567 blocks), secondary blocks on the same lane at most 215 (8,568) at N_W 4096; 156 and 226 at N_W 1024 | 1,262 and 1,411 cycles | `make run-verify_pair_lastword`, `make run-verify_pair_lag1024` | 0e82206 |
+| Late find on pairs, 8 paired contexts created 0.8 word into word 1 beside 24, N_W 4096 | caught up 45,357 cycles after creation, 22,637 cycles before the last chip of the unique word; last word statistic at most 204 cycles after its last sample | | `make run-verify_pair_lastword` | 0e82206 |
+| Pair envelope, eight pairs at 5.12 Mcps, N_W 4096, R 8 | 32 reports of 32 terminals, no dropped hypothesis, no overflow, worst latency 713 cycles (1.68 us), mean 670 cycles | no drop, no overflow, 10 us | `make run-top_pair_envelope` | 6596e66, run alone |
+| Worst report latency of late finds on pairs | 724 cycles (1.70 us) worst, 673 mean, over 32 reports; the test fails its truth check on the 8 late terminals (see known issues) | 10 us | `make run-top_pair_late_find` | 6596e66, run alone |
 | Verification lane cycles per block | mean 59.6, longest 74 and 77 with 64 contexts; 104 with ring writes every other cycle; 149 in the round-robin tests | 72 (missed, see known issues) | `make run-verify_full64`, `make run-verify_full64_seed2`, `make run-verify_modes`, `make run-verify_rr_together` | f28e391 in `make ci` |
 | Estimator throughput | 7.94 cycles per ending | 8 | `make run-back_est_throughput` | f28e391 in `make ci` |
-| SRAM in macros | 2,368,128 bits in 75 macros, counted from the wrappers' tiling of each memory (the release RTL has 2,347,648 bits in 70) | 2.5 Mbit | `make run-front_ram_macros` | TBD-COMMIT |
+| SRAM in macros | 2,368,128 bits in 75 macros, counted from the wrappers' tiling of each memory (the release RTL has 2,347,648 bits in 70) | 2.5 Mbit | `make run-front_ram_macros` | d116367 in `make test` |
 | Whole-block synthesis at WC, 2,350 ps, unit boundaries kept | no negative slack, worst +558.4 ps, 800,019 cells, 204,602 um2 with 70 macros | no negative slack | `make synth` | 9796903 (release RTL) |
 | Unit layouts at WC and BC, routed, with the input delays referred to a register clock pin | all thirteen units pass on the release RTL (no router violation, no unrouted net, worst WC setup +39.7 ps and hold +13.5 ps, worst BC hold +6.3 ps) | every unit | `make pnr` | 531ddef for nd_search and nd_peak, 4927990 for nd_report_dma, nd_regs and nd_controller, 4eb1a4e for nd_codegen, 37303e9 for nd_fht_dpdi, 4be63b1 for nd_estimator and nd_ingress, 09b4b29 for nd_sample_mem, f28e391 for nd_noise, dd84268 for nd_scheduler, a38adcd for nd_verify (each with the release RTL of its unit) |
 | Top-level test top_single with unit netlists in the RTL top | passes with every unit netlist, in five groups of one to four units, and with the nd_sample_mem netlist of the release RTL alone; not run on the whole-block netlist (about 15 hours) | every unit and the block | `make gate-top-mixed`, `make gate-top-units` | 64299b3 for the groups, 4f90eed for nd_sample_mem |
 | Reset from unknown state in Icarus | every unit netlist and the whole-block netlist of the release RTL leave reset with every control output known | every unit and the block | `make gate` | 0595055, 64299b3, e033aa0 and 87a4060 for the units whose RTL has not changed since, 4f90eed for nd_sample_mem, f2c030d for the block |
 | Line and branch coverage of the RTL | 99.2 % and 97.8 %, 29 of 29 cover points | 90 % | `make coverage` | f28e391 in `make ci` |
 | Mutants | 27 killed and m17 proved equivalent by eqy, none survived, m23 and m29 waived | every one caught or proved, at most two waived | `make mutants` | f28e391 in `make ci` |
-| Proofs of ownership, displacement, the live weight and the controller bound (4 contexts) | 6 of 6 tasks pass, three unbounded (induction depths 8, 8 and 12), three bounded (depths 20, 20 and 40) | pass | `make formal` | TBD-COMMIT |
+| Proofs of ownership, displacement, the live weight and the controller bound (4 contexts) | 6 of 6 tasks pass, three unbounded (induction depths 8, 8 and 12), three bounded (depths 20, 20 and 40) | pass | `make formal` | a775648 |
 
 `make pnr` lays the block out unit by unit from one configuration
 (syn/config.mk) and one constraint file (syn/constraints.sdc). Eight units
@@ -129,7 +129,7 @@ polarizations of one beam, as doc/interface.rst and doc/algorithm.rst
 pair needs 1.48 dB less Ec/N0 per branch than one branch at a miss rate of
 1e-2 with an even split, loses 0.07 dB in fixed point, and gave no false
 report in 12,000 word periods at the recommended thresholds. The RTL that
-pairs carriers (TBD-COMMIT) has been run in simulation and `make formal`
+pairs carriers (a775648) has been run in simulation and `make formal`
 only. Its synthesis, layout and gate-level runs are still to be made, so the
 synthesis, layout and gate-level rows above are of the release RTL.
 
