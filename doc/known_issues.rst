@@ -6,7 +6,7 @@ and weaknesses of the release. A failing test named here is also listed in
 dv/known_failures.txt, so that ``make test`` reports it without failing. Where
 an item gives no commit, the commit of its figure was not recorded.
 
-Failing test and waived mutants
+Failing tests and waived mutants
 -------------------------------
 
 .. list-table::
