@@ -7,7 +7,7 @@ dv/known_failures.txt, so that ``make test`` reports it without failing. Where
 an item gives no commit, the commit of its figure was not recorded.
 
 Failing tests and waived mutants
--------------------------------
+--------------------------------
 
 .. list-table::
    :widths: 30 70
