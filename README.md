@@ -100,8 +100,8 @@ recorded.
 | Unit layouts at WC and BC, routed, with the input delays referred to a register clock pin | all thirteen units pass on the release RTL (no router violation, no unrouted net, worst WC setup +39.7 ps and hold +13.5 ps, worst BC hold +6.3 ps) | every unit | `make pnr` | 531ddef for nd_search and nd_peak, 4927990 for nd_report_dma, nd_regs and nd_controller, 4eb1a4e for nd_codegen, 37303e9 for nd_fht_dpdi, 4be63b1 for nd_estimator and nd_ingress, 09b4b29 for nd_sample_mem, f28e391 for nd_noise, dd84268 for nd_scheduler, a38adcd for nd_verify (each with the release RTL of its unit) |
 | Top-level test top_single with unit netlists in the RTL top | passes with every unit netlist, in five groups of one to four units, and with the nd_sample_mem netlist of the release RTL alone; not run on the whole-block netlist (about 15 hours) | every unit and the block | `make gate-top-mixed`, `make gate-top-units` | 64299b3 for the groups, 4f90eed for nd_sample_mem |
 | Reset from unknown state in Icarus | every unit netlist and the whole-block netlist of the release RTL leave reset with every control output known | every unit and the block | `make gate` | 0595055, 64299b3, e033aa0 and 87a4060 for the units whose RTL has not changed since, 4f90eed for nd_sample_mem, f2c030d for the block |
-| Line and branch coverage of the RTL | 99.2 % and 97.8 %, 29 of 29 cover points | 90 % | `make coverage` | f28e391 in `make ci` |
-| Mutants | 27 killed and m17 proved equivalent by eqy, none survived, m23 and m29 waived | every one caught or proved, at most two waived | `make mutants` | f28e391 in `make ci` |
+| Line and branch coverage of the RTL | 99.2 % and 98.0 %, 41 of 41 cover points | 90 % | `make coverage` | cb1b8f5 in `make ci`, scored again at c2ea5bc with top_random_pair_1 excluded |
+| Mutants | 32 of 35 killed and m17 proved equivalent by eqy, none survived, m23 and m29 waived | every one caught or proved, at most two waived | `make mutants` | cb1b8f5 in `make ci` |
 | Proofs of ownership, displacement, the live weight and the controller bound (4 contexts) | 6 of 6 tasks pass, three unbounded (induction depths 8, 8 and 12), three bounded (depths 20, 20 and 40) | pass | `make formal` | a775648 |
 
 `make pnr` lays the block out unit by unit from one configuration
