@@ -2,7 +2,9 @@ Known issues
 ============
 
 This is the one list of failing tests, missed targets, features not yet built
-and weaknesses of the release. A failing test named here is also listed in
+and weaknesses of the block on main, which is release 1.0 (commit f2c030d)
+with paired carriers added. The items of paired carriers do not apply to the
+release. A failing test of ``make test`` named here is also listed in
 dv/known_failures.txt, so that ``make test`` reports it without failing. Where
 an item gives no commit, the commit of its figure was not recorded.
 
