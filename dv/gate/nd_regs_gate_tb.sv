@@ -24,7 +24,7 @@ module nd_regs_gate_tb;
   logic          pslverr;
   logic [  15:0] commit_ready;
   logic          table_building;
-  logic [  52:0] dma_status;
+  logic [  53:0] dma_status;
   logic [1551:0] thr;
   logic [ 255:0] gain;
   logic [  15:0] active;

@@ -328,6 +328,7 @@ package nd_pkg;
   typedef struct packed {
     logic [15:0] wr_index;
     logic        halted;
+    logic        busy;
     logic        error;
     logic        irq_count;
     logic        irq_timer;
