@@ -196,6 +196,7 @@ module nd_regs
   logic write_fire;
   logic write_early;
   logic refuse;
+  logic ring_locked;
   logic [APB_DATA_W-1:0] read_value;
   logic [CFG0_W-1:0] wdata0;
   logic [CFG1_W-1:0] wdata1;
@@ -390,6 +391,9 @@ module nd_regs
   assign wdata2 = i_apb_pwdata[CFG2_W-1:0];
   assign wdata3 = i_apb_pwdata[CFG3_W-1:0] & CFG3_FIELDS;
 
+  // Hold the ring in place while a burst can still be addressed or retired in it
+  assign ring_locked = ctrl_dma_enable_r || i_dma_status.busy;
+
   // Refuse unmapped, read-only, partial and illegal writes
   always_comb begin
     refuse = 1'b0;
@@ -401,8 +405,9 @@ module nd_regs
         REG_G_GOLD: refuse = refuse || (i_apb_pwdata[LFSR_W-1:0] == '0);
         REG_G_SEARCH: refuse = refuse || (i_apb_pwdata[SEARCH_EXCLUSION_LSB+:XI_W] < EXCLUSION_MIN);
         REG_G_FLOOR: refuse = refuse || (i_apb_pwdata == '0);
+        REG_G_RING_LO, REG_G_RING_HI: refuse = refuse || ring_locked;
         REG_G_RING_SIZE:
-        refuse = refuse || (i_apb_pwdata[15:0] < RING_SIZE_MIN) || ctrl_dma_enable_r ||
+        refuse = refuse || (i_apb_pwdata[15:0] < RING_SIZE_MIN) || ring_locked ||
             (i_apb_pwdata[15:0] <= i_dma_status.wr_index) || (i_apb_pwdata[15:0] <= ring_rd_r);
         REG_G_RING_RD: refuse = refuse || (i_apb_pwdata[15:0] >= ring_size_r);
         REG_CFG0, REG_CFG1, REG_CFG2, REG_CFG3: refuse = refuse || pending_r[access_index];

@@ -74,7 +74,7 @@ module nd_report_dma
   logic awvalid_r;
   logic [AXI_ADDR_W-1:0] awaddr_r;
   logic [SLOT_W-1:0] aw_slot_r;
-  logic [SLOT_W-1:0] aw_next_slot_r;
+  logic [SLOT_W-1:0] aw_next_slot;
   logic [OUT_W-1:0] outstanding_r;
 
   // Data channel
@@ -173,19 +173,18 @@ module nd_report_dma
   assign skip_aw = (aw_ptr_r != tail_r) && !awvalid_r && !halted_r && dropped_r[aw_index];
   assign decide = (aw_ptr_r != tail_r) && !awvalid_r && !halted_r && !dropped_r[aw_index] &&
       i_glb.dma_enable && (outstanding_r < MAX_OUT);
-  assign decide_drop = decide && (aw_next_slot_r == ring_rd_r);
+  assign aw_next_slot = slot_after(aw_slot_r, ring_size_r);
+  assign decide_drop = decide && (aw_next_slot == ring_rd_r);
   assign aw_fire = awvalid_r && i_m_axi_awready;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       awvalid_r <= 1'b0;
-      aw_ptr_r <= '0;
+      aw_ptr_r  <= '0;
       aw_slot_r <= '0;
-      aw_next_slot_r <= 16'd1;
     end else if (resume) begin
-      aw_ptr_r <= head_r;
+      aw_ptr_r  <= head_r;
       aw_slot_r <= ring_wr_r;
-      aw_next_slot_r <= slot_after(ring_wr_r, ring_size_r);
     end else begin
       if (aw_fire) begin
         awvalid_r <= 1'b0;
@@ -195,8 +194,7 @@ module nd_report_dma
       end
       if (decide && !decide_drop) begin
         awvalid_r <= 1'b1;
-        aw_slot_r <= aw_next_slot_r;
-        aw_next_slot_r <= slot_after(aw_next_slot_r, ring_size_r);
+        aw_slot_r <= aw_next_slot;
       end
     end
   end
@@ -367,6 +365,7 @@ module nd_report_dma
   always_comb begin
     o_status.wr_index = ring_wr_r;
     o_status.halted = halted_r;
+    o_status.busy = awvalid_r || wvalid_r || (outstanding_r != '0) || (okays_r != '0);
     o_status.error = error_r;
     o_status.irq_count = (coal_count_r != '0) && (unread_r >= coal_count_r);
     o_status.irq_timer = (coal_timer_r != '0) && (timer_r >= coal_timer_r);
