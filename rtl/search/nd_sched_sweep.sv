@@ -182,19 +182,28 @@ module nd_sched_sweep
     s2_nw_r <= s1_nw_r;
   end
 
+  // Compare a chip difference with a positive age as a signed number. A ring whose beats have
+  // stopped falls behind the job's first chip, and its difference must not wrap to a large age.
+  function automatic logic chips_reached(logic [CHIP_POS_W-1:0] age, logic [CHIP_POS_W-1:0] need);
+    return !age[CHIP_POS_W-1] && (age >= need);
+  endfunction
+
   // Mark a job ready once chip S_k + N_W + 95 is written, and expire it at S_k + 2 N_W + 81.
   // The ring is written in whole 16-chip words, so the word holding S_k can reopen 15 chips early.
   // A pair's job waits for both rings and expires on the primary's, which leads.
   always_ff @(posedge i_clk) begin
     logic [CHIP_POS_W-1:0] ready_age;
     logic [CHIP_POS_W-1:0] expire_age;
+    logic                  primary_ready;
+    logic                  second_ready;
     ready_age  = CHIP_POS_W'(16'(nw_chips(s2_nw_r)) + 16'(WINDOW_CHIPS));
     expire_age = CHIP_POS_W'(16'({nw_chips(s2_nw_r), 1'b0}) + 16'(WINDOW_CHIPS - 15));
     s3_index_r <= s2_index_r;
     s3_epoch_r <= s2_epoch_r;
-    s3_ready_r <= s2_valid_r && (s2_age_r >= ready_age) &&
-        (!s2_pair_r || (s2_age_second_r >= ready_age));
-    s3_expire_r <= s2_valid_r && (s2_age_r >= expire_age);
+    primary_ready = chips_reached(s2_age_r, ready_age);
+    second_ready  = chips_reached(s2_age_second_r, ready_age);
+    s3_ready_r <= s2_valid_r && primary_ready && (!s2_pair_r || second_ready);
+    s3_expire_r <= s2_valid_r && chips_reached(s2_age_r, expire_age);
     s3_late_r <= s2_valid_r && s2_pair_r && ($signed(i_now - s2_late_at_r) >= 0);
     s3_deadline_r <= i_now + s2_period_r;
   end
