@@ -29,8 +29,12 @@ set_input_delay -min [expr {$clk_period * 0.06 - 100}] -clock core_clock -refere
     $inputs
 set_output_delay -min [expr {-$clk_period * 0.04}] -clock core_clock [all_outputs]
 
-# Reset masks a few valid and ready outputs in the cycle it is asserted. That path needs no
-# timing, because AXI4 and APB let a reset drive those signals low at any time, and at the
-# deassertion the masked flops still hold their reset value, so the port stays low whatever
-# the delay of the mask.
-set_false_path -from [get_ports i_rst_n] -to [all_outputs]
+# Reset masks these valid, ready and interrupt outputs in the cycle it is asserted. That path
+# needs no timing, because AXI4 and APB let a reset drive them low at any time, and at the
+# deassertion each masked flop still holds its reset value, so the port stays low whatever the
+# delay of the mask. o_s_axis_tready, o_m_axi_bready and o_ending_ready rise with i_rst_n at the
+# deassertion, so their paths from it stay timed.
+set reset_masked [get_ports -quiet {o_m_axi_awvalid o_m_axi_wvalid o_apb_pready o_apb_pslverr o_irq}]
+if {[llength $reset_masked] > 0} {
+  set_false_path -from [get_ports i_rst_n] -to $reset_masked
+}
