@@ -396,9 +396,10 @@ of a context is formed at that context's own latest word end, with the
 SIDELOBE in force then. A write to SIDELOBE therefore applies to each context
 from its next word end, and until then the check scales that context's
 statistic by the value it had before. Word ends are taken in the order in
-which their statistics reach the controller. That order is not fixed for two
-word ends due at the same chip, so the outcome of the check between them can
-go either way. A word whose context has been ended as a duplicate by the word
+which their statistics reach the controller. That order follows lane
+dispatch, so it is not fixed for any two word ends of one carrier, whatever
+chips they are due at, and the outcome of the check between them can go
+either way. A word whose context has been ended as a duplicate by the word
 taken just before it is discarded.
 
 Every context also keeps a Cpre level. It is set to the candidate's search
@@ -427,9 +428,9 @@ Several contexts can end at one word end. A context that the convergence
 check ends keeps the reason duplicate, and a context that it ends at its own
 word end runs no near-far check. A near-far reject is counted in REJECTS,
 places no tombstone and gives no report, and a word of the context that is
-still in flight is discarded, like one of a duplicate. Two word ends due at
-the same chip can be taken in either order, as for the convergence check, so
-the near-far check between them can also go either way. With NEARFAR = 0 no
+still in flight is discarded, like one of a duplicate. Two word ends of one
+carrier can be taken in either order, as for the convergence check, so the
+near-far check between them can also go either way. With NEARFAR = 0 no
 context ends near-far.
 
 A word end that would end X in PTI (rule 1) or MDP (rule 3) first compares X

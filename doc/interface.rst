@@ -176,8 +176,9 @@ o_m_axi_bready and o_irq are low, so no port completes a transfer at a reset
 edge. In the first cycle in which ``i_rst_n`` is high, o_s_axis_tready and
 o_m_axi_bready are high, so a beat presented in that cycle is taken at the
 next edge, and an APB setup phase presented in that cycle starts a transfer.
-A write response that arrives with no burst outstanding (one that answers a
-burst issued before the reset) is taken and ignored.
+The AXI slave port must be reset with the block (AXI4 has one reset for both
+ends of a link), because a burst that the slave has accepted in part at a
+reset cannot be finished.
 
 The sample memory, context memory and report memory are not cleared.
 Nothing reads them before it has written them.
@@ -203,11 +204,13 @@ Frame tick
 
 A frame tick anchors the slot timing of every enabled carrier at the chip it
 is filling. Slot 0 then starts WINDOW_OFFSET chips later, and slot numbers
-count from there. If the new slot 0 does not start exactly where the
-carrier's next slot would have started, the search job of the slot in
-progress is dropped, its 192 hypotheses are added to DROPPED_HYPS, and the
-carrier's Tprev is cleared. Live contexts keep their positions in the sample
-stream and are not affected.
+count from there. If the new slot 0 does not start exactly where the carrier's
+next slot would have started, the search job of the slot in progress is
+dropped, its 192 hypotheses are added to DROPPED_HYPS, and the carrier's Tprev
+is cleared. Only the job of the slot in progress is dropped. A job of the
+previous slot that still waits for the end of its window runs on, and a tick
+before the carrier's slot 0 has started drops nothing and counts nothing. Live
+contexts keep their positions in the sample stream and are not affected.
 
 Configuration and commit
 ------------------------
@@ -250,9 +253,17 @@ with PSLVERR, and a second COMMIT is ignored.
 
 Writing GOLD_CODE rebuilds the segment-start table (about 4,000 cycles, shown
 by STATUS.TABLE_BUILDING) and restarts every enabled carrier at once, as
-above. Search and verification start no new work until the table is built.
-Setting CTRL.ENABLE restarts every enabled carrier, and clearing it stops them
-all (contexts end as disabled).
+above. The table for the reset code 1 is also built after every reset, so
+STATUS.TABLE_BUILDING reads 1 for about 4,000 cycles after it. Search and
+verification start no new work until the table is built. Changing
+CTRL.ENABLE from 0 to 1 restarts every enabled carrier, and a CTRL write that
+leaves it at 1 restarts nothing. Clearing it stops them all (contexts end as
+disabled).
+
+For a carrier that is not in a pair, a beat taken at the edge that completes
+a CTRL write that sets ENABLE, a GOLD_CODE write or a COMMIT of a disabled
+carrier is the first beat of the new run. A beat taken at an earlier edge
+belongs to the old run.
 
 Admission check
 ---------------
@@ -292,10 +303,12 @@ over a report only when its own response and those of every earlier report
 were OKAY, so software never sees a slot that is not written.
 
 An error response sets ERROR.AXI and halts the DMA: it issues no new bursts
-and collects the responses of the bursts still outstanding. RING_WR stays at
-the first failed report. When software clears ERROR.AXI, the DMA issues again
-from that report in order, rewriting any later report that had already been
-written. Clearing DMA_ENABLE stops new bursts after the current one, and
+and collects the responses of the bursts still outstanding. Responses
+collected while the DMA is halted set no ERROR bit, even those that arrive
+after ERROR.AXI is cleared, and their reports are issued again. RING_WR stays
+at the first failed report. When software clears ERROR.AXI, the DMA issues
+again from that report in order, rewriting any later report that had already
+been written. Clearing DMA_ENABLE stops new bursts after the current one, and
 reports wait in the block (up to 32 of them, after which the estimator and
 then the controller stall).
 
@@ -303,7 +316,8 @@ Interrupt
 ---------
 
 o_irq is high when ``INT_STATUS & INT_ENABLE`` is not zero, one cycle after
-the cause.
+the cause. A W1C write that clears the last set bit lowers o_irq at the edge
+that completes it.
 
 .. list-table::
    :header-rows: 1
@@ -334,10 +348,12 @@ Registers are 32 bits wide. A read of a write-only register returns zero, and so
 do bits that no field of a register names. Writes to those bits are ignored.
 
 APB transfers take one wait state: PREADY is high in the second cycle of the
-access phase. A COMMIT write can take up to 64 wait states. PSLVERR is
-returned with PREADY, and the transfer then changes nothing, for an unmapped
-address, a write to a read-only register, a write with PSTRB not all ones, or
-a write value that the register refuses (shown below).
+access phase. A COMMIT write can take up to 64 wait states. A write takes
+effect at the edge that completes it (PREADY high), and a COMMIT is admitted
+or refused at the edge before. PSLVERR is returned with PREADY, and the
+transfer then changes nothing, for an unmapped address, a write to a read-only
+register, a write with PSTRB not all ones, or a write value that the register
+refuses (shown below).
 
 .. list-table:: Global registers
    :header-rows: 1
@@ -445,7 +461,8 @@ a write value that the register refuses (shown below).
      - REPORTS
      - RO
      - 0
-     - Reports written with OKAY
+     - Reports that RING_WR has passed. A report written again after an
+       error counts once.
    * - 0x050
      - REPORT_DROPS
      - RW
@@ -573,8 +590,11 @@ Requests that meet
      - The bit stays set.
    * - Counter clear and increment in one cycle
      - The counter holds the increment.
-   * - COMMIT and the carrier's slot boundary in one cycle
-     - The commit takes effect at the following slot boundary.
+   * - COMMIT write and the carrier's slot boundary
+     - A COMMIT write that completes no later than one cycle after the edge
+       that takes the carrier's boundary beat (the beat that completes the
+       chip before the slot start) takes effect at that slot boundary. One
+       that completes later takes effect at the following one.
    * - Frame tick and a pending commit's slot boundary in one cycle
      - The commit takes effect, and the tick anchors the restarted carrier:
        slot 0 starts WINDOW_OFFSET chips later.
@@ -605,7 +625,7 @@ Requests that meet
      - Order free: the job's Tprev is 0 or the Tjob of the carrier's job that
        completed last.
    * - Two word ends of contexts within 192 half-chips of each other on one
-       carrier due at the same chip
+       carrier
      - Order free: the near-far check between them can end either one, as
        the convergence check can.
 

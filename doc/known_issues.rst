@@ -205,11 +205,6 @@ Weaknesses
        and flags events within 4,000 cycles whose order is left open. On a
        flagged carrier the tests compare reports and counters loosely, within
        a range that on a busy carrier can be wider than the count.
-   * - Unspecified orders
-     - The specification does not give the order in which the word ends of two
-       converging contexts of one carrier reach the convergence check, nor
-       whether a beat taken in the cycle of a GOLD_CODE write or of a commit
-       to a disabled carrier belongs to the old or the new run.
    * - Expected terminals
      - The exactly-once check expects a report only from a terminal 7.5 dB
        above a crossing level (``make run-top_levels``) or at the sure level

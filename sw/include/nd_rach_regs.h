@@ -28,6 +28,7 @@
 #define ND_RACH_RING_RD           0x040u
 #define ND_RACH_COAL_COUNT        0x044u
 #define ND_RACH_COAL_TIMER        0x048u
+/* Reports that RING_WR has passed. A report written again after an error counts once. */
 #define ND_RACH_REPORTS           0x04Cu
 #define ND_RACH_REPORT_DROPS      0x050u
 
