@@ -312,6 +312,12 @@ been written. Clearing DMA_ENABLE stops new bursts after the current one, and
 reports wait in the block (up to 32 of them, after which the estimator and
 then the controller stall).
 
+To move or resize the ring, you clear DMA_ENABLE and retry the RING_BASE_LO,
+RING_BASE_HI or RING_SIZE write until it is accepted. While the DMA is halted
+after an error, such a write is accepted once every response has been
+collected (and DMA_ENABLE is clear), and the reissue then starts at slot
+RING_WR of the new ring.
+
 Interrupt
 ---------
 
@@ -352,8 +358,8 @@ access phase. A COMMIT write can take up to 64 wait states. A write takes
 effect at the edge that completes it (PREADY high), and a COMMIT is admitted
 or refused at the edge before. PSLVERR is returned with PREADY, and the
 transfer then changes nothing, for an unmapped address, a write to a read-only
-register, a write with PSTRB not all ones, or a write value that the register
-refuses (shown below).
+register, a write with PSTRB not all ones, or a write that the register refuses
+(shown below).
 
 .. list-table:: Global registers
    :header-rows: 1
@@ -425,18 +431,22 @@ refuses (shown below).
      - RING_BASE_LO
      - RW
      - 0
-     - [31:5] address bits [31:5], [4:0] read as zero
+     - [31:5] address bits [31:5], [4:0] read as zero. A write is refused
+       while DMA_ENABLE is set or any burst is in flight. A burst is in
+       flight from the cycle its AW or a W beat is presented until its
+       response is taken or, for an OKAY taken while the DMA is not halted,
+       until RING_WR has passed its report.
    * - 0x034
      - RING_BASE_HI
      - RW
      - 0
-     - [7:0] address bits [39:32]
+     - [7:0] address bits [39:32]. A write is refused as for RING_BASE_LO.
    * - 0x038
      - RING_SIZE
      - RW
      - 16
-     - [15:0] slots. Below 2, not above RING_WR and RING_RD, or any write
-       while DMA_ENABLE is set, is refused.
+     - [15:0] slots. A write is refused as for RING_BASE_LO, and so is a
+       value below 2 or not above RING_WR and RING_RD.
    * - 0x03C
      - RING_WR
      - RO

@@ -21,6 +21,11 @@
 #define ND_RACH_ERROR             0x020u
 #define ND_RACH_INT_STATUS        0x024u
 #define ND_RACH_INT_ENABLE        0x028u
+/*
+ * A write to the three ring registers is refused with PSLVERR while DMA_ENABLE is set or a
+ * burst is in flight (AW or a W beat presented, response not yet taken or its OKAY report not
+ * yet passed by RING_WR). Clear DMA_ENABLE and retry the write until it is accepted.
+ */
 #define ND_RACH_RING_BASE_LO      0x030u
 #define ND_RACH_RING_BASE_HI      0x034u
 #define ND_RACH_RING_SIZE         0x038u
