@@ -96,8 +96,10 @@ Constraints
      - -94 ps (-4 % of the period)
      - Clock insertion delay of the capturing flop, taken as 100 ps
    * - False path
-     - From ``i_rst_n`` to every output
-     - Reset masks of handshake and status outputs (below)
+     - From ``i_rst_n`` to ``o_m_axi_awvalid``, ``o_m_axi_wvalid``,
+       ``o_apb_pready``, ``o_apb_pslverr`` and ``o_irq``
+     - Reset masks whose flops hold their reset value at the deassertion
+       (below)
 
 Hold has its own, smaller uncertainty because a hold check compares launch and
 capture on the same clock edge, so cycle jitter does not apply, and after
@@ -118,15 +120,18 @@ delay of that register, and it is the check that synthesis makes with ideal
 clocks. The outputs keep absolute delays, because a referred maximum would
 relax their setup check by the same amount.
 
-The one timing exception is the false path from ``i_rst_n`` to the outputs.
-A few handshake and status outputs are masked by reset in the cycle in which
-it is asserted, so that no transfer is taken at a reset edge. AXI4 and APB let
-a reset drive valid and ready low at any time, a transfer decided at the first
-reset edge is discarded by the reset of both sides, and at the deassertion the
-masked flops still hold their reset value, so the port stays low whatever the
-delay of the mask. Paths from ``i_rst_n`` to flops stay timed. Synthesis
-timing also sets ``i_rst_n`` false, because the reset net is not buffered
-before placement.
+The one timing exception is the false path from ``i_rst_n`` to five outputs
+(``o_m_axi_awvalid``, ``o_m_axi_wvalid``, ``o_apb_pready``, ``o_apb_pslverr``
+and ``o_irq``). Reset masks them in the cycle in which it is asserted, so that
+no transfer is taken at a reset edge. AXI4 and APB let a reset drive valid and
+ready low at any time, a transfer decided at the first reset edge is discarded
+by the reset of both sides, and at the deassertion the masked flops still hold
+their reset value, so the port stays low whatever the delay of the mask. The
+other reset masks (``o_s_axis_tready``, ``o_m_axi_bready`` and the
+``o_ending_ready`` of nd_estimator) rise with ``i_rst_n`` at the deassertion,
+so their paths from it are timed. Paths from ``i_rst_n`` to flops stay timed
+as well. Synthesis timing sets every path from ``i_rst_n`` false, because the
+reset net is not buffered before placement.
 
 Input-to-output paths
 ~~~~~~~~~~~~~~~~~~~~~
@@ -154,8 +159,12 @@ target fails when any unit fails or cannot be read.
    nd_regs        ``o_apb_pready``, ``o_apb_pslverr``, ``o_irq``               ``i_rst_n``
    =============  ===========================================================  ===========
 
-Each is a reset mask that the false path above covers. The other nine units
-have no such path.
+Each is a reset mask. The false path above covers the two valids of
+nd_report_dma and the three outputs of nd_regs. The paths to
+``o_m_axi_bready``, ``o_ending_ready`` and ``o_s_axis_tready`` are timed, with
+the 420 ps less the insertion delay of the reference register that every
+input-to-output path has. ``o_m_axi_bready`` and ``o_s_axis_tready`` are
+``i_rst_n`` itself. The other nine units have no such path.
 
 Configuration
 -------------
