@@ -175,6 +175,13 @@ exists in its area's ``tests.mk``.
      - ``back_dma_burst``, ``back_dma_backpressure``, ``back_dma_drop``, ``back_dma_error``,
        ``back_dma_coalesce``, ``back_dma_disable``, ``top_ring_full``, ``top_axi_error``,
        ``top_coalesce``
+   * - RING_SIZE enlarged (4 to 16 at RING_WR 3) and shrunk (16 to 4 at RING_WR 3) with no
+       burst in flight, then the ring moved, each AW address and RING_WR step compared with the
+       ring rule
+     - ``back_dma_resize``
+   * - RING_BASE_LO, RING_BASE_HI and RING_SIZE refused while DMA_ENABLE is set or a burst is in
+       flight, accepted from the first cycle that neither holds and while halted
+     - ``back_regs_ring_lock``
    * - AXI errors on both sides of a ring wrap, and a commit while the DMA is halted
      - ``top_error_wrap``
    * - Reports waiting on stalled write channels while their carrier is disabled, and

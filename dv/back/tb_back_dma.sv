@@ -15,6 +15,7 @@ module tb_back_dma;
   bit test_error;
   bit test_coalesce;
   bit test_disable;
+  bit test_resize;
   int errors;
   int cycle;
 
@@ -84,8 +85,9 @@ module tb_back_dma;
     test_error = $test$plusargs("back_dma_error");
     test_coalesce = $test$plusargs("back_dma_coalesce");
     test_disable = $test$plusargs("back_dma_disable");
+    test_resize = $test$plusargs("back_dma_resize");
     active = test_burst || test_backpressure || test_drop || test_error || test_coalesce ||
-        test_disable;
+        test_disable || test_resize;
     if (active) begin
       forever #5 clk = ~clk;
     end
@@ -139,6 +141,9 @@ module tb_back_dma;
   int drops_seen;
   int errors_seen;
   longint okay_slots[$];
+  longint aw_log[$];
+  bit busy_watch;
+  int idle_cycles;
 
   function automatic int chance(int percent);
     return ($urandom_range(0, 99) < percent) ? 1 : 0;
@@ -192,6 +197,7 @@ module tb_back_dma;
         check(awcache == 4'b0010 && awprot == 3'd0 && awlock == 1'b0, "AW attribute fields");
         check(awaddr[4:0] == 0, "AW address 32-byte aligned");
         aw_queue.push_back(longint'(awaddr));
+        aw_log.push_back(longint'(awaddr));
         bursts_accepted++;
         if (bursts_accepted - responses_given > max_outstanding) begin
           max_outstanding = bursts_accepted - responses_given;
@@ -218,6 +224,17 @@ module tb_back_dma;
         b_queue.push_back(response);
       end
       check(bursts_accepted - responses_given <= 16, "at most 16 bursts outstanding");
+
+      // Check BUSY against the bursts presented and answered
+      if (busy_watch) begin
+        if (awvalid || wvalid || bursts_accepted != responses_given) begin
+          check(status.busy, "BUSY while a burst is presented or unanswered");
+          idle_cycles = 0;
+        end else begin
+          idle_cycles++;
+          if (idle_cycles > 40) check(!status.busy, "BUSY low once nothing is in flight");
+        end
+      end
       if (status.drop) drops_seen++;
       if (status.error) errors_seen++;
     end
@@ -283,6 +300,9 @@ module tb_back_dma;
     consumer_delay = 0;
     memory.delete();
     okay_slots.delete();
+    aw_log.delete();
+    busy_watch = 1'b0;
+    idle_cycles = 0;
     bursts_accepted = 0;
     aw_popped = 0;
     responses_given = 0;
@@ -293,6 +313,7 @@ module tb_back_dma;
     consumed = 0;
     skipped = 0;
     reset_dut();
+    busy_watch = 1'b1;
   endtask
 
   // Wait until the DMA is idle with every report answered
@@ -307,6 +328,7 @@ module tb_back_dma;
     end
     repeat (20) @(negedge clk);
     check(waited < limit, "traffic drains in time");
+    check(!status.busy, "BUSY low once every response is retired");
   endtask
 
   // Forty reports at 1 us response latency
@@ -412,6 +434,7 @@ module tb_back_dma;
     check(bursts_accepted == 16, "no burst issued while halted");
     check(status.wr_index == 0 && status.reports == 0, "no report counted while halted");
     check(okay_slots.size() == 15, "fifteen OKAY responses collected");
+    check(!status.busy, "BUSY low while halted with every response collected");
 
     $display("tb_back_dma: clear the error, the DMA reissues from slot 0");
     error_bursts.delete();
@@ -495,6 +518,137 @@ module tb_back_dma;
       check(memory.exists(RING_BASE + 32 * n) && memory[RING_BASE+32*n] == make_report(n),
             $sformatf("ring slot %0d", n));
     end
+  endtask
+
+  // Expected address of each report from the ring rule, -1 where the report finds the ring full
+  longint model_addr[$];
+  int model_wr;
+  int model_drops;
+  int model_wr_steps[$];
+
+  // Predict the next reports at the ring base, size and RING_RD in force
+  function automatic void predict(int count);
+    for (int n = 0; n < count; n++) begin
+      int next;
+      next = (model_wr + 1) % int'(glb.ring_size);
+      if (next == int'(glb.ring_rd)) begin
+        model_addr.push_back(-1);
+        model_drops++;
+      end else begin
+        model_addr.push_back(longint'(glb.ring_base) + 32 * longint'(model_wr));
+        model_wr = next;
+        model_wr_steps.push_back(model_wr);
+      end
+    end
+  endfunction
+
+  // Send reports and compare every AW address, slot content and RING_WR step with the prediction
+  task automatic send_and_check(int count, string what);
+    int first_report;
+    int first_burst;
+    int burst;
+    int wr_seen[$];
+    bit steps_match;
+    bit watching;
+    first_report = reports_to_send;
+    first_burst = aw_log.size();
+    burst = first_burst;
+    model_wr_steps.delete();
+    predict(count);
+    reports_to_send = first_report + count;
+    watching = 1'b1;
+    fork
+      begin
+        drain(5000);
+        watching = 1'b0;
+      end
+      begin
+        logic [15:0] last;
+        last = status.wr_index;
+        while (watching) begin
+          @(negedge clk);
+          if (status.wr_index != last) wr_seen.push_back(int'(status.wr_index));
+          last = status.wr_index;
+        end
+      end
+    join
+    for (int n = first_report; n < first_report + count; n++) begin
+      if (model_addr[n] < 0) continue;
+      if (burst >= aw_log.size()) begin
+        check(0, $sformatf("%s: report %0d never presented on AW", what, n));
+        continue;
+      end
+      check(aw_log[burst] == model_addr[n], $sformatf(
+            "%s: report %0d at slot %0d, expected slot %0d",
+            what,
+            n,
+            (aw_log[burst] - longint'(glb.ring_base)) / 32,
+            (model_addr[n] - longint'(glb.ring_base)) / 32
+            ));
+      check(memory.exists(model_addr[n]) && memory[model_addr[n]] == make_report(n), $sformatf(
+            "%s: slot of report %0d holds it", what, n));
+      burst++;
+    end
+    check(burst == aw_log.size(), $sformatf(
+          "%s: %0d bursts beyond the prediction", what, aw_log.size() - burst));
+    check(drops_seen == model_drops, $sformatf(
+          "%s: %0d drops, expected %0d", what, drops_seen, model_drops));
+    steps_match = wr_seen.size() == model_wr_steps.size();
+    foreach (wr_seen[i]) begin
+      if (steps_match && wr_seen[i] != model_wr_steps[i]) steps_match = 1'b0;
+    end
+    check(steps_match, $sformatf("%s: RING_WR steps %p, expected %p", what, wr_seen, model_wr_steps
+          ));
+    check(int'(status.wr_index) == model_wr, $sformatf(
+          "%s: RING_WR %0d, expected %0d", what, status.wr_index, model_wr));
+    $display("tb_back_dma: %s: %0d bursts, %0d drops since the reset, RING_WR %0d", what,
+             aw_log.size() - first_burst, drops_seen, status.wr_index);
+  endtask
+
+  // Change the ring with nothing in flight and DMA_ENABLE low, as the registers allow
+  task automatic move_ring(int size, int rd, longint base);
+    check(!status.busy && !awvalid && !wvalid && bursts_accepted == responses_given,
+          "nothing in flight before the ring changes");
+    glb.dma_enable = 1'b0;
+    @(negedge clk);
+    glb.ring_size = 16'(size);
+    glb.ring_rd   = 16'(rd);
+    glb.ring_base = base;
+    repeat (2) @(negedge clk);
+    glb.dma_enable = 1'b1;
+  endtask
+
+  // RING_SIZE changes with nothing in flight, the next slot at the size in force
+  task automatic run_resize();
+    $display("tb_back_dma: ring of 4 slots, 4 reports, the last finds the ring full");
+    setup(4, 1);
+    latency_min = 5;
+    latency_max = 5;
+    model_addr.delete();
+    model_wr = 0;
+    model_drops = 0;
+    send_and_check(4, "ring of 4");
+
+    $display("tb_back_dma: RING_SIZE 4 -> 16 at RING_WR 3, RING_RD 2");
+    move_ring(16, 2, RING_BASE);
+    send_and_check(4, "enlarged to 16");
+
+    $display("tb_back_dma: ring of 16 slots, 3 reports");
+    setup(16, 1);
+    latency_min = 5;
+    latency_max = 5;
+    model_addr.delete();
+    model_wr = 0;
+    model_drops = 0;
+    send_and_check(3, "ring of 16");
+
+    $display("tb_back_dma: RING_SIZE 16 -> 4 at RING_WR 3, RING_RD 2");
+    move_ring(4, 2, RING_BASE);
+    send_and_check(4, "shrunk to 4");
+
+    $display("tb_back_dma: ring read empty and moved, 4 reports wrap it");
+    move_ring(4, model_wr, RING_BASE + 40'h1000);
+    send_and_check(4, "moved ring of 4");
   endtask
 
   // Count threshold and timer
@@ -598,6 +752,7 @@ module tb_back_dma;
       if (test_error) run_error();
       if (test_coalesce) run_coalesce();
       if (test_disable) run_disable();
+      if (test_resize) run_resize();
       repeat (4) @(negedge clk);
       if (errors != 0) begin
         $fatal(1, "tb_back_dma: %0d checks failed", errors);

@@ -22,6 +22,7 @@ module tb_back_regs;
   bit test_nearfar;
   bit test_pair;
   bit test_pair_admission;
+  bit test_ring_lock;
   int errors;
   int cycles;
 
@@ -112,8 +113,9 @@ module tb_back_regs;
     test_nearfar = $test$plusargs("back_regs_nearfar");
     test_pair = $test$plusargs("back_regs_pair") && !$test$plusargs("back_regs_pair_admission");
     test_pair_admission = $test$plusargs("back_regs_pair_admission");
+    test_ring_lock = $test$plusargs("back_regs_ring_lock");
     active = test_apb || test_events || test_commit || test_admission || test_admission_limit ||
-        test_header || test_nearfar || test_pair || test_pair_admission;
+        test_header || test_nearfar || test_pair || test_pair_admission || test_ring_lock;
     if (active) begin
       forever #5 clk = ~clk;
     end
@@ -1430,6 +1432,146 @@ module tb_back_regs;
     pair_mode = 1'b0;
   endtask
 
+  // Ring registers as software last wrote them
+  logic [31:0] ring_lo;
+  logic [31:0] ring_hi;
+  logic [31:0] ring_size;
+
+  function automatic logic [39:0] ring_base_of(logic [31:0] lo, logic [31:0] hi);
+    return {hi[7:0], lo[31:5], 5'd0};
+  endfunction
+
+  // Read the ring back and check the copy the DMA follows
+  task automatic expect_ring(string what);
+    logic [31:0] data;
+    read_reg(REG_RING_BASE_LO, data);
+    check_eq(data, {ring_lo[31:5], 5'd0}, {what, ": RING_BASE_LO"});
+    read_reg(REG_RING_BASE_HI, data);
+    check_eq(data, {24'd0, ring_hi[7:0]}, {what, ": RING_BASE_HI"});
+    read_reg(REG_RING_SIZE, data);
+    check_eq(data, {16'd0, ring_size[15:0]}, {what, ": RING_SIZE"});
+    check_eq(glb.ring_base, ring_base_of(ring_lo, ring_hi), {what, ": ring base in force"});
+    check_eq(glb.ring_size, ring_size[15:0], {what, ": ring size in force"});
+  endtask
+
+  // Write one ring register, with BUSY set to busy_access from the first access cycle, and check
+  // that a refused write leaves the ring in force unchanged in every cycle
+  task automatic ring_write(input logic [11:0] addr, input logic [31:0] data, input bit busy_access,
+                            input bit refused, input string what);
+    logic [31:0] rdata;
+    logic [39:0] base_before;
+    logic [15:0] size_before;
+    bit err;
+    bit watching;
+    int waits;
+    base_before = glb.ring_base;
+    size_before = glb.ring_size;
+    watching = 1'b1;
+    fork
+      begin
+        apb(1'b1, addr, data, 4'hf, rdata, err, waits);
+        watching = 1'b0;
+      end
+      begin
+        wait (psel && penable);
+        dma_status.busy = busy_access;
+      end
+      begin
+        while (watching) begin
+          @(negedge clk);
+          if (refused) begin
+            check(glb.ring_base == base_before && glb.ring_size == size_before, {
+                  what, ": ring in force unchanged during the refused write"});
+          end
+        end
+      end
+    join
+    check_eq(err, refused, {what, ": PSLVERR"});
+    check_eq(waits, 1, {what, ": wait states"});
+    if (!refused) begin
+      if (addr == REG_RING_BASE_LO) ring_lo = data;
+      if (addr == REG_RING_BASE_HI) ring_hi = data;
+      if (addr == REG_RING_SIZE) ring_size = data;
+    end
+    expect_ring(what);
+  endtask
+
+  // Write all three ring registers with new values
+  task automatic ring_writes(input int round, input bit busy_setup, input bit busy_access,
+                             input bit refused, input string what);
+    logic [31:0] lo;
+    logic [31:0] hi;
+    logic [31:0] size;
+    lo   = 32'h0004_0000 * (round + 1) + 32'h0000_1fe0 + 32'h1f;
+    hi   = 32'h0000_0010 + 32'(round);
+    size = 32'd24 + 32'(round);
+    @(negedge clk);
+    dma_status.busy = busy_setup;
+    ring_write(REG_RING_BASE_LO, lo, busy_access, refused, {what, ", RING_BASE_LO"});
+    dma_status.busy = busy_setup;
+    ring_write(REG_RING_BASE_HI, hi, busy_access, refused, {what, ", RING_BASE_HI"});
+    dma_status.busy = busy_setup;
+    ring_write(REG_RING_SIZE, size, busy_access, refused, {what, ", RING_SIZE"});
+  endtask
+
+  // RING_BASE_LO, RING_BASE_HI and RING_SIZE refused while DMA_ENABLE or BUSY is set
+  task automatic run_ring_lock();
+    logic [31:0] data;
+    ring_lo = 32'h0;
+    ring_hi = 32'h0;
+    ring_size = 32'd16;
+    dma_status.wr_index = 16'd5;
+    write_reg(REG_RING_RD, 32'd3);
+
+    $display("tb_back_regs: ring writes accepted with DMA_ENABLE and BUSY clear");
+    ring_writes(0, 1'b0, 1'b0, 1'b0, "idle");
+
+    $display("tb_back_regs: ring writes refused while BUSY");
+    ring_writes(1, 1'b1, 1'b1, 1'b1, "BUSY");
+
+    $display("tb_back_regs: ring writes refused while DMA_ENABLE is set");
+    write_reg(REG_CTRL, 32'h2);
+    ring_writes(2, 1'b0, 1'b0, 1'b1, "DMA_ENABLE");
+
+    $display("tb_back_regs: ring writes refused while DMA_ENABLE and BUSY are set");
+    ring_writes(3, 1'b1, 1'b1, 1'b1, "DMA_ENABLE and BUSY");
+
+    $display("tb_back_regs: RING_RD and COAL_COUNT stay writable while DMA_ENABLE and BUSY");
+    dma_status.busy = 1'b1;
+    write_reg(REG_RING_RD, 32'd7);
+    expect_reg(REG_RING_RD, 32'd7);
+    check_eq(glb.ring_rd, 16'd7, "RING_RD in force while the ring is held");
+    write_reg(REG_COAL_COUNT, 32'd3);
+    expect_reg(REG_COAL_COUNT, 32'd3);
+
+    $display("tb_back_regs: DMA_ENABLE clear, BUSY held while the last responses return");
+    write_reg(REG_CTRL, 32'h0);
+    ring_writes(4, 1'b1, 1'b1, 1'b1, "BUSY after DMA_ENABLE clears");
+
+    $display("tb_back_regs: a ring write in the first cycle that BUSY is low is accepted");
+    ring_writes(5, 1'b1, 1'b0, 1'b0, "first cycle of BUSY low");
+
+    $display("tb_back_regs: a ring write in the first cycle that BUSY is high is refused");
+    ring_writes(6, 1'b0, 1'b1, 1'b1, "first cycle of BUSY high");
+
+    $display("tb_back_regs: ring moved while halted with every response collected");
+    dma_status.busy   = 1'b0;
+    dma_status.halted = 1'b1;
+    dma_status.error  = 1'b1;
+    @(negedge clk);
+    dma_status.error = 1'b0;
+    read_reg(REG_STATUS, data);
+    check_eq(data[STATUS_DMA_HALTED], 1, "DMA_HALTED");
+    ring_writes(7, 1'b0, 1'b0, 1'b0, "halted");
+    dma_status = '0;
+
+    $display("tb_back_regs: the size rules still hold with the ring free");
+    dma_status.wr_index = 16'd9;
+    ring_write(REG_RING_SIZE, 32'd9, 1'b0, 1'b1, "RING_SIZE at RING_WR");
+    ring_write(REG_RING_SIZE, 32'd7, 1'b0, 1'b1, "RING_SIZE at RING_RD");
+    ring_write(REG_RING_SIZE, 32'd10, 1'b0, 1'b0, "RING_SIZE above RING_WR and RING_RD");
+  endtask
+
   // Compare the C header with the package
   task automatic run_header();
     int compared;
@@ -1563,6 +1705,7 @@ module tb_back_regs;
         if (test_nearfar) run_nearfar();
         if (test_pair) run_pair();
         if (test_pair_admission) run_pair_admission();
+        if (test_ring_lock) run_ring_lock();
       end
       repeat (4) @(negedge clk);
       if (errors != 0) begin

@@ -7,8 +7,8 @@ BACK_C := dv/back/header_check.c dv/back/admission_model.c dv/back/est_model_dpi
 BACK_RTL := $(shell cat rtl/common.f rtl/back.f 2>/dev/null)
 BACK_BUILD_JOBS ?= 2
 BACK_TESTS := regs_apb regs_events regs_commit regs_nearfar regs_admission_model regs_pair regs_pair_admission \
-    regs_admission_limit header \
-    dma_burst dma_backpressure dma_drop dma_error dma_coalesce dma_disable est_cordic est_throughput est_reset est_wide_sum
+    regs_admission_limit regs_ring_lock header \
+    dma_burst dma_backpressure dma_drop dma_error dma_coalesce dma_disable dma_resize est_cordic est_throughput est_reset est_wide_sum
 
 TESTS += $(addprefix back_,$(BACK_TESTS))
 
