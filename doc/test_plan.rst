@@ -255,8 +255,8 @@ exists in its area's ``tests.mk``.
    * - Search of pairs: pass pairs, the primary's DPDI sums continued by the secondary's pass,
        jobs that wait for both rings, one job of the primary, the deadline lead of a pair job
      - ``search_pair_m256``, ``search_pair_m128``, ``search_pair_mixed``,
-       ``search_pair_slow_ring``, ``search_pair_restart``, ``search_pair_overload``,
-       ``search_pair_cycles``
+       ``search_pair_slow_ring``, ``search_pair_stalled_ring``, ``search_pair_restart``,
+       ``search_pair_overload``, ``search_pair_cycles``
    * - Verification of pairs: state of both branches, shared DPDI sums, readiness and dispatch
        per branch, the secondary block on the same lane, interlocked segment ends
      - ``verify_pair_basic``, ``verify_pair_basic_smem``, ``verify_pair_lastword``,
@@ -837,6 +837,11 @@ model flags, and on even carriers only.
    * - ``search_pair_slow_ring``
      - The secondary's chips come 40 chips after the primary's, so every job waits for the
        secondary's ring
+   * - ``search_pair_stalled_ring``
+     - The secondary's chips stop inside slot 2 while the primary's run on. The jobs of slots 0
+       and 1 run, and no later job may start a pass. Each of slots 2 to 8 must be dropped with
+       its 192 hypotheses once the primary's ring reaches chip ``S_k + 2 N_W + 81``, within one
+       sweep.
    * - ``search_pair_restart``
      - A pair restarted in mid-job, the secondary 30 cycles after the primary, cuts a pass pair
        and aborts the job, beside a single carrier that runs on

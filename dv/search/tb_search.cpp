@@ -226,6 +226,7 @@ struct SlotRecord {
   uint64_t ready_primary = 0;    // cycle the carrier's ring held the window
   uint64_t ready_secondary = 0;  // the same for the secondary of a pair
   bool issued = false;
+  bool expired = false;
 };
 
 struct Options {
@@ -256,6 +257,8 @@ struct Options {
   int min_gap_pairs = 0;
   int min_pair_cuts = 0;
   int pair_restart_lag = 30;
+  uint32_t secondary_stop = 0;  // chip count at which the secondaries' beats stop, 0 for never
+  int min_expired = 0;
   uint64_t quiet_tail = 30000;
 };
 
@@ -317,6 +320,7 @@ class Bench {
   void check_outputs();
   void tick();
   void check_pins();
+  void check_expiry(int carrier);
   void check_terminals(const Job& job);
   int check_lane_coverage();
 
@@ -358,6 +362,7 @@ class Bench {
   uint64_t slow_ring_wait_ = 0;
   bool cut_allowed_ = false;
   int pair_cuts_ = 0;
+  int expired_ = 0;
   uint64_t restart_secondary_at_ = 0;
   int max_interval_seen_ = 0;
   std::array<std::vector<bool>, kCarriers> lanes_hit_;
@@ -526,6 +531,7 @@ void Bench::drive_inputs() {
         cycle_ + opt_.quiet_tail > opt_.cycles) {
       continue;
     }
+    if (car.secondary && opt_.secondary_stop != 0 && car.written >= opt_.secondary_stop) continue;
     uint32_t pos = car.written % static_cast<uint32_t>(car.ring_len);
 
     car.ring[pos] = car.chips[car.written];
@@ -853,6 +859,7 @@ void Bench::check_outputs() {
     job.live = false;
   }
   if (d.o_drop_valid) {
+    if (opt_.secondary_stop != 0) check_expiry(d.o_drop_carrier);
     drops_ += d.o_drop_amount;
     if (opt_.expect_drops) {
       std::printf("cycle %8lu: carrier %d dropped %d hypotheses\n",
@@ -864,6 +871,33 @@ void Bench::check_outputs() {
       errors_++;
     }
   }
+}
+
+// A job that never ran is dropped once the primary's ring reopens its window, chip
+// S_k + 2 N_W + 81, within one sweep of 64 cycles and the few cycles of the drop path
+void Bench::check_expiry(int carrier) {
+  const Carrier& car = carriers_[carrier];
+  const uint32_t slack = static_cast<uint32_t>(80 / car.setup.chip_period + 1);
+  for (size_t index : records_of_[carrier]) {
+    SlotRecord& rec = slots_[index];
+    if (rec.announced || rec.expired) continue;
+    const uint32_t due = rec.start + 2 * static_cast<uint32_t>(car.nw) + 81;
+    std::printf("cycle %8lu: carrier %d slot %d dropped at chip %u, due at chip %u\n",
+                static_cast<unsigned long>(cycle_), carrier, rec.slot_num, car.written, due);
+    if (car.written < due || car.written > due + slack) {
+      std::printf("ERROR cycle %lu: carrier %d slot %d dropped at primary chip %u, expected %u to "
+                  "%u\n",
+                  static_cast<unsigned long>(cycle_), carrier, rec.slot_num, car.written, due,
+                  due + slack);
+      errors_++;
+    }
+    rec.expired = true;
+    expired_++;
+    return;
+  }
+  std::printf("ERROR cycle %lu: carrier %d dropped hypotheses with no job left to expire\n",
+              static_cast<unsigned long>(cycle_), carrier);
+  errors_++;
 }
 
 // Every announced job keeps its unread chips pinned
@@ -1064,6 +1098,13 @@ int Bench::run() {
   if (slow_ring_jobs_ < opt_.min_slow_ring_jobs) {
     std::printf("ERROR expected at least %d jobs waiting for the secondary ring\n",
                 opt_.min_slow_ring_jobs);
+    errors_++;
+  }
+  if (opt_.secondary_stop != 0) {
+    std::printf("%s: %d jobs expired on the primary's ring\n", opt_.name.c_str(), expired_);
+  }
+  if (expired_ < opt_.min_expired) {
+    std::printf("ERROR expected at least %d jobs to expire\n", opt_.min_expired);
     errors_++;
   }
   if (pair_cuts_ < opt_.min_pair_cuts) {
@@ -1359,6 +1400,19 @@ int main(int argc, char** argv) {
     opt.cycles = 8 * 1024 * 12 + 30000;
     opt.min_jobs = 6;
     opt.min_slow_ring_jobs = 6;
+  } else if (opt.name == "pair_stalled_ring") {
+    // The secondary's beats stop at chip 2585, inside slot 2, and its count stays there. The
+    // jobs of slots 0 and 1 run, and every later job must wait and expire on the primary's ring.
+    CarrierSetup a = carrier(0, 1, 37, 12);
+    a.pair = true;
+    a.preambles = preambles(rng, 8, 1024, true);
+    setups = {a, CarrierSetup()};
+    opt.cycles = 8 * 1024 * 12 + 30000;
+    opt.secondary_stop = 37 + 2 * 1024 + 500;
+    opt.expect_drops = true;
+    opt.expect_drop_total = 7 * kHyps;
+    opt.min_jobs = 2;
+    opt.min_expired = 7;
   } else if (opt.name == "pair_cycles") {
     // Three pairs in phase keep the correlator busy, a pair job costs eight passes
     CarrierSetup a = carrier(0, 1, 0, 26);
