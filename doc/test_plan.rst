@@ -175,6 +175,13 @@ exists in its area's ``tests.mk``.
      - ``back_dma_burst``, ``back_dma_backpressure``, ``back_dma_drop``, ``back_dma_error``,
        ``back_dma_coalesce``, ``back_dma_disable``, ``top_ring_full``, ``top_axi_error``,
        ``top_coalesce``
+   * - RING_SIZE enlarged (4 to 16 at RING_WR 3) and shrunk (16 to 4 at RING_WR 3) with no
+       burst in flight, then the ring moved, each AW address and RING_WR step compared with the
+       ring rule
+     - ``back_dma_resize``
+   * - RING_BASE_LO, RING_BASE_HI and RING_SIZE refused while DMA_ENABLE is set or a burst is in
+       flight, accepted from the first cycle that neither holds and while halted
+     - ``back_regs_ring_lock``
    * - AXI errors on both sides of a ring wrap, and a commit while the DMA is halted
      - ``top_error_wrap``
    * - Reports waiting on stalled write channels while their carrier is disabled, and
@@ -248,8 +255,8 @@ exists in its area's ``tests.mk``.
    * - Search of pairs: pass pairs, the primary's DPDI sums continued by the secondary's pass,
        jobs that wait for both rings, one job of the primary, the deadline lead of a pair job
      - ``search_pair_m256``, ``search_pair_m128``, ``search_pair_mixed``,
-       ``search_pair_slow_ring``, ``search_pair_restart``, ``search_pair_overload``,
-       ``search_pair_cycles``
+       ``search_pair_slow_ring``, ``search_pair_stalled_ring``, ``search_pair_restart``,
+       ``search_pair_overload``, ``search_pair_cycles``
    * - Verification of pairs: state of both branches, shared DPDI sums, readiness and dispatch
        per branch, the secondary block on the same lane, interlocked segment ends
      - ``verify_pair_basic``, ``verify_pair_basic_smem``, ``verify_pair_lastword``,
@@ -830,6 +837,11 @@ model flags, and on even carriers only.
    * - ``search_pair_slow_ring``
      - The secondary's chips come 40 chips after the primary's, so every job waits for the
        secondary's ring
+   * - ``search_pair_stalled_ring``
+     - The secondary's chips stop inside slot 2 while the primary's run on. The jobs of slots 0
+       and 1 run, and no later job may start a pass. Each of slots 2 to 8 must be dropped with
+       its 192 hypotheses once the primary's ring reaches chip ``S_k + 2 N_W + 81``, within one
+       sweep.
    * - ``search_pair_restart``
      - A pair restarted in mid-job, the secondary 30 cycles after the primary, cuts a pass pair
        and aborts the job, beside a single carrier that runs on
