@@ -249,7 +249,7 @@ exists in its area's ``tests.mk``.
        jobs that wait for both rings, one job of the primary, the deadline lead of a pair job
      - ``search_pair_m256``, ``search_pair_m128``, ``search_pair_mixed``,
        ``search_pair_slow_ring``, ``search_pair_restart``, ``search_pair_overload``,
-       ``search_pair_cycles``
+       ``search_pair_cycles``, ``top_pair_second_stop`` (a secondary whose beats stop)
    * - Verification of pairs: state of both branches, shared DPDI sums, readiness and dispatch
        per branch, the secondary block on the same lane, interlocked segment ends
      - ``verify_pair_basic``, ``verify_pair_basic_smem``, ``verify_pair_lastword``,
@@ -898,6 +898,13 @@ model flags, and on even carriers only.
      - A lost secondary beat counted as in the model (at least 200 beats), a realigning commit
        with the same configuration that stops the count, a preamble found after it, and a
        repeated primary beat
+   * - ``top_pair_second_stop``
+     - The secondary's beats stop 800 chips after slot 2's window is complete in both rings,
+       at 14 cycles a chip, and the primary runs on for eight word periods with a strong
+       preamble on it alone. Every later job of the pair must be dropped at its deadline (192
+       DROPPED_HYPS each), NOISE must keep the model's value after slot 2's job, no context or
+       report may follow, OVERFLOWS must stay 0, and PAIR_ORDERk must count every primary beat
+       after the first one that follows the secondary's last, as the model does.
    * - ``top_pair_live``
      - Two single carriers with live contexts paired, the pair ended with a paired context
        live, and the secondary run again on its own commit. REJECTS of both carriers and the

@@ -24,7 +24,7 @@ TOP_TESTS := regs reset discards single timings noise_only endings nmd0 quarter_
 
 # Paired carriers, failing until the block pairs carriers
 TOP_TESTS += pair_regs pair_single pair_mix pair_tick pair_swap pair_lost pair_live pair_pending \
-    pair_sweep random_pair_1 random_pair_2
+    pair_sweep random_pair_1 random_pair_2 pair_second_stop
 
 # Long tests, left out of make test to keep CI near its time and run by make run-top_<name>
 TOP_ALONE_TESTS := churn renew_evict_long renew_scan renew_scan_pass1 sidelobe_write slow_long \
