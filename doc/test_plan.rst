@@ -140,6 +140,11 @@ exists in its area's ``tests.mk``.
      - ``verify_small_backlog``, ``verify_small_kill``, ``verify_small_drop``,
        ``verify_small_chipmatch``, ``verify_small_kill_smem`` (nd_verify built with
        ``LANES`` 2 and ``CONTEXTS`` 16)
+   * - Verification engine across the wrap of the 32-bit chip count
+     - ``verify_full64_wrap``, ``verify_modes_wrap``, ``verify_drop_wrap``,
+       ``verify_pair_basic_wrap`` (the scenarios of ``verify_full64``, ``verify_modes``,
+       ``verify_drop`` and ``verify_pair_basic_smem`` with every chip count starting 3 N_W
+       chips short of 2^32, so that it wraps inside live contexts, under the same checks)
    * - Multi-dwell controller, PTI, MDP, reject, timeout
      - ``controller_pti``, ``controller_mdp``, ``controller_reject``, ``controller_nmd0``,
        ``controller_timeout``, ``controller_random``, ``controller_ver_rule`` (a Cpre statistic

@@ -187,6 +187,8 @@ module tb_verify
   longint chips_done[NUM_CARRIERS];
   longint chip_time[NUM_CARRIERS][MAX_CHIPS];
   longint chip_shift[NUM_CARRIERS];
+  logic [CHIP_POS_W-1:0] chip_origin[NUM_CARRIERS];
+  bit wrap_run;
   longint restart_cycle;
   logic write_now;
   int write_carrier;
@@ -251,6 +253,16 @@ module tb_verify
   // Last chip of a block less one block, floor(h / 2) past its start
   function automatic int late_offset(int h);
     return h >> 1;
+  endfunction
+
+  // Chip count the engine sees for chip a of a carrier's run, modulo 2^32
+  function automatic logic [CHIP_POS_W-1:0] engine_chip(int c, longint a);
+    return CHIP_POS_W'(a) + chip_origin[c];
+  endfunction
+
+  // Chip of the run for a chip count of the engine, taken as a signed difference from the origin
+  function automatic longint run_chip(int c, logic [CHIP_POS_W-1:0] chip);
+    return longint'(signed'(chip - chip_origin[c]));
   endfunction
 
   function automatic longint word_start(int i, int w);
@@ -319,6 +331,7 @@ module tb_verify
     if (!$value$plusargs("test=%d", test_id)) test_id = 0;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     use_smem = $test$plusargs("smem");
+    wrap_run = $test$plusargs("wrap");
     tbv_setup(test_id, seed);
     order_checked = test_id inside {RR_TEST, RR_ZERO_TEST, RR_TOGETHER_TEST, WORST_LAG_TEST};
     pair_checked = test_id inside {PAIR_MIX_TEST, PAIR_MIX_1024_TEST};
@@ -335,6 +348,15 @@ module tb_verify
     for (int c = 0; c < num_carriers; c++) begin
       tbv_carrier(c, car_nw[c], car_period[c], car_start[c], car_rate[c], car_pair[c],
                   car_length[c]);
+    end
+
+    // Start each chip count 3 N_W chips short of 2^32 with +wrap, both carriers of a pair alike,
+    // so that the count wraps in word 2 or 3 of most contexts
+    for (int c = 0; c < NUM_CARRIERS; c++) begin
+      chip_origin[c] = '0;
+      if (wrap_run) begin
+        chip_origin[c] = CHIP_POS_W'(-(3 * (1024 << car_nw[c]) + 16 * (c / 2)));
+      end
     end
     for (int j = 0; j < SEG_TABLE_DEPTH; j++) begin
       tbv_table(j, gold_a, gold_b, cover_state);
@@ -366,6 +388,10 @@ module tb_verify
         "tb_verify: test %0d seed %0d running on the %s, %0d lanes, %0d contexts and %0d carriers",
         test_id, seed, use_smem ? "design's sample memory" : "ring model", LANES, CONTEXTS,
         CARRIERS);
+    if (wrap_run) begin
+      $display("tb_verify: chip counts start at 0x%08h on carrier 0, wrapping at run chip %0d",
+               chip_origin[0], run_chip(0, '0));
+    end
   end
 
   // Count progress every cycle, and reset once in mid-traffic in test 7
@@ -426,6 +452,7 @@ module tb_verify
         chips_done[c] = 0;
         chip_shift[c] = 0;
         wr_pos[c] <= '0;
+        wr_pos[c].chip <= chip_origin[c];
         open_word[c] = '0;
         restart[c] <= 1'b0;
       end
@@ -438,15 +465,16 @@ module tb_verify
         chips_done[c] = a + 1;
         if (a < MAX_CHIPS) chip_time[c][a] = cycle;
         wr_pos[c].active <= 1'b1;
-        wr_pos[c].chip   <= CHIP_POS_W'(a + 1);
+        wr_pos[c].chip   <= engine_chip(c, a + 1);
         wr_pos[c].ring   <= RING_CHIP_W'((a + 1) % longint'(ring_len(car_nw[c])));
       end
 
       // Restart carrier 0 in the restart test, its write position from the cycle after the pulse
       restart[0] <= 1'b0;
       if (restart[0]) begin
-        chips_done[0] = 0;
-        chip_shift[0] = cycle - epoch - longint'(car_start[0]) - 16 + longint'(car_period[0]);
+        chips_done[0]  = 0;
+        chip_origin[0] = '0;
+        chip_shift[0]  = cycle - epoch - longint'(car_start[0]) - 16 + longint'(car_period[0]);
         wr_pos[0] <= '0;
         wr_pos[0].active <= 1'b1;
         open_word[0] = '0;
@@ -521,7 +549,7 @@ module tb_verify
           init.carrier <= CARRIER_W'(ctx_carrier[i]);
           init.sig <= SIG_W'(ctx_sig[i]);
           init.h <= HYP_W'(ctx_h[i]);
-          init.base_chip <= CHIP_POS_W'(ctx_base[i]);
+          init.base_chip <= engine_chip(ctx_carrier[i], ctx_base[i]);
           init.nw <= nw_e'(ctx_nw[i]);
           init.m <= seg_e'(ctx_m[i]);
           init.r <= R_W'(ctx_r[i]);
@@ -689,9 +717,9 @@ module tb_verify
         if (i >= 0 && !caught_up[i]) begin
           automatic
           longint
-          lag = chips_done[ctx_carrier[i]]
-              - (longint'(dut.u_dispatch.next_chip_r[dut.u_dispatch.launch_ctx]) + 16
-              + late_offset(
+          lag = chips_done[ctx_carrier[i]] - (run_chip(
+              ctx_carrier[i], dut.u_dispatch.next_chip_r[dut.u_dispatch.launch_ctx]
+          ) + 16 + late_offset(
               ctx_h[i]
           ));
           if (lag <= 32) begin
@@ -864,9 +892,9 @@ module tb_verify
       automatic longint len = longint'(ring_len(car_nw[c]));
       automatic longint newest = chips_done[c] - 1;
       automatic longint start = newest - ((newest - longint'(vreq.word) * 16) % len + len) % len;
-      if (!pin[c].valid || longint'(pin[c].chip) > start + 15) begin
+      if (!pin[c].valid || run_chip(c, pin[c].chip) > start + 15) begin
         $display("ERROR: carrier %0d pin %0d valid %0d later than read word at chip %0d", c,
-                 pin[c].chip, pin[c].valid, start);
+                 run_chip(c, pin[c].chip), pin[c].valid, start);
         errors++;
       end
     end
