@@ -52,7 +52,7 @@ module nd_vdispatch
 );
 
   localparam int unsigned SCAN_W = CTX_BITS;
-  localparam int unsigned DIST_W = CHIP_POS_W + 1;
+  localparam int unsigned DIST_W = CHIP_POS_W;
   localparam int unsigned SCALED_W = DIST_W + 2;
   localparam int unsigned LEAD_W = 6;
   localparam int unsigned SIGNED_RING_W = RING_CHIP_W + 1;
@@ -700,7 +700,9 @@ module nd_vdispatch
   end
 
   // Readiness counts from the chip one block before the block's last chip, because the late pair
-  // of an even hypothesis reads one chip past c0 + 16. The pin and the drop checks keep c0.
+  // of an even hypothesis reads one chip past c0 + 16. The pin and the drop checks keep c0. The
+  // chip count wraps, so the distance W - reach - 1 is kept modulo 2^32 and read as signed, and a
+  // pin may wrap below zero.
   always_ff @(posedge i_clk) begin
     s1_ctx_r <= scan_r;
     s1_carrier_r <= carrier_r[scan_r];
@@ -716,9 +718,9 @@ module nd_vdispatch
     s2_paired_r <= s1_paired_r;
     s2_branch_r <= s1_branch_r;
     s2_rate_r <= s1_rate_r;
-    s2_dist_r <= $signed({1'b0, s1_wr_r}) + $signed({1'b1, ~s1_reach_r});
-    s2_dist_other_r <= $signed({1'b0, s1_wr_other_r}) + $signed({1'b1, ~s1_reach_r});
-    s2_pin_r <= (s1_first_r[CHIP_POS_W-1:4] == '0) ? '0 : s1_first_r - CHIP_POS_W'(BLOCK_CHIPS);
+    s2_dist_r <= s1_wr_r + ~s1_reach_r;
+    s2_dist_other_r <= s1_wr_other_r + ~s1_reach_r;
+    s2_pin_r <= s1_first_r - CHIP_POS_W'(BLOCK_CHIPS);
   end
 
   // Count ready blocks and age the oldest one
@@ -759,8 +761,7 @@ module nd_vdispatch
   assign round_end = s2_ctx_r == CTX_BITS'(CONTEXTS - 1);
 
   // Publish the oldest chip each carrier still needs
-  assign init_pin = (i_ctx_init.base_chip[CHIP_POS_W-1:5] == '0) ? '0
-      : i_ctx_init.base_chip - CHIP_POS_W'(BLOCK_CHIPS + 1);
+  assign init_pin = i_ctx_init.base_chip - CHIP_POS_W'(BLOCK_CHIPS + 1);
 
   // Register the pin of a new context, so that the subtract and the pin compare fall in two stages
   always_ff @(posedge i_clk) begin

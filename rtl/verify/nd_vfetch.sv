@@ -43,6 +43,7 @@ module nd_vfetch
   logic [FETCH_INDEX_W-1:0] fill_index;
   logic [RING_WORD_W-1:0] rotated;
   logic [CARRIER_W-1:0] late_carrier;
+  logic [CHIP_POS_W-1:0] late_distance;
 
   // Present the lane picked last cycle, so that the memory address does not wait for the
   // round-robin search. A lane keeps its request until it is granted, so the pick stays valid.
@@ -64,9 +65,11 @@ module nd_vfetch
     end
   end
 
-  // Flag a word already overwritten when granted
+  // Flag a word already overwritten when granted. The chip count wraps, so the write position is
+  // past the limit when limit - W is negative as a signed 32-bit number.
   assign late_carrier = CARRIER_W'(CARRIER_BITS'(i_fetch[pick_r].carrier));
-  assign o_late = i_wr_pos[late_carrier].chip > i_limit[pick_r];
+  assign late_distance = i_limit[pick_r] - i_wr_pos[late_carrier].chip;
+  assign o_late = late_distance[CHIP_POS_W-1];
 
   // Hold a refused pick, otherwise pick the next requesting lane round robin
   assign rr_start = granted ? pick_r + 1'b1 : rr_r;

@@ -37,6 +37,13 @@ module nd_vpin
   logic [CARRIERS-1:0] scan_hit;
   logic [CARRIERS-1:0] init_hit;
 
+  // Order two chips by their signed difference, because the chip count wraps
+  function automatic logic chip_before(logic [CHIP_POS_W-1:0] chip, logic [CHIP_POS_W-1:0] other);
+    logic [CHIP_POS_W-1:0] difference;
+    difference = chip - other;
+    return difference[CHIP_POS_W-1];
+  endfunction
+
   // Pin both rings of a paired context, the primary's and the secondary's after it
   always_comb begin
     for (int c = 0; c < CARRIERS; c++) begin
@@ -52,11 +59,11 @@ module nd_vpin
     for (int c = 0; c < CARRIERS; c++) begin
       run_valid_nxt[c] = run_valid_r[c];
       run_min_nxt[c]   = run_min_r[c];
-      if (scan_hit[c] && (!run_valid_nxt[c] || i_scan_chip < run_min_nxt[c])) begin
+      if (scan_hit[c] && (!run_valid_nxt[c] || chip_before(i_scan_chip, run_min_nxt[c]))) begin
         run_valid_nxt[c] = 1'b1;
         run_min_nxt[c]   = i_scan_chip;
       end
-      if (init_hit[c] && (!run_valid_r[c] || i_init_chip < run_min_r[c])) begin
+      if (init_hit[c] && (!run_valid_r[c] || chip_before(i_init_chip, run_min_r[c]))) begin
         run_valid_nxt[c] = 1'b1;
         run_min_nxt[c]   = i_init_chip;
       end
@@ -68,7 +75,7 @@ module nd_vpin
     for (int c = 0; c < CARRIERS; c++) begin
       carry_valid_nxt[c] = carry_valid_r[c];
       carry_min_nxt[c]   = carry_min_r[c];
-      if (init_hit[c] && (!carry_valid_r[c] || i_init_chip < carry_min_r[c])) begin
+      if (init_hit[c] && (!carry_valid_r[c] || chip_before(i_init_chip, carry_min_r[c]))) begin
         carry_valid_nxt[c] = 1'b1;
         carry_min_nxt[c]   = i_init_chip;
       end
@@ -95,7 +102,7 @@ module nd_vpin
         end
       end
       for (int c = 0; c < CARRIERS; c++) begin
-        if (init_hit[c] && (!pin_r[c].valid || i_init_chip < pin_r[c].chip)) begin
+        if (init_hit[c] && (!pin_r[c].valid || chip_before(i_init_chip, pin_r[c].chip))) begin
           pin_r[c].valid <= 1'b1;
           pin_r[c].chip  <= i_init_chip;
         end
@@ -124,8 +131,8 @@ module nd_vpin
   for (genvar c = 0; c < CARRIERS; c++) begin : g_init_pinned
     a_init_pinned :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        init_hit[c] |=> o_pin[c].valid && o_pin[c].chip <= $past(
-        i_init_chip
+        init_hit[c] |=> o_pin[c].valid && !chip_before(
+        $past(i_init_chip), o_pin[c].chip
     ));
   end
 `endif
