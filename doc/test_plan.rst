@@ -188,6 +188,14 @@ exists in its area's ``tests.mk``.
      - ``top_error_w_ahead``
    * - RING_BASE and RING_SIZE written while reports wait with DMA_ENABLE clear
      - ``top_resize_waiting``
+   * - RING_SIZE grown from 4 to 16 and shrunk from 16 to 4 slots at RING_WR 3
+     - ``top_ring_enlarge``, ``top_ring_shrink``
+   * - RING_SIZE written while the writes of slots 3 and 0 wait for their responses
+     - ``top_ring_resize_flight``
+   * - RING_BASE_LO and RING_BASE_HI written with two or more bursts unanswered
+     - ``top_ring_move_flight``
+   * - Ring registers written with DMA_ENABLE set, and the ring moved in a halt after an error
+     - ``top_ring_move_halted``, ``top_regs``
    * - CTRL.ENABLE cleared with more reports waiting than the block holds
      - ``top_stop_full`` (run alone)
    * - GOLD_CODE written with live contexts and reports waiting on a stalled AW channel
@@ -687,6 +695,27 @@ order, equal to the model's.
 RING_BASE and shrinks RING_SIZE from 16 to 5 slots. Once DMA_ENABLE is set, the four reports
 must take slots 0 to 3 of the new ring, with no write outside it and no drop, equal to the
 model's.
+
+``top_ring_enlarge``, ``top_ring_shrink``, ``top_ring_resize_flight``, ``top_ring_move_flight``
+and ``top_ring_move_halted`` write RING_BASE_LO, RING_BASE_HI and RING_SIZE as software must.
+DMA_ENABLE is cleared first, each write is retried every 200 cycles until it is accepted, and
+the old ring is read up to RING_WR before the new one is used. Every try must be refused while
+DMA_ENABLE is set or a burst is in flight at the ports (AW or a W beat presented, no response
+yet), and accepted otherwise. A try within 4 cycles of a burst starting or being answered may go
+either way and is only logged. In every one of these tests each slot that RING_WR passes must
+hold its report, equal to the model's, and no slot may be read unwritten.
+
+``top_ring_enlarge`` grows a ring of four slots to 16 at RING_WR 3, and the next reports must
+take slots 3 to 5. ``top_ring_shrink`` shrinks a ring of 16 slots to four at RING_WR 3, and the
+next six reports must take slots 3, 0, 1, 2, 3 and 0 with no drop. ``top_ring_resize_flight``
+answers every write 4,000 cycles after its data and grows a ring of four slots to 11 while the
+writes of slots 3 and 0 wait for their responses. ``top_ring_move_flight`` answers 1,500 to
+3,000 cycles after the data and moves the ring twice with two or more bursts unanswered, once
+low word first and once high word first. ``top_ring_move_halted`` writes RING_BASE_LO,
+RING_BASE_HI and RING_SIZE with DMA_ENABLE set, then fails the write of slot 4 and delays the
+next response by 3,000 cycles. In the halt it moves the ring and shrinks it to eight slots once
+the responses are in, clears ERROR.AXI and sets DMA_ENABLE, and the reports from slot 4 on must
+be written again at slot 4 of the new ring.
 
 ``top_error_w_ahead`` takes AW in 8 % of cycles and W in every cycle, answers in 40 cycles, and
 fails the first writes of ring slots 0 and 5, while fifteen reports of three carriers end

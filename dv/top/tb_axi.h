@@ -3,6 +3,7 @@
 #ifndef TB_AXI_H
 #define TB_AXI_H
 
+#include <algorithm>
 #include <array>
 #include <cstdint>
 #include <cstring>
@@ -36,6 +37,7 @@ struct AxiBurst {
 
 struct AxiConfig {
   uint32_t latency = 425;    // last of AW and W to BVALID, in cycles
+  uint32_t latency_max = 0;  // above latency, each burst draws its latency up to this
   uint32_t aw_ready_pct = 100;
   uint32_t w_ready_pct = 100;
   uint32_t b_gap_pct = 0;    // chance of a cycle without BVALID when one is due
@@ -49,6 +51,7 @@ class AxiSlave {
 
   AxiConfig cfg;
   std::set<uint64_t> error_ordinals;  // bursts answered with cfg.error_resp
+  std::map<uint64_t, uint32_t> extra_latency;  // cycles added to the latency of chosen bursts
   std::vector<AxiBurst> bursts;       // every burst that got its response
   std::function<void(const AxiBurst&)> on_response;
   uint64_t max_outstanding_seen = 0;
@@ -77,6 +80,17 @@ class AxiSlave {
   }
 
   uint64_t outstanding() const { return aw_accepted_ - b_done_; }
+
+  // Bursts started on AW or W (first AWVALID or first WVALID of the burst) and not yet answered
+  uint64_t in_flight() const { return std::max(aw_presented_, w_presented_) - b_done_; }
+
+  // Addresses of the bursts whose AW was taken and whose response has not been given, in order
+  std::vector<uint64_t> unanswered() const {
+    std::vector<uint64_t> list;
+    for (const Pending& p : responses_) list.push_back(p.burst.addr);
+    for (const AddrEntry& a : aw_queue_) list.push_back(a.addr);
+    return list;
+  }
 
   void drive() {
     if (clock_->in_reset) {
@@ -148,6 +162,8 @@ class AxiSlave {
     aw_wait_ = false;
     w_wait_ = false;
     aw_accepted_ = 0;
+    aw_presented_ = 0;
+    w_presented_ = 0;
     b_done_ = 0;
   }
 
@@ -164,7 +180,10 @@ class AxiSlave {
       aw_wait_ = false;
       return;
     }
-    if (!aw_wait_) check_aw(beat);
+    if (!aw_wait_) {
+      check_aw(beat);
+      ++aw_presented_;
+    }
     if (dut_->i_m_axi_awready) {
       aw_queue_.push_back({beat.addr, clock_->cycle});
       ++aw_accepted_;
@@ -207,6 +226,7 @@ class AxiSlave {
       w_wait_ = false;
       return;
     }
+    if (!w_wait_ && w_beats_ == 0) ++w_presented_;
     if (!dut_->i_m_axi_wready) {
       w_wait_ = true;
       w_held_ = beat;
@@ -233,7 +253,11 @@ class AxiSlave {
       p.burst.w_cycle = w_queue_.front().cycle;
       p.burst.resp = error_ordinals.count(p.burst.ordinal) ? cfg.error_resp : 0;
       uint64_t done = std::max(p.burst.aw_cycle, p.burst.w_cycle);
-      p.due = std::max(done + cfg.latency, last_due_);
+      uint64_t latency = cfg.latency;
+      if (cfg.latency_max > cfg.latency) latency += rng_() % (cfg.latency_max - cfg.latency + 1);
+      auto extra = extra_latency.find(p.burst.ordinal);
+      if (extra != extra_latency.end()) latency += extra->second;
+      p.due = std::max(done + latency, last_due_);
       last_due_ = p.due;
       responses_.push_back(p);
       aw_queue_.pop_front();
@@ -285,6 +309,8 @@ class AxiSlave {
   AwBeat aw_held_{};
   WBeat w_held_{};
   uint64_t aw_accepted_ = 0;
+  uint64_t aw_presented_ = 0;
+  uint64_t w_presented_ = 0;
   uint64_t b_done_ = 0;
   uint64_t ordinal_ = 0;
   uint64_t last_due_ = 0;

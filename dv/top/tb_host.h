@@ -110,6 +110,15 @@ class RingReader {
     for (uint32_t i = 0; i < size; ++i) bench_.axi.poison(addr(i));
   }
 
+  // Take the base and size that the block has accepted, keeping RING_RD, and poison the new
+  // ring. The old ring must have been read up to RING_WR first.
+  void adopt(uint64_t ring_base, uint32_t ring_size) {
+    base = ring_base;
+    size = ring_size;
+    bench_.axi.set_ring(base, size);
+    for (uint32_t i = 0; i < size; ++i) bench_.axi.poison(addr(i));
+  }
+
   uint64_t addr(uint32_t slot) const { return base + uint64_t{kReportBytes} * slot; }
 
   // Read the slots up to RING_WR, or the first limit of them, check them, and hand them back

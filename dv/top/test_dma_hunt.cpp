@@ -836,3 +836,349 @@ TB_TEST(code_pending, 1000000) {
   finish(env, {{9, 14, 1, 61, 700.0, 1}});
   expect_eq(env.ring.seen.size(), 1, "reports read");
 }
+
+namespace {
+
+// A ring register write must be refused while DMA_ENABLE is set or a burst is in flight (its AW
+// or a W beat presented, its response not yet given), and accepted otherwise. The block can take
+// a few cycles to see a burst start or a response retire, so a write within kLockSlack cycles of
+// such a change may go either way and is only logged.
+constexpr uint64_t kLockSlack = 4;
+
+class RingLock {
+ public:
+  explicit RingLock(Env& env) : env_(env) {
+    env_.bench.monitors.push_back([this] { sample(); });
+  }
+
+  ~RingLock() { env_.bench.monitors.pop_back(); }
+
+  int refusals = 0;
+
+  // Write a ring register as software must, retrying every gap cycles and reading the ring in
+  // between until the block accepts it, and check every answer
+  void write(uint16_t addr, uint32_t value, const char* what, uint64_t gap = 200,
+             uint64_t limit = 100000) {
+    uint32_t before = env_.bench.read(addr);
+    uint64_t start = env_.bench.now();
+    int refused = 0;
+    for (;;) {
+      ApbResponse r = env_.bench.access(true, addr, value);
+      judge(r, what);
+      if (!r.slverr) break;
+      ++refused;
+      expect_eq(env_.bench.read(addr), before, "ring register after a refused write");
+      if (env_.bench.now() - start > limit)
+        fatal("%s: still refused after %llu cycles", what, static_cast<unsigned long long>(limit));
+      env_.run(gap, gap);
+    }
+    refusals += refused;
+    info("%s: accepted after %d refusals in %llu cycles", what, refused,
+         static_cast<unsigned long long>(env_.bench.now() - start));
+  }
+
+  // Write a ring register that the block must refuse, and check that it changes nothing
+  void refuse(uint16_t addr, uint32_t value, const char* what) {
+    uint32_t before = env_.bench.read(addr);
+    ApbResponse r = env_.bench.access(true, addr, value);
+    expect(r.slverr, "%s: accepted", what);
+    if (!r.slverr) return;
+    expect_eq(env_.bench.read(addr), before, "ring register after a refused write");
+    info("%s: refused", what);
+  }
+
+  bool busy() const { return busy_; }
+
+ private:
+  void sample() {
+    bool now = env_.bench.axi.in_flight() != 0;
+    if (now != busy_) changed_at_ = env_.bench.now();
+    busy_ = now;
+  }
+
+  void judge(const ApbResponse& r, const char* what) {
+    if (env_.dma_enable) {
+      expect(r.slverr, "%s with DMA_ENABLE set: accepted", what);
+      return;
+    }
+    if (changed_at_ + kLockSlack >= r.setup_cycle) {
+      info("%s: %s, %llu cycles after bursts in flight turned %s", what,
+           r.slverr ? "refused" : "accepted",
+           static_cast<unsigned long long>(r.done_cycle - changed_at_), busy_ ? "on" : "off");
+      return;
+    }
+    if (busy_)
+      expect(r.slverr, "%s with %llu bursts in flight: accepted", what,
+             static_cast<unsigned long long>(env_.bench.axi.in_flight()));
+    else
+      expect(!r.slverr, "%s with DMA_ENABLE clear and no burst in flight: refused", what);
+  }
+
+  Env& env_;
+  bool busy_ = false;
+  uint64_t changed_at_ = 0;
+};
+
+// Whether a ring slot of the reader's base has a burst waiting for its response
+bool unanswered(Env& env, uint32_t slot) {
+  std::vector<uint64_t> list = env.bench.axi.unanswered();
+  return std::find(list.begin(), list.end(), env.ring.addr(slot)) != list.end();
+}
+
+// Check the ring slots that the reports were read from, in order
+void expect_slots(Env& env, const std::vector<uint32_t>& slots) {
+  if (!expect(env.ring.seen.size() == slots.size(), "%zu reports read, %zu expected",
+              env.ring.seen.size(), slots.size()))
+    return;
+  for (size_t i = 0; i < slots.size(); ++i) expect_eq(env.ring.seen[i].slot, slots[i], "ring slot");
+}
+
+// Run and read the ring until a condition holds
+template <class Pred>
+void serve_until(Env& env, Pred pred, uint64_t limit, const char* what) {
+  uint64_t end = env.bench.now() + limit;
+  while (!pred()) {
+    if (env.bench.now() >= end)
+      fatal("%s: not seen within %llu cycles", what, static_cast<unsigned long long>(limit));
+    env.run(100, 100);
+  }
+}
+
+}  // namespace
+
+TB_TEST(ring_enlarge, 1000000) {
+  setup_block(env, 4, 1);
+
+  // One report a word period, six in all
+  std::vector<Lane> lanes = fast_lanes({2});
+  std::vector<Truth> truth;
+  for (int k = 0; k < 6; ++k)
+    truth.push_back(place(lanes[0], 1 + k, 20 + 30 * k, (5 * k + 1) % 16, k % 2 ? 400.0 : -300.0));
+  uint32_t capacity = admit(env, lanes, false);
+  info("capacity %u, ring of 4 slots", capacity);
+  RingLock lock(env);
+  start_lanes(env, lanes, 12, 71);
+
+  // Stop the DMA once the first three reports are read and every burst is answered
+  serve_until(env, [&] { return env.ring.rd == 3 && !lock.busy(); }, 900000,
+              "three reports read");
+  env.set_ctrl(true, false);
+  env.ring.service();
+  expect_eq(env.bench.read(reg::kRingWr), 3, "RING_WR before the resize");
+
+  // Grow the ring and let the last three reports take slots 3 to 5
+  lock.write(reg::kRingSize, 16, "RING_SIZE 16 at RING_WR 3");
+  env.ring.service();
+  env.ring.adopt(env.ring.base, 16);
+  env.set_ctrl(true, true);
+  run_lanes(env, lanes);
+  finish(env, truth);
+  expect_slots(env, {0, 1, 2, 3, 4, 5});
+  expect_eq(env.bench.read(reg::kRingWr), 6, "RING_WR at the end");
+  expect_eq(env.bench.read(reg::kReportDrops), 0, "REPORT_DROPS");
+}
+
+TB_TEST(ring_shrink, 1000000) {
+  setup_block(env, 16, 1);
+
+  // One report a word period, nine in all
+  std::vector<Lane> lanes = fast_lanes({5});
+  std::vector<Truth> truth;
+  for (int k = 0; k < 9; ++k)
+    truth.push_back(place(lanes[0], 1 + k, 15 + 20 * k, (7 * k + 2) % 16, k % 2 ? -600.0 : 250.0));
+  uint32_t capacity = admit(env, lanes, false);
+  info("capacity %u, ring of 16 slots", capacity);
+  RingLock lock(env);
+  start_lanes(env, lanes, 15, 72);
+
+  // Stop the DMA with RING_WR and RING_RD at 3 and nothing in flight
+  serve_until(env, [&] { return env.ring.rd == 3 && !lock.busy(); }, 900000,
+              "three reports read");
+  env.set_ctrl(true, false);
+  env.ring.service();
+  expect_eq(env.bench.read(reg::kRingWr), 3, "RING_WR before the resize");
+  expect_eq(env.bench.read(reg::kRingRd), 3, "RING_RD before the resize");
+
+  // Shrink the ring to four slots; the next reports wrap after slot 3
+  lock.write(reg::kRingSize, 4, "RING_SIZE 4 at RING_WR 3");
+  env.ring.adopt(env.ring.base, 4);
+  env.set_ctrl(true, true);
+  run_lanes(env, lanes);
+  finish(env, truth);
+  expect_slots(env, {0, 1, 2, 3, 0, 1, 2, 3, 0});
+  expect_eq(env.bench.read(reg::kRingWr), 1, "RING_WR at the end");
+  expect_eq(env.bench.read(reg::kReportDrops), 0, "REPORT_DROPS");
+}
+
+TB_TEST(ring_resize_flight, 1000000) {
+  setup_block(env, 4, 1);
+  env.bench.axi.cfg.latency = 4000;
+
+  // Three reports a word period, a few hundred cycles apart, so that the second group's bursts
+  // to slots 3 and 0 wait for their responses together
+  std::vector<Lane> lanes = fast_lanes({7});
+  std::vector<Truth> truth;
+  for (int s = 0; s < 4; ++s) {
+    for (int k = 0; k < 3; ++k)
+      truth.push_back(place(lanes[0], 1 + s, 12 + 60 * k + 15 * s, (5 * s + 3 * k) % 16,
+                            k == 1 ? -450.0 : 350.0));
+  }
+  uint32_t capacity = admit(env, lanes, false);
+  info("capacity %u, ring of 4 slots, responses 4,000 cycles after the data", capacity);
+  RingLock lock(env);
+  start_lanes(env, lanes, 10, 73);
+
+  // Clear DMA_ENABLE with the writes of slots 3 and 0 unanswered
+  serve_until(env, [&] { return unanswered(env, 3) && unanswered(env, 0); }, 900000,
+              "bursts to slots 3 and 0 outstanding");
+  info("%zu bursts unanswered, RING_WR %u, RING_RD %u", env.bench.axi.unanswered().size(),
+       env.bench.read(reg::kRingWr), env.ring.rd);
+  env.set_ctrl(true, false);
+
+  // Grow the ring to 11 slots; refused until the responses are in
+  lock.write(reg::kRingSize, 11, "RING_SIZE 11 with slots 3 and 0 in flight");
+  expect(lock.refusals > 0, "RING_SIZE accepted with slots 3 and 0 in flight");
+  env.ring.service();
+  uint32_t wr = env.bench.read(reg::kRingWr);
+  info("resized at RING_WR %u", wr);
+  env.ring.adopt(env.ring.base, 11);
+  env.set_ctrl(true, true);
+  run_lanes(env, lanes);
+  finish(env, truth);
+  expect_slots(env, {0, 1, 2, 3, 0, 1, 2, 3, 4, 5, 6, 7});
+  expect_eq(env.bench.read(reg::kReportDrops), 0, "REPORT_DROPS");
+}
+
+TB_TEST(ring_move_flight, 1500000) {
+  setup_block(env, 16, 1);
+  env.bench.axi.cfg.latency = 1500;
+  env.bench.axi.cfg.latency_max = 3000;
+
+  // Four reports a word period
+  std::vector<Lane> lanes = fast_lanes({9});
+  std::vector<Truth> truth;
+  for (int s = 0; s < 5; ++s) {
+    for (int k = 0; k < 4; ++k)
+      truth.push_back(place(lanes[0], 1 + s, 8 + 45 * k + 9 * s, (3 * s + 5 * k) % 16,
+                            k % 2 ? 500.0 : -200.0));
+  }
+  uint32_t capacity = admit(env, lanes, false);
+  info("capacity %u, ring of 16 slots, responses 1,500 to 3,000 cycles after the data",
+       capacity);
+  RingLock lock(env);
+  start_lanes(env, lanes, 11, 74);
+
+  // Move the ring twice with two or more bursts unanswered, the first time low word first
+  const uint64_t bases[] = {0x0000004500001000ull, 0x0000004500023000ull, 0x0000003100007c00ull};
+  for (int move = 0; move < 2; ++move) {
+    size_t before = env.ring.seen.size();
+    serve_until(env,
+                [&] {
+                  return env.ring.seen.size() >= before + 2 &&
+                         env.bench.axi.unanswered().size() >= 2;
+                },
+                900000, "two bursts unanswered");
+    uint64_t next = bases[move + 1];
+    info("move %d to 0x%010llx with %zu bursts unanswered, RING_WR %u", move,
+         static_cast<unsigned long long>(next), env.bench.axi.unanswered().size(),
+         env.bench.read(reg::kRingWr));
+    env.set_ctrl(true, false);
+    uint16_t first = move == 0 ? reg::kRingBaseLo : reg::kRingBaseHi;
+    uint16_t second = move == 0 ? reg::kRingBaseHi : reg::kRingBaseLo;
+    uint32_t low = static_cast<uint32_t>(next);
+    uint32_t high = static_cast<uint32_t>(next >> 32);
+    uint32_t first_value = move == 0 ? low : high;
+    uint32_t second_value = move == 0 ? high : low;
+    int refused = lock.refusals;
+    lock.write(first, first_value, move == 0 ? "RING_BASE_LO in flight" : "RING_BASE_HI in flight");
+    expect(lock.refusals > refused, "ring base accepted with bursts in flight");
+
+    // Read the old ring up to RING_WR, which no response can move now, then take the new one
+    env.ring.service();
+    lock.write(second, second_value, move == 0 ? "RING_BASE_HI" : "RING_BASE_LO");
+    env.ring.adopt(next, 16);
+    info("ring moved at RING_WR %u", env.bench.read(reg::kRingWr));
+    env.set_ctrl(true, true);
+  }
+  run_lanes(env, lanes);
+  finish(env, truth);
+  std::vector<uint32_t> slots;
+  for (uint32_t slot = 0; slots.size() < 20; ++slot) slots.push_back(slot % 16);
+  expect_slots(env, slots);
+  expect_eq(env.bench.read(reg::kReportDrops), 0, "REPORT_DROPS");
+  for (const AxiBurst& b : env.bench.axi.bursts) {
+    bool known = false;
+    for (uint64_t base : bases)
+      known = known || (b.addr >= base && b.addr < base + 16 * kReportBytes);
+    expect(known, "write at 0x%llx outside every ring", static_cast<unsigned long long>(b.addr));
+  }
+}
+
+TB_TEST(ring_move_halted, 1500000) {
+  setup_block(env, 16, 1);
+  env.bench.axi.cfg.latency = 1500;
+
+  // Four reports a word period. The write of slot 4 fails, and the response to slot 5 comes
+  // 3,000 cycles later, so that bursts are still outstanding in the halt.
+  env.bench.axi.error_ordinals.insert(4);
+  env.bench.axi.extra_latency[5] = 3000;
+  std::vector<Lane> lanes = fast_lanes({13});
+  std::vector<Truth> truth;
+  for (int s = 0; s < 3; ++s) {
+    for (int k = 0; k < 4; ++k)
+      truth.push_back(place(lanes[0], 1 + s, 14 + 45 * k + 12 * s, (7 * s + 5 * k) % 16,
+                            k % 2 ? -350.0 : 150.0));
+  }
+  uint32_t capacity = admit(env, lanes, false);
+  info("capacity %u, ring of 16 slots, SLVERR to the write of slot 4", capacity);
+  RingLock lock(env);
+  start_lanes(env, lanes, 9, 75);
+
+  // The ring stays put while DMA_ENABLE is set, nothing in flight or not
+  serve_until(env, [&] { return env.ring.seen.size() >= 4 && !lock.busy(); }, 900000,
+              "first four reports");
+  lock.refuse(reg::kRingBaseLo, 0x00002000, "RING_BASE_LO with DMA_ENABLE set");
+  lock.refuse(reg::kRingBaseHi, 0x12, "RING_BASE_HI with DMA_ENABLE set");
+  lock.refuse(reg::kRingSize, 32, "RING_SIZE with DMA_ENABLE set");
+
+  // Wait for the halt, then try a move with DMA_ENABLE still set
+  serve_until(env, [&] { return (env.bench.read(reg::kError) & reg::kErrorAxi) != 0; }, 400000,
+              "ERROR.AXI");
+  uint32_t wr = env.bench.read(reg::kRingWr);
+  info("ERROR.AXI set, RING_WR %u, %zu bursts unanswered", wr,
+       env.bench.axi.unanswered().size());
+  expect_eq(wr, 4, "RING_WR at the failed report");
+  expect(env.bench.read(reg::kStatus) & reg::kStatusDmaHalted, "STATUS.DMA_HALTED clear");
+  expect(lock.busy(), "no burst outstanding after the error response");
+  lock.refuse(reg::kRingBaseLo, 0x00002000, "RING_BASE_LO halted, DMA_ENABLE set");
+  lock.refuse(reg::kRingSize, 8, "RING_SIZE halted, DMA_ENABLE set");
+
+  // Clear DMA_ENABLE, then move and shrink the ring once every response is collected
+  const uint64_t next = 0x0000002200002000ull;
+  env.set_ctrl(true, false);
+  lock.write(reg::kRingBaseLo, static_cast<uint32_t>(next), "RING_BASE_LO halted");
+  expect(lock.refusals > 0, "ring base accepted with bursts outstanding in the halt");
+  expect_eq(env.bench.read(reg::kRingWr), wr, "RING_WR once the responses are collected");
+  for (uint32_t slot = 5; slot < 8; ++slot)
+    expect(env.bench.axi.okay_cycle(env.ring.addr(slot)) != 0,
+           "slot %u after the failed one not written in the old ring", slot);
+  env.ring.service();
+  lock.write(reg::kRingBaseHi, static_cast<uint32_t>(next >> 32), "RING_BASE_HI halted");
+  lock.write(reg::kRingSize, 8, "RING_SIZE 8 halted");
+  env.ring.adopt(next, 8);
+  expect(env.bench.read(reg::kError) & reg::kErrorAxi, "ERROR.AXI lost across the move");
+
+  // Clear the error and let the DMA issue again from slot 4 of the new ring
+  env.bench.write(reg::kError, reg::kErrorAxi);
+  env.set_ctrl(true, true);
+  info("ERROR.AXI cleared and DMA_ENABLE set");
+  run_lanes(env, lanes);
+  finish(env, truth);
+  expect_slots(env, {0, 1, 2, 3, 4, 5, 6, 7, 0, 1, 2, 3});
+  for (size_t i = 4; i < env.ring.seen.size() && i < 8; ++i)
+    expect(env.ring.seen[i].bresp_cycle > env.bench.axi.bursts[7].b_cycle,
+           "report in slot %u of the new ring not rewritten after the move",
+           env.ring.seen[i].slot);
+  expect_eq(env.bench.read(reg::kReportDrops), 0, "REPORT_DROPS");
+  expect_eq(env.bench.read(reg::kError), 0, "ERROR at the end");
+}
