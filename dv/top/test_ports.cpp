@@ -247,11 +247,15 @@ TB_TEST(regs, 400000) {
   env.bench.write(reg::kRingRd, 0);
   expect_eq(env.bench.read(reg::kIntStatus) & reg::kIntCount, 0, "INT_STATUS.COUNT, ring empty");
 
-  info("RING_SIZE refused while DMA_ENABLE is set");
+  info("RING_SIZE, RING_BASE_LO and RING_BASE_HI refused while DMA_ENABLE is set");
   expect_readback(env, reg::kCtrl, 0xfffffffe, 0x2, "CTRL");
   expect_refused(env, reg::kRingSize, 8, 0xf, "RING_SIZE with DMA_ENABLE set");
+  expect_refused(env, reg::kRingBaseLo, 0x12345600, 0xf, "RING_BASE_LO with DMA_ENABLE set");
+  expect_refused(env, reg::kRingBaseHi, 0x5a, 0xf, "RING_BASE_HI with DMA_ENABLE set");
   env.bench.write(reg::kCtrl, 0);
   expect_readback(env, reg::kRingSize, 16, 16, "RING_SIZE with DMA_ENABLE clear");
+  expect_readback(env, reg::kRingBaseLo, 0, 0, "RING_BASE_LO with DMA_ENABLE clear");
+  expect_readback(env, reg::kRingBaseHi, 0, 0, "RING_BASE_HI with DMA_ENABLE clear");
 
   info("GOLD_CODE write rebuilds the table");
   expect_readback(env, reg::kGoldCode, 0xffffffff, 0x1fff, "GOLD_CODE");

@@ -45,7 +45,8 @@ class CountWatch {
     RingState next = state();
     bool legal = true;
     if (addr == reg::kRingSize) {
-      legal = !env_.dma_enable && value >= 2 && value > next.wr && value > next.rd;
+      legal = !env_.dma_enable && env_.bench.axi.in_flight() == 0 && value >= 2 &&
+              value > next.wr && value > next.rd;
       next.size = value;
     } else if (addr == reg::kRingRd) {
       legal = value < next.size;
