@@ -316,7 +316,8 @@ To move or resize the ring, you clear DMA_ENABLE and retry the RING_BASE_LO,
 RING_BASE_HI or RING_SIZE write until it is accepted. While the DMA is halted
 after an error, such a write is accepted once every response has been
 collected (and DMA_ENABLE is clear), and the reissue then starts at slot
-RING_WR of the new ring.
+RING_WR of the new ring. RING_WR and RING_RD keep their values across a move,
+so you read the old ring up to RING_WR before the write.
 
 Interrupt
 ---------
@@ -432,7 +433,8 @@ register, a write with PSTRB not all ones, or a write that the register refuses
      - RW
      - 0
      - [31:5] address bits [31:5], [4:0] read as zero. A write is refused
-       while DMA_ENABLE is set or any burst is in flight. A burst is in
+       while DMA_ENABLE is set or any burst is in flight in the cycle before
+       the write completes. A burst is in
        flight from the cycle its AW or a W beat is presented until its
        response is taken or, for an OKAY taken while the DMA is not halted,
        until RING_WR has passed its report.
