@@ -458,28 +458,32 @@ stops with an error when a column does not fit the core or leaves less than
 20 um between the columns, so the die of syn/config.mk must grow with the
 macro count.
 
-Unit layouts on the release RTL
--------------------------------
+Unit layouts
+------------
 
-Every layout in this section is of the release RTL, before paired carriers.
-The RTL that pairs carriers changes nd_regs, nd_ingress, nd_search,
-nd_scheduler, nd_fht_dpdi, nd_noise, nd_peak, nd_verify, nd_controller and
-nd_estimator, in their own sources or through the wider carrier
-configuration and ending of the packages, and none of them has been laid out
-on it. nd_sample_mem, nd_codegen and nd_report_dma are unchanged.
+The table gives, for each unit, the most recent layout that passed. Each row
+is one run of ``scripts/orfs.sh pnr <unit>``, the step that ``make pnr`` takes
+for the unit, on a copy of the commit given (``ND_SRC``), at the layout size
+and with the configuration of that commit (see Layout sizes).
 
-The table gives, for each unit, the most recent layout that passed on RTL
-equal to that of f2c030d. Each row is one run of ``scripts/orfs.sh pnr
-<unit>``, the step that ``make pnr`` takes for the unit, on a copy of the
-commit given (``ND_SRC``). The layout size and configuration of the unit at
-that commit are those of the release (see Layout sizes), except for the false
-path from ``i_rst_n`` noted below the table. Where the commit is earlier than
-f2c030d, ``git diff --stat <commit> f2c030d`` lists no RTL file of the unit,
-so the unit was laid out on earlier RTL identical for that unit. The cells after layout leave out fill cells and
-include tap cells, port buffers and every buffer that timing repair inserted.
-The peak memory is the largest resident set of the run. The runs shared the
-machine with other layouts, syntheses and simulations, so their times vary
-with the load.
+nd_report_dma, nd_regs, nd_scheduler, nd_estimator and nd_ingress were laid
+out at 72f5329 with the present syn/constraints.sdc, and their RTL at that
+commit is that of main, with paired carriers. The other eight rows are of the
+release RTL: f2c030d, or an earlier commit for which ``git diff --stat
+<commit> f2c030d`` lists no RTL file of the unit. nd_codegen and
+nd_sample_mem are unchanged on main. nd_search, nd_fht_dpdi, nd_noise,
+nd_peak, nd_verify and nd_controller have changed since the release, for
+paired carriers and, in nd_verify, for chip positions compared modulo 2^32,
+and have not been laid out on main. None of these eight units has a path
+from ``i_rst_n`` to an output, so the false path of syn/constraints.sdc does
+not change their timing.
+
+The cells after layout leave out fill cells and include tap cells, port
+buffers and every buffer that timing repair inserted. For the rows at 72f5329
+the run time is the sum of the elapsed times of the flow steps and the peak
+memory the largest resident set of a step. For the others both are of the
+whole run. The runs shared the machine with other layouts, syntheses and simulations, so
+their times vary with the load.
 
 .. list-table::
    :header-rows: 1
@@ -494,14 +498,14 @@ with the load.
      - Make target
      - Commit
    * - nd_report_dma
-     - 2,799 and 5,109
+     - 2,674 and 5,095
      - 0
      - 0
-     - +168.1 and +30.8
-     - +798.0 and +9.8
-     - 40 min, 2.3 GB
+     - +181.9 and +29.8
+     - +296.4 and +6.3
+     - 14 min, 2.1 GB
      - ``make pnr``
-     - 4927990, earlier RTL identical for the unit
+     - 72f5329
    * - nd_codegen
      - 4,545 and 6,009
      - 0
@@ -512,14 +516,14 @@ with the load.
      - ``make pnr``
      - 4eb1a4e, earlier RTL identical for the unit
    * - nd_estimator
-     - 13,562 and 14,027
+     - 13,576 and 14,007
      - 0
      - 0
-     - +470.7 and +48.0
-     - +941.8 and +22.0
-     - 22 min 40 s, 4.8 GB
+     - +107.7 and +43.9
+     - +261.0 and +22.7
+     - 29 min, 4.3 GB
      - ``make pnr``
-     - 4be63b1, earlier RTL identical for the unit
+     - 72f5329
    * - nd_noise
      - 30,239 and 32,565
      - 0
@@ -548,23 +552,23 @@ with the load.
      - ``make pnr``
      - 09b4b29, release RTL
    * - nd_regs
-     - 19,939 and 22,799
+     - 21,084 and 23,837
      - 0
      - 0
-     - +243.3 and +81.4
-     - +771.2 and +31.4
-     - 1 h 58 min, 10.7 GB
+     - +149.6 and +64.2
+     - +775.5 and +26.3
+     - 22 min, 11.8 GB
      - ``make pnr``
-     - 4927990, earlier RTL identical for the unit
+     - 72f5329
    * - nd_ingress
-     - 31,589 and 34,371
+     - 32,849 and 35,245
      - 0
      - 0
-     - +39.7 and +34.3
-     - +749.4 and +15.9
-     - 50 min 28 s, 11.1 GB
+     - +46.5 and +17.8
+     - +186.2 and +14.1
+     - 34 min, 11.5 GB
      - ``make pnr``
-     - 4be63b1, earlier RTL identical for the unit
+     - 72f5329
    * - nd_peak
      - 36,281 and 38,508
      - 0
@@ -575,14 +579,14 @@ with the load.
      - ``make pnr``
      - 531ddef, earlier RTL identical for the unit
    * - nd_scheduler
-     - 35,951 and 37,033
+     - 39,497 and 40,396
      - 0
      - 0
-     - +67.9 and +28.7
-     - +916.8 and +17.8
-     - 43 min, 11.8 GB
+     - +19.0 and +21.0
+     - +912.7 and +14.6
+     - 59 min, 12.4 GB
      - ``make pnr``
-     - dd84268, release RTL
+     - 72f5329
    * - nd_controller
      - 30,899 and 35,385
      - 0
@@ -611,17 +615,13 @@ with the load.
      - ``make pnr``
      - 531ddef, earlier RTL identical for the unit
 
-Commit 531ddef (nd_search and nd_peak) predates the false path from
-``i_rst_n``, which touches neither unit because neither has a path from it to
-an output. nd_report_dma, nd_regs and nd_controller were laid out at 4927990,
-also before the false path, and their routed databases were timed again with
-it added (the ``load_design`` and ``read_spef`` of syn/route_timing.tcl). The
-table gives those figures. As run, the setup slack was +162.7 ps at WC and
-+293.9 ps at BC for nd_report_dma, and +66.9 ps at WC and +204.2 ps at BC for
-nd_regs (the reset mask of ``o_apb_pready``). The nd_fht_dpdi run went on from
-its own global route, so its time covers the detailed route and the report
-only. The nd_noise run was on a copy of a commit that differs from f28e391
-only in a line of syn/config.mk for nd_verify.
+The worst WC setup path of nd_report_dma, nd_estimator and nd_ingress is the
+timed path from ``i_rst_n`` to the ready output that rises with it
+(``o_m_axi_bready``, ``o_ending_ready`` and ``o_s_axis_tready``). The
+nd_fht_dpdi run went on from its own global route, so its time covers the
+detailed route and the report only. The nd_noise run was on a copy of a
+commit that differs from f28e391 only in a line of syn/config.mk for
+nd_verify.
 
 With the read word registered at the port, the worst WC setup path of
 nd_sample_mem runs from the write request port ``i_wr`` to a bank enable
@@ -800,24 +800,25 @@ with ``o_report_valid`` unknown in reset and in every idle cycle (run with the
 vendor cell models, before the netlists were flattened).
 
 Each netlist below was synthesized with ``scripts/orfs.sh synth <unit>`` from
-a copy of the commit given. For the commits earlier than f2c030d, ``git diff
---stat <commit> f2c030d`` lists no RTL file of the unit, and 4f90eed and
-f2c030d have the release RTL. Excused counts the output bits that may stay
+a copy of the commit given, or for the rows at 72f5329 from a copy of main
+whose RTL of the unit is that of 72f5329. For the commits earlier than
+f2c030d, ``git diff --stat <commit> f2c030d`` lists no RTL file of the unit,
+and 4f90eed and f2c030d have the release RTL. Excused counts the output bits that may stay
 unknown while their valid bit is 0. The time is that of ``make gate-<unit>``,
 flattening included, on a machine loaded with unit layouts and simulations.
 
 =============  =======  ============  ===========  =======  ==================  ======
 Unit           Commit   Cells         Output bits  Excused  Time                Result
 =============  =======  ============  ===========  =======  ==================  ======
-nd_report_dma  0595055  2,799         267          168      2.5 s               Passed
+nd_report_dma  72f5329  2,674         268          168      Not recorded        Passed
 nd_codegen     0595055  4,545         1,249        1,248    2.7 s               Passed
-nd_estimator   0595055  13,562        258          256      7.3 s               Passed
+nd_estimator   72f5329  13,576        258          256      Not recorded        Passed
 nd_sample_mem  4f90eed  Not recorded  266          256      Not recorded        Passed
 nd_fht_dpdi    0595055  29,518        142          140      12 s                Passed
 nd_noise       0595055  30,239        2,066        1        11 s                Passed
-nd_ingress     0595055  49,476        1,407        330      22 s                Passed
-nd_regs        64299b3  55,544        1,679        0        1 min 7 s           Passed
-nd_scheduler   e033aa0  65,878        741          31       43 s                Passed
+nd_ingress     72f5329  52,379        1,427        330      Not recorded        Passed
+nd_regs        72f5329  60,372        1,695        0        Not recorded        Passed
+nd_scheduler   72f5329  75,077        743          33       Not recorded        Passed
 nd_peak        0595055  92,313        131          116      28 s                Passed
 nd_verify      87a4060  128,225       903          349      1 min 5 s           Passed
 nd_search      0595055  136,176       122          14       57 s                Passed
@@ -905,6 +906,9 @@ and nd_rach_top. Group D held the nd_sample_mem netlist of 64299b3, before the
 grants moved out and the read register. The nd_sample_mem netlist of the
 release ran alone in the RTL top of commit 4f90eed, whose RTL is that of the
 release (``make gate-top-units GATE_TOP_UNITS=nd_sample_mem``).
+The netlists of the five units laid out at 72f5329 ran together as group F,
+in the RTL top of commit 86208d2, whose RTL of those units is that of
+72f5329.
 
 .. code-block:: sh
 
@@ -913,6 +917,7 @@ release (``make gate-top-units GATE_TOP_UNITS=nd_sample_mem``).
    make gate-top-mixed GATE_MIXED_UNITS="nd_verify nd_fht_dpdi" GATE_MIXED_BUILD=build/gate/groupC
    make gate-top-mixed GATE_MIXED_UNITS="nd_scheduler nd_regs nd_noise nd_sample_mem" GATE_MIXED_BUILD=build/gate/groupD
    make gate-top-mixed GATE_MIXED_UNITS="nd_controller" GATE_MIXED_BUILD=build/gate/groupE
+   make gate-top-mixed GATE_MIXED_UNITS="nd_report_dma nd_regs nd_scheduler nd_estimator nd_ingress" GATE_MIXED_BUILD=build/gate/group41
 
 .. list-table::
    :header-rows: 1
@@ -952,6 +957,12 @@ release (``make gate-top-units GATE_TOP_UNITS=nd_sample_mem``).
      - 20 s
      - 1 min 51 s
      - Passed
+   * - F: nd_report_dma, nd_regs, nd_scheduler, nd_estimator, nd_ingress
+       (72f5329)
+     - 204,078
+     - 2 min 22 s, 2.52 GB
+     - 4 min 32 s, 0.88 GB
+     - Passed, 736,882 cycles in about 205 s
 
 The cells of a group are the sum of its netlists after synthesis. Groups A to
 E were built with ``GATE_MEM_LIMIT=6144`` on a loaded machine. Every group

@@ -96,11 +96,15 @@ Missed targets and checks not yet met
        only through the port delays of syn/constraints.sdc, and the
        nd_smem_arb glue only by ``make synth`` (no negative slack at f2c030d).
    * - Implementation of paired carriers
-     - The RTL that pairs carriers has not been synthesized, laid out or run
-       at gate level. The unit layouts, the synthesis and the gate-level runs
-       of doc/implementation.rst are of the release RTL (f2c030d and earlier
-       commits identical for each unit), and ten units have changed since.
-       Its 75 macros (2,368,128 bits) are counted from the wrappers' tiling.
+     - nd_report_dma, nd_regs, nd_scheduler, nd_estimator and nd_ingress are
+       laid out and reset from unknown state at gate level on the RTL of main
+       (72f5329). nd_search, nd_fht_dpdi, nd_noise, nd_peak, nd_verify and
+       nd_controller have changed since the release and have not been laid
+       out, synthesized alone or run at gate level on main, and the whole
+       block has not been synthesized on it. nd_verify has 17 macros at its
+       reduced size on main, so the die of its fixed floorplan must grow
+       first. The 75 macros of main (2,368,128 bits) are counted from the
+       wrappers' tiling.
    * - Truth check of ``top_pair_late_find``
      - The test, run alone (``make run-top_pair_late_find``, 6596e66), gets
        32 reports from the block, as the model predicts, with a worst latency
@@ -130,6 +134,34 @@ Weaknesses
 .. list-table::
    :widths: 30 70
 
+   * - Chip count wrap at the top level
+     - The chip count of a carrier wraps modulo 2^32, about every 14 minutes
+       at 5.12 Mcps. Only the verification unit tests run across the wrap
+       (``make run-verify_full64_wrap`` and three more), because a top-level
+       test would need 2^32 chips. No test fetches a word that has really
+       been overwritten across the wrap, and the search scheduler and the
+       controller are checked across it only by reading their compares.
+   * - Pin check with free contexts
+     - Free context slots of the verification bench hold random chip
+       positions, which can hide a fault of the verification pin in a test
+       with fewer than 64 live contexts. Mutant m34 survived
+       ``verify_pair_lag1024`` for this reason and is caught by
+       ``verify_lastword``, which fills all 64.
+   * - Ring writes against a burst of W beats alone
+     - The top-level ring tests (``make run-top_ring_resize_flight`` and
+       ``run-top_ring_move_flight``) always take AW at once, so no test
+       writes a ring register while a burst has presented W beats and no AW.
+       The unit test ``back_regs_ring_lock`` drives the lock directly.
+   * - Model of a pair whose secondary stops
+     - The model completes a pair's search job a pass time after it is ready,
+       counted on the secondary's chips, so it never completes a job whose
+       secondary stops within that time after the job is ready. It keeps a
+       job that never becomes ready pending, with no deadline drop and no
+       OVERFLOWS. ``top_pair_second_stop`` stops the secondary 800 chips
+       after the job's window and checks DROPPED_HYPS and OVERFLOWS against
+       the specification, not the model. The specification does not give the
+       chip of the deadline drop, nor whether clearing CTRL.ENABLE counts the
+       pending jobs.
    * - Deadline lead of a pair job
      - A pair's job starts no pass pair later than ``2 * N_W + 306`` cycles
        before its deadline, and the admission check does not charge this
