@@ -1005,27 +1005,23 @@ without coverage and with one compile job, and ccache shares the Verilator
 runtime and the bench C++ among the copies. A check that fails, does not
 finish, or cannot find its tool fails ``make ci``.
 
-On the RTL that pairs carriers, ``.ci/run`` ran in a clean clone of commit
-cb1b8f5 with an empty HOME and eight jobs on an otherwise idle 8-core
-machine, in 1,361 s (``make ci`` 1,358 s). Every check passed but
-``make coverage``, which refused to score the failing run of
-top_random_pair_1. With that test excluded as top_running_pair is
-(dv/cov/exclusions.txt, c2ea5bc), the coverage script scored the same run's
-data again and passed.
+``.ci/run`` ran in a clean clone of commit f4cae13 with an empty HOME and
+eight jobs on an otherwise idle 8-core machine, in 1,526 s (``make ci``
+1,523 s), and every check passed.
 
 .. list-table::
    :header-rows: 1
 
    * - Check
-     - Result (cb1b8f5 in ``make ci``)
+     - Result (f4cae13 in ``make ci``)
    * - ``make lint``, ``make elab``
      - Passed
    * - ``make test``
-     - 253 of 255 tests pass, top_running_pair and top_random_pair_1 fail as
+     - 266 of 268 tests pass, top_running_pair and top_random_pair_1 fail as
        listed known failures
    * - ``make coverage``
-     - 99.2 % of lines, 98.0 % of branches, 41 of 41 cover points, after the
-       exclusion of top_random_pair_1 at c2ea5bc
+     - 99.3 % of lines, 98.1 % of branches, 41 of 41 cover points, with
+       top_running_pair and top_random_pair_1 excluded
    * - ``make formal``
      - 6 of 6 proofs
    * - ``make mutants``
