@@ -618,15 +618,20 @@ module tb_back_dma;
     glb.dma_enable = 1'b1;
   endtask
 
-  // RING_SIZE changes with nothing in flight, the next slot at the size in force
-  task automatic run_resize();
-    $display("tb_back_dma: ring of 4 slots, 4 reports, the last finds the ring full");
-    setup(4, 1);
+  // Start a ring with short responses and an empty slot model
+  task automatic start_ring(int size);
+    setup(size, 1);
     latency_min = 5;
     latency_max = 5;
     model_addr.delete();
     model_wr = 0;
     model_drops = 0;
+  endtask
+
+  // RING_SIZE changes with nothing in flight, the next slot at the size in force
+  task automatic run_resize();
+    $display("tb_back_dma: ring of 4 slots, 4 reports, the last finds the ring full");
+    start_ring(4);
     send_and_check(4, "ring of 4");
 
     $display("tb_back_dma: RING_SIZE 4 -> 16 at RING_WR 3, RING_RD 2");
@@ -634,12 +639,7 @@ module tb_back_dma;
     send_and_check(4, "enlarged to 16");
 
     $display("tb_back_dma: ring of 16 slots, 3 reports");
-    setup(16, 1);
-    latency_min = 5;
-    latency_max = 5;
-    model_addr.delete();
-    model_wr = 0;
-    model_drops = 0;
+    start_ring(16);
     send_and_check(3, "ring of 16");
 
     $display("tb_back_dma: RING_SIZE 16 -> 4 at RING_WR 3, RING_RD 2");
