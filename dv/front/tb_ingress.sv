@@ -297,6 +297,7 @@ module tb_ingress
     write_t      w;
     slot_t       s;
     bit          drop;
+    bit          moved;
     if (active) begin
       // Check write positions from the writes seen so far
       for (int c = 0; c < NUM_CARRIERS; c++) begin
@@ -393,7 +394,11 @@ module tb_ingress
         if (tick_prev) begin
           for (int c = 0; c < NUM_CARRIERS; c++) begin
             if (m_running[c] && !restart_r[c]) begin
-              exp_realign[c].push_back(m_started[c] && (m_left[c] != cfg_active[c].window_offset));
+              moved = m_left[c] != cfg_active[c].window_offset;
+              exp_realign[c].push_back(m_started[c] && moved);
+
+              // Leave no slot in progress until the slot 0 of a moved tick starts
+              if (moved) m_started[c] = 1'b0;
               m_left[c] = cfg_active[c].window_offset;
               m_num[c]  = 0;
             end

@@ -141,6 +141,7 @@ module nd_ingress
   logic                               eff_started      [CARRIERS];
   logic           [       GAIN_W-1:0] eff_gain         [CARRIERS];
   logic           [     CARRIERS-1:0] tick_hit;
+  logic           [     CARRIERS-1:0] tick_moved;
   logic           [     CARRIERS-1:0] tick_drop;
   logic           [     CARRIERS-1:0] secondary;
 
@@ -240,13 +241,15 @@ module nd_ingress
   assign o_s_axis_tready = i_rst_n;
 
   // Apply restart and frame tick. A tick takes effect ahead of the beat of its own cycle. A
-  // secondary in its pair has the primary's slots and none of its own.
+  // tick whose slot 0 does not start where the next slot would have started drops the slot in
+  // progress, and no slot is in progress again until that slot 0 starts. A secondary in its
+  // pair has the primary's slots and none of its own.
   always_comb begin
     for (int c = 0; c < CARRIERS; c++) begin
       secondary[c] = is_secondary(CARRIER_W'(c), i_cfg[c]);
       tick_hit[c] = port_r.tick && running_r[c] && !i_restart[c];
-      tick_drop[c] = tick_hit[c] && slot_started_r[c] &&
-          (SLOT_LEFT_W'(i_cfg[c].window_offset) != slot_left_r[c]);
+      tick_moved[c] = tick_hit[c] && (SLOT_LEFT_W'(i_cfg[c].window_offset) != slot_left_r[c]);
+      tick_drop[c] = tick_moved[c] && slot_started_r[c];
       eff_running[c] = i_restart[c] ? (i_cfg[c].enable && i_glb.enable) : running_r[c];
       eff_phase[c] = i_restart[c] ? 1'b0 : phase_r[c];
       eff_chip[c] = i_restart[c] ? '0 : chip_r[c];
@@ -254,7 +257,7 @@ module nd_ingress
       eff_left[c] = (i_restart[c] || tick_hit[c]) ? SLOT_LEFT_W'(i_cfg[c].window_offset) :
           slot_left_r[c];
       eff_num[c] = (i_restart[c] || tick_hit[c]) ? '0 : slot_num_r[c];
-      eff_started[c] = i_restart[c] ? 1'b0 : slot_started_r[c];
+      eff_started[c] = !i_restart[c] && !tick_moved[c] && slot_started_r[c];
       eff_gain[c] = i_restart[c] ? i_cfg[c].agc_gain_init : gain_r[c];
     end
   end

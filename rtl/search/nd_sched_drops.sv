@@ -9,7 +9,7 @@ module nd_sched_drops
     input logic i_clk,
     input logic i_rst_n,
 
-    // Passes left unsearched at expiry, jobs with no free entry, jobs lost at a realignment
+    // Passes left unsearched at expiry, jobs with no free entry, jobs dropped at a realignment
     input logic                 i_expire_valid,
     input logic [CARRIER_W-1:0] i_expire_carrier,
     input logic [          7:0] i_expire_amount,
@@ -34,6 +34,7 @@ module nd_sched_drops
   logic [             7:0] drop_sweep_amount_r;
   logic                    drop_create_r;
   logic [   CARRIER_W-1:0] drop_create_carrier_r;
+  logic                    drop_realign_r        [CARRIERS];
 
   always_ff @(posedge i_clk) begin
     drop_sweep_carrier_r  <= i_expire_carrier;
@@ -52,7 +53,7 @@ module nd_sched_drops
       if (drop_create_r && (drop_create_carrier_r == CARRIER_W'(c))) begin
         drop_nxt[c] = drop_nxt[c] + DROP_W'(HYPS_PER_JOB);
       end
-      if (i_realign[c]) begin
+      if (drop_realign_r[c]) begin
         drop_nxt[c] = drop_nxt[c] + DROP_W'(HYPS_PER_JOB);
       end
     end
@@ -68,6 +69,7 @@ module nd_sched_drops
     if (!i_rst_n) begin
       for (int c = 0; c < CARRIERS; c++) begin
         drop_r[c] <= '0;
+        drop_realign_r[c] <= 1'b0;
       end
       drop_scan_r <= '0;
       drop_sweep_r <= 1'b0;
@@ -76,6 +78,7 @@ module nd_sched_drops
     end else begin
       for (int c = 0; c < CARRIERS; c++) begin
         drop_r[c] <= drop_nxt[c];
+        drop_realign_r[c] <= i_realign[c];
       end
       drop_scan_r <= drop_scan_r + 1'b1;
       drop_sweep_r <= i_expire_valid;

@@ -342,6 +342,7 @@ module nd_sched_search
   logic               drop_sweep_nxt;
   logic [        7:0] drop_sweep_amount_nxt;
   logic               drop_create_nxt;
+  logic               realign_lost_nxt      [CARRIERS];
 
   // A job state takes a new job once its holder has issued every pass, so that the new job's
   // statistics, which come a word later, always follow the last ones of the old job
@@ -567,17 +568,24 @@ module nd_sched_search
           newest_nxt[carrier] = 2'(e);
         end
       end
-      drop_create_nxt = !placed;
+      // Without a job, the slot in progress points at the entry kept empty, so that a
+      // realignment drops and counts nothing
+      if (!placed) begin
+        drop_create_nxt = 1'b1;
+        newest_nxt[carrier] = 2'(CARRIER_JOBS);
+      end
     end
 
     for (int c = 0; c < CARRIERS; c++) begin
       logic cut;
 
-      // Drop the job of the slot in progress at a realignment
+      // Drop the job of the slot in progress at a realignment, and count it only if there is one
+      realign_lost_nxt[c] = 1'b0;
       if (realign_drop_r[c]) begin
         index = {CARRIER_BITS'(c), newest_nxt[c]};
         if (job_nxt[index].valid && !job_nxt[index].ready) begin
           job_nxt[index].valid = 1'b0;
+          realign_lost_nxt[c]  = 1'b1;
         end
       end
 
@@ -635,7 +643,7 @@ module nd_sched_search
       .i_expire_amount (drop_sweep_amount_nxt),
       .i_create_valid  (drop_create_nxt),
       .i_create_carrier(event_carrier),
-      .i_realign       (realign_drop_r),
+      .i_realign       (realign_lost_nxt),
       .o_evt_drop_hyp  (o_evt_drop_hyp)
   );
 
