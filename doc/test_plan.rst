@@ -369,6 +369,17 @@ Corner cases
        ``N_W + 95 + δ`` chips, the least margin at dispatch at least the specification's 856
        chips, and the round-robin order and the 1,262-cycle bound once every context has
        caught up)
+   * - Two realignments of one carrier in one slot
+     - ``search_realign_again`` (both in slot 3 at N_W 1024, before its job is ready. The first
+       drops the job and adds 192 to DROPPED_HYPS, the second adds nothing, 192 in all, and
+       every other job runs with its statistics compared.)
+   * - A realignment in a slot whose start found every job entry of its carrier held
+     - ``search_realign_full`` (search reads are held off from inside slot 1's job until slot
+       3's job is ready, so that slot 1's job keeps a pass in flight past its deadline and slot
+       4 has no entry left. DROPPED_HYPS must rise by 192 at the start of slot 4 and by nothing
+       at the realignment in slot 4, and slot 3's job, which still waits for its window, must
+       run with every statistic compared. The total must equal the hypotheses that were not
+       searched.)
    * - Frequency offset near ±1/(2·M·Tc)
      - ``top_freq_edge`` (0.96 of the range at M of 128, 256 and 512 and each chip rate, the
        report within 1,600/32,768 of the range of the truth and equal to the model's),

@@ -10,6 +10,7 @@
 #include <map>
 #include <memory>
 #include <random>
+#include <set>
 #include <string>
 #include <vector>
 
@@ -214,6 +215,7 @@ struct Job {
   uint32_t start = 0;
   int seen = 0;
   bool stale = false;
+  bool overrun = false;  // live while search reads were held off
   std::vector<std::array<uint32_t, kSigs>> expect;
 };
 
@@ -227,6 +229,14 @@ struct SlotRecord {
   uint64_t ready_secondary = 0;  // the same for the secondary of a pair
   bool issued = false;
   bool expired = false;
+};
+
+// Hypotheses dropped over a span of carrier 0's chip count
+struct DropWindow {
+  uint32_t from;
+  uint32_t to;
+  uint64_t expect;
+  uint64_t seen = 0;
 };
 
 struct Options {
@@ -249,6 +259,11 @@ struct Options {
   uint64_t table_low_from = 0;
   uint64_t table_low_to = 0;
   uint64_t realign_at = 0;
+  std::vector<uint32_t> realign_chips;  // carrier 0 chip counts that raise a realignment
+  uint32_t stall_from_chip = 0;         // no search read granted from this chip of carrier 0
+  uint32_t stall_to_chip = 0;           // up to this one
+  std::vector<DropWindow> drop_windows;
+  std::vector<int> searched_slots;      // slots of carrier 0 whose job must end in full
   uint64_t expect_drop_total = 0;
   int min_aborts = 0;
   int min_set_asides = 0;
@@ -363,6 +378,9 @@ class Bench {
   bool cut_allowed_ = false;
   int pair_cuts_ = 0;
   int expired_ = 0;
+  size_t next_realign_ = 0;
+  bool stalled_ = false;
+  std::set<int> searched_;
   uint64_t restart_secondary_at_ = 0;
   int max_interval_seen_ = 0;
   std::array<std::vector<bool>, kCarriers> lanes_hit_;
@@ -468,18 +486,41 @@ void Bench::drive_inputs() {
   for (int c = 0; c < kCarriers; ++c) {
     d.i_restart[c] = 0;
     d.i_realign[c] = (c == 0 && opt_.realign_at != 0 && cycle_ == opt_.realign_at) ? 1 : 0;
-    d.i_realign_drop[c] = d.i_realign[c];
   }
+  if (next_realign_ < opt_.realign_chips.size() &&
+      carriers_[0].written >= opt_.realign_chips[next_realign_]) {
+    d.i_realign[0] = 1;
+    next_realign_++;
+  }
+  for (int c = 0; c < kCarriers; ++c) d.i_realign_drop[c] = d.i_realign[c];
 
-  // A realignment drops the job of the slot in progress
+  // A realignment drops the job of the slot in progress, whose hypotheses count once
   if (d.i_realign[0]) {
     for (auto it = slots_.rbegin(); it != slots_.rend(); ++it) {
       if (it->carrier == 0) {
-        it->announced = true;
-        expect_drops_ += kHyps;
+        std::printf("cycle %8lu: realignment at chip %u in slot %d, %s\n",
+                    static_cast<unsigned long>(cycle_), carriers_[0].written, it->slot_num,
+                    it->announced ? "nothing more expected" : "192 hypotheses expected once");
+        if (!it->announced) {
+          it->announced = true;
+          expect_drops_ += kHyps;
+        }
         break;
       }
     }
+  }
+
+  // Hold off search reads over the chosen chips of carrier 0. A job live across the hold can
+  // read its window after the ring has overwritten it, so its statistics are not compared.
+  const uint32_t reached = carriers_[0].written;
+  const bool stall = reached >= opt_.stall_from_chip && reached < opt_.stall_to_chip;
+  if (stall != stalled_) {
+    std::printf("cycle %8lu: search reads %s at chip %u\n", static_cast<unsigned long>(cycle_),
+                stall ? "held off" : "granted again", reached);
+    for (Job& job : jobs_) {
+      if (job.live && stall) job.overrun = true;
+    }
+    stalled_ = stall;
   }
 
   // Restart the secondary of a restarted pair a little later, as its next beat does
@@ -569,7 +610,7 @@ void Bench::drive_inputs() {
 
   // Grant search reads at random, data three cycles later
   d.i_sgnt = 0;
-  if (d.o_sreq_valid && rng_.uniform() < opt_.grant_rate) {
+  if (d.o_sreq_valid && rng_.uniform() < opt_.grant_rate && !stalled_) {
     d.i_sgnt = 1;
     const Carrier& car = carriers_[d.o_sreq_carrier];
     std::array<uint32_t, 8> data{};
@@ -729,6 +770,7 @@ void Bench::check_outputs() {
     }
     job.seen = 0;
     job.stale = false;
+    job.overrun = stalled_;
     job.expect.clear();
     if (opt_.check_stats) {
       const Carrier& car = carriers_[job.carrier];
@@ -801,7 +843,7 @@ void Bench::check_outputs() {
         }
         errors_++;
       }
-      if (opt_.check_stats && !job.stale && h < kHyps) {
+      if (opt_.check_stats && !job.stale && !job.overrun && h < kHyps) {
         for (int q = 0; q < 4; ++q) {
           uint32_t want = job.expect[h][4 * group + q];
           uint32_t got = d.o_stat_t[q];
@@ -826,6 +868,7 @@ void Bench::check_outputs() {
       errors_++;
     } else {
       jobs_checked_++;
+      if (job.carrier == 0 && !job.stale && !job.overrun) searched_.insert(job.slot_num);
       if (carriers_[job.carrier].setup.pair) pair_jobs_checked_++;
       if (opt_.check_stats) {
         uint32_t best = 0;
@@ -861,6 +904,10 @@ void Bench::check_outputs() {
   if (d.o_drop_valid) {
     if (opt_.secondary_stop != 0) check_expiry(d.o_drop_carrier);
     drops_ += d.o_drop_amount;
+    const uint32_t reached = carriers_[0].written;
+    for (DropWindow& window : opt_.drop_windows) {
+      if (reached >= window.from && reached < window.to) window.seen += d.o_drop_amount;
+    }
     if (opt_.expect_drops) {
       std::printf("cycle %8lu: carrier %d dropped %d hypotheses\n",
                   static_cast<unsigned long>(cycle_), d.o_drop_carrier, d.o_drop_amount);
@@ -1128,6 +1175,26 @@ int Bench::run() {
                 static_cast<unsigned long>(opt_.expect_drop_total));
     errors_++;
   }
+  for (const DropWindow& window : opt_.drop_windows) {
+    std::printf("%s: %lu hypotheses dropped from chip %u to chip %u of carrier 0, %lu expected\n",
+                opt_.name.c_str(), static_cast<unsigned long>(window.seen), window.from, window.to,
+                static_cast<unsigned long>(window.expect));
+    if (window.seen != window.expect) {
+      std::printf("ERROR hypotheses dropped over those chips differ\n");
+      errors_++;
+    }
+  }
+  if (!opt_.searched_slots.empty()) {
+    std::printf("%s: carrier 0 slots searched in full:", opt_.name.c_str());
+    for (int slot : searched_) std::printf(" %d", slot);
+    std::printf("\n");
+  }
+  for (int slot : opt_.searched_slots) {
+    if (searched_.count(slot) == 0) {
+      std::printf("ERROR the job of carrier 0 slot %d was not searched in full\n", slot);
+      errors_++;
+    }
+  }
   if (jobs_aborted_ < opt_.min_aborts) {
     std::printf("ERROR %d jobs aborted, expected at least %d\n", jobs_aborted_, opt_.min_aborts);
     errors_++;
@@ -1304,6 +1371,36 @@ int main(int argc, char** argv) {
     opt.expect_drops = true;
     opt.expect_drop_total = 192;
     opt.min_jobs = 5;
+  } else if (opt.name == "realign_again") {
+    // A second realignment in slot 3 finds its job already dropped
+    CarrierSetup a = carrier(0, 1, 50, 8);
+    a.preambles = preambles(rng, 8, 1024, true);
+    setups = {a};
+    opt.cycles = 8 * 1024 * 8;
+    opt.realign_chips = {50 + 3 * 1024 + 500, 50 + 3 * 1024 + 700};
+    opt.expect_drops = true;
+    opt.expect_drop_total = kHyps;
+    opt.searched_slots = {0, 1, 2, 4, 5, 6};
+    opt.min_jobs = 6;
+  } else if (opt.name == "realign_full") {
+    // Search reads are held off from inside slot 1's job until after slot 3's job is ready.
+    // Slot 1's job keeps a pass in flight past its deadline and slot 2's job waits, so slot 4
+    // finds the three entries of carrier 0 held and counts 192 at its start. The realignment
+    // in slot 4 comes before slot 3's job is ready at chip S_3 + N_W + 96, so it must count
+    // nothing and leave that job to run.
+    CarrierSetup a = carrier(0, 1, 50, 8);
+    a.preambles = preambles(rng, 8, 1024, true);
+    setups = {a};
+    opt.cycles = 8 * 1024 * 8;
+    opt.stall_from_chip = 50 + 2 * 1024 + 160;
+    opt.stall_to_chip = 50 + 4 * 1024 + 150;
+    opt.realign_chips = {50 + 4 * 1024 + 34};
+    opt.drop_windows = {{50 + 4 * 1024, 50 + 4 * 1024 + 34, kHyps},
+                        {50 + 4 * 1024 + 34, 50 + 4 * 1024 + 60, 0}};
+    opt.expect_drops = true;
+    opt.searched_slots = {0, 3, 5, 6};
+    opt.min_jobs = 4;
+    opt.min_aborts = 1;
   } else if (opt.name == "sizes") {
     // Every word length with every segment length
     int offset = 11;
