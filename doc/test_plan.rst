@@ -100,6 +100,9 @@ exists in its area's ``tests.mk``.
      - ``front_ram``, ``front_ram_macros``, ``front_fifo``
    * - Ingress, AGC, requantization, slot timing, ring buffers
      - ``front_ingress``, ``front_chain``, ``front_smem``, ``top_discards``, ``top_rates``
+   * - Frame ticks, the job of the slot in progress dropped by a moved tick and counted once
+     - ``top_frame_tick``, ``top_tick_moved_twice``, ``top_tick_aligned_moved``,
+       ``top_tick_moved_many``, ``top_pair_tick``, ``top_pair_tick_twice``, ``search_realign``
    * - Sample memory order (write, then verification read, then search read)
      - ``front_smem`` (the grants of nd_smem_arb for all eight mixes of the three valid bits
        against a table, and against the rule in every cycle of random traffic)
@@ -262,7 +265,7 @@ exists in its area's ``tests.mk``.
        of pairs
      - ``back_regs_pair``, ``back_regs_pair_admission``, ``back_header``,
        ``front_pair_ingress``, ``top_pair_regs``, ``top_pair_swap``, ``top_pair_lost``,
-       ``top_pair_tick``, ``top_pair_pending``, ``top_pair_sweep``, and
+       ``top_pair_tick``, ``top_pair_tick_twice``, ``top_pair_pending``, ``top_pair_sweep``, and
        ``top_pair_sweep_boundary``, ``top_pair_sweep_commit``, ``top_pair_sweep_enable`` and
        ``top_pair_sweep_code`` (run alone)
    * - Search of pairs: pass pairs, the primary's DPDI sums continued by the secondary's pass,
@@ -822,6 +825,51 @@ hypotheses, so that the search jobs of a slot queue behind each other and their 
 with the longest backlog of ready blocks. ``top_verify_load_commit`` commits carrier 2 14 chips
 before its slot 13 instead, so that it restarts alone.
 
+Frame ticks
+~~~~~~~~~~~
+
+A frame tick moves the slot timing when its slot 0 does not start where the carrier's next
+slot would have started, and the interface specification (Frame tick) then drops the search
+job of the slot in progress and counts its 192 hypotheses. The tests below other than
+``top_frame_tick`` run one carrier at 5.12 Mcps with N_W 1024, M 256, R 4 and N_MD 1 at
+CAPACITY 40 (10 cycles a chip). Each tick is sent one cycle after the beat of the first sample
+of its chip, and the test checks that the model's chip count at the tick is that chip.
+DROPPED_HYPS is read 300 cycles after every tick and at the end of the run, and each read must
+equal both the model's count and the count that the rule gives. A terminal at -8 dB starts in
+slot 1 of the timing of the last tick, and the samples run eight word periods past that slot
+start. It must give exactly one report, a PTI with PW + MD equal to R, whose slot, position,
+timing and frequency are checked against the truth under that timing, and every report and
+counter is compared with the model.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Test
+     - Scenario and checks
+   * - ``top_frame_tick``
+     - Two carriers at CAPACITY 332. One tick in the middle of chip S_3 + 300 of carrier 0,
+       while the context of its preamble from slot 1 verifies word 2. The preamble gives one
+       report, equal to the model's.
+   * - ``top_tick_moved_twice``
+     - WINDOW_OFFSET 200, so slot 1 starts at chip 1224. A tick at chip 1724, 500 chips into
+       slot 1, places slot 0 at chip 1924 instead of slot 2's 2248, which drops the job of
+       slot 1 (DROPPED_HYPS 192). A second tick at chip 1824, before that slot 0, must drop
+       and count nothing, so DROPPED_HYPS stays 192. A block that still takes slot 1 as in
+       progress after the first tick reads 384.
+   * - ``top_tick_aligned_moved``
+     - WINDOW_OFFSET 260. A tick at chip 2048 in slot 1 places slot 0 at chip 2308, where
+       slot 2 would have started, so it drops nothing and slot 1 stays in progress
+       (DROPPED_HYPS 0). A moved tick 150 chips later, still in slot 1, drops the job of
+       slot 1 (DROPPED_HYPS 192). The model counts 0 here, so the test fails (see the known
+       issues).
+   * - ``top_tick_moved_many``
+     - WINDOW_OFFSET 170. A tick at chip 60, before the first slot 0, counts nothing and
+       places slot 0 at chip 230. A tick 400 chips into slot 1 (chip 1654) drops its job, and
+       three more at chips 1690, 1740 and 1800, each before the slot 0 of the tick before it,
+       count nothing. DROPPED_HYPS must read 0, 192, 192, 192 and 192 after the five ticks.
+       A block that counts each of the three reads 384, 576 and 768.
+
 Paired carriers
 ---------------
 
@@ -937,6 +985,12 @@ model flags, and on even carriers only.
    * - ``top_pair_tick``
      - A frame tick between the primary's and the secondary's beat of one instant. The preamble
        gives one report, equal to the model's.
+   * - ``top_pair_tick_twice``
+     - The two moved ticks of ``top_tick_moved_twice`` on the pair of carriers 0 and 1, each one
+       cycle after the primary's beat and one cycle ahead of the secondary's. DROPPED_HYPS of
+       the primary must read 192 after each tick and at the end, and that of the secondary 0.
+       The preamble on both branches gives one report with the pair flag, from slot 1 of the
+       second tick's timing.
    * - ``top_pair_swap``
      - The primary's beat of one instant sent ahead of the secondary's beat of the one before.
        PAIR_ORDER2 must end at 3 with ERROR.PAIR_ORDER set, the preamble is still found, and a
