@@ -231,6 +231,31 @@ Weaknesses
        controller holds its candidate ready low, for hundreds of cycles when
        many reports wait for the estimator. After about one word the peak
        manager cuts the release short and counts the rest as dropped.
+   * - Cut of a queued release
+     - A finished job that waits for its release behind another job's held
+       release, and is cut by the next job of its job state, is cleared from
+       the queue with its candidates neither released nor counted in
+       DROPPED_CANDS (nd_peak_rank clears its pending flag at the cut). A
+       probe of the nd_peak bench with 10 peaks in the cut job released none
+       and counted none, where the model releases 8 and counts 2. Not mended,
+       and no test of ``make test`` sends the case.
+   * - Candidate in the cycle of a restart
+     - A candidate that the peak manager loads in the cycle its carrier
+       restarts is still presented after the restart. A probe of the nd_peak
+       bench showed it. By reading, the controller then takes it and makes a
+       context with the old run's position, which can own positions of the
+       new run and ends as a reject that the model does not count. Not
+       mended, and no test of ``make test`` sends the case.
+   * - Pins across a restart late in the chip count
+     - A search job with a pass in flight at its carrier's restart keeps its
+       pin at the old chip position until the pass ends. Where the old run's
+       chip count was past about 2^31 (about 7 minutes at 5.12 Mcps), the
+       ingress then finds every chip written before the pass ends ahead of
+       the pin and counts it in OVERFLOWS, up to about 50 at N_W 4096. The
+       verification pin, kept to the next round end, adds one or two. In the
+       same way a verification block dispatched before the restart and
+       fetched after it can be found late and counted in DROPPED_HYPS. Found
+       by reading only, not mended and not tested.
    * - Reject reason not visible
      - The reason of a reject is kept inside the controller, and REJECTS
        counts every reason together, so displacements are counted only by
