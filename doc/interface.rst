@@ -204,13 +204,17 @@ Frame tick
 
 A frame tick anchors the slot timing of every enabled carrier at the chip it
 is filling. Slot 0 then starts WINDOW_OFFSET chips later, and slot numbers
-count from there. If the new slot 0 does not start exactly where the carrier's
-next slot would have started, the search job of the slot in progress is
-dropped, its 192 hypotheses are added to DROPPED_HYPS, and the carrier's Tprev
-is cleared. Only the job of the slot in progress is dropped. A job of the
-previous slot that still waits for the end of its window runs on, and a tick
-before the carrier's slot 0 has started drops nothing and counts nothing. Live
-contexts keep their positions in the sample stream and are not affected.
+count from there. A tick is aligned when the new slot 0 starts exactly where
+the carrier's next slot would have started, and moved otherwise. A moved tick
+drops the search job of the slot in progress, adds its 192 hypotheses to
+DROPPED_HYPS and clears the carrier's Tprev. Only the job of the slot in
+progress is dropped. A job of the previous slot that still waits for the end
+of its window runs on. An aligned tick leaves the slot in progress running,
+so a moved tick later in that slot still drops its job. No slot is in
+progress before the carrier's first slot 0 after it is enabled or restarted,
+nor after a moved tick until its slot 0 starts, and a tick then drops nothing
+and counts nothing. Live contexts keep their positions in the sample stream
+and are not affected.
 
 Configuration and commit
 ------------------------

@@ -27,16 +27,6 @@ Failing tests and waived mutants
        run-top_random_pair_1``, d116367 in ``make test``). It is the near-far
        weakness of 2048/128 below, not a fault of the pair on carriers 12 and
        13, whose reports match the model.
-   * - ``top_tick_aligned_moved``
-     - A frame tick whose slot 0 starts where the next slot would have started,
-       then a moved tick in the same slot. The block drops the job of the slot
-       in progress and counts 192 in DROPPED_HYPS, as the frame-tick rule
-       gives when an aligned tick leaves the slot in progress. The model
-       drops nothing on any tick until the new slot 0 has started, so it
-       counts 0, keeps the job and differs in REJECTS and in the report's
-       noise field (``make run-top_tick_aligned_moved``). The interface
-       specification (Frame tick) does not say whether an aligned tick ends
-       the slot in progress, and the model is to follow it once it does.
    * - Mutants m23 and m29
      - Waived in dv/mutants/mutants.tsv. m23 changes the reset value of a peak
        job's quiet flag, which every job start clears before it is read. m29

@@ -872,8 +872,7 @@ counter is compared with the model.
      - WINDOW_OFFSET 260. A tick at chip 2048 in slot 1 places slot 0 at chip 2308, where
        slot 2 would have started, so it drops nothing and slot 1 stays in progress
        (DROPPED_HYPS 0). A moved tick 150 chips later, still in slot 1, drops the job of
-       slot 1 (DROPPED_HYPS 192). The model counts 0 here, so the test fails (see the known
-       issues).
+       slot 1 (DROPPED_HYPS 192).
    * - ``top_tick_moved_many``
      - WINDOW_OFFSET 170. A tick at chip 60, before the first slot 0, counts nothing and
        places slot 0 at chip 230. A tick 400 chips into slot 1 (chip 1654) drops its job, and

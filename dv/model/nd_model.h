@@ -768,6 +768,7 @@ class Model {
     std::vector<Cint> v;            // half-chip values since the restart
     uint64_t anchor = 0;
     uint32_t next_slot = 0;         // slot whose start is next
+    bool slot_in_progress = false;  // cleared by a moved tick
     std::deque<PendingJob> jobs;    // started, waiting for their samples
     uint32_t search_latency = 0;
     bool latency_set = false;

@@ -282,6 +282,7 @@ void Model::restart_carrier(int c) {
   k.v.clear();
   k.anchor = 0;
   k.next_slot = 0;
+  k.slot_in_progress = false;
   k.noise.restart();
   k.prev_noise.restart();
   k.noise_updated = false;
@@ -386,7 +387,7 @@ void Model::frame_tick() {
     const uint64_t next = slot_start(k, k.next_slot);
     if (now + k.cfg.window_offset != next) {
       // Drop the job of the slot in progress
-      if (!k.jobs.empty() && k.next_slot > 0 && k.jobs.back().slot == k.next_slot - 1 &&
+      if (k.slot_in_progress && !k.jobs.empty() &&
           k.jobs.back().start_chip + uint64_t(k.cfg.nw()) >= now) {
         k.jobs.pop_back();
         k.counters.dropped_hyps += kNumHyps;
@@ -394,6 +395,7 @@ void Model::frame_tick() {
         k.tprev = 0;
         k.tprev_chip = now;
       }
+      k.slot_in_progress = false;
     }
     k.anchor = now;
     k.next_slot = 0;
@@ -431,6 +433,7 @@ void Model::on_chip(int c) {
     job.slot = k.next_slot;
     job.start_chip = slot_start(k, k.next_slot);
     k.jobs.push_back(job);
+    k.slot_in_progress = true;
     ++k.next_slot;
   }
   run_due(c);
