@@ -1245,12 +1245,40 @@ in ``COV_AREAS`` (every area by default).
 A line counts as covered when the narrowest coverage point that spans it was hit. A branch is
 every decision outcome that Verilator records (the taken and not-taken arms of an ``if``, a
 case item and the two arms of a conditional operator). The target is 90% of the lines and 90%
-of the branches over all RTL files, and every cover point below must be hit. Packages with no
-statements are listed but not scored.
+of the branches over all RTL files, and every one of the 46 cover points below must be hit.
+Packages with no statements are listed but not scored.
 
 Exclusions are kept in ``dv/cov/exclusions.txt``, one a line with its reason. The report fails
 on a line it cannot parse, an RTL file with no data, a test that fails or writes no data, a
 cover point that was not hit, or a total below the target.
+
+The ingress and search-scheduler cover-point files also carry concurrent assertions, which
+every test run checks with the RTL's own assertions.
+
+.. list-table:: Assertions in the cover-point files
+   :header-rows: 1
+   :widths: 30 20 50
+
+   * - Assertion
+     - Module
+     - Fails when
+   * - ``a_no_drop_after_moved``
+     - ``nd_ingress``
+     - A frame tick raises a realignment drop for a carrier after a moved tick and before that
+       tick's slot 0 has started or the carrier has restarted.
+   * - ``a_realign_amount``
+     - ``nd_sched_search``
+     - A carrier's DROPPED_HYPS count, less the hypotheses of expired jobs and of slot starts
+       with no free entry, rises by anything other than 0 or 192 in one cycle.
+   * - ``a_realign_count_dropped``
+     - ``nd_sched_search``
+     - That count rises by 192 without a realignment drop removing a valid job that is not ready,
+       in the same cycle or the one before.
+   * - ``a_realign_drop_counted``
+     - ``nd_sched_search``
+     - A realignment drop removes such a job and the count does not rise by 192 in that cycle
+       or the next. A restart of the carrier or of its secondary in the cycle of the drop is
+       left out, because it clears jobs as well.
 
 The results are written to ``build/cov/summary.txt``, the merged data to
 ``build/cov/merged.dat`` and ``build/cov/merged.info`` (lcov format), and annotated sources to
@@ -1275,6 +1303,17 @@ The results are written to ``build/cov/summary.txt``, the merged data to
    * - ``c_ingress_pair_order``
      - ``nd_ingress``
      - A beat of a pair fails an order check.
+   * - ``c_ingress_tick_moved_idle``
+     - ``nd_ingress``
+     - A frame tick moves the slot timing of a carrier whose slot 0 from an earlier moved tick
+       has not started, so no slot is in progress.
+   * - ``c_ingress_tick_aligned_in_slot``
+     - ``nd_ingress``
+     - A frame tick whose slot 0 starts where the next slot would have started arrives while a
+       slot is in progress.
+   * - ``c_ingress_tick_moved_after_aligned``
+     - ``nd_ingress``
+     - A frame tick moves the slot timing after an aligned tick, before the next slot start.
    * - ``c_search_drop_hyp``
      - ``nd_scheduler``
      - Search hypotheses are dropped.
@@ -1287,6 +1326,12 @@ The results are written to ``build/cov/summary.txt``, the merged data to
    * - ``c_search_pair_pass``
      - ``nd_scheduler``
      - The secondary's pass of a pass pair is issued.
+   * - ``c_search_realign_no_job``
+     - ``nd_sched_search``
+     - A realignment drop finds no job of the slot in progress that is valid and not ready.
+   * - ``c_search_realign_drop_job``
+     - ``nd_sched_search``
+     - A realignment drop removes the job of the slot in progress.
    * - ``c_noise_word``
      - ``nd_noise``
      - A job end updates a valid estimate from the censored mean.
@@ -1446,7 +1491,8 @@ lines that no test reaches include the release-drop path of ``nd_peak_rank``, th
 of ``nd_dpdi`` and one branch of the job start in ``nd_sched_search``.
 
 This coverage run predates paired carriers. The README gives the coverage of the block that
-pairs carriers, with its 41 cover points, from the last ``make ci``.
+pairs carriers from the last ``make ci``, which had 41 cover points, before the frame-tick and
+realignment points were added.
 
 ``make formal`` on the block that pairs carriers (a775648) gave the results below.
 
