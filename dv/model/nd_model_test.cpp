@@ -843,6 +843,49 @@ void test_model_frame_tick() {
   std::printf("  dropped %u\n", run.model.counters(0).dropped_hyps);
 }
 
+void test_model_tick_aligned() {
+  std::printf("model: a moved tick after an aligned one drops the slot in progress\n");
+  ChannelConfig cc;
+  cc.nw = 1024;
+  cc.seed = 34;
+  Run run(cc, 0);
+  GlobalConfig g;
+  g.enable = true;
+  run.model.set_global(g);
+  CarrierConfig cfg;
+  cfg.enable = true;
+  cfg.nw_code = 0;
+  cfg.window_offset = 300;
+  cfg.agc_gain_init = 0x190;
+  run.model.commit(0, cfg);
+
+  // Aligned at chip 2048, where slot 2 starts 300 chips later
+  run.feed(2 * 2048);
+  run.model.frame_tick();
+  check(run.model.counters(0).dropped_hyps == 0, "aligned tick drops nothing");
+
+  // Moved while slot 1 is still filling
+  run.feed(2 * 100);
+  run.model.frame_tick();
+  check(run.model.counters(0).dropped_hyps == 192, "moved tick after it drops slot 1");
+
+  // Moved again before the new slot 0
+  run.feed(2 * 50);
+  run.model.frame_tick();
+  check(run.model.counters(0).dropped_hyps == 192, "tick before slot 0 drops nothing");
+
+  // Moved 40 chips into slot 1, while the job of slot 0 waits for its window
+  const uint64_t slot0 = run.model.chips(0) + 300;
+  run.feed(2 * (300 + 1024 + 40));
+  run.model.frame_tick();
+  check(run.model.counters(0).dropped_hyps == 384, "tick in slot 1 drops its job");
+  run.feed(2 * 2000);
+  bool ran = false;
+  for (const JobRecord& j : run.model.jobs) ran = ran || j.start_chip == slot0;
+  check(ran, "job of slot 0 runs on");
+  std::printf("  dropped %u\n", run.model.counters(0).dropped_hyps);
+}
+
 void test_admission() {
   std::printf("admission: envelope and M = 128 limits\n");
   CarrierConfig env;
@@ -3925,6 +3968,7 @@ int main(int argc, char** argv) {
       {"controller", test_controller},
       {"block_pti", test_model_pti},
       {"block_tick", test_model_frame_tick},
+      {"block_tick_aligned", test_model_tick_aligned},
       {"admission", test_admission},
       {"block_mdp", test_model_mdp},
       {"block_collision", test_model_collision},

@@ -385,8 +385,9 @@ void Model::frame_tick() {
     const uint64_t now = k.ingress.chips();
     const uint64_t next = slot_start(k, k.next_slot);
     if (now + k.cfg.window_offset != next) {
-      // Drop the job of the slot in progress
-      if (!k.jobs.empty() && k.next_slot > 0 && k.jobs.back().slot == k.next_slot - 1 &&
+      // Drop the job of the slot in progress. An aligned tick leaves that slot in progress, so
+      // the job is found by its chips and not by the slot count, which the tick restarted.
+      if (!k.jobs.empty() && k.jobs.back().start_chip < now &&
           k.jobs.back().start_chip + uint64_t(k.cfg.nw()) >= now) {
         k.jobs.pop_back();
         k.counters.dropped_hyps += kNumHyps;

@@ -7,7 +7,7 @@ MODEL_CXXFLAGS := -std=c++17 -O2 -Wall -Wextra
 MODEL_LIB_SRCS := $(MODEL_DIR)/nd_model.cpp $(MODEL_DIR)/nd_model_top.cpp $(MODEL_DIR)/nd_channel.cpp
 MODEL_HDRS := $(MODEL_DIR)/nd_model.h $(MODEL_DIR)/nd_channel.h
 MODEL_TEST_NAMES := gold walsh arith pair cordic cordic_norm preamble noise peaks controller admission \
-    block_pti block_tick block_mdp block_collision block_converge_race block_reconfig block_missed \
+    block_pti block_tick block_tick_aligned block_mdp block_collision block_converge_race block_reconfig block_missed \
     block_two_carriers block_noise_only displace no_displace tomb_free renewal nearfar_rules \
     cuw_rule search_ref search_race nearfar_block nearfar_off nearfar_ending running_rule \
     pair_search pair_word pair_order weight_alloc weight_displace pair_admission pair_report \
