@@ -224,6 +224,11 @@ exists in its area's ``tests.mk``.
      - ``top_single``
    * - Every configuration field, events at random times, AXI backpressure
      - ``top_random_1`` to ``top_random_4``
+   * - Frame ticks: the slot anchor, the job of the slot in progress dropped and counted, the
+       job of the previous slot left to run, aligned ticks, ticks before slot 0, pairs
+     - ``model_block_tick``, ``model_block_tick_aligned``, ``model_pair_frame_tick``,
+       ``front_ingress``, ``top_frame_tick``, ``top_pair_tick``, ``top_nearfar_drop``,
+       ``top_tick_random``
    * - Word lengths of 2,048 and 4,096 chips with R = 16
      - ``top_long_words`` (at CAPACITY 96, the least that admits its four carriers, so that the
        chips come 3.5 times faster in clock cycles than at 425 MHz)
@@ -606,6 +611,60 @@ is disabled for one to three words and enabled again, where the drawn carrier's 
 room, seeds 2 and 3 write a new gateway code, and counters are read at random times and must
 never decrease. Each action is taken with the sample source held for a few cycles, so that no
 beat is taken in the cycle of the register write.
+
+Frame ticks at random instants
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``top_tick_random`` sends frame ticks at instants drawn from the seed and compares every report
+and counter with the model, DROPPED_HYPS exactly. Each instant is aimed at the slot timing of one
+carrier, and the test prints every tick with what it meets on each carrier, and the count of each
+kind at the end. It fails when a kind below is never met.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Item
+     - Setting
+   * - Carriers
+     - Carrier 0 (5.12 Mcps, N_W 1024, M 256, WINDOW_OFFSET 0), carrier 2 (2.56 Mcps, N_W 1024,
+       M 128, R 5, offset 263), carrier 3 (2.56 Mcps, N_W 1024, M 512, offset 545), carrier 5
+       (5.12 Mcps, N_W 2048, M 256, offset 1654) and the pair of carriers 6 and 7 (5.12 Mcps,
+       N_W 1024, M 256, offset 333, secondary beats 12 cycles behind), R 4 unless given, N_MD 1,
+       the recommended NEARFAR, CAPACITY 128. A tick anchors every carrier at once, and the
+       offsets end the carriers' windows at different times, so that no search job waits
+       behind another past the model's race margin (see the known issue of the noise field and
+       queued search jobs).
+   * - Terminals
+     - 5 to 7 dB above the crossing level, below the level at which the exactly-once check
+       expects a report, because that check places the windows by the restart. One is placed
+       after each tick on most carriers at a hypothesis from 6 to 184 of the first window that
+       its samples have not reached, at most three on the air on a carrier. The samples are
+       made as the run goes so that terminals follow the new slot timing.
+   * - Instants
+     - One before the first slot 0 of carrier 5, then three shuffled groups of four, each after
+       100,000 quiet cycles so that jobs complete and contexts start: aligned; 2 to 96 chips
+       into a slot; mid-slot; in the last 96 chips; on a slot boundary (one chip before, on
+       chip 0 or 1, or on chip 95 or 96 of a slot); a moved tick followed by one to three more
+       up to its slot 0, at least once in the same chip; an aligned tick followed by a moved
+       one in the same slot, before or on its slot 0; and ticks aimed at the pair, a few cycles
+       after the primary's beat and ahead of the secondary's
+   * - Kinds met
+     - Before the first slot 0, again before a new slot 0, moved after an aligned tick, at the
+       chip of the last tick, aligned, moved in the first 96 chips, mid-slot, in the last 96
+       chips, on a slot boundary, and between the two beats of a pair's instant
+   * - Checks
+     - Reports and every counter against the model, and DROPPED_HYPS also against the tick
+       rule counted by the test (192 for each moved tick that meets a slot in progress, where an
+       aligned tick leaves the slot in progress)
+
+On seed 1 the test sends 19 ticks in about 850,000 cycles, and the block, the model and the
+tick rule agree (eight reports, DROPPED_HYPS of 3,456, 2,112, 1,728, 1,344 and 2,496 on carriers
+0, 2, 3, 5 and 6). At commit 87666b1, before the mend of frame-tick handling, it fails with 8
+errors. There the block adds 192 for each of the 27 moved ticks that meet a carrier again before
+its new slot 0, so DROPPED_HYPS reads 2,880, 3,072, 3,456 and 3,456 on carriers 2, 3, 5 and 6.
+The test also found that the model dropped nothing for a moved tick after an aligned one in the
+same slot, which left it 192 short on each carrier where that happened.
 
 Ring resize, tombstone replacement and churn
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

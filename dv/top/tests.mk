@@ -21,7 +21,7 @@ TOP_TESTS := regs reset discards single timings noise_only endings nmd0 quarter_
     nearfar_carriers nearfar_cuw nearfar_strong nearfar_drop error_wrap stall_disable reset_burst \
     code_live error_disabled resize_waiting error_w_ahead code_after_commit code_pending \
     late_start verify_load running_pair ring_enlarge ring_shrink ring_resize_flight \
-    ring_move_flight ring_move_halted
+    ring_move_flight ring_move_halted tick_random
 
 # Paired carriers, failing until the block pairs carriers
 TOP_TESTS += pair_regs pair_single pair_mix pair_tick pair_swap pair_lost pair_live pair_pending \
