@@ -466,9 +466,10 @@ is one run of ``scripts/orfs.sh pnr <unit>``, the step that ``make pnr`` takes
 for the unit, on a copy of the commit given (``ND_SRC``), at the layout size
 and with the configuration of that commit (see Layout sizes).
 
-nd_report_dma, nd_regs, nd_scheduler, nd_estimator and nd_ingress were laid
-out at 72f5329 with the present syn/constraints.sdc, and their RTL at that
-commit is that of main, with paired carriers. The other eight rows are of the
+nd_scheduler and nd_ingress were laid out at 23dd2a0, and nd_report_dma,
+nd_regs and nd_estimator at 72f5329, with the present syn/constraints.sdc.
+The RTL of these five units at those commits is that of main, with paired
+carriers. The other eight rows are of the
 release RTL: f2c030d, or an earlier commit for which ``git diff --stat
 <commit> f2c030d`` lists no RTL file of the unit. nd_codegen and
 nd_sample_mem are unchanged on main. nd_search, nd_fht_dpdi, nd_noise,
@@ -480,7 +481,7 @@ not change their timing.
 
 The cells after layout leave out fill cells and include tap cells, port
 buffers and every buffer that timing repair inserted. For the rows at 72f5329
-the run time is the sum of the elapsed times of the flow steps and the peak
+and 23dd2a0 the run time is the sum of the elapsed times of the flow steps and the peak
 memory the largest resident set of a step. For the others both are of the
 whole run. The runs shared the machine with other layouts, syntheses and simulations, so
 their times vary with the load.
@@ -561,14 +562,14 @@ their times vary with the load.
      - ``make pnr``
      - 72f5329
    * - nd_ingress
-     - 32,849 and 35,245
+     - 33,189 and 35,720
      - 0
      - 0
-     - +46.5 and +17.8
-     - +186.2 and +14.1
-     - 34 min, 11.5 GB
+     - +64.0 and +30.4
+     - +216.2 and +16.7
+     - 31 min, 12.2 GB
      - ``make pnr``
-     - 72f5329
+     - 23dd2a0
    * - nd_peak
      - 36,281 and 38,508
      - 0
@@ -579,14 +580,14 @@ their times vary with the load.
      - ``make pnr``
      - 531ddef, earlier RTL identical for the unit
    * - nd_scheduler
-     - 39,497 and 40,396
+     - 38,829 and 40,031
      - 0
      - 0
-     - +19.0 and +21.0
-     - +912.7 and +14.6
-     - 59 min, 12.4 GB
+     - +33.2 and +26.6
+     - +902.7 and +14.5
+     - 48 min, 13.3 GB
      - ``make pnr``
-     - 72f5329
+     - 23dd2a0
    * - nd_controller
      - 30,899 and 35,385
      - 0
@@ -615,9 +616,10 @@ their times vary with the load.
      - ``make pnr``
      - 531ddef, earlier RTL identical for the unit
 
-The worst WC setup path of nd_report_dma, nd_estimator and nd_ingress is the
-timed path from ``i_rst_n`` to the ready output that rises with it
-(``o_m_axi_bready``, ``o_ending_ready`` and ``o_s_axis_tready``). The
+The worst WC setup path of nd_report_dma and nd_estimator is the timed path
+from ``i_rst_n`` to the ready output that rises with it (``o_m_axi_bready``
+and ``o_ending_ready``). That of nd_ingress runs from ``i_restart`` to the
+chip count of a carrier. The
 nd_fht_dpdi run went on from its own global route, so its time covers the
 detailed route and the report only. The nd_noise run was on a copy of a
 commit that differs from f28e391 only in a line of syn/config.mk for
@@ -800,8 +802,7 @@ with ``o_report_valid`` unknown in reset and in every idle cycle (run with the
 vendor cell models, before the netlists were flattened).
 
 Each netlist below was synthesized with ``scripts/orfs.sh synth <unit>`` from
-a copy of the commit given, or for the rows at 72f5329 from a copy of main
-whose RTL of the unit is that of 72f5329. For the commits earlier than
+a copy of the commit given. For the commits earlier than
 f2c030d, ``git diff --stat <commit> f2c030d`` lists no RTL file of the unit,
 and 4f90eed and f2c030d have the release RTL. Excused counts the output bits that may stay
 unknown while their valid bit is 0. The time is that of ``make gate-<unit>``,
@@ -810,15 +811,15 @@ flattening included, on a machine loaded with unit layouts and simulations.
 =============  =======  ============  ===========  =======  ==================  ======
 Unit           Commit   Cells         Output bits  Excused  Time                Result
 =============  =======  ============  ===========  =======  ==================  ======
-nd_report_dma  72f5329  2,674         268          168      Not recorded        Passed
+nd_report_dma  23dd2a0  2,674         268          168      Not recorded        Passed
 nd_codegen     0595055  4,545         1,249        1,248    2.7 s               Passed
-nd_estimator   72f5329  13,576        258          256      Not recorded        Passed
+nd_estimator   23dd2a0  13,576        258          256      Not recorded        Passed
 nd_sample_mem  4f90eed  Not recorded  266          256      Not recorded        Passed
 nd_fht_dpdi    0595055  29,518        142          140      12 s                Passed
 nd_noise       0595055  30,239        2,066        1        11 s                Passed
-nd_ingress     72f5329  52,379        1,427        330      Not recorded        Passed
-nd_regs        72f5329  60,372        1,695        0        Not recorded        Passed
-nd_scheduler   72f5329  75,077        743          33       Not recorded        Passed
+nd_ingress     23dd2a0  52,358        1,427        330      Not recorded        Passed
+nd_regs        23dd2a0  60,372        1,695        0        Not recorded        Passed
+nd_scheduler   23dd2a0  74,856        743          33       Not recorded        Passed
 nd_peak        0595055  92,313        131          116      28 s                Passed
 nd_verify      87a4060  128,225       903          349      1 min 5 s           Passed
 nd_search      0595055  136,176       122          14       57 s                Passed
@@ -906,9 +907,8 @@ and nd_rach_top. Group D held the nd_sample_mem netlist of 64299b3, before the
 grants moved out and the read register. The nd_sample_mem netlist of the
 release ran alone in the RTL top of commit 4f90eed, whose RTL is that of the
 release (``make gate-top-units GATE_TOP_UNITS=nd_sample_mem``).
-The netlists of the five units laid out at 72f5329 ran together as group F,
-in the RTL top of commit 86208d2, whose RTL of those units is that of
-72f5329.
+The netlists of the five units on main ran together as group F, in the RTL
+top of commit 23dd2a0.
 
 .. code-block:: sh
 
@@ -917,7 +917,7 @@ in the RTL top of commit 86208d2, whose RTL of those units is that of
    make gate-top-mixed GATE_MIXED_UNITS="nd_verify nd_fht_dpdi" GATE_MIXED_BUILD=build/gate/groupC
    make gate-top-mixed GATE_MIXED_UNITS="nd_scheduler nd_regs nd_noise nd_sample_mem" GATE_MIXED_BUILD=build/gate/groupD
    make gate-top-mixed GATE_MIXED_UNITS="nd_controller" GATE_MIXED_BUILD=build/gate/groupE
-   make gate-top-mixed GATE_MIXED_UNITS="nd_report_dma nd_regs nd_scheduler nd_estimator nd_ingress" GATE_MIXED_BUILD=build/gate/group41
+   make gate-top-mixed GATE_MIXED_UNITS="nd_report_dma nd_regs nd_scheduler nd_estimator nd_ingress" GATE_MIXED_BUILD=build/gate/groupF
 
 .. list-table::
    :header-rows: 1
@@ -958,11 +958,11 @@ in the RTL top of commit 86208d2, whose RTL of those units is that of
      - 1 min 51 s
      - Passed
    * - F: nd_report_dma, nd_regs, nd_scheduler, nd_estimator, nd_ingress
-       (72f5329)
-     - 204,078
-     - 2 min 22 s, 2.52 GB
-     - 4 min 32 s, 0.88 GB
-     - Passed, 736,882 cycles in about 205 s
+       (23dd2a0)
+     - 203,836
+     - 2 min 19 s, 2.54 GB
+     - 4 min 15 s, 0.82 GB
+     - Passed, 736,882 cycles in 188 s
 
 The cells of a group are the sum of its netlists after synthesis. Groups A to
 E were built with ``GATE_MEM_LIMIT=6144`` on a loaded machine. Every group

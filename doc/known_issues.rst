@@ -98,7 +98,7 @@ Missed targets and checks not yet met
    * - Implementation of paired carriers
      - nd_report_dma, nd_regs, nd_scheduler, nd_estimator and nd_ingress are
        laid out and reset from unknown state at gate level on the RTL of main
-       (72f5329). nd_search, nd_fht_dpdi, nd_noise, nd_peak, nd_verify and
+       (23dd2a0 and 72f5329). nd_search, nd_fht_dpdi, nd_noise, nd_peak, nd_verify and
        nd_controller have changed since the release and have not been laid
        out, synthesized alone or run at gate level on main, and the whole
        block has not been synthesized on it. nd_verify has 17 macros at its
