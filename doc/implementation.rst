@@ -1005,22 +1005,22 @@ without coverage and with one compile job, and ccache shares the Verilator
 runtime and the bench C++ among the copies. A check that fails, does not
 finish, or cannot find its tool fails ``make ci``.
 
-``.ci/run`` ran in a clean clone of commit f4cae13 with an empty HOME and
-eight jobs on an otherwise idle 8-core machine, in 1,526 s (``make ci``
-1,523 s), and every check passed.
+``.ci/run`` ran in a clean clone of commit 7ddb3ca with an empty HOME and
+eight jobs on an 8-core machine, and every check passed. ``make ci`` took
+1,468 s.
 
 .. list-table::
    :header-rows: 1
 
    * - Check
-     - Result (f4cae13 in ``make ci``)
+     - Result (7ddb3ca in ``make ci``)
    * - ``make lint``, ``make elab``
      - Passed
    * - ``make test``
-     - 266 of 268 tests pass, top_running_pair and top_random_pair_1 fail as
+     - 274 of 276 tests pass, top_running_pair and top_random_pair_1 fail as
        listed known failures
    * - ``make coverage``
-     - 99.3 % of lines, 98.1 % of branches, 41 of 41 cover points, with
+     - 99.3 % of lines, 98.1 % of branches, 46 of 46 cover points, with
        top_running_pair and top_random_pair_1 excluded
    * - ``make formal``
      - 6 of 6 proofs

@@ -100,8 +100,8 @@ recorded.
 | Unit layouts at WC and BC, routed, with the input delays referred to a register clock pin | all thirteen units pass (no router violation, no unrouted net, worst WC setup +33.2 ps and hold +13.5 ps, worst BC hold +6.3 ps); nd_report_dma, nd_regs, nd_scheduler, nd_estimator and nd_ingress on the RTL of main, the other eight on the release RTL | every unit | `make pnr` | 23dd2a0 for nd_scheduler and nd_ingress, 72f5329 for nd_report_dma, nd_regs and nd_estimator; 531ddef for nd_search and nd_peak, 4927990 for nd_controller, 4eb1a4e for nd_codegen, 37303e9 for nd_fht_dpdi, 09b4b29 for nd_sample_mem, f28e391 for nd_noise, a38adcd for nd_verify (each with the release RTL of its unit) |
 | Top-level test top_single with unit netlists in the RTL top | passes with every unit netlist of the release RTL, in five groups of one to four units, with the nd_sample_mem netlist of the release RTL alone, and with the netlists of the five units on main together; not run on the whole-block netlist (about 15 hours) | every unit and the block | `make gate-top-mixed`, `make gate-top-units` | 64299b3 for the groups, 4f90eed for nd_sample_mem, 23dd2a0 for the five units |
 | Reset from unknown state in Icarus | every unit netlist and the whole-block netlist of the release RTL, and the netlists of nd_report_dma, nd_regs, nd_scheduler, nd_estimator and nd_ingress on main, leave reset with every control output known | every unit and the block | `make gate` | 23dd2a0 for the five units on main, 0595055, 64299b3 and 87a4060 for the units whose RTL has not changed since, 4f90eed for nd_sample_mem, f2c030d for the block |
-| Line and branch coverage of the RTL | 99.3 % and 98.1 %, 41 of 41 cover points | 90 % | `make coverage` | f4cae13 in `make ci` |
-| Mutants | 32 of 35 killed and m17 proved equivalent by eqy, none survived, m23 and m29 waived | every one caught or proved, at most two waived | `make mutants` | f4cae13 in `make ci` |
+| Line and branch coverage of the RTL | 99.3 % and 98.1 %, 46 of 46 cover points | 90 % | `make coverage` | 7ddb3ca in `make ci` |
+| Mutants | 32 of 35 killed and m17 proved equivalent by eqy, none survived, m23 and m29 waived | every one caught or proved, at most two waived | `make mutants` | 7ddb3ca in `make ci` |
 | Proofs of ownership, displacement, the live weight and the controller bound (4 contexts) | 6 of 6 tasks pass, three unbounded (induction depths 8, 8 and 12), three bounded (depths 20, 20 and 40) | pass | `make formal` | a775648 |
 
 `make pnr` lays the block out unit by unit from one configuration
