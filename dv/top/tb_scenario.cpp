@@ -23,9 +23,14 @@ uint64_t slot_start(const nd::CarrierConfig& cfg, uint32_t slot) {
 
 nd::Terminal terminal_at(const nd::CarrierConfig& cfg, uint32_t slot, double h, int sig,
                          double ec_n0_db, double freq_hz, int words, bool cuw) {
+  return terminal_at_chip(slot_start(cfg, slot), h, sig, ec_n0_db, freq_hz, words, cuw);
+}
+
+nd::Terminal terminal_at_chip(uint64_t slot_chip, double h, int sig, double ec_n0_db,
+                              double freq_hz, int words, bool cuw) {
   nd::Terminal t;
   t.sig = sig;
-  t.start_half = 2.0 * static_cast<double>(slot_start(cfg, slot)) + h;
+  t.start_half = 2.0 * static_cast<double>(slot_chip) + h;
   t.ec_n0_db = ec_n0_db;
   t.freq_hz = freq_hz;
   t.phase = 0.3 * sig;

@@ -48,6 +48,10 @@ uint64_t slot_start(const nd::CarrierConfig& cfg, uint32_t slot);
 nd::Terminal terminal_at(const nd::CarrierConfig& cfg, uint32_t slot, double h, int sig,
                          double ec_n0_db, double freq_hz, int words, bool cuw);
 
+// Terminal whose first word starts at hypothesis h of the slot that starts at a chip of the run
+nd::Terminal terminal_at_chip(uint64_t slot_chip, double h, int sig, double ec_n0_db,
+                              double freq_hz, int words, bool cuw);
+
 // Reset the block and program the ring, AXI slave and capacity
 void setup_block(Env& env, uint32_t ring_size, uint32_t coal_count);
 

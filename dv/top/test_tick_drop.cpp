@@ -100,19 +100,6 @@ Lane tick_lane(int carrier, uint16_t window_offset, bool pair) {
   return lane;
 }
 
-// Terminal at hypothesis h of the slot that starts at a chip of the run
-nd::Terminal terminal_from(uint64_t slot_chip, double h, int sig, double freq_hz, int words) {
-  nd::Terminal t;
-  t.sig = sig;
-  t.start_half = 2.0 * static_cast<double>(slot_chip) + h;
-  t.ec_n0_db = -8.0;
-  t.freq_hz = freq_hz;
-  t.phase = 0.3 * sig;
-  t.words = words;
-  t.cuw = true;
-  return t;
-}
-
 // Commit and enable the lane with samples to a last chip
 void start_tick_lane(Env& env, Lane& lane, uint64_t last_chip, uint64_t seed) {
   const uint64_t nw = static_cast<uint64_t>(lane.cfg.nw());
@@ -204,7 +191,7 @@ void moved_twice(Env& env, bool pair) {
   // Tick 2 100 chips later, before the slot 0 of tick 1
   const uint64_t second = first + 100;
   const uint64_t slot1 = second + w + nw;
-  nd::Terminal t = terminal_from(slot1, 100, 6, 800.0, 4);
+  nd::Terminal t = terminal_at_chip(slot1, 100, 6, -8.0, 800.0, 4, true);
   lane.terminals.push_back(t);
   start_tick_lane(env, lane, slot1 + 8 * nw + 40, 20);
   info("slot 1 of the run at chip %llu, ticks at chips %llu and %llu, terminal at chip %llu",
@@ -239,7 +226,7 @@ TB_TEST(tick_aligned_moved, 600000) {
   // Moved tick 150 chips later, still in slot 1
   const uint64_t moved = aligned + 150;
   const uint64_t slot1 = moved + w + nw;
-  nd::Terminal t = terminal_from(slot1, 57, 11, -1200.0, 4);
+  nd::Terminal t = terminal_at_chip(slot1, 57, 11, -8.0, -1200.0, 4, true);
   lane.terminals.push_back(t);
   start_tick_lane(env, lane, slot1 + 8 * nw + 40, 21);
   info("ticks at chips %llu (aligned) and %llu (moved), terminal slot at chip %llu",
@@ -265,7 +252,7 @@ TB_TEST(tick_moved_many, 600000) {
   const uint64_t moved = early + w + nw + 400;
   const std::vector<uint64_t> more = {moved + 36, moved + 86, moved + 146};
   const uint64_t slot1 = more.back() + w + nw;
-  nd::Terminal t = terminal_from(slot1, 140, 3, 2100.0, 4);
+  nd::Terminal t = terminal_at_chip(slot1, 140, 3, -8.0, 2100.0, 4, true);
   lane.terminals.push_back(t);
   start_tick_lane(env, lane, slot1 + 8 * nw + 40, 22);
   info("ticks at chips %llu (before slot 0), %llu (moved), %llu, %llu and %llu, terminal slot at "
