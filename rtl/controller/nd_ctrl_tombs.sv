@@ -36,12 +36,12 @@ module nd_ctrl_tombs
   logic [TOMBSTONES-1:0] order_valid_r;
   logic [TOMB_BITS-1:0] order_idx_r[TOMBSTONES];
   logic [CARRIER_W-1:0] order_carrier_r[TOMBSTONES];
-  logic [NUM_CARRIERS-1:0] restarting;
   logic [TOMBSTONES-1:0] order_clear;
   logic [TOMBSTONES-1:0] order_shift;
   logic order_gap;
   logic full;
   logic [TOMB_BITS-1:0] place;
+  logic insert;
 
   // Renew pipeline
   logic renew1_valid_r;
@@ -71,9 +71,6 @@ module nd_ctrl_tombs
   logic renew_write;
   logic renew_store;
 
-  // Restart of the last cycle
-  logic restart_r[NUM_CARRIERS];
-
   // Scan pipeline
   logic [TOMB_BITS-1:0] scan_r;
   logic scan1_valid_r;
@@ -93,10 +90,15 @@ module nd_ctrl_tombs
   logic [CHIP_POS_W-1:0] scan_ahead_diff;
   logic expire;
 
+  // Place no tombstone for an ending in its carrier's restart cycle, because the restart turns it
+  // into a reject. The placed output still flags the entry it would take, which keeps the restart
+  // input off the output.
+  assign insert = i_insert_valid && !i_restart[i_insert_own.carrier];
+
   // Drop a renew or a scan of an entry that is placed anew. An entry can be freed and placed
   // twice within the pipeline, which brings its generation bit back.
   function automatic logic placed(logic [TOMB_BITS-1:0] idx);
-    return i_insert_valid && place == idx;
+    return insert && place == idx;
   endfunction
 
   // Step the renew pipeline
@@ -173,7 +175,7 @@ module nd_ctrl_tombs
   // Write only a later expiry, and only to the same entry. An insert in the same cycle wins.
   assign renew_write = renew4_valid_r && valid_r[renew4_idx_r] &&
       (gen_r[renew4_idx_r] == renew4_gen_r) && renew4_later_r;
-  assign renew_store = renew_write && !i_insert_valid;
+  assign renew_store = renew_write && !insert;
 
   // Read the expiry a step ahead of the compare
   always_ff @(posedge i_clk) begin
@@ -220,17 +222,14 @@ module nd_ctrl_tombs
 
   // Free a slot whenever its entry is cleared, as the valid bits below do
   always_comb begin
-    for (int c = 0; c < NUM_CARRIERS; c++) begin
-      restarting[c] = i_restart[c] || restart_r[c];
-    end
     for (int k = 0; k < TOMBSTONES; k++) begin
-      order_clear[k] = restarting[order_carrier_r[k]] || (expire && scan3_idx_r == order_idx_r[k]);
+      order_clear[k] = i_restart[order_carrier_r[k]] || (expire && scan3_idx_r == order_idx_r[k]);
     end
   end
 
   // Close the first gap each cycle, and move the whole queue up to replace its head
   always_comb begin
-    order_gap = i_insert_valid && full;
+    order_gap = insert && full;
     for (int k = 0; k < TOMBSTONES; k++) begin
       order_gap = order_gap || !order_valid_r[k];
       order_shift[k] = order_gap;
@@ -250,7 +249,7 @@ module nd_ctrl_tombs
         end
       end
       if (order_shift[TOMBSTONES-1]) begin
-        order_valid_r[TOMBSTONES-1] <= i_insert_valid;
+        order_valid_r[TOMBSTONES-1] <= insert;
       end else begin
         order_valid_r[TOMBSTONES-1] <= order_valid_r[TOMBSTONES-1] && !order_clear[TOMBSTONES-1];
       end
@@ -270,16 +269,6 @@ module nd_ctrl_tombs
     end
   end
 
-  // A tombstone left in the cycle of its carrier's restart is cleared in the next cycle, because
-  // the insert does not wait for the restart input.
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      for (int c = 0; c < NUM_CARRIERS; c++) restart_r[c] <= 1'b0;
-    end else begin
-      restart_r <= i_restart;
-    end
-  end
-
   // Update valid bits
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -287,10 +276,10 @@ module nd_ctrl_tombs
       gen_r   <= '0;
     end else begin
       for (int i = 0; i < TOMBSTONES; i++) begin
-        if (i_insert_valid && place == TOMB_BITS'(i)) begin
+        if (insert && place == TOMB_BITS'(i)) begin
           valid_r[i] <= i_insert_own.valid;
           gen_r[i]   <= !gen_r[i];
-        end else if (i_restart[carrier_r[i]] || restart_r[carrier_r[i]]) begin
+        end else if (i_restart[carrier_r[i]]) begin
           valid_r[i] <= 1'b0;
         end else if (expire && scan3_idx_r == TOMB_BITS'(i)) begin
           valid_r[i] <= 1'b0;
@@ -301,7 +290,7 @@ module nd_ctrl_tombs
 
   // Write tombstone fields
   always_ff @(posedge i_clk) begin
-    if (i_insert_valid) begin
+    if (insert) begin
       carrier_r[place] <= i_insert_own.carrier;
       sig_r[place]     <= i_insert_own.sig;
       pos_r[place]     <= i_insert_own.pos;
@@ -311,7 +300,7 @@ module nd_ctrl_tombs
   end
 
   always_ff @(posedge i_clk) begin
-    if (i_insert_valid) begin
+    if (insert) begin
       expiry_r[place] <= i_insert_expiry;
     end else if (renew_write) begin
       expiry_r[renew4_idx_r] <= renew4_expiry_r;
@@ -325,7 +314,7 @@ module nd_ctrl_tombs
       o_tomb[i].carrier = carrier_r[i];
       o_tomb[i].sig     = sig_r[i];
       o_tomb[i].pos     = pos_r[i];
-      o_placed[i]       = placed(TOMB_BITS'(i));
+      o_placed[i]       = i_insert_valid && place == TOMB_BITS'(i);
     end
   end
 
@@ -378,12 +367,12 @@ module nd_ctrl_tombs
   end
 
   a_place_free :
-  assert property (@(posedge i_clk) !i_rst_n || !i_insert_valid || !valid_r[place] ||
+  assert property (@(posedge i_clk) !i_rst_n || !insert || !valid_r[place] ||
       (full && order_valid_r[0] && place == order_idx_r[0]));
   a_order_match :
   assert property (@(posedge i_clk) !i_rst_n || order_match);
   a_order_room :
-  assert property (@(posedge i_clk) !i_rst_n || !i_insert_valid || order_shift[TOMBSTONES-1]);
+  assert property (@(posedge i_clk) !i_rst_n || !insert || order_shift[TOMBSTONES-1]);
 `endif
 `endif
 

@@ -12,8 +12,8 @@ module nd_peak
     input logic i_clk,
     input logic i_rst_n,
 
-    // The job descriptor carries the rest of the configuration, so only NEARFAR and SIDELOBE
-    // are read here
+    // The job descriptor carries the rest of the configuration, so only PAIR, NEARFAR and
+    // SIDELOBE are read here
     /* verilator lint_off UNUSEDSIGNAL */
     input carrier_cfg_t i_cfg    [NUM_CARRIERS],
     input global_cfg_t  i_glb,
@@ -81,6 +81,7 @@ module nd_peak
   logic       [   FLUSH_W-1:0] flush_r     [NUM_JOB_STATES];
   logic       [   DRAIN_W-1:0] drain_r     [NUM_JOB_STATES];
   logic       [ CARRIER_W-1:0] carrier_r   [NUM_JOB_STATES];
+  logic                        pair_r      [NUM_JOB_STATES];
   logic       [SLOT_NUM_W-1:0] slot_num_r  [NUM_JOB_STATES];
   logic       [CHIP_POS_W-1:0] start_chip_r[NUM_JOB_STATES];
   logic       [HALF_POS_W-1:0] base_r      [NUM_JOB_STATES];
@@ -165,14 +166,17 @@ module nd_peak
     end
   end
 
-  // Restart and abort end a job
-  logic kill     [NUM_JOB_STATES];
-  logic kill_next[NUM_JOB_STATES];
+  // Restart and abort end a job. A pair's job names the primary, and a restart of either branch
+  // ends it.
+  logic restart_job[NUM_JOB_STATES];
+  logic kill       [NUM_JOB_STATES];
+  logic kill_next  [NUM_JOB_STATES];
 
   always_comb begin
     for (int j = 0; j < NUM_JOB_STATES; j++) begin
-      kill[j] = i_restart[carrier_r[j]] ||
-          (abort_r.valid && abort_r.slot == 1'(j) && state_r[j] == JOB_RUN);
+      restart_job[j] = i_restart[carrier_r[j]] ||
+          (pair_r[j] && i_restart[{carrier_r[j][CARRIER_W-1:1], 1'b1}]);
+      kill[j] = restart_job[j] || (abort_r.valid && abort_r.slot == 1'(j) && state_r[j] == JOB_RUN);
       kill_next[j] = i_restart[next_evt_r[j].carrier] || (abort_r.valid && abort_r.slot == 1'(j));
     end
   end
@@ -210,6 +214,7 @@ module nd_peak
         flush_r[j]   <= '0;
         drain_r[j]   <= '0;
         carrier_r[j] <= '0;
+        pair_r[j]    <= 1'b0;
         next_r[j]    <= 1'b0;
         next_evt_r[j] <= '0;
       end
@@ -229,6 +234,7 @@ module nd_peak
           fresh_r[j]   <= !stat_take || stat_r.slot != 1'(j);
           quiet_r[j]   <= 1'b0;
           carrier_r[j] <= next_evt_r[j].carrier;
+          pair_r[j]    <= i_cfg[next_evt_r[j].carrier].pair;
         end else if (kill[j]) begin
           state_r[j] <= JOB_IDLE;
         end else begin
@@ -425,7 +431,7 @@ module nd_peak
       for (int j = 0; j < NUM_JOB_STATES; j++) begin
         if ((end_r.valid && end_r.slot == 1'(j)) || (abort_r.valid && abort_r.slot == 1'(j))) begin
           discard_r[j] <= 1'b0;
-        end else if ((state_r[j] == JOB_RUN && i_restart[carrier_r[j]]) ||
+        end else if ((state_r[j] == JOB_RUN && restart_job[j]) ||
                      (next_r[j] && i_restart[next_evt_r[j].carrier])) begin
           discard_r[j] <= 1'b1;
         end

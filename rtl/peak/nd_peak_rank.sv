@@ -240,7 +240,9 @@ module nd_peak_rank
             drop_r  <= count_r[rel_slot_r] - STAT_COUNT_W'(released_r);
             state_r <= REL_DROP;
           end else if (cand_free) begin
-            o_cand.valid <= 1'b1;
+            // Load no candidate in the cycle its job is cancelled, because the controller drops
+            // only a candidate that is presented when its carrier restarts
+            o_cand.valid <= !cancel_now;
             o_cand.carrier <= i_carrier[rel_slot_r];
             o_cand.sig <= best_sig;
             o_cand.h <= best_entry.h;
@@ -272,10 +274,11 @@ module nd_peak_rank
         default: state_r <= REL_IDLE;
       endcase
 
-      // Stop a job that was aborted while it was being released
+      // Stop a job that was aborted while it was being released, and count none of its drops
       if (state_r != REL_IDLE && cancel_now) begin
-        state_r        <= REL_IDLE;
-        o_release_done <= 1'b1;
+        state_r               <= REL_IDLE;
+        o_release_done        <= 1'b1;
+        o_evt_drop_cand.valid <= 1'b0;
       end
 
       // Count what is left when the next job of the state cuts the release short
@@ -319,6 +322,53 @@ module nd_peak_rank
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       state_r inside {REL_HEAD, REL_PAIR, REL_BEST, REL_OUT} && dec_take |->
       i_dec.slot != rel_slot_r || i_dec.cand == '0);
+
+  // Candidate due in the cycle its job is cancelled
+  logic cand_cancelled;
+
+  assign cand_cancelled = state_r == REL_OUT && best_r.valid &&
+      released_r != PTR_W'(CANDIDATES) && cand_free && cancel_now;
+
+  // No candidate is loaded in the cycle its job is cancelled, by either branch of a pair
+  a_no_cand_at_cancel :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) cand_cancelled |=> !o_cand.valid);
+
+  // Note the job states cancelled since their last job was queued for release
+  logic cancelled_r[NUM_JOB_STATES];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int j = 0; j < NUM_JOB_STATES; j++) cancelled_r[j] <= 1'b0;
+    end else begin
+      for (int j = 0; j < NUM_JOB_STATES; j++) begin
+        if (i_release_valid && i_release_slot == 1'(j)) cancelled_r[j] <= 1'b0;
+        else if (i_cancel[j]) cancelled_r[j] <= 1'b1;
+      end
+    end
+  end
+
+  // No candidate is loaded of a job cancelled at or before the load
+  a_cand_live_job :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      state_r == REL_OUT && best_r.valid && released_r != PTR_W'(CANDIDATES) && cand_free &&
+      (cancel_now || cancelled_r[rel_slot_r]) |=> !o_cand.valid);
+
+  // Drop event due in the cycle its job is cancelled
+  logic drop_cancelled;
+
+  assign drop_cancelled = state_r == REL_DROP && drop_r != '0 && cancel_now;
+
+  // No drop event is loaded in the cycle its job is cancelled, by either branch of a pair
+  a_no_drop_at_cancel :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) drop_cancelled |=> !o_evt_drop_cand.valid);
+
+  // A cancelled release is back in idle and reported done for its job state in the next cycle
+  a_cancel_ends :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      state_r != REL_IDLE && cancel_now |=>
+      state_r == REL_IDLE && o_release_done && o_release_done_slot == $past(
+      rel_slot_r
+  ));
 `endif
 
 endmodule

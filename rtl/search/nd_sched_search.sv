@@ -151,6 +151,8 @@ module nd_sched_search
   logic       [    CYCLE_W-1:0]                  pair_lead_r      [CARRIERS];
   logic       [ CAPACITY_W-1:0]                  cpc_r            [CARRIERS];
   logic                                          restart_r        [CARRIERS];
+  logic                                          restart_any;
+  logic                                          restart_any_r;
   logic                                          realign_drop_r   [CARRIERS];
   logic                                          cmd_ok_r;
   logic                                          hold_r;
@@ -185,17 +187,27 @@ module nd_sched_search
     end
   end
 
+  // Flag a restart of any carrier
+  always_comb begin
+    restart_any = 1'b0;
+    for (int c = 0; c < CARRIERS; c++) begin
+      restart_any = restart_any || i_restart[c];
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       for (int c = 0; c < CARRIERS; c++) begin
         restart_r[c] <= 1'b0;
         realign_drop_r[c] <= 1'b0;
       end
+      restart_any_r <= 1'b0;
     end else begin
       for (int c = 0; c < CARRIERS; c++) begin
         restart_r[c] <= i_restart[c];
         realign_drop_r[c] <= i_realign[c] && i_realign_drop[c];
       end
+      restart_any_r <= restart_any;
     end
   end
 
@@ -258,6 +270,8 @@ module nd_sched_search
 
   // Offer the chosen job's next pass. The offer is checked a cycle ahead, and it is held for
   // a cycle after any issue, restart or expiry because those change the state it was checked on.
+  // The job table takes a restart a cycle after the input, so every offer is also held in that
+  // cycle. Holding all carriers keeps a lookup by carrier off the issue path.
   assign issue = o_pass.valid && i_pass_ready;
 
   // Apply an issue to the job table a cycle later, away from the handshake
@@ -280,7 +294,7 @@ module nd_sched_search
 
   always_comb begin
     o_pass = cmd_r;
-    o_pass.valid = cmd_valid_r && cmd_ok_r && !hold_r && table_ready_r;
+    o_pass.valid = cmd_valid_r && cmd_ok_r && !hold_r && !restart_any_r && table_ready_r;
   end
 
   always_ff @(posedge i_clk) begin
@@ -760,6 +774,17 @@ module nd_sched_search
   // No job starts while the segment-start table is being built
   a_table_ready :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) issue |-> table_ready_r);
+
+  // No pass of a carrier issues in the cycle its restart clears the job table, nor a pass of a
+  // pair's branch at a restart of the other branch
+  a_restart_no_pass :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      issue |-> !restart_r[o_pass.carrier[CARRIER_BITS-1:0]] && !((o_pass.branch != BRANCH_SINGLE) &&
+      restart_r[o_pass.carrier[CARRIER_BITS-1:0]^CARRIER_BITS'(1)]));
+
+  // The issue step only acts on a job that is still in the table
+  a_issue_valid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) issue_r |-> job_r[issue_index_r].valid);
 `endif
 
 endmodule
