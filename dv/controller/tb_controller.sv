@@ -204,9 +204,15 @@ module tb_controller;
   bit cand_busy;
   bit cand_restart;
   word_stat_t word_q[$];
+  word_stat_t decide_q[$];
   int retire_q[$];
   int restart_req[$];
   carrier_cfg_t restart_cfg[$];
+  int word_restart_carrier = -1;
+  int word_restart_offset = 0;
+  int word_restart_wait = -1;
+  bit word_restart_ending;
+  int word_restart_tombs;
   int exp_init_ctx[$];
   cand_req_t exp_init_req[$];
   int exp_drops = 0;
@@ -221,6 +227,7 @@ module tb_controller;
   int reasons[2**$bits(reason_e)];
   int suppressed = 0;
   int allocated = 0;
+  int started = 0;
   int late_words = 0;
   int turned = 0;
   int displaced_q[$];
@@ -844,13 +851,31 @@ module tb_controller;
       cand_busy = 1'b0;
     end
 
+    // Word decided. The model takes each word in the cycle its end takes effect, and leaves a
+    // word of a context whose carrier restarts in that cycle to the restart.
+    if (u_dut.u_word.word_valid_r[4]) begin
+      if (decide_q.size() == 0 || int'(decide_q[0].ctx) != int'(u_dut.word_ctx)) begin
+        fail($sformatf("word of context %0d decided, but not taken in that order", u_dut.word_ctx));
+      end else begin
+        word_stat_t s;
+        s = decide_q.pop_front();
+        if (m[int'(s.ctx)].live && restart[m[int'(s.ctx)].carrier]) begin
+          $display("[%0d] model: word %0d of context %0d meets its carrier's restart", cycle,
+                   s.word, s.ctx);
+        end else begin
+          model_word(s);
+        end
+      end
+    end
+
     // Word taken
     if (word_valid && word_ready) begin
-      model_word(word);
+      decide_q.push_back(word);
       void'(word_q.pop_front());
     end
 
     // Context started
+    if (ctx_init_valid) started++;
     if (ctx_init_valid) begin
       if (exp_init_ctx.size() == 0) begin
         fail($sformatf("unexpected context %0d", ctx_init.ctx));
@@ -1029,6 +1054,25 @@ module tb_controller;
       $display("[%0d] tb: restart carrier %0d (enable %0d)", cycle, c, cfg[c].enable);
     end
 
+    // Restart a carrier a set number of cycles from the decision of its next word, which comes
+    // four cycles after the word enters the word stages
+    if (word_restart_carrier >= 0) begin
+      if (word_restart_wait < 0 && u_dut.u_word.word_valid_r[0] &&
+          int'(u_dut.u_word.word1_carrier_r) == word_restart_carrier) begin
+        word_restart_wait = 4 + word_restart_offset;
+      end
+      if (word_restart_wait == 0) begin
+        restart[word_restart_carrier] = 1'b1;
+        word_restart_ending = u_dut.word_ending && int'(u_dut.word_carrier) == word_restart_carrier;
+        word_restart_tombs = $countones(u_dut.u_tombs.valid_r);
+        $display("[%0d] tb: restart carrier %0d, %0d cycles from its word decision, %0d %s%s",
+                 cycle, word_restart_carrier, word_restart_offset, word_restart_tombs,
+                 "tombstones valid", word_restart_ending ? string'(", word ending") : string'(""));
+        word_restart_carrier = -1;
+      end
+      word_restart_wait = (word_restart_wait > 0) ? word_restart_wait - 1 : -1;
+    end
+
     // Peak: release the next candidate, suppressing owned ones
     own_hit = '0;
     if (!cand_busy && cand_q.size() > 0 && chip[cand_q[0].carrier] >= cand_q[0].send_chip &&
@@ -1123,8 +1167,9 @@ module tb_controller;
     cand_q[cand_q.size()-1].race_word = w;
   endtask
 
-  // Reset the controller alone and forget every expectation
-  task automatic controller_reset();
+  // Reset the controller alone and forget every expectation, optionally from the carriers' first
+  // chip
+  task automatic controller_reset(bit first_chip = 1'b0);
     @(negedge clk);
     rst_n = 1'b0;
     $display("[%0d] tb: controller reset", cycle);
@@ -1135,6 +1180,12 @@ module tb_controller;
     end
     mt.delete();
     word_q.delete();
+    decide_q.delete();
+    word_restart_carrier = -1;
+    word_restart_wait = -1;
+    if (first_chip) begin
+      for (int c = 0; c < NUM_CARRIERS; c++) chip[c] = 0;
+    end
     exp_init_ctx.delete();
     exp_init_req.delete();
     cand_busy = 1'b0;
@@ -1177,7 +1228,8 @@ module tb_controller;
     quiet = 0;
     for (int i = 0; i < limit && quiet < 300; i++) begin
       bit busy;
-      busy = cand_q.size() > 0 || cand_busy || word_q.size() > 0 || exp_init_ctx.size() > 0;
+      busy = cand_q.size() > 0 || cand_busy || word_q.size() > 0 || decide_q.size() > 0 ||
+          exp_init_ctx.size() > 0;
       for (int c = 0; c < NCTX; c++) begin
         if (m[c].live || (m[c].busy && m[c].free_at == 0)) busy = 1'b1;
       end

@@ -80,6 +80,10 @@ task automatic configure_test();
       pair_carriers(0);
       pair_carriers(2);
     end
+    "restart_cand": begin
+      cfg[7].nmd = NMD_W'(0);
+      pair_carriers(10);
+    end
     "random_pair": begin
       ready_percent = 50;
       for (int c = 1; c < NUM_CARRIERS; c += 2) thr[c].ver = 32'd1600;
@@ -120,6 +124,234 @@ endfunction
 task automatic request_config(int carrier, carrier_cfg_t setting);
   restart_cfg.push_back(setting);
   restart_req.push_back(carrier);
+endtask
+
+// Release a candidate in the next cycle, from a given slot start
+task automatic push_now(int carrier, int sig, int h, longint start_chip, string pattern,
+                        bit direct = 0, int retire_delay = 10);
+  push_cand(carrier, sig, h, 0, pattern, 3000, direct, retire_delay);
+  cand_q[cand_q.size()-1].start_chip = start_chip;
+  cand_q[cand_q.size()-1].send_chip  = 0;
+endtask
+
+// Set up the contexts of one allocation path. Rows 0 to 62 stay in their first word, and row 63
+// ends (wait), becomes displaceable (displace) or stays (full). The owned path places the
+// context that owns the candidate under test.
+task automatic restart_fill(string path, int carrier, longint start_chip);
+  longint now;
+  bit ready;
+  now = chip[0];
+  if (path == "owned") begin
+    push_now(carrier, 3, 40, start_chip, "PPPPPPPC");
+  end else if (path != "free") begin
+    for (int i = 0; i < NCTX - 1; i++) begin
+      push_now(i / 8, i % 16, 10 + 20 * (i % 8), now, "PPPPPPPC");
+    end
+    if (path == "wait") push_now(7, 15, 150, now - 2 * nw_of(7), "M", 0, 16);
+    else if (path == "displace") push_now(8, 0, 150, now - 2 * nw_of(8), "MPPPPPPC", 0, 16);
+    else push_now(7, 15, 150, now, "PPPPPPPC");
+  end
+
+  // Wait for the last row to reach its state
+  ready = 1'b0;
+  for (int i = 0; i < 3000 && !ready; i++) begin
+    @(posedge clk);
+    if (path == "free") ready = 1'b1;
+    else if (path == "owned") ready = m[0].live && exp_init_ctx.size() == 0;
+    else if (path == "wait") ready = m[NCTX-1].killed;
+    else if (path == "displace") ready = m[NCTX-1].live && m[NCTX-1].has_word;
+    else ready = m[NCTX-1].live && exp_init_ctx.size() == 0;
+  end
+  if (!ready) fail($sformatf("%s path not set up", path));
+endtask
+
+// Present one candidate from a clean controller, in cycle 0, with a restart of a carrier in
+// cycle offset, and check that a restart of its carrier from cycle 0 until it is accepted
+// drops and counts it. The checks between edges wait half a cycle, after the edge's
+// observation and before the next drive.
+task automatic restart_point(string path, int carrier, int restart_carrier, bit with_restart,
+                             int offset, output int accepted);
+  longint start_chip;
+  int drops_before;
+  int alloc_before;
+  int errors_before;
+  int commits;
+  int drops;
+  int want_commits;
+  int want_drops;
+  bit during;
+  string when;
+  string verdict;
+  controller_reset();
+  rand_seed  = 11;
+  ready_seed = 7;
+  start_chip = chip[carrier] - chip[carrier] % nw_of(carrier);
+  restart_fill(path, carrier, start_chip);
+  drops_before = seen_drops;
+  alloc_before = allocated;
+  errors_before = errors;
+
+  // Drive the candidate and the restart, and find the cycle of acceptance
+  accepted = -1;
+  @(posedge clk);
+  #0.5;
+  for (int j = (with_restart && offset < 0) ? offset : 0; j < 3000; j++) begin
+    if (with_restart && j == offset) request_restart(restart_carrier, 1'b1);
+    if (j == 0) push_now(carrier, 3, 40, start_chip, "PPPPPPPC", path == "owned");
+    @(posedge clk);
+    #0.5;
+    if (j == 0 && !(cand_busy && cand.valid)) fail("candidate not presented in cycle 0");
+    if (j >= 0 && accepted < 0 && !cand_busy) accepted = j;
+    if (accepted >= 0 && j >= accepted + 4 && (!with_restart || j >= offset + 4)) break;
+  end
+  if (accepted < 0) fail($sformatf("%s candidate never accepted", path));
+
+  // Expect a drop for a restart of its own carrier from presentation to acceptance
+  during = with_restart && restart_carrier == carrier && offset >= 0 && offset <= accepted;
+  want_commits = (path == "full" || path == "owned") ? 0 : 1;
+  want_drops = (path == "full") ? 1 : 0;
+  if (path == "owned" && with_restart && restart_carrier == carrier && offset < 0) begin
+    want_commits = 1;
+  end
+  if (during) begin
+    want_commits = 0;
+    want_drops   = 1;
+  end
+  commits = allocated - alloc_before;
+  drops   = seen_drops - drops_before;
+  if (commits != want_commits || drops != want_drops) begin
+    fail($sformatf(
+         {
+           "%s candidate of %0d, restart of %0d in cycle %0d, accepted in %0d: ",
+           "%0d contexts %0d drops, expected %0d %0d"
+         },
+         path,
+         carrier,
+         restart_carrier,
+         offset,
+         accepted,
+         commits,
+         drops,
+         want_commits,
+         want_drops
+         ));
+  end
+  if (exp_drops != seen_drops || exp_init_ctx.size() != 0) begin
+    fail($sformatf(
+         "%s point: model drops %0d, seen %0d, %0d contexts expected and not started",
+         path,
+         exp_drops,
+         seen_drops,
+         exp_init_ctx.size()
+         ));
+  end
+  when = !with_restart ? "no restart" :
+      $sformatf("restart of %0d in cycle %0d", restart_carrier, offset);
+  verdict = (errors == errors_before) ? "passed" : "FAILED";
+  $display("tb_controller: restart_cand: %s",
+           $sformatf("%s candidate of %0d, %s, accepted in %0d: %0d contexts, %0d drops, %s", path,
+                     carrier, when, accepted, commits, drops, verdict));
+endtask
+
+// Sweep a restart over every cycle from one before presentation to one after acceptance
+task automatic restart_sweep(string path, int carrier, int restart_carrier);
+  int baseline;
+  int accepted;
+  restart_point(path, carrier, restart_carrier, 1'b0, 0, baseline);
+  for (int offset = -1; offset <= baseline + 1; offset++) begin
+    restart_point(path, carrier, restart_carrier, 1'b1, offset, accepted);
+  end
+endtask
+
+// Fill every tombstone from a clean controller, then restart carrier 9 a number of cycles from
+// the decision of the CUW word that ends its context. A restart up to that cycle ends the
+// context as a reject and leaves every tombstone of the other carriers in place. A later one
+// follows a PTI ending, whose tombstone replaces the earliest placed.
+task automatic restart_tomb_point(int offset);
+  int pti_before;
+  int reject_before;
+  int reports_before;
+  int started_before;
+  int reconfigured_before;
+  int ends_before;
+  int errors_before;
+  int want_pti;
+  int want_reject;
+  int want_contexts;
+  bit reject;
+  controller_reset(1'b1);
+  rand_seed = 11;
+  ready_seed = 7;
+  pti_before = cnt_pti;
+  reject_before = cnt_reject;
+  reports_before = reports;
+  started_before = started;
+  reconfigured_before = reasons[int'(REASON_RECONFIGURED)];
+  ends_before = seen_ends[9];
+  errors_before = errors;
+  word_restart_ending = 1'b0;
+  word_restart_tombs = 0;
+
+  // Place the tombstones, the context of carrier 9, and a probe of each tombstone
+  for (int i = 0; i < NTOMB; i++) begin
+    push_cand(i / 8, i % 16, 10 + 20 * (i % 8), 1, "C");
+  end
+  push_cand(9, 0, 20, 2, "C", 3000, 0, 10, 0, 200);
+  for (int i = 0; i < NTOMB; i++) begin
+    push_cand(i / 8, i % 16, 10 + 20 * (i % 8), 3, "C", 3000, 0, 10, 0, 300);
+  end
+  word_restart_offset  = offset;
+  word_restart_carrier = 9;
+  drain();
+
+  // Check the point was reached, then its endings, reports and probes
+  reject = offset <= 0;
+  want_pti = reject ? NTOMB : NTOMB + 2;
+  want_reject = reject ? 1 : 0;
+  want_contexts = reject ? NTOMB + 1 : NTOMB + 2;
+  if (word_restart_carrier >= 0) fail("carrier 9 was not restarted");
+  if (word_restart_ending != (offset == 0)) begin
+    fail($sformatf(
+         "restart %0d cycles from the word decision met a word ending: %0d",
+         offset,
+         word_restart_ending
+         ));
+  end
+  if (word_restart_tombs != NTOMB) begin
+    fail($sformatf(
+         "%0d tombstones valid at the restart, the case needs %0d", word_restart_tombs, NTOMB));
+  end
+  if (cnt_pti - pti_before != want_pti || cnt_reject - reject_before != want_reject ||
+      reports - reports_before != want_pti ||
+      reasons[int'(REASON_RECONFIGURED)] - reconfigured_before != want_reject ||
+      seen_ends[9] - ends_before != 1 || started - started_before != want_contexts) begin
+    fail($sformatf(
+         {
+           "restart %0d cycles from the word decision: PTI %0d reject %0d reports %0d ",
+           "reconfigured %0d carrier 9 endings %0d contexts %0d, expected %0d %0d %0d %0d 1 %0d"
+         },
+         offset,
+         cnt_pti - pti_before,
+         cnt_reject - reject_before,
+         reports - reports_before,
+         reasons[int'(REASON_RECONFIGURED)] - reconfigured_before,
+         seen_ends[9] - ends_before,
+         started - started_before,
+         want_pti,
+         want_reject,
+         want_pti,
+         want_reject,
+         want_contexts
+         ));
+  end
+  if (cnt_pti != exp_pti || cnt_mdp != exp_mdp || cnt_reject != exp_reject ||
+      seen_drops != exp_drops) begin
+    fail($sformatf("restart %0d cycles from the word decision: counts differ from the model", offset
+         ));
+  end
+  $display("tb_controller: restart_tomb: restart %0d cycles from the word decision, %0d %s, %s",
+           offset, started - started_before, "contexts started",
+           (errors == errors_before) ? "passed" : "FAILED");
 endtask
 
 // Stimulus of each test
@@ -282,6 +514,9 @@ task automatic run_test();
       if (suppressed != NTOMB - 8) begin
         fail($sformatf("%0d probes suppressed, the case needs %0d", suppressed, NTOMB - 8));
       end
+    end
+    "restart_tomb": begin
+      for (int offset = -2; offset <= 2; offset++) restart_tomb_point(offset);
     end
     "tomb_evict": begin
       // Fill every tombstone, then one more replaces the earliest placed
@@ -692,6 +927,19 @@ task automatic run_test();
         fail("endings not counted on the primaries");
       end
       if (last_ending.pair || last_ending.carrier != 0) fail("the last report is not single");
+    end
+    "restart_cand": begin
+      // Let the slot starts two words back lie after chip 0
+      wait_chip(0, 3 * 1024);
+      restart_sweep("free", 9, 9);
+      restart_sweep("wait", 9, 9);
+      restart_sweep("displace", 9, 9);
+      restart_sweep("full", 9, 9);
+      restart_sweep("owned", 9, 9);
+
+      // Restart the primary of a pair, then its secondary alone
+      restart_sweep("free", 10, 10);
+      restart_sweep("free", 10, 11);
     end
     "random", "random_nearfar", "random_pair": begin
       for (int slot = 1; slot <= 5; slot++) begin

@@ -13,7 +13,8 @@ CONTROLLER_TESTS := pti mdp reject nmd0 cuw_md late_find same_sig collision side
     displace_race displace_restart reset \
     nearfar_192 nearfar_new nearfar_old nearfar_first nearfar_off nearfar_miss nearfar_ending \
     cuw_cpre live_cpre running \
-    random random_nearfar random_pair weight_displace pair_restart
+    random random_nearfar random_pair weight_displace pair_restart restart_cand \
+    restart_tomb
 
 TESTS += $(addprefix controller_,$(CONTROLLER_TESTS))
 

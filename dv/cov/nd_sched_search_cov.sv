@@ -25,7 +25,10 @@ module nd_sched_search_cov #(
     input logic [      CARRIER_W-1:0]            i_create_carrier,
     input logic                                  i_emit,
     input logic [      CARRIER_W-1:0]            i_emit_carrier,
-    input logic [                7:0]            i_emit_amount
+    input logic [                7:0]            i_emit_amount,
+    input logic                                  i_offer,
+    input logic [      CARRIER_W-1:0]            i_offer_carrier,
+    input logic                                  i_offer_pair
 );
 
   localparam int unsigned ENTRIES_PER_CARRIER = ENTRIES / CARRIERS;
@@ -53,6 +56,7 @@ module nd_sched_search_cov #(
   logic [CARRIERS-1:0] restart;
   logic [CARRIERS-1:0] lost_r;
   logic [CARRIERS-1:0] uncounted_r;
+  logic restart_held;
 
   // Find a valid job that was not ready before the realignment and is gone after it. A job
   // created in the same cycle is not ready yet.
@@ -97,6 +101,21 @@ module nd_sched_search_cov #(
   cover property (@(posedge i_clk) disable iff (!i_rst_n) (realign & ~realign_lost) != '0);
   c_search_realign_drop_job :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) (realign & realign_lost) != '0);
+
+  // Find a pass offer held in the cycle its carrier's restart, or a restart of the pair's other
+  // branch, clears the job table
+  always_comb begin
+    restart_held = 1'b0;
+    for (int c = 0; c < CARRIERS; c++) begin
+      if (i_offer && (i_offer_carrier == CARRIER_W'(c)) &&
+          (i_restart[c] || (i_offer_pair && (c % 2 == 0) && i_restart[c|1]))) begin
+        restart_held = 1'b1;
+      end
+    end
+  end
+
+  c_search_restart_pass_held :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) restart_held);
 
   // Hold a drop for a cycle, and whether it was counted in its own cycle
   always_ff @(posedge i_clk) begin
@@ -151,5 +170,8 @@ bind nd_sched_search nd_sched_search_cov #(
     .i_create_carrier(u_drops.drop_create_carrier_r),
     .i_emit          (u_drops.drop_evt_nxt.valid),
     .i_emit_carrier  (u_drops.drop_evt_nxt.carrier),
-    .i_emit_amount   (u_drops.drop_evt_nxt.amount)
+    .i_emit_amount   (u_drops.drop_evt_nxt.amount),
+    .i_offer         (cmd_valid_r && cmd_ok_r && !hold_r && table_ready_r && i_pass_ready),
+    .i_offer_carrier (CARRIER_W'(cmd_index_r[ENTRY_W-1:2])),
+    .i_offer_pair    (o_pass.branch != BRANCH_SINGLE)
 );

@@ -1332,6 +1332,295 @@ module tb_peak;
     check_all();
   endtask
 
+  // Restart swept over a release. Every point starts from reset with the same jobs and no
+  // random gaps or stalls, so the release repeats cycle for cycle.
+  localparam int RELEASE_CARRIER = 6;
+  localparam int NEXT_CARRIER = 10;
+  localparam int RELEASE_MARGIN = 6;
+
+  int release_end_cycle;
+  int release_kill_cycle;
+  int release_start_cycle;
+  int release_done_cycle;
+  int release_at[$];
+  int release_late;
+  int release_job_drops;
+  int drop_at[$];
+  int drop_amount[$];
+  int ref_drop_at[$];
+  int ref_drop_amount[$];
+
+  // Note the presentations and drop events of the released job and the first release of job
+  // state 0
+  always @(posedge clk) begin
+    if (rst_n && (test_name == "restart_release" || test_name == "restart_drop")) begin
+      if (cand.valid && int'(cand.carrier) == RELEASE_CARRIER) begin
+        release_at.push_back(cycle);
+        if (release_kill_cycle >= 0 && cycle > release_kill_cycle) release_late++;
+      end
+      if (drop_evt.valid && int'(drop_evt.carrier) == RELEASE_CARRIER) begin
+        drop_at.push_back(cycle);
+        drop_amount.push_back(int'(drop_evt.amount));
+      end
+      if (u_peak.release_valid && !u_peak.release_slot && release_start_cycle < 0) begin
+        release_start_cycle = cycle;
+      end
+      if (u_peak.release_done && !u_peak.release_done_slot && release_done_cycle < 0) begin
+        release_done_cycle = cycle;
+      end
+    end
+  end
+
+  // Reset the unit and the scoreboard
+  task automatic reset_point(bit pair);
+    @(negedge clk);
+    rst_n = 1'b0;
+    set_defaults();
+    ready_pct = 100;
+    gap_pct = 0;
+    cfg[RELEASE_CARRIER].pair = pair;
+    exp_cands.delete();
+    seen_cands.delete();
+    exp_hits.delete();
+    seen_hits.delete();
+    release_at.delete();
+    drop_at.delete();
+    drop_amount.delete();
+    release_late        = 0;
+    release_kill_cycle  = -1;
+    release_start_cycle = -1;
+    release_done_cycle  = -1;
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+  endtask
+
+  // Run a job with no random timing
+  task automatic run_fixed(ref job_t job);
+    predict(job);
+    send_evt(job);
+    settle(pass_delay);
+    send_hyps(job, 0, NUM_HYPS);
+    send_end(job);
+  endtask
+
+  // Run one point, restarting the carrier given at the offset from the job end, or never for a
+  // negative offset. Return the number of errors.
+  task automatic release_point(int offset, int restart_carrier, ref job_t warm, ref job_t warm_next,
+                               ref job_t job, ref job_t next, input int ref_at[$],
+                               input string name);
+    int first_errors;
+    int kill_at;
+    int expected;
+    int drops_expected;
+    int drops_before;
+    int drops_late;
+    first_errors = errors;
+    reset_point(restart_carrier != RELEASE_CARRIER && offset >= 0);
+    run_fixed(warm);
+    settle(SETTLE_CYCLES);
+    run_fixed(warm_next);
+    settle(SETTLE_CYCLES);
+
+    // Restart for one cycle, sampled at the edge the offset names
+    release_job_drops = exp_drops[RELEASE_CARRIER];
+    run_fixed(job);
+    release_job_drops = exp_drops[RELEASE_CARRIER] - release_job_drops;
+    release_end_cycle = cycle;
+    if (offset >= 0) begin
+      settle(offset);
+      release_kill_cycle = cycle;
+      restart[restart_carrier] = 1'b1;
+      cycle_idle();
+      restart[restart_carrier] = 1'b0;
+      pm_noise_restart(restart_carrier);
+      exp_thr[restart_carrier] = '0;
+    end
+    settle(100);
+
+    // Check the release has ended and job state 0 is free
+    if (u_peak.state_r[0] != 0 || u_peak.u_rank.state_r != 0 || u_peak.u_rank.pend_r[0]) begin
+      errors++;
+      $display("ERROR %s offset %0d: release not ended, job state %0d, release state %0d", name,
+               offset, u_peak.state_r[0], u_peak.u_rank.state_r);
+    end
+
+    // Check the candidates presented up to the restart against the reference presentations
+    kill_at  = (offset >= 0) ? offset : 1 << 30;
+    expected = 0;
+    foreach (ref_at[i]) if (ref_at[i] <= kill_at) expected++;
+    if (offset >= 0) begin
+      if (release_late != 0) begin
+        errors++;
+        $display("ERROR %s offset %0d: %0d candidates presented after the restart", name, offset,
+                 release_late);
+      end
+      if (release_at.size() != expected + release_late) begin
+        errors++;
+        $display("ERROR %s offset %0d: %0d candidates presented, %0d expected before the restart",
+                 name, offset, release_at.size(), expected);
+      end
+      for (int i = 0; i < release_at.size() && i < expected; i++) begin
+        if (release_at[i] - release_end_cycle != ref_at[i]) begin
+          errors++;
+          $display("ERROR %s offset %0d: candidate %0d presented at %0d, reference %0d", name,
+                   offset, i, release_at[i] - release_end_cycle, ref_at[i]);
+        end
+      end
+      for (int i = 0; i < seen_cands[job.slot_num].size() && i < expected; i++) begin
+        if (seen_cands[job.slot_num][i] != exp_cands[job.slot_num][i]) begin
+          errors++;
+          $display("ERROR %s offset %0d: candidate %0d differs from the model", name, offset, i);
+        end
+      end
+      exp_cands.delete(job.slot_num);
+      seen_cands.delete(job.slot_num);
+
+      // Check the drops counted up to the restart against the reference, and none after it
+      drops_expected = 0;
+      foreach (ref_drop_at[i]) if (ref_drop_at[i] <= kill_at) drops_expected += ref_drop_amount[i];
+      drops_before = 0;
+      drops_late   = 0;
+      foreach (drop_at[i]) begin
+        if (drop_at[i] > release_kill_cycle) drops_late += drop_amount[i];
+        else drops_before += drop_amount[i];
+      end
+      if (drops_late != 0) begin
+        errors++;
+        $display("ERROR %s offset %0d: %0d dropped candidates counted after the restart", name,
+                 offset, drops_late);
+      end
+      if (drops_before != drops_expected) begin
+        errors++;
+        $display(
+            "ERROR %s offset %0d: %0d dropped candidates counted before the restart, %0d expected",
+            name, offset, drops_before, drops_expected);
+      end
+      exp_drops[RELEASE_CARRIER] += drops_expected - release_job_drops;
+    end
+
+    // Run the next job of the state and check every job left
+    run_fixed(next);
+    settle(SETTLE_CYCLES);
+    check_thr();
+    check_all();
+    expect_count(next.slot_num, 2);
+    if (errors != first_errors) begin
+      $display("  %s offset %0d (kill at %0d): FAILED, %0d errors", name, offset,
+               release_kill_cycle - release_end_cycle, errors - first_errors);
+    end
+  endtask
+
+  // Run the reference point, then restart the carrier, then the secondary of a pair, at every
+  // edge from before the release to after its end
+  task automatic sweep_release(ref job_t warm, ref job_t warm_next, ref job_t job, ref job_t next,
+                               input int need_cands, input int need_drops);
+    int ref_at[$];
+    int ref_drops;
+    int first;
+    int last;
+    int failed;
+    int points;
+
+    // Reference run without a restart
+    release_point(-1, RELEASE_CARRIER, warm, warm_next, job, next, ref_at, "reference");
+    foreach (release_at[i]) ref_at.push_back(release_at[i] - release_end_cycle);
+    ref_drop_at.delete();
+    ref_drop_amount.delete();
+    ref_drops = 0;
+    foreach (drop_at[i]) begin
+      ref_drop_at.push_back(drop_at[i] - release_end_cycle);
+      ref_drop_amount.push_back(drop_amount[i]);
+      ref_drops += drop_amount[i];
+    end
+    first = release_start_cycle - release_end_cycle;
+    last  = release_done_cycle - release_end_cycle;
+    $write("  reference: release from %0d to %0d cycles after the job end, candidates at", first,
+           last);
+    foreach (ref_at[i]) $write(" %0d", ref_at[i]);
+    $write(", drop events at");
+    foreach (ref_drop_at[i]) $write(" %0d (%0d)", ref_drop_at[i], ref_drop_amount[i]);
+    $display("");
+    if (ref_at.size() < need_cands || first < 0 || last <= first) begin
+      errors++;
+      $display("ERROR reference release has %0d candidates, case needs %0d or more", ref_at.size(),
+               need_cands);
+      return;
+    end
+    if (release_job_drops != need_drops || ref_drops != need_drops) begin
+      errors++;
+      $display("ERROR reference drops %0d, model %0d, case needs %0d", ref_drops,
+               release_job_drops, need_drops);
+      return;
+    end
+
+    // Restart at every edge around the release
+    failed = 0;
+    points = 0;
+    for (int offset = first - RELEASE_MARGIN; offset <= last + RELEASE_MARGIN; offset++) begin
+      int point_errors = errors;
+      int presented = 0;
+      int dropped = 0;
+      foreach (ref_at[i]) if (ref_at[i] <= offset) presented++;
+      foreach (ref_drop_at[i]) if (ref_drop_at[i] <= offset) dropped += ref_drop_amount[i];
+      release_point(offset, RELEASE_CARRIER, warm, warm_next, job, next, ref_at, "carrier");
+      release_point(offset, RELEASE_CARRIER + 1, warm, warm_next, job, next, ref_at, "secondary");
+      points += 2;
+      if (errors != point_errors) failed++;
+      $display(
+          "  restart at %0d, %0d candidates presented and %0d drops counted before it, %0d errors",
+          offset, presented, dropped, errors - point_errors);
+    end
+    $display("  %0d points at %0d offsets, %0d offsets failed", points, points / 2, failed);
+  endtask
+
+  task automatic test_restart_release();
+    job_t warm;
+    job_t warm_next;
+    job_t job;
+    job_t next;
+
+    // Two carriers warmed up in job state 1, then seven candidates in state 0, then two
+    new_job(warm, RELEASE_CARRIER, 1, 32'd4000);
+    new_job(warm_next, NEXT_CARRIER, 1, 32'd4100);
+    new_job(job, RELEASE_CARRIER, 0, 32'd5024);
+    for (int k = 0; k < 7; k++) add_peak(job, 8 + 27 * k, (3 * k + 1) % 16, PEAK + 5000 * k);
+    new_job(next, NEXT_CARRIER, 0, 32'd5124);
+    add_peak(next, 40, 2, PEAK);
+    add_peak(next, 120, 9, PEAK / 2);
+    sweep_release(warm, warm_next, job, next, 6, 0);
+  endtask
+
+  // Restart swept over releases with dropped candidates. The drops of the second job take two
+  // events, of 255 and 9.
+  task automatic test_restart_drop();
+    job_t warm;
+    job_t warm_next;
+    job_t job;
+    job_t next;
+
+    // Two carriers warmed up in job state 1, then 13 candidates in state 0, then two
+    new_job(warm, RELEASE_CARRIER, 1, 32'd4000);
+    new_job(warm_next, NEXT_CARRIER, 1, 32'd4100);
+    new_job(job, RELEASE_CARRIER, 0, 32'd5024);
+    for (int k = 0; k < 12; k++) add_peak(job, 10 + 15 * k, (5 * k) % 16, PEAK + 1000 * k);
+    add_peak(job, 40, 15, PEAK + 11_000);
+    new_job(next, NEXT_CARRIER, 0, 32'd5124);
+    add_peak(next, 40, 2, PEAK);
+    add_peak(next, 120, 9, PEAK / 2);
+    $display("  13 candidates, 8 released and 5 dropped");
+    sweep_release(warm, warm_next, job, next, 8, 5);
+
+    // Seventeen peaks on every signature
+    new_job(job, RELEASE_CARRIER, 0, 32'd5024);
+    for (int k = 0; k < 17; k++) begin
+      for (int sig = 0; sig < NUM_SIGS; sig++) begin
+        add_peak(job, 4 + 11 * k, sig, PEAK + 100 * (NUM_SIGS * k + sig));
+      end
+    end
+    $display("  272 candidates, 8 released and 264 dropped");
+    sweep_release(warm, warm_next, job, next, 8, 264);
+  endtask
+
   initial begin
     cycle         = 0;
     errors        = 0;
@@ -1345,28 +1634,30 @@ module tb_peak;
     rst_n = 1'b1;
     $display("peak_%s: start", test_name);
     case (test_name)
-      "noise_xi10":     test_noise(8'h10);
-      "noise_xi15":     test_noise(8'h18);
-      "level_rise":     test_level_rise();
-      "exclusion_edge": test_exclusion_edge();
-      "segment":        test_segment();
-      "collision":      test_collision();
-      "sidelobe":       test_sidelobe();
-      "overflow":       test_overflow();
-      "owned":          test_owned();
-      "quiet_renew":    test_quiet_renew();
-      "renew_burst":    test_renew_burst();
-      "renew_replace":  test_renew_replace();
-      "renew_window":   test_renew_window();
-      "edges":          test_edges();
-      "plateau":        test_plateau();
-      "interleave":     test_interleave();
-      "restart":        test_restart();
-      "near_prev":      test_near_prev();
-      "near_live":      test_near_live();
-      "near_off":       test_near_off();
-      "near_restart":   test_near_restart();
-      "near_drop":      test_near_drop();
+      "noise_xi10":      test_noise(8'h10);
+      "noise_xi15":      test_noise(8'h18);
+      "level_rise":      test_level_rise();
+      "exclusion_edge":  test_exclusion_edge();
+      "segment":         test_segment();
+      "collision":       test_collision();
+      "sidelobe":        test_sidelobe();
+      "overflow":        test_overflow();
+      "owned":           test_owned();
+      "quiet_renew":     test_quiet_renew();
+      "renew_burst":     test_renew_burst();
+      "renew_replace":   test_renew_replace();
+      "renew_window":    test_renew_window();
+      "edges":           test_edges();
+      "plateau":         test_plateau();
+      "interleave":      test_interleave();
+      "restart":         test_restart();
+      "near_prev":       test_near_prev();
+      "near_live":       test_near_live();
+      "near_off":        test_near_off();
+      "near_restart":    test_near_restart();
+      "near_drop":       test_near_drop();
+      "restart_release": test_restart_release();
+      "restart_drop":    test_restart_drop();
       default: begin
         errors++;
         $display("ERROR unknown test %s", test_name);

@@ -13,7 +13,7 @@ PEAK_FLAGS := --binary --timing --timescale 1ns/1ps --x-assign unique --x-initia
     -f rtl/peak.f
 PEAK_TESTS := noise_xi10 noise_xi15 level_rise exclusion_edge segment collision sidelobe overflow owned \
     quiet_renew renew_burst renew_replace renew_window edges plateau interleave restart near_prev \
-    near_live near_off near_restart near_drop
+    near_live near_off near_restart near_drop restart_release restart_drop
 
 TESTS += $(addprefix peak_,$(PEAK_TESTS))
 

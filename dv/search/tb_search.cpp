@@ -26,6 +26,14 @@ constexpr int kSigs = 16;
 constexpr int kHyps = 192;
 constexpr int kWindow = 96;
 
+// A new run's first job waits for N_W + 95 chips, far longer than this many cycles
+constexpr uint64_t kOldRunSpan = 2000;
+
+// Kinds of pass issued in the cycle of a restart
+constexpr int kFirstPass = 1;
+constexpr int kLaterPass = 2;
+constexpr int kSecondaryPass = 4;
+
 // Small deterministic generator
 struct Rng {
   uint64_t state;
@@ -231,6 +239,13 @@ struct SlotRecord {
   bool expired = false;
 };
 
+// Restart delays swept, one of which must meet a pass of the given kinds in the restart's cycle
+struct SweepRange {
+  int from;
+  int to;
+  int kinds;
+};
+
 // Hypotheses dropped over a span of carrier 0's chip count
 struct DropWindow {
   uint32_t from;
@@ -256,6 +271,8 @@ struct Options {
   int restart_carrier = -1;
   int restart_after_job = 2;
   int restart_delay = 1500;
+  int solo_lead = 0;  // cycles by which a secondary's restart alone leads its pair's restart
+  std::vector<SweepRange> restart_sweep;
   uint64_t table_low_from = 0;
   uint64_t table_low_to = 0;
   uint64_t realign_at = 0;
@@ -291,8 +308,8 @@ int value_of(int level) {
 
 class Bench {
  public:
-  Bench(const Options& options, const std::vector<CarrierSetup>& setups)
-      : opt_(options), rng_(options.seed), dut_(new Vtb_search) {
+  Bench(const Options& options, const std::vector<CarrierSetup>& setups, Vtb_search* model)
+      : opt_(options), rng_(options.seed), dut_(model) {
     gold_ = golden::gold_chips(opt_.gold_code, 4096);
     codes_ = nd::make_codes(opt_.gold_code);
     for (int c = 0; c < kCarriers; ++c) {
@@ -322,11 +339,14 @@ class Bench {
   }
 
   int run();
+  uint64_t restart_cycle() const { return cut_at_; }
+  int restart_pass_kinds() const { return restart_pass_kinds_; }
 
  private:
   void build_stream(Carrier& car, int index);
   void build_pair_streams(int primary);
   void check_issue();
+  void discard_jobs(int owner);
   void note_ready(int carrier);
   int job_carrier(int carrier) const {
     return carriers_[carrier].secondary ? carrier - 1 : carrier;
@@ -341,7 +361,7 @@ class Bench {
 
   Options opt_;
   Rng rng_;
-  std::unique_ptr<Vtb_search> dut_;
+  Vtb_search* dut_;
   std::vector<int> gold_;
   nd::Codes codes_;
   int models_checked_ = 0;
@@ -350,6 +370,13 @@ class Bench {
   std::map<uint64_t, std::pair<uint8_t, std::array<uint32_t, 8>>> read_bus_;
   uint64_t cycle_ = 0;
   uint64_t restart_at_ = 0;
+  uint64_t solo_at_ = 0;
+  uint64_t cut_at_ = 0;  // first restart that discards the restarted carrier's jobs
+  uint64_t last_first_pass_ = 0;
+  uint64_t last_owner_pass_ = 0;
+  int last_owner_kind_ = 0;
+  int restart_pass_kinds_ = 0;
+  int stale_live_ = 0;
   int restart_jobs_ = 0;
   int errors_ = 0;
   int jobs_checked_ = 0;
@@ -523,6 +550,18 @@ void Bench::drive_inputs() {
     stalled_ = stall;
   }
 
+  // Restart a pair's secondary alone, ahead of the pair's own restart
+  if (solo_at_ != 0 && cycle_ == solo_at_) {
+    Carrier& car = carriers_[opt_.restart_carrier + 1];
+    std::printf("cycle %8lu: restart carrier %d alone\n", static_cast<unsigned long>(cycle_),
+                opt_.restart_carrier + 1);
+    d.i_restart[opt_.restart_carrier + 1] = 1;
+    car.written = 0;
+    std::fill(car.ring.begin(), car.ring.end(), 0);
+    cut_allowed_ = true;
+    discard_jobs(opt_.restart_carrier);
+  }
+
   // Restart the secondary of a restarted pair a little later, as its next beat does
   if (restart_secondary_at_ != 0 && cycle_ == restart_secondary_at_) {
     Carrier& car = carriers_[opt_.restart_carrier + 1];
@@ -549,15 +588,7 @@ void Bench::drive_inputs() {
       carriers_[opt_.restart_carrier + 1].next_due = restart_secondary_at_ + 1;
       cut_allowed_ = true;
     }
-    for (Job& job : jobs_) {
-      if (job.live && job.carrier == opt_.restart_carrier) job.stale = true;
-    }
-    for (SlotRecord& rec : slots_) {
-      if (rec.carrier == opt_.restart_carrier) {
-        rec.announced = true;
-        rec.issued = true;
-      }
-    }
+    discard_jobs(opt_.restart_carrier);
     ready_cursor_[opt_.restart_carrier] = records_of_[opt_.restart_carrier].size();
     if (car.setup.pair) {
       ready_cursor_[opt_.restart_carrier + 1] = records_of_[opt_.restart_carrier].size();
@@ -608,9 +639,11 @@ void Bench::drive_inputs() {
     d.i_wr_ring[c] = static_cast<uint16_t>(car.written % static_cast<uint32_t>(car.ring_len));
   }
 
-  // Grant search reads at random, data three cycles later
+  // Grant search reads at random, data three cycles later. Nothing is granted or drawn while
+  // reset is held, because the request then comes from flops not yet reset and would tie the
+  // grant pattern to their power-up state.
   d.i_sgnt = 0;
-  if (d.o_sreq_valid && rng_.uniform() < opt_.grant_rate && !stalled_) {
+  if (d.i_rst_n && d.o_sreq_valid && rng_.uniform() < opt_.grant_rate && !stalled_) {
     d.i_sgnt = 1;
     const Carrier& car = carriers_[d.o_sreq_carrier];
     std::array<uint32_t, 8> data{};
@@ -638,6 +671,31 @@ void Bench::drive_inputs() {
   }
 }
 
+// Mark the jobs of a restarted carrier stale and its slots as never to be searched
+void Bench::discard_jobs(int owner) {
+  // Note a pass of the carrier in this cycle, which was checked before the restart was driven
+  if (cut_at_ == 0) {
+    cut_at_ = cycle_;
+    if (last_owner_pass_ == cycle_) {
+      restart_pass_kinds_ |= last_owner_kind_;
+      std::printf("cycle %8lu: pass of kind %d in the restart's cycle\n",
+                  static_cast<unsigned long>(cycle_), last_owner_kind_);
+    }
+  }
+  for (Job& job : jobs_) {
+    if (job.live && job.carrier == owner && !job.stale) {
+      job.stale = true;
+      stale_live_++;
+    }
+  }
+  for (SlotRecord& rec : slots_) {
+    if (rec.carrier == owner) {
+      rec.announced = true;
+      rec.issued = true;
+    }
+  }
+}
+
 // Passes of a pair come in pass pairs, and a job starts only once its rings hold its window
 void Bench::check_issue() {
   Vtb_search& d = *dut_;
@@ -653,6 +711,23 @@ void Bench::check_issue() {
   if (restart_at_ != 0 && cycle_ + 3000 > restart_at_ && cycle_ < restart_at_ + 3000) {
     std::printf("cycle %8lu: pass of carrier %d h0 %d branch %d\n",
                 static_cast<unsigned long>(cycle_), carrier, d.o_pass_h0, branch);
+  }
+
+  // Allow no pass of a restarted carrier's old run after the restart
+  const int kind = branch == 2 ? kSecondaryPass : d.o_pass_h0 == 0 ? kFirstPass : kLaterPass;
+  if (owner == opt_.restart_carrier && cut_at_ != 0) {
+    if (cycle_ > cut_at_ && cycle_ <= cut_at_ + kOldRunSpan) {
+      std::printf("ERROR cycle %lu: pass of carrier %d h0 %d branch %d issued after the restart "
+                  "at cycle %lu\n",
+                  static_cast<unsigned long>(cycle_), carrier, d.o_pass_h0, branch,
+                  static_cast<unsigned long>(cut_at_));
+      errors_++;
+    }
+  }
+  if (owner == opt_.restart_carrier) {
+    last_owner_pass_ = cycle_;
+    last_owner_kind_ = kind;
+    if (kind == kFirstPass) last_first_pass_ = cycle_;
   }
 
   // Check the branch against the carrier
@@ -756,7 +831,8 @@ void Bench::check_outputs() {
     }
     job.live = true;
     if (d.o_job_evt_carrier == opt_.restart_carrier && ++restart_jobs_ == opt_.restart_after_job) {
-      restart_at_ = cycle_ + static_cast<uint64_t>(opt_.restart_delay);
+      restart_at_ = cycle_ + static_cast<uint64_t>(opt_.restart_delay + opt_.solo_lead);
+      if (opt_.solo_lead != 0) solo_at_ = cycle_ + static_cast<uint64_t>(opt_.restart_delay);
     }
     job.carrier = d.o_job_evt_carrier;
     job.slot_num = d.o_job_evt_slot_num;
@@ -771,6 +847,25 @@ void Bench::check_outputs() {
     job.seen = 0;
     job.stale = false;
     job.overrun = stalled_;
+
+    // Expect a job of the old run announced after its carrier's restart to end
+    if (job.carrier == opt_.restart_carrier && cut_at_ != 0 && cycle_ > cut_at_ &&
+        cycle_ <= cut_at_ + kOldRunSpan) {
+      if (last_first_pass_ <= cut_at_) {
+        std::printf("cycle %8lu: job of carrier %d slot %d announced after the restart, its first "
+                    "pass at cycle %lu\n",
+                    static_cast<unsigned long>(cycle_), job.carrier, job.slot_num,
+                    static_cast<unsigned long>(last_first_pass_));
+      } else {
+        std::printf("ERROR cycle %lu: job of carrier %d slot %d announced from a pass after the "
+                    "restart at cycle %lu\n",
+                    static_cast<unsigned long>(cycle_), job.carrier, job.slot_num,
+                    static_cast<unsigned long>(cut_at_));
+        errors_++;
+      }
+      job.stale = true;
+      stale_live_++;
+    }
     job.expect.clear();
     if (opt_.check_stats) {
       const Carrier& car = carriers_[job.carrier];
@@ -867,6 +962,7 @@ void Bench::check_outputs() {
                   static_cast<unsigned long>(cycle_), job.seen, kHyps * 4);
       errors_++;
     } else {
+      if (job.stale) stale_live_--;
       jobs_checked_++;
       if (job.carrier == 0 && !job.stale && !job.overrun) searched_.insert(job.slot_num);
       if (carriers_[job.carrier].setup.pair) pair_jobs_checked_++;
@@ -897,6 +993,12 @@ void Bench::check_outputs() {
     Job& job = jobs_[d.o_job_abort_slot];
     std::printf("cycle %8lu: carrier %2d slot %3d aborted after %d beats\n",
                 static_cast<unsigned long>(cycle_), job.carrier, job.slot_num, job.seen);
+    if (!job.live) {
+      std::printf("ERROR cycle %lu: abort of idle job state %d\n",
+                  static_cast<unsigned long>(cycle_), d.o_job_abort_slot);
+      errors_++;
+    }
+    if (job.live && job.stale) stale_live_--;
     if (!job.stale) expect_drops_ += static_cast<uint64_t>(kHyps - job.seen / 4);
     jobs_aborted_++;
     job.live = false;
@@ -1036,7 +1138,6 @@ int Bench::run() {
     check_outputs();
     if (errors_ > 50) break;
   }
-  d.final();
 
   // Measure pass spacing while the correlator is busy
   if (opt_.measure) {
@@ -1111,6 +1212,21 @@ int Bench::run() {
         std::printf("ERROR pair job cost above 8 x (N_W + 25)\n");
         errors_++;
       }
+    }
+  }
+
+  // Every job of a restarted carrier's old run ends exactly once
+  if (opt_.restart_carrier >= 0) {
+    for (int s = 0; s < 2; ++s) {
+      if (jobs_[s].live) {
+        std::printf("ERROR job state %d still live at the end, carrier %d slot %d with %d beats\n",
+                    s, jobs_[s].carrier, jobs_[s].slot_num, jobs_[s].seen);
+        errors_++;
+      }
+    }
+    if (stale_live_ != 0) {
+      std::printf("ERROR %d jobs of the restarted carrier's old run never ended\n", stale_live_);
+      errors_++;
     }
   }
 
@@ -1348,7 +1464,7 @@ int main(int argc, char** argv) {
     opt.quiet_tail = 60000;
     opt.expect_drops = true;
     opt.min_jobs = 4;
-  } else if (opt.name == "restart") {
+  } else if (opt.name == "restart" || opt.name == "restart_issue") {
     // Restart one carrier in mid-job, and hold the table low while jobs are ready
     CarrierSetup a = carrier(0, 1, 50, 10);
     CarrierSetup b = carrier(0, 1, 300, 10);
@@ -1361,6 +1477,12 @@ int main(int argc, char** argv) {
     opt.table_low_to = 41500;
     opt.min_jobs = 10;
     opt.min_aborts = 1;
+
+    // Sweep the restart over the first pass of the slot 2 job and over a later pass of slot 1
+    if (opt.name == "restart_issue") {
+      opt.restart_sweep = {{10228, 10246, kFirstPass}, {1036, 1054, kLaterPass}};
+      opt.min_aborts = 0;
+    }
   } else if (opt.name == "realign") {
     // A realignment drops the job of the slot in progress
     CarrierSetup a = carrier(0, 1, 50, 8);
@@ -1472,7 +1594,7 @@ int main(int argc, char** argv) {
     opt.quiet_tail = 60000;
     opt.expect_drops = true;
     opt.min_jobs = 3;
-  } else if (opt.name == "pair_restart") {
+  } else if (opt.name == "pair_restart" || opt.name == "pair_restart_issue") {
     // Restart a pair in mid-job, the secondary a little after the primary
     CarrierSetup a = carrier(0, 1, 50, 16);
     a.pair = true;
@@ -1487,6 +1609,27 @@ int main(int argc, char** argv) {
     opt.min_pair_cuts = 1;
     opt.min_jobs = 10;
     opt.min_aborts = 1;
+
+    // Sweep the primary's restart over the secondary's pass of a pass pair
+    if (opt.name == "pair_restart_issue") {
+      opt.restart_sweep = {{3088, 3106, kSecondaryPass}, {2032, 2050, kLaterPass}};
+      opt.min_pair_cuts = 0;
+      opt.min_aborts = 0;
+    }
+  } else if (opt.name == "pair_solo_restart_issue") {
+    // Restart the secondary alone over its own pass and its primary's, the pair 30 cycles later
+    CarrierSetup a = carrier(0, 1, 50, 16);
+    a.pair = true;
+    a.preambles = preambles(rng, 8, 1024, true);
+    CarrierSetup b = carrier(0, 1, 300, 16);
+    b.preambles = preambles(rng, 8, 1024, true);
+    setups = {a, CarrierSetup(), b};
+    opt.cycles = 9 * 1024 * 16;
+    opt.restart_carrier = 0;
+    opt.restart_after_job = 2;
+    opt.solo_lead = 30;
+    opt.restart_sweep = {{3088, 3106, kSecondaryPass}, {2032, 2050, kLaterPass}};
+    opt.min_jobs = 10;
   } else if (opt.name == "pair_slow_ring") {
     // The secondary's chips come 40 chips after the primary's, so every job waits for them
     CarrierSetup a = carrier(0, 1, 37, 12);
@@ -1525,6 +1668,68 @@ int main(int argc, char** argv) {
     return 2;
   }
   opt.cycles += opt.quiet_tail;
-  Bench bench(opt, setups);
-  return bench.run();
+  const int seed = Verilated::threadContextp()->randSeed();
+  std::vector<std::unique_ptr<Vtb_search>> models;
+  models.emplace_back(new Vtb_search);
+
+  // Take one restart delay from the command line in place of a sweep
+  if (const char* delay = Verilated::commandArgsPlusMatch("restart_delay=")) {
+    if (std::strlen(delay) > 15) {
+      opt.restart_delay = std::atoi(delay + 15);
+      opt.restart_sweep.clear();
+    }
+  }
+  if (opt.restart_sweep.empty()) {
+    Bench bench(opt, setups, models.back().get());
+    int result = bench.run();
+    models.back()->final();
+    return result;
+  }
+
+  // Run every delay of the sweep on a new model with the same initial state, so that the timing
+  // up to the restart repeats. The models are kept to the end because the coverage file is
+  // written from their counters.
+  int failed = 0;
+  for (const SweepRange& range : opt.restart_sweep) {
+    int met = -1;
+    for (int delay = range.from; delay <= range.to; ++delay) {
+      Options point = opt;
+      point.restart_delay = delay;
+      std::printf("%s: restart delay %d\n", opt.name.c_str(), delay);
+      if (models.back() == nullptr) {
+        Verilated::threadContextp()->randSeed(seed);
+        models.back().reset(new Vtb_search);
+      }
+      Bench bench(point, setups, models.back().get());
+      int result = bench.run();
+      if ((bench.restart_pass_kinds() & range.kinds) != 0 && delay > range.from && met < 0) {
+        met = delay;
+      }
+      std::printf("%s: restart delay %d at cycle %lu, pass kinds %d in its cycle, %s\n",
+                  opt.name.c_str(), delay, static_cast<unsigned long>(bench.restart_cycle()),
+                  bench.restart_pass_kinds(), result == 0 ? "passed" : "FAILED");
+      if (result != 0) failed++;
+      models.emplace_back(nullptr);
+    }
+
+    // Check that the sweep held the delay one cycle before such a pass
+    if (met < 0) {
+      std::printf("ERROR no restart delay from %d to %d met a pass of kinds %d in its cycle\n",
+                  range.from + 1, range.to, range.kinds);
+      failed++;
+    } else {
+      std::printf("%s: delay %d met a pass of kinds %d in the restart's cycle, delay %d restarts "
+                  "a cycle before it\n",
+                  opt.name.c_str(), met, range.kinds, met - 1);
+    }
+  }
+  for (std::unique_ptr<Vtb_search>& model : models) {
+    if (model != nullptr) model->final();
+  }
+  if (failed != 0) {
+    std::printf("%s: FAILED at %d sweep points\n", opt.name.c_str(), failed);
+    return 1;
+  }
+  std::printf("%s: PASSED\n", opt.name.c_str());
+  return 0;
 }

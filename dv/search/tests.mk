@@ -6,9 +6,10 @@ SEARCH_SIM := $(SEARCH_BUILD)/obj/Vtb_search
 SEARCH_RTL := $(shell cat rtl/common.f rtl/search.f 2>/dev/null)
 SEARCH_TB := dv/search/tb_search.sv dv/search/tb_search.cpp
 SEARCH_MODEL := dv/model/nd_model.cpp dv/model/nd_model.h dv/model/nd_channel.cpp dv/model/nd_channel.h
-SEARCH_TESTS := m256 m128 m512 sizes mixed cycles restart realign realign_again realign_full overload \
-    review review_aligned lanes_all \
-    pair_m256 pair_m128 pair_mixed pair_restart pair_slow_ring pair_stalled_ring pair_cycles pair_overload
+SEARCH_TESTS := m256 m128 m512 sizes mixed cycles restart restart_issue realign realign_again \
+    realign_full overload review review_aligned lanes_all \
+    pair_m256 pair_m128 pair_mixed pair_restart pair_restart_issue pair_solo_restart_issue \
+    pair_slow_ring pair_stalled_ring pair_cycles pair_overload
 
 TESTS += $(addprefix search_,$(SEARCH_TESTS))
 

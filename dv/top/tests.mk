@@ -22,11 +22,14 @@ TOP_TESTS := regs reset discards single timings noise_only endings nmd0 quarter_
     code_live error_disabled resize_waiting error_w_ahead code_after_commit code_pending \
     late_start verify_load running_pair ring_enlarge ring_shrink ring_resize_flight \
     ring_move_flight ring_move_halted tick_moved_twice tick_aligned_moved tick_moved_many \
-    tick_random
+    tick_random restart_release_1 restart_release_2 restart_release_3 restart_release_4
 
 # Paired carriers, failing until the block pairs carriers
 TOP_TESTS += pair_regs pair_single pair_mix pair_tick pair_swap pair_lost pair_live pair_pending \
-    pair_sweep random_pair_1 random_pair_2 pair_second_stop pair_tick_twice
+    pair_sweep random_pair_1 random_pair_2 pair_second_stop pair_tick_twice restart_release_5
+
+# Restarts of a single carrier and of a pair over the release of a search job's candidates
+TOP_TESTS += restart_release_enable restart_release_pair restart_release_commit
 
 # Long tests, left out of make test to keep CI near its time and run by make run-top_<name>
 TOP_ALONE_TESTS := churn renew_evict_long renew_scan renew_scan_pass1 sidelobe_write slow_long \
