@@ -261,7 +261,10 @@ unchanged.
 A restart discards the carrier's search job as soon as it takes effect. The
 statistics of the job's passes that leave the search after the restart are
 ignored, so the job changes neither the estimate nor the candidates, releases
-nothing and renews no tombstone.
+nothing and renews no tombstone. A restart during the release of a job's
+candidates ends the release at once. No further candidate of the job is
+presented to the controller, and the rest are not counted as dropped. A pair's
+job ends at the restart of either branch.
 
 Peak rules
 ----------
@@ -479,9 +482,11 @@ waiting candidate whose carrier restarts is dropped and counted.
 A context also ends as a reject when its timeout expires (``(R+1) * N_W``
 chip periods of clock cycles, less 64 cycles, after its creation), when its
 carrier is reconfigured or the gateway code is written (reconfigured), and
-when its carrier is disabled (disabled). Rejects produce no report. With
-the missed, running, duplicate, near-far and displaced rejects above, a reject
-has one of eight reasons, and REJECTS counts them all.
+when its carrier is disabled (disabled). A restart in the cycle in which a
+word end would end a context in PTI or MDP ends it as a reject instead.
+Rejects produce no report and leave no tombstone. With the missed, running,
+duplicate, near-far and displaced rejects above, a reject has one of eight
+reasons, and REJECTS counts them all.
 
 A PTI or MDP ending leaves a tombstone at the context's position that expires
 when the carrier's chip count passes ``end + 2*N_W``, where end is the chip

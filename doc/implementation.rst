@@ -474,10 +474,11 @@ release RTL: f2c030d, or an earlier commit for which ``git diff --stat
 <commit> f2c030d`` lists no RTL file of the unit. nd_codegen and
 nd_sample_mem are unchanged on main. nd_search, nd_fht_dpdi, nd_noise,
 nd_peak, nd_verify and nd_controller have changed since the release, for
-paired carriers and, in nd_verify, for chip positions compared modulo 2^32,
-and have not been laid out on main. None of these eight units has a path
-from ``i_rst_n`` to an output, so the false path of syn/constraints.sdc does
-not change their timing.
+paired carriers, in nd_verify for chip positions compared modulo 2^32, in
+nd_peak for a restart during a release and in nd_controller for a word end in
+the cycle of its carrier's restart, and have not been laid out on main.
+None of these eight units has a path from ``i_rst_n`` to an output, so the
+false path of syn/constraints.sdc does not change their timing.
 
 The cells after layout leave out fill cells and include tap cells, port
 buffers and every buffer that timing repair inserted. For the rows at 72f5329

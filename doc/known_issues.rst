@@ -27,6 +27,16 @@ Failing tests and waived mutants
        run-top_random_pair_1``, d116367 in ``make test``). It is the near-far
        weakness of 2048/128 below, not a fault of the pair on carriers 12 and
        13, whose reports match the model.
+   * - ``controller_restart_cand``
+     - Of 96 points, one fails. A candidate owned by a live context of its
+       carrier, whose carrier restarts in the cycle the controller accepts
+       it, is dropped without a count, where a restart one to three cycles
+       earlier counts it in DROPPED_CANDS (``make
+       run-controller_restart_cand``). No context is made in either case.
+       The owned path of nd_ctrl_alloc sets neither its commit nor its drop
+       flag, and the restart in the accepting cycle counts only a candidate
+       that was to commit. doc/interface.rst does not say whether a candidate
+       dropped by its carrier's restart counts in DROPPED_CANDS.
    * - Mutants m23 and m29
      - Waived in dv/mutants/mutants.tsv. m23 changes the reset value of a peak
        job's quiet flag, which every job start clears before it is read. m29
@@ -216,6 +226,15 @@ Weaknesses
    * - Tombstone expiry scan
      - Expiry is found by a scan, up to 67 cycles after the chip count passes
        it.
+   * - Renewal beside an ending at a restart
+     - A context whose word ends in the cycle of its carrier's restart places
+       no tombstone, but the controller's placement flag to the peak manager
+       (``o_tomb_placed``) still names the entry that the tombstone would
+       have taken, because gating it would put the restart input on a path to
+       that output. When all 64 entries hold tombstones, that entry is the one
+       placed earliest, and the peak manager drops the renewals that jobs in
+       flight hold for it, so it can expire before its renewed expiry. No
+       test covers this.
    * - Candidate release held off
      - While a candidate waits for an ended context to be freed, the
        controller holds its candidate ready low, for hundreds of cycles when
@@ -229,13 +248,15 @@ Weaknesses
        probe of the nd_peak bench with 10 peaks in the cut job released none
        and counted none, where the model releases 8 and counts 2. Not mended,
        and no test of ``make test`` sends the case.
-   * - Candidate in the cycle of a restart
-     - A candidate that the peak manager loads in the cycle its carrier
-       restarts is still presented after the restart. A probe of the nd_peak
-       bench showed it. By reading, the controller then takes it and makes a
-       context with the old run's position, which can own positions of the
-       new run and ends as a reject that the model does not count. Not
-       mended, and no test of ``make test`` sends the case.
+   * - Model timing of a release beside a restart
+     - The model releases a job's candidates earlier than the block (about
+       400 cycles earlier in the setups of ``top_restart_release_1`` to
+       ``top_restart_release_5``, at the model's default search latency of
+       700 chips), and flags no race for a restart that falls between the
+       two. A comparison of REJECTS with the model after such a restart
+       differs by the contexts of that release. The restart sweeps therefore
+       print the model's counts and check the rule that a restart leaves
+       REJECTS unchanged afterwards.
    * - Pins across a restart late in the chip count
      - A search job with a pass in flight at its carrier's restart keeps its
        pin at the old chip position until the pass ends. Where the old run's
@@ -286,7 +307,7 @@ Weaknesses
        182,807 cells (``scripts/orfs.sh synth nd_controller``).
    * - Module size
      - nd_vdispatch.sv (1,010 lines), nd_regs.sv (932), nd_ingress.sv (811)
-       and nd_sched_search.sv (757) are past 600 lines. Leaving out blank
+       and nd_sched_search.sv (790) are past 600 lines. Leaving out blank
        lines, comments, declarations and assertions, nd_vdispatch.sv,
        nd_ingress.sv and nd_sched_search.sv hold about 580, 510 and 500
        lines, and nd_regs.sv about 610, so nd_regs is at the limit.

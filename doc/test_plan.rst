@@ -6,8 +6,8 @@ unit area and one for the top level. Every test runs on a fixed seed with assert
 prints its progress, and exits non-zero on a mismatch, a watchdog time-out or an assertion.
 Expected values come from the transaction-level C++ reference model in ``dv/model`` or from an
 independent implementation written in the testbench from the specification, never from the
-RTL. Coverage of the RTL and the formal proofs of the controller are run as two further make
-targets.
+RTL. Coverage of the RTL and the formal proofs of the controller and of the peak ranking's
+release are run as two further make targets.
 
 Running the tests
 -----------------
@@ -277,6 +277,7 @@ exists in its area's ``tests.mk``.
        jobs that wait for both rings, one job of the primary, the deadline lead of a pair job
      - ``search_pair_m256``, ``search_pair_m128``, ``search_pair_mixed``,
        ``search_pair_slow_ring``, ``search_pair_stalled_ring``, ``search_pair_restart``,
+       ``search_pair_restart_issue``, ``search_pair_solo_restart_issue``,
        ``search_pair_overload``, ``search_pair_cycles``, ``top_pair_second_stop`` (a
        secondary whose beats stop)
    * - Verification of pairs: state of both branches, shared DPDI sums, readiness and dispatch
@@ -359,9 +360,21 @@ Corner cases
      - ``controller_cuw_md``, ``top_nmd0`` (N_MD 1), ``top_nmd3_cuw`` (N_MD 3, three words
        missed, PTI at word R and also MDP)
    * - Reconfiguration of a carrier with live contexts
-     - ``controller_kill_reconfig``, ``top_reconfig``, ``top_random_1`` to ``top_random_4``,
-       ``search_restart``, ``peak_restart``, and for pairs ``top_pair_live`` (pairing and
-       unpairing with live contexts), ``controller_pair_restart``, ``search_pair_restart``
+     - ``controller_kill_reconfig``, ``controller_restart_tomb`` (with all 64 tombstones in
+       place, a restart of the carrier at each cycle from two before to two after the word end
+       of a PTI, which the restart up to that cycle turns into a reject with no tombstone),
+       ``controller_restart_cand`` (a restart at each cycle from one before a candidate is
+       presented to one after it is accepted, in each allocation path), ``top_reconfig``,
+       ``top_random_1`` to ``top_random_4``, ``search_restart``, ``search_restart_issue`` (a
+       restart at every cycle around a job's first pass and around a later pass),
+       ``peak_restart``, ``peak_restart_release`` (a restart of the carrier, or of a pair's
+       secondary, at every cycle around a job's release), ``peak_restart_drop`` (the same
+       around the releases of a job with 5 dropped candidates and of one with 264, counted in
+       two events, with no drop counted from the restart on), and for pairs ``top_pair_live``
+       (pairing and unpairing with live contexts), ``controller_pair_restart``,
+       ``search_pair_restart``, ``search_pair_restart_issue`` and
+       ``search_pair_solo_restart_issue`` (a restart of the primary, or of the secondary alone,
+       at every cycle around a pass pair)
    * - A preamble that starts at the cell of a context created before it, with N_MD >= R - 1
      - ``top_late_start``
    * - A second terminal of one signature that starts at a terminal's cell 2 to 4 words after it
@@ -939,6 +952,55 @@ counter is compared with the model.
        count nothing. DROPPED_HYPS must read 0, 192, 192, 192 and 192 after the five ticks.
        A block that counts each of the three reads 384, 576 and 768.
 
+Restart at a candidate release
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A restart discards the carrier's search job, and no candidate of that job may make a context
+after the restart. ``top_restart_release_1`` to ``top_restart_release_4`` restart one carrier, and
+``top_restart_release_5`` one pair, at every edge around the release of a job's candidates,
+first with a GOLD_CODE write and then by clearing CTRL.ENABLE. Each test runs one setup of the
+table, and each edge starts from the same state two cycles before it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Item
+     - Setting
+   * - Carrier
+     - 5.12 Mcps, N_W 1024, M 256, R 4, N_MD 0, XI_CPRE and XI_CUW 0x50, XI_VER 0x28,
+       NEARFAR 0, AGC_TARGET 0x50 with AGC_FREEZE and AGC_GAIN_INIT 0x0C00.
+       CAPACITY 24 (6 cycles a chip), SEARCH_CFG 0x00044030 and NOISE_FLOOR 1.4 times the
+       model's estimate after a first job on noise alone.
+   * - Terminals
+     - Six at -6 dB against noise of 8 LSB per component, each with its own signature, starting
+       in slot 0 near hypotheses 8, 37, 66, 95, 124 and 153. The job of slot 1, the first with a
+       valid estimate, releases six to eight candidates, one every four cycles.
+   * - Setups
+     - Carriers 3, 6, 11 and 15 with WINDOW_OFFSET 1, 14, 27 and 40, each with its own
+       signatures, hypotheses and new gateway code. The pair of carriers 4 and 5 takes
+       WINDOW_OFFSET 9 and CAPACITY 40 (10 cycles a chip), each terminal split evenly between
+       the branches, and the secondary's beat of an instant 2 cycles after the primary's.
+   * - Sequence
+     - Samples from E0 + 4, where E0 is the edge of the CTRL write that sets ENABLE. After a
+       GOLD_CODE write at edge E, REJECTS is read at E + 300 (A), CTRL.ENABLE is cleared at
+       E + 400 and REJECTS is read at E + 700 (B). After CTRL.ENABLE is cleared at E, REJECTS
+       is read at E + 80, ENABLE is set at E + 100, and the sequence goes on as for GOLD_CODE.
+   * - Edges
+     - Every edge from E0 + 17,380 + 5 * WINDOW_OFFSET (E0 + 30,230 for the pair) to 160
+       edges later. The test fails unless A is 0 at the first edge and, at the last, equals
+       the contexts that the job makes when the carrier runs on without a restart, so the sweep
+       must span the release.
+   * - Checks
+     - B equals A at every edge, and after a stop REJECTS keeps its count from E + 80. The
+       model must give the same. The test prints the model's A, which runs ahead of the block's
+       where the model has completed the job and the block has not.
+
+The edges of a setup share the run up to the sweep. The test forks the simulation two cycles
+before each edge, and the child runs the restart, the reads and the stop, passes A and B back
+through a pipe and leaves with ``_exit``, so that it writes no coverage file. Each test sweeps
+161 edges for each cause and takes about 45 seconds on one core.
+
 Paired carriers
 ---------------
 
@@ -997,6 +1059,21 @@ model flags, and on even carriers only.
    * - ``search_pair_restart``
      - A pair restarted in mid-job, the secondary 30 cycles after the primary, cuts a pass pair
        and aborts the job, beside a single carrier that runs on
+   * - ``search_restart_issue``, ``search_pair_restart_issue``,
+       ``search_pair_solo_restart_issue``
+     - The setups of ``search_restart`` and ``search_pair_restart``, run from reset once for
+       every restart delay of a sweep. ``search_restart_issue`` sweeps the restart of a single
+       carrier over 19 cycles around the first pass of its slot 2 job and 19 around the second
+       pass of its slot 1 job. ``search_pair_restart_issue`` sweeps the primary's restart over
+       19 cycles around the secondary's pass of a pass pair and 19 around the primary's pass
+       before it. ``search_pair_solo_restart_issue`` sweeps a restart of the secondary alone
+       over the same cycles, with the pair restarted 30 cycles later. At every delay no pass of
+       the restarted carrier's job, or of either branch of the pair, may issue after the
+       restart, and no job may be announced from such a pass. Every job of the old run must end
+       exactly once, no job state may be live at the end, and DROPPED_HYPS must equal the
+       hypotheses of the missed deadlines. Each sweep must contain a delay at which a pass of
+       the kind named issues in the restart's own cycle, so that the delay before it restarts
+       the carrier one cycle ahead of that pass.
    * - ``search_pair_overload``
      - Three pairs at N_W 4096 need more than the correlator gives at 11 cycles a chip, so pass
        pairs are dropped. The hypotheses counted as dropped must equal those that the jobs did
@@ -1131,12 +1208,20 @@ access or a beat.
    * - Reset of a unit with work in flight
      - ``controller_reset``, ``verify_reset``, ``back_est_reset``, ``peak_restart``
    * - Carrier restart by a commit or a gateway code write
-     - ``front_ingress``, ``search_restart``, ``search_realign``, ``controller_kill_reconfig``,
-       ``top_random_1`` to ``top_random_4``, ``top_code_in_job``, and for pairs
-       ``front_pair_ingress``, ``search_pair_restart``, ``controller_pair_restart``,
+     - ``front_ingress``, ``search_restart``, ``search_restart_issue``, ``search_realign``,
+       ``controller_kill_reconfig``, ``top_random_1`` to ``top_random_4``, ``top_code_in_job``,
+       ``top_restart_release_1`` to ``top_restart_release_4``, and for pairs
+       ``top_restart_release_5``, ``top_restart_release_pair``, ``front_pair_ingress``,
+       ``search_pair_restart``, ``search_pair_restart_issue``,
+       ``search_pair_solo_restart_issue``, ``controller_pair_restart``,
        ``top_pair_sweep`` and the four ``top_pair_sweep_*`` tests
    * - Carrier stop by CTRL.ENABLE while a search job runs
-     - ``top_stop_in_job``
+     - ``top_stop_in_job``, ``top_restart_release_1`` to ``top_restart_release_5``
+   * - Restart of a carrier by CTRL.ENABLE and by a commit at a boundary moved by a frame
+       tick, and of a pair by GOLD_CODE and CTRL.ENABLE, at every cycle across the release of
+       a search job's candidates
+     - ``top_restart_release_enable``, ``top_restart_release_commit``,
+       ``top_restart_release_pair``
    * - Block reset between the two W beats of a report burst with its AW waiting, and a write
        response with no burst outstanding in the first cycle after it
      - ``top_reset_burst``
@@ -1368,7 +1453,7 @@ in ``COV_AREAS`` (every area by default).
 A line counts as covered when the narrowest coverage point that spans it was hit. A branch is
 every decision outcome that Verilator records (the taken and not-taken arms of an ``if``, a
 case item and the two arms of a conditional operator). The target is 90% of the lines and 90%
-of the branches over all RTL files, and every one of the 46 cover points below must be hit.
+of the branches over all RTL files, and every one of the 49 cover points below must be hit.
 Packages with no statements are listed but not scored.
 
 Exclusions are kept in ``dv/cov/exclusions.txt``, one a line with its reason. The report fails
@@ -1455,6 +1540,10 @@ The results are written to ``build/cov/summary.txt``, the merged data to
    * - ``c_search_realign_drop_job``
      - ``nd_sched_search``
      - A realignment drop removes the job of the slot in progress.
+   * - ``c_search_restart_pass_held``
+     - ``nd_sched_search``
+     - A pass that the correlator would take is held in the cycle in which its carrier's
+       restart, or a restart of the other branch of its pair, clears the job table.
    * - ``c_noise_word``
      - ``nd_noise``
      - A job end updates a valid estimate from the censored mean.
@@ -1471,6 +1560,12 @@ The results are written to ``build/cov/summary.txt``, the merged data to
    * - ``c_peak_drop_cand``
      - ``nd_peak``
      - A candidate beyond the eight of a carrier is dropped.
+   * - ``c_peak_cand_cancelled``
+     - ``nd_peak``
+     - A candidate is due in the cycle its job is cancelled by a restart, and is not loaded.
+   * - ``c_peak_drop_cancelled``
+     - ``nd_peak``
+     - A drop event is due in the cycle its job is cancelled by a restart, and is not loaded.
    * - ``c_verify_word``
      - ``nd_verify``
      - A word statistic is delivered.
@@ -1586,6 +1681,17 @@ time-out (``FORMAL_TIMEOUT``, 1,800 s by default).
    * - ``bound_prove``
      - k-induction, depth 12
      - The same bound, unbounded.
+   * - ``release_bmc``
+     - BMC, depth 40
+     - The peak ranking loads no candidate in the cycle after its job's release is cancelled
+       and none of a job cancelled at or before the load, a cancelled release is back in idle
+       and reported done in the next cycle, and a presented candidate holds until it is taken.
+       The harness is nd_peak_rank with 2 candidates and 2 lanes beside a model of the two job
+       states of nd_peak, with the job starts, kills and drain ends free. The assumptions on
+       the job timing are listed in ``formal/peak/fm_rank.sv``.
+   * - ``release_prove``
+     - k-induction, depth 10
+     - The same properties, unbounded.
 
 Results
 -------

@@ -166,9 +166,9 @@ doc/implementation.rst describes how CI schedules them.
 | `make lint` | Verilator -Wall and slang on the simulation and synthesis builds and on each unit at its reduced layout size, a check of each unit for input-to-output paths (`make lint-ports`), and the Verible format check |
 | `make test` | Every unit, model and top-level test, ending with an 'N passed, N failed' line |
 | `make elab` | Yosys reads the whole design and fails on a latch, a combinational loop, or an undriven or multiply driven net |
-| `make formal` | SymbiYosys proofs of context ownership, the live weight and the controller's bound |
+| `make formal` | SymbiYosys proofs of context ownership, the live weight, the controller's bound and the peak ranking's release when a restart cancels it |
 | `make coverage` | Line, branch and cover-point coverage of the RTL over the tests |
-| `make mutants` | The 30 one-line faults of dv/mutants/mutants.tsv, each on a copy, against its test |
+| `make mutants` | The 35 one-line faults of dv/mutants/mutants.tsv, each on a copy, against its test |
 
 A single test runs with `make run-<area>_<name>` (for example `make
 run-top_single`, with `TOP_SEED` for the random top-level tests), and `make
