@@ -466,10 +466,11 @@ is one run of ``scripts/orfs.sh pnr <unit>``, the step that ``make pnr`` takes
 for the unit, on a copy of the commit given (``ND_SRC``), at the layout size
 and with the configuration of that commit (see Layout sizes).
 
-nd_scheduler and nd_ingress were laid out at 23dd2a0, and nd_report_dma,
-nd_regs and nd_estimator at 72f5329, with the present syn/constraints.sdc.
-The RTL of these five units at those commits is that of main, with paired
-carriers. The other eight rows are of the
+nd_scheduler was laid out at 260c94b, nd_ingress at 23dd2a0, and
+nd_report_dma, nd_regs and nd_estimator at 72f5329, with the present
+syn/constraints.sdc. The RTL of these five units at those commits is that of
+main, with paired carriers. The nd_scheduler run was made on a copy whose
+sources of the unit, syn/ and scripts/ equal those of 260c94b. The other eight rows are of the
 release RTL: f2c030d, or an earlier commit for which ``git diff --stat
 <commit> f2c030d`` lists no RTL file of the unit. nd_codegen and
 nd_sample_mem are unchanged on main. nd_search, nd_fht_dpdi, nd_noise,
@@ -481,8 +482,8 @@ None of these eight units has a path from ``i_rst_n`` to an output, so the
 false path of syn/constraints.sdc does not change their timing.
 
 The cells after layout leave out fill cells and include tap cells, port
-buffers and every buffer that timing repair inserted. For the rows at 72f5329
-and 23dd2a0 the run time is the sum of the elapsed times of the flow steps and the peak
+buffers and every buffer that timing repair inserted. For the rows at 72f5329,
+23dd2a0 and 260c94b the run time is the sum of the elapsed times of the flow steps and the peak
 memory the largest resident set of a step. For the others both are of the
 whole run. The runs shared the machine with other layouts, syntheses and simulations, so
 their times vary with the load.
@@ -581,14 +582,14 @@ their times vary with the load.
      - ``make pnr``
      - 531ddef, earlier RTL identical for the unit
    * - nd_scheduler
-     - 38,829 and 40,031
+     - 40,155 and 41,034
      - 0
      - 0
-     - +33.2 and +26.6
-     - +902.7 and +14.5
-     - 48 min, 13.3 GB
+     - +37.0 and +23.7
+     - +999.9 and +17.4
+     - 66 min, 12.9 GB
      - ``make pnr``
-     - 23dd2a0
+     - 260c94b
    * - nd_controller
      - 30,899 and 35,385
      - 0
