@@ -821,7 +821,7 @@ nd_fht_dpdi    0595055  29,518        142          140      12 s                
 nd_noise       0595055  30,239        2,066        1        11 s                Passed
 nd_ingress     23dd2a0  52,358        1,427        330      Not recorded        Passed
 nd_regs        23dd2a0  60,372        1,695        0        Not recorded        Passed
-nd_scheduler   23dd2a0  74,856        743          33       Not recorded        Passed
+nd_scheduler   260c94b  72,623        743          33       Not recorded        Passed
 nd_peak        0595055  92,313        131          116      28 s                Passed
 nd_verify      87a4060  128,225       903          349      1 min 5 s           Passed
 nd_search      0595055  136,176       122          14       57 s                Passed
@@ -910,7 +910,9 @@ grants moved out and the read register. The nd_sample_mem netlist of the
 release ran alone in the RTL top of commit 4f90eed, whose RTL is that of the
 release (``make gate-top-units GATE_TOP_UNITS=nd_sample_mem``).
 The netlists of the five units on main ran together as group F, in the RTL
-top of commit 23dd2a0.
+top of commit 23dd2a0, and the nd_scheduler netlist of 260c94b ran alone in
+the RTL top of a copy whose RTL equals that of 260c94b except for one
+assertion of nd_peak_rank.
 
 .. code-block:: sh
 
@@ -920,6 +922,7 @@ top of commit 23dd2a0.
    make gate-top-mixed GATE_MIXED_UNITS="nd_scheduler nd_regs nd_noise nd_sample_mem" GATE_MIXED_BUILD=build/gate/groupD
    make gate-top-mixed GATE_MIXED_UNITS="nd_controller" GATE_MIXED_BUILD=build/gate/groupE
    make gate-top-mixed GATE_MIXED_UNITS="nd_report_dma nd_regs nd_scheduler nd_estimator nd_ingress" GATE_MIXED_BUILD=build/gate/groupF
+   make gate-top-mixed GATE_MIXED_UNITS="nd_scheduler" GATE_MIXED_BUILD=build/gate/sched
 
 .. list-table::
    :header-rows: 1
@@ -965,6 +968,11 @@ top of commit 23dd2a0.
      - 2 min 19 s, 2.54 GB
      - 4 min 15 s, 0.82 GB
      - Passed, 736,882 cycles in 188 s
+   * - nd_scheduler (260c94b)
+     - 72,623
+     - 59 s, 1.02 GB
+     - 3 min 15 s, 0.61 GB
+     - Passed, 736,882 cycles in 120 s
 
 The cells of a group are the sum of its netlists after synthesis. Groups A to
 E were built with ``GATE_MEM_LIMIT=6144`` on a loaded machine. Every group

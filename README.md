@@ -98,8 +98,8 @@ recorded.
 | SRAM in macros | 2,368,128 bits in 75 macros, counted from the wrappers' tiling of each memory (the release RTL has 2,347,648 bits in 70) | 2.5 Mbit | `make run-front_ram_macros` | d116367 in `make test` |
 | Whole-block synthesis at WC, 2,350 ps, unit boundaries kept | no negative slack, worst +558.4 ps, 800,019 cells, 204,602 um2 with 70 macros | no negative slack | `make synth` | 9796903 (release RTL) |
 | Unit layouts at WC and BC, routed, with the input delays referred to a register clock pin | all thirteen units pass (no router violation, no unrouted net, worst WC setup +37.0 ps and hold +13.5 ps, worst BC hold +6.3 ps); nd_report_dma, nd_regs, nd_scheduler, nd_estimator and nd_ingress on the RTL of main, the other eight on the release RTL | every unit | `make pnr` | 260c94b for nd_scheduler, 23dd2a0 for nd_ingress, 72f5329 for nd_report_dma, nd_regs and nd_estimator; 531ddef for nd_search and nd_peak, 4927990 for nd_controller, 4eb1a4e for nd_codegen, 37303e9 for nd_fht_dpdi, 09b4b29 for nd_sample_mem, f28e391 for nd_noise, a38adcd for nd_verify (each with the release RTL of its unit) |
-| Top-level test top_single with unit netlists in the RTL top | passes with every unit netlist of the release RTL, in five groups of one to four units, with the nd_sample_mem netlist of the release RTL alone, and with the netlists of the five units on main together; not run on the whole-block netlist (about 15 hours) | every unit and the block | `make gate-top-mixed`, `make gate-top-units` | 64299b3 for the groups, 4f90eed for nd_sample_mem, 23dd2a0 for the five units |
-| Reset from unknown state in Icarus | every unit netlist and the whole-block netlist of the release RTL, and the netlists of nd_report_dma, nd_regs, nd_scheduler, nd_estimator and nd_ingress on main, leave reset with every control output known | every unit and the block | `make gate` | 23dd2a0 for the five units on main, 0595055, 64299b3 and 87a4060 for the units whose RTL has not changed since, 4f90eed for nd_sample_mem, f2c030d for the block |
+| Top-level test top_single with unit netlists in the RTL top | passes with every unit netlist of the release RTL, in five groups of one to four units, with the nd_sample_mem netlist of the release RTL alone, with the netlists of the five units on main together at 23dd2a0, and with the nd_scheduler netlist of 260c94b alone; not run on the whole-block netlist (about 15 hours) | every unit and the block | `make gate-top-mixed`, `make gate-top-units` | 64299b3 for the groups, 4f90eed for nd_sample_mem, 23dd2a0 for the five units, 260c94b for nd_scheduler alone |
+| Reset from unknown state in Icarus | every unit netlist and the whole-block netlist of the release RTL, and the netlists of nd_report_dma, nd_regs, nd_scheduler, nd_estimator and nd_ingress on main, leave reset with every control output known | every unit and the block | `make gate` | 260c94b for nd_scheduler, 23dd2a0 for the other four units on main, 0595055, 64299b3 and 87a4060 for the units whose RTL has not changed since, 4f90eed for nd_sample_mem, f2c030d for the block |
 | Line and branch coverage of the RTL | 99.3 % and 98.1 %, 46 of 46 cover points | 90 % | `make coverage` | 7ddb3ca in `make ci` |
 | Mutants | 32 of 35 killed and m17 proved equivalent by eqy, none survived, m23 and m29 waived | every one caught or proved, at most two waived | `make mutants` | 7ddb3ca in `make ci` |
 | Proofs of ownership, displacement, the live weight and the controller bound (4 contexts) | 6 of 6 tasks pass, three unbounded (induction depths 8, 8 and 12), three bounded (depths 20, 20 and 40) | pass | `make formal` | a775648 |
@@ -144,7 +144,7 @@ pair needs 1.48 dB less Ec/N0 per branch than one branch at a miss rate of
 1e-2 with an even split, loses 0.07 dB in fixed point, and gave no false
 report in 12,000 word periods at the recommended thresholds. Of the units
 that pairing changed, nd_regs, nd_scheduler, nd_estimator and nd_ingress are
-laid out and checked at gate level on the RTL of main (23dd2a0 and 72f5329), as is
+laid out and checked at gate level on the RTL of main (260c94b, 23dd2a0 and 72f5329), as is
 nd_report_dma. nd_search, nd_fht_dpdi, nd_noise, nd_peak, nd_verify and
 nd_controller have not been laid out or run at gate level on main, and the
 whole block has not been synthesized on it, so those rows above are of the
