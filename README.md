@@ -124,7 +124,7 @@ What the release carries as open items is in
 doc/known_issues.rst. top_single on the whole-block netlist has not been
 run, because it needs about 15 hours.
 
-Release 1.0 carries four faults that are mended on main. A legal RING_SIZE
+Release 1.0 carries five faults that are mended on main. A legal RING_SIZE
 write left the DMA on the old ring size, so reports went to slots outside the
 ring or behind RING_RD. A RING_SIZE or RING_BASE write with bursts in flight
 let RING_WR pass slots that were never written, and main refuses such a write
@@ -135,7 +135,14 @@ contexts live at the wrap. Main compares them modulo 2^32. After a frame tick
 that moved the slot timing, each further moved tick before the new slot 0 added
 192 to DROPPED_HYPS, and a tick in a slot whose job had found no free entry
 could drop the job of the slot before it. Main drops and counts only the job of a slot in
-progress (doc/interface.rst, "Frame tick").
+progress (doc/interface.rst, "Frame tick"). Four places acted on a carrier's
+old run for a cycle after its restart. A candidate released in the cycle of its carrier's restart made a
+context after it, the drops of a release cancelled by a restart were counted,
+a search pass issued in the cycle after a restart could start a job of the old
+run that never ended (its job state then held until reset) or send statistics
+that stalled the search, and a word end in the cycle of a restart replaced
+another carrier's tombstone when all 64 were placed. Main discards each of
+these from the restart cycle on.
 
 The block pairs carriers. Carriers 2k and 2k+1 can be taken as the two
 polarizations of one beam, as doc/interface.rst and doc/algorithm.rst
