@@ -1015,25 +1015,25 @@ without coverage and with one compile job, and ccache shares the Verilator
 runtime and the bench C++ among the copies. A check that fails, does not
 finish, or cannot find its tool fails ``make ci``.
 
-``.ci/run`` ran in a clean clone of commit 7ddb3ca with an empty HOME and
+``.ci/run`` ran in a clean clone of commit 44a42b5 with an empty HOME and
 eight jobs on an 8-core machine, and every check passed. ``make ci`` took
-1,468 s.
+2,012 s, and its first minutes shared the machine with a gate-level build.
 
 .. list-table::
    :header-rows: 1
 
    * - Check
-     - Result (7ddb3ca in ``make ci``)
+     - Result (44a42b5 in ``make ci``)
    * - ``make lint``, ``make elab``
      - Passed
    * - ``make test``
-     - 274 of 276 tests pass, top_running_pair and top_random_pair_1 fail as
-       listed known failures
+     - 288 of 291 tests pass, controller_restart_cand, top_running_pair and
+       top_random_pair_1 fail as listed known failures
    * - ``make coverage``
-     - 99.3 % of lines, 98.1 % of branches, 46 of 46 cover points, with
-       top_running_pair and top_random_pair_1 excluded
+     - 99.3 % of lines, 98.2 % of branches, 49 of 49 cover points, with the
+       three failing tests excluded
    * - ``make formal``
-     - 6 of 6 proofs
+     - 8 of 8 proofs
    * - ``make mutants``
      - 32 killed, m17 proved equivalent by eqy, m23 and m29 waived
 

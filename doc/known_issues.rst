@@ -67,6 +67,11 @@ Missed targets and checks not yet met
        ci``), because blocks whose segments end together queue for the one
        segment-end stage. The ring margin stays positive at CAPACITY 332 and
        no block is dropped (``make run-verify_worst_lag``).
+   * - Time of ``make ci``
+     - 2,012 s in ``.ci/run`` on a clean clone of 44a42b5 with eight jobs on
+       8 cores, against the half hour (1,800 s) aimed at. The restart sweeps
+       of the unit and top-level benches add about 1,300 CPU-s, and the
+       run's first minutes shared the machine with a gate-level build.
    * - False reports near three strong terminals on 2048/128
      - 1.1e-3 false reports a word period (99 % upper limit 2.0e-3) against
        1e-3, with three terminals at -6 to 0 dB and R 8 (``make

@@ -1723,7 +1723,7 @@ This coverage run predates paired carriers. The README gives the coverage of the
 pairs carriers from the last ``make ci``, which had 41 cover points, before the frame-tick and
 realignment points were added.
 
-``make formal`` on the block that pairs carriers (a775648) gave the results below.
+``make formal`` at 44a42b5, in ``make ci``, gave the results below.
 
 .. list-table:: Formal results
    :header-rows: 1
@@ -1750,6 +1750,12 @@ realignment points were added.
    * - ``bound_prove``
      - PASS
      - Unbounded, induction length 12
+   * - ``release_bmc``
+     - PASS
+     - 40 steps
+   * - ``release_prove``
+     - PASS
+     - Unbounded, induction length 10
 
 ``make run-top_churn`` gave the figures below (seed 1, 5,805,918 cycles, 4 minutes of CPU). Every
 word period the block's REJECTS and DROPPED_CANDS equalled the model's, and so did every carrier's

@@ -100,9 +100,9 @@ recorded.
 | Unit layouts at WC and BC, routed, with the input delays referred to a register clock pin | all thirteen units pass (no router violation, no unrouted net, worst WC setup +37.0 ps and hold +13.5 ps, worst BC hold +6.3 ps); nd_report_dma, nd_regs, nd_scheduler, nd_estimator and nd_ingress on the RTL of main, the other eight on the release RTL | every unit | `make pnr` | 260c94b for nd_scheduler, 23dd2a0 for nd_ingress, 72f5329 for nd_report_dma, nd_regs and nd_estimator; 531ddef for nd_search and nd_peak, 4927990 for nd_controller, 4eb1a4e for nd_codegen, 37303e9 for nd_fht_dpdi, 09b4b29 for nd_sample_mem, f28e391 for nd_noise, a38adcd for nd_verify (each with the release RTL of its unit) |
 | Top-level test top_single with unit netlists in the RTL top | passes with every unit netlist of the release RTL, in five groups of one to four units, with the nd_sample_mem netlist of the release RTL alone, with the netlists of the five units on main together at 23dd2a0, and with the nd_scheduler netlist of 260c94b alone; not run on the whole-block netlist (about 15 hours) | every unit and the block | `make gate-top-mixed`, `make gate-top-units` | 64299b3 for the groups, 4f90eed for nd_sample_mem, 23dd2a0 for the five units, 260c94b for nd_scheduler alone |
 | Reset from unknown state in Icarus | every unit netlist and the whole-block netlist of the release RTL, and the netlists of nd_report_dma, nd_regs, nd_scheduler, nd_estimator and nd_ingress on main, leave reset with every control output known | every unit and the block | `make gate` | 260c94b for nd_scheduler, 23dd2a0 for the other four units on main, 0595055, 64299b3 and 87a4060 for the units whose RTL has not changed since, 4f90eed for nd_sample_mem, f2c030d for the block |
-| Line and branch coverage of the RTL | 99.3 % and 98.1 %, 46 of 46 cover points | 90 % | `make coverage` | 7ddb3ca in `make ci` |
-| Mutants | 32 of 35 killed and m17 proved equivalent by eqy, none survived, m23 and m29 waived | every one caught or proved, at most two waived | `make mutants` | 7ddb3ca in `make ci` |
-| Proofs of ownership, displacement, the live weight and the controller bound (4 contexts) | 6 of 6 tasks pass, three unbounded (induction depths 8, 8 and 12), three bounded (depths 20, 20 and 40) | pass | `make formal` | a775648 |
+| Line and branch coverage of the RTL | 99.3 % and 98.2 %, 49 of 49 cover points | 90 % | `make coverage` | 44a42b5 in `make ci` |
+| Mutants | 32 of 35 killed and m17 proved equivalent by eqy, none survived, m23 and m29 waived | every one caught or proved, at most two waived | `make mutants` | 44a42b5 in `make ci` |
+| Proofs of ownership, displacement, the live weight and the controller bound (4 contexts), and of the peak ranking's release when a restart cancels it (2 candidates, 2 lanes) | 8 of 8 tasks pass, four unbounded (induction depths 8, 8, 12 and 10), four bounded (depths 20, 20, 40 and 40) | pass | `make formal` | 44a42b5 in `make ci` |
 
 `make pnr` lays the block out unit by unit from one configuration
 (syn/config.mk) and one constraint file (syn/constraints.sdc). Eight units
