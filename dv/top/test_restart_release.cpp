@@ -1,14 +1,12 @@
 // Carrier restart against a candidate release
 
-#include <sys/wait.h>
-#include <unistd.h>
-
 #include <array>
 #include <chrono>
 #include <cstdio>
 #include <string>
 #include <vector>
 
+#include "tb_fork.h"
 #include "tb_pairs.h"
 #include "tb_scenario.h"
 #include "tb_tests.h"
@@ -182,44 +180,23 @@ Outcome run_edge(Env& env, int carrier, Cause cause, uint64_t edge, uint16_t cod
   return out;
 }
 
-// Run one edge in a forked copy of the simulation. The child leaves with _exit, so it writes no
-// coverage file and runs no destructor of the parent's state.
+// Run one edge in a forked copy of the simulation
 Outcome fork_edge(Env& env, int carrier, Cause cause, uint64_t edge, uint16_t code) {
-  int fds[2];
-  if (pipe(fds) != 0) fatal("pipe failed");
-  fflush(stdout);
-  fflush(stderr);
-  const pid_t pid = fork();
-  if (pid < 0) fatal("fork failed");
-  if (pid == 0) {
-    close(fds[0]);
-    Outcome out;
-    try {
-      out = run_edge(env, carrier, cause, edge, code);
-    } catch (const Fatal& e) {
-      printf("[%10llu] %s: FATAL %s\n", static_cast<unsigned long long>(env.bench.now()),
-             Log::get().test, e.what());
-      out.errors = 1000;
-    }
-    fflush(stdout);
-    const ssize_t written = write(fds[1], &out, sizeof out);
-    _exit(written == static_cast<ssize_t>(sizeof out) ? 0 : 3);
-  }
-  close(fds[1]);
-  Outcome out;
-  size_t got = 0;
-  while (got < sizeof out) {
-    const ssize_t n = read(fds[0], reinterpret_cast<char*>(&out) + got, sizeof out - got);
-    if (n <= 0) break;
-    got += static_cast<size_t>(n);
-  }
-  close(fds[0]);
-  int status = 0;
-  waitpid(pid, &status, 0);
-  if (got != sizeof out || !WIFEXITED(status) || WEXITSTATUS(status) != 0)
-    fatal("child of edge %llu ended without its outcome (status 0x%x)",
-          static_cast<unsigned long long>(edge), status);
-  return out;
+  char what[64];
+  snprintf(what, sizeof what, "edge %llu", static_cast<unsigned long long>(edge));
+  return run_forked<Outcome>(
+      [&] {
+        Outcome out;
+        try {
+          out = run_edge(env, carrier, cause, edge, code);
+        } catch (const Fatal& e) {
+          printf("[%10llu] %s: FATAL %s\n", static_cast<unsigned long long>(env.bench.now()),
+                 Log::get().test, e.what());
+          out.errors = 1000;
+        }
+        return out;
+      },
+      what);
 }
 
 void sweep(Env& env, const Setup& setup, Cause cause) {

@@ -1,14 +1,13 @@
 // Restarts over the release of a search job's candidates
 
 #include <sys/mman.h>
-#include <sys/wait.h>
-#include <unistd.h>
 
 #include <algorithm>
 #include <cstdio>
 #include <functional>
 #include <vector>
 
+#include "tb_fork.h"
 #include "tb_pairs.h"
 #include "tb_scenario.h"
 #include "tb_tests.h"
@@ -40,9 +39,9 @@ struct Outcome {
 };
 
 // Run a tail once for each start cycle, every tail from the state the bench reaches at that
-// cycle. A runner process walks the starts in order and forks a child for each tail, so that the
-// test process keeps its own state and can sweep again. Children write only the shared results
-// and leave with _exit, so no coverage or log file is written twice.
+// cycle. A forked runner walks the starts in order and forks a copy for each tail, so that the
+// test process keeps its own state and can sweep again. The results come back through shared
+// memory, because the runner returns only its status.
 std::vector<Outcome> fork_sweep(Env& env, std::vector<uint64_t> starts,
                                 const std::function<Outcome(Env&)>& tail) {
   std::sort(starts.begin(), starts.end());
@@ -53,49 +52,34 @@ std::vector<Outcome> fork_sweep(Env& env, std::vector<uint64_t> starts,
   Outcome* results = static_cast<Outcome*>(shared);
   for (size_t i = 0; i < count; ++i) results[i] = Outcome();
 
-  fflush(stdout);
-  fflush(stderr);
-  pid_t runner = fork();
-  if (runner < 0) fatal("fork of the sweep runner failed");
-  if (runner == 0) {
-    env.bench.progress_every = 0;
-    int code = 0;
-    try {
-      for (size_t i = 0; i < count; ++i) {
-        while (env.bench.now() < starts[i]) env.bench.step();
-        fflush(stdout);
-        pid_t child = fork();
-        if (child < 0) {
-          code = 3;
-          break;
-        }
-        if (child == 0) {
-          Outcome out;
-          const int before = Log::get().errors;
+  run_forked<int>(
+      [&] {
+        env.bench.progress_every = 0;
+        for (size_t i = 0; i < count; ++i) {
+          while (env.bench.now() < starts[i]) env.bench.step();
+
+          // Leave a start whose copy ends without a result unreported, and go on with the next
           try {
-            out = tail(env);
-            out.state = 1;
-          } catch (...) {
-            out.state = 2;
+            results[i] = run_forked<Outcome>(
+                [&] {
+                  Outcome out;
+                  const int before = Log::get().errors;
+                  try {
+                    out = tail(env);
+                    out.state = 1;
+                  } catch (...) {
+                    out.state = 2;
+                  }
+                  out.errors = Log::get().errors - before;
+                  return out;
+                },
+                "sweep tail");
+          } catch (const Fatal&) {
           }
-          out.errors = Log::get().errors - before;
-          results[i] = out;
-          fflush(stdout);
-          _exit(0);
         }
-        int status = 0;
-        waitpid(child, &status, 0);
-      }
-    } catch (...) {
-      code = 4;
-    }
-    fflush(stdout);
-    _exit(code);
-  }
-  int status = 0;
-  waitpid(runner, &status, 0);
-  if (!WIFEXITED(status) || WEXITSTATUS(status) != 0)
-    error("sweep runner ended with status 0x%x", status);
+        return 0;
+      },
+      "sweep runner");
 
   std::vector<Outcome> list(results, results + count);
   munmap(shared, sizeof(Outcome) * count);
