@@ -1594,7 +1594,8 @@ int main(int argc, char** argv) {
     opt.quiet_tail = 60000;
     opt.expect_drops = true;
     opt.min_jobs = 3;
-  } else if (opt.name == "pair_restart" || opt.name == "pair_restart_issue") {
+  } else if (opt.name == "pair_restart" || opt.name == "pair_restart_issue" ||
+             opt.name == "pair_solo_restart_issue") {
     // Restart a pair in mid-job, the secondary a little after the primary
     CarrierSetup a = carrier(0, 1, 50, 16);
     a.pair = true;
@@ -1610,26 +1611,14 @@ int main(int argc, char** argv) {
     opt.min_jobs = 10;
     opt.min_aborts = 1;
 
-    // Sweep the primary's restart over the secondary's pass of a pass pair
-    if (opt.name == "pair_restart_issue") {
+    // Sweep the primary's restart over the secondary's pass of a pass pair, or restart the
+    // secondary alone over its own pass and its primary's, the pair 30 cycles later
+    if (opt.name != "pair_restart") {
       opt.restart_sweep = {{3088, 3106, kSecondaryPass}, {2032, 2050, kLaterPass}};
       opt.min_pair_cuts = 0;
       opt.min_aborts = 0;
     }
-  } else if (opt.name == "pair_solo_restart_issue") {
-    // Restart the secondary alone over its own pass and its primary's, the pair 30 cycles later
-    CarrierSetup a = carrier(0, 1, 50, 16);
-    a.pair = true;
-    a.preambles = preambles(rng, 8, 1024, true);
-    CarrierSetup b = carrier(0, 1, 300, 16);
-    b.preambles = preambles(rng, 8, 1024, true);
-    setups = {a, CarrierSetup(), b};
-    opt.cycles = 9 * 1024 * 16;
-    opt.restart_carrier = 0;
-    opt.restart_after_job = 2;
-    opt.solo_lead = 30;
-    opt.restart_sweep = {{3088, 3106, kSecondaryPass}, {2032, 2050, kLaterPass}};
-    opt.min_jobs = 10;
+    if (opt.name == "pair_solo_restart_issue") opt.solo_lead = 30;
   } else if (opt.name == "pair_slow_ring") {
     // The secondary's chips come 40 chips after the primary's, so every job waits for them
     CarrierSetup a = carrier(0, 1, 37, 12);
