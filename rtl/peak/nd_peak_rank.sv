@@ -323,15 +323,13 @@ module nd_peak_rank
       state_r inside {REL_HEAD, REL_PAIR, REL_BEST, REL_OUT} && dec_take |->
       i_dec.slot != rel_slot_r || i_dec.cand == '0);
 
-  // Candidate due in the cycle its job is cancelled
+  // Candidate due for loading, and due in the cycle its job is cancelled
+  logic cand_due;
   logic cand_cancelled;
 
-  assign cand_cancelled = state_r == REL_OUT && best_r.valid &&
-      released_r != PTR_W'(CANDIDATES) && cand_free && cancel_now;
-
-  // No candidate is loaded in the cycle its job is cancelled, by either branch of a pair
-  a_no_cand_at_cancel :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) cand_cancelled |=> !o_cand.valid);
+  assign cand_due = state_r == REL_OUT && best_r.valid && released_r != PTR_W'(CANDIDATES) &&
+      cand_free;
+  assign cand_cancelled = cand_due && cancel_now;
 
   // Note the job states cancelled since their last job was queued for release
   logic cancelled_r[NUM_JOB_STATES];
@@ -347,11 +345,10 @@ module nd_peak_rank
     end
   end
 
-  // No candidate is loaded of a job cancelled at or before the load
+  // No candidate is loaded of a job cancelled at or before the load, by either branch of a pair
   a_cand_live_job :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      state_r == REL_OUT && best_r.valid && released_r != PTR_W'(CANDIDATES) && cand_free &&
-      (cancel_now || cancelled_r[rel_slot_r]) |=> !o_cand.valid);
+      cand_cancelled || (cand_due && cancelled_r[rel_slot_r]) |=> !o_cand.valid);
 
   // Drop event due in the cycle its job is cancelled
   logic drop_cancelled;
