@@ -15,6 +15,9 @@ puts "wns [format %.1f [expr {min($worst, 0.0)}]]"
 puts "tns [format %.1f [sta::total_negative_slack -max]]"
 report_checks -path_delay max -digits 1 -fields {fanout}
 
+# Count a negative slack before rounding as failing, and the infinite slack of no timed path
+puts "failing checks [expr {$worst < 0 || $worst > 1e30}]"
+
 # Name a register by its instance, or by its output net where the netlist numbers the instance
 proc register_name {pin} {
   set pin_name [string map {\\ ""} [get_full_name $pin]]
