@@ -109,7 +109,8 @@ if [ "$step" = synth ]; then
     echo "orfs: timing of $top failed"
     exit 1
   }
-  grep -E "^(wns|tns|unit)" "$work/timing.txt"
+  grep -E "^(wns|tns|unit|failing checks)" "$work/timing.txt"
+  failing=$(awk '/^failing checks/ {print $3}' "$work/timing.txt")
 
   # Split the cells and area by the modules kept, from the report of Yosys stat -liberty
   awk '/^=== / {name = $2; if (name ~ /[$]/) sub(/.*[.]/, "", name)}
@@ -129,6 +130,13 @@ if [ "$step" = synth ]; then
   cat "$work/units.txt"
   awk '{cells += $2; area += $3; flops += $4}
     END {printf "%-16s %9d %11.1f %11.1f\n", "total", cells, area, flops}' "$work/units.txt"
+
+  # Pass only a netlist without negative slack at the slow corner
+  if [ "${failing:-x}" != 0 ]; then
+    echo "orfs: slow-corner timing of $top FAILED"
+    exit 1
+  fi
+  echo "orfs: slow-corner timing of $top passed"
   exit 0
 fi
 
