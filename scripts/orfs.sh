@@ -82,7 +82,7 @@ if [ "$step" = synth ]; then
       echo "orfs: elaboration of $top failed"
       exit 1
     }
-    SYNTH_KEEP_MODULES=$(sed -nE "s/^module \\\\([a-z0-9_]+[$]$top[.][a-z0-9_]+)$/\\1/p" \
+    SYNTH_KEEP_MODULES=$(sed -nE "s/^module \\\\([a-z0-9_]+[$]${top}[.][a-z0-9_]+)$/\\1/p" \
       "$results/1_1_yosys_canonicalize.rtlil")
     echo "orfs: keeping $(echo "$SYNTH_KEEP_MODULES" | wc -w) units as modules"
     export SYNTH_KEEP_MODULES SYNTH_OPT_HIER=1
