@@ -56,14 +56,20 @@ slack, then one line per unit with its worst slack, its failing endpoints and
 the register at the end of its worst path, then that path. Units are told
 apart by the instance name of the endpoint register, which keeps the RTL
 hierarchy in the flat netlist. Every endpoint and its slack is listed in
-endpoints.txt.
+endpoints.txt. The synthesis step fails after the area table when the worst
+slack is negative before rounding, when no path is timed, or when the report
+lacks that figure.
 
 A unit layout passes when the router reports no violation, no signal net of
 the routed database is without wires, and no setup or hold slack is negative
-at either corner (syn/route_timing.tcl). A missing figure fails the layout. A
-unit of more than 60,000 cells after synthesis (``ND_MAX_CELLS``) is refused
-before floorplanning and counted as not laid out, because its route would need
-more memory and time than one layout can have.
+before rounding at either corner (syn/route_timing.tcl). A corner without a
+timed path fails. The routed layout must also be timed at core_clock with a
+period of 2,350 ps and a propagated clock. Every input but i_clk needs a
+minimum and a maximum input delay, every output a minimum and a maximum output
+delay, and no endpoint may be unconstrained. A missing figure fails the
+layout. A unit of more than 60,000 cells after synthesis (``ND_MAX_CELLS``) is
+refused before floorplanning and counted as not laid out, because its route
+would need more memory and time than one layout can have.
 
 Constraints
 -----------
