@@ -61,15 +61,16 @@ export CORE_AREA = 1.08 1.08 $(shell echo $(ND_SMEM_DIE) | \
   awk '{printf "%g %g", $$1 - 1.08, $$2 - 1.08}')
 export CORE_UTILIZATION =
 else ifeq ($(DESIGN_NAME),nd_verify)
-# Place the twelve macros of nd_verify at its reduced size in two columns of six on the left and
-# right edges, pins facing the core. The automatic placer put rows of them on the bottom and top
-# edges, and detailed placement could not move a clock buffer out of the bottom row's 32 um band.
+# Place the seventeen macros of nd_verify at its reduced size in three columns of up to six, on
+# the left and right edges and in the middle, pins facing cells. The automatic placer put rows of
+# them on the bottom and top edges, and detailed placement could not move a clock buffer out of
+# the bottom row's 32 um band.
 export MACRO_PLACEMENT_TCL = $(ND_ROOT)/syn/verify_macros.tcl
 
-# Fit a column of six 28 um macros in the height, and about 15,000 um2 for the cells between
-# the columns
-export DIE_AREA = 0 0 110.16 180.9
-export CORE_AREA = 1.08 1.08 109.08 179.82
+# Fit a column of six 28 um macros in the height, and about 18,500 um2 for the cells in the two
+# channels between the columns
+export DIE_AREA = 0 0 142.56 180.9
+export CORE_AREA = 1.08 1.08 141.48 179.82
 export CORE_UTILIZATION =
 else ifeq ($(DESIGN_NAME),nd_regs)
 # Give the 4,258 pins of nd_regs at four carriers a die whose edge holds them. At 40 %

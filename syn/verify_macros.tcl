@@ -1,4 +1,4 @@
-# Edge macro columns of nd_verify
+# Macro columns of nd_verify
 
 # Spacing in microns
 set halo 2.0
@@ -38,31 +38,38 @@ foreach name $macros {
   }
 }
 
-# Split the macros into a left and a right column
+# Stack the macros in as few columns as fit the core height, the outer two on the left and
+# right edges and any others evenly spaced between them
 set width [expr {double([$master getWidth]) / $dbu}]
 set height [expr {double([$master getHeight]) / $dbu}]
-set per_column [expr {($count + 1) / 2}]
 set pitch [snap_up [expr {$height + $gap}] $row_height]
+set fit [expr {int(floor(($core_top - $core_y - 2 * $halo - $height) / $pitch + 1e-6)) + 1}]
+if {$fit < 1} {
+  utl::error FLW 913 "macros of $height um do not fit a core of [expr {$core_top - $core_y}] um"
+}
+set columns [expr {max(2, ($count + $fit - 1) / $fit)}]
+set per_column [expr {($count + $columns - 1) / $columns}]
 set stack [expr {($per_column - 1) * $pitch + $height}]
 set first_y [expr {$core_y + [snap_up [expr {($core_top - $core_y - $stack) / 2}] $row_height]}]
 set left_x [expr {$core_x + [snap_up $halo $site_width]}]
 set right_x [expr {$core_x + floor(($core_right - $core_x - $halo - $width) / $site_width) \
     * $site_width}]
+set column_pitch [expr {($right_x - $left_x) / ($columns - 1)}]
 
-# Check that both columns fit in the core with a halo all round
+# Check that the columns fit in the core with a halo all round and room for cells between them
 if {$first_y - $core_y < $halo || $first_y + $stack > $core_top - $halo} {
   utl::error FLW 913 "$per_column macros of $height um do not fit a core of\
       [expr {$core_top - $core_y}] um"
 }
-if {$right_x - $left_x - $width < 20.0} {
+if {$column_pitch - $width < 20.0} {
   utl::error FLW 914 "no room for cells between the macro columns"
 }
-puts "verify_macros: $count macros in columns of $per_column, pitch $pitch um"
-puts "verify_macros: columns at $left_x and $right_x um, from $first_y to\
+puts "verify_macros: $count macros in $columns columns of up to $per_column, pitch $pitch um"
+puts "verify_macros: columns from $left_x to $right_x um, from $first_y to\
     [expr {$first_y + $stack}] um"
 
-# Face the pins of both columns toward the core. The pins are on the left edge of the
-# master, so the left column is mirrored.
+# Face the pins of every column but the left one toward the left, where its cells are. The
+# pins are on the left edge of the master, so the left column is mirrored to face right.
 set index 0
 foreach name $macros {
   set column [expr {$index / $per_column}]
@@ -70,7 +77,11 @@ foreach name $macros {
   if {$column == 0} {
     place_macro -macro_name $name -location [list $left_x $y] -orientation MY
   } else {
-    place_macro -macro_name $name -location [list $right_x $y] -orientation R0
+    set x [expr {$left_x + floor($column * $column_pitch / $site_width) * $site_width}]
+    if {$column == $columns - 1} {
+      set x $right_x
+    }
+    place_macro -macro_name $name -location [list $x $y] -orientation R0
   }
   incr index
 }
