@@ -189,7 +189,9 @@ make -s -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/config.mk" run \
   exit 1
 }
 unrouted=$(awk '/^unrouted/ {print $2}' "$work/route_timing.txt")
-echo "orfs: $top router violations ${drc:-unknown}, unrouted nets ${unrouted:-unknown}"
+open=$(awk '/^open drivers/ {print $3}' "$work/route_timing.txt")
+echo "orfs: $top router violations ${drc:-unknown}, unrouted nets ${unrouted:-unknown}," \
+  "drivers with an open load ${open:-unknown}"
 ports=$(awk '/^unconstrained ports/ {print $3}' "$work/route_timing.txt")
 endpoints=$(awk '/^unconstrained ports/ {print $5}' "$work/route_timing.txt")
 echo "orfs: $top ports without min and max delays ${ports:-unknown}," \
@@ -199,8 +201,9 @@ grep -E "^(corner|failing checks)" "$work/route_timing.txt"
 # Pass only a clean layout, judged on the unrounded slack that the timing script counts
 failing=$(awk '/^failing checks/ {print $3}' "$work/route_timing.txt")
 checks=$(grep -c "^corner" "$work/route_timing.txt" || true)
-if [ "${drc:-x}" != 0 ] || [ "${unrouted:-x}" != 0 ] || [ "${ports:-x}" != 0 ] \
-  || [ "${endpoints:-x}" != 0 ] || [ "$checks" -ne 4 ] || [ "${failing:-x}" != 0 ]; then
+if [ "${drc:-x}" != 0 ] || [ "${unrouted:-x}" != 0 ] || [ "${open:-x}" != 0 ] \
+  || [ "${ports:-x}" != 0 ] || [ "${endpoints:-x}" != 0 ] || [ "$checks" -ne 4 ] \
+  || [ "${failing:-x}" != 0 ]; then
   echo "orfs: layout of $top FAILED"
   exit 1
 fi

@@ -82,5 +82,44 @@ foreach net [[ord::get_db_block] getNets] {
 }
 puts "unrouted $unrouted"
 
+# Count drivers whose extracted parasitics miss a load. A net with wires but an open pin
+# passes the count above and the flow's own routed check, and only the extraction shows it.
+# A driver without parasitics counts only when its net has a load, because dummy clock
+# loads, unused inputs and unused macro outputs have none.
+sta::redirect_string_begin
+report_parasitic_annotation -report_unannotated
+set annotation [sta::redirect_string_end]
+set block [ord::get_db_block]
+set open 0
+set summaries 0
+set section ""
+foreach line [split $annotation "\n"] {
+  if {[regexp {^Found ([0-9]+) (partially )?unannotated drivers?\.$} $line -> count partial]} {
+    incr summaries
+    set section [expr {$partial eq "" ? "unannotated" : "partial"}]
+    if {$partial ne ""} {
+      incr open $count
+    }
+  } elseif {$section eq "unannotated" && [regexp {^ (\S+)$} $line -> driver]} {
+    set term [$block findITerm $driver]
+    if {$term eq "NULL"} {
+      set term [$block findBTerm $driver]
+    }
+    if {$term eq "NULL"} {
+      error "driver $driver of the parasitic annotation report is not in the layout"
+    }
+    set net [$term getNet]
+    if {$net ne "NULL" && [llength [$net getITerms]] + [llength [$net getBTerms]] > 1} {
+      incr open
+    }
+  } elseif {$line ne "" && $section ne "partial"} {
+    error "unparsed line of the parasitic annotation report: $line"
+  }
+}
+if {$summaries != 2} {
+  error "parasitic annotation report without its two counts"
+}
+puts "open drivers $open"
+
 report_checks -path_delay max -corner WC -digits 1
 report_checks -path_delay min -corner BC -digits 1
