@@ -3,7 +3,10 @@ foreach lib $::env(ND_LIBS) {
   read_liberty $lib
 }
 read_verilog $::env(ND_NETLIST)
-link_design $::env(DESIGN_NAME)
+
+# Stop on a module or cell without a definition, which would otherwise become a black box
+# whose paths go untimed
+link_design -no_black_boxes $::env(DESIGN_NAME)
 read_sdc $::env(ND_SDC)
 
 # Time data pins only, because the reset net is not buffered before placement
