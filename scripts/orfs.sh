@@ -181,7 +181,8 @@ flow || {
 
 # Count router violations and time the routed layout
 logs=$work/logs/asap7/$top/base
-drc=$(grep -h "Number of violations" "$logs/5_2_route.log" | tail -n 1 | sed -nE 's/.*= *([0-9]+)\.?$/\1/p')
+drc=$(grep -h "Number of violations" "$logs/5_2_route.log" | tail -n 1 \
+  | sed -nE 's/.*= *([0-9]+)\.?$/\1/p' || true)
 make -s -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/config.mk" run \
   RUN_SCRIPT="$root/syn/route_timing.tcl" > "$work/route_timing.txt" 2>&1 || {
   tail -n 20 "$work/route_timing.txt"
