@@ -58,10 +58,12 @@ apart by the instance name of the endpoint register, which keeps the RTL
 hierarchy in the flat netlist. Every endpoint and its slack is listed in
 endpoints.txt. The synthesis step fails after the area table when the worst
 slack is negative before rounding, when no path is timed, or when the report
-lacks that figure.
+lacks that figure. It fails before timing when a module or cell of the netlist
+has no definition.
 
 A unit layout passes when the router reports no violation, no signal net of
-the routed database is without wires, and no setup or hold slack is negative
+the routed database is without wires, the extracted parasitics of every driven
+net reach all of its loads, and no setup or hold slack is negative
 before rounding at either corner (syn/route_timing.tcl). A corner without a
 timed path fails. The routed layout must also be timed at core_clock with a
 period of 2,350 ps and a propagated clock. Every input but i_clk needs a
