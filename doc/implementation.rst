@@ -416,11 +416,11 @@ every macro fixed and skips its own placement.
        macro with a pin channel on its left
    * - nd_verify
      - syn/verify_macros.tcl
-     - 12 fakeregfile_64x64
-     - 110.16 by 180.9 um
-     - Two columns of six on the left and right edges in name order, the left
-       column mirrored (MY) and the right one R0, so that every macro's pins
-       face the cells between the columns
+     - 17 fakeregfile_64x64
+     - 142.56 by 180.9 um
+     - Three columns of up to six in name order, on the left and right edges
+       and in the middle, the left column mirrored (MY) and the others R0, so
+       that every macro's pins face a channel of cells
 
 nd_sample_mem has this floorplan because the automatic placer left channels
 between its ring macros that the power grid could not reach at a 2 um halo
@@ -459,12 +459,15 @@ nd_verify has its own floorplan because the automatic placer put its macros in
 rows along the bottom and top edges, 4 um apart, so that their 2 um halos
 merged into one blockage 32 um high. Clock tree synthesis placed a leaf buffer
 of ``i_clk`` inside it, next to the macros' clock pins, and detailed placement
-could not move it the 27 um to a free row (DPL-0036). With the macros in two
-edge columns the cells sit in one open area between them, which every power
-strap reaches. syn/verify_macros.tcl counts the macros of the netlist and
-stops with an error when a column does not fit the core or leaves less than
-20 um between the columns, so the die of syn/config.mk must grow with the
-macro count.
+could not move it the 27 um to a free row (DPL-0036). With the macros in
+columns the cells sit in open channels between them, which every power strap
+reaches. syn/verify_macros.tcl counts the macros of the netlist and takes as
+few columns as fit the core height, at least two, the outer two on the edges
+and any others evenly spaced between them. It stops with an error when a
+column does not fit the core or leaves less than 20 um to the next, so the
+width of the die in syn/config.mk must grow with the macro count. The two
+channels of nd_verify are about 52 um wide each, about 18,500 um2 for the
+cells.
 
 Unit layouts
 ------------
