@@ -47,8 +47,9 @@ run is flow.log in that folder. Set ``ND_SRC`` to run the flow on the RTL of
 another copy of the repository instead of the working tree, and
 ``NUM_CORES`` to limit the threads of the flow (4 by default). ``make pnr``
 takes the units in the order of ``ND_UNITS`` if it is set, so ``make pnr
-ND_UNITS=nd_noise`` lays out one unit, and it ends with the number of units
-that did not pass. A unit is laid out at the size of syn/layout_sizes.txt
+ND_UNITS=nd_noise`` lays out one unit and says that only those units are
+laid out. It ends with the number and the names of the units that did not
+pass, and it fails if any did not. A unit is laid out at the size of syn/layout_sizes.txt
 unless you set ``VERILOG_TOP_PARAMS`` yourself.
 
 The synthesis timing report (timing.txt) gives the worst and total negative

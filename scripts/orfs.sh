@@ -8,12 +8,15 @@ units="nd_report_dma nd_codegen nd_estimator nd_noise nd_fht_dpdi nd_sample_mem 
 
 # Lay the block out unit by unit when no top is named, because it is too large whole
 if [ "$step" = pnr ] && [ $# -lt 2 ]; then
-  failed=0
+  failed=""
+  count=0
+  [ -z "${ND_UNITS:-}" ] || echo "orfs: laying out only the units of ND_UNITS: $ND_UNITS"
   for unit in ${ND_UNITS:-$units}; do
-    "$0" pnr "$unit" || failed=$((failed + 1))
+    count=$((count + 1))
+    "$0" pnr "$unit" || failed="$failed $unit"
   done
-  echo "orfs: $failed units did not finish"
-  [ "$failed" -eq 0 ]
+  echo "orfs: $(wc -w <<< "$failed") of $count units did not pass${failed:+:$failed}"
+  [ -z "$failed" ]
   exit
 fi
 top=${2:-nd_rach_top}
