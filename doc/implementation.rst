@@ -647,64 +647,66 @@ its 34,814 um2 die of macros.
 Synthesis of the whole block
 ----------------------------
 
-``make synth`` was run on a copy of commit 9796903, whose RTL is that of
-f2c030d, with three threads on a machine shared with simulations, and took
-30 min and 2.8 GB. It keeps the fourteen instances of nd_rach_top as modules
+``make synth`` was run on a clean copy of commit 4948f08, whose RTL is that
+of main, with two threads on a machine shared with layouts, and took 50 min
+and 3.0 GB. It keeps the fourteen instances of nd_rach_top as modules
 (``SYNTH_KEEP_MODULES``), so that Yosys ``stat -liberty`` gives the cells and
 area of each unit, and flattens below them. Every memory is mapped to the
 macros and nothing is mocked. Timing is for the slow corner on the
 synthesized netlist, with ideal clocks and without the buffering that
-placement adds.
+placement adds. The timing step of 25d26f5, which links without black boxes
+and counts failing checks on the unrounded slack, was run again on the same
+netlist and reported ``failing checks 0`` (1 min 29 s, 2.6 GB).
 
 .. list-table::
    :header-rows: 1
 
    * - Figure
-     - Result on the release RTL
+     - Result at 4948f08
    * - Cells
-     - 800,019, of which 110,956 are flops
+     - 855,352, of which 116,314 are flops
    * - Area
-     - 204,602 um2
+     - 212,410 um2
    * - Macros
-     - 70 (33 fakeram7_256x256, 12 fakeregfile_128x64, 19 fakeregfile_64x64, 6
+     - 75 (33 fakeram7_256x256, 12 fakeregfile_128x64, 24 fakeregfile_64x64, 6
        fakeregfile_32x46)
    * - Worst slack at WC
-     - +558.4 ps, at ``job_start`` of nd_scheduler
+     - +421.4 ps, at ``o_second`` of the displacement stage of nd_controller
    * - Failing endpoints
      - None
 
-.. table:: Cells, area and worst slack of each unit on the release RTL
+.. table:: Cells, area and worst slack of each unit at 4948f08
 
    =============  =======  ==========  ===============  ======================
    Unit           Cells    Area (um2)  Flop area (um2)  Worst slack at WC (ps)
    =============  =======  ==========  ===============  ======================
-   nd_sample_mem  6,911    91,807.5    224.9            +1,089.3
-   nd_controller  189,478  26,286.2    9,264.5          +718.3
-   nd_verify      128,040  19,057.2    5,782.8          +979.0
-   nd_search      137,463  18,238.7    7,574.7          +1,456.7
-   nd_peak        91,965   12,079.7    4,784.1          +692.2
-   nd_scheduler   65,075   8,515.6     3,066.2          +558.4
-   nd_fht_dpdi    30,034   7,366.7     1,297.6          +1,115.9
-   nd_ingress     49,727   6,794.3     2,967.8          +994.0
-   nd_regs        49,930   6,677.0     2,593.4          +611.6
-   nd_noise       30,332   4,407.9     1,792.2          +740.6
-   nd_estimator   13,696   1,753.3     504.8            +864.8
-   nd_report_dma  2,773    855.0       116.3            +947.1
-   nd_codegen     4,542    759.5       474.2            +1,816.7
+   nd_sample_mem  6,943    91,811.1    224.9            +773.1
+   nd_controller  189,640  26,383.0    9,355.6          +421.4
+   nd_verify      168,365  25,128.6    7,278.7          +841.7
+   nd_search      137,569  18,275.0    7,575.4          +1,329.9
+   nd_peak        94,327   12,283.3    4,784.8          +611.5
+   nd_scheduler   72,327   9,248.9     3,178.4          +599.7
+   nd_fht_dpdi    29,584   7,311.3     1,304.5          +1,115.9
+   nd_regs        53,130   7,110.4     2,740.7          +526.5
+   nd_ingress     52,287   7,106.0     3,070.2          +924.9
+   nd_noise       30,224   4,393.9     1,792.2          +656.7
+   nd_estimator   13,675   1,752.3     506.3            +888.4
+   nd_report_dma  2,683    840.7       110.4            +966.1
+   nd_codegen     4,545    761.3       474.2            +1,815.2
    =============  =======  ==========  ===============  ======================
 
 The cells and area of each unit come from the ``stat -liberty`` report of the
 flow (synth_stat.txt), and the worst slack of each unit from timing.txt. The
 macros are counted in nd_sample_mem, nd_verify, nd_search and nd_fht_dpdi,
 whose areas include them. Kept unit boundaries stop Yosys from removing logic
-behind outputs that the next unit leaves unused, so the block is about 2,400
-um2 larger than a flat synthesis of the same RTL (202,170 um2 and 776,113
-cells at f2c030d).
+behind outputs that the next unit leaves unused. On the release RTL the kept
+boundaries made the block about 2,400 um2 larger than a flat synthesis (202,170
+um2 and 776,113 cells at f2c030d).
 
 Each pipeline stage is meant to hold at most one multiply, or one add or
 compare wider than 16 bits. The netlist is not searched for chains of such
 operators, because ``make synth`` times the real paths of the whole block, and
-on the release RTL no path fails.
+at 4948f08 no path fails.
 
 Of the five largest units, the rings of nd_sample_mem are at the envelope
 (2,162,688 bits for the 2,121,728 that sixteen carriers of 2·4096 + 96 chips

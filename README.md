@@ -96,7 +96,7 @@ recorded.
 | Verification lane cycles per block | mean 59.6, longest 74 and 77 with 64 contexts; 104 with ring writes every other cycle; 149 in the round-robin tests | 72 (missed, see known issues) | `make run-verify_full64`, `make run-verify_full64_seed2`, `make run-verify_modes`, `make run-verify_rr_together` | f28e391 in `make ci` |
 | Estimator throughput | 7.94 cycles per ending | 8 | `make run-back_est_throughput` | f28e391 in `make ci` |
 | SRAM in macros | 2,368,128 bits in 75 macros, counted from the wrappers' tiling of each memory (the release RTL has 2,347,648 bits in 70) | 2.5 Mbit | `make run-front_ram_macros` | d116367 in `make test` |
-| Whole-block synthesis at WC, 2,350 ps, unit boundaries kept | no negative slack, worst +558.4 ps, 800,019 cells, 204,602 um2 with 70 macros | no negative slack | `make synth` | 9796903 (release RTL) |
+| Whole-block synthesis at WC, 2,350 ps, unit boundaries kept | no negative slack, worst +421.4 ps, 855,352 cells, 212,410 um2 with 75 macros | no negative slack | `make synth` | 4948f08 |
 | Unit layouts at WC and BC, routed, with the input delays referred to a register clock pin | all thirteen units pass (no router violation, no unrouted net, worst WC setup +37.0 ps and hold +13.5 ps, worst BC hold +6.3 ps); nd_report_dma, nd_regs, nd_scheduler, nd_estimator and nd_ingress on the RTL of main, the other eight on the release RTL | every unit | `make pnr` | 260c94b for nd_scheduler, 23dd2a0 for nd_ingress, 72f5329 for nd_report_dma, nd_regs and nd_estimator; 531ddef for nd_search and nd_peak, 4927990 for nd_controller, 4eb1a4e for nd_codegen, 37303e9 for nd_fht_dpdi, 09b4b29 for nd_sample_mem, f28e391 for nd_noise, a38adcd for nd_verify (each with the release RTL of its unit) |
 | Top-level test top_single with unit netlists in the RTL top | passes with every unit netlist of the release RTL, in five groups of one to four units, with the nd_sample_mem netlist of the release RTL alone, with the netlists of the five units on main together at 23dd2a0, and with the nd_scheduler netlist of 260c94b alone; not run on the whole-block netlist (about 15 hours) | every unit and the block | `make gate-top-mixed`, `make gate-top-units` | 64299b3 for the groups, 4f90eed for nd_sample_mem, 23dd2a0 for the five units, 260c94b for nd_scheduler alone |
 | Reset from unknown state in Icarus | every unit netlist and the whole-block netlist of the release RTL, and the netlists of nd_report_dma, nd_regs, nd_scheduler, nd_estimator and nd_ingress on main, leave reset with every control output known | every unit and the block | `make gate` | 260c94b for nd_scheduler, 23dd2a0 for the other four units on main, 0595055, 64299b3 and 87a4060 for the units whose RTL has not changed since, 4f90eed for nd_sample_mem, f2c030d for the block |
