@@ -478,24 +478,38 @@ is one run of ``scripts/orfs.sh pnr <unit>``, the step that ``make pnr`` takes
 for the unit, on a copy of the commit given (``ND_SRC``), at the layout size
 and with the configuration of that commit (see Layout sizes).
 
-nd_scheduler was laid out at 260c94b, nd_ingress at 23dd2a0, and
-nd_report_dma, nd_regs and nd_estimator at 72f5329, with the present
-syn/constraints.sdc. The RTL of these five units at those commits is that of
-main, with paired carriers. The nd_scheduler run was made on a copy whose
-sources of the unit, syn/ and scripts/ equal those of 260c94b. The other eight rows are of the
-release RTL: f2c030d, or an earlier commit for which ``git diff --stat
-<commit> f2c030d`` lists no RTL file of the unit. nd_codegen and
-nd_sample_mem are unchanged on main. nd_search, nd_fht_dpdi, nd_noise,
-nd_peak, nd_verify and nd_controller have changed since the release, for
-paired carriers, in nd_verify for chip positions compared modulo 2^32, in
-nd_peak for a restart during a release and in nd_controller for a word end in
-the cycle of its carrier's restart, and have not been laid out on main.
-None of these eight units has a path from ``i_rst_n`` to an output, so the
-false path of syn/constraints.sdc does not change their timing.
+Every row but that of nd_controller is of the RTL of main, with paired
+carriers. nd_codegen, nd_verify, nd_search, nd_noise, nd_fht_dpdi and nd_peak
+were laid out on clean copies of the commits given, whose RTL is that of
+main, with the present syn/constraints.sdc. The nd_verify copy had the
+floorplan of 5bb406d. nd_scheduler was laid out at 260c94b, nd_ingress at
+23dd2a0, and nd_report_dma, nd_regs and nd_estimator at 72f5329, and the RTL
+of these five units has not changed since. nd_sample_mem was laid out at
+09b4b29 on the release RTL, which main leaves unchanged for the unit.
+nd_controller was last laid out at 4927990, on RTL identical to the release
+for the unit. It has changed since, for paired carriers and for a word end in
+the cycle of its carrier's restart, and has not been laid out again. Its
+synthesis at full size in ``make synth`` has no negative slack at 4948f08.
+
+The layouts of nd_codegen, nd_verify, nd_search, nd_noise, nd_fht_dpdi and
+nd_peak were timed with the routed-timing script of 361cb75, in their own
+run or in a second run on the routed layout, and each has no port without a
+minimum and a maximum delay, no unconstrained endpoint and no open driver.
+The rows of the other units were judged by the checks of their own commits,
+which did not count ports, endpoints or open drivers.
+
+The layouts of nd_search, nd_noise, nd_fht_dpdi and nd_peak were taken to
+global route first, two or three at a time, and ``scripts/orfs.sh pnr <unit>``
+then went on from that route, so that at most two detailed routes shared the
+memory. The first detailed route of nd_fht_dpdi ran out of memory beside
+that of nd_peak after 21 minutes and was run again alone, which its time does
+not include. None of the units laid out on release RTL has a path from
+``i_rst_n`` to an output, so the false path of syn/constraints.sdc does not
+change their timing.
 
 The cells after layout leave out fill cells and include tap cells, port
-buffers and every buffer that timing repair inserted. For the rows at 72f5329,
-23dd2a0 and 260c94b the run time is the sum of the elapsed times of the flow steps and the peak
+buffers and every buffer that timing repair inserted. For the rows of main
+the run time is the sum of the elapsed times of the flow steps and the peak
 memory the largest resident set of a step. For the others both are of the
 whole run. The runs shared the machine with other layouts, syntheses and simulations, so
 their times vary with the load.
@@ -527,9 +541,9 @@ their times vary with the load.
      - 0
      - +710.6 and +40.7
      - +1,074.3 and +9.8
-     - 46 min, 2.5 GB
+     - 16 min, 2.7 GB
      - ``make pnr``
-     - 4eb1a4e, earlier RTL identical for the unit
+     - 4948f08
    * - nd_estimator
      - 13,576 and 14,007
      - 0
@@ -540,23 +554,23 @@ their times vary with the load.
      - ``make pnr``
      - 72f5329
    * - nd_noise
-     - 30,239 and 32,565
+     - 30,717 and 33,109
      - 0
      - 0
-     - +64.3 and +13.5
-     - +769.0 and +13.2
-     - 42 min 41 s, 11.0 GB
+     - +112.2 and +26.6
+     - +793.5 and +14.8
+     - 1 h 19 min, 10.5 GB
      - ``make pnr``
-     - f28e391, release RTL
+     - 37e67fa
    * - nd_fht_dpdi
-     - 29,518 and 33,912
+     - 29,629 and 33,434
      - 0
      - 0
-     - +458.3 and +37.4
-     - +945.5 and +13.5
-     - 49 min (detailed route and report only), 12.9 GB
+     - +441.1 and +22.8
+     - +934.1 and +0.4
+     - 1 h 5 min, 15.1 GB
      - ``make pnr``
-     - 37303e9, earlier RTL identical for the unit
+     - 37e67fa
    * - nd_sample_mem
      - 3,114 and 18,651
      - 0
@@ -585,14 +599,14 @@ their times vary with the load.
      - ``make pnr``
      - 23dd2a0
    * - nd_peak
-     - 36,281 and 38,508
+     - 36,015 and 38,413
      - 0
      - 0
-     - +142.0 and +25.6
-     - +805.6 and +15.9
-     - 2 h 45 min, of which 24 min stopped to free memory, 12.1 GB
+     - +115.7 and +31.7
+     - +797.7 and +16.7
+     - 1 h 47 min, 11.8 GB
      - ``make pnr``
-     - 531ddef, earlier RTL identical for the unit
+     - 37e67fa
    * - nd_scheduler
      - 40,155 and 41,034
      - 0
@@ -612,32 +626,30 @@ their times vary with the load.
      - ``make pnr``
      - 4927990, earlier RTL identical for the unit
    * - nd_verify
-     - 36,797 and 42,177
+     - 44,347 and 52,378
      - 0
      - 0
-     - +354.0 and +28.4
-     - +832.8 and +17.7
-     - 70 min, 14.0 GB
+     - +233.3 and +24.1
+     - +828.5 and +5.4
+     - 2 h 2 min, 17.5 GB
      - ``make pnr``
-     - a38adcd, release RTL
+     - 5bb406d
    * - nd_search
-     - 22,485 and 22,995
+     - 22,375 and 22,940
      - 0
      - 0
-     - +441.9 and +41.6
-     - +879.6 and +19.6
-     - 1 h 29 min, 8.3 GB
+     - +567.7 and +36.7
+     - +958.5 and +22.5
+     - 49 min, 7.9 GB
      - ``make pnr``
-     - 531ddef, earlier RTL identical for the unit
+     - 37e67fa
 
 The worst WC setup path of nd_report_dma and nd_estimator is the timed path
 from ``i_rst_n`` to the ready output that rises with it (``o_m_axi_bready``
 and ``o_ending_ready``). That of nd_ingress runs from ``i_restart`` to the
-chip count of a carrier. The
-nd_fht_dpdi run went on from its own global route, so its time covers the
-detailed route and the report only. The nd_noise run was on a copy of a
-commit that differs from f28e391 only in a line of syn/config.mk for
-nd_verify.
+chip count of a carrier. Those of nd_verify, nd_search, nd_noise and nd_peak
+start at input ports (``i_ctx_init``, ``i_rd``, ``i_glb`` and
+``i_restart``), whose input delay takes 40 % of the period.
 
 With the read word registered at the port, the worst WC setup path of
 nd_sample_mem runs from the write request port ``i_wr`` to a bank enable

@@ -109,17 +109,16 @@ Missed targets and checks not yet met
    * - Timing between units
      - The whole block is not laid out, so the ports between units are timed
        only through the port delays of syn/constraints.sdc, and the
-       nd_smem_arb glue only by ``make synth`` (no negative slack at f2c030d).
+       nd_smem_arb glue only by ``make synth`` (no negative slack at 4948f08).
    * - Implementation of paired carriers
-     - nd_report_dma, nd_regs, nd_scheduler, nd_estimator and nd_ingress are
-       laid out and reset from unknown state at gate level on the RTL of main
-       (23dd2a0 and 72f5329). nd_search, nd_fht_dpdi, nd_noise, nd_peak, nd_verify and
-       nd_controller have changed since the release and have not been laid
-       out, synthesized alone or run at gate level on main, and the whole
-       block has not been synthesized on it. nd_verify has 17 macros at its
-       reduced size on main, so the die of its fixed floorplan must grow
-       first. The 75 macros of main (2,368,128 bits) are counted from the
-       wrappers' tiling.
+     - nd_controller has changed since the release and has not been laid out
+       on main. Its last layout is of the release RTL (4927990), and ``make
+       synth`` at 4948f08 times it at full size with no negative slack.
+       nd_report_dma, nd_regs, nd_scheduler, nd_estimator and nd_ingress are
+       reset from unknown state at gate level on the RTL of main (23dd2a0,
+       72f5329 and 260c94b). nd_search, nd_fht_dpdi, nd_noise, nd_peak,
+       nd_verify and nd_controller have changed since the release and have
+       not been run at gate level on main.
    * - Truth check of ``top_pair_late_find``
      - The test, run alone (``make run-top_pair_late_find``, 6596e66), gets
        32 reports from the block, as the model predicts, with a worst latency
@@ -310,6 +309,10 @@ Weaknesses
        because scaling them at the convergence check would take 64
        multipliers. The near-far rules took nd_controller from 137,062 to
        182,807 cells (``scripts/orfs.sh synth nd_controller``).
+   * - Hold margin of nd_fht_dpdi
+     - Its layout on main meets hold at BC by +0.4 ps (``make pnr``,
+       37e67fa), so a small change to the unit or the flow can turn it
+       negative.
    * - Module size
      - nd_vdispatch.sv (1,010 lines), nd_regs.sv (932), nd_ingress.sv (811)
        and nd_sched_search.sv (790) are past 600 lines. Leaving out blank
