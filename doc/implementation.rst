@@ -478,34 +478,29 @@ is one run of ``scripts/orfs.sh pnr <unit>``, the step that ``make pnr`` takes
 for the unit, on a copy of the commit given (``ND_SRC``), at the layout size
 and with the configuration of that commit (see Layout sizes).
 
-Every row but that of nd_controller is of the RTL of main, with paired
-carriers. nd_codegen, nd_verify, nd_search, nd_noise, nd_fht_dpdi and nd_peak
-were laid out on clean copies of the commits given, whose RTL is that of
-main, with the present syn/constraints.sdc. The nd_verify copy had the
+Every row but that of nd_sample_mem is of the RTL of main, with paired
+carriers. nd_codegen, nd_verify, nd_search, nd_noise, nd_fht_dpdi, nd_peak
+and nd_controller were laid out on copies of the commits given, whose RTL is
+that of main, with the present syn/constraints.sdc. The nd_verify copy had the
 floorplan of 5bb406d. nd_scheduler was laid out at 260c94b, nd_ingress at
 23dd2a0, and nd_report_dma, nd_regs and nd_estimator at 72f5329, and the RTL
 of these five units has not changed since. nd_sample_mem was laid out at
 09b4b29 on the release RTL, which main leaves unchanged for the unit.
-nd_controller was last laid out at 4927990, on RTL identical to the release
-for the unit. It has changed since, for paired carriers and for a word end in
-the cycle of its carrier's restart, and has not been laid out again. Its
-synthesis at full size in ``make synth`` has no negative slack at 4948f08.
 
-The layouts of nd_codegen, nd_verify, nd_search, nd_noise, nd_fht_dpdi and
-nd_peak were timed with the routed-timing script of 361cb75, in their own
-run or in a second run on the routed layout, and each has no port without a
+The layouts of nd_codegen, nd_verify, nd_search, nd_noise, nd_fht_dpdi,
+nd_peak and nd_controller were timed with the routed-timing script of
+361cb75, in their own run or in a second run on the routed layout, and each has no port without a
 minimum and a maximum delay, no unconstrained endpoint and no open driver.
 The rows of the other units were judged by the checks of their own commits,
 which did not count ports, endpoints or open drivers.
 
-The layouts of nd_search, nd_noise, nd_fht_dpdi and nd_peak were taken to
-global route first, two or three at a time, and ``scripts/orfs.sh pnr <unit>``
-then went on from that route, so that at most two detailed routes shared the
+The layouts of nd_search, nd_noise, nd_fht_dpdi, nd_peak and nd_controller
+were taken to global route first, two or three at a time, and
+``scripts/orfs.sh pnr <unit>`` then went on from that route, so that at most two detailed routes shared the
 memory. The first detailed route of nd_fht_dpdi ran out of memory beside
 that of nd_peak after 21 minutes and was run again alone, which its time does
-not include. None of the units laid out on release RTL has a path from
-``i_rst_n`` to an output, so the false path of syn/constraints.sdc does not
-change their timing.
+not include. nd_sample_mem has no path from ``i_rst_n`` to an output, so the
+false path of syn/constraints.sdc does not change its timing.
 
 The cells after layout leave out fill cells and include tap cells, port
 buffers and every buffer that timing repair inserted. For the rows of main
@@ -617,14 +612,14 @@ their times vary with the load.
      - ``make pnr``
      - 260c94b
    * - nd_controller
-     - 30,899 and 35,385
+     - 30,750 and 35,550
      - 0
      - 0
-     - +419.1 and +17.2
-     - +917.8 and +15.6
-     - 2 h 17 min, 11.4 GB
+     - +168.9 and +25.6
+     - +822.9 and +13.4
+     - 1 h 3 min, 12.6 GB
      - ``make pnr``
-     - 4927990, earlier RTL identical for the unit
+     - 37e67fa
    * - nd_verify
      - 44,347 and 52,378
      - 0
@@ -647,9 +642,10 @@ their times vary with the load.
 The worst WC setup path of nd_report_dma and nd_estimator is the timed path
 from ``i_rst_n`` to the ready output that rises with it (``o_m_axi_bready``
 and ``o_ending_ready``). That of nd_ingress runs from ``i_restart`` to the
-chip count of a carrier. Those of nd_verify, nd_search, nd_noise and nd_peak
-start at input ports (``i_ctx_init``, ``i_rd``, ``i_glb`` and
-``i_restart``), whose input delay takes 40 % of the period.
+chip count of a carrier. Those of nd_verify, nd_search, nd_noise, nd_fht_dpdi,
+nd_peak and nd_controller start at input ports (``i_ctx_init``, ``i_rd``,
+``i_glb``, ``i_offer`` and ``i_restart`` of the last two), whose input delay
+takes 40 % of the period.
 
 With the read word registered at the port, the worst WC setup path of
 nd_sample_mem runs from the write request port ``i_wr`` to a bank enable

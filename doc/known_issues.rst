@@ -110,11 +110,8 @@ Missed targets and checks not yet met
      - The whole block is not laid out, so the ports between units are timed
        only through the port delays of syn/constraints.sdc, and the
        nd_smem_arb glue only by ``make synth`` (no negative slack at 4948f08).
-   * - Implementation of paired carriers
-     - nd_controller has changed since the release and has not been laid out
-       on main. Its last layout is of the release RTL (4927990), and ``make
-       synth`` at 4948f08 times it at full size with no negative slack.
-       nd_report_dma, nd_regs, nd_scheduler, nd_estimator and nd_ingress are
+   * - Gate level of paired carriers
+     - nd_report_dma, nd_regs, nd_scheduler, nd_estimator and nd_ingress are
        reset from unknown state at gate level on the RTL of main (23dd2a0,
        72f5329 and 260c94b). nd_search, nd_fht_dpdi, nd_noise, nd_peak,
        nd_verify and nd_controller have changed since the release and have

@@ -1865,8 +1865,8 @@ so hypothesis 45 is used.
 Not yet covered
 ---------------
 
-* The RTL of paired carriers is synthesized whole and laid out unit by unit, but for
-  nd_controller, and six of its units have not been run at gate level (doc/known_issues.rst).
+* The RTL of paired carriers is synthesized whole and laid out unit by unit, but six of its
+  units have not been run at gate level (doc/known_issues.rst).
 * ``verify_pair_lag1024`` creates its late paired contexts 1,128 chips after the first chip of
   word 1, 30 chips short of the latest lag of a pair (1,158 chips at N_W 1024 and 5.12 Mcps).
 * Total SRAM against the 2.5 Mbit limit is taken from synthesis, not from a test.
