@@ -492,7 +492,9 @@ nd_peak and nd_controller were timed with the routed-timing script of
 361cb75, in their own run or in a second run on the routed layout, and each has no port without a
 minimum and a maximum delay, no unconstrained endpoint and no open driver.
 The rows of the other units were judged by the checks of their own commits,
-which did not count ports, endpoints or open drivers.
+which did not count ports, endpoints or open drivers. nd_report_dma, whose
+reset false path ends at five outputs, was laid out again at 97dcbf6 with
+the checks of 361cb75 and passed them, with the figures of its row.
 
 The layouts of nd_search, nd_noise, nd_fht_dpdi, nd_peak and nd_controller
 were taken to global route first, two or three at a time, and
