@@ -49,8 +49,8 @@ another copy of the repository instead of the working tree, and
 takes the units in the order of ``ND_UNITS`` if it is set, so ``make pnr
 ND_UNITS=nd_noise`` lays out one unit and says that only those units are
 laid out. It ends with the number and the names of the units that did not
-pass, and it fails if any did not. A unit is laid out at the size of syn/layout_sizes.txt
-unless you set ``VERILOG_TOP_PARAMS`` yourself.
+pass, and it fails if any did not. A unit is laid out at the size of
+syn/layout_sizes.txt unless you set ``VERILOG_TOP_PARAMS`` yourself.
 
 The synthesis timing report (timing.txt) gives the worst and total negative
 slack, then one line per unit with its worst slack, its failing endpoints and
@@ -489,8 +489,8 @@ of these five units has not changed since. nd_sample_mem was laid out at
 
 The layouts of nd_codegen, nd_verify, nd_search, nd_noise, nd_fht_dpdi,
 nd_peak and nd_controller were timed with the routed-timing script of
-361cb75, in their own run or in a second run on the routed layout, and each has no port without a
-minimum and a maximum delay, no unconstrained endpoint and no open driver.
+361cb75, in their own run or in a second run on the routed layout, and each
+has no port without a minimum and a maximum delay, no unconstrained endpoint and no open driver.
 The rows of the other units were judged by the checks of their own commits,
 which did not count ports, endpoints or open drivers. nd_report_dma, whose
 reset false path ends at five outputs, was laid out again at 97dcbf6 with
@@ -498,8 +498,8 @@ the checks of 361cb75 and passed them, with the figures of its row.
 
 The layouts of nd_search, nd_noise, nd_fht_dpdi, nd_peak and nd_controller
 were taken to global route first, two or three at a time, and
-``scripts/orfs.sh pnr <unit>`` then went on from that route, so that at most two detailed routes shared the
-memory. The first detailed route of nd_fht_dpdi ran out of memory beside
+``scripts/orfs.sh pnr <unit>`` then went on from that route, so that at most
+two detailed routes shared the memory. The first detailed route of nd_fht_dpdi ran out of memory beside
 that of nd_peak after 21 minutes and was run again alone, which its time does
 not include. nd_sample_mem has no path from ``i_rst_n`` to an output, so the
 false path of syn/constraints.sdc does not change its timing.

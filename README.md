@@ -112,14 +112,12 @@ nd_search (`LANES`), nd_scheduler (`CARRIERS`), nd_peak (`CANDIDATES`,
 `CONTEXTS`, `TOMBSTONES`, `STAT_LANES`), nd_verify (`LANES`, `CONTEXTS`,
 `CARRIERS`, `STATE_ROWS`), nd_ingress (`CARRIERS`), nd_regs (`CARRIERS`) and
 nd_sample_mem (`BANKS`). The others are laid out at full size, and the
-full-size block is synthesized and timed by `make synth`. A unit passes when
-every net is routed, the router reports no violation, no setup or hold slack
-is negative at WC or BC, and every port has a minimum and a maximum delay.
-`make pnr` fails if any unit does not pass, and `make synth` fails on a
-negative slack at WC. The units are laid out one after another, so `make
-pnr` takes about 12 hours on a shared 8-core machine, the sum of the unit
-runs of doc/implementation.rst. Run `make pnr ND_UNITS="<unit> ..."` to lay
-out some units only.
+full-size block is synthesized and timed by `make synth`. `make pnr` fails if
+any unit misses a check of doc/implementation.rst ("Running the flow"), and
+`make synth` fails on a negative slack at WC. The units are laid out one after
+another, so `make pnr` takes about 12 hours on a shared 8-core machine, the
+sum of the unit runs of doc/implementation.rst. Run `make pnr
+ND_UNITS="<unit> ..."` to lay out some units only.
 
 ## Release
 
@@ -157,10 +155,10 @@ polarizations of one beam, as doc/interface.rst and doc/algorithm.rst
 ("Paired carriers") specify. In the model (`make mc-pair`, commit c9dd8fc) a
 pair needs 1.48 dB less Ec/N0 per branch than one branch at a miss rate of
 1e-2 with an even split, loses 0.07 dB in fixed point, and gave no false
-report in 12,000 word periods at the recommended thresholds. The whole block
-is synthesized on the RTL of main, and every unit is laid out on it. Of the units that pairing changed, nd_regs, nd_scheduler,
-nd_estimator and nd_ingress are also checked at gate level on the RTL of main
-(260c94b, 23dd2a0 and 72f5329), as is nd_report_dma. nd_search, nd_fht_dpdi,
+report in 12,000 word periods at the recommended thresholds. Of the units
+that pairing changed, nd_regs, nd_scheduler, nd_estimator and nd_ingress are
+checked at gate level on the RTL of main (260c94b, 23dd2a0 and 72f5329), as is
+nd_report_dma. nd_search, nd_fht_dpdi,
 nd_noise, nd_peak, nd_verify and nd_controller have not been run at gate
 level on main, so their gate-level rows above are of the release RTL.
 
