@@ -113,6 +113,8 @@ module nd_sched_search
   logic                                          sweep_expire;
   logic                                          sweep_late;
   logic       [    CYCLE_W-1:0]                  sweep_deadline;
+  logic       [    ENTRY_W-1:0]                  sweep_next_index;
+  logic                                          sweep_next_drop;
   logic                                          job_valid        [ ENTRIES];
   logic                                          job_epoch        [ ENTRIES];
   logic                                          job_pair         [ ENTRIES];
@@ -155,6 +157,7 @@ module nd_sched_search
   logic                                          restart_any_r;
   logic                                          realign_drop_r   [CARRIERS];
   logic                                          cmd_ok_r;
+  logic                                          cmd_swept_r;
   logic                                          hold_r;
   logic                                          hold_nxt;
 
@@ -265,13 +268,17 @@ module nd_sched_search
       .o_sweep_expire  (sweep_expire),
       .o_sweep_late    (sweep_late),
       .o_sweep_deadline(sweep_deadline),
+      .o_next_index    (sweep_next_index),
+      .o_next_drop     (sweep_next_drop),
       .o_search_pin    (o_search_pin)
   );
 
   // Offer the chosen job's next pass. The offer is checked a cycle ahead, and it is held for
   // a cycle after any issue, restart or expiry because those change the state it was checked on.
   // The job table takes a restart a cycle after the input, so every offer is also held in that
-  // cycle. Holding all carriers keeps a lookup by carrier off the issue path.
+  // cycle. Holding all carriers keeps a lookup by carrier off the issue path. The offer is also
+  // held while the sweep can expire its own job, because the table takes an issue a cycle late
+  // and the sweep would count and free a job whose pass then runs.
   assign issue = o_pass.valid && i_pass_ready;
 
   // Apply an issue to the job table a cycle later, away from the handshake
@@ -294,7 +301,8 @@ module nd_sched_search
 
   always_comb begin
     o_pass = cmd_r;
-    o_pass.valid = cmd_valid_r && cmd_ok_r && !hold_r && !restart_any_r && table_ready_r;
+    o_pass.valid = cmd_valid_r && cmd_ok_r && !hold_r && !restart_any_r && table_ready_r &&
+        !cmd_swept_r;
   end
 
   always_ff @(posedge i_clk) begin
@@ -326,6 +334,7 @@ module nd_sched_search
     ring_len = ring_chips(cfg_nw_r[carrier]);
     ring = ring_start_r[index] + RING_CHIP_W'(h0 >> 1);
     cmd_index_r <= index;
+    cmd_swept_r <= sweep_next_drop && (sweep_next_index == index);
     cmd_ok_r <= eligible(
         job, cfg_m_r[carrier], open_r
     ) && (job.started ||
@@ -781,6 +790,11 @@ module nd_sched_search
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       issue |-> !restart_r[o_pass.carrier[CARRIER_BITS-1:0]] && !((o_pass.branch != BRANCH_SINGLE) &&
       restart_r[o_pass.carrier[CARRIER_BITS-1:0]^CARRIER_BITS'(1)]));
+
+  // No pass issues in the cycle that the sweep can drop its job
+  a_swept_no_pass :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      issue |-> !((sweep_index == cmd_index_r) && (sweep_expire || sweep_late)));
 
   // The issue step only acts on a job that is still in the table
   a_issue_valid :

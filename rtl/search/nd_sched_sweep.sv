@@ -48,6 +48,10 @@ module nd_sched_sweep
     output logic               o_sweep_late,
     output logic [CYCLE_W-1:0] o_sweep_deadline,
 
+    // Entry of the next cycle's sweep result, and whether that result can drop it
+    output logic [ENTRY_W-1:0] o_next_index,
+    output logic               o_next_drop,
+
     output pin_t o_search_pin[NUM_CARRIERS]
 );
 
@@ -191,20 +195,28 @@ module nd_sched_sweep
   // Mark a job ready once chip S_k + N_W + 95 is written, and expire it at S_k + 2 N_W + 81.
   // The ring is written in whole 16-chip words, so the word holding S_k can reopen 15 chips early.
   // A pair's job waits for both rings and expires on the primary's, which leads.
-  always_ff @(posedge i_clk) begin
-    logic [CHIP_POS_W-1:0] ready_age;
-    logic [CHIP_POS_W-1:0] expire_age;
-    logic                  primary_ready;
-    logic                  second_ready;
+  logic [CHIP_POS_W-1:0] ready_age;
+  logic [CHIP_POS_W-1:0] expire_age;
+  logic                  expire_nxt;
+  logic                  late_nxt;
+
+  always_comb begin
     ready_age  = CHIP_POS_W'(16'(nw_chips(s2_nw_r)) + 16'(WINDOW_CHIPS));
     expire_age = CHIP_POS_W'(16'({nw_chips(s2_nw_r), 1'b0}) + 16'(WINDOW_CHIPS - 15));
-    s3_index_r <= s2_index_r;
-    s3_epoch_r <= s2_epoch_r;
+    expire_nxt = s2_valid_r && chips_reached(s2_age_r, expire_age);
+    late_nxt   = s2_valid_r && s2_pair_r && ($signed(i_now - s2_late_at_r) >= 0);
+  end
+
+  always_ff @(posedge i_clk) begin
+    logic primary_ready;
+    logic second_ready;
     primary_ready = chips_reached(s2_age_r, ready_age);
     second_ready  = chips_reached(s2_age_second_r, ready_age);
+    s3_index_r <= s2_index_r;
+    s3_epoch_r <= s2_epoch_r;
     s3_ready_r <= s2_valid_r && primary_ready && (!s2_pair_r || second_ready);
-    s3_expire_r <= s2_valid_r && chips_reached(s2_age_r, expire_age);
-    s3_late_r <= s2_valid_r && s2_pair_r && ($signed(i_now - s2_late_at_r) >= 0);
+    s3_expire_r <= expire_nxt;
+    s3_late_r <= late_nxt;
     s3_deadline_r <= i_now + s2_period_r;
   end
 
@@ -214,6 +226,8 @@ module nd_sched_sweep
   assign o_sweep_expire = s3_expire_r;
   assign o_sweep_late = s3_late_r;
   assign o_sweep_deadline = s3_deadline_r;
+  assign o_next_index = s2_index_r;
+  assign o_next_drop = expire_nxt || late_nxt;
 
   // Pin the first chip of the oldest pass still reading
   logic                  pin_valid_r[ENTRIES];
