@@ -1452,7 +1452,7 @@ in ``COV_AREAS`` (every area by default).
 A line counts as covered when the narrowest coverage point that spans it was hit. A branch is
 every decision outcome that Verilator records (the taken and not-taken arms of an ``if``, a
 case item and the two arms of a conditional operator). The target is 90% of the lines and 90%
-of the branches over all RTL files, and every one of the 49 cover points below must be hit.
+of the branches over all RTL files, and every one of the 51 cover points below must be hit.
 Packages with no statements are listed but not scored.
 
 Exclusions are kept in ``dv/cov/exclusions.txt``, one a line with its reason. The report fails
@@ -1543,6 +1543,14 @@ The results are written to ``build/cov/summary.txt``, the merged data to
      - ``nd_sched_search``
      - A pass that the correlator would take is held in the cycle in which its carrier's
        restart, or a restart of the other branch of its pair, clears the job table.
+   * - ``c_search_expire_pass_held``
+     - ``nd_sched_search``
+     - A pass that the correlator would take is held in the cycle in which the sweep finds
+       its job past the deadline.
+   * - ``c_search_lead_pass_held``
+     - ``nd_sched_search``
+     - A pass pair that the correlator would take is held in the cycle in which the sweep
+       finds its pair's job at the lead, before the deadline.
    * - ``c_noise_word``
      - ``nd_noise``
      - A job end updates a valid estimate from the censored mean.

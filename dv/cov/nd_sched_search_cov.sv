@@ -28,7 +28,10 @@ module nd_sched_search_cov #(
     input logic [                7:0]            i_emit_amount,
     input logic                                  i_offer,
     input logic [      CARRIER_W-1:0]            i_offer_carrier,
-    input logic                                  i_offer_pair
+    input logic                                  i_offer_pair,
+    input logic                                  i_swept,
+    input logic                                  i_sweep_expire,
+    input logic                                  i_sweep_late
 );
 
   localparam int unsigned ENTRIES_PER_CARRIER = ENTRIES / CARRIERS;
@@ -117,6 +120,13 @@ module nd_sched_search_cov #(
   c_search_restart_pass_held :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) restart_held);
 
+  // Find a pass offer held in the cycle the sweep expires its job or reaches a pair's lead
+  c_search_expire_pass_held :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_offer && i_swept && i_sweep_expire);
+  c_search_lead_pass_held :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_offer && i_swept && i_sweep_late && !i_sweep_expire);
+
   // Hold a drop for a cycle, and whether it was counted in its own cycle
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -173,5 +183,8 @@ bind nd_sched_search nd_sched_search_cov #(
     .i_emit_amount   (u_drops.drop_evt_nxt.amount),
     .i_offer         (cmd_valid_r && cmd_ok_r && !hold_r && table_ready_r && i_pass_ready),
     .i_offer_carrier (CARRIER_W'(cmd_index_r[ENTRY_W-1:2])),
-    .i_offer_pair    (o_pass.branch != BRANCH_SINGLE)
+    .i_offer_pair    (o_pass.branch != BRANCH_SINGLE),
+    .i_swept         (cmd_swept_r),
+    .i_sweep_expire  (sweep_expire),
+    .i_sweep_late    (sweep_late)
 );
