@@ -566,7 +566,8 @@ Carrier c has a block of registers at ``0x100 + 0x40*c``.
      - RW
      - 0
      - Hypotheses not searched by their deadline (per pass, 48 or 32 each, 192
-       for a dropped job) and verification blocks lost (one each)
+       for a dropped job) and verification blocks lost (one each). A pass
+       under way at the deadline runs to its end and is not counted.
    * - 0x30
      - DROPPED_CANDS
      - RW
