@@ -250,11 +250,11 @@ Report memories of nd_report_dma (two)        32 x 128 each          6 fakeregfi
 ============================================  =====================  ==========================
 
 The 75 macros hold 2,368,128 bits, against the 2.5 Mbit limit. The figure is
-counted from the tiling of each memory by the wrappers, not from a synthesis
-run. The release RTL, whose two verification memories are 64 x 498 and
-64 x 228 on 8 and 4 macros before the second branch of paired carriers, has
-70 macros holding 2,347,648 bits, and ``make synth`` at f2c030d maps exactly
-those 70. The RTL that pairs carriers has not been synthesized.
+counted from the tiling of each memory by the wrappers, and ``make synth`` at
+4948f08 maps exactly those 75 (see Synthesis of the whole block). The release
+RTL, whose two verification memories are 64 x 498 and 64 x 228 on 8 and 4
+macros before the second branch of paired carriers, has 70 macros holding
+2,347,648 bits, and ``make synth`` at f2c030d maps exactly those 70.
 
 Sample memory arbitration
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1091,12 +1091,14 @@ Not run
 * Layout of the whole block, and setup and hold with the parasitics of such
   a layout. The ports between units are timed only through the port delays
   of syn/constraints.sdc, and nd_smem_arb only by ``make synth``.
-* Synthesis, layout and gate-level runs of the RTL that pairs carriers. Every
-  such figure in this document is of the release RTL.
+* Gate-level runs of nd_search, nd_fht_dpdi, nd_noise, nd_peak, nd_verify
+  and nd_controller on the RTL of main, and ``make gate`` on the whole-block
+  netlist of main. ``make gate-back`` and ``make gate-search`` ran only on
+  netlists of the release RTL.
 * top_single on the whole-block netlist (``make gate-top``), because it would
   take about 15 hours.
 * top_single with each unit netlist alone in the RTL top (``make
-  gate-top-units``), except nd_controller (group E) and nd_sample_mem, and
-  any other top-level test on a netlist.
+  gate-top-units``), except nd_controller (group E), nd_scheduler and
+  nd_sample_mem, and any other top-level test on a netlist.
 * ``make gate-front`` on the nd_sample_mem netlist of the release.
 * A gate-level reset with unknown or active inputs.

@@ -100,12 +100,13 @@ Missed targets and checks not yet met
        reached cycle 4,068 of 736,882 in 293 s (``make gate-top``), so it
        needs about 15 hours. The release does not wait for it.
    * - Gate-level coverage
-     - Only nd_controller and nd_sample_mem ran alone in top_single, the
-       other unit netlists in groups (``make gate-top-mixed``, 64299b3), and
-       no other top-level test ran on a netlist. ``make gate-front`` ran only
-       before the read register of nd_sample_mem (e66ff06), ``make gate-back``
-       cannot check the CORDIC input, and ``make gate`` holds every input at
-       0. dv/gate/icarus_flops.py is checked only by three runs.
+     - Only nd_controller, nd_scheduler and nd_sample_mem ran alone in
+       top_single, the other unit netlists in groups (``make gate-top-mixed``,
+       64299b3 and 23dd2a0), and no other top-level test ran on a netlist.
+       ``make gate-front`` ran only before the read register of nd_sample_mem
+       (e66ff06), ``make gate-back`` cannot check the CORDIC input, and
+       ``make gate`` holds every input at 0. dv/gate/icarus_flops.py is
+       checked only by three runs.
    * - Timing between units
      - The whole block is not laid out, so the ports between units are timed
        only through the port delays of syn/constraints.sdc, and the
