@@ -1924,7 +1924,7 @@ register-file macros of 64 rows by 64 bits the two memories take 7 and 10
 macros instead of 4 and 8, five more, so the block has 75 macros holding
 2,368,128 bits against the specification's limit of 2.5 Mbit. The total is
 counted from the tiling of each memory by the RAM wrappers, and ``make
-synth`` at 4948f08 maps the same 75 macros. A separate row set would need
+synth`` at 20c20f5 maps the same 75 macros. A separate row set would need
 only 32 rows, since the weight limit allows 32 paired contexts at most, but at
 334 bits it still takes six of the same 64-row macros and adds an allocator
 for the rows and a table from context to row. The wider row costs fewer macros, and a

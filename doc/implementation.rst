@@ -251,7 +251,7 @@ Report memories of nd_report_dma (two)        32 x 128 each          6 fakeregfi
 
 The 75 macros hold 2,368,128 bits, against the 2.5 Mbit limit. The figure is
 counted from the tiling of each memory by the wrappers, and ``make synth`` at
-4948f08 maps exactly those 75 (see Synthesis of the whole block). The release
+20c20f5 maps exactly those 75 (see Synthesis of the whole block). The release
 RTL, whose two verification memories are 64 x 498 and 64 x 228 on 8 and 4
 macros before the second branch of paired carriers, has 70 macros holding
 2,347,648 bits, and ``make synth`` at f2c030d maps exactly those 70.
@@ -657,26 +657,25 @@ its 34,814 um2 die of macros.
 Synthesis of the whole block
 ----------------------------
 
-``make synth`` was run on a clean copy of commit 4948f08, whose RTL is that
-of main, with two threads on a machine shared with layouts, and took 50 min
+``make synth`` was run on a clean copy of commit 20c20f5, whose RTL is that
+of main, with two threads on a machine shared with a layout, and took 23 min
 and 3.0 GB. It keeps the fourteen instances of nd_rach_top as modules
 (``SYNTH_KEEP_MODULES``), so that Yosys ``stat -liberty`` gives the cells and
 area of each unit, and flattens below them. Every memory is mapped to the
 macros and nothing is mocked. Timing is for the slow corner on the
 synthesized netlist, with ideal clocks and without the buffering that
-placement adds. The timing step of 25d26f5, which links without black boxes
-and counts failing checks on the unrounded slack, was run again on the same
-netlist and reported ``failing checks 0`` (1 min 29 s, 2.6 GB).
+placement adds. The timing step links without black boxes, counts failing
+checks on the unrounded slack, and reported ``failing checks 0``.
 
 .. list-table::
    :header-rows: 1
 
    * - Figure
-     - Result at 4948f08
+     - Result at 20c20f5
    * - Cells
-     - 855,352, of which 116,314 are flops
+     - 854,598, of which 116,315 are flops
    * - Area
-     - 212,410 um2
+     - 212,338 um2
    * - Macros
      - 75 (33 fakeram7_256x256, 12 fakeregfile_128x64, 24 fakeregfile_64x64, 6
        fakeregfile_32x46)
@@ -685,17 +684,17 @@ netlist and reported ``failing checks 0`` (1 min 29 s, 2.6 GB).
    * - Failing endpoints
      - None
 
-.. table:: Cells, area and worst slack of each unit at 4948f08
+.. table:: Cells, area and worst slack of each unit at 20c20f5
 
    =============  =======  ==========  ===============  ======================
    Unit           Cells    Area (um2)  Flop area (um2)  Worst slack at WC (ps)
    =============  =======  ==========  ===============  ======================
-   nd_sample_mem  6,943    91,811.1    224.9            +773.1
+   nd_sample_mem  6,943    91,811.1    224.9            +836.1
    nd_controller  189,640  26,383.0    9,355.6          +421.4
-   nd_verify      168,365  25,128.6    7,278.7          +841.7
-   nd_search      137,569  18,275.0    7,575.4          +1,329.9
+   nd_verify      168,734  25,146.5    7,278.7          +845.4
+   nd_search      136,216  18,156.0    7,575.4          +1,456.9
    nd_peak        94,327   12,283.3    4,784.8          +611.5
-   nd_scheduler   72,327   9,248.9     3,178.4          +599.7
+   nd_scheduler   72,557   9,277.9     3,178.8          +511.9
    nd_fht_dpdi    29,584   7,311.3     1,304.5          +1,115.9
    nd_regs        53,130   7,110.4     2,740.7          +526.5
    nd_ingress     52,287   7,106.0     3,070.2          +924.9
@@ -716,7 +715,7 @@ um2 and 776,113 cells at f2c030d).
 Each pipeline stage is meant to hold at most one multiply, or one add or
 compare wider than 16 bits. The netlist is not searched for chains of such
 operators, because ``make synth`` times the real paths of the whole block, and
-at 4948f08 no path fails.
+at 20c20f5 no path fails.
 
 Of the five largest units, the rings of nd_sample_mem are at the envelope
 (2,162,688 bits for the 2,121,728 that sixteen carriers of 2·4096 + 96 chips
@@ -845,7 +844,7 @@ nd_fht_dpdi    0595055  29,518        142          140      12 s                
 nd_noise       0595055  30,239        2,066        1        11 s                Passed
 nd_ingress     23dd2a0  52,358        1,427        330      Not recorded        Passed
 nd_regs        23dd2a0  60,372        1,695        0        Not recorded        Passed
-nd_scheduler   260c94b  72,623        743          33       Not recorded        Passed
+nd_scheduler   20c20f5  72,426        743          33       2 min 36 s          Passed
 nd_peak        0595055  92,313        131          116      28 s                Passed
 nd_verify      87a4060  128,225       903          349      1 min 5 s           Passed
 nd_search      0595055  136,176       122          14       57 s                Passed
@@ -926,17 +925,17 @@ in Verilator and compiles the C++ in two timed steps, and prints the time and
 the largest process of each. Verilator writes 16 groups of C++
 (``GATE_GROUPS``), and both steps use two jobs (``GATE_JOBS``).
 
-Every unit netlist of the reset table except nd_sample_mem's ran in top_single
+Every unit netlist of the release RTL except nd_sample_mem's ran in top_single
 in one of five groups, each group in one build with the RTL top of commit
 64299b3, which differs from the release only in nd_sample_mem, nd_smem_arb
 and nd_rach_top. Group D held the nd_sample_mem netlist of 64299b3, before the
 grants moved out and the read register. The nd_sample_mem netlist of the
 release ran alone in the RTL top of commit 4f90eed, whose RTL is that of the
 release (``make gate-top-units GATE_TOP_UNITS=nd_sample_mem``).
-The netlists of the five units on main ran together as group F, in the RTL
-top of commit 23dd2a0, and the nd_scheduler netlist of 260c94b ran alone in
-the RTL top of a copy whose RTL equals that of 260c94b except for one
-assertion of nd_peak_rank.
+The netlists of nd_report_dma, nd_regs, nd_scheduler, nd_estimator and
+nd_ingress of commit 23dd2a0 ran together as group F, in the RTL top of that
+commit, and the nd_scheduler netlist of 20c20f5 ran alone in the RTL top of
+20c20f5.
 
 .. code-block:: sh
 
@@ -946,7 +945,7 @@ assertion of nd_peak_rank.
    make gate-top-mixed GATE_MIXED_UNITS="nd_scheduler nd_regs nd_noise nd_sample_mem" GATE_MIXED_BUILD=build/gate/groupD
    make gate-top-mixed GATE_MIXED_UNITS="nd_controller" GATE_MIXED_BUILD=build/gate/groupE
    make gate-top-mixed GATE_MIXED_UNITS="nd_report_dma nd_regs nd_scheduler nd_estimator nd_ingress" GATE_MIXED_BUILD=build/gate/groupF
-   make gate-top-mixed GATE_MIXED_UNITS="nd_scheduler" GATE_MIXED_BUILD=build/gate/sched
+   make gate-top-units GATE_TOP_UNITS=nd_scheduler
 
 .. list-table::
    :header-rows: 1
@@ -992,11 +991,11 @@ assertion of nd_peak_rank.
      - 2 min 19 s, 2.54 GB
      - 4 min 15 s, 0.82 GB
      - Passed, 736,882 cycles in 188 s
-   * - nd_scheduler (260c94b)
-     - 72,623
-     - 59 s, 1.02 GB
-     - 3 min 15 s, 0.61 GB
-     - Passed, 736,882 cycles in 120 s
+   * - nd_scheduler (20c20f5)
+     - 72,426
+     - 35 s, 1.02 GB
+     - 1 min 48 s, 0.61 GB
+     - Passed, 736,882 cycles in 64 s
 
 The cells of a group are the sum of its netlists after synthesis. Groups A to
 E were built with ``GATE_MEM_LIMIT=6144`` on a loaded machine. Every group

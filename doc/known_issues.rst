@@ -110,11 +110,11 @@ Missed targets and checks not yet met
    * - Timing between units
      - The whole block is not laid out, so the ports between units are timed
        only through the port delays of syn/constraints.sdc, and the
-       nd_smem_arb glue only by ``make synth`` (no negative slack at 4948f08).
+       nd_smem_arb glue only by ``make synth`` (no negative slack at 20c20f5).
    * - Gate level of paired carriers
      - nd_report_dma, nd_regs, nd_scheduler, nd_estimator and nd_ingress are
        reset from unknown state at gate level on the RTL of main (23dd2a0,
-       72f5329 and 260c94b). nd_search, nd_fht_dpdi, nd_noise, nd_peak,
+       72f5329 and 20c20f5). nd_search, nd_fht_dpdi, nd_noise, nd_peak,
        nd_verify and nd_controller have changed since the release and have
        not been run at gate level on main.
    * - Truth check of ``top_pair_late_find``

@@ -323,7 +323,7 @@ Targets and invariants
    * - At most 0.3 dB fixed-point loss at P\ :sub:`md` = 10\ :sup:`-2`
      - ``make mc`` on the model, ``model_mc_quick`` in CI
    * - Total SRAM at or below 2.5 Mbit
-     - Not covered by a test. ``make synth`` mapped 75 macros (2,368,128 bits) at 4948f08,
+     - Not covered by a test. ``make synth`` mapped 75 macros (2,368,128 bits) at 20c20f5,
        the count that the tiling of each memory by the RAM wrappers gives.
    * - Every context ends exactly once within R+1 word periods
      - ``controller_timeout``, ``controller_kill_timeout``, ``controller_random``,

@@ -96,10 +96,10 @@ recorded.
 | Verification lane cycles per block | mean 59.6, longest 74 and 77 with 64 contexts; 104 with ring writes every other cycle; 149 in the round-robin tests | 72 (missed, see known issues) | `make run-verify_full64`, `make run-verify_full64_seed2`, `make run-verify_modes`, `make run-verify_rr_together` | f28e391 in `make ci` |
 | Estimator throughput | 7.94 cycles per ending | 8 | `make run-back_est_throughput` | f28e391 in `make ci` |
 | SRAM in macros | 2,368,128 bits in 75 macros, counted from the wrappers' tiling of each memory (the release RTL has 2,347,648 bits in 70) | 2.5 Mbit | `make run-front_ram_macros` | d116367 in `make test` |
-| Whole-block synthesis at WC, 2,350 ps, unit boundaries kept | no negative slack, worst +421.4 ps, 855,352 cells, 212,410 um2 with 75 macros | no negative slack | `make synth` | 4948f08 |
+| Whole-block synthesis at WC, 2,350 ps, unit boundaries kept | no negative slack, worst +421.4 ps, 854,598 cells, 212,338 um2 with 75 macros | no negative slack | `make synth` | 20c20f5 |
 | Unit layouts at WC and BC, routed, with the input delays referred to a register clock pin | all thirteen units pass (no router violation, no unrouted net, worst WC setup +37.0 ps and hold +21.6 ps, worst BC hold +0.4 ps); twelve on the RTL of main, nd_sample_mem on the release RTL, which main leaves unchanged for the unit | every unit | `make pnr` | 37e67fa for nd_search, nd_noise, nd_fht_dpdi, nd_peak and nd_controller, 5bb406d for nd_verify, 4948f08 for nd_codegen, 260c94b for nd_scheduler, 23dd2a0 for nd_ingress, 72f5329 for nd_report_dma, nd_regs and nd_estimator, 09b4b29 for nd_sample_mem |
-| Top-level test top_single with unit netlists in the RTL top | passes with every unit netlist of the release RTL, in five groups of one to four units, with the nd_sample_mem netlist of the release RTL alone, with the netlists of the five units on main together at 23dd2a0, and with the nd_scheduler netlist of 260c94b alone; not run on the whole-block netlist (about 15 hours) | every unit and the block | `make gate-top-mixed`, `make gate-top-units` | 64299b3 for the groups, 4f90eed for nd_sample_mem, 23dd2a0 for the five units, 260c94b for nd_scheduler alone |
-| Reset from unknown state in Icarus | every unit netlist and the whole-block netlist of the release RTL, and the netlists of nd_report_dma, nd_regs, nd_scheduler, nd_estimator and nd_ingress on main, leave reset with every control output known | every unit and the block | `make gate` | 260c94b for nd_scheduler, 23dd2a0 for the other four units on main, 0595055, 64299b3 and 87a4060 for the units whose RTL has not changed since, 4f90eed for nd_sample_mem, f2c030d for the block |
+| Top-level test top_single with unit netlists in the RTL top | passes with every unit netlist of the release RTL, in five groups of one to four units, with the nd_sample_mem netlist of the release RTL alone, with the netlists of five units of 23dd2a0 together, and with the nd_scheduler netlist of 20c20f5 alone; not run on the whole-block netlist (about 15 hours) | every unit and the block | `make gate-top-mixed`, `make gate-top-units` | 64299b3 for the groups, 4f90eed for nd_sample_mem, 23dd2a0 for the five units, 20c20f5 for nd_scheduler alone |
+| Reset from unknown state in Icarus | every unit netlist and the whole-block netlist of the release RTL, and the netlists of nd_report_dma, nd_regs, nd_scheduler, nd_estimator and nd_ingress on main, leave reset with every control output known | every unit and the block | `make gate` | 20c20f5 for nd_scheduler, 23dd2a0 for the other four units on main, 0595055, 64299b3 and 87a4060 for the units whose RTL has not changed since, 4f90eed for nd_sample_mem, f2c030d for the block |
 | Line and branch coverage of the RTL | 99.3 % and 98.2 %, 49 of 49 cover points | 90 % | `make coverage` | 44a42b5 in `make ci` |
 | Mutants | 32 of 35 killed and m17 proved equivalent by eqy, none survived, m23 and m29 waived | every one caught or proved, at most two waived | `make mutants` | 44a42b5 in `make ci` |
 | Proofs of ownership, displacement, the live weight and the controller bound (4 contexts), and of the peak ranking's release when a restart cancels it (2 candidates, 2 lanes) | 8 of 8 tasks pass, four unbounded (induction depths 8, 8, 12 and 10), four bounded (depths 20, 20, 40 and 40) | pass | `make formal` | 44a42b5 in `make ci` |
@@ -157,7 +157,7 @@ pair needs 1.48 dB less Ec/N0 per branch than one branch at a miss rate of
 1e-2 with an even split, loses 0.07 dB in fixed point, and gave no false
 report in 12,000 word periods at the recommended thresholds. Of the units
 that pairing changed, nd_regs, nd_scheduler, nd_estimator and nd_ingress are
-checked at gate level on the RTL of main (260c94b, 23dd2a0 and 72f5329), as is
+checked at gate level on the RTL of main (20c20f5, 23dd2a0 and 72f5329), as is
 nd_report_dma. nd_search, nd_fht_dpdi,
 nd_noise, nd_peak, nd_verify and nd_controller have not been run at gate
 level on main, so their gate-level rows above are of the release RTL.
