@@ -389,6 +389,11 @@ Corner cases
        ``N_W + 95 + δ`` chips, the least margin at dispatch at least the specification's 856
        chips, and the round-robin order and the 1,262-cycle bound once every context has
        caught up)
+   * - A pass accepted in the cycle in which the sweep drops its job at the deadline or at a
+       pair's lead
+     - ``search_expire_first``, ``search_expire_second`` and ``search_pair_expire_lead`` (the
+       pass released at every cycle from 36 before to 36 after the sweep's visit, before a
+       job's first pass, before its second, and before a pair's first pass pair)
    * - Two realignments of one carrier in one slot
      - ``search_realign_again`` (both in slot 3 at N_W 1024, before its job is ready. The first
        drops the job and adds 192 to DROPPED_HYPS, the second adds nothing, 192 in all, and
@@ -1073,6 +1078,23 @@ model flags, and on even carriers only.
        hypotheses of the missed deadlines. Each sweep must contain a delay at which a pass of
        the kind named issues in the restart's own cycle, so that the delay before it restarts
        the carrier one cycle ahead of that pass.
+   * - ``search_expire_first``, ``search_expire_second``, ``search_pair_expire_lead``
+     - The testbench input ``i_pass_hold`` holds the pass handshake, from reset or from the
+       first pass of carrier 0's slot 0 job, until a release cycle. Each run starts from reset
+       on a new model. A first run releases the pass 64 cycles after the sweep's visit that
+       drops the job and finds the cycle of that visit, and the others release it at every
+       cycle from 36 before the visit to 36 after it. ``search_expire_first`` holds the first
+       pass of a job at M 256 over its deadline, ``search_expire_second`` the second pass of a
+       job at M 128 whose first pass is done, and ``search_pair_expire_lead`` the first pass
+       pair of a pair's job over its lead of ``2 * N_W + 306`` cycles, at CAPACITY 64 and 16
+       cycles a chip. A second carrier's first job becomes ready after the visit. At every
+       release no assertion may fire, and assertions are counted there rather than ending the
+       run. DROPPED_HYPS for the job must equal the hypotheses it did not search (48 or 32 a
+       pass, 192 for a job dropped whole), nothing else may be dropped, every announced job
+       must end or abort, and a later job must start in each job state after the visit. In at
+       least one release the pass must be ready to issue in the visit cycle but for the
+       sweep's hold and must not issue, and the releases must include a pass issued before the
+       visit and one never issued.
    * - ``search_pair_overload``
      - Three pairs at N_W 4096 need more than the correlator gives at 11 cycles a chip, so pass
        pairs are dropped. The hypotheses counted as dropped must equal those that the jobs did

@@ -292,6 +292,9 @@ struct Options {
   uint32_t secondary_stop = 0;  // chip count at which the secondaries' beats stop, 0 for never
   int min_expired = 0;
   uint64_t quiet_tail = 30000;
+  int hold_after = -1;      // passes of carrier 0 let through before the pass handshake is held
+  uint64_t release_at = 0;  // cycle the hold ends, 0 for 64 cycles after the sweep's visit
+  int release_span = 0;     // release cycles swept each side of the visit that drops the job
 };
 
 int level_of(double x) {
@@ -341,6 +344,12 @@ class Bench {
   int run();
   uint64_t restart_cycle() const { return cut_at_; }
   int restart_pass_kinds() const { return restart_pass_kinds_; }
+  uint64_t visit_cycle() const { return visit_at_; }
+  uint64_t held_issue_cycle() const { return held_issue_at_; }
+  bool offered_at_visit() const { return offered_at_visit_; }
+  bool issued_at_visit() const { return issued_at_visit_; }
+  int held_searched() const { return held_searched_ < 0 ? 0 : held_searched_; }
+  uint64_t carrier_drops(int carrier) const { return drops_of_[carrier]; }
 
  private:
   void build_stream(Carrier& car, int index);
@@ -356,6 +365,8 @@ class Bench {
   void tick();
   void check_pins();
   void check_expiry(int carrier);
+  bool pass_held(uint64_t cycle) const;
+  void check_held_job();
   void check_terminals(const Job& job);
   int check_lane_coverage();
 
@@ -411,6 +422,14 @@ class Bench {
   uint64_t restart_secondary_at_ = 0;
   int max_interval_seen_ = 0;
   std::array<std::vector<bool>, kCarriers> lanes_hit_;
+  int owner_passes_ = 0;  // passes of carrier 0 issued
+  uint64_t visit_at_ = 0;  // first sweep visit that drops carrier 0's slot 0 job
+  bool offered_at_visit_ = false;
+  bool issued_at_visit_ = false;
+  uint64_t held_issue_at_ = 0;
+  int held_searched_ = -1;  // hypotheses searched by carrier 0's slot 0 job
+  std::array<int, 2> later_jobs_{};  // other jobs announced in each job state after the visit
+  std::array<uint64_t, kCarriers> drops_of_{};
 };
 
 void Bench::build_stream(Carrier& car, int index) {
@@ -510,6 +529,7 @@ void Bench::note_ready(int carrier) {
 void Bench::drive_inputs() {
   Vtb_search& d = *dut_;
   d.i_slot_valid = 0;
+  d.i_pass_hold = pass_held(cycle_ + 1);
   for (int c = 0; c < kCarriers; ++c) {
     d.i_restart[c] = 0;
     d.i_realign[c] = (c == 0 && opt_.realign_at != 0 && cycle_ == opt_.realign_at) ? 1 : 0;
@@ -724,6 +744,16 @@ void Bench::check_issue() {
       errors_++;
     }
   }
+
+  // Note the held pass of carrier 0's slot 0 job, which can only issue up to the visit
+  if (owner == 0 && opt_.hold_after >= 0) {
+    if (owner_passes_ == opt_.hold_after && (visit_at_ == 0 || visit_at_ == cycle_)) {
+      held_issue_at_ = cycle_;
+      std::printf("cycle %8lu: held pass of carrier 0 h0 %d branch %d issued\n",
+                  static_cast<unsigned long>(cycle_), d.o_pass_h0, branch);
+    }
+    owner_passes_++;
+  }
   if (owner == opt_.restart_carrier) {
     last_owner_pass_ = cycle_;
     last_owner_kind_ = kind;
@@ -814,6 +844,17 @@ void Bench::check_issue() {
 
 void Bench::check_outputs() {
   Vtb_search& d = *dut_;
+
+  // Note the sweep's first visit that drops carrier 0's slot 0 job, and the pass handshake then
+  if (opt_.hold_after >= 0 && visit_at_ == 0 && d.o_sweep_drop && d.o_sweep_carrier == 0) {
+    visit_at_ = cycle_;
+    offered_at_visit_ = d.o_sweep_offer;
+    issued_at_visit_ = d.o_pass_issue && job_carrier(d.o_pass_carrier) == 0;
+    std::printf("cycle %8lu: sweep drops the job of carrier 0, pass hold %s, pass %s, %s\n",
+                static_cast<unsigned long>(cycle_), pass_held(cycle_) ? "on" : "off",
+                offered_at_visit_ ? "offered" : "not offered",
+                issued_at_visit_ ? "issued" : "not issued");
+  }
   if (d.o_pass_issue) check_issue();
   if (d.o_pass_begin) {
     issue_cycles_.push_back(cycle_);
@@ -830,6 +871,8 @@ void Bench::check_outputs() {
       errors_++;
     }
     job.live = true;
+    const bool held = d.o_job_evt_carrier == 0 && d.o_job_evt_slot_num == 0;
+    if (visit_at_ != 0 && cycle_ > visit_at_ && !held) later_jobs_[d.o_job_evt_slot]++;
     if (d.o_job_evt_carrier == opt_.restart_carrier && ++restart_jobs_ == opt_.restart_after_job) {
       restart_at_ = cycle_ + static_cast<uint64_t>(opt_.restart_delay + opt_.solo_lead);
       if (opt_.solo_lead != 0) solo_at_ = cycle_ + static_cast<uint64_t>(opt_.restart_delay);
@@ -987,6 +1030,7 @@ void Bench::check_outputs() {
                     jobs_checked_);
       }
     }
+    if (job.live && job.carrier == 0 && job.slot_num == 0) held_searched_ = job.seen / 4;
     job.live = false;
   }
   if (d.o_job_abort_valid) {
@@ -1000,12 +1044,14 @@ void Bench::check_outputs() {
     }
     if (job.live && job.stale) stale_live_--;
     if (!job.stale) expect_drops_ += static_cast<uint64_t>(kHyps - job.seen / 4);
+    if (job.live && job.carrier == 0 && job.slot_num == 0) held_searched_ = job.seen / 4;
     jobs_aborted_++;
     job.live = false;
   }
   if (d.o_drop_valid) {
     if (opt_.secondary_stop != 0) check_expiry(d.o_drop_carrier);
     drops_ += d.o_drop_amount;
+    drops_of_[d.o_drop_carrier] += d.o_drop_amount;
     const uint32_t reached = carriers_[0].written;
     for (DropWindow& window : opt_.drop_windows) {
       if (reached >= window.from && reached < window.to) window.seen += d.o_drop_amount;
@@ -1047,6 +1093,54 @@ void Bench::check_expiry(int carrier) {
   std::printf("ERROR cycle %lu: carrier %d dropped hypotheses with no job left to expire\n",
               static_cast<unsigned long>(cycle_), carrier);
   errors_++;
+}
+
+// Hold the pass handshake from the chosen pass of carrier 0 to the release
+bool Bench::pass_held(uint64_t cycle) const {
+  if (opt_.hold_after < 0 || owner_passes_ < opt_.hold_after) return false;
+  if (opt_.release_at != 0) return cycle < opt_.release_at;
+  return visit_at_ == 0 || cycle < visit_at_ + 64;
+}
+
+// Count for carrier 0's slot 0 job exactly the hypotheses it did not search, drop nothing else,
+// and start jobs in both job states after the sweep's visit
+void Bench::check_held_job() {
+  for (const Job& job : jobs_) {
+    if (job.live && job.carrier == 0 && job.slot_num == 0) held_searched_ = job.seen / 4;
+  }
+  const int lanes = carriers_[0].m == 128 ? 32 : 48;
+  const int searched = held_searched();
+  std::printf("%s: held job searched %d hypotheses, carrier 0 dropped %lu, other jobs started "
+              "after the visit in job states 0 and 1: %d and %d\n",
+              opt_.name.c_str(), searched, static_cast<unsigned long>(drops_of_[0]),
+              later_jobs_[0], later_jobs_[1]);
+  if (visit_at_ == 0) {
+    std::printf("ERROR the sweep never dropped the held job of carrier 0\n");
+    errors_++;
+  }
+  if (searched % lanes != 0) {
+    std::printf("ERROR the held job searched %d hypotheses, not whole passes of %d\n", searched,
+                lanes);
+    errors_++;
+  }
+  if (drops_of_[0] != static_cast<uint64_t>(kHyps - searched)) {
+    std::printf("ERROR carrier 0 dropped %lu hypotheses, the held job left %d unsearched\n",
+                static_cast<unsigned long>(drops_of_[0]), kHyps - searched);
+    errors_++;
+  }
+  for (int c = 1; c < kCarriers; ++c) {
+    if (drops_of_[c] != 0) {
+      std::printf("ERROR carrier %d dropped %lu hypotheses\n", c,
+                  static_cast<unsigned long>(drops_of_[c]));
+      errors_++;
+    }
+  }
+  for (int s = 0; s < 2; ++s) {
+    if (later_jobs_[s] == 0) {
+      std::printf("ERROR no job started in job state %d after the visit\n", s);
+      errors_++;
+    }
+  }
 }
 
 // Every announced job keeps its unread chips pinned
@@ -1136,7 +1230,7 @@ int Bench::run() {
     drive_inputs();
     tick();
     check_outputs();
-    if (errors_ > 50) break;
+    if (errors_ > 50 || Verilated::threadContextp()->errorCount() > 20) break;
   }
 
   // Measure pass spacing while the correlator is busy
@@ -1215,8 +1309,8 @@ int Bench::run() {
     }
   }
 
-  // Every job of a restarted carrier's old run ends exactly once
-  if (opt_.restart_carrier >= 0) {
+  // Leave no job state live, and end every job of a restarted carrier's old run exactly once
+  if (opt_.restart_carrier >= 0 || opt_.hold_after >= 0) {
     for (int s = 0; s < 2; ++s) {
       if (jobs_[s].live) {
         std::printf("ERROR job state %d still live at the end, carrier %d slot %d with %d beats\n",
@@ -1323,6 +1417,7 @@ int Bench::run() {
     std::printf("ERROR no hypothesis was dropped\n");
     errors_++;
   }
+  if (opt_.hold_after >= 0) check_held_job();
   if (errors_ != 0) {
     std::printf("%s: FAILED with %d errors\n", opt_.name.c_str(), errors_);
     return 1;
@@ -1380,6 +1475,119 @@ CarrierSetup carrier(int nw_code, int m_code, int offset, int chip_period, int r
   s.chip_period = chip_period;
   s.rate = rate;
   return s;
+}
+
+// What one release of the held pass gave
+struct ReleasePoint {
+  int result = 0;
+  uint64_t visit = 0;
+  uint64_t issued = 0;
+  bool offered_at_visit = false;
+  bool issued_at_visit = false;
+  int searched = 0;
+  uint64_t dropped = 0;
+};
+
+// Release the held pass at every cycle from the span before the sweep's visit that drops its
+// job to the span after it, each from reset on a new model. A first run releases it 64 cycles
+// after the visit and finds the visit's cycle. Assertions are counted rather than fatal here, so
+// that every release runs to its checks and a failing one does not end the sweep.
+int run_release_sweep(const Options& opt, const std::vector<CarrierSetup>& setups) {
+  VerilatedContext& context = *Verilated::threadContextp();
+  const int seed = context.randSeed();
+  context.errorLimit(1000000);
+  std::vector<std::unique_ptr<Vtb_search>> models;
+
+  // Run one release, 0 for the first run
+  auto run_point = [&](uint64_t release_at) {
+    Options point = opt;
+    point.release_at = release_at;
+    context.randSeed(seed);
+    context.errorCount(0);
+    models.emplace_back(new Vtb_search);
+    Bench bench(point, setups, models.back().get());
+    ReleasePoint out;
+    out.result = bench.run();
+    if (context.errorCount() != 0) {
+      std::printf("ERROR %d assertion failures\n", context.errorCount());
+      out.result = 1;
+    }
+    out.visit = bench.visit_cycle();
+    out.issued = bench.held_issue_cycle();
+    out.offered_at_visit = bench.offered_at_visit();
+    out.issued_at_visit = bench.issued_at_visit();
+    out.searched = bench.held_searched();
+    out.dropped = bench.carrier_drops(0);
+    return out;
+  };
+
+  // Show one release and whether it met the hazard
+  int failed = 0;
+  int held_at_visit = 0;
+  int issued_before = 0;
+  int never_issued = 0;
+  auto report = [&](const ReleasePoint& p, uint64_t release_at, uint64_t visit) {
+    const long offset = static_cast<long>(release_at) - static_cast<long>(visit);
+    char issued[64] = "not issued";
+    if (p.issued != 0) {
+      std::snprintf(issued, sizeof(issued), "issued at visit %+ld",
+                    static_cast<long>(p.issued) - static_cast<long>(visit));
+    }
+    std::printf("%s: release at visit %+ld, held pass %s, %s in the visit cycle, %d searched, "
+                "%lu dropped, %s\n",
+                opt.name.c_str(), offset, issued,
+                p.offered_at_visit ? (p.issued_at_visit ? "offered and issued" : "offered and held")
+                                   : "not offered",
+                p.searched, static_cast<unsigned long>(p.dropped),
+                p.result == 0 ? "passed" : "FAILED");
+    if (p.result != 0) failed++;
+    if (p.offered_at_visit && !p.issued_at_visit) held_at_visit++;
+    if (p.issued != 0 && p.issued < p.visit) issued_before++;
+    if (p.issued == 0) never_issued++;
+    if (p.visit != visit) {
+      std::printf("%s: this run's visit came at cycle %lu, not %lu\n", opt.name.c_str(),
+                  static_cast<unsigned long>(p.visit), static_cast<unsigned long>(visit));
+    }
+  };
+
+  std::printf("%s: release 64 cycles after the sweep's visit\n", opt.name.c_str());
+  const ReleasePoint first = run_point(0);
+  const uint64_t visit = first.visit;
+  report(first, visit + 64, visit);
+  if (visit == 0) {
+    std::printf("ERROR the first run found no visit to sweep around\n");
+    failed++;
+  } else {
+    std::printf("%s: sweep's visit at cycle %lu, releases from %d cycles before to %d after\n",
+                opt.name.c_str(), static_cast<unsigned long>(visit), opt.release_span,
+                opt.release_span);
+    for (long offset = -opt.release_span; offset <= opt.release_span; ++offset) {
+      const uint64_t release_at = static_cast<uint64_t>(static_cast<long>(visit) + offset);
+      std::printf("%s: release at cycle %lu\n", opt.name.c_str(),
+                  static_cast<unsigned long>(release_at));
+      report(run_point(release_at), release_at, visit);
+    }
+  }
+  for (std::unique_ptr<Vtb_search>& model : models) model->final();
+
+  // Require the hazard itself, and releases on both sides of it
+  std::printf("%s: %d releases held the offered pass in the visit cycle, %d issued it before, %d "
+              "never issued it\n",
+              opt.name.c_str(), held_at_visit, issued_before, never_issued);
+  if (held_at_visit == 0) {
+    std::printf("ERROR no release offered the held pass in the visit cycle and held it\n");
+    failed++;
+  }
+  if (issued_before == 0 || never_issued == 0) {
+    std::printf("ERROR the releases do not reach both sides of the visit\n");
+    failed++;
+  }
+  if (failed != 0) {
+    std::printf("%s: FAILED at %d points\n", opt.name.c_str(), failed);
+    return 1;
+  }
+  std::printf("%s: PASSED\n", opt.name.c_str());
+  return 0;
 }
 
 }  // namespace
@@ -1652,11 +1860,46 @@ int main(int argc, char** argv) {
     opt.measure = true;
     opt.grant_rate = 1.0;
     opt.verify_noise = 0.0;
+  } else if (opt.name == "expire_first" || opt.name == "expire_second") {
+    // Hold carrier 0's slot 0 job before its first pass, or after it at M 128, and release the
+    // next pass around the sweep's visit that finds the deadline passed. Carrier 1's first job
+    // is ready after that visit and overlaps carrier 0's next job, so both take job states.
+    const bool second = opt.name == "expire_second";
+    const int period = second ? 12 : 10;
+    CarrierSetup a = carrier(0, second ? 0 : 1, 50, period);
+    CarrierSetup b = carrier(0, 1, second ? 1280 : 1250, period);
+    a.preambles = preambles(rng, 3, 1024, true);
+    b.preambles = preambles(rng, 2, 1024, false);
+    setups = {a, b};
+    opt.hold_after = second ? 1 : 0;
+    opt.release_span = 36;
+    opt.cycles = second ? 38000 : 31000;
+    opt.quiet_tail = second ? 1500 : 2000;
+    opt.expect_drops = true;
+    opt.min_jobs = 2;
+  } else if (opt.name == "pair_expire_lead") {
+    // Hold a pair's slot 0 job and release its first pass pair around the sweep's visit that
+    // finds the job at its lead of 2 N_W + 306 cycles. CAPACITY 64 gives the deadlines the
+    // bench's 16 cycles a chip, so the lead comes before the ring's expiry.
+    CarrierSetup a = carrier(0, 1, 50, 16);
+    a.pair = true;
+    a.preambles = preambles(rng, 3, 1024, true);
+    CarrierSetup b = carrier(0, 1, 1280, 16);
+    b.preambles = preambles(rng, 2, 1024, false);
+    setups = {a, CarrierSetup(), b};
+    opt.capacity = 64;
+    opt.hold_after = 0;
+    opt.release_span = 36;
+    opt.cycles = 48500;
+    opt.quiet_tail = 1500;
+    opt.expect_drops = true;
+    opt.min_jobs = 2;
   } else {
     std::printf("unknown test %s\n", opt.name.c_str());
     return 2;
   }
   opt.cycles += opt.quiet_tail;
+  if (opt.release_span != 0) return run_release_sweep(opt, setups);
   const int seed = Verilated::threadContextp()->randSeed();
   std::vector<std::unique_ptr<Vtb_search>> models;
   models.emplace_back(new Vtb_search);

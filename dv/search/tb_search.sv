@@ -22,6 +22,7 @@ module tb_search
     input  logic [  CARRIER_W-1:0] i_slot_carrier,
     input  logic [ SLOT_NUM_W-1:0] i_slot_num,
     input  logic [ CHIP_POS_W-1:0] i_slot_start,
+    input  logic                   i_pass_hold,
     input  logic                   i_realign         [NUM_CARRIERS],
     input  logic                   i_realign_drop    [NUM_CARRIERS],
     output logic                   o_sreq_valid,
@@ -58,7 +59,10 @@ module tb_search
     output logic [            1:0] o_pass_branch,
     output logic [RING_CHIP_W-1:0] o_pass_ring,
     output logic                   o_pass_done,
-    output logic                   o_pass_begin
+    output logic                   o_pass_begin,
+    output logic                   o_sweep_drop,
+    output logic [  CARRIER_W-1:0] o_sweep_carrier,
+    output logic                   o_sweep_offer
 );
 
   carrier_cfg_t cfg        [   NUM_CARRIERS];
@@ -67,7 +71,10 @@ module tb_search
   slot_evt_t    slot_evt;
   code_state_t  table_state[SEG_TABLE_DEPTH];
   pass_cmd_t    pass;
+  pass_cmd_t    pass_offer;
   logic         pass_ready;
+  logic         accept;
+  logic         hold_r;
   pass_done_t   pass_done;
   pin_t         pin        [   NUM_CARRIERS];
   evt_t         drop;
@@ -112,6 +119,19 @@ module tb_search
     rd.data = i_rd_data;
   end
 
+  // Hold the pass handshake from the cycle after the input, so that a test can release a ready
+  // job's pass at a chosen cycle. The register keeps the issue seen by the driver equal to the
+  // one the scheduler takes at the next edge.
+  always_ff @(posedge i_clk) begin
+    hold_r <= i_pass_hold;
+  end
+
+  always_comb begin
+    pass = pass_offer;
+    pass.valid = pass_offer.valid && !hold_r;
+    pass_ready = accept && !hold_r;
+  end
+
   nd_scheduler u_scheduler (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
@@ -123,7 +143,7 @@ module tb_search
       .i_slot_evt    (slot_evt),
       .i_realign     (i_realign),
       .i_realign_drop(i_realign_drop),
-      .o_pass        (pass),
+      .o_pass        (pass_offer),
       .i_pass_ready  (pass_ready),
       .i_pass_done   (pass_done),
       .o_search_pin  (pin),
@@ -137,7 +157,7 @@ module tb_search
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
       .i_pass      (pass),
-      .o_pass_ready(pass_ready),
+      .o_pass_ready(accept),
       .i_table     (table_state),
       .o_sreq      (sreq),
       .i_sgnt      (i_sgnt),
@@ -191,6 +211,18 @@ module tb_search
     o_pass_ring = pass.ring_chip;
     o_pass_done = pass_done.valid;
     o_pass_begin = pass_start.valid;
+  end
+
+  // Probe the sweep's visit that drops a job at its deadline or a pair's lead, and whether the
+  // scheduler had that job's pass ready to issue in the same cycle apart from the sweep's hold
+  always_comb begin
+    o_sweep_carrier = CARRIER_W'(u_scheduler.u_search.sweep_index >> 2);
+    o_sweep_drop = u_scheduler.u_search.sweep_expire || u_scheduler.u_search.pair_late;
+    o_sweep_offer = o_sweep_drop && pass_ready &&
+        (u_scheduler.u_search.cmd_index_r == u_scheduler.u_search.sweep_index) &&
+        u_scheduler.u_search.cmd_valid_r && u_scheduler.u_search.cmd_ok_r &&
+        !u_scheduler.u_search.hold_r && !u_scheduler.u_search.restart_any_r &&
+        u_scheduler.u_search.table_ready_r;
   end
 
 endmodule

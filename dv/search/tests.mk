@@ -9,7 +9,8 @@ SEARCH_MODEL := dv/model/nd_model.cpp dv/model/nd_model.h dv/model/nd_channel.cp
 SEARCH_TESTS := m256 m128 m512 sizes mixed cycles restart restart_issue realign realign_again \
     realign_full overload review review_aligned lanes_all \
     pair_m256 pair_m128 pair_mixed pair_restart pair_restart_issue pair_solo_restart_issue \
-    pair_slow_ring pair_stalled_ring pair_cycles pair_overload
+    pair_slow_ring pair_stalled_ring pair_cycles pair_overload expire_first expire_second \
+    pair_expire_lead
 
 TESTS += $(addprefix search_,$(SEARCH_TESTS))
 
